@@ -1,0 +1,18 @@
+# Simulator, synthesis and lint commands of the flow
+
+# Simulator: compiles and runs one testbench, exits non-zero on $error or a failed assertion
+SIM_CMD := poppy sim --seed 1
+SIM_BUILD_CMD := poppy sim --lint-only
+
+# Synthesis lint: latches, combinational loops, undriven and multiply driven nets
+ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
+
+# Full-size synthesis for ASAP7
+SYNTH_CMD := bash tools/synth.sh
+
+
+.PHONY: tool-check
+tool-check:
+	@for tool in poppy gatesyn; do \
+	  command -v $$tool > /dev/null || { echo "error: $$tool is not installed"; exit 1; }; \
+	done
