@@ -1,0 +1,70 @@
+# Build, check and test targets of the engine; the tool commands live in tools/tools.mk
+
+include tools/tools.mk
+
+TOP := aln_nma
+BUILDS := large small
+RTL_SOURCES := $(wildcard rtl/*.sv rtl/common/*.sv rtl/include/*.svh)
+JOBS ?= $(shell nproc)
+TESTS ?=
+BUILD ?=
+
+.PHONY: help lint lint-verilator lint-slang lint-format elab test formal model synth mutants clean
+
+help:
+	@echo "make lint      Verilator and slang on each build, Verible format check of rtl/"
+	@echo "make elab      synthesis lint of each build: latches, loops, undriven and multiply driven nets"
+	@echo "make test      every test of dv/tests.list in the simulator (TESTS=a,b for some, BUILD=small to override)"
+	@echo "make formal    every formal/*/*.sby proof"
+	@echo "make model     every model/*.m through rumur, five minutes each (outside CI)"
+	@echo "make synth     full-size synthesis of $(TOP) for ASAP7 with syn/aln_nma.sdc (outside CI)"
+	@echo "make mutants   every row of dv/mutants.tsv against its test"
+	@echo "make clean     remove build/"
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@scripts/check_sources.sh rtl/aln_files.f
+	@for build in $(BUILDS); do \
+	  echo "verilator $$build"; \
+	  verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -f rtl/aln_$$build.f || exit 1; \
+	done
+
+lint-slang:
+	@scripts/check_sources.sh rtl/aln_files.f
+	@for build in $(BUILDS); do \
+	  echo "slang $$build"; \
+	  slang --quiet --top $(TOP) -f lint/slang.args -f rtl/aln_$$build.f || exit 1; \
+	done
+
+lint-format:
+	@echo "verible format check"
+	@verible-verilog-format --verify --inplace $(filter %.sv,$(RTL_SOURCES))
+
+elab:
+	@scripts/check_sources.sh rtl/aln_files.f
+	@mkdir -p build/elab
+	@for build in $(BUILDS); do \
+	  echo "synthesis lint $$build"; \
+	  $(call ELAB_CMD,$(TOP),rtl/aln_$$build.f) > build/elab/$$build.log 2>&1 \
+	    || { cat build/elab/$$build.log; echo "synthesis lint of the $$build build failed"; exit 1; }; \
+	done
+
+test:
+	@SIM_CMD="$(SIM_CMD)" TESTS="$(TESTS)" JOBS="$(JOBS)" BUILD="$(BUILD)" scripts/run_tests.sh
+
+formal:
+	@scripts/run_formal.sh
+
+model:
+	@scripts/run_models.sh
+
+synth:
+	@scripts/check_sources.sh rtl/aln_files.f
+	$(SYNTH_CMD) $(TOP) rtl/aln_large.f syn/aln_nma.sdc build/synth
+
+mutants:
+	@SIM_CMD="$(SIM_CMD)" SIM_BUILD_CMD="$(SIM_BUILD_CMD)" JOBS="$(JOBS)" scripts/mutants_run.sh
+
+clean:
+	rm -rf build

@@ -1,0 +1,1 @@
+-f rtl/aln_files.f

@@ -1,0 +1,2 @@
++define+ALN_SMALL
+-f rtl/aln_files.f

@@ -1,0 +1,34 @@
+#!/usr/bin/env bash
+# Draws one-line faults in the unit RTL and appends them to dv/mutants.tsv
+# Usage: scripts/mutants_draw.sh [COUNT]; half of the lines come from control logic
+set -euo pipefail
+
+count=${1:-30}
+table=dv/mutants.tsv
+units="mesh_adapter core_fe admission order_table desc_cache atomic_seq queue_mgr payload_mover
+graph_copy cache_maint mem_port notify regs"
+
+shopt -s nullglob
+files=()
+for file in rtl/aln_*.sv; do
+  case $file in rtl/aln_nma.sv | rtl/*_pkg.sv) ;; *) files+=("$file") ;; esac
+done
+[[ ${#files[@]} -gt 0 ]] || { echo "error: no unit RTL in rtl/"; exit 1; }
+[[ -f $table ]] || printf 'unit\tfile\tline\told\tnew\ttest\n' > "$table"
+
+# Candidate lines: code with an operator that one of the faults can change
+candidates=$(mktemp)
+control=$(mktemp)
+trap 'rm -f "$candidates" "$control"' EXIT
+grep -nHE '(==|!=|&&|\|\||\bif \(|[^0-9A-Za-z_][0-9]+[^0-9A-Za-z_]|[^&|]&[^&]|\|)' "${files[@]}" \
+  | grep -vE ':[0-9]+:[[:space:]]*(//|`|localparam|parameter|input|output|logic|typedef|import)' \
+  | grep -vE ':[0-9]+:.*(\$error|\$display|ALN_ASSERT|ALN_COVER)' > "$candidates" || true
+grep -E ':[0-9]+:[[:space:]]*(if \(|end else if|case \(|unique case|assign .*(state|valid|ready))' \
+  "$candidates" | grep -E '(state|valid|ready|==|!=|&&|\|\|)' > "$control" || true
+
+# Lines are shuffled once, and the picker takes them in order until each half is full
+shuf "$control" > "$control.drawn"
+shuf "$candidates" > "$candidates.drawn"
+python3 scripts/mutants_pick.py "$table" "$units" "$count" "$control.drawn" "$candidates.drawn"
+rm -f "$control.drawn" "$candidates.drawn"
+echo "$(($(wc -l < "$table") - 1)) rows in $table"

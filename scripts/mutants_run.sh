@@ -1,0 +1,85 @@
+#!/usr/bin/env bash
+# Applies each row of dv/mutants.tsv to its own copy of the tree and runs the row's test
+# Environment: SIM_CMD (simulator command), SIM_BUILD_CMD (simulator compile without a run), JOBS
+set -euo pipefail
+
+table=dv/mutants.tsv
+root=build/mutants
+jobs=${JOBS:-$(nproc)}
+: "${SIM_CMD:?SIM_CMD names the simulator command}"
+: "${SIM_BUILD_CMD:?SIM_BUILD_CMD names the simulator compile command}"
+
+run_one() {
+  local number=$1
+  local row unit file line old new test
+  row=$(sed -n "$((number + 1))p" "$table")
+  IFS=$'\t' read -r unit file line old new test <<< "$row"
+  local copy=$root/$number
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
+
+  if [[ $(sed -n "${line}p" "$copy/$file") != "$old" ]]; then
+    echo "GONE $number $file:$line"
+    echo gone > "$root/$number.result"
+    return 0
+  fi
+  OLD=$old NEW=$new LINE=$line python3 - "$copy/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+lines[int(os.environ["LINE"]) - 1] = os.environ["NEW"]
+open(path, "w").write("\n".join(lines))
+PY
+
+  # The row's test line, with the mutant's build check before the run
+  local entry name build top filelist plusargs define=()
+  entry=$(awk -v n="$test" '$1 == n' dv/tests.list)
+  read -r name build top filelist plusargs <<< "$entry"
+  if [[ -z $entry ]]; then
+    echo "NO-TEST $number $file:$line ($test is not in dv/tests.list)"
+    echo notest > "$root/$number.result"
+    return 0
+  fi
+  [[ $build == small ]] && define=(+define+ALN_SMALL)
+  # shellcheck disable=SC2086
+  if ! (cd "$copy" && $SIM_BUILD_CMD +incdir+rtl/include "${define[@]}" -f "$filelist" --top "$top") \
+    > "$root/$number.build.log" 2>&1; then
+    echo "NO-BUILD $number $file:$line"
+    echo nobuild > "$root/$number.result"
+    return 0
+  fi
+  if (cd "$copy" && SIM_CMD=$SIM_CMD TESTS=$test JOBS=1 bash scripts/run_tests.sh) \
+    > "$root/$number.log" 2>&1; then
+    echo "SURVIVED $number $unit $file:$line"
+    echo survived > "$root/$number.result"
+  else
+    echo "KILLED $number $unit $file:$line"
+    echo killed > "$root/$number.result"
+  fi
+  rm -rf "$copy"
+}
+
+if [[ ${1:-} == --one ]]; then
+  run_one "$2"
+  exit 0
+fi
+
+[[ -f $table ]] || { echo "error: $table is missing"; exit 1; }
+rows=$(($(wc -l < "$table") - 1))
+[[ $rows -gt 0 ]] || { echo "error: $table has no rows"; exit 1; }
+mkdir -p "$root"
+seq 1 "$rows" | xargs -P "$jobs" -I{} bash "$0" --one {}
+
+killed=0
+survived=0
+other=0
+for number in $(seq 1 "$rows"); do
+  case $(cat "$root/$number.result" 2>/dev/null || echo none) in
+    killed) killed=$((killed + 1)) ;;
+    survived) survived=$((survived + 1)) ;;
+    *) other=$((other + 1)) ;;
+  esac
+done
+echo "$killed killed, $survived survived, $other not run (gone, no build or no test)"
+[[ $survived -eq 0 && $other -eq 0 ]]

@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# Checks every model/*.m with rumur, five minutes each
+set -euo pipefail
+
+command -v rumur > /dev/null || { echo "error: rumur is not installed (apt-get install rumur)"; exit 1; }
+shopt -s nullglob
+models=(model/*.m)
+if [[ ${#models[@]} -eq 0 ]]; then
+  echo "error: no model/*.m found"
+  exit 1
+fi
+
+mkdir -p build/model
+passed=0
+failed=0
+for model in "${models[@]}"; do
+  name=$(basename "$model" .m)
+  log=build/model/$name.log
+  status=0
+  {
+    rumur --output "build/model/$name.c" "$model" \
+      && gcc -O2 -mcx16 -o "build/model/$name" "build/model/$name.c" -lpthread \
+      && timeout 300 "build/model/$name"
+  } > "$log" 2>&1 || status=$?
+  if [[ $status -eq 0 ]]; then
+    echo "PASS $name"
+    passed=$((passed + 1))
+  else
+    [[ $status -eq 124 ]] && reason="over five minutes" || reason="exit $status"
+    echo "FAIL $name ($reason, $log)"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]
