@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/aln_pkg.sv
+rtl/common/aln_fifo.sv
+rtl/common/aln_ram_1r1w.sv
+rtl/common/aln_rr_arb.sv
+rtl/aln_core_fe.sv
+dv/unit/core_fe/tb_aln_core_fe.sv

@@ -1,0 +1,424 @@
+// Core front end against an AXI master model, a mesh stand-in and a register block model
+module tb_aln_core_fe;
+  import aln_pkg::*;
+
+  localparam int unsigned Watchdog = 20000;
+  localparam logic [47:0] WindowBase = 48'h0000_1000_0000;
+  localparam logic [47:0] WindowLimit = 48'h0000_1fff_ffff;
+
+  logic clk, rst_n;
+  aln_tile_t tile_id;
+  aln_cfg_t  cfg;
+
+  logic [SubIdWidth-1:0] awid, arid, bid, rid;
+  logic [SubAddrWidth-1:0] awaddr, araddr;
+  logic [7:0] awlen, arlen, wstrb;
+  logic [2:0] awprot, arprot;
+  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
+  logic arvalid, arready, rvalid, rready, rlast;
+  logic [63:0] wdata, rdata;
+  logic [1:0] bresp, rresp;
+
+  logic [CoreSlots-1:0] cmd_valid, cmd_ready;
+  aln_cmd_t [CoreSlots-1:0] cmd;
+  logic result_valid;
+  aln_result_t result;
+  logic eng_cmd_valid, eng_cmd_ready, eng_result_valid;
+  aln_cmd_t eng_cmd;
+  aln_result_t eng_result;
+  logic expect_valid, expect_ready, expect_done_valid;
+  aln_expect_t expect_req;
+  aln_expect_done_t expect_done;
+  logic cpl_valid, cpl_ready;
+  aln_result_t cpl;
+  logic reg_req_valid, reg_req_write, reg_req_ready, reg_rsp_valid, reg_rsp_error;
+  logic [15:0] reg_req_addr;
+  logic [63:0] reg_req_wdata, reg_rsp_rdata;
+  logic err_valid;
+  aln_err_t err;
+
+  int unsigned failures, cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  aln_core_fe u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .tile_id_i          (tile_id),
+      .cfg_i              (cfg),
+      .s_axi_awid_i       (awid),
+      .s_axi_awaddr_i     (awaddr),
+      .s_axi_awlen_i      (awlen),
+      .s_axi_awsize_i     (3'd3),
+      .s_axi_awburst_i    (2'b01),
+      .s_axi_awprot_i     (awprot),
+      .s_axi_awvalid_i    (awvalid),
+      .s_axi_awready_o    (awready),
+      .s_axi_wdata_i      (wdata),
+      .s_axi_wstrb_i      (wstrb),
+      .s_axi_wlast_i      (wlast),
+      .s_axi_wvalid_i     (wvalid),
+      .s_axi_wready_o     (wready),
+      .s_axi_bid_o        (bid),
+      .s_axi_bresp_o      (bresp),
+      .s_axi_bvalid_o     (bvalid),
+      .s_axi_bready_i     (bready),
+      .s_axi_arid_i       (arid),
+      .s_axi_araddr_i     (araddr),
+      .s_axi_arlen_i      (arlen),
+      .s_axi_arsize_i     (3'd3),
+      .s_axi_arburst_i    (2'b01),
+      .s_axi_arprot_i     (arprot),
+      .s_axi_arvalid_i    (arvalid),
+      .s_axi_arready_o    (arready),
+      .s_axi_rid_o        (rid),
+      .s_axi_rdata_o      (rdata),
+      .s_axi_rresp_o      (rresp),
+      .s_axi_rlast_o      (rlast),
+      .s_axi_rvalid_o     (rvalid),
+      .s_axi_rready_i     (rready),
+      .cmd_valid_o        (cmd_valid),
+      .cmd_o              (cmd),
+      .cmd_ready_i        (cmd_ready),
+      .result_valid_i     (result_valid),
+      .result_i           (result),
+      .eng_cmd_valid_i    (eng_cmd_valid),
+      .eng_cmd_i          (eng_cmd),
+      .eng_cmd_ready_o    (eng_cmd_ready),
+      .eng_result_valid_o (eng_result_valid),
+      .eng_result_o       (eng_result),
+      .expect_valid_o     (expect_valid),
+      .expect_o           (expect_req),
+      .expect_ready_i     (expect_ready),
+      .expect_done_valid_i(expect_done_valid),
+      .expect_done_i      (expect_done),
+      .cpl_valid_o        (cpl_valid),
+      .cpl_o              (cpl),
+      .cpl_ready_i        (cpl_ready),
+      .reg_req_valid_o    (reg_req_valid),
+      .reg_req_write_o    (reg_req_write),
+      .reg_req_addr_o     (reg_req_addr),
+      .reg_req_wdata_o    (reg_req_wdata),
+      .reg_req_ready_i    (reg_req_ready),
+      .reg_rsp_valid_i    (reg_rsp_valid),
+      .reg_rsp_rdata_i    (reg_rsp_rdata),
+      .reg_rsp_error_i    (reg_rsp_error),
+      .err_valid_o        (err_valid),
+      .err_o              (err)
+  );
+
+  task automatic fail(string msg);
+    failures++;
+    $error("%s", msg);
+  endtask
+
+  // Mesh stand-in: records commands in order per core, with the cycle each left
+  aln_cmd_t cmd_log[CoreSlots][$];
+  int unsigned cmd_cycle[CoreSlots][$];
+  aln_expect_t expect_log[$];
+  int unsigned expect_cycle[$];
+  aln_result_t cpl_log[$];
+  aln_result_t eng_result_log[$];
+  aln_err_t err_log[$];
+  int unsigned reg_reads, reg_writes;
+  logic [63:0] rbeats[int][$];
+  logic [ 1:0] rresps[int][$];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $fatal(1, "watchdog");
+    end
+    cmd_ready    <= $urandom;
+    expect_ready <= $urandom_range(2) != 0;
+    cpl_ready    <= $urandom_range(2) != 0;
+    rready       <= $urandom_range(3) != 0;
+    bready       <= $urandom_range(3) != 0;
+    for (int c = 0; c < CoreSlots; c++) begin
+      if (cmd_valid[c] && cmd_ready[c]) begin
+        cmd_log[c].push_back(cmd[c]);
+        cmd_cycle[c].push_back(cycle);
+      end
+    end
+    if (expect_valid && expect_ready) begin
+      expect_log.push_back(expect_req);
+      expect_cycle.push_back(cycle);
+    end
+    if (cpl_valid && cpl_ready) cpl_log.push_back(cpl);
+    if (eng_result_valid) eng_result_log.push_back(eng_result);
+    if (err_valid) err_log.push_back(err);
+    if (rvalid && rready) begin
+      rbeats[int'(rid)].push_back(rdata);
+      rresps[int'(rid)].push_back(rresp);
+    end
+  end
+
+  // Register block model: answers two cycles after the request
+  logic [1:0] reg_delay;
+  always @(posedge clk) begin
+    reg_rsp_valid <= 1'b0;
+    if (!rst_n) begin
+      reg_req_ready <= 1'b0;
+      reg_delay <= '0;
+    end else begin
+      reg_req_ready <= 1'b1;
+      if (reg_req_valid && reg_req_ready) begin
+        reg_delay <= 2'd2;
+        reg_rsp_rdata <= {48'h0, reg_req_addr};
+        reg_rsp_error <= 1'b0;
+        if (reg_req_write) reg_writes++;
+        else reg_reads++;
+        reg_req_ready <= 1'b0;
+      end else if (reg_delay != 0) begin
+        reg_req_ready <= 1'b0;
+        reg_delay <= reg_delay - 1;
+        if (reg_delay == 1) reg_rsp_valid <= 1'b1;
+      end
+    end
+  end
+
+  // AXI master: writes one at a time, reads issued and collected by ID
+  task automatic axi_write(input logic [SubAddrWidth-1:0] addr, input logic [63:0] data,
+                           input logic priv, output logic [1:0] resp);
+    awaddr <= addr;
+    awid <= 8'h10;
+    awlen <= 8'd0;
+    awprot <= {2'b00, priv};
+    awvalid <= 1'b1;
+    do @(posedge clk); while (!awready);
+    awvalid <= 1'b0;
+    wdata   <= data;
+    wstrb   <= 8'hff;
+    wlast   <= 1'b1;
+    wvalid  <= 1'b1;
+    do @(posedge clk); while (!wready);
+    wvalid <= 1'b0;
+    do @(posedge clk); while (!(bvalid && bready));
+    resp = bresp;
+  endtask
+
+  task automatic axi_read_issue(input logic [SubIdWidth-1:0] id,
+                                input logic [SubAddrWidth-1:0] addr, input int unsigned beats,
+                                input logic priv);
+    araddr <= addr;
+    arid <= id;
+    arlen <= 8'(beats - 1);
+    arprot <= {2'b00, priv};
+    arvalid <= 1'b1;
+    do @(posedge clk); while (!arready);
+    arvalid <= 1'b0;
+  endtask
+
+  task automatic axi_read_wait(input logic [SubIdWidth-1:0] id, input int unsigned beats);
+    while (rbeats[int'(id)].size() < beats) @(posedge clk);
+  endtask
+
+  function automatic logic [SubAddrWidth-1:0] page_addr(int unsigned page, logic [11:0] offset);
+    return SubAddrWidth'(page * PageBytes) | SubAddrWidth'(offset);
+  endfunction
+
+  task automatic stage(int unsigned core, logic [47:0] handle, logic [63:0] op0);
+    logic [1:0] resp;
+    axi_write(page_addr(core, PG_HANDLE), 64'(handle), 1'b0, resp);
+    axi_write(page_addr(core, PG_OPERAND0), op0, 1'b0, resp);
+    axi_write(page_addr(core, PG_OPERAND1), 64'h11, 1'b0, resp);
+    axi_write(page_addr(core, PG_OPERAND2), 64'h22, 1'b0, resp);
+  endtask
+
+  task automatic launch(int unsigned core, aln_opcode_e opcode, logic async, int unsigned tag,
+                        int unsigned length, output logic [1:0] resp);
+    aln_launch_t word;
+    word = '0;
+    word.opcode = opcode;
+    word.async = async;
+    word.tag = 3'(tag);
+    word.length = LengthWidth'(length);
+    word.wait_budget = 16'd5;
+    axi_write(page_addr(core, PG_LAUNCH), 64'(word), 1'b0, resp);
+  endtask
+
+  task automatic send_result(int unsigned core, int unsigned slot, aln_opcode_e opcode,
+                             aln_status_e status, logic [63:0] r0, logic [63:0] r1);
+    result_valid <= 1'b1;
+    result.dst <= '{tile: tile_id, core: CoreIdxWidth'(core)};
+    result.slot <= SlotWidth'(slot);
+    result.opcode <= opcode;
+    result.status <= status;
+    result.result0 <= r0;
+    result.result1 <= r1;
+    @(posedge clk);
+    result_valid <= 1'b0;
+  endtask
+
+  task automatic send_expect_done(int unsigned core, int unsigned slot, logic error);
+    expect_done_valid <= 1'b1;
+    expect_done <= '{
+        core: CoreIdxWidth'(core),
+        slot: SlotWidth'(slot),
+        error: error,
+        bytes: 13'd64
+    };
+    @(posedge clk);
+    expect_done_valid <= 1'b0;
+  endtask
+
+  task automatic wait_cmd(int unsigned core, int unsigned count);
+    while (cmd_log[core].size() < count) @(posedge clk);
+  endtask
+
+  task automatic check_status(int unsigned id, logic valid, aln_opcode_e opcode,
+                              aln_status_e status, string what);
+    logic [63:0] beat;
+    beat = rbeats[id].pop_front();
+    void'(rresps[id].pop_front());
+    if (beat[63] !== valid || (valid && (beat[13:8] !== opcode || beat[3:0] !== status))) begin
+      fail($sformatf("%s: status %h", what, beat));
+    end
+  endtask
+
+  initial begin
+    logic [1:0] resp;
+    int unsigned errs;
+
+    rst_n = 1'b0;
+    tile_id = 7'd1;
+    cfg = '0;
+    for (int c = 0; c < LocalCores; c++) cfg.core_domain[c] = aln_domain_t'(c % Domains);
+    for (int d = 0; d < Domains; d++) begin
+      cfg.window[d][0].base = WindowBase;
+      cfg.window[d][0].limit = WindowLimit;
+      cfg.window[d][0].rights.read = 1'b1;
+      cfg.window[d][0].rights.write = (d == 0);
+    end
+    {awvalid, wvalid, arvalid, result_valid, expect_done_valid, eng_cmd_valid} = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // A sync command holds its status read while another core's reads and writes go on
+    stage(0, 48'h0001_0000_0040, 64'h5);
+    launch(0, OP_FETCH_ADD, 1'b0, 0, 0, resp);
+    if (resp != RESP_OKAY) fail("sync launch refused");
+    wait_cmd(0, 1);
+    if (cmd_log[0][0].slot != SyncSlot || cmd_log[0][0].src.tile != tile_id
+        || cmd_log[0][0].handle != 48'h0001_0000_0040 || cmd_log[0][0].operand0 != 64'h5
+        || cmd_log[0][0].domain != cfg.core_domain[0]) begin
+      fail("sync command fields");
+    end
+    axi_read_issue(8'h01, page_addr(0, PG_SYNC_STATUS), 3, 1'b0);
+    stage(1, 48'h0001_0000_0080, 64'h7);
+    launch(1, OP_CAS, 1'b1, 3, 0, resp);
+    axi_read_issue(8'h02, page_addr(1, PG_SLOT_BUSY), 1, 1'b0);
+    axi_read_wait(8'h02, 1);
+    if (rbeats[1].size() != 0) fail("held read returned early");
+    if (rbeats[2][0] != 64'h8) fail("tag 3 of core 1 not busy");
+    void'(rbeats[2].pop_front());
+    void'(rresps[2].pop_front());
+    send_result(0, SyncSlot, OP_FETCH_ADD, ST_OK, 64'hab, 64'hcd);
+    axi_read_wait(8'h01, 3);
+    check_status(1, 1'b1, OP_FETCH_ADD, ST_OK, "held sync read");
+    if (rbeats[1].pop_front() != 64'hab || rbeats[1].pop_front() != 64'hcd) begin
+      fail("sync results");
+    end
+    rresps[1].delete();
+    axi_read_issue(8'h03, page_addr(0, PG_SYNC_STATUS), 1, 1'b0);
+    axi_read_wait(8'h03, 1);
+    check_status(3, 1'b0, OP_FETCH_ADD, ST_OK, "idle sync read");
+
+    // Busy slot and busy tag are refused and logged
+    errs = err_log.size();
+    launch(2, OP_FETCH_ADD, 1'b0, 0, 0, resp);
+    launch(2, OP_FETCH_ADD, 1'b0, 0, 0, resp);
+    if (resp != RESP_SLVERR) fail("busy sync slot accepted");
+    launch(1, OP_CAS, 1'b1, 3, 0, resp);
+    if (resp != RESP_SLVERR) fail("busy tag accepted");
+    repeat (2) @(posedge clk);
+    if (err_log.size() != errs + 2 || err_log[$].code != ERR_LAUNCH_BUSY) fail("busy not logged");
+
+    // Async completion frees its tag
+    send_result(1, 3, OP_CAS, ST_CAS_FAIL, 64'h99, 64'h0);
+    while (cpl_log.size() == 0) @(posedge clk);
+    if (cpl_log[0].dst.core != 1 || cpl_log[0].slot != 3 || cpl_log[0].status != ST_CAS_FAIL
+        || cpl_log[0].result0 != 64'h99)
+      fail("async completion");
+    launch(1, OP_CAS, 1'b1, 3, 0, resp);
+    if (resp != RESP_OKAY) fail("freed tag refused");
+    send_result(2, SyncSlot, OP_FETCH_ADD, ST_OK, 0, 0);
+    send_result(1, 3, OP_CAS, ST_OK, 0, 0);
+
+    // Privileged and undecoded pages
+    axi_write(page_addr(PrivPage, 12'h008), 64'h1, 1'b0, resp);
+    if (resp != RESP_SLVERR) fail("privileged write without AxPROT[0]");
+    axi_write(page_addr(PrivPage, 12'h008), 64'h1, 1'b1, resp);
+    if (resp != RESP_OKAY || reg_writes != 1) fail("privileged write not forwarded");
+    axi_read_issue(8'h04, page_addr(WindowPage, 12'h000), 1, 1'b0);
+    axi_read_wait(8'h04, 1);
+    if (rresps[4].pop_front() != RESP_SLVERR) fail("window read without AxPROT[0]");
+    axi_read_issue(8'h05, page_addr(12, 12'h000), 1, 1'b1);
+    axi_read_wait(8'h05, 1);
+    if (rresps[5].pop_front() != RESP_DECERR) fail("page 12 not DECERR");
+    axi_read_issue(8'h06, page_addr(3, PG_CQ_TAIL), 1, 1'b0);
+    axi_read_wait(8'h06, 1);
+    if (rbeats[6].pop_front() != 64'h3068 || reg_reads != 1) fail("CQ tail not forwarded");
+
+    // Buffer rights: core 1 (domain 1) has no write window, core 0 has one
+    stage(1, 48'h0001_0000_00c0, 64'(WindowBase + 48'h100));
+    launch(1, OP_DEQ, 1'b0, 0, 64, resp);
+    if (resp != RESP_SLVERR) fail("DEQ without write right accepted");
+    repeat (2) @(posedge clk);
+    if (err_log[$].code != ERR_LAUNCH_RIGHTS) fail("rights not logged");
+    stage(1, 48'h0001_0000_00c0, 64'(WindowLimit - 48'h10));
+    launch(1, OP_ENQ, 1'b1, 5, 64, resp);
+    if (resp != RESP_SLVERR) fail("ENQ past the window accepted");
+
+    // DEQ: expectation before the command, RESULT then expect_done
+    stage(0, 48'h0001_0000_0100, 64'(WindowBase + 48'h200));
+    launch(0, OP_DEQ, 1'b0, 0, 128, resp);
+    if (resp != RESP_OKAY) fail("DEQ refused");
+    wait_cmd(0, 2);
+    if (expect_log.size() != 1 || expect_cycle[0] >= cmd_cycle[0][1]
+        || expect_log[0].dst_addr != WindowBase + 48'h200 || expect_log[0].cancel) begin
+      fail("expectation not registered first");
+    end
+    axi_read_issue(8'h07, page_addr(0, PG_SYNC_STATUS), 1, 1'b0);
+    send_result(0, SyncSlot, OP_DEQ, ST_OK, 64'h1, 64'd64);
+    repeat (20) @(posedge clk);
+    if (rbeats[7].size() != 0) fail("DEQ completed before its data");
+    send_expect_done(0, SyncSlot, 1'b0);
+    axi_read_wait(8'h07, 1);
+    check_status(7, 1'b1, OP_DEQ, ST_OK, "DEQ result first");
+
+    // DEQ: expect_done first, with an error
+    launch(0, OP_DEQ, 1'b1, 2, 128, resp);
+    send_expect_done(0, 2, 1'b1);
+    repeat (5) @(posedge clk);
+    if (cpl_log.size() != 2) fail("DEQ completed before its result");
+    send_result(0, 2, OP_DEQ, ST_OK, 64'h1, 64'd64);
+    while (cpl_log.size() < 3) @(posedge clk);
+    if (cpl_log[2].status != ST_MEM_ERROR) fail("expect_done error not reported");
+
+    // DEQ: a refused RESULT cancels the expectation and completes
+    launch(0, OP_DEQ, 1'b1, 4, 128, resp);
+    send_result(0, 4, OP_DEQ, ST_EMPTY, 0, 0);
+    while (cpl_log.size() < 4) @(posedge clk);
+    if (cpl_log[3].status != ST_EMPTY || !expect_log[$].cancel || expect_log[$].slot != 4) begin
+      fail("cancel on a refused DEQ");
+    end
+
+    // Engine slot
+    eng_cmd_valid <= 1'b1;
+    eng_cmd <= cmd_log[0][0];
+    do @(posedge clk); while (!eng_cmd_ready);
+    eng_cmd_valid <= 1'b0;
+    send_result(EngineSlot, 1, OP_GRAPH_RECV, ST_OK, 64'h77, 0);
+    repeat (3) @(posedge clk);
+    if (cmd_log[EngineSlot].size() != 1 || eng_result_log.size() != 1
+        || eng_result_log[0].result0 != 64'h77)
+      fail("engine slot");
+
+    repeat (20) @(posedge clk);
+    if (failures == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

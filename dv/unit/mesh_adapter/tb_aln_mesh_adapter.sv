@@ -1,0 +1,561 @@
+// Two mesh adapters back to back through a link with random delay and credit backpressure
+module tb_aln_mesh_adapter;
+  import aln_pkg::*;
+
+  localparam int unsigned Sides = 2;
+  localparam int unsigned Streams = 2;
+  localparam int unsigned CmdsPerSlot = 40;
+  localparam int unsigned ResultsPerStream = 200;
+  localparam int unsigned GrantsPerSide = 200;
+  localparam int unsigned DataPerSide = 60;
+  localparam int unsigned BadPackets = 8;
+  localparam int unsigned Watchdog = 200000;
+  localparam int unsigned LaneWidth = $clog2(DataBytes);
+
+  logic                                    clk;
+  logic         [Sides-1:0]                rst_n;
+  aln_tile_t    [Sides-1:0]                tile_id;
+
+  logic         [Sides-1:0]                tx_valid;
+  aln_flit_t    [Sides-1:0]                tx_flit;
+  logic         [Sides-1:0][  VcCount-1:0] tx_credit;
+  logic         [Sides-1:0]                rx_valid;
+  aln_flit_t    [Sides-1:0]                rx_flit;
+  logic         [Sides-1:0][  VcCount-1:0] rx_credit;
+  logic         [Sides-1:0]                link_up;
+  logic         [Sides-1:0]                link_up_in;
+
+  logic         [Sides-1:0][CoreSlots-1:0] fe_cmd_valid;
+  aln_cmd_t     [Sides-1:0][CoreSlots-1:0] fe_cmd;
+  logic         [Sides-1:0][CoreSlots-1:0] fe_cmd_ready;
+  logic         [Sides-1:0]                fe_result_valid;
+  aln_result_t  [Sides-1:0]                fe_result;
+  logic         [Sides-1:0]                adm_cmd_valid;
+  aln_cmd_t     [Sides-1:0]                adm_cmd;
+  logic         [Sides-1:0]                adm_credit_valid;
+  aln_core_id_t [Sides-1:0]                adm_credit;
+  logic         [Sides-1:0]                adm_credit_ready;
+  logic         [Sides-1:0][  Streams-1:0] res_valid;
+  aln_result_t  [Sides-1:0][  Streams-1:0] res;
+  logic         [Sides-1:0][  Streams-1:0] res_ready;
+  logic [Sides-1:0] grant_tx_valid, grant_tx_ready;
+  aln_grant_t [Sides-1:0] grant_tx;
+  logic [Sides-1:0] grant_rx_valid, grant_rx_ready, eng_grant_valid, eng_grant_ready;
+  aln_grant_t [Sides-1:0] grant_rx, eng_grant;
+  logic [Sides-1:0] dtx_hdr_valid, dtx_hdr_ready, dtx_beat_valid, dtx_beat_ready;
+  aln_data_hdr_t  [Sides-1:0] dtx_hdr;
+  aln_data_beat_t [Sides-1:0] dtx_beat;
+  logic [Sides-1:0] drx_hdr_valid, drx_hdr_ready, drx_beat_valid, drx_beat_ready;
+  aln_data_hdr_t  [Sides-1:0] drx_hdr;
+  aln_data_beat_t [Sides-1:0] drx_beat;
+  logic           [Sides-1:0] err_valid;
+  aln_err_t       [Sides-1:0] err;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  for (genvar i = 0; i < Sides; i++) begin : gen_side
+    aln_mesh_adapter u_adapter (
+        .clk_i               (clk),
+        .rst_ni              (rst_n[i]),
+        .tile_id_i           (tile_id[i]),
+        .mesh_tx_valid_o     (tx_valid[i]),
+        .mesh_tx_flit_o      (tx_flit[i]),
+        .mesh_tx_credit_i    (tx_credit[i]),
+        .mesh_rx_valid_i     (rx_valid[i]),
+        .mesh_rx_flit_i      (rx_flit[i]),
+        .mesh_rx_credit_o    (rx_credit[i]),
+        .mesh_link_up_o      (link_up[i]),
+        .mesh_link_up_i      (link_up_in[i]),
+        .fe_cmd_valid_i      (fe_cmd_valid[i]),
+        .fe_cmd_i            (fe_cmd[i]),
+        .fe_cmd_ready_o      (fe_cmd_ready[i]),
+        .fe_result_valid_o   (fe_result_valid[i]),
+        .fe_result_o         (fe_result[i]),
+        .adm_cmd_valid_o     (adm_cmd_valid[i]),
+        .adm_cmd_o           (adm_cmd[i]),
+        .adm_credit_valid_i  (adm_credit_valid[i]),
+        .adm_credit_i        (adm_credit[i]),
+        .adm_credit_ready_o  (adm_credit_ready[i]),
+        .adm_result_valid_i  (res_valid[i][0]),
+        .adm_result_i        (res[i][0]),
+        .adm_result_ready_o  (res_ready[i][0]),
+        .ot_result_valid_i   (res_valid[i][1]),
+        .ot_result_i         (res[i][1]),
+        .ot_result_ready_o   (res_ready[i][1]),
+        .grant_tx_valid_i    (grant_tx_valid[i]),
+        .grant_tx_i          (grant_tx[i]),
+        .grant_tx_ready_o    (grant_tx_ready[i]),
+        .grant_rx_valid_o    (grant_rx_valid[i]),
+        .grant_rx_o          (grant_rx[i]),
+        .grant_rx_ready_i    (grant_rx_ready[i]),
+        .eng_grant_valid_o   (eng_grant_valid[i]),
+        .eng_grant_o         (eng_grant[i]),
+        .eng_grant_ready_i   (eng_grant_ready[i]),
+        .data_tx_hdr_valid_i (dtx_hdr_valid[i]),
+        .data_tx_hdr_i       (dtx_hdr[i]),
+        .data_tx_hdr_ready_o (dtx_hdr_ready[i]),
+        .data_tx_beat_valid_i(dtx_beat_valid[i]),
+        .data_tx_beat_i      (dtx_beat[i]),
+        .data_tx_beat_ready_o(dtx_beat_ready[i]),
+        .data_rx_hdr_valid_o (drx_hdr_valid[i]),
+        .data_rx_hdr_o       (drx_hdr[i]),
+        .data_rx_hdr_ready_i (drx_hdr_ready[i]),
+        .data_rx_beat_valid_o(drx_beat_valid[i]),
+        .data_rx_beat_o      (drx_beat[i]),
+        .data_rx_beat_ready_i(drx_beat_ready[i]),
+        .err_valid_o         (err_valid[i]),
+        .err_o               (err[i])
+    );
+  end
+
+  assign tile_id[0] = aln_tile_t'(0);
+  assign tile_id[1] = aln_tile_t'(Tiles - 1);
+
+  // Scoreboards, indexed by source side and destination side
+  aln_cmd_t    cmd_expect[Sides][Sides][CoreSlots][$];
+  aln_result_t result_expect[Sides][Streams][Sides][$];
+  aln_grant_t  grant_expect[Sides][Sides][2][$];
+  aln_data_hdr_t  data_hdr_expect[Sides][Sides][$];
+  aln_data_beat_t data_beat_expect[Sides][Sides][$];
+  aln_core_id_t credit_owed[Sides][$];
+
+  int unsigned cmds_sent[Sides][CoreSlots];
+  int unsigned results_sent[Sides][Streams];
+  int unsigned grants_sent[Sides];
+  int unsigned data_sent[Sides];
+  int unsigned received, errors_seen, bad_injected, failures;
+  int unsigned cycle;
+  int unsigned rx_data_src[Sides];
+  logic rx_data_busy[Sides];
+
+  aln_data_hdr_t tx_hdr_cur[Sides];
+  int unsigned tx_beats_left[Sides];
+  int unsigned tx_beat_idx[Sides];
+
+  // Link model state per direction: flits in flight and credits on their way back
+  aln_flit_t link_queue[Sides][$];
+  int unsigned credit_pending[Sides][VcCount];
+  int unsigned hold_percent;
+
+  function automatic int unsigned side_of(aln_tile_t tile);
+    return (tile == tile_id[0]) ? 0 : 1;
+  endfunction
+
+  function automatic aln_gaddr_t addr_on(int unsigned side);
+    aln_gaddr_t addr;
+    addr = {$urandom, $urandom};
+    addr[HomeTileLsb+:TileWidth] = tile_id[side];
+    addr[47:43] = '0;
+    return addr;
+  endfunction
+
+  function automatic aln_cmd_t random_cmd(int unsigned side, int unsigned slot);
+    aln_cmd_t cmd;
+    cmd = {
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom
+    };
+    cmd.opcode = aln_opcode_e'(6'h08);
+    cmd.handle = addr_on($urandom_range(1));
+    cmd.src.tile = tile_id[side];
+    cmd.src.core = 4'(slot);
+    return cmd;
+  endfunction
+
+  function automatic logic [DataBytes-1:0] strb_of(aln_data_hdr_t hdr, int unsigned beat);
+    logic [DataBytes-1:0] strb;
+    int unsigned last;
+    last = 32'(hdr.dst_addr[LaneWidth-1:0]) + 32'(hdr.bytes);
+    for (int b = 0; b < DataBytes; b++) begin
+      strb[b] = (beat * DataBytes + b >= 32'(hdr.dst_addr[LaneWidth-1:0]))
+                && (beat * DataBytes + b < last);
+    end
+    return strb;
+  endfunction
+
+  // Resets released apart, in an order set by the seed
+  int unsigned gap;
+  logic first_side;
+
+  initial begin
+    rst_n = '0;
+    gap = $urandom_range(2, 25);
+    first_side = $urandom_range(1);
+    hold_percent = $urandom_range(10, 60);
+    repeat (3) @(posedge clk);
+    rst_n[first_side] <= 1'b1;
+    repeat (gap) @(posedge clk);
+    rst_n[!first_side] <= 1'b1;
+  end
+
+  // The partner's link-up arrives a few cycles late
+  logic [Sides-1:0][3:0] link_up_delay;
+  logic [Sides-1:0] rsp_mid;
+
+  initial begin
+    link_up_delay = '0;
+    rsp_mid = '0;
+    rx_valid = '0;
+    tx_credit = '0;
+  end
+
+  always @(posedge clk) begin
+    for (int i = 0; i < Sides; i++) begin
+      link_up_delay[i] <= {link_up_delay[i][2:0], link_up[1-i]};
+      link_up_in[i] <= link_up_delay[i][3];
+    end
+  end
+
+  // Link: flits cross with random delay, credits return with random delay
+  always @(posedge clk) begin
+    for (int dir = 0; dir < Sides; dir++) begin
+      int unsigned dst;
+      dst = 1 - dir;
+      if (tx_valid[dir]) begin
+        link_queue[dir].push_back(tx_flit[dir]);
+      end
+      rx_valid[dst] <= 1'b0;
+      if (link_queue[dir].size() != 0 && $urandom_range(99) >= hold_percent) begin
+        aln_flit_t flit;
+        flit = link_queue[dir].pop_front();
+        rx_valid[dst] <= 1'b1;
+        rx_flit[dst]  <= flit;
+        if (flit.vc == VC_RSP) begin
+          rsp_mid[dir] <= !flit.last;
+        end
+      end else if (bad_injected < BadPackets && cycle > 200 && $urandom_range(
+              40
+          ) == 0 && credit_pending[dir][VC_RSP] != 0 && !rsp_mid[dir] && rst_n == '1) begin
+        aln_route_hdr_t route;
+        aln_flit_t flit;
+        route = '0;
+        route.flits = 9'd1;
+        route.msg = (bad_injected % 2 == 0) ? aln_msg_e'(3'd7) : MSG_CMD;
+        route.src_tile = tile_id[dir];
+        route.dst_tile = tile_id[dst];
+        flit.data = FlitWidth'(route);
+        flit.last = 1'b1;
+        flit.vc = VC_RSP;
+        // An injected packet spends a credit that the sender would otherwise get back
+        credit_pending[dir][VC_RSP]--;
+        bad_injected++;
+        rx_valid[dst] <= 1'b1;
+        rx_flit[dst]  <= flit;
+      end
+      for (int c = 0; c < VcCount; c++) begin
+        if (rx_credit[dst][c]) begin
+          credit_pending[dir][c]++;
+        end
+        tx_credit[dir][c] <= 1'b0;
+        if (credit_pending[dir][c] != 0 && $urandom_range(99) >= hold_percent) begin
+          tx_credit[dir][c] <= 1'b1;
+          credit_pending[dir][c]--;
+        end
+      end
+    end
+  end
+
+  // Traffic sources and sinks of each side
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int i = 0; i < Sides; i++) begin
+      if (!rst_n[i]) begin
+        fe_cmd_valid[i]     <= '0;
+        adm_credit_valid[i] <= 1'b0;
+        res_valid[i]        <= '0;
+        grant_tx_valid[i]   <= 1'b0;
+        dtx_hdr_valid[i]    <= 1'b0;
+        dtx_beat_valid[i]   <= 1'b0;
+        grant_rx_ready[i]   <= 1'b0;
+        eng_grant_ready[i]  <= 1'b0;
+        drx_hdr_ready[i]    <= 1'b0;
+        drx_beat_ready[i]   <= 1'b0;
+      end else begin
+        // Commands
+        for (int s = 0; s < CoreSlots; s++) begin
+          if (fe_cmd_valid[i][s] && fe_cmd_ready[i][s]) begin
+            cmd_expect[i][side_of(home_of(fe_cmd[i][s].handle))][s].push_back(fe_cmd[i][s]);
+            fe_cmd_valid[i][s] <= 1'b0;
+          end
+          if ((!fe_cmd_valid[i][s] || fe_cmd_ready[i][s]) && cmds_sent[i][s] < CmdsPerSlot
+              && $urandom_range(
+                  3
+              ) == 0) begin
+            fe_cmd_valid[i][s] <= 1'b1;
+            fe_cmd[i][s]       <= random_cmd(i, s);
+            cmds_sent[i][s]++;
+          end
+        end
+
+        // Admission: check arrivals and return their credits in random order
+        if (adm_cmd_valid[i]) begin
+          int unsigned src;
+          src = side_of(adm_cmd[i].src.tile);
+          if (cmd_expect[src][i][adm_cmd[i].src.core].size() == 0) begin
+            failures++;
+            $error("side %0d: unexpected command from %0d", i, src);
+          end else if (cmd_expect[src][i][adm_cmd[i].src.core].pop_front() != adm_cmd[i]) begin
+            failures++;
+            $error("side %0d: command mismatch from %0d slot %0d", i, src, adm_cmd[i].src.core);
+          end
+          received++;
+          credit_owed[i].push_back(adm_cmd[i].src);
+        end
+        if (adm_credit_valid[i] && adm_credit_ready[i]) begin
+          adm_credit_valid[i] <= 1'b0;
+        end
+        if ((!adm_credit_valid[i] || adm_credit_ready[i]) && credit_owed[i].size() != 0
+            && $urandom_range(
+                2
+            ) == 0) begin
+          int unsigned pick;
+          pick = $urandom_range(credit_owed[i].size() - 1);
+          adm_credit_valid[i] <= 1'b1;
+          adm_credit[i]       <= credit_owed[i][pick];
+          credit_owed[i].delete(pick);
+        end
+
+        // Results from admission and the ordering table
+        for (int t = 0; t < Streams; t++) begin
+          if (res_valid[i][t] && res_ready[i][t]) begin
+            result_expect[i][t][side_of(res[i][t].dst.tile)].push_back(res[i][t]);
+            res_valid[i][t] <= 1'b0;
+          end
+          if ((!res_valid[i][t] || res_ready[i][t]) && results_sent[i][t] < ResultsPerStream
+              && $urandom_range(
+                  3
+              ) == 0) begin
+            aln_result_t result;
+            result = {$urandom, $urandom, $urandom, $urandom, $urandom};
+            result.dst.tile = tile_id[$urandom_range(1)];
+            result.dst.core = 4'($urandom_range(CoreSlots - 1));
+            result.result0[63:56] = 8'(i * Streams + t);
+            res_valid[i][t] <= 1'b1;
+            res[i][t]       <= result;
+            results_sent[i][t]++;
+          end
+        end
+
+        // Grants sent by the mover
+        if (grant_tx_valid[i] && grant_tx_ready[i]) begin
+          int unsigned eng;
+          eng = 32'(32'(grant_tx[i].dst.core) == EngineSlot);
+          grant_expect[i][side_of(grant_tx[i].dst.tile)][eng].push_back(grant_tx[i]);
+          grant_tx_valid[i] <= 1'b0;
+        end
+        if ((!grant_tx_valid[i] || grant_tx_ready[i]) && grants_sent[i] < GrantsPerSide
+            && $urandom_range(
+                3
+            ) == 0) begin
+          aln_grant_t grant;
+          grant = {$urandom, $urandom, $urandom, $urandom, $urandom};
+          grant.dst.tile = tile_id[$urandom_range(1)];
+          grant.dst.core = 4'($urandom_range(CoreSlots - 1));
+          grant.xfer_id[8] = 1'(i);
+          grant_tx_valid[i] <= 1'b1;
+          grant_tx[i]       <= grant;
+          grants_sent[i]++;
+        end
+
+        // Data sent by the mover, header then beats
+        if (dtx_hdr_valid[i] && dtx_hdr_ready[i]) begin
+          dtx_hdr_valid[i] <= 1'b0;
+        end
+        if (dtx_beat_valid[i] && dtx_beat_ready[i]) begin
+          dtx_beat_valid[i] <= 1'b0;
+        end
+        if (!(dtx_hdr_valid[i] && !dtx_hdr_ready[i]) && !(dtx_beat_valid[i] && !dtx_beat_ready[i])
+            && $urandom_range(
+                1
+            ) == 0) begin
+          if (tx_beats_left[i] != 0) begin
+            aln_data_beat_t beat;
+            beat.data = {
+              $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+            };
+            beat.strb = strb_of(tx_hdr_cur[i], tx_beat_idx[i]);
+            beat.last = tx_beats_left[i] == 1;
+            dtx_beat_valid[i] <= 1'b1;
+            dtx_beat[i]       <= beat;
+            data_beat_expect[i][side_of(tx_hdr_cur[i].dst_tile)].push_back(beat);
+            tx_beats_left[i]--;
+            tx_beat_idx[i]++;
+          end else if (data_sent[i] < DataPerSide && !dtx_hdr_valid[i]) begin
+            aln_data_hdr_t hdr;
+            int unsigned   beats;
+            hdr = {$urandom, $urandom, $urandom};
+            hdr.dst_tile = tile_id[$urandom_range(1)];
+            hdr.bytes = ($urandom_range(7) == 0) ? 10'd0 : 10'($urandom_range(1, MaxChunkBytes));
+            hdr.xfer_id[8] = 1'(i);
+            beats = (32'(hdr.dst_addr[LaneWidth-1:0]) + 32'(hdr.bytes) + DataBytes - 1) / DataBytes;
+            dtx_hdr_valid[i] <= 1'b1;
+            dtx_hdr[i]       <= hdr;
+            tx_hdr_cur[i]    <= hdr;
+            tx_beats_left[i] <= beats;
+            tx_beat_idx[i]   <= 0;
+            data_hdr_expect[i][side_of(hdr.dst_tile)].push_back(hdr);
+            data_sent[i]++;
+          end
+        end
+
+        // Grant and data sinks with random backpressure
+        grant_rx_ready[i]  <= $urandom_range(2) != 0;
+        eng_grant_ready[i] <= $urandom_range(3) == 0;
+        drx_hdr_ready[i]   <= $urandom_range(2) != 0;
+        drx_beat_ready[i]  <= $urandom_range(3) != 0;
+      end
+    end
+  end
+
+  // Checkers at the receiving side
+  always @(posedge clk) begin
+    for (int i = 0; i < Sides; i++) begin
+      if (rst_n[i]) begin
+        if (fe_result_valid[i]) begin
+          int unsigned key, src, stream;
+          key = 32'(fe_result[i].result0[63:56]);
+          src = key / Streams;
+          stream = key % Streams;
+          if (result_expect[src][stream][i].size() == 0) begin
+            failures++;
+            $error("side %0d: unexpected result", i);
+          end else if (result_expect[src][stream][i].pop_front() != fe_result[i]) begin
+            failures++;
+            $error("side %0d: result mismatch from %0d stream %0d", i, src, stream);
+          end
+          received++;
+        end
+        if (grant_rx_valid[i] && grant_rx_ready[i]) begin
+          check_grant(i, grant_rx[i], 0);
+        end
+        if (eng_grant_valid[i] && eng_grant_ready[i]) begin
+          check_grant(i, eng_grant[i], 1);
+        end
+        if (drx_hdr_valid[i] && drx_hdr_ready[i]) begin
+          int unsigned src;
+          src = 32'(drx_hdr[i].xfer_id[8]);
+          if (rx_data_busy[i]) begin
+            failures++;
+            $error("side %0d: data header inside a packet", i);
+          end
+          if (data_hdr_expect[src][i].size() == 0) begin
+            failures++;
+            $error("side %0d: unexpected data header", i);
+          end else if (data_hdr_expect[src][i].pop_front() != drx_hdr[i]) begin
+            failures++;
+            $error("side %0d: data header mismatch from %0d", i, src);
+          end
+          rx_data_src[i]  = src;
+          rx_data_busy[i] = (32'(drx_hdr[i].dst_addr[LaneWidth-1:0]) + 32'(drx_hdr[i].bytes)) != 0;
+          received++;
+        end
+        if (drx_beat_valid[i] && drx_beat_ready[i]) begin
+          if (!rx_data_busy[i] || data_beat_expect[rx_data_src[i]][i].size() == 0) begin
+            failures++;
+            $error("side %0d: unexpected data beat", i);
+          end else if (data_beat_expect[rx_data_src[i]][i].pop_front() != drx_beat[i]) begin
+            failures++;
+            $error("side %0d: data beat mismatch from %0d", i, rx_data_src[i]);
+          end
+          if (drx_beat[i].last) begin
+            rx_data_busy[i] = 1'b0;
+          end
+        end
+        if (err_valid[i]) begin
+          if (err[i].code != ERR_BAD_PACKET) begin
+            failures++;
+            $error("side %0d: wrong error code", i);
+          end
+          errors_seen++;
+        end
+      end
+    end
+  end
+
+  task automatic check_grant(int unsigned side, aln_grant_t grant, int unsigned eng);
+    int unsigned src;
+    src = 32'(grant.xfer_id[8]);
+    if (grant_expect[src][side][eng].size() == 0) begin
+      failures++;
+      $error("side %0d: unexpected grant", side);
+    end else if (grant_expect[src][side][eng].pop_front() != grant) begin
+      failures++;
+      $error("side %0d: grant mismatch from %0d", side, src);
+    end
+    received++;
+  endtask
+
+  // End of test: every message delivered and every credit back home
+  function automatic int unsigned outstanding();
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < Sides; i++) begin
+      for (int j = 0; j < Sides; j++) begin
+        for (int s = 0; s < CoreSlots; s++) count += cmd_expect[i][j][s].size();
+        for (int t = 0; t < Streams; t++) count += result_expect[i][t][j].size();
+        count += grant_expect[i][j][0].size() + grant_expect[i][j][1].size();
+        count += data_hdr_expect[i][j].size() + data_beat_expect[i][j].size();
+      end
+      count += credit_owed[i].size() + 32'(adm_credit_valid[i]) + 32'(|fe_cmd_valid[i]);
+      count += 32'(|res_valid[i]) + 32'(grant_tx_valid[i]) + 32'(dtx_hdr_valid[i]);
+      count += tx_beats_left[i] + 32'(dtx_beat_valid[i]);
+    end
+    return count;
+  endfunction
+
+  initial begin
+    int unsigned idle;
+    idle = 0;
+    wait (rst_n == '1);
+    while (idle < 300) begin
+      @(posedge clk);
+      if (cycle > Watchdog) begin
+        $fatal(1, "watchdog: %0d messages outstanding", outstanding());
+      end
+      idle = (outstanding() == 0 && cycles_done()) ? idle + 1 : 0;
+    end
+    if (errors_seen != bad_injected) begin
+      failures++;
+      $error("bad packets: %0d injected, %0d logged", bad_injected, errors_seen);
+    end
+    if (bad_injected == 0) begin
+      failures++;
+      $error("no bad packet was injected");
+    end
+    if (gen_side[0].u_adapter.u_tx.link_credit_q != {VcCount{5'(RxBufferFlits)}}
+        || gen_side[1].u_adapter.u_tx.link_credit_q != {VcCount{5'(RxBufferFlits)}}) begin
+      failures++;
+      $error("link credits not all returned");
+    end
+    if (gen_side[0].u_adapter.u_tx.req_credit_q != '1
+        || gen_side[1].u_adapter.u_tx.req_credit_q != '1) begin
+      failures++;
+      $error("request credits not all returned");
+    end
+    $display("received %0d messages, %0d bad packets dropped, reset gap %0d", received,
+             errors_seen, gap);
+    if (failures == 0) begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+  function automatic logic cycles_done();
+    for (int i = 0; i < Sides; i++) begin
+      if (data_sent[i] < DataPerSide || grants_sent[i] < GrantsPerSide) return 1'b0;
+      for (int s = 0; s < CoreSlots; s++) if (cmds_sent[i][s] < CmdsPerSlot) return 1'b0;
+      for (int t = 0; t < Streams; t++) if (results_sent[i][t] < ResultsPerStream) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+endmodule

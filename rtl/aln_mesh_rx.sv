@@ -1,0 +1,528 @@
+// Mesh adapter receive side
+//
+// Incoming flits land in one buffer of RxBufferFlits per class and are reassembled per class, so
+// classes may interleave on the link. Request and response buffers are popped every cycle, because
+// their outputs always accept. A packet that fails a check is dropped up to its last flit and
+// logged, and nothing of it is delivered. Every popped flit returns one link credit, except that a
+// GRANT keeps the credits of its flits until it leaves the grant buffer.
+module aln_mesh_rx
+  import aln_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    input aln_tile_t tile_id_i,
+    input logic      link_ready_i,
+
+    // Link
+    input  logic                    mesh_rx_valid_i,
+    input  aln_flit_t               mesh_rx_flit_i,
+    output logic      [VcCount-1:0] mesh_rx_credit_o,
+
+    // Reassembled messages
+    output logic           cmd_valid_o,
+    output aln_cmd_t       cmd_o,
+    output logic           result_valid_o,
+    output aln_result_t    result_o,
+    output logic           credit_valid_o,
+    output aln_credit_t    credit_o,
+    output logic           grant_valid_o,
+    output aln_grant_t     grant_o,
+    input  logic           grant_ready_i,
+    output logic           data_hdr_valid_o,
+    output aln_data_hdr_t  data_hdr_o,
+    input  logic           data_hdr_ready_i,
+    output logic           data_beat_valid_o,
+    output aln_data_beat_t data_beat_o,
+    input  logic           data_beat_ready_i,
+
+    output logic     err_valid_o,
+    output aln_err_t err_o
+);
+
+  `include "aln_assert.svh"
+
+  localparam int unsigned CmdBits = $bits(aln_cmd_t);
+  localparam int unsigned ResultBits = $bits(aln_result_t);
+  localparam int unsigned GrantBits = $bits(aln_grant_t);
+  localparam int unsigned CreditBits = $bits(aln_credit_t);
+  localparam int unsigned DataHdrBits = $bits(aln_data_hdr_t);
+  localparam int unsigned CmdFlits = (MsgBodyLsb + CmdBits + FlitWidth - 1) / FlitWidth;
+  localparam int unsigned ResultFlits = (MsgBodyLsb + ResultBits + FlitWidth - 1) / FlitWidth;
+  localparam int unsigned GrantFlits = (MsgBodyLsb + GrantBits + FlitWidth - 1) / FlitWidth;
+  localparam int unsigned RspFlits = (ResultFlits > GrantFlits) ? ResultFlits : GrantFlits;
+  localparam int unsigned CmdPktBits = CmdFlits * FlitWidth;
+  localparam int unsigned RspPktBits = RspFlits * FlitWidth;
+  localparam int unsigned GrantDepth = RxBufferFlits / GrantFlits;
+  localparam int unsigned LaneWidth = $clog2(DataBytes);
+  localparam int unsigned RouteSrcLsb = TileWidth;
+  localparam int unsigned BeatCountWidth = 9;
+  localparam int unsigned LinkCreditWidth = $clog2(RxBufferFlits + 1);
+  localparam int unsigned FlitCountWidth = $clog2(CmdFlits + 1);
+  localparam int unsigned BufferWidth = FlitWidth + 1;
+  localparam int unsigned BufferCountWidth = $clog2(RxBufferFlits + 1);
+  localparam int unsigned GrantCountWidth = $clog2(GrantDepth + 1);
+
+  function automatic logic [BeatCountWidth-1:0] beat_count(logic [LaneWidth-1:0] lane,
+                                                           logic [ChunkLenWidth-1:0] bytes);
+    logic [BeatCountWidth+LaneWidth-1:0] span;
+    span = (BeatCountWidth + LaneWidth)'(lane) + (BeatCountWidth + LaneWidth)'(bytes)
+           + (BeatCountWidth + LaneWidth)'(DataBytes - 1);
+    return BeatCountWidth'(span >> LaneWidth);
+  endfunction
+
+  function automatic logic [FlitCountWidth-1:0] rsp_flits(aln_msg_e msg);
+    unique case (msg)
+      MSG_RESULT: return FlitCountWidth'(ResultFlits);
+      MSG_GRANT:  return FlitCountWidth'(GrantFlits);
+      MSG_CREDIT: return FlitCountWidth'(1);
+      default:    return '0;
+    endcase
+  endfunction
+
+  // Class buffers
+  logic [VcCount-1:0] buf_push, buf_pop, buf_full, buf_empty;
+  logic [VcCount-1:0][BufferWidth-1:0] buf_data;
+  logic [VcCount-1:0][BufferCountWidth-1:0] buf_count;
+  logic [VcCount-1:0][FlitWidth-1:0] head_data;
+  logic [VcCount-1:0] head_last;
+  aln_route_hdr_t [VcCount-1:0] head_route;
+  logic bad_vc, overrun;
+  aln_tile_t in_src_tile;
+
+  // Credit return
+  logic [VcCount-1:0][LinkCreditWidth-1:0] ret_d, ret_q;
+  logic [VcCount-1:0][2:0] ret_add;
+  logic [2:0] rsp_ret_add;
+  logic bulk_pop;
+  logic [VcCount-1:0] ret_pulse;
+
+  // Request class
+  logic [FlitCountWidth-1:0] req_idx_d, req_idx_q;
+  logic req_drop_d, req_drop_q;
+  aln_route_hdr_t req_route_d, req_route_q;
+  logic [CmdPktBits-1:0] req_asm_d, req_asm_q, req_pkt;
+  aln_cmd_t req_cmd;
+  logic req_bad;
+  logic cmd_valid_d, cmd_valid_q;
+  aln_cmd_t cmd_d, cmd_q;
+
+  // Response class
+  logic [FlitCountWidth-1:0] rsp_idx_d, rsp_idx_q;
+  logic rsp_drop_d, rsp_drop_q;
+  aln_route_hdr_t rsp_route_d, rsp_route_q;
+  aln_msg_e rsp_msg;
+  logic [FlitCountWidth-1:0] rsp_expect;
+  logic [RspPktBits-1:0] rsp_asm_d, rsp_asm_q, rsp_pkt;
+  logic [1:0] rsp_held_d, rsp_held_q;
+  aln_result_t rsp_result;
+  aln_grant_t rsp_grant;
+  aln_credit_t rsp_credit;
+  logic rsp_bad;
+  logic result_valid_d, result_valid_q;
+  aln_result_t result_d, result_q;
+  logic credit_valid_d, credit_valid_q;
+  aln_credit_t credit_d, credit_q;
+  logic grant_push, grant_full, grant_empty, grant_pop;
+  logic [GrantCountWidth-1:0] grant_count;
+
+  // Bulk class
+  logic [BeatCountWidth-1:0] bulk_left_d, bulk_left_q, head_beats;
+  logic bulk_drop_d, bulk_drop_q;
+  logic bulk_hdr_valid_d, bulk_hdr_valid_q;
+  aln_data_hdr_t bulk_hdr_d, bulk_hdr_q, head_hdr;
+  logic bulk_first_d, bulk_first_q;
+  logic [DataBytes-1:0] first_strb_d, first_strb_q, last_strb_d, last_strb_q;
+  logic [LaneWidth-1:0] head_end_lane;
+  logic bulk_bad, bulk_frame_bad;
+  aln_tile_t bulk_src_d, bulk_src_q;
+
+  logic err_valid_d, err_valid_q;
+  aln_err_t err_d, err_q;
+
+  // Class buffers
+  assign bad_vc = mesh_rx_valid_i && mesh_rx_flit_i.vc == 2'd3;
+
+  for (genvar c = 0; c < VcCount; c++) begin : gen_buffer
+    assign buf_push[c] = mesh_rx_valid_i && mesh_rx_flit_i.vc == aln_vc_e'(c) && !buf_full[c];
+
+    aln_fifo #(
+        .Width(BufferWidth),
+        .Depth(RxBufferFlits)
+    ) u_buffer (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (buf_push[c]),
+        .data_i ({mesh_rx_flit_i.last, mesh_rx_flit_i.data}),
+        .full_o (buf_full[c]),
+        .pop_i  (buf_pop[c]),
+        .data_o (buf_data[c]),
+        .empty_o(buf_empty[c]),
+        .count_o(buf_count[c])
+    );
+
+    assign head_data[c]  = buf_data[c][FlitWidth-1:0];
+    assign head_last[c]  = buf_data[c][FlitWidth];
+    assign head_route[c] = aln_route_hdr_t'(head_data[c][RouteHdrWidth-1:0]);
+  end
+
+  assign in_src_tile = mesh_rx_flit_i.data[RouteSrcLsb+:TileWidth];
+  assign overrun = mesh_rx_valid_i && !bad_vc && buf_full[mesh_rx_flit_i.vc];
+
+  // Commands
+  assign buf_pop[VC_REQ] = !buf_empty[VC_REQ];
+
+  always_comb begin
+    req_pkt = req_asm_q;
+    req_pkt[req_idx_q*FlitWidth+:FlitWidth] = head_data[VC_REQ];
+  end
+
+  assign req_cmd = aln_cmd_t'(req_pkt[MsgBodyLsb+:CmdBits]);
+
+  always_comb begin
+    req_idx_d   = req_idx_q;
+    req_drop_d  = req_drop_q;
+    req_route_d = req_route_q;
+    req_asm_d   = req_asm_q;
+    req_bad     = 1'b0;
+    cmd_valid_d = 1'b0;
+    cmd_d       = req_cmd;
+
+    if (buf_pop[VC_REQ]) begin
+      req_asm_d = req_pkt;
+      if (req_drop_q) begin
+        req_drop_d = !head_last[VC_REQ];
+      end else if (req_idx_q == '0) begin
+        req_route_d = head_route[VC_REQ];
+        if (head_route[VC_REQ].msg != MSG_CMD || head_route[VC_REQ].dst_tile != tile_id_i
+            || head_route[VC_REQ].flits != 9'(CmdFlits) || head_last[VC_REQ]) begin
+          req_bad    = 1'b1;
+          req_drop_d = !head_last[VC_REQ];
+        end else begin
+          req_idx_d = FlitCountWidth'(1);
+        end
+      end else if (req_idx_q == FlitCountWidth'(CmdFlits - 1)) begin
+        req_idx_d = '0;
+        if (!head_last[VC_REQ]) begin
+          req_bad    = 1'b1;
+          req_drop_d = 1'b1;
+        end else if (req_cmd.src.tile != req_route_q.src_tile
+                     || 32'(req_cmd.src.core) >= CoreSlots) begin
+          req_bad = 1'b1;
+        end else begin
+          cmd_valid_d = 1'b1;
+        end
+      end else begin
+        req_idx_d = req_idx_q + 1'b1;
+        if (head_last[VC_REQ]) begin
+          req_bad   = 1'b1;
+          req_idx_d = '0;
+        end
+      end
+    end
+  end
+
+  // Results, credits and grants
+  assign buf_pop[VC_RSP] = !buf_empty[VC_RSP];
+  assign rsp_msg    = (rsp_idx_q == '0) ? head_route[VC_RSP].msg : rsp_route_q.msg;
+  assign rsp_expect = rsp_flits(rsp_msg);
+
+  always_comb begin
+    rsp_pkt = rsp_asm_q;
+    rsp_pkt[rsp_idx_q*FlitWidth+:FlitWidth] = head_data[VC_RSP];
+  end
+
+  assign rsp_result = aln_result_t'(rsp_pkt[MsgBodyLsb+:ResultBits]);
+  assign rsp_grant  = aln_grant_t'(rsp_pkt[MsgBodyLsb+:GrantBits]);
+  assign rsp_credit = aln_credit_t'(rsp_pkt[MsgBodyLsb+:CreditBits]);
+
+  always_comb begin
+    rsp_idx_d      = rsp_idx_q;
+    rsp_drop_d     = rsp_drop_q;
+    rsp_route_d    = rsp_route_q;
+    rsp_asm_d      = rsp_asm_q;
+    rsp_held_d     = rsp_held_q;
+    rsp_bad        = 1'b0;
+    result_valid_d = 1'b0;
+    result_d       = rsp_result;
+    credit_valid_d = 1'b0;
+    credit_d       = rsp_credit;
+    grant_push     = 1'b0;
+    rsp_ret_add    = '0;
+
+    if (buf_pop[VC_RSP]) begin
+      rsp_asm_d = rsp_pkt;
+      if (rsp_drop_q) begin
+        rsp_drop_d  = !head_last[VC_RSP];
+        rsp_ret_add = 3'd1;
+      end else begin
+        if (rsp_idx_q == '0) begin
+          rsp_route_d = head_route[VC_RSP];
+        end
+        if (rsp_idx_q == '0 && (rsp_expect == '0 || head_route[VC_RSP].dst_tile != tile_id_i
+                                || head_route[VC_RSP].flits != 9'(rsp_expect))) begin
+          rsp_bad     = 1'b1;
+          rsp_drop_d  = !head_last[VC_RSP];
+          rsp_ret_add = 3'd1;
+        end else if (rsp_idx_q == rsp_expect - 1'b1) begin
+          rsp_idx_d  = '0;
+          rsp_held_d = '0;
+          if (!head_last[VC_RSP]) begin
+            rsp_bad    = 1'b1;
+            rsp_drop_d = 1'b1;
+          end else begin
+            unique case (rsp_msg)
+              MSG_RESULT: begin
+                rsp_bad = rsp_result.dst.tile != tile_id_i || 32'(rsp_result.dst.core) >= CoreSlots;
+                result_valid_d = !rsp_bad;
+              end
+              MSG_CREDIT: begin
+                rsp_bad        = rsp_credit.tile != rsp_route_d.src_tile;
+                credit_valid_d = !rsp_bad;
+              end
+              default: begin
+                rsp_bad    = rsp_grant.dst.tile != tile_id_i;
+                grant_push = !rsp_bad;
+              end
+            endcase
+          end
+          // A grant's credits stay with it in the grant buffer
+          if (!grant_push) begin
+            rsp_ret_add = 3'(rsp_held_q) + 3'd1;
+          end
+        end else begin
+          rsp_idx_d = rsp_idx_q + 1'b1;
+          if (head_last[VC_RSP]) begin
+            rsp_bad     = 1'b1;
+            rsp_idx_d   = '0;
+            rsp_held_d  = '0;
+            rsp_ret_add = 3'(rsp_held_q) + 3'd1;
+          end else if (rsp_msg == MSG_GRANT) begin
+            rsp_held_d = rsp_held_q + 1'b1;
+          end else begin
+            rsp_ret_add = 3'd1;
+          end
+        end
+      end
+    end
+
+    if (grant_pop) begin
+      rsp_ret_add = rsp_ret_add + 3'(GrantFlits);
+    end
+  end
+
+  // The partner never holds more credits than this buffer has room for grants
+  aln_fifo #(
+      .Width($bits(aln_grant_t)),
+      .Depth(GrantDepth)
+  ) u_grant_buffer (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (grant_push),
+      .data_i (rsp_grant),
+      .full_o (grant_full),
+      .pop_i  (grant_pop),
+      .data_o (grant_o),
+      .empty_o(grant_empty),
+      .count_o(grant_count)
+  );
+
+  assign grant_valid_o = !grant_empty;
+  assign grant_pop = grant_valid_o && grant_ready_i;
+
+  // Data
+  assign head_hdr = aln_data_hdr_t'(head_data[VC_BULK][MsgBodyLsb+:DataHdrBits]);
+  assign head_beats = beat_count(head_hdr.dst_addr[LaneWidth-1:0], head_hdr.bytes);
+  assign head_end_lane = head_hdr.dst_addr[LaneWidth-1:0] + LaneWidth'(head_hdr.bytes) - 1'b1;
+
+  assign data_hdr_valid_o = bulk_hdr_valid_q;
+  assign data_hdr_o = bulk_hdr_q;
+  assign data_beat_valid_o = !bulk_drop_q && !bulk_hdr_valid_q && bulk_left_q != '0
+                             && !buf_empty[VC_BULK];
+  assign data_beat_o.data = head_data[VC_BULK];
+  assign data_beat_o.last = bulk_left_q == BeatCountWidth'(1);
+  assign data_beat_o.strb  = (bulk_first_q ? first_strb_q : '1)
+                             & ((bulk_left_q == BeatCountWidth'(1)) ? last_strb_q : '1);
+
+  always_comb begin
+    bulk_left_d      = bulk_left_q;
+    bulk_drop_d      = bulk_drop_q;
+    bulk_hdr_valid_d = bulk_hdr_valid_q;
+    bulk_hdr_d       = bulk_hdr_q;
+    bulk_first_d     = bulk_first_q;
+    bulk_src_d       = bulk_src_q;
+    first_strb_d     = first_strb_q;
+    last_strb_d      = last_strb_q;
+    bulk_bad         = 1'b0;
+    bulk_frame_bad   = 1'b0;
+    bulk_pop         = 1'b0;
+
+    if (bulk_hdr_valid_q) begin
+      if (data_hdr_ready_i) begin
+        bulk_hdr_valid_d = 1'b0;
+      end
+    end else if (bulk_drop_q) begin
+      bulk_pop = !buf_empty[VC_BULK];
+      if (bulk_pop && head_last[VC_BULK]) begin
+        bulk_drop_d = 1'b0;
+      end
+    end else if (bulk_left_q != '0) begin
+      bulk_pop = data_beat_valid_o && data_beat_ready_i;
+      if (bulk_pop) begin
+        bulk_left_d = bulk_left_q - 1'b1;
+        bulk_first_d = 1'b0;
+        // Framing follows the header's count. A last flag that disagrees is only logged, because
+        // the earlier beats have already been handed on.
+        bulk_frame_bad = head_last[VC_BULK] != (bulk_left_q == BeatCountWidth'(1));
+        if (bulk_frame_bad && !head_last[VC_BULK] && bulk_left_q == BeatCountWidth'(1)) begin
+          bulk_drop_d = 1'b1;
+        end
+      end
+    end else if (!buf_empty[VC_BULK]) begin
+      bulk_pop   = 1'b1;
+      bulk_src_d = head_route[VC_BULK].src_tile;
+      if (head_route[VC_BULK].msg != MSG_DATA || head_route[VC_BULK].dst_tile != tile_id_i
+          || head_hdr.dst_tile != tile_id_i
+          || head_route[VC_BULK].flits != 9'(head_beats) + 9'd1
+          || head_last[VC_BULK] != (head_beats == '0)) begin
+        bulk_bad    = 1'b1;
+        bulk_drop_d = !head_last[VC_BULK];
+      end else begin
+        bulk_hdr_valid_d = 1'b1;
+        bulk_hdr_d       = head_hdr;
+        bulk_left_d      = head_beats;
+        bulk_first_d     = 1'b1;
+        first_strb_d     = {DataBytes{1'b1}} << head_hdr.dst_addr[LaneWidth-1:0];
+        last_strb_d      = {DataBytes{1'b1}} >> (LaneWidth'(DataBytes - 1) - head_end_lane);
+      end
+    end
+  end
+
+  // Credit return, starting with the full buffer once the partner is up
+  assign buf_pop[VC_BULK] = bulk_pop;
+  assign ret_add[VC_REQ]  = 3'(buf_pop[VC_REQ]);
+  assign ret_add[VC_RSP]  = rsp_ret_add;
+  assign ret_add[VC_BULK] = 3'(bulk_pop);
+
+  for (genvar c = 0; c < VcCount; c++) begin : gen_return
+    assign ret_pulse[c] = link_ready_i && ret_q[c] != '0;
+    assign ret_d[c]     = ret_q[c] + LinkCreditWidth'(ret_add[c]) - LinkCreditWidth'(ret_pulse[c]);
+  end
+
+  assign mesh_rx_credit_o = ret_pulse;
+
+  // Error log, one record per cycle
+  always_comb begin
+    err_valid_d = 1'b1;
+    err_d       = '0;
+    err_d.code  = ERR_BAD_PACKET;
+    if (req_bad) begin
+      err_d.src.tile = req_route_d.src_tile;
+      err_d.opcode   = req_cmd.opcode;
+      err_d.addr     = req_cmd.handle;
+    end else if (rsp_bad) begin
+      err_d.src.tile = rsp_route_d.src_tile;
+    end else if (bulk_bad || bulk_frame_bad) begin
+      err_d.src.tile = bulk_src_d;
+      err_d.addr     = bulk_bad ? head_hdr.dst_addr : bulk_hdr_q.dst_addr;
+    end else if (bad_vc || overrun) begin
+      err_d.src.tile = in_src_tile;
+    end else begin
+      err_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_q            <= {VcCount{LinkCreditWidth'(RxBufferFlits)}};
+      req_idx_q        <= '0;
+      req_drop_q       <= 1'b0;
+      rsp_idx_q        <= '0;
+      rsp_drop_q       <= 1'b0;
+      rsp_held_q       <= '0;
+      cmd_valid_q      <= 1'b0;
+      result_valid_q   <= 1'b0;
+      credit_valid_q   <= 1'b0;
+      bulk_left_q      <= '0;
+      bulk_drop_q      <= 1'b0;
+      bulk_hdr_valid_q <= 1'b0;
+      bulk_first_q     <= 1'b0;
+      err_valid_q      <= 1'b0;
+    end else begin
+      ret_q            <= ret_d;
+      req_idx_q        <= req_idx_d;
+      req_drop_q       <= req_drop_d;
+      rsp_idx_q        <= rsp_idx_d;
+      rsp_drop_q       <= rsp_drop_d;
+      rsp_held_q       <= rsp_held_d;
+      cmd_valid_q      <= cmd_valid_d;
+      result_valid_q   <= result_valid_d;
+      credit_valid_q   <= credit_valid_d;
+      bulk_left_q      <= bulk_left_d;
+      bulk_drop_q      <= bulk_drop_d;
+      bulk_hdr_valid_q <= bulk_hdr_valid_d;
+      bulk_first_q     <= bulk_first_d;
+      err_valid_q      <= err_valid_d;
+    end
+  end
+
+  // Message payloads are not reset
+  always_ff @(posedge clk_i) begin
+    req_route_q  <= req_route_d;
+    req_asm_q    <= req_asm_d;
+    cmd_q        <= cmd_d;
+    rsp_route_q  <= rsp_route_d;
+    rsp_asm_q    <= rsp_asm_d;
+    result_q     <= result_d;
+    credit_q     <= credit_d;
+    bulk_hdr_q   <= bulk_hdr_d;
+    bulk_src_q   <= bulk_src_d;
+    first_strb_q <= first_strb_d;
+    last_strb_q  <= last_strb_d;
+    err_q        <= err_d;
+  end
+
+  assign cmd_valid_o    = cmd_valid_q;
+  assign cmd_o          = cmd_q;
+  assign result_valid_o = result_valid_q;
+  assign result_o       = result_q;
+  assign credit_valid_o = credit_valid_q;
+  assign credit_o       = credit_q;
+  assign err_valid_o    = err_valid_q;
+  assign err_o          = err_q;
+
+  // Assertions
+  for (genvar c = 0; c < VcCount; c++) begin : gen_return_assert
+    `ALN_ASSERT(ReturnRange_A, ret_q[c] <= LinkCreditWidth'(RxBufferFlits))
+    `ALN_ASSERT(BufferAndReturnBound_A, 32'(buf_count[c]) + 32'(ret_q[c]) <= RxBufferFlits)
+    `ALN_ASSERT(ReturnNoOverflow_A,
+                32'(ret_q[c]) + 32'(ret_add[c]) - 32'(ret_pulse[c]) <= RxBufferFlits)
+    `ALN_ASSERT(BufferNoOverrun_A,
+                mesh_rx_valid_i && mesh_rx_flit_i.vc == aln_vc_e'(c) |-> !buf_full[c])
+  end
+
+  `ALN_ASSERT(GrantBufferNoOverflow_A, grant_push |-> !grant_full)
+  `ALN_ASSERT(GrantHeldBound_A, 32'(rsp_held_q) < GrantFlits)
+  `ALN_ASSERT(
+      RspCreditConserved_A,
+      32'(buf_count[VC_RSP]) + 32'(rsp_held_q) + 32'(grant_count) * GrantFlits + 32'(ret_q[VC_RSP]) <= RxBufferFlits)
+  `ALN_ASSERT(NoBadVc_A, !bad_vc)
+  `ALN_ASSERT_STABLE(DataHdrStable_A, data_hdr_valid_o, data_hdr_ready_i, data_hdr_o)
+  `ALN_ASSERT_STABLE(DataBeatStable_A, data_beat_valid_o, data_beat_ready_i, data_beat_o)
+  `ALN_ASSERT_STABLE(GrantStable_A, grant_valid_o, grant_ready_i, grant_o)
+  `ALN_COVER(GrantBufferFull_C, grant_full)
+  `ALN_COVER(BadPacket_C, err_valid_q)
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      for (int c = 0; c < VcCount; c++) begin
+        assert (ret_q[c] <= LinkCreditWidth'(RxBufferFlits));
+      end
+      assert (!grant_push || !grant_full);
+      assert (32'(buf_count[VC_RSP]) + 32'(rsp_held_q) + 32'(grant_count) * GrantFlits
+              + 32'(ret_q[VC_RSP]) <= RxBufferFlits);
+    end
+  end
+`endif
+
+endmodule
