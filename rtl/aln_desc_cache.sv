@@ -1,0 +1,876 @@
+// Descriptor cache: 4-way write-back cache of handle lines
+//
+// A dispatch looks up the tags (flops) in the first stage and decides in the second. A line held
+// in a forwarding entry or in the spare line buffer leaves for the execute units from the second
+// stage, a bank hit reads the way's own SRAM bank and leaves one cycle later, and a miss moves
+// to a miss register that evicts, fills and replays it. Line writes from the execute units land
+// in the forwarding entries and drain to their bank ahead of every read of that bank. A miss
+// that finds every miss register busy waits in the miss queue, so hits behind it keep flowing.
+module aln_desc_cache
+  import aln_pkg::*;
+  import aln_desc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic    disp_valid_i,
+    input  aln_op_t disp_i,
+    output logic    disp_ready_o,
+
+    input logic       idle_valid_i,
+    input aln_gaddr_t idle_handle_i,
+
+    output logic [MissRegs-1:0]                 hold_valid_o,
+    output logic [MissRegs-1:0][DcSetWidth-1:0] hold_set_o,
+
+    output logic      exec_valid_o,
+    output aln_exec_t exec_o,
+    input  logic      exec_ready_i,
+
+    input logic      atomic_done_valid_i,
+    input aln_done_t atomic_done_i,
+    input logic      queue_done_valid_i,
+    input aln_done_t queue_done_i,
+
+    output logic      done_valid_o,
+    output aln_done_t done_o,
+
+    output logic           mem_req_valid_o,
+    output aln_mem_req_t   mem_req_o,
+    input  logic           mem_req_ready_i,
+    output logic           mem_wdata_valid_o,
+    output aln_mem_wdata_t mem_wdata_o,
+    input  logic           mem_wdata_ready_i,
+    input  logic           mem_rsp_valid_i,
+    input  aln_mem_rsp_t   mem_rsp_i,
+    output logic           mem_rsp_ready_o,
+
+    output logic     err_valid_o,
+    output aln_err_t err_o
+);
+
+  `include "aln_assert.svh"
+
+  logic replay_valid;
+  logic replay_push;
+  logic [DcSets-1:0][DcWays-1:0] tag_valid_q;
+  logic [DcSets-1:0][DcWays-1:0] tag_dirty_q;
+  logic [DcSets-1:0][DcWays-1:0] tag_faulted_q;
+  logic [DcSets-1:0][DcWays-1:0] tag_wb_q;
+  tag_t [DcSets-1:0][DcWays-1:0] tag_handle_q;
+  logic ex_valid_q;
+  logic ex_dirty_q;
+  logic ex_faulted_q;
+  logic ex_pinned_q;
+  logic ex_wb_q;
+  tag_t ex_handle_q;
+  aln_line_t ex_line_q;
+  loc_t [OtEntries-1:0] ent_loc_q;
+  logic [ForwardEntries-1:0] fwd_valid_q;
+  logic [ForwardEntries-1:0] fwd_pend_q;
+  tag_t [ForwardEntries-1:0] fwd_handle_q;
+  loc_t [ForwardEntries-1:0] fwd_loc_q;
+  aln_line_t [ForwardEntries-1:0] fwd_line_q;
+  logic s1_valid_q;
+  aln_op_t s1_op_q;
+  logic [DcSetWidth-1:0] s1_set_q;
+  logic s2_valid_q;
+  aln_op_t s2_op_q;
+  logic [DcSetWidth-1:0] s2_set_q;
+  logic [DcWays-1:0] s2_row_valid_q;
+  tag_t [DcWays-1:0] s2_row_handle_q;
+  logic [ForwardEntries-1:0] s2_fwd_q;
+  logic s2_ex_hit_q;
+  logic s3_valid_q;
+  aln_op_t s3_op_q;
+  logic [WayWidth-1:0] s3_way_q;
+  logic s3_faulted_q;
+  logic s3_have_q;
+  aln_line_t s3_line_q;
+  miss_state_e [MissRegs-1:0] miss_state_q;
+  aln_op_t [MissRegs-1:0] miss_op_q;
+  logic [MissRegs-1:0][DcSetWidth-1:0] miss_set_q;
+  loc_t [MissRegs-1:0] miss_loc_q;
+  logic [MissRegs-1:0] miss_hold_q;
+  logic victim_block_q;
+  desc_state_e desc_state_q;
+  snap_state_e snap_state_q;
+  wb_ctx_t snap_ctx_q;
+  aln_maddr_t snap_addr_q;
+  aln_line_t snap_line_q;
+  logic s1_adv;
+  logic s1_load;
+  logic s2_adv;
+  logic s3_push;
+  aln_op_t s1_in_op;
+  logic [ForwardEntries-1:0] s1_fwd_match;
+  logic s1_ex_match;
+  logic [DcWays-1:0] s2_hit_way;
+  logic s2_hit;
+  logic s2_cached;
+  logic s2_faulted;
+  logic s2_fwd_hit;
+  logic [WayWidth-1:0] s2_way;
+  loc_t s2_loc;
+  logic s2_is_desc;
+  logic s2_is_line;
+  logic s2_push_req;
+  logic s2_push_ok;
+  logic s2_read_req;
+  logic s2_read_ok;
+  logic s2_miss_ok;
+  logic s2_desc_ok;
+  aln_line_t s2_line;
+  logic [MissIdxWidth-1:0] miss_free_idx;
+  logic miss_free_any;
+  logic s2_miss;
+  logic s2_miss_direct;
+  logic miss_queue_push;
+  logic miss_queue_pop;
+  logic miss_queue_full;
+  logic miss_queue_empty;
+  aln_op_t miss_queue_op;
+  logic [MissQueueCountWidth-1:0] miss_queue_count;
+  logic miss_load;
+  aln_op_t miss_load_op;
+  logic write_credit;
+  logic exec_push;
+  logic exec_full;
+  logic exec_empty;
+  aln_exec_t exec_in;
+  logic [1:0] exec_count;
+  logic exec_count_unused;
+  logic [DcWays-1:0] bank_req;
+  logic [DcWays-1:0] bank_we;
+  logic [DcWays-1:0][DcSetWidth-1:0] bank_addr;
+  aln_line_t [DcWays-1:0] bank_wdata;
+  aln_line_t [DcWays-1:0] bank_rdata;
+  logic [DcWays-1:0] drain_way;
+  logic [DcWays-1:0][FwdIdxWidth-1:0] drain_idx;
+  logic drain_extra;
+  logic [FwdIdxWidth-1:0] drain_extra_idx;
+  logic [DoneSources-1:0] write_valid;
+  logic [DoneSources-1:0] fault_valid;
+  loc_t [DoneSources-1:0] write_loc;
+  logic [ForwardEntries-1:0] fwd_new;
+  logic [MissIdxWidth-1:0] victim_miss;
+  logic [DcSetWidth-1:0] victim_set;
+  logic victim_reserve;
+  logic victim_writeback;
+  logic victim_extra;
+  logic victim_hold;
+  logic [WayWidth-1:0] victim_way;
+  logic install_any;
+  logic install_go;
+  logic [MissIdxWidth-1:0] install_idx;
+  loc_t install_loc;
+  logic [MissIdxWidth-1:0] replay_idx;
+  logic error_any;
+  logic [MissIdxWidth-1:0] error_idx;
+  logic error_grant;
+  logic fill_req_valid;
+  logic fill_req_ready;
+  logic [MissIdxWidth-1:0] fill_req_idx;
+  logic fill_done_valid;
+  logic fill_done_error;
+  logic [MissIdxWidth-1:0] fill_done_idx;
+  aln_line_t [MissRegs-1:0] fill_line;
+  logic wb_req_valid;
+  logic wb_req_ready;
+  logic wb_rsp_valid;
+  logic wb_rsp_error;
+  logic [CtxWidth-1:0] wb_rsp_ctx_bits;
+  wb_ctx_t wb_rsp_ctx;
+  aln_maddr_t wb_rsp_addr;
+  logic job_desc;
+  logic job_sweep;
+  logic job_extra;
+  logic job_victim;
+  logic job_take;
+  loc_t job_loc;
+  logic snap_pend;
+  logic snap_read_go;
+  logic pin_valid;
+  loc_t pin_loc;
+  logic drop_valid;
+  loc_t drop_loc;
+  logic unresv_valid;
+  loc_t unresv_loc;
+  logic snap_clear;
+  logic ex_free;
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage 1: tag row and forwarding match
+
+  always_comb begin
+    replay_idx = '0;
+    for (int m = MissRegs - 1; m >= 0; m--) begin
+      if (miss_state_q[m] == MISS_REPLAY) begin
+        replay_idx = MissIdxWidth'(m);
+      end
+    end
+  end
+
+  always_comb begin
+    replay_valid = 1'b0;
+    for (int m = 0; m < MissRegs; m++) begin
+      replay_valid |= (miss_state_q[m] == MISS_REPLAY);
+    end
+  end
+
+  assign s1_adv = s1_valid_q && (!s2_valid_q || s2_adv);
+  assign disp_ready_o = (!s1_valid_q || s1_adv) && !victim_block_q;
+  assign s1_load = (!s1_valid_q || s1_adv) && disp_valid_i && !victim_block_q;
+  assign s1_in_op = disp_i;
+
+  // A forwarding entry that is being replaced this cycle no longer matches
+  always_comb begin
+    for (int i = 0; i < ForwardEntries; i++) begin
+      s1_fwd_match[i] = fwd_valid_q[i] && fwd_handle_q[i] == tag_of(s1_op_q.cmd.handle) &&
+          !fwd_new[i];
+    end
+  end
+
+  assign s1_ex_match = ex_valid_q && ex_handle_q == tag_of(s1_op_q.cmd.handle);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_op_q    <= '0;
+      s1_set_q   <= '0;
+    end else begin
+      if (s1_load) begin
+        s1_valid_q <= 1'b1;
+        s1_op_q    <= s1_in_op;
+        s1_set_q   <= dc_set_of(s1_in_op.cmd.handle);
+      end else if (s1_adv) begin
+        s1_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage 2: hit decision
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q      <= 1'b0;
+      s2_op_q         <= '0;
+      s2_set_q        <= '0;
+      s2_row_valid_q  <= '0;
+      s2_row_handle_q <= '0;
+      s2_fwd_q        <= '0;
+      s2_ex_hit_q     <= 1'b0;
+    end else begin
+      if (s1_adv) begin
+        s2_valid_q      <= 1'b1;
+        s2_op_q         <= s1_op_q;
+        s2_set_q        <= s1_set_q;
+        s2_row_valid_q  <= tag_valid_q[s1_set_q];
+        s2_row_handle_q <= tag_handle_q[s1_set_q];
+        s2_fwd_q        <= s1_fwd_match;
+        s2_ex_hit_q     <= s1_ex_match;
+      end else if (s2_adv) begin
+        s2_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < DcWays; w++) begin
+      s2_hit_way[w] = s2_row_valid_q[w] && s2_row_handle_q[w] == tag_of(s2_op_q.cmd.handle);
+    end
+    s2_way = '0;
+    for (int w = DcWays - 1; w >= 0; w--) begin
+      if (s2_hit_way[w]) begin
+        s2_way = WayWidth'(w);
+      end
+    end
+  end
+
+  assign s2_hit = |s2_hit_way;
+  assign s2_cached = s2_hit || s2_ex_hit_q;
+  assign s2_fwd_hit = |s2_fwd_q;
+  assign s2_loc = '{extra: s2_ex_hit_q, set: s2_set_q, way: s2_way};
+  assign s2_faulted = s2_ex_hit_q ? ex_faulted_q : tag_faulted_q[s2_set_q][s2_way];
+  assign s2_is_desc = is_desc_op(s2_op_q.cmd.opcode);
+  assign s2_is_line = uses_line(s2_op_q.cmd.opcode) && !s2_is_desc;
+
+  always_comb begin
+    s2_line = s2_ex_hit_q ? ex_line_q : '0;
+    for (int i = 0; i < ForwardEntries; i++) begin
+      if (s2_fwd_q[i]) begin
+        s2_line = fwd_line_q[i];
+      end
+    end
+  end
+
+  always_comb begin
+    miss_free_any = 1'b0;
+    miss_free_idx = '0;
+    for (int m = MissRegs - 1; m >= 0; m--) begin
+      if (miss_state_q[m] == MISS_IDLE) begin
+        miss_free_any = 1'b1;
+        miss_free_idx = MissIdxWidth'(m);
+      end
+    end
+  end
+
+  // The bank path owns the output buffer for the cycle when stage 3 holds an operation
+  assign s2_push_req = s2_valid_q && (!s2_is_line || (s2_cached && (s2_fwd_hit || s2_ex_hit_q)))
+                       && !s2_is_desc;
+  assign s2_push_ok = s2_push_req && !s3_valid_q && !replay_valid && !exec_full
+                      && (!s2_is_line || write_credit);
+  assign s2_read_req = s2_valid_q && s2_is_line && s2_hit && !s2_fwd_hit && !s2_ex_hit_q;
+  // A miss that finds every miss register busy moves to the miss queue instead of stalling
+  // stage 2. Hits behind it must keep flowing, because their chains may be what pins the set
+  // that a waiting miss needs. Every queued op owns an ordering table entry, so OtEntries slots
+  // never fill.
+  assign s2_miss = s2_valid_q && s2_is_line && !s2_cached;
+  assign s2_miss_direct = s2_miss && miss_free_any && miss_queue_count == '0;
+  assign miss_queue_push = s2_miss && !s2_miss_direct && !miss_queue_full;
+  assign miss_queue_pop = !miss_queue_empty && miss_free_any;
+  assign s2_miss_ok = s2_miss_direct || miss_queue_push;
+
+  aln_fifo #(
+      .Width($bits(aln_op_t)),
+      .Depth(OtEntries)
+  ) u_miss_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (miss_queue_push),
+      .data_i (s2_op_q),
+      .full_o (miss_queue_full),
+      .pop_i  (miss_queue_pop),
+      .data_o (miss_queue_op),
+      .empty_o(miss_queue_empty),
+      .count_o(miss_queue_count)
+  );
+
+  assign miss_load = miss_queue_pop || s2_miss_direct;
+  assign miss_load_op = miss_queue_pop ? miss_queue_op : s2_op_q;
+  assign s2_desc_ok = s2_valid_q && s2_is_desc && desc_state_q == DESC_IDLE;
+  assign s2_adv = s2_push_ok || s2_read_ok || s2_miss_ok || s2_desc_ok;
+
+  // Pin the line from its first dispatch
+  assign pin_valid = s2_adv && s2_cached && (s2_is_line || s2_is_desc)
+                     && s2_op_q.cmd.opcode != OP_FLUSH_ALL;
+  assign pin_loc = s2_loc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ent_loc_q <= '0;
+    end else begin
+      if (pin_valid) begin
+        ent_loc_q[s2_op_q.entry] <= s2_loc;
+      end
+      if (install_go) begin
+        ent_loc_q[miss_op_q[install_idx].entry] <= install_loc;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage 3: bank read data
+
+  assign s3_push = s3_valid_q && !exec_full && write_credit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q   <= 1'b0;
+      s3_op_q      <= '0;
+      s3_way_q     <= '0;
+      s3_faulted_q <= 1'b0;
+      s3_have_q    <= 1'b0;
+    end else begin
+      if (s2_read_ok) begin
+        s3_valid_q   <= 1'b1;
+        s3_op_q      <= s2_op_q;
+        s3_way_q     <= s2_way;
+        s3_faulted_q <= s2_faulted;
+        s3_have_q    <= 1'b0;
+      end else if (s3_push) begin
+        s3_valid_q <= 1'b0;
+      end else if (s3_valid_q) begin
+        s3_have_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_valid_q && !s3_have_q) begin
+      s3_line_q <= bank_rdata[s3_way_q];
+    end
+  end
+
+  // Exec output buffer
+  always_comb begin
+    exec_in = '0;
+    if (s3_valid_q) begin
+      exec_in.op         = s3_op_q;
+      exec_in.line_valid = 1'b1;
+      exec_in.faulted    = s3_faulted_q;
+      exec_in.line       = s3_have_q ? s3_line_q : bank_rdata[s3_way_q];
+    end else if (replay_valid) begin
+      exec_in.op         = miss_op_q[replay_idx];
+      exec_in.line_valid = 1'b1;
+      exec_in.line       = fill_line[replay_idx];
+    end else begin
+      exec_in.op         = s2_op_q;
+      exec_in.line_valid = s2_is_line;
+      exec_in.faulted    = s2_is_line && s2_faulted;
+      exec_in.line       = s2_is_line ? s2_line : '0;
+    end
+  end
+
+  assign replay_push = replay_valid && !s3_valid_q && !exec_full && write_credit;
+  assign exec_push   = s3_push || replay_push || s2_push_ok;
+
+  aln_fifo #(
+      .Width($bits(aln_exec_t)),
+      .Depth(2)
+  ) u_exec_buffer (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (exec_push),
+      .data_i (exec_in),
+      .full_o (exec_full),
+      .pop_i  (exec_valid_o && exec_ready_i),
+      .data_o (exec_o),
+      .empty_o(exec_empty),
+      .count_o(exec_count)
+  );
+
+  assign exec_valid_o = !exec_empty;
+  assign exec_count_unused = ^exec_count;
+
+  // ---------------------------------------------------------------------------------------------
+  // Banks: drain, then install, then writeback snapshot, then dispatch read
+
+  always_comb begin
+    install_any = 1'b0;
+    install_idx = '0;
+    for (int m = MissRegs - 1; m >= 0; m--) begin
+      if (miss_state_q[m] == MISS_INSTALL) begin
+        install_any = 1'b1;
+        install_idx = MissIdxWidth'(m);
+      end
+    end
+  end
+
+  assign install_loc = miss_loc_q[install_idx];
+  assign install_go  = install_any && (install_loc.extra || !drain_way[install_loc.way]);
+
+  assign snap_pend   = snap_state_q == SNAP_READ;
+  always_comb begin
+    logic pending;
+    pending = 1'b0;
+    for (int i = 0; i < ForwardEntries; i++) begin
+      pending |= fwd_valid_q[i] && fwd_pend_q[i] && fwd_loc_q[i] == snap_ctx_q.loc;
+    end
+    snap_read_go = snap_pend && !pending && (snap_ctx_q.loc.extra
+        || (!drain_way[snap_ctx_q.loc.way]
+            && !(install_go && !install_loc.extra && install_loc.way == snap_ctx_q.loc.way)));
+  end
+
+  assign s2_read_ok = s2_read_req && !drain_way[s2_way]
+      && !(install_go && !install_loc.extra && install_loc.way == s2_way)
+      && !(snap_read_go && !snap_ctx_q.loc.extra && snap_ctx_q.loc.way == s2_way)
+      && (!s3_valid_q || s3_push);
+
+  always_comb begin
+    for (int w = 0; w < DcWays; w++) begin
+      bank_req[w]   = 1'b0;
+      bank_we[w]    = 1'b0;
+      bank_addr[w]  = s2_set_q;
+      bank_wdata[w] = fwd_line_q[drain_idx[w]];
+      if (drain_way[w]) begin
+        bank_req[w]  = 1'b1;
+        bank_we[w]   = 1'b1;
+        bank_addr[w] = fwd_loc_q[drain_idx[w]].set;
+      end else if (install_go && !install_loc.extra && install_loc.way == WayWidth'(w)) begin
+        bank_req[w]   = 1'b1;
+        bank_we[w]    = 1'b1;
+        bank_addr[w]  = install_loc.set;
+        bank_wdata[w] = fill_line[install_idx];
+      end else if (snap_read_go && !snap_ctx_q.loc.extra && snap_ctx_q.loc.way == WayWidth'(w)) begin
+        bank_req[w]  = 1'b1;
+        bank_addr[w] = snap_ctx_q.loc.set;
+      end else if (s2_read_ok && s2_way == WayWidth'(w)) begin
+        bank_req[w]  = 1'b1;
+        bank_addr[w] = s2_set_q;
+      end
+    end
+  end
+
+  for (genvar w = 0; w < DcWays; w++) begin : gen_bank
+    aln_ram_1p #(
+        .Width(LineBits),
+        .Depth(DcSets)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .req_i  (bank_req[w]),
+        .we_i   (bank_we[w]),
+        .addr_i (bank_addr[w]),
+        .wdata_i(bank_wdata[w]),
+        .rdata_o(bank_rdata[w])
+    );
+  end
+
+  // Spare line data
+  always_ff @(posedge clk_i) begin
+    if (install_go && install_loc.extra) begin
+      ex_line_q <= fill_line[install_idx];
+    end else if (drain_extra) begin
+      ex_line_q <= fwd_line_q[drain_extra_idx];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Memory side
+
+  always_comb begin
+    fill_req_valid = 1'b0;
+    fill_req_idx   = '0;
+    for (int m = MissRegs - 1; m >= 0; m--) begin
+      if (miss_state_q[m] == MISS_READ) begin
+        fill_req_valid = 1'b1;
+        fill_req_idx   = MissIdxWidth'(m);
+      end
+    end
+  end
+
+  aln_desc_miss #(
+      .CtxWidth(CtxWidth),
+      .WbSlots (WbSlots)
+  ) u_miss (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .fill_req_valid_i (fill_req_valid),
+      .fill_req_idx_i   (fill_req_idx),
+      .fill_req_addr_i  (miss_op_q[fill_req_idx].cmd.handle[MemAddrWidth-1:0]),
+      .fill_req_ready_o (fill_req_ready),
+      .fill_done_valid_o(fill_done_valid),
+      .fill_done_idx_o  (fill_done_idx),
+      .fill_done_error_o(fill_done_error),
+      .fill_line_o      (fill_line),
+      .wb_req_valid_i   (wb_req_valid),
+      .wb_req_addr_i    (snap_addr_q),
+      .wb_req_line_i    (snap_line_q),
+      .wb_req_ctx_i     (CtxWidth'(snap_ctx_q)),
+      .wb_req_ready_o   (wb_req_ready),
+      .wb_rsp_valid_o   (wb_rsp_valid),
+      .wb_rsp_ctx_o     (wb_rsp_ctx_bits),
+      .wb_rsp_addr_o    (wb_rsp_addr),
+      .wb_rsp_error_o   (wb_rsp_error),
+      .mem_req_valid_o  (mem_req_valid_o),
+      .mem_req_o        (mem_req_o),
+      .mem_req_ready_i  (mem_req_ready_i),
+      .mem_wdata_valid_o(mem_wdata_valid_o),
+      .mem_wdata_o      (mem_wdata_o),
+      .mem_wdata_ready_i(mem_wdata_ready_i),
+      .mem_rsp_valid_i  (mem_rsp_valid_i),
+      .mem_rsp_i        (mem_rsp_i),
+      .mem_rsp_ready_o  (mem_rsp_ready_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Miss registers
+
+  always_comb begin
+    error_any = 1'b0;
+    error_idx = '0;
+    for (int m = MissRegs - 1; m >= 0; m--) begin
+      if (miss_state_q[m] == MISS_ERROR) begin
+        error_any = 1'b1;
+        error_idx = MissIdxWidth'(m);
+      end
+    end
+  end
+
+  assign unresv_valid = error_grant;
+  assign unresv_loc   = miss_loc_q[error_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_state_q <= {MissRegs{MISS_IDLE}};
+      miss_op_q    <= '0;
+      miss_set_q   <= '0;
+      miss_loc_q   <= '0;
+      miss_hold_q  <= '0;
+    end else begin
+      if (miss_load) begin
+        miss_state_q[miss_free_idx] <= MISS_VICTIM;
+        miss_op_q[miss_free_idx]    <= miss_load_op;
+        miss_set_q[miss_free_idx]   <= dc_set_of(miss_load_op.cmd.handle);
+        miss_hold_q[miss_free_idx]  <= 1'b0;
+      end
+
+      if (victim_reserve) begin
+        miss_state_q[victim_miss] <= MISS_READ;
+        miss_loc_q[victim_miss]   <= '{extra: victim_extra, set: victim_set, way: victim_way};
+        miss_hold_q[victim_miss]  <= 1'b0;
+      end else if (job_victim && job_take && !job_desc && !job_sweep && !job_extra) begin
+        miss_state_q[victim_miss] <= MISS_WB_WAIT;
+        miss_hold_q[victim_miss]  <= 1'b1;
+      end else if (victim_hold) begin
+        miss_hold_q[victim_miss] <= 1'b1;
+      end
+
+      if (wb_rsp_valid && wb_rsp_ctx.kind == WB_VICTIM) begin
+        miss_state_q[wb_rsp_ctx.miss] <= MISS_VICTIM;
+      end
+
+      if (fill_req_valid && fill_req_ready) begin
+        miss_state_q[fill_req_idx] <= MISS_FILL;
+      end
+
+      if (fill_done_valid) begin
+        miss_state_q[fill_done_idx] <= fill_done_error ? MISS_ERROR : MISS_INSTALL;
+      end
+
+      if (install_go) begin
+        miss_state_q[install_idx] <= MISS_REPLAY;
+      end
+
+      if (replay_push) begin
+        miss_state_q[replay_idx] <= MISS_IDLE;
+      end
+
+      if (error_grant) begin
+        miss_state_q[error_idx] <= MISS_IDLE;
+      end
+    end
+  end
+
+  for (genvar m = 0; m < MissRegs; m++) begin : gen_hold
+    assign hold_valid_o[m] = miss_hold_q[m]
+        && (miss_state_q[m] == MISS_VICTIM || miss_state_q[m] == MISS_WB_WAIT);
+    assign hold_set_o[m] = miss_set_q[m];
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Tags, pins and victim choice
+
+  aln_desc_tags u_tags (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .drop_loc_i(drop_loc),
+      .drop_valid_i(drop_valid),
+      .fault_valid_i(fault_valid),
+      .fwd_loc_i(fwd_loc_q),
+      .fwd_pend_i(fwd_pend_q),
+      .fwd_valid_i(fwd_valid_q),
+      .idle_handle_i(idle_handle_i),
+      .idle_valid_i(idle_valid_i),
+      .install_go_i(install_go),
+      .install_idx_i(install_idx),
+      .install_loc_i(install_loc),
+      .job_loc_i(job_loc),
+      .job_take_i(job_take),
+      .miss_op_i(miss_op_q),
+      .miss_set_i(miss_set_q),
+      .miss_state_i(miss_state_q),
+      .pin_loc_i(pin_loc),
+      .pin_valid_i(pin_valid),
+      .s1_set_i(s1_set_q),
+      .s1_valid_i(s1_valid_q),
+      .s2_set_i(s2_set_q),
+      .s2_valid_i(s2_valid_q),
+      .snap_clear_i(snap_clear),
+      .snap_loc_i(snap_ctx_q.loc),
+      .unresv_loc_i(unresv_loc),
+      .unresv_valid_i(unresv_valid),
+      .wb_rsp_loc_i(wb_rsp_ctx.loc),
+      .wb_rsp_error_i(wb_rsp_error),
+      .wb_rsp_valid_i(wb_rsp_valid),
+      .write_loc_i(write_loc),
+      .write_valid_i(write_valid),
+      .ex_dirty_o(ex_dirty_q),
+      .ex_faulted_o(ex_faulted_q),
+      .ex_free_o(ex_free),
+      .ex_handle_o(ex_handle_q),
+      .ex_pinned_o(ex_pinned_q),
+      .ex_valid_o(ex_valid_q),
+      .ex_wb_o(ex_wb_q),
+      .tag_dirty_o(tag_dirty_q),
+      .tag_faulted_o(tag_faulted_q),
+      .tag_handle_o(tag_handle_q),
+      .tag_valid_o(tag_valid_q),
+      .tag_wb_o(tag_wb_q),
+      .victim_block_o(victim_block_q),
+      .victim_extra_o(victim_extra),
+      .victim_hold_o(victim_hold),
+      .victim_miss_o(victim_miss),
+      .victim_reserve_o(victim_reserve),
+      .victim_set_o(victim_set),
+      .victim_way_o(victim_way),
+      .victim_writeback_o(victim_writeback)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Forwarding entries and line write credits
+
+  aln_desc_forward u_fwd (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .atomic_done_i(atomic_done_i),
+      .atomic_done_valid_i(atomic_done_valid_i),
+      .drop_loc_i(drop_loc),
+      .drop_valid_i(drop_valid),
+      .ent_loc_i(ent_loc_q),
+      .ex_free_i(ex_free),
+      .ex_handle_i(ex_handle_q),
+      .exec_line_i(exec_in.line_valid),
+      .exec_entry_i(exec_in.op.entry),
+      .exec_push_i(exec_push),
+      .queue_done_i(queue_done_i),
+      .queue_done_valid_i(queue_done_valid_i),
+      .s2_fwd_i(s2_fwd_q),
+      .s2_valid_i(s2_valid_q),
+      .tag_handle_i(tag_handle_q),
+      .victim_extra_i(victim_extra),
+      .victim_reserve_i(victim_reserve),
+      .victim_set_i(victim_set),
+      .victim_way_i(victim_way),
+      .drain_extra_o(drain_extra),
+      .drain_extra_idx_o(drain_extra_idx),
+      .drain_idx_o(drain_idx),
+      .drain_way_o(drain_way),
+      .fault_valid_o(fault_valid),
+      .fwd_handle_o(fwd_handle_q),
+      .fwd_line_o(fwd_line_q),
+      .fwd_loc_o(fwd_loc_q),
+      .fwd_new_o(fwd_new),
+      .fwd_pend_o(fwd_pend_q),
+      .fwd_valid_o(fwd_valid_q),
+      .write_credit_o(write_credit),
+      .write_loc_o(write_loc),
+      .write_valid_o(write_valid)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Descriptor operations, writebacks and completions
+
+  aln_desc_ops u_ops (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .bank_rdata_i(bank_rdata),
+      .error_any_i(error_any),
+      .error_idx_i(error_idx),
+      .ex_dirty_i(ex_dirty_q),
+      .ex_faulted_i(ex_faulted_q),
+      .ex_handle_i(ex_handle_q),
+      .ex_line_i(ex_line_q),
+      .ex_pinned_i(ex_pinned_q),
+      .ex_valid_i(ex_valid_q),
+      .ex_wb_i(ex_wb_q),
+      .fill_done_error_i(fill_done_error),
+      .fill_done_idx_i(fill_done_idx),
+      .fill_done_valid_i(fill_done_valid),
+      .miss_op_i(miss_op_q),
+      .s2_cached_i(s2_cached),
+      .s2_desc_ok_i(s2_desc_ok),
+      .s2_loc_i(s2_loc),
+      .s2_entry_i(s2_op_q.entry),
+      .s2_opcode_i(s2_op_q.cmd.opcode),
+      .snap_read_go_i(snap_read_go),
+      .tag_dirty_i(tag_dirty_q),
+      .tag_faulted_i(tag_faulted_q),
+      .tag_handle_i(tag_handle_q),
+      .tag_valid_i(tag_valid_q),
+      .tag_wb_i(tag_wb_q),
+      .victim_miss_i(victim_miss),
+      .victim_set_i(victim_set),
+      .victim_way_i(victim_way),
+      .victim_writeback_i(victim_writeback),
+      .wb_req_ready_i(wb_req_ready),
+      .wb_rsp_addr_i(wb_rsp_addr),
+      .wb_rsp_ctx_bits_i(wb_rsp_ctx_bits),
+      .wb_rsp_error_i(wb_rsp_error),
+      .wb_rsp_valid_i(wb_rsp_valid),
+      .desc_state_o(desc_state_q),
+      .done_o(done_o),
+      .done_valid_o(done_valid_o),
+      .drop_loc_o(drop_loc),
+      .drop_valid_o(drop_valid),
+      .err_o(err_o),
+      .err_valid_o(err_valid_o),
+      .error_grant_o(error_grant),
+      .job_loc_o(job_loc),
+      .job_desc_o(job_desc),
+      .job_extra_o(job_extra),
+      .job_sweep_o(job_sweep),
+      .job_take_o(job_take),
+      .job_victim_o(job_victim),
+      .snap_addr_o(snap_addr_q),
+      .snap_clear_o(snap_clear),
+      .snap_ctx_o(snap_ctx_q),
+      .snap_line_o(snap_line_q),
+      .snap_state_o(snap_state_q),
+      .wb_req_valid_o(wb_req_valid),
+      .wb_rsp_ctx_o(wb_rsp_ctx)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+
+  `ALN_ASSERT_STABLE(ExecStable_A, exec_valid_o, exec_ready_i, exec_o)
+  `ALN_ASSERT(MissQueueRoom_A, s2_miss |-> s2_miss_direct || !miss_queue_full)
+  `ALN_ASSERT(
+      WriteHasLine_A,
+      write_valid[0] |-> (write_loc[0].extra ? ex_valid_q : tag_valid_q[write_loc[0].set][write_loc[0].way]))
+  `ALN_ASSERT(
+      WriteHasLineQueue_A,
+      write_valid[1] |-> (write_loc[1].extra ? ex_valid_q : tag_valid_q[write_loc[1].set][write_loc[1].way]))
+  `ALN_ASSERT_KNOWN(DispReadyKnown_A, disp_ready_o)
+  `ALN_ASSERT_KNOWN(ExecValidKnown_A, exec_valid_o)
+  `ALN_ASSERT_KNOWN(DoneValidKnown_A, done_valid_o)
+  `ALN_ASSERT_KNOWN(HoldKnown_A, hold_valid_o)
+
+`ifndef SYNTHESIS
+  // A forwarded line equals the bank contents for its location
+  logic check_valid_q;
+  loc_t check_loc_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+      check_loc_q   <= '0;
+    end else begin
+      check_valid_q <= s2_read_ok;
+      check_loc_q   <= s2_loc;
+    end
+  end
+
+  for (genvar i = 0; i < ForwardEntries; i++) begin : gen_forward_check
+    `ALN_ASSERT(ForwardMatchesBank_A,
+                check_valid_q && fwd_valid_q[i] && !fwd_pend_q[i] && fwd_loc_q[i] == check_loc_q
+                |-> fwd_line_q[i] == bank_rdata[check_loc_q.way])
+    `ALN_ASSERT(NoStaleRead_A,
+                s2_read_ok |-> !(fwd_valid_q[i] && fwd_pend_q[i] && fwd_loc_q[i] == s2_loc))
+  end
+
+  // Every miss fills within a bound
+  localparam int unsigned MissBound = 50000;
+  int unsigned miss_age_q[MissRegs];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int m = 0; m < MissRegs; m++) miss_age_q[m] <= 0;
+    end else begin
+      for (int m = 0; m < MissRegs; m++) begin
+        miss_age_q[m] <= (miss_state_q[m] == MISS_IDLE) ? 0 : miss_age_q[m] + 1;
+      end
+    end
+  end
+
+  for (genvar m = 0; m < MissRegs; m++) begin : gen_miss_bound
+    `ALN_ASSERT(MissProgress_A, miss_age_q[m] < MissBound)
+  end
+
+`endif
+
+  `ALN_COVER(ForwardHit_C, s2_push_ok && s2_is_line && s2_fwd_hit)
+  `ALN_COVER(BankHit_C, s2_read_ok)
+  `ALN_COVER(Hold_C, |hold_valid_o)
+
+endmodule

@@ -1,0 +1,79 @@
+// Types shared by the parts of the descriptor cache
+package aln_desc_pkg;
+  import aln_pkg::*;
+
+  // Sizes
+  localparam int unsigned WayWidth = $clog2(DcWays);
+  localparam int unsigned MissIdxWidth = (MissRegs > 1) ? $clog2(MissRegs) : 1;
+  localparam int unsigned FwdIdxWidth = $clog2(ForwardEntries);
+  localparam int unsigned TagWidth = GlobalAddrWidth - LineOffsetWidth;
+  localparam int unsigned WbSlots = 4;
+  localparam int unsigned SweepWidth = $clog2(DcLines + 1);
+  localparam int unsigned SweepCountWidth = $clog2(WbSlots + 1) + 1;
+  localparam int unsigned DoneSources = 2;
+  localparam int unsigned MissQueueCountWidth = $clog2(OtEntries + 1);
+  localparam int unsigned OpenCountWidth = $clog2(OtEntries + 1);
+  localparam int unsigned PendCountWidth = $clog2(ForwardEntries + 1);
+
+  typedef logic [TagWidth-1:0] tag_t;
+
+  // Where a line lives: a way of a set, or the spare buffer
+  typedef struct packed {
+    logic                  extra;
+    logic [DcSetWidth-1:0] set;
+    logic [WayWidth-1:0]   way;
+  } loc_t;
+
+  // Owner of a writeback
+  typedef enum logic [1:0] {
+    WB_VICTIM = 2'd0,
+    WB_DESC   = 2'd1,
+    WB_SWEEP  = 2'd2,
+    WB_EXTRA  = 2'd3
+  } wb_kind_e;
+
+  typedef struct packed {
+    wb_kind_e                kind;
+    logic [MissIdxWidth-1:0] miss;
+    loc_t                    loc;
+  } wb_ctx_t;
+
+  localparam int unsigned CtxWidth = $bits(wb_ctx_t);
+
+  typedef enum logic [2:0] {
+    MISS_IDLE,
+    MISS_VICTIM,
+    MISS_WB_WAIT,
+    MISS_READ,
+    MISS_FILL,
+    MISS_INSTALL,
+    MISS_REPLAY,
+    MISS_ERROR
+  } miss_state_e;
+
+  typedef enum logic [2:0] {
+    DESC_IDLE,
+    DESC_CHECK,
+    DESC_WB,
+    DESC_WB_WAIT,
+    DESC_SWEEP,
+    DESC_DRAIN,
+    DESC_DONE
+  } desc_state_e;
+
+  typedef enum logic [1:0] {
+    SNAP_IDLE,
+    SNAP_READ,
+    SNAP_CAPTURE,
+    SNAP_SEND
+  } snap_state_e;
+
+  function automatic tag_t tag_of(aln_gaddr_t handle);
+    return tag_t'(handle >> LineOffsetWidth);
+  endfunction
+
+  function automatic logic is_desc_op(aln_opcode_e opcode);
+    return opcode == OP_DESC_FLUSH || opcode == OP_DESC_INVALIDATE || opcode == OP_FLUSH_ALL;
+  endfunction
+
+endpackage
