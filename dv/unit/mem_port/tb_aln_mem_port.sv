@@ -1,0 +1,681 @@
+// Memory port testbench: six random requesters against an out-of-order AXI memory model
+module tb_aln_mem_port;
+  import aln_pkg::*;
+
+  localparam int unsigned Requesters = MemRequesters;
+  localparam int unsigned MaxOutstanding = 16;
+  localparam longint unsigned PoisonBase = 64'h3000;
+  localparam longint unsigned PoisonBytes = 64'h100;
+  localparam int unsigned RandomCycles = 30000;
+  localparam int unsigned Watchdog = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = !clk;
+
+  // Reset falls before the first clock edge, so every flop is defined at that edge
+  initial #2 rst_n = 1'b0;
+
+  aln_cfg_t cfg;
+
+  logic           [Requesters-1:0] req_valid;
+  aln_mem_req_t   [Requesters-1:0] req;
+  logic           [Requesters-1:0] req_ready;
+  logic           [Requesters-1:0] wdata_valid;
+  aln_mem_wdata_t [Requesters-1:0] wdata;
+  logic           [Requesters-1:0] wdata_ready;
+  logic           [Requesters-1:0] rsp_valid;
+  aln_mem_rsp_t   [Requesters-1:0] rsp;
+  logic           [Requesters-1:0] rsp_ready;
+
+  logic [ManIdWidth-1:0] awid, arid, bid, rid;
+  aln_maddr_t awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic [2:0] awsize, arsize;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
+  logic arvalid, arready, rvalid, rready, rlast;
+  logic [DataWidth-1:0] wdata_bus, rdata;
+  logic [DataBytes-1:0] wstrb;
+
+  aln_mem_port u_dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .cfg_i          (cfg),
+    .req_valid_i    (req_valid),
+    .req_i          (req),
+    .req_ready_o    (req_ready),
+    .wdata_valid_i  (wdata_valid),
+    .wdata_i        (wdata),
+    .wdata_ready_o  (wdata_ready),
+    .rsp_valid_o    (rsp_valid),
+    .rsp_o          (rsp),
+    .rsp_ready_i    (rsp_ready),
+    .m_axi_awid_o   (awid),
+    .m_axi_awaddr_o (awaddr),
+    .m_axi_awlen_o  (awlen),
+    .m_axi_awsize_o (awsize),
+    .m_axi_awburst_o(awburst),
+    .m_axi_awvalid_o(awvalid),
+    .m_axi_awready_i(awready),
+    .m_axi_wdata_o  (wdata_bus),
+    .m_axi_wstrb_o  (wstrb),
+    .m_axi_wlast_o  (wlast),
+    .m_axi_wvalid_o (wvalid),
+    .m_axi_wready_i (wready),
+    .m_axi_bid_i    (bid),
+    .m_axi_bresp_i  (bresp),
+    .m_axi_bvalid_i (bvalid),
+    .m_axi_bready_o (bready),
+    .m_axi_arid_o   (arid),
+    .m_axi_araddr_o (araddr),
+    .m_axi_arlen_o  (arlen),
+    .m_axi_arsize_o (arsize),
+    .m_axi_arburst_o(arburst),
+    .m_axi_arvalid_o(arvalid),
+    .m_axi_arready_i(arready),
+    .m_axi_rid_i    (rid),
+    .m_axi_rdata_i  (rdata),
+    .m_axi_rresp_i  (rresp),
+    .m_axi_rlast_i  (rlast),
+    .m_axi_rvalid_i (rvalid),
+    .m_axi_rready_o (rready)
+  );
+
+  // Memory contents, model and reference
+  byte unsigned model_mem[longint unsigned];
+  byte unsigned ref_mem[longint unsigned];
+
+  function automatic byte unsigned init_byte(longint unsigned a);
+    return 8'(a ^ (a >> 8) ^ 8'h5a);
+  endfunction
+
+  function automatic byte unsigned model_read(longint unsigned a);
+    return model_mem.exists(a) ? model_mem[a] : init_byte(a);
+  endfunction
+
+  function automatic byte unsigned ref_read(longint unsigned a);
+    return ref_mem.exists(a) ? ref_mem[a] : init_byte(a);
+  endfunction
+
+  function automatic bit poisoned(longint unsigned a, int unsigned n);
+    return (a < PoisonBase + PoisonBytes) && (a + n > PoisonBase);
+  endfunction
+
+  int fails = 0;
+
+  function automatic void fail(string message);
+    fails++;
+    $error("%s", message);
+  endfunction
+
+  // Knobs
+  int unsigned lat_min = 1;
+  int unsigned lat_max = 80;
+  int unsigned ready_pct = 80;
+  bit random_on = 1'b0;
+  longint unsigned cycle = 0;
+  int errors_seen = 0;
+
+  // AXI memory model
+  class write_rec;
+    int unsigned id;
+    longint unsigned addr;
+    int unsigned beats;
+    logic [DataWidth-1:0] data[$];
+    logic [DataBytes-1:0] strb[$];
+    longint unsigned due;
+    bit error;
+  endclass
+
+  class read_rec;
+    int unsigned id;
+    longint unsigned addr;
+    int unsigned beats;
+    int unsigned sent;
+    longint unsigned due;
+    bit performed;
+    logic [DataWidth-1:0] data[$];
+    bit error;
+  endclass
+
+  write_rec aw_wait[$];
+  logic [DataWidth-1:0] w_data_q[$];
+  logic [DataBytes-1:0] w_strb_q[$];
+  logic w_last_q[$];
+  write_rec w_pending[$];
+  write_rec b_queue[$];
+  read_rec r_pending[$];
+
+  typedef struct {
+    longint unsigned t;
+    int unsigned id;
+    longint unsigned addr;
+  } event_t;
+
+  event_t aw_log[$];
+  event_t ar_log[$];
+  event_t b_log[$];
+  event_t rlast_log[$];
+
+  function automatic longint unsigned pick_due();
+    return cycle + lat_min + ($urandom % (lat_max - lat_min + 1));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      arready <= 1'b0;
+      bvalid  <= 1'b0;
+      rvalid  <= 1'b0;
+      aw_wait.delete();
+      w_data_q.delete();
+      w_strb_q.delete();
+      w_last_q.delete();
+      w_pending.delete();
+      b_queue.delete();
+      r_pending.delete();
+    end else begin
+      // Address and data handshakes
+      if (awvalid && awready) begin
+        automatic write_rec w = new();
+        w.id = awid;
+        w.addr = awaddr;
+        w.beats = awlen + 1;
+        w.error = poisoned(awaddr, (awlen + 1) * DataBytes);
+        aw_wait.push_back(w);
+        aw_log.push_back('{cycle, awid, awaddr});
+        if (awsize != 3'($clog2(DataBytes)) || awburst != 2'b01) begin
+          fail($sformatf("bad AW size or burst"));
+        end
+      end
+      if (wvalid && wready) begin
+        w_data_q.push_back(wdata_bus);
+        w_strb_q.push_back(wstrb);
+        w_last_q.push_back(wlast);
+      end
+      if (aw_wait.size() != 0 && w_data_q.size() >= aw_wait[0].beats) begin
+        automatic write_rec w = aw_wait.pop_front();
+        for (int i = 0; i < w.beats; i++) begin
+          w.data.push_back(w_data_q.pop_front());
+          w.strb.push_back(w_strb_q.pop_front());
+          if (w_last_q.pop_front() != (i == w.beats - 1)) begin
+            fail($sformatf("WLAST mismatch"));
+          end
+        end
+        w.due = pick_due();
+        w_pending.push_back(w);
+      end
+      if (arvalid && arready) begin
+        automatic read_rec r = new();
+        r.id = arid;
+        r.addr = araddr;
+        r.beats = arlen + 1;
+        r.sent = 0;
+        r.due = pick_due();
+        r.performed = 1'b0;
+        r.error = poisoned(araddr, (arlen + 1) * DataBytes);
+        foreach (r_pending[i]) begin
+          if (r_pending[i].id == arid) begin
+            fail($sformatf("read ID %0d reused while outstanding", arid));
+          end
+        end
+        r_pending.push_back(r);
+        ar_log.push_back('{cycle, arid, araddr});
+      end
+
+      // Writes take effect in order per ID at a random time
+      for (int i = 0; i < w_pending.size(); i++) begin
+        automatic bit older_same_id = 1'b0;
+        for (int j = 0; j < i; j++) begin
+          if (w_pending[j].id == w_pending[i].id) begin
+            older_same_id = 1'b1;
+          end
+        end
+        if (!older_same_id && w_pending[i].due <= cycle) begin
+          automatic write_rec w = w_pending[i];
+          for (int b = 0; b < w.beats; b++) begin
+            for (int l = 0; l < DataBytes; l++) begin
+              if (w.strb[b][l] && !w.error) begin
+                model_mem[w.addr + b * DataBytes + l] = w.data[b][8*l+:8];
+              end
+            end
+          end
+          b_queue.push_back(w);
+          w_pending.delete(i);
+          break;
+        end
+      end
+
+      // Reads sample memory when they are performed
+      foreach (r_pending[i]) begin
+        if (!r_pending[i].performed && r_pending[i].due <= cycle) begin
+          r_pending[i].performed = 1'b1;
+          for (int b = 0; b < r_pending[i].beats; b++) begin
+            automatic logic [DataWidth-1:0] d;
+            for (int l = 0; l < DataBytes; l++) begin
+              d[8*l+:8] = model_read(r_pending[i].addr + b * DataBytes + l);
+            end
+            r_pending[i].data.push_back(d);
+          end
+        end
+      end
+
+      // Write responses
+      if (bvalid && bready) begin
+        b_log.push_back('{cycle, bid, 0});
+        void'(b_queue.pop_front());
+      end
+      if (!bvalid || bready) begin
+        if (b_queue.size() != 0 && ($urandom % 100) < ready_pct) begin
+          bvalid <= 1'b1;
+          bid    <= ManIdWidth'(b_queue[0].id);
+          bresp  <= b_queue[0].error ? RESP_SLVERR : RESP_OKAY;
+        end else begin
+          bvalid <= 1'b0;
+        end
+      end
+
+      // Read data, beats of different IDs interleaved
+      if (rvalid && rready) begin
+        foreach (r_pending[i]) begin
+          if (r_pending[i].id == rid && r_pending[i].performed) begin
+            r_pending[i].sent++;
+            if (r_pending[i].sent == r_pending[i].beats) begin
+              rlast_log.push_back('{cycle, rid, r_pending[i].addr});
+              r_pending.delete(i);
+            end
+            break;
+          end
+        end
+      end
+      if (!rvalid || rready) begin
+        automatic int candidates[$];
+        rvalid <= 1'b0;
+        foreach (r_pending[i]) begin
+          if (r_pending[i].performed) begin
+            candidates.push_back(i);
+          end
+        end
+        if (candidates.size() != 0 && ($urandom % 100) < ready_pct) begin
+          automatic read_rec r = r_pending[candidates[$urandom % candidates.size()]];
+          rvalid <= 1'b1;
+          rid    <= ManIdWidth'(r.id);
+          rdata  <= r.data[r.sent];
+          rresp  <= r.error ? RESP_SLVERR : RESP_OKAY;
+          rlast  <= (r.sent + 1 == r.beats);
+        end
+      end
+
+      awready <= ($urandom % 100) < ready_pct;
+      wready  <= ($urandom % 100) < ready_pct;
+      arready <= ($urandom % 100) < ready_pct;
+    end
+  end
+
+  // Requesters
+  class expect_rec;
+    bit write;
+    longint unsigned addr;
+    int unsigned bytes;
+    byte unsigned data[$];
+    int unsigned beats;
+    int unsigned seen;
+    bit error;
+  endclass
+
+  typedef struct {
+    bit write;
+    longint unsigned addr;
+    int unsigned bytes;
+  } script_t;
+
+  script_t script[Requesters][$];
+  expect_rec pending[Requesters][int];
+  aln_mem_wdata_t wq[Requesters][$];
+  int unsigned next_tag[Requesters];
+  int unsigned done_count[Requesters];
+  int unsigned issued_count[Requesters];
+  int unsigned rsp_ready_pct = 85;
+  bit first_after_reset = 1'b0;
+
+  function automatic int unsigned beat_count(longint unsigned addr, int unsigned bytes);
+    return ((addr % DataBytes) + bytes + DataBytes - 1) / DataBytes;
+  endfunction
+
+  function automatic script_t random_request();
+    script_t s;
+    int unsigned pick = $urandom % 100;
+    s.write = $urandom % 2;
+    if (pick < 10) begin
+      s.addr = PoisonBase + ($urandom % PoisonBytes);
+    end else if (pick < 20) begin
+      s.addr = 64'h1ff0 - ($urandom % 64) + ($urandom % 16);
+    end else begin
+      s.addr = 64'h1000 + ($urandom % 64'h400);
+    end
+    s.bytes = (($urandom % 2) == 0) ? 1 + ($urandom % 16) : 1 + ($urandom % MaxBurstBytes);
+    if ((s.addr % PageBytes) + s.bytes > PageBytes) begin
+      s.bytes = PageBytes - (s.addr % PageBytes);
+    end
+    return s;
+  endfunction
+
+  task automatic load_request(int r, script_t s);
+    req_valid[r] <= 1'b1;
+    req[r].write <= s.write;
+    req[r].addr <= MemAddrWidth'(s.addr);
+    req[r].bytes <= MemLenWidth'(s.bytes);
+    req[r].tag <= MemTagWidth'(next_tag[r]);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid   <= '0;
+      wdata_valid <= '0;
+      rsp_ready   <= '0;
+      req         <= '0;
+      wdata       <= '0;
+      for (int r = 0; r < Requesters; r++) begin
+        pending[r].delete();
+        wq[r].delete();
+      end
+      first_after_reset <= 1'b1;
+    end else begin
+      // Nothing may be taken in the first cycle after reset
+      first_after_reset <= 1'b0;
+      if (first_after_reset && (req_ready != '0 || rready || bready || wdata_ready != '0)) begin
+        fail("a port accepted in the first cycle after reset");
+      end
+      cycle <= cycle + 1;
+      for (int r = 0; r < Requesters; r++) begin
+        // Accepted request: reference update or snapshot
+        if (req_valid[r] && req_ready[r]) begin
+          automatic expect_rec e = new();
+          e.write = req[r].write;
+          e.addr = req[r].addr;
+          e.bytes = req[r].bytes;
+          e.beats = beat_count(e.addr, e.bytes);
+          e.seen = 0;
+          e.error = poisoned(e.addr, e.bytes);
+          if (pending[r].exists(int'(req[r].tag))) begin
+            fail($sformatf("tag reuse in testbench"));
+          end
+          if (e.write) begin
+            automatic int unsigned lane0 = e.addr % DataBytes;
+            automatic aln_mem_wdata_t beat;
+            for (int b = 0; b < e.beats; b++) begin
+              beat = '0;
+              for (int l = 0; l < DataBytes; l++) begin
+                automatic int k = b * DataBytes + l - lane0;
+                if (k >= 0 && k < e.bytes) begin
+                  automatic byte unsigned v = 8'($urandom);
+                  beat.data[8*l+:8] = v;
+                  beat.strb[l] = 1'b1;
+                  if (!e.error) begin
+                    ref_mem[e.addr + k] = v;
+                  end
+                end
+              end
+              beat.last = (b == e.beats - 1);
+              wq[r].push_back(beat);
+            end
+          end else begin
+            for (int k = 0; k < e.bytes; k++) begin
+              e.data.push_back(ref_read(e.addr + k));
+            end
+          end
+          pending[r][int'(req[r].tag)] = e;
+          next_tag[r] = (next_tag[r] + 1) % 256;
+          issued_count[r]++;
+          req_valid[r] <= 1'b0;
+        end
+
+        // Next request
+        if (!req_valid[r] || req_ready[r]) begin
+          if (pending[r].size() < MaxOutstanding) begin
+            if (script[r].size() != 0) begin
+              load_request(r, script[r].pop_front());
+            end else if (random_on && ($urandom % 100) < 30) begin
+              load_request(r, random_request());
+            end
+          end
+        end
+
+        // Write data
+        if (wdata_valid[r] && wdata_ready[r]) begin
+          void'(wq[r].pop_front());
+        end
+        if (!wdata_valid[r] || wdata_ready[r]) begin
+          if (wq[r].size() != 0 && ($urandom % 100) < 90) begin
+            wdata_valid[r] <= 1'b1;
+            wdata[r] <= wq[r][0];
+          end else begin
+            wdata_valid[r] <= 1'b0;
+          end
+        end
+
+        // Responses
+        if (rsp_valid[r] && rsp_ready[r]) begin
+          automatic int t = int'(rsp[r].tag);
+          if (!pending[r].exists(t)) begin
+            fail($sformatf("requester %0d: response for unknown tag %0d", r, t));
+          end else begin
+            automatic expect_rec e = pending[r][t];
+            if (rsp[r].write != e.write) begin
+              fail($sformatf("requester %0d tag %0d: write flag %0b", r, t, rsp[r].write));
+            end
+            if (rsp[r].error != e.error) begin
+              fail($sformatf("requester %0d tag %0d: error %0b, expected %0b", r, t, rsp[r].error,
+                     e.error));
+            end
+            if (rsp[r].error) begin
+              errors_seen++;
+            end
+            if (e.write) begin
+              void'(pending[r].delete(t));
+              done_count[r]++;
+            end else begin
+              automatic longint unsigned base = (e.addr / DataBytes) * DataBytes + e.seen * DataBytes;
+              for (int l = 0; l < DataBytes; l++) begin
+                automatic longint unsigned a = base + l;
+                if (!e.error && a >= e.addr && a < e.addr + e.bytes
+                    && rsp[r].data[8*l+:8] != e.data[a-e.addr]) begin
+                  fail($sformatf("requester %0d tag %0d: byte %0h is %0h, expected %0h", r, t, a,
+                         rsp[r].data[8*l+:8], e.data[a-e.addr]));
+                end
+              end
+              e.seen++;
+              if (rsp[r].last != (e.seen == e.beats)) begin
+                fail($sformatf("requester %0d tag %0d: last on beat %0d of %0d", r, t, e.seen, e.beats));
+              end
+              if (e.seen == e.beats) begin
+                void'(pending[r].delete(t));
+                done_count[r]++;
+              end
+            end
+          end
+        end
+        rsp_ready[r] <= ($urandom % 100) < rsp_ready_pct;
+      end
+    end
+  end
+
+  function automatic bit all_idle();
+    for (int r = 0; r < Requesters; r++) begin
+      if (req_valid[r] || pending[r].size() != 0 || script[r].size() != 0 || wq[r].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_idle();
+    do begin
+      @(posedge clk);
+    end while (!all_idle());
+    repeat (5) @(posedge clk);
+  endtask
+
+  function automatic event_t find_event(event_t log[$], longint unsigned after, int n);
+    int seen = 0;
+    foreach (log[i]) begin
+      if (log[i].t >= after) begin
+        if (seen == n) begin
+          return log[i];
+        end
+        seen++;
+      end
+    end
+    fail($sformatf("expected event %0d after cycle %0d is missing", n, after));
+    return '{0, 0, 0};
+  endfunction
+
+  // Directed ordering cases
+  task automatic run_directed();
+    longint unsigned start;
+    event_t write_aw, write_b, read_ar, other_ar, read_rlast, aw_second;
+
+    lat_min = 60;
+    lat_max = 60;
+    ready_pct = 100;
+    rsp_ready_pct = 100;
+
+    // Same-line different-word writes stream at one per cycle
+    start = cycle;
+    for (int i = 0; i < WordsPerLine; i++) begin
+      script[0].push_back('{1'b1, 64'h8000 + 8 * i, 8});
+    end
+    wait_idle();
+    for (int i = 0; i < WordsPerLine; i++) begin
+      event_t e = find_event(aw_log, start, i);
+      event_t first = find_event(aw_log, start, 0);
+      if (e.t != first.t + i) begin
+        fail($sformatf("same-line write %0d issued at cycle %0d, expected %0d", i, e.t, first.t + i));
+      end
+    end
+    if (find_event(b_log, start, 0).t < find_event(aw_log, start, WordsPerLine - 1).t) begin
+      fail($sformatf("same-line writes did not all issue before the first response"));
+    end
+    $display("same-line stream: %0d writes on consecutive cycles", WordsPerLine);
+
+    // Read after write: the other word passes, the same word waits for the response
+    start = cycle;
+    script[1].push_back('{1'b1, 64'h9000, 8});
+    script[1].push_back('{1'b0, 64'h9008, 8});
+    script[1].push_back('{1'b0, 64'h9000, 8});
+    wait_idle();
+    write_b = find_event(b_log, start, 0);
+    other_ar = find_event(ar_log, start, 0);
+    read_ar = find_event(ar_log, start, 1);
+    if (other_ar.t >= write_b.t) begin
+      fail($sformatf("read of another word waited for the write"));
+    end
+    if (read_ar.t <= write_b.t) begin
+      fail($sformatf("read after write issued at %0d before the write response at %0d", read_ar.t,
+             write_b.t));
+    end
+
+    // Write after read: same word waits for the read data, other word passes
+    start = cycle;
+    script[2].push_back('{1'b0, 64'h9100, 8});
+    script[2].push_back('{1'b1, 64'h9108, 8});
+    script[2].push_back('{1'b1, 64'h9100, 8});
+    wait_idle();
+    read_rlast = find_event(rlast_log, start, 0);
+    other_ar = find_event(aw_log, start, 0);
+    write_aw = find_event(aw_log, start, 1);
+    if (other_ar.t >= read_rlast.t) begin
+      fail($sformatf("write of another word waited for the read"));
+    end
+    if (write_aw.t <= read_rlast.t) begin
+      fail($sformatf("write after read issued at %0d before the read data at %0d", write_aw.t,
+             read_rlast.t));
+    end
+
+    // Write after write: same AWID, no wait, and a later read sees the second write
+    start = cycle;
+    script[3].push_back('{1'b1, 64'h9200, 16});
+    script[3].push_back('{1'b1, 64'h9208, 16});
+    script[3].push_back('{1'b0, 64'h9200, 24});
+    wait_idle();
+    write_aw = find_event(aw_log, start, 0);
+    aw_second = find_event(aw_log, start, 1);
+    write_b = find_event(b_log, start, 0);
+    if (aw_second.id != write_aw.id) begin
+      fail($sformatf("overlapping write went out on AWID %0d, not %0d", aw_second.id, write_aw.id));
+    end
+    if (aw_second.t >= write_b.t) begin
+      fail($sformatf("overlapping write waited for the older write's response"));
+    end
+
+    // A write over two older writes of different IDs waits, then the read sees it
+    script[4].push_back('{1'b1, 64'h9300, 8});
+    script[4].push_back('{1'b1, 64'h9340, 8});
+    script[4].push_back('{1'b1, 64'h9300, 72});
+    script[4].push_back('{1'b0, 64'h9300, 72});
+    wait_idle();
+  endtask
+
+  initial begin
+    cfg = '0;
+    for (int r = 0; r < Requesters; r++) begin
+      cfg.mem_share[r] = WeightWidth'(r % 3);
+      next_tag[r] = 0;
+      done_count[r] = 0;
+      issued_count[r] = 0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    run_directed();
+
+    // Random traffic from every requester
+    lat_min = 1;
+    lat_max = 80;
+    ready_pct = 80;
+    rsp_ready_pct = 85;
+    random_on = 1'b1;
+    repeat (RandomCycles) @(posedge clk);
+
+    // Reset in mid-traffic: what was in flight is lost, memory keeps what was written
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    ref_mem = model_mem;
+    for (int r = 0; r < Requesters; r++) begin
+      if (req_valid[r] || pending[r].size() != 0) begin
+        fail("requester state survived reset");
+      end
+    end
+    if (u_dut.rd_busy_q != '0 || u_dut.wr_busy_q != '0) begin
+      fail("outstanding accesses survived reset");
+    end
+    rst_n <= 1'b1;
+    repeat (RandomCycles / 4) @(posedge clk);
+    random_on = 1'b0;
+    wait_idle();
+
+    for (int r = 0; r < Requesters; r++) begin
+      $display("requester %0d: %0d accesses", r, done_count[r]);
+      if (done_count[r] < 100) begin
+        fail($sformatf("requester %0d made too little progress", r));
+      end
+    end
+    if (errors_seen == 0) begin
+      fail($sformatf("no injected error was seen"));
+    end
+    if (fails == 0) begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+  initial begin
+    #(10 * Watchdog);
+    $fatal(1, "watchdog: cycle limit reached");
+  end
+
+endmodule

@@ -1,0 +1,878 @@
+// Payload mover testbench: grants and data looped back on one tile, memory behind the mover port
+module tb_aln_payload_mover;
+  import aln_pkg::*;
+
+  localparam aln_tile_t Tile = 7'd5;
+  localparam longint unsigned SrcBase = 64'h0010_0000;
+  localparam longint unsigned DstBase = 64'h0080_0000;
+  localparam longint unsigned PoisonBase = 64'h0040_0000;
+  localparam longint unsigned PoisonBytes = 64'h0020_0000;
+  localparam longint unsigned GraphBase = 64'h00c0_0000;
+  localparam int unsigned Slot = 64'h2000;
+  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned Entries = (OtEntries < 16) ? OtEntries : 16;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = !clk;
+
+  // Reset falls before the first clock edge, so every flop is defined at that edge
+  initial #2 rst_n = 1'b0;
+
+  aln_cfg_t cfg;
+
+  logic queue_move_valid, queue_move_ready, graph_move_valid, graph_move_ready;
+  aln_move_t queue_move, graph_move;
+  logic move_done_valid, graph_done_valid, expect_valid, expect_ready, expect_done_valid;
+  aln_move_done_t move_done, graph_done;
+  aln_expect_t expect_req;
+  aln_expect_done_t expect_done;
+  logic grant_tx_valid, grant_tx_ready, grant_rx_valid, grant_rx_ready;
+  aln_grant_t grant_tx, grant_rx;
+  logic tx_hdr_valid, tx_hdr_ready, tx_beat_valid, tx_beat_ready;
+  aln_data_hdr_t tx_hdr, rx_hdr;
+  aln_data_beat_t tx_beat, rx_beat;
+  logic rx_hdr_valid, rx_hdr_ready, rx_beat_valid, rx_beat_ready;
+  logic mem_req_valid, mem_req_ready, mem_wdata_valid, mem_wdata_ready;
+  logic mem_rsp_valid, mem_rsp_ready;
+  aln_mem_req_t mem_req;
+  aln_mem_wdata_t mem_wdata;
+  aln_mem_rsp_t mem_rsp;
+  logic err_valid;
+  aln_err_t err;
+
+  aln_payload_mover u_dut (
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .tile_id_i           (Tile),
+    .cfg_i               (cfg),
+    .queue_move_valid_i  (queue_move_valid),
+    .queue_move_i        (queue_move),
+    .queue_move_ready_o  (queue_move_ready),
+    .graph_move_valid_i  (graph_move_valid),
+    .graph_move_i        (graph_move),
+    .graph_move_ready_o  (graph_move_ready),
+    .move_done_valid_o   (move_done_valid),
+    .move_done_o         (move_done),
+    .graph_done_valid_o  (graph_done_valid),
+    .graph_done_o        (graph_done),
+    .expect_valid_i      (expect_valid),
+    .expect_i            (expect_req),
+    .expect_ready_o      (expect_ready),
+    .expect_done_valid_o (expect_done_valid),
+    .expect_done_o       (expect_done),
+    .grant_tx_valid_o    (grant_tx_valid),
+    .grant_tx_o          (grant_tx),
+    .grant_tx_ready_i    (grant_tx_ready),
+    .grant_rx_valid_i    (grant_rx_valid),
+    .grant_rx_i          (grant_rx),
+    .grant_rx_ready_o    (grant_rx_ready),
+    .data_tx_hdr_valid_o (tx_hdr_valid),
+    .data_tx_hdr_o       (tx_hdr),
+    .data_tx_hdr_ready_i (tx_hdr_ready),
+    .data_tx_beat_valid_o(tx_beat_valid),
+    .data_tx_beat_o      (tx_beat),
+    .data_tx_beat_ready_i(tx_beat_ready),
+    .data_rx_hdr_valid_i (rx_hdr_valid),
+    .data_rx_hdr_i       (rx_hdr),
+    .data_rx_hdr_ready_o (rx_hdr_ready),
+    .data_rx_beat_valid_i(rx_beat_valid),
+    .data_rx_beat_i      (rx_beat),
+    .data_rx_beat_ready_o(rx_beat_ready),
+    .mem_req_valid_o     (mem_req_valid),
+    .mem_req_o           (mem_req),
+    .mem_req_ready_i     (mem_req_ready),
+    .mem_wdata_valid_o   (mem_wdata_valid),
+    .mem_wdata_o         (mem_wdata),
+    .mem_wdata_ready_i   (mem_wdata_ready),
+    .mem_rsp_valid_i     (mem_rsp_valid),
+    .mem_rsp_i           (mem_rsp),
+    .mem_rsp_ready_o     (mem_rsp_ready),
+    .err_valid_o         (err_valid),
+    .err_o               (err)
+  );
+
+  int fails = 0;
+
+  function automatic void fail(string message);
+    fails++;
+    $error("%s", message);
+  endfunction
+
+  longint unsigned cycle = 0;
+  int unsigned lat_min = 5;
+  int unsigned lat_max = 60;
+  int unsigned ready_pct = 85;
+  int unsigned link_pct = 90;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Memory behind the mover's port
+  byte unsigned mem[longint unsigned];
+
+  function automatic byte unsigned mem_read(longint unsigned a);
+    return mem.exists(a) ? mem[a] : 8'(a ^ (a >> 9) ^ 8'h3c);
+  endfunction
+
+  function automatic bit poisoned(longint unsigned a, int unsigned n);
+    return (a < PoisonBase + PoisonBytes) && (a + n > PoisonBase);
+  endfunction
+
+  class mem_op;
+    bit write;
+    longint unsigned addr;
+    int unsigned bytes;
+    int unsigned tag;
+    int unsigned beats;
+    int unsigned sent;
+    longint unsigned due;
+    bit error;
+    int unsigned got;
+  endclass
+
+  mem_op write_wait[$];
+  mem_op rsp_wait[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mem_req_ready   <= 1'b0;
+      mem_wdata_ready <= 1'b0;
+      mem_rsp_valid   <= 1'b0;
+    end else begin
+      if (mem_req_valid && mem_req_ready) begin
+        automatic mem_op op = new();
+        op.write = mem_req.write;
+        op.addr = mem_req.addr;
+        op.bytes = mem_req.bytes;
+        op.tag = mem_req.tag;
+        op.beats = ((op.addr % DataBytes) + op.bytes + DataBytes - 1) / DataBytes;
+        op.sent = 0;
+        op.got = 0;
+        op.error = poisoned(op.addr, op.bytes);
+        op.due = cycle + lat_min + ($urandom % (lat_max - lat_min + 1));
+        if (op.bytes == 0 || op.bytes > MaxBurstBytes
+            || (op.addr % PageBytes) + op.bytes > PageBytes) begin
+          fail($sformatf("bad memory request at %0h, %0d bytes", op.addr, op.bytes));
+        end
+        if (op.write) begin
+          write_wait.push_back(op);
+        end else begin
+          rsp_wait.push_back(op);
+        end
+      end
+      if (mem_wdata_valid && mem_wdata_ready) begin
+        if (write_wait.size() == 0) begin
+          fail("write data without a request");
+        end else begin
+          automatic mem_op op = write_wait[0];
+          automatic longint unsigned beat_addr = (op.addr / DataBytes + op.got) * DataBytes;
+          for (int l = 0; l < DataBytes; l++) begin
+            automatic longint unsigned a = beat_addr + l;
+            if (mem_wdata.strb[l]) begin
+              if (a < op.addr || a >= op.addr + op.bytes) begin
+                fail($sformatf("strobe outside the write at %0h", a));
+              end
+              if (!op.error) begin
+                mem[a] = mem_wdata.data[8*l+:8];
+              end
+            end
+          end
+          op.got++;
+          if (mem_wdata.last != (op.got == op.beats)) begin
+            fail("write data last flag");
+          end
+          if (op.got == op.beats) begin
+            void'(write_wait.pop_front());
+            op.due = cycle + lat_min + ($urandom % (lat_max - lat_min + 1));
+            rsp_wait.push_back(op);
+          end
+        end
+      end
+      if (mem_rsp_valid && !mem_rsp_ready) begin
+        fail("the mover held off a memory response");
+      end
+
+      // One response beat per cycle, any due access
+      mem_rsp_valid <= 1'b0;
+      begin
+        automatic int due[$];
+        foreach (rsp_wait[i]) begin
+          if (rsp_wait[i].due <= cycle) begin
+            due.push_back(i);
+          end
+        end
+        if (due.size() != 0 && ($urandom % 100) < ready_pct) begin
+          automatic int pick = due[$urandom % due.size()];
+          automatic mem_op op = rsp_wait[pick];
+          mem_rsp_valid <= 1'b1;
+          mem_rsp.tag <= MemTagWidth'(op.tag);
+          mem_rsp.error <= op.error;
+          mem_rsp.write <= op.write;
+          if (op.write) begin
+            mem_rsp.last <= 1'b1;
+            mem_rsp.data <= '0;
+            rsp_wait.delete(pick);
+          end else begin
+            automatic logic [DataWidth-1:0] d;
+            automatic longint unsigned beat_addr = (op.addr / DataBytes + op.sent) * DataBytes;
+            for (int l = 0; l < DataBytes; l++) begin
+              d[8*l+:8] = mem_read(beat_addr + l);
+            end
+            mem_rsp.data <= d;
+            op.sent++;
+            mem_rsp.last <= (op.sent == op.beats);
+            if (op.sent == op.beats) begin
+              rsp_wait.delete(pick);
+            end
+          end
+        end
+      end
+      mem_req_ready <= ($urandom % 100) < ready_pct;
+      // Write data is only taken for a request already accepted, as at the memory port
+      mem_wdata_ready <= ($urandom % 100) < ready_pct && write_wait.size() != 0;
+    end
+  end
+
+  // Transfers
+  typedef enum {
+    T_RECV,
+    T_PUSH,
+    T_GRAPH
+  } kind_e;
+
+  class transfer;
+    kind_e kind;
+    int unsigned entry;
+    int unsigned push_entry;
+    int unsigned core;
+    int unsigned slot;
+    aln_domain_t domain;
+    longint unsigned src;
+    longint unsigned dst;
+    int unsigned length;
+    int unsigned capacity;
+    int unsigned used;
+    bit error;
+    bit range_fault;
+    bit hold;
+    bit recv_done;
+    bit push_done;
+    bit exp_done;
+    longint unsigned started;
+  endclass
+
+  transfer by_entry[int];
+  transfer by_expect[int];
+  transfer all[$];
+  aln_move_t move_script[$];
+  aln_expect_t expect_script[$];
+  aln_grant_t grant_loop[$];
+  aln_grant_t held[$];
+  aln_move_t graph_script[$];
+  int unsigned free_entries[$];
+  int unsigned free_expects[$];
+  int unsigned errors_logged = 0;
+  int unsigned range_logged = 0;
+
+  function automatic longint unsigned to_global(longint unsigned local_addr);
+    return (longint'(Tile) << HomeTileLsb) | local_addr;
+  endfunction
+
+  // Queue moves and expectations
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_move_valid <= 1'b0;
+      expect_valid <= 1'b0;
+      graph_move_valid <= 1'b0;
+    end else begin
+      if (expect_valid && expect_ready) begin
+        void'(expect_script.pop_front());
+      end
+      if (!expect_valid || expect_ready) begin
+        expect_valid <= (expect_script.size() != 0);
+        if (expect_script.size() != 0) begin
+          expect_req <= expect_script[0];
+        end
+      end
+
+      if (queue_move_valid && queue_move_ready) begin
+        void'(move_script.pop_front());
+      end
+      if (!queue_move_valid || queue_move_ready) begin
+        queue_move_valid <= 1'b0;
+        if (move_script.size() != 0 && expect_script.size() == 0 && !expect_valid
+            && ($urandom % 100) < 50) begin
+          queue_move_valid <= 1'b1;
+          queue_move <= move_script[0];
+        end
+      end
+
+      if (graph_move_valid && graph_move_ready) begin
+        void'(graph_script.pop_front());
+      end
+      if (!graph_move_valid || graph_move_ready) begin
+        graph_move_valid <= (graph_script.size() != 0);
+        if (graph_script.size() != 0) begin
+          graph_move <= graph_script[0];
+        end
+      end
+    end
+  end
+
+  // Grants loop back; engine grants start a graph output push
+  int unsigned stray_grants = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_tx_ready <= 1'b0;
+      grant_rx_valid <= 1'b0;
+    end else begin
+      if (grant_tx_valid && grant_tx_ready && !by_entry.exists(int'(grant_tx.xfer_id))) begin
+        stray_grants++;
+      end else if (grant_tx_valid && grant_tx_ready) begin
+        automatic transfer t = by_entry[int'(grant_tx.xfer_id)];
+        if (grant_tx.dst.core == CoreIdxWidth'(EngineSlot)) begin
+          automatic aln_move_t m = '0;
+          if (!grant_tx.last || grant_tx.total != LengthWidth'(t.length)) begin
+            fail("graph grant must name the whole buffer");
+          end
+          m.kind = MOVE_PUSH;
+          m.entry = aln_ot_idx_t'(t.entry);
+          m.domain = t.domain;
+          m.initiator = grant_tx.dst;
+          m.slot = grant_tx.slot;
+          m.src_addr = to_global(t.src);
+          m.dst_addr = grant_tx.dst_addr;
+          m.length = LengthWidth'(t.used);
+          m.xfer_kind = XFER_GRAPH;
+          graph_script.push_back(m);
+        end else if (t.hold) begin
+          held.push_back(grant_tx);
+        end else begin
+          grant_loop.push_back(grant_tx);
+        end
+        if (grant_tx.dst_addr[MemAddrWidth-1:0] < t.dst
+            || grant_tx.bytes > MaxChunkBytes) begin
+          fail("grant outside its transfer");
+        end
+      end
+      if (grant_rx_valid && grant_rx_ready) begin
+        void'(grant_loop.pop_front());
+      end
+      if (!grant_rx_valid || grant_rx_ready) begin
+        grant_rx_valid <= 1'b0;
+        if (grant_loop.size() != 0 && ($urandom % 100) < link_pct) begin
+          grant_rx_valid <= 1'b1;
+          grant_rx <= grant_loop[0];
+        end
+      end
+      grant_tx_ready <= ($urandom % 100) < link_pct;
+    end
+  end
+
+  // DATA loops back packet by packet; extra packets can be slipped in between
+  aln_data_hdr_t pkt_hdr[$];
+  aln_data_beat_t pkt_beats[$];
+  int unsigned pkt_beat_count[$];
+  int unsigned tx_beats_in_pkt = 0;
+  aln_data_hdr_t tx_cur_hdr[$];
+  longint unsigned link_first = 0;
+  longint unsigned link_last = 0;
+  longint unsigned link_bytes = 0;
+  bit measuring = 1'b0;
+  bit drain_tx = 1'b0;
+  longint unsigned drained_bytes = 0;
+  bit rx_measuring = 1'b0;
+  longint unsigned rx_first = 0;
+  longint unsigned rx_last = 0;
+  longint unsigned rx_bytes = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_hdr_ready <= 1'b0;
+      tx_beat_ready <= 1'b0;
+      rx_hdr_valid <= 1'b0;
+      rx_beat_valid <= 1'b0;
+    end else begin
+      if (tx_hdr_valid && tx_hdr_ready) begin
+        tx_cur_hdr.push_back(tx_hdr);
+        if (tx_hdr.dst_tile != Tile && !drain_tx) begin
+          fail("DATA sent to another tile");
+        end
+      end
+      if (tx_beat_valid && tx_beat_ready) begin
+        pkt_beats.push_back(tx_beat);
+        tx_beats_in_pkt++;
+        if (measuring) begin
+          if (link_first == 0) begin
+            link_first = cycle;
+          end
+          link_last = cycle;
+          link_bytes += $countones(tx_beat.strb);
+        end
+        if (tx_beat.last) begin
+          if (tx_cur_hdr.size() == 0) begin
+            fail("DATA beats range_before their header");
+          end else begin
+            automatic aln_data_hdr_t h = tx_cur_hdr.pop_front();
+            automatic int unsigned want =
+                ((h.dst_addr % DataBytes) + h.bytes + DataBytes - 1) / DataBytes;
+            if (tx_beats_in_pkt != want) begin
+              fail($sformatf("packet of %0d bytes at %0h has %0d beats", h.bytes, h.dst_addr,
+                             tx_beats_in_pkt));
+            end
+            if (drain_tx) begin
+              drained_bytes += h.bytes;
+              repeat (tx_beats_in_pkt) void'(pkt_beats.pop_back());
+            end else begin
+              pkt_hdr.push_back(h);
+              pkt_beat_count.push_back(tx_beats_in_pkt);
+            end
+          end
+          tx_beats_in_pkt = 0;
+        end
+      end
+      tx_hdr_ready <= ($urandom % 100) < link_pct;
+      tx_beat_ready <= ($urandom % 100) < link_pct;
+    end
+  end
+
+  // Receive side drives one whole packet at a time
+  int unsigned rx_left = 0;
+  aln_data_beat_t rx_queue[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rx_hdr_valid && rx_hdr_ready) begin
+        rx_hdr_valid <= 1'b0;
+      end
+      if (rx_hdr_valid && rx_hdr_ready && rx_measuring && rx_first == 0) begin
+        rx_first = cycle;
+      end
+      if (rx_beat_valid && rx_beat_ready) begin
+        if (rx_measuring) begin
+          rx_last = cycle;
+          rx_bytes += $countones(rx_beat.strb);
+        end
+        void'(rx_queue.pop_front());
+        rx_beat_valid <= 1'b0;
+        rx_left--;
+      end
+      if (rx_left == 0 && !(rx_hdr_valid && !rx_hdr_ready) && pkt_hdr.size() != 0
+          && !(rx_beat_valid && !rx_beat_ready)) begin
+        automatic int unsigned n = pkt_beat_count.pop_front();
+        rx_hdr <= pkt_hdr.pop_front();
+        rx_hdr_valid <= 1'b1;
+        rx_left = n;
+        for (int i = 0; i < n; i++) begin
+          rx_queue.push_back(pkt_beats.pop_front());
+        end
+      end else if (rx_queue.size() != 0 && !(rx_beat_valid && !rx_beat_ready)
+                   && ($urandom % 100) < link_pct) begin
+        rx_beat <= rx_queue[0];
+        rx_beat_valid <= 1'b1;
+      end
+    end
+  end
+
+  // A packet that did not come from the mover
+  task automatic inject(aln_data_hdr_t h);
+    automatic int unsigned n = ((h.dst_addr % DataBytes) + h.bytes + DataBytes - 1) / DataBytes;
+    pkt_hdr.push_back(h);
+    pkt_beat_count.push_back(n);
+    for (int i = 0; i < n; i++) begin
+      automatic aln_data_beat_t b;
+      b.data = {DataBytes{8'hee}};
+      b.strb = '1;
+      b.last = (i == n - 1);
+      pkt_beats.push_back(b);
+    end
+  endtask
+
+  // A packet carrying a copy of local bytes, lanes at the destination offset
+  task automatic inject_copy(aln_data_hdr_t h, longint unsigned src);
+    automatic int unsigned lane0 = h.dst_addr % DataBytes;
+    automatic int unsigned n = (lane0 + h.bytes + DataBytes - 1) / DataBytes;
+    pkt_hdr.push_back(h);
+    pkt_beat_count.push_back(n);
+    for (int i = 0; i < n; i++) begin
+      automatic aln_data_beat_t b = '0;
+      for (int l = 0; l < DataBytes; l++) begin
+        automatic int k = i * DataBytes + l - lane0;
+        if (k >= 0 && k < h.bytes) begin
+          b.data[8*l+:8] = mem_read(src + k);
+          b.strb[l] = 1'b1;
+        end
+      end
+      b.last = (i == n - 1);
+      pkt_beats.push_back(b);
+    end
+  endtask
+
+  // Completions
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (move_done_valid) begin
+        if (!by_entry.exists(int'(move_done.entry))) begin
+          fail($sformatf("move_done for idle entry %0d", move_done.entry));
+        end else begin
+          automatic transfer t = by_entry[int'(move_done.entry)];
+          automatic bit is_push = (t.kind == T_PUSH && int'(move_done.entry) == t.push_entry);
+          if (is_push) begin
+            t.push_done = 1'b1;
+            if (move_done.bytes != LengthWidth'(t.length) || move_done.error != t.error) begin
+              fail($sformatf("push done entry %0d: bytes %0d error %0b", move_done.entry,
+                             move_done.bytes, move_done.error));
+            end
+          end else begin
+            automatic int unsigned want = (t.kind == T_GRAPH) ? t.used : t.length;
+            t.recv_done = 1'b1;
+            if (move_done.bytes != LengthWidth'(want)
+                || move_done.error != (t.error || t.range_fault)) begin
+              fail($sformatf("receive done entry %0d: bytes %0d error %0b, expected %0d %0b",
+                             move_done.entry, move_done.bytes, move_done.error, want,
+                             t.error || t.range_fault));
+            end
+          end
+          by_entry.delete(int'(move_done.entry));
+          free_entries.push_back(move_done.entry);
+        end
+      end
+      if (graph_done_valid) begin
+        if (!by_entry.exists(int'(graph_done.entry))) begin
+          fail("graph_done for an idle entry");
+        end else begin
+          automatic transfer t = by_entry[int'(graph_done.entry)];
+          t.push_done = 1'b1;
+          if (graph_done.bytes != LengthWidth'(t.used) || graph_done.error != t.error) begin
+            fail("graph push done fields");
+          end
+        end
+      end
+      if (expect_done_valid) begin
+        automatic int key = int'(expect_done.core) * 16 + int'(expect_done.slot);
+        if (!by_expect.exists(key)) begin
+          fail("expect_done without an expectation");
+        end else begin
+          automatic transfer t = by_expect[key];
+          t.exp_done = 1'b1;
+          if (expect_done.bytes != LengthWidth'(t.length) || expect_done.error != t.error) begin
+            fail($sformatf("expect done %0d/%0d: bytes %0d error %0b", expect_done.core,
+                           expect_done.slot, expect_done.bytes, expect_done.error));
+          end
+          by_expect.delete(key);
+          free_expects.push_back(key);
+        end
+      end
+      if (err_valid) begin
+        errors_logged++;
+        if (err.code == ERR_DATA_RANGE) begin
+          range_logged++;
+        end
+      end
+    end
+  end
+
+  // Transfer launch
+  int unsigned launched = 0;
+
+  task automatic launch(kind_e kind, int unsigned length, bit error, int unsigned src_lane,
+                        int unsigned dst_lane, bit hold);
+    automatic transfer t = new();
+    automatic aln_move_t m = '0;
+    automatic int unsigned index = launched;
+    while (free_entries.size() < 2 || (kind == T_PUSH && free_expects.size() == 0)) begin
+      @(posedge clk);
+    end
+    launched++;
+    t.kind = kind;
+    t.length = length;
+    t.used = length;
+    t.error = error;
+    t.hold = hold;
+    t.domain = aln_domain_t'($urandom % Domains);
+    t.started = cycle;
+    t.src = (error ? PoisonBase : SrcBase) + (index % 256) * Slot + src_lane;
+    t.dst = DstBase + (index % 256) * Slot + dst_lane;
+    if (kind == T_GRAPH) begin
+      t.src = (error ? PoisonBase : GraphBase) + (index % 64) * Slot + src_lane;
+      t.capacity = length + ($urandom % 64);
+      t.length = t.capacity;
+    end
+    for (int i = 0; i < length + 64; i++) begin
+      mem[t.dst - 32 + i] = 8'hd5;
+    end
+    t.entry = free_entries.pop_front();
+    t.push_entry = t.entry;
+    by_entry[int'(t.entry)] = t;
+    m.domain = t.domain;
+    m.slot = SlotWidth'($urandom % 9);
+    unique case (kind)
+      T_RECV, T_GRAPH: begin
+        m.kind = MOVE_RECV;
+        m.entry = aln_ot_idx_t'(t.entry);
+        m.initiator.tile = Tile;
+        m.initiator.core = (kind == T_GRAPH) ? CoreIdxWidth'(EngineSlot)
+                                             : CoreIdxWidth'($urandom % LocalCores);
+        m.src_addr = to_global(t.src);
+        m.dst_addr = to_global(t.dst);
+        m.length = LengthWidth'(t.length);
+        m.xfer_kind = (kind == T_GRAPH) ? XFER_GRAPH : XFER_ENQ;
+      end
+      default: begin
+        automatic aln_expect_t e;
+        automatic int key = free_expects.pop_front();
+        t.core = key / 16;
+        t.slot = key % 16;
+        t.capacity = length + ($urandom % 128);
+        by_expect[key] = t;
+        e.core = CoreIdxWidth'(t.core);
+        e.slot = SlotWidth'(t.slot);
+        e.dst_addr = to_global(t.dst);
+        e.length = LengthWidth'(t.capacity);
+        e.cancel = 1'b0;
+        expect_script.push_back(e);
+        m.kind = MOVE_PUSH;
+        m.entry = aln_ot_idx_t'(t.entry);
+        m.initiator.tile = Tile;
+        m.initiator.core = CoreIdxWidth'(t.core);
+        m.slot = SlotWidth'(t.slot);
+        m.src_addr = to_global(t.src);
+        m.dst_addr = to_global(t.dst);
+        m.length = LengthWidth'(t.length);
+        m.xfer_kind = XFER_DEQ;
+      end
+    endcase
+    if (kind == T_GRAPH) begin
+      t.used = (length > 4) ? length - ($urandom % 4) : length;
+    end
+    all.push_back(t);
+    move_script.push_back(m);
+  endtask
+
+  task automatic wait_quiet();
+    do begin
+      @(posedge clk);
+    end while (by_entry.size() != 0 || by_expect.size() != 0 || move_script.size() != 0
+               || graph_script.size() != 0);
+    repeat (20) @(posedge clk);
+  endtask
+
+  function automatic int unsigned rand_length();
+    int unsigned pick = $urandom % 10;
+    if (pick < 3) begin
+      return 4 + ($urandom % 60);
+    end else if (pick < 7) begin
+      return 4 + ($urandom % 1024);
+    end
+    return 4 + ($urandom % 4093);
+  endfunction
+
+  // Destination images
+  task automatic check_images();
+    foreach (all[i]) begin
+      automatic transfer t = all[i];
+      automatic int unsigned n = (t.kind == T_GRAPH) ? t.used : t.length;
+      if (t.error || t.range_fault) begin
+        continue;
+      end
+      for (int b = 0; b < n; b++) begin
+        if (mem_read(t.dst + b) != mem_read(t.src + b)) begin
+          fail($sformatf("transfer %0d (kind %0d, %0d bytes, %0h to %0h): byte %0d is %0h, not %0h",
+                         i, t.kind, n, t.src, t.dst, b, mem_read(t.dst + b),
+                         mem_read(t.src + b)));
+          break;
+        end
+      end
+      if (mem_read(t.dst - 1) != 8'hd5 || mem_read(t.dst + n) != 8'hd5) begin
+        fail($sformatf("transfer %0d wrote outside its destination", i));
+      end
+    end
+  endtask
+
+  initial begin
+    queue_move_valid = 1'b0;
+    graph_move_valid = 1'b0;
+    expect_valid = 1'b0;
+    grant_rx_valid = 1'b0;
+    rx_hdr_valid = 1'b0;
+    rx_beat_valid = 1'b0;
+    mem_rsp_valid = 1'b0;
+    cfg = '0;
+    queue_move = '0;
+    graph_move = '0;
+    expect_req = '0;
+    grant_rx = '0;
+    rx_hdr = '0;
+    rx_beat = '0;
+    mem_rsp = '0;
+    for (int d = 0; d < Domains; d++) begin
+      cfg.weight[d] = WeightWidth'(1 + d % 4);
+    end
+    for (int c = 0; c < LocalCores; c++) begin
+      cfg.core_domain[c] = aln_domain_t'(c % Domains);
+    end
+    for (int e = 0; e < Entries; e++) begin
+      free_entries.push_back(e);
+    end
+    for (int c = 0; c < LocalCores; c++) begin
+      for (int s = 0; s < AsyncTags + 1; s++) begin
+        free_expects.push_back(c * 16 + s);
+      end
+    end
+    free_expects.shuffle();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // One of each, aligned and not
+    launch(T_RECV, 100, 1'b0, 0, 0, 1'b0);
+    launch(T_PUSH, 100, 1'b0, 3, 17, 1'b0);
+    launch(T_RECV, 1000, 1'b0, 29, 5, 1'b0);
+    launch(T_GRAPH, 700, 1'b0, 9, 1, 1'b0);
+    wait_quiet();
+    check_images();
+    $display("directed transfers done at cycle %0d", cycle);
+
+    // Random kinds, alignments and lengths
+    for (int i = 0; i < 120; i++) begin
+      automatic int unsigned pick = $urandom % 10;
+      automatic kind_e kind = (pick < 5) ? T_RECV : (pick < 9) ? T_PUSH : T_GRAPH;
+      launch(kind, rand_length(), ($urandom % 12) == 0, $urandom % 64, $urandom % 64, 1'b0);
+      if (($urandom % 4) == 0) begin
+        repeat ($urandom % 200) @(posedge clk);
+      end
+    end
+    wait_quiet();
+    check_images();
+    $display("random transfers done at cycle %0d", cycle);
+
+    // Out of range: a packet for an idle entry, and one outside a live receive
+    begin
+      automatic aln_data_hdr_t h = '0;
+      automatic transfer t;
+      automatic int unsigned range_before = range_logged;
+      h.dst_tile = Tile;
+      h.kind = XFER_DEQ;
+      h.xfer_id = XferIdWidth'(8'h7f);
+      h.dst_addr = to_global(DstBase + 64'h40);
+      h.bytes = 40;
+      h.total = 40;
+      inject(h);
+      launch(T_RECV, 2000, 1'b0, 7, 11, 1'b1);
+      t = all[$];
+      t.range_fault = 1'b1;
+      repeat (50) @(posedge clk);
+      h.kind = XFER_ENQ;
+      h.xfer_id = XferIdWidth'(t.entry);
+      h.dst_addr = to_global(t.dst + t.length + 8);
+      inject(h);
+      repeat (50) @(posedge clk);
+      t.hold = 1'b0;
+      while (held.size() != 0) begin
+        grant_loop.push_back(held.pop_front());
+      end
+      wait_quiet();
+      if (range_logged < range_before + 2) begin
+        fail("range violations were not logged");
+      end
+      if (mem_read(DstBase + 64'h40) == 8'hee) begin
+        fail("a dropped packet reached memory");
+      end
+    end
+
+    // Link rate of the streams alone: grants from another home, DATA leaves the tile
+    begin
+      real rate;
+      lat_min = 100;
+      lat_max = 100;
+      ready_pct = 100;
+      link_pct = 100;
+      drain_tx = 1'b1;
+      measuring = 1'b1;
+      link_first = 0;
+      link_bytes = 0;
+      for (int i = 0; i < 32; i++) begin
+        automatic aln_grant_t g = '0;
+        g.dst.tile = Tile;
+        g.dst.core = CoreIdxWidth'(i % LocalCores);
+        g.slot = SlotWidth'(i % 4);
+        g.src_addr = to_global(SrcBase + (i / 4) * Slot + (i % 4) * MaxChunkBytes);
+        g.dst_addr = (64'(Tile + 1) << HomeTileLsb) | (DstBase + (i / 4) * Slot
+                                                       + (i % 4) * MaxChunkBytes);
+        g.bytes = ChunkLenWidth'(MaxChunkBytes);
+        g.total = LengthWidth'(4 * MaxChunkBytes);
+        g.last = (i % 4 == 3);
+        g.xfer_id = XferIdWidth'(i / 4);
+        grant_loop.push_back(g);
+      end
+      while (grant_loop.size() != 0 || drained_bytes < 32 * MaxChunkBytes) begin
+        @(posedge clk);
+      end
+      measuring = 1'b0;
+      drain_tx = 1'b0;
+      rate = real'(link_bytes) / (real'(link_last - link_first + 1) * DataBytes);
+      $display("stream link rate, 2 KB in 512-byte grants: %0.3f of the flit rate (%0d bytes in %0d cycles)",
+               rate, link_bytes, link_last - link_first + 1);
+      if (rate < 0.85) begin
+        fail("stream payload below 85% of the link rate");
+      end
+    end
+
+    // Link rate of the sink alone: packets arrive back to back for four 2 KB receives
+    begin
+      automatic transfer recvs[$];
+      real rate;
+      for (int i = 0; i < 4; i++) begin
+        launch(T_RECV, 2048, 1'b0, 0, 0, 1'b1);
+        all[$].range_fault = 1'b0;
+        recvs.push_back(all[$]);
+      end
+      while (move_script.size() != 0) begin
+        @(posedge clk);
+      end
+      repeat (20) @(posedge clk);
+      rx_first = 0;
+      rx_bytes = 0;
+      rx_measuring = 1'b1;
+      for (int c = 0; c < 4; c++) begin
+        foreach (recvs[i]) begin
+          automatic aln_data_hdr_t h = '0;
+          h.dst_tile = Tile;
+          h.kind = XFER_ENQ;
+          h.xfer_id = XferIdWidth'(recvs[i].entry);
+          h.dst_addr = to_global(recvs[i].dst + c * MaxChunkBytes);
+          h.bytes = ChunkLenWidth'(MaxChunkBytes);
+          h.total = 2048;
+          h.last = (c == 3);
+          inject_copy(h, recvs[i].src + c * MaxChunkBytes);
+        end
+      end
+      wait_quiet();
+      held.delete();
+      rx_measuring = 1'b0;
+      rate = real'(rx_bytes) / (real'(rx_last - rx_first + 1) * DataBytes);
+      $display("sink link rate, four 2 KB receives: %0.3f of the flit rate (%0d bytes in %0d cycles)",
+               rate, rx_bytes, rx_last - rx_first + 1);
+      if (rate < 0.85) begin
+        fail("sink payload below 85% of the link rate");
+      end
+      check_images();
+    end
+
+    if (errors_logged == 0) begin
+      fail("no error was logged");
+    end
+    if (fails == 0) begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+  initial begin
+    #(10 * Watchdog);
+    $fatal(1, "watchdog: cycle limit reached");
+  end
+
+endmodule

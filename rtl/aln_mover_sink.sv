@@ -1,0 +1,547 @@
+// Bulk sink of the payload mover
+//
+// Incoming DATA is checked against the range of the transfer it names: a receive at this home
+// (kinds ENQ and GRAPH, by ordering table entry) or a dequeue expectation of a local core (kind
+// DEQ, by core and slot). Accepted packets are written through in pieces that end at 256-byte
+// boundaries, and dropped packets are still drained, so the sink never waits on anything but
+// memory writes. A transfer ends when all its bytes are accounted for and every write answered.
+module aln_mover_sink
+  import aln_pkg::*;
+  import aln_mover_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    input aln_tile_t tile_id_i,
+
+    input logic        recv_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input aln_move_t   recv_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        expect_valid_i,
+    input aln_expect_t expect_i,
+
+    input  logic           hdr_valid_i,
+    input  aln_data_hdr_t  hdr_i,
+    output logic           hdr_ready_o,
+    input  logic           beat_valid_i,
+    input  aln_data_beat_t beat_i,
+    output logic           beat_ready_o,
+
+    output logic           wr_req_valid_o,
+    output aln_mem_req_t   wr_req_o,
+    input  logic           wr_req_ready_i,
+    output logic           wdata_valid_o,
+    output aln_mem_wdata_t wdata_o,
+    input  logic           wdata_ready_i,
+    input  logic           wr_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  aln_mem_rsp_t   wr_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic             recv_done_valid_o,
+    output aln_move_done_t   recv_done_o,
+    input  logic             recv_done_ready_i,
+    output logic             expect_done_valid_o,
+    output aln_expect_done_t expect_done_o,
+
+    output logic                     arrival_valid_o,
+    output logic [ChunkLenWidth-1:0] arrival_bytes_o,
+
+    output logic     err_valid_o,
+    output aln_err_t err_o
+);
+
+  `include "aln_assert.svh"
+
+  // A move, response or header carries fields the sink has no use for
+
+  // No FIFO fill level is needed here
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  localparam int unsigned Recvs = OtEntries;
+  localparam int unsigned Expects = ExpectEntries;
+  localparam int unsigned IndexWidth = MemTagWidth - 1;
+  localparam int unsigned OffsetWidth = LengthWidth;
+  localparam int unsigned DecisionDepth = 4;
+  localparam int unsigned SegDepth = 4;
+  localparam int unsigned BeatDepth = 8;
+
+  typedef logic [IndexWidth-1:0] index_t;
+
+  // Receive and expectation tables
+  logic [Recvs-1:0] recv_valid_q, recv_graph_q, recv_error_q, recv_last_q;
+  aln_maddr_t [Recvs-1:0] recv_base_q;
+  logic [Recvs-1:0][LengthWidth-1:0] recv_length_q, recv_count_q, recv_total_q;
+  logic [Recvs-1:0][SegCountWidth-1:0] recv_pend_q;
+
+  logic [Expects-1:0] exp_valid_q, exp_error_q, exp_last_q;
+  aln_maddr_t [Expects-1:0] exp_base_q;
+  logic [Expects-1:0][LengthWidth-1:0] exp_length_q, exp_total_q;
+  logic [Expects-1:0][SegCountWidth-1:0] exp_pend_q;
+  logic [Expects-1:0][CoreIdxWidth-1:0] exp_core_q;
+  logic [Expects-1:0][SlotWidth-1:0] exp_slot_q;
+
+  function automatic index_t expect_index(logic [CoreIdxWidth-1:0] core,
+                                          logic [SlotWidth-1:0] slot);
+    return index_t'({core, 3'b000}) + index_t'(core) + index_t'(slot);
+  endfunction
+
+  // Header stage 0: name the transfer
+  logic h0_valid_q, h0_move;
+  aln_data_hdr_t h0_hdr_q;
+  logic h0_deq_q, h0_named_q;
+  index_t h0_index_q;
+  logic h0_deq, h0_named;
+  index_t h0_index;
+
+  always_comb begin
+    h0_deq = (hdr_i.kind == XFER_DEQ);
+    if (h0_deq) begin
+      h0_named = (hdr_i.xfer_id[XferIdWidth-1:CoreIdxWidth+SlotWidth] == '0)
+                 && (hdr_i.xfer_id[SlotWidth+:CoreIdxWidth] < CoreIdxWidth'(LocalCores))
+                 && (hdr_i.xfer_id[SlotWidth-1:0] < SlotWidth'(ExpectSlots));
+      h0_index = expect_index(hdr_i.xfer_id[SlotWidth+:CoreIdxWidth], hdr_i.xfer_id[SlotWidth-1:0]);
+    end else begin
+      h0_named = (hdr_i.kind == XFER_ENQ || hdr_i.kind == XFER_GRAPH)
+                 && (hdr_i.xfer_id < XferIdWidth'(Recvs));
+      h0_index = index_t'(hdr_i.xfer_id);
+    end
+  end
+
+  // Header stage 1: look up the range and take the offset
+  logic h1_valid_q, h1_move;
+  /* verilator lint_off UNUSEDSIGNAL */
+  aln_data_hdr_t h1_hdr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic h1_deq_q, h1_known_q, h1_tile_ok_q;
+  index_t h1_index_q;
+  logic [MemAddrWidth:0] h1_diff_q;
+  logic [LengthWidth-1:0] h1_length_q;
+  logic lookup_known;
+  aln_maddr_t lookup_base;
+  logic [LengthWidth-1:0] lookup_length;
+
+  always_comb begin
+    if (h0_deq_q) begin
+      lookup_known  = h0_named_q && exp_valid_q[h0_index_q];
+      lookup_base   = exp_base_q[h0_index_q];
+      lookup_length = exp_length_q[h0_index_q];
+    end else begin
+      lookup_known = h0_named_q && recv_valid_q[h0_index_q[OtIdxWidth-1:0]]
+                     && (recv_graph_q[h0_index_q[OtIdxWidth-1:0]] == (h0_hdr_q.kind == XFER_GRAPH));
+      lookup_base = recv_base_q[h0_index_q[OtIdxWidth-1:0]];
+      lookup_length = recv_length_q[h0_index_q[OtIdxWidth-1:0]];
+    end
+  end
+
+  // Header stage 2: decide, account and queue the writes
+  typedef struct packed {
+    logic                       accept;
+    aln_maddr_t                 addr;
+    logic [ChunkLenWidth-1:0]   bytes;
+    logic [PacketBeatWidth-1:0] beats;
+    logic [MemTagWidth-1:0]     tag;
+  } decision_t;
+
+  logic decision_full, decision_empty;
+  logic gen_pop, beat_take, seg_last_beat;
+  // Beats are counted against their piece, so beat.last is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  aln_data_beat_t beat_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  decision_t decision_in, decision_head;
+  logic in_range;
+  logic [OffsetWidth:0] range_end;
+  logic [SegCountWidth-1:0] h1_segs;
+  logic [BurstOffsetWidth+ChunkLenWidth:0] seg_span;
+
+  always_comb begin
+    range_end = (OffsetWidth + 1)'(h1_diff_q[OffsetWidth-1:0]) + (OffsetWidth + 1)'(h1_hdr_q.bytes);
+    in_range = h1_known_q && h1_tile_ok_q && !h1_diff_q[MemAddrWidth]
+               && (h1_diff_q[MemAddrWidth-1:OffsetWidth] == '0)
+               && (range_end <= (OffsetWidth + 1)'(h1_length_q));
+    seg_span = (BurstOffsetWidth + ChunkLenWidth + 1)'(h1_hdr_q.dst_addr[BurstOffsetWidth-1:0])
+               + (BurstOffsetWidth + ChunkLenWidth + 1)'(h1_hdr_q.bytes)
+               + (BurstOffsetWidth + ChunkLenWidth + 1)'(MaxBurstBytes - 1);
+    h1_segs = in_range ? SegCountWidth'(seg_span >> BurstOffsetWidth) : '0;
+    decision_in.accept = in_range && (h1_hdr_q.bytes != '0);
+    decision_in.addr = h1_hdr_q.dst_addr[MemAddrWidth-1:0];
+    decision_in.bytes = h1_hdr_q.bytes;
+    decision_in.beats = beats_of(h1_hdr_q.dst_addr[BeatOffsetWidth-1:0], h1_hdr_q.bytes);
+    decision_in.tag = {h1_deq_q, h1_index_q};
+  end
+
+  assign h1_move = h1_valid_q && !decision_full;
+  assign h0_move = h0_valid_q && (!h1_valid_q || h1_move);
+  assign hdr_ready_o = !h0_valid_q || h0_move;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      h0_valid_q   <= 1'b0;
+      h0_hdr_q     <= '0;
+      h0_deq_q     <= 1'b0;
+      h0_named_q   <= 1'b0;
+      h0_index_q   <= '0;
+      h1_valid_q   <= 1'b0;
+      h1_hdr_q     <= '0;
+      h1_deq_q     <= 1'b0;
+      h1_known_q   <= 1'b0;
+      h1_tile_ok_q <= 1'b0;
+      h1_index_q   <= '0;
+      h1_diff_q    <= '0;
+      h1_length_q  <= '0;
+    end else begin
+      if (hdr_ready_o) begin
+        h0_valid_q <= hdr_valid_i;
+        h0_hdr_q   <= hdr_i;
+        h0_deq_q   <= h0_deq;
+        h0_named_q <= h0_named;
+        h0_index_q <= h0_index;
+      end
+      if (h0_move) begin
+        h1_valid_q   <= 1'b1;
+        h1_hdr_q     <= h0_hdr_q;
+        h1_deq_q     <= h0_deq_q;
+        h1_known_q   <= lookup_known;
+        h1_tile_ok_q <= (home_of(h0_hdr_q.dst_addr) == tile_id_i);
+        h1_index_q   <= h0_index_q;
+        h1_diff_q    <= {1'b0, h0_hdr_q.dst_addr[MemAddrWidth-1:0]} - {1'b0, lookup_base};
+        h1_length_q  <= lookup_length;
+      end else if (h1_move) begin
+        h1_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  aln_fifo #(
+      .Width($bits(decision_t)),
+      .Depth(DecisionDepth)
+  ) u_decision_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (h1_move),
+      .data_i (decision_in),
+      .full_o (decision_full),
+      .pop_i  (gen_pop),
+      .data_o (decision_head),
+      .empty_o(decision_empty),
+      .count_o()
+  );
+
+  // Write requests, one per piece
+  typedef struct packed {
+    logic                       drop;
+    logic [PacketBeatWidth-1:0] beats;
+  } seg_t;
+
+  logic gen_active_q;
+  aln_maddr_t gen_addr_q;
+  logic [ChunkLenWidth-1:0] gen_left_q, gen_bytes;
+  logic [MemTagWidth-1:0] gen_tag_q;
+  logic seg_full, seg_empty, seg_push;
+  seg_t seg_in, seg_head;
+  logic gen_drop, gen_req;
+
+  assign gen_bytes = burst_bytes(gen_addr_q[BurstOffsetWidth-1:0], gen_left_q);
+  assign gen_drop  = !gen_active_q && !decision_empty && !decision_head.accept;
+  assign gen_req   = gen_active_q && !seg_full && (!wr_req_valid_o || wr_req_ready_i);
+  assign gen_pop   = !decision_empty && !gen_active_q && !seg_full;
+
+  always_comb begin
+    seg_push = 1'b0;
+    seg_in   = '0;
+    if (gen_drop && !seg_full && decision_head.beats != '0) begin
+      seg_push = 1'b1;
+      seg_in.drop = 1'b1;
+      seg_in.beats = decision_head.beats;
+    end else if (gen_req) begin
+      seg_push = 1'b1;
+      seg_in.beats = beats_of(gen_addr_q[BeatOffsetWidth-1:0], gen_bytes);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_active_q   <= 1'b0;
+      gen_addr_q     <= '0;
+      gen_left_q     <= '0;
+      gen_tag_q      <= '0;
+      wr_req_valid_o <= 1'b0;
+      wr_req_o       <= '0;
+    end else begin
+      if (wr_req_valid_o && wr_req_ready_i) begin
+        wr_req_valid_o <= 1'b0;
+      end
+      if (gen_pop && decision_head.accept) begin
+        gen_active_q <= 1'b1;
+        gen_addr_q   <= decision_head.addr;
+        gen_left_q   <= decision_head.bytes;
+        gen_tag_q    <= decision_head.tag;
+      end
+      if (gen_req) begin
+        wr_req_valid_o <= 1'b1;
+        wr_req_o.write <= 1'b1;
+        wr_req_o.addr  <= gen_addr_q;
+        wr_req_o.bytes <= MemLenWidth'(gen_bytes);
+        wr_req_o.tag   <= gen_tag_q;
+        gen_addr_q     <= gen_addr_q + MemAddrWidth'(gen_bytes);
+        gen_left_q     <= gen_left_q - gen_bytes;
+        if (gen_left_q == gen_bytes) begin
+          gen_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  aln_fifo #(
+      .Width($bits(seg_t)),
+      .Depth(SegDepth)
+  ) u_seg_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (seg_push),
+      .data_i (seg_in),
+      .full_o (seg_full),
+      .pop_i  (beat_take && seg_last_beat),
+      .data_o (seg_head),
+      .empty_o(seg_empty),
+      .count_o()
+  );
+
+  // Beats wait in a short queue while their header is checked, so a packet that follows
+  // its header at once is taken at link rate
+  logic beat_full, beat_empty, beat_pop;
+  logic [PacketBeatWidth-1:0] beat_count_q;
+
+  assign beat_ready_o = !beat_full;
+
+  aln_fifo #(
+      .Width($bits(aln_data_beat_t)),
+      .Depth(BeatDepth)
+  ) u_beat_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (beat_valid_i && !beat_full),
+      .data_i (beat_i),
+      .full_o (beat_full),
+      .pop_i  (beat_pop),
+      .data_o (beat_head),
+      .empty_o(beat_empty),
+      .count_o()
+  );
+
+  // Beats follow their pieces, or are drained
+  assign seg_last_beat = (beat_count_q == seg_head.beats - 1'b1);
+  assign wdata_valid_o = !beat_empty && !seg_empty && !seg_head.drop;
+  assign wdata_o.data = beat_head.data;
+  assign wdata_o.strb = beat_head.strb;
+  assign wdata_o.last = seg_last_beat;
+  assign beat_take = !beat_empty && !seg_empty && (seg_head.drop || wdata_ready_i);
+  assign beat_pop = beat_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_count_q <= '0;
+    end else if (beat_take) begin
+      beat_count_q <= seg_last_beat ? '0 : beat_count_q + 1'b1;
+    end
+  end
+
+  // Accounting
+  mv_wtag_t rsp_tag;
+  logic h1_count;
+  logic recv_report, expect_report;
+  aln_ot_idx_t recv_report_index;
+  logic [ExpectIdxWidth-1:0] expect_report_index;
+  logic [Recvs-1:0] recv_ready_q;
+  logic [Expects-1:0] exp_ready_q;
+
+  logic [Recvs-1:0] recv_hit, recv_rsp_hit;
+  logic [Expects-1:0] exp_hit, exp_rsp_hit;
+
+  assign rsp_tag  = mv_wtag_t'(wr_rsp_i.tag);
+  assign h1_count = h1_move && h1_known_q;
+
+  always_comb begin
+    for (int e = 0; e < Recvs; e++) begin
+      recv_hit[e] = h1_count && !h1_deq_q && h1_index_q == index_t'(e);
+      recv_rsp_hit[e] = wr_rsp_valid_i && !rsp_tag.deq && rsp_tag.index == index_t'(e);
+    end
+    for (int e = 0; e < Expects; e++) begin
+      exp_hit[e] = h1_count && h1_deq_q && h1_index_q == index_t'(e);
+      exp_rsp_hit[e] = wr_rsp_valid_i && rsp_tag.deq && rsp_tag.index == index_t'(e);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recv_valid_q  <= '0;
+      recv_graph_q  <= '0;
+      recv_error_q  <= '0;
+      recv_last_q   <= '0;
+      recv_base_q   <= '0;
+      recv_length_q <= '0;
+      recv_count_q  <= '0;
+      recv_total_q  <= '0;
+      recv_pend_q   <= '0;
+      exp_valid_q   <= '0;
+      exp_error_q   <= '0;
+      exp_last_q    <= '0;
+      exp_base_q    <= '0;
+      exp_length_q  <= '0;
+      exp_total_q   <= '0;
+      exp_pend_q    <= '0;
+      exp_core_q    <= '0;
+      exp_slot_q    <= '0;
+    end else begin
+      for (int e = 0; e < Recvs; e++) begin
+        recv_pend_q[e] <= recv_pend_q[e] + (recv_hit[e] ? h1_segs : '0)
+                          - SegCountWidth'(recv_rsp_hit[e]);
+        if (recv_hit[e]) begin
+          recv_count_q[e] <= recv_count_q[e] + LengthWidth'(h1_hdr_q.bytes);
+          if (!in_range || h1_hdr_q.error) begin
+            recv_error_q[e] <= 1'b1;
+          end
+          if (h1_hdr_q.last) begin
+            recv_last_q[e]  <= 1'b1;
+            recv_total_q[e] <= h1_hdr_q.total;
+          end
+        end
+        if (recv_rsp_hit[e] && wr_rsp_i.error) begin
+          recv_error_q[e] <= 1'b1;
+        end
+        if (recv_report && recv_report_index == aln_ot_idx_t'(e)) begin
+          recv_valid_q[e] <= 1'b0;
+        end
+        if (recv_valid_i && recv_i.entry == aln_ot_idx_t'(e)) begin
+          recv_valid_q[e]  <= 1'b1;
+          recv_graph_q[e]  <= (recv_i.xfer_kind == XFER_GRAPH);
+          recv_error_q[e]  <= 1'b0;
+          recv_last_q[e]   <= 1'b0;
+          recv_base_q[e]   <= recv_i.dst_addr[MemAddrWidth-1:0];
+          recv_length_q[e] <= recv_i.length;
+          recv_count_q[e]  <= '0;
+          recv_total_q[e]  <= '0;
+        end
+      end
+
+      for (int e = 0; e < Expects; e++) begin
+        exp_pend_q[e] <= exp_pend_q[e] + (exp_hit[e] ? h1_segs : '0)
+                         - SegCountWidth'(exp_rsp_hit[e]);
+        if (exp_hit[e]) begin
+          if (!in_range || h1_hdr_q.error) begin
+            exp_error_q[e] <= 1'b1;
+          end
+          if (h1_hdr_q.last) begin
+            exp_last_q[e]  <= 1'b1;
+            exp_total_q[e] <= h1_hdr_q.total;
+          end
+        end
+        if (exp_rsp_hit[e] && wr_rsp_i.error) begin
+          exp_error_q[e] <= 1'b1;
+        end
+        if (expect_report && expect_report_index == ExpectIdxWidth'(e)) begin
+          exp_valid_q[e] <= 1'b0;
+        end
+        if (expect_valid_i && expect_index(expect_i.core, expect_i.slot) == index_t'(e)) begin
+          exp_valid_q[e]  <= !expect_i.cancel;
+          exp_error_q[e]  <= 1'b0;
+          exp_last_q[e]   <= 1'b0;
+          exp_base_q[e]   <= expect_i.dst_addr[MemAddrWidth-1:0];
+          exp_length_q[e] <= expect_i.length;
+          exp_total_q[e]  <= '0;
+          exp_core_q[e]   <= expect_i.core;
+          exp_slot_q[e]   <= expect_i.slot;
+        end
+      end
+    end
+  end
+
+  // Completion: the ready vectors are registered and the lowest entry reports first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recv_ready_q <= '0;
+      exp_ready_q  <= '0;
+    end else begin
+      for (int e = 0; e < Recvs; e++) begin
+        recv_ready_q[e] <= recv_valid_q[e] && (recv_pend_q[e] == '0)
+                           && (recv_graph_q[e] ? recv_last_q[e]
+                                               : (recv_count_q[e] >= recv_length_q[e]))
+                           && !(recv_report && recv_report_index == aln_ot_idx_t'(e))
+                           && !(recv_valid_i && recv_i.entry == aln_ot_idx_t'(e));
+      end
+      for (int e = 0; e < Expects; e++) begin
+        exp_ready_q[e] <= exp_valid_q[e] && (exp_pend_q[e] == '0) && exp_last_q[e]
+                          && !(expect_report && expect_report_index == ExpectIdxWidth'(e))
+                          && !(expect_valid_i
+                               && expect_index(expect_i.core, expect_i.slot) == index_t'(e));
+      end
+    end
+  end
+
+  always_comb begin
+    recv_report_index = '0;
+    for (int e = Recvs - 1; e >= 0; e--) begin
+      if (recv_ready_q[e]) begin
+        recv_report_index = aln_ot_idx_t'(e);
+      end
+    end
+    expect_report_index = '0;
+    for (int e = Expects - 1; e >= 0; e--) begin
+      if (exp_ready_q[e]) begin
+        expect_report_index = ExpectIdxWidth'(e);
+      end
+    end
+  end
+
+  assign recv_done_valid_o = (recv_ready_q != '0);
+  assign recv_report = recv_done_valid_o && recv_done_ready_i;
+  assign recv_done_o.entry = recv_report_index;
+  assign recv_done_o.error = recv_error_q[recv_report_index];
+  assign recv_done_o.bytes = recv_graph_q[recv_report_index] ? recv_total_q[recv_report_index]
+                                                             : recv_length_q[recv_report_index];
+
+  assign expect_done_valid_o = (exp_ready_q != '0);
+  assign expect_report = expect_done_valid_o;
+  assign expect_done_o.core = exp_core_q[expect_report_index];
+  assign expect_done_o.slot = exp_slot_q[expect_report_index];
+  assign expect_done_o.error = exp_error_q[expect_report_index];
+  assign expect_done_o.bytes = exp_total_q[expect_report_index];
+
+  // Arrivals release grant budget
+  // Every ENQ packet releases its bytes, named or not, so a stray packet cannot leak budget
+  assign arrival_valid_o = h1_move && (h1_hdr_q.kind == XFER_ENQ);
+  assign arrival_bytes_o = h1_hdr_q.bytes;
+
+  // Error log
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_o <= 1'b0;
+      err_o       <= '0;
+    end else begin
+      err_valid_o <= (h1_move && !in_range) || (wr_rsp_valid_i && wr_rsp_i.error);
+      err_o.src <= '0;
+      err_o.opcode <= h1_deq_q ? OP_DEQ : OP_ENQ;
+      if (h1_move && !in_range) begin
+        err_o.code <= ERR_DATA_RANGE;
+        err_o.addr <= h1_hdr_q.dst_addr;
+      end else begin
+        err_o.code <= ERR_MEM_WRITE;
+        err_o.addr <= '0;
+      end
+    end
+  end
+
+  // Assertions
+  `ALN_ASSERT(RspIsWrite_A, wr_rsp_valid_i |-> wr_rsp_i.write)
+  `ALN_ASSERT(RecvPendKnown_A,
+              wr_rsp_valid_i && !rsp_tag.deq |-> recv_pend_q[rsp_tag.index[OtIdxWidth-1:0]] != '0)
+  `ALN_ASSERT(ExpectPendKnown_A, wr_rsp_valid_i && rsp_tag.deq |-> exp_pend_q[rsp_tag.index] != '0)
+  `ALN_ASSERT(RecvFree_A, recv_valid_i |-> !recv_valid_q[recv_i.entry])
+  `ALN_ASSERT(SegBeats_A, !seg_empty |-> seg_head.beats != '0)
+  `ALN_ASSERT(PieceInBurst_A, wr_req_valid_o |-> wr_req_o.bytes <= MemLenWidth'(MaxBurstBytes))
+  `ALN_ASSERT_STABLE(WrReqStable_A, wr_req_valid_o, wr_req_ready_i, wr_req_o)
+  `ALN_ASSERT_KNOWN(HdrReadyKnown_A, {hdr_ready_o, beat_ready_o})
+  `ALN_COVER(RangeDrop_C, h1_move && !in_range)
+
+endmodule
