@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/aln_pkg.sv
+rtl/common/aln_fifo.sv
+rtl/common/aln_ram_1r1w.sv
+rtl/aln_graph_visit.sv
+rtl/aln_graph_walk.sv
+rtl/aln_graph_copy.sv
+dv/unit/graph_copy/tb_graph_copy.sv

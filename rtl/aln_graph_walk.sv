@@ -1,0 +1,867 @@
+// Breadth-first walk of one object graph
+//
+// The walk takes objects from the object list in discovery order. For each one it reads the type
+// word and the type entry, checks size and windows, and reads the body in bursts of up to 256 bytes
+// into a staging buffer, from which the words are scanned in order into the visited table. The
+// discovery pass assigns each object its output offset. The rewrite pass reads every object again
+// and packs the rewritten words into write bursts to the scratch region.
+module aln_graph_walk
+  import aln_pkg::*;
+#(
+    parameter  int unsigned ObjectEntries = VisitedEntries / 4,
+    localparam int unsigned ObjIdxWidth   = $clog2(ObjectEntries)
+) (
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input aln_tile_t                          tile_id_i,
+    input aln_gaddr_t                         scratch_base_i,
+    input logic        [                31:0] scratch_bytes_i,
+    input aln_window_t [WindowsPerDomain-1:0] windows_i,
+
+    // Traversal control
+    input  logic               start_i,
+    input  logic               rewrite_i,
+    input  aln_gaddr_t         root_i,
+    input  aln_gaddr_t         table_i,
+    input  aln_gaddr_t         dst_base_i,
+    input  logic               writeback_first_i,
+    input  logic               maint_each_i,
+    input  aln_l2_op_e         maint_op_i,
+    input  aln_ot_idx_t        entry_i,
+    output logic               busy_o,
+    output logic               done_o,
+    output aln_status_e        status_o,
+    output logic        [31:0] used_o,
+    output logic        [31:0] lines_o,
+    output aln_gaddr_t         fault_addr_o,
+
+    // Line maintenance
+    output logic           maint_valid_o,
+    output aln_maint_req_t maint_o,
+    input  logic           maint_ready_i,
+    input  logic           maint_done_i,
+
+    // Memory port
+    output logic           mem_req_valid_o,
+    output aln_mem_req_t   mem_req_o,
+    input  logic           mem_req_ready_i,
+    output logic           mem_wdata_valid_o,
+    output aln_mem_wdata_t mem_wdata_o,
+    input  logic           mem_wdata_ready_i,
+    input  logic           mem_rsp_valid_i,
+    input  aln_mem_rsp_t   mem_rsp_i,
+    output logic           mem_rsp_ready_o
+);
+
+  `include "aln_assert.svh"
+
+  localparam int unsigned MaxObjectBytes = 4096;
+  localparam int unsigned TypeLimit = 4096;
+  localparam int unsigned TypeIdxWidth = $clog2(TypeLimit);
+  localparam int unsigned SizeWidth = LengthWidth;
+  localparam int unsigned WordsPerBeat = DataBytes / 8;
+  localparam int unsigned BeatShift = $clog2(DataBytes);
+  localparam int unsigned LaneWidth = (WordsPerBeat > 1) ? $clog2(WordsPerBeat) : 1;
+  localparam int unsigned BurstShift = $clog2(MaxBurstBytes);
+  localparam int unsigned PosWidth = SizeWidth;
+  localparam int unsigned Bursts = MaxObjectBytes / MaxBurstBytes + 1;
+  localparam int unsigned BurstIdxWidth = $clog2(Bursts);
+  localparam int unsigned BufBeats = 2 ** (PosWidth - BeatShift);
+  localparam int unsigned BufIdxWidth = PosWidth - BeatShift;
+  localparam int unsigned BurstBeats = MaxBurstBytes / DataBytes;
+  localparam int unsigned BurstBeatWidth = $clog2(BurstBeats + 1);
+  localparam int unsigned EntryBeats = TypeEntryBytes / DataBytes;
+  localparam int unsigned MapFirstBeat = (TypeEntryBytes / 2) / DataBytes;
+  localparam int unsigned OutBeats = 2 * BurstBeats;
+  localparam int unsigned OutSlack = 16 / WordsPerBeat + 2;
+  localparam int unsigned OutCountWidth = $clog2(OutBeats + 1);
+  localparam int unsigned OutReqs = 8;
+  localparam int unsigned CountWidth = 6;
+  localparam logic [MemTagWidth-1:0] TagType = MemTagWidth'(8'h20);
+  localparam logic [MemTagWidth-1:0] TagEntry = MemTagWidth'(8'h21);
+  localparam logic [MemTagWidth-1:0] TagWrite = MemTagWidth'(8'h40);
+
+  typedef logic [ObjIdxWidth-1:0] obj_idx_t;
+
+  typedef enum logic [4:0] {
+    W_IDLE          = 5'd0,
+    W_SWEEP         = 5'd1,
+    W_ROOT          = 5'd2,
+    W_NEXT          = 5'd3,
+    W_LIST          = 5'd4,
+    W_LIST_WAIT     = 5'd5,
+    W_WB_FIRST      = 5'd6,
+    W_WB_FIRST_WAIT = 5'd7,
+    W_TYPE          = 5'd8,
+    W_TYPE_WAIT     = 5'd9,
+    W_ENTRY         = 5'd10,
+    W_ENTRY_WAIT    = 5'd11,
+    W_SIZE          = 5'd12,
+    W_RANGE         = 5'd13,
+    W_RANGE_DONE    = 5'd14,
+    W_MAINT         = 5'd15,
+    W_MAINT_WAIT    = 5'd16,
+    W_BODY_SETUP    = 5'd17,
+    W_BODY          = 5'd18,
+    W_DRAIN         = 5'd19,
+    W_DONE          = 5'd20
+  } walk_state_e;
+
+  typedef struct packed {
+    logic [TypeIdxWidth-1:0] type_index;
+    logic [SizeWidth-1:0]    size;
+  } shape_t;
+
+  typedef struct packed {
+    aln_maddr_t             addr;
+    logic [MemLenWidth-1:0] bytes;
+  } out_req_t;
+
+  typedef struct packed {
+    logic [DataWidth-1:0] data;
+    logic [DataBytes-1:0] strb;
+  } out_beat_t;
+
+  walk_state_e state_q, state_d;
+  logic rewrite_q;
+  aln_gaddr_t root_q, table_q, dst_base_q;
+  logic writeback_first_q, maint_each_q;
+  aln_l2_op_e maint_op_q;
+  aln_ot_idx_t entry_q;
+
+  obj_idx_t index_q;
+  aln_maddr_t obj_addr_q, obj_end_q;
+  logic [SizeWidth-1:0] obj_size_q;
+  logic [TypeIdxWidth-1:0] type_index_q;
+  logic type_bad_q;
+  logic [PtrMapBits-1:0] map_q;
+  logic [$clog2(EntryBeats+1)-1:0] entry_beat_q;
+  logic [31:0] bump_q, lines_q;
+
+  // Errors, first one wins
+  logic error_q;
+  aln_status_e status_q;
+  logic read_error_q;
+  aln_gaddr_t fault_addr_q;
+
+  // Visited table
+  logic visit_start, visit_ready, visit_idle;
+  logic [ObjIdxWidth:0] visit_count;
+  logic visit_space_error, visit_addr_error, visit_miss_error;
+  logic word_valid, word_ptr, word_root, word_ready;
+  logic [63:0] word;
+  logic out_valid;
+  logic [63:0] out_word;
+  logic list_re;
+  logic [MemAddrWidth-1:3] list_addr;
+  logic offset_we;
+
+  assign visit_start = (state_q == W_IDLE) && start_i && !rewrite_i;
+
+  aln_graph_visit #(
+      .ObjectEntries(ObjectEntries),
+      .OffsetWidth  (SizeWidth)
+  ) u_visit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tile_id_i     (tile_id_i),
+      .windows_i     (windows_i),
+      .start_i       (visit_start),
+      .ready_o       (visit_ready),
+      .rewrite_i     (rewrite_q),
+      .dst_base_i    (dst_base_q),
+      .idle_o        (visit_idle),
+      .count_o       (visit_count),
+      .space_error_o (visit_space_error),
+      .addr_error_o  (visit_addr_error),
+      .miss_error_o  (visit_miss_error),
+      .word_valid_i  (word_valid),
+      .word_i        (word),
+      .word_ptr_i    (word_ptr),
+      .word_root_i   (word_root),
+      .word_ready_o  (word_ready),
+      .out_valid_o   (out_valid),
+      .out_word_o    (out_word),
+      .list_re_i     (list_re),
+      .list_raddr_i  (index_q),
+      .list_addr_o   (list_addr),
+      .offset_we_i   (offset_we),
+      .offset_waddr_i(index_q),
+      .offset_wdata_i(bump_q[SizeWidth-1:0])
+  );
+
+  // Size and type of each object, kept for the rewrite pass
+  shape_t shape_rdata, shape_wdata;
+
+  assign shape_wdata = '{type_index: type_index_q, size: obj_size_q};
+
+  aln_ram_1r1w #(
+      .Width($bits(shape_t)),
+      .Depth(ObjectEntries)
+  ) u_shape (
+      .clk_i  (clk_i),
+      .we_i   (offset_we),
+      .waddr_i(index_q),
+      .wdata_i(shape_wdata),
+      .re_i   (list_re),
+      .raddr_i(index_q),
+      .rdata_o(shape_rdata)
+  );
+
+  assign list_re = (state_q == W_LIST);
+
+  // Window check of the whole object
+  logic [WindowsPerDomain-1:0] range_low_ok_q, range_high_ok_q, range_right_q;
+  logic range_ok;
+
+  assign range_ok = |(range_low_ok_q & range_high_ok_q & range_right_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_low_ok_q  <= '0;
+      range_high_ok_q <= '0;
+      range_right_q   <= '0;
+    end else if (state_q == W_RANGE) begin
+      for (int w = 0; w < WindowsPerDomain; w++) begin
+        range_low_ok_q[w]  <= windows_i[w].base <= {5'b0, tile_id_i, obj_addr_q};
+        range_high_ok_q[w] <= {5'b0, tile_id_i, obj_end_q} <= windows_i[w].limit;
+        range_right_q[w]   <= windows_i[w].rights.copy || windows_i[w].rights.read;
+      end
+    end
+  end
+
+  // Body reads
+  aln_maddr_t body_addr_q;
+  logic [SizeWidth-1:0] body_left_q;
+  logic [BurstIdxWidth-1:0] body_burst_q;
+  logic [MemLenWidth-1:0] body_bytes;
+  logic [Bursts-1:0] burst_done_q;
+  logic [Bursts-1:0][BurstBeatWidth-1:0] burst_beat_q;
+  logic [CountWidth-1:0] reads_out_q;
+
+  always_comb begin
+    logic [MemLenWidth-1:0] room;
+    room = MemLenWidth'(MaxBurstBytes) - MemLenWidth'(body_addr_q[BurstShift-1:0]);
+    body_bytes = (body_left_q < SizeWidth'(room)) ? MemLenWidth'(body_left_q) : room;
+  end
+
+  // Read requests
+  logic rd_valid, rd_ready;
+  aln_mem_req_t rd_req;
+
+  always_comb begin
+    rd_valid = 1'b0;
+    rd_req   = '{write: 1'b0, addr: obj_addr_q, bytes: MemLenWidth'(8), tag: TagType};
+    unique case (state_q)
+      W_TYPE:  rd_valid = 1'b1;
+      W_ENTRY: begin
+        rd_valid = !type_bad_q;
+        rd_req.addr = table_q[MemAddrWidth-1:0] + MemAddrWidth'({type_index_q, 7'b0});
+        rd_req.bytes = MemLenWidth'(TypeEntryBytes);
+        rd_req.tag = TagEntry;
+      end
+      W_BODY: begin
+        rd_valid = (body_left_q != '0);
+        rd_req.addr = body_addr_q;
+        rd_req.bytes = body_bytes;
+        rd_req.tag = MemTagWidth'(body_burst_q);
+      end
+      default: rd_valid = 1'b0;
+    endcase
+  end
+
+  // Response routing
+  logic rsp_body, rsp_read;
+  logic [BurstIdxWidth-1:0] rsp_burst;
+  logic [BufIdxWidth-1:0] rsp_index;
+  logic [15:0] type_word;
+
+  assign mem_rsp_ready_o = 1'b1;
+  assign rsp_read = mem_rsp_valid_i && !mem_rsp_i.write;
+  assign rsp_body = rsp_read && (mem_rsp_i.tag < MemTagWidth'(Bursts));
+  assign rsp_burst = BurstIdxWidth'(mem_rsp_i.tag);
+  assign rsp_index = ((rsp_burst == '0) ? BufIdxWidth'(obj_addr_q[BurstShift-1:BeatShift])
+                                         : BufIdxWidth'({rsp_burst, {(BurstShift - BeatShift){1'b0}}}))
+                     + BufIdxWidth'(burst_beat_q[rsp_burst]);
+  assign type_word = mem_rsp_i.data[{obj_addr_q[BeatShift-1:3], 6'b0}+:16];
+
+  // Staging buffer of one object body
+  logic buf_re;
+  logic [BufIdxWidth-1:0] buf_raddr;
+  logic [DataWidth-1:0] buf_rdata;
+
+  aln_ram_1r1w #(
+      .Width(DataWidth),
+      .Depth(BufBeats)
+  ) u_body (
+      .clk_i  (clk_i),
+      .we_i   (rsp_body),
+      .waddr_i(rsp_index),
+      .wdata_i(mem_rsp_i.data),
+      .re_i   (buf_re),
+      .raddr_i(buf_raddr),
+      .rdata_o(buf_rdata)
+  );
+
+  // Scanner: object words in order, one a cycle
+  logic [ PosWidth-1:0] scan_pos_q;
+  logic [SizeWidth-4:0] scan_word_q;
+  logic scan_pending_q, scan_have_q, scan_done_q;
+  logic [DataWidth-1:0] scan_beat_q;
+  logic [LaneWidth-1:0] scan_lane;
+  logic scan_last, scan_emit, scan_credit;
+  logic [OutCountWidth-1:0] out_count;
+
+  assign scan_lane = (WordsPerBeat > 1) ? LaneWidth'(scan_pos_q[BeatShift-1:3]) : '0;
+  assign scan_last = (scan_word_q == obj_size_q[SizeWidth-1:3] - 1'b1);
+  assign buf_raddr = BufIdxWidth'(scan_pos_q >> BeatShift);
+  assign buf_re = (state_q == W_BODY) && !scan_done_q && !scan_have_q && !scan_pending_q
+                  && burst_done_q[BurstIdxWidth'(scan_pos_q >> BurstShift)];
+  assign scan_credit = !rewrite_q || (32'(out_count) + 32'(OutSlack) <= 32'(OutBeats));
+
+  always_comb begin
+    word_valid = 1'b0;
+    word = scan_beat_q[{scan_lane, 6'b0}+:64];
+    word_ptr = map_q[scan_word_q[SizeWidth-5:0]];
+    word_root = 1'b0;
+    if (state_q == W_ROOT) begin
+      word_valid = 1'b1;
+      word = {16'h0, root_q};
+      word_ptr = 1'b1;
+      word_root = 1'b1;
+    end else if (state_q == W_BODY) begin
+      word_valid = scan_have_q && !scan_done_q && scan_credit && !read_error_q;
+    end
+  end
+
+  assign scan_emit = (state_q == W_BODY) && word_valid && word_ready;
+
+  // Output packing into scratch bursts
+  aln_maddr_t pack_addr_q, burst_addr_q;
+  logic [SizeWidth:0] pack_bytes_q;
+  logic [MemLenWidth-1:0] burst_bytes_q;
+  logic [DataWidth-1:0] pack_data_q;
+  logic [DataBytes-1:0] pack_strb_q;
+  logic [LaneWidth-1:0] pack_lane;
+  logic pack_final, beat_end, burst_end;
+  out_beat_t beat_in, beat_out;
+  out_req_t req_in, req_out;
+  logic beat_push, beat_pop, beat_empty, beat_full;
+  logic req_push, req_pop, req_empty, req_full;
+  logic [DataWidth-1:0] merged_data;
+  logic [DataBytes-1:0] merged_strb;
+
+  assign pack_lane = (WordsPerBeat > 1) ? LaneWidth'(pack_addr_q[BeatShift-1:3]) : '0;
+  assign pack_final = ((SizeWidth + 1)'(pack_bytes_q) + (SizeWidth + 1)'(8))
+                      == (SizeWidth + 1)'(bump_q);
+  assign beat_end = (pack_lane == LaneWidth'(WordsPerBeat - 1)) || pack_final;
+  assign burst_end = (pack_addr_q[BurstShift-1:3] == '1) || pack_final;
+
+  always_comb begin
+    merged_data = pack_data_q;
+    merged_strb = pack_strb_q;
+    merged_data[{pack_lane, 6'b0}+:64] = out_word;
+    merged_strb[{pack_lane, 3'b0}+:8] = 8'hff;
+  end
+
+  assign beat_in = '{data: merged_data, strb: merged_strb};
+  assign beat_push = out_valid && beat_end;
+  assign req_in = '{
+          addr: (burst_bytes_q == '0) ? pack_addr_q : burst_addr_q,
+          bytes: burst_bytes_q + MemLenWidth'(8)
+      };
+  assign req_push = out_valid && burst_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pack_addr_q   <= '0;
+      pack_bytes_q  <= '0;
+      pack_data_q   <= '0;
+      pack_strb_q   <= '0;
+      burst_addr_q  <= '0;
+      burst_bytes_q <= '0;
+    end else if (state_q == W_IDLE) begin
+      pack_addr_q   <= scratch_base_i[MemAddrWidth-1:0];
+      pack_bytes_q  <= '0;
+      pack_data_q   <= '0;
+      pack_strb_q   <= '0;
+      burst_bytes_q <= '0;
+    end else if (out_valid) begin
+      pack_addr_q  <= pack_addr_q + MemAddrWidth'(8);
+      pack_bytes_q <= pack_bytes_q + (SizeWidth + 1)'(8);
+      pack_data_q  <= beat_end ? '0 : merged_data;
+      pack_strb_q  <= beat_end ? '0 : merged_strb;
+      if (burst_bytes_q == '0) begin
+        burst_addr_q <= pack_addr_q;
+      end
+      burst_bytes_q <= burst_end ? '0 : burst_bytes_q + MemLenWidth'(8);
+    end
+  end
+
+  aln_fifo #(
+      .Width($bits(out_beat_t)),
+      .Depth(OutBeats)
+  ) u_out_beats (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (beat_push),
+      .data_i (beat_in),
+      .full_o (beat_full),
+      .pop_i  (beat_pop),
+      .data_o (beat_out),
+      .empty_o(beat_empty),
+      .count_o(out_count)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  aln_fifo #(
+      .Width($bits(out_req_t)),
+      .Depth(OutReqs)
+  ) u_out_reqs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (req_push),
+      .data_i (req_in),
+      .full_o (req_full),
+      .pop_i  (req_pop),
+      .data_o (req_out),
+      .empty_o(req_empty),
+      .count_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Writes: request first, then its beats
+  logic write_active_q;
+  logic [BurstBeatWidth-1:0] write_beats_q;
+  logic [CountWidth-1:0] writes_out_q;
+  logic wr_valid, discard;
+
+  function automatic logic [BurstBeatWidth-1:0] beats_of(logic [BeatShift-1:0] lane,
+                                                         logic [MemLenWidth-1:0] bytes);
+    logic [MemLenWidth:0] span;
+    span = (MemLenWidth + 1)'(lane) + (MemLenWidth + 1)'(bytes) + (MemLenWidth + 1)'(DataBytes - 1);
+    return BurstBeatWidth'(span >> BeatShift);
+  endfunction
+
+  // A request that waits keeps its place, so the payload holds until taken
+  logic hold_q, hold_write_q, sel_write;
+
+  assign sel_write = hold_q ? hold_write_q : (!req_empty && !write_active_q && !error_q);
+  assign wr_valid = sel_write;
+  assign rd_ready = mem_req_ready_i && !sel_write;
+  assign mem_req_valid_o = sel_write || rd_valid;
+  assign mem_req_o = sel_write ?
+      '{write: 1'b1, addr: req_out.addr, bytes: req_out.bytes, tag: TagWrite}
+      : rd_req;
+  assign req_pop = (wr_valid && mem_req_ready_i) || (discard && !req_empty);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+      hold_write_q <= 1'b0;
+    end else begin
+      hold_q <= mem_req_valid_o && !mem_req_ready_i;
+      hold_write_q <= sel_write;
+    end
+  end
+
+  // After an error, beats already packed are dropped rather than written
+  assign discard = error_q && !write_active_q && !(hold_q && hold_write_q);
+  assign mem_wdata_valid_o = write_active_q && !beat_empty;
+  assign mem_wdata_o = '{
+          data: beat_out.data,
+          strb: beat_out.strb,
+          last: write_beats_q == BurstBeatWidth'(1)
+      };
+  assign beat_pop = (mem_wdata_valid_o && mem_wdata_ready_i) || (discard && !beat_empty);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_active_q <= 1'b0;
+      write_beats_q  <= '0;
+      writes_out_q   <= '0;
+    end else begin
+      if (wr_valid && mem_req_ready_i) begin
+        write_active_q <= 1'b1;
+        write_beats_q  <= beats_of(req_out.addr[BeatShift-1:0], req_out.bytes);
+      end else if (mem_wdata_valid_o && mem_wdata_ready_i) begin
+        write_beats_q <= write_beats_q - 1'b1;
+        if (write_beats_q == BurstBeatWidth'(1)) begin
+          write_active_q <= 1'b0;
+        end
+      end
+      writes_out_q <= writes_out_q + CountWidth'(wr_valid && mem_req_ready_i)
+                      - CountWidth'(mem_rsp_valid_i && mem_rsp_i.write);
+    end
+  end
+
+  // Maintenance requests, one in flight
+  logic maint_out_q;
+  logic [31:0] obj_lines;
+
+  assign obj_lines = 32'(obj_end_q[MemAddrWidth-1:LineOffsetWidth])
+                     - 32'(obj_addr_q[MemAddrWidth-1:LineOffsetWidth]) + 32'd1;
+
+  always_comb begin
+    maint_valid_o = 1'b0;
+    maint_o = '{op: L2_WRITEBACK, addr: obj_addr_q, bytes: 32'd8, entry: entry_q};
+    if (state_q == W_WB_FIRST) begin
+      maint_valid_o = 1'b1;
+    end else if (state_q == W_MAINT && !maint_out_q) begin
+      maint_valid_o = 1'b1;
+      maint_o.op = maint_each_q ? maint_op_q : L2_WRITEBACK;
+      maint_o.bytes = 32'(obj_size_q);
+    end
+  end
+
+  // Walk sequencing
+  logic pass_end, walk_idle;
+
+  assign pass_end = (32'(index_q) == 32'(visit_count)) && visit_idle;
+  assign walk_idle = (reads_out_q == '0) && visit_idle && !maint_out_q && (writes_out_q == '0)
+                     && !write_active_q && req_empty && beat_empty;
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      W_IDLE: begin
+        if (start_i) begin
+          state_d = rewrite_i ? W_NEXT : W_SWEEP;
+        end
+      end
+      W_SWEEP: begin
+        if (visit_ready) begin
+          state_d = W_ROOT;
+        end
+      end
+      W_ROOT: begin
+        if (word_ready) begin
+          state_d = W_NEXT;
+        end
+      end
+      W_NEXT: begin
+        if (error_q || visit_space_error || visit_addr_error || visit_miss_error) begin
+          state_d = W_DRAIN;
+        end else if (rewrite_q ? (32'(index_q) == 32'(visit_count)) : pass_end) begin
+          state_d = W_DRAIN;
+        end else if (32'(index_q) < 32'(visit_count)) begin
+          state_d = W_LIST;
+        end
+      end
+      W_LIST: state_d = W_LIST_WAIT;
+      W_LIST_WAIT: begin
+        if (rewrite_q) begin
+          state_d = W_ENTRY;
+        end else if (writeback_first_q) begin
+          state_d = W_WB_FIRST;
+        end else begin
+          state_d = W_TYPE;
+        end
+      end
+      W_WB_FIRST: begin
+        if (maint_ready_i) begin
+          state_d = W_WB_FIRST_WAIT;
+        end
+      end
+      W_WB_FIRST_WAIT: begin
+        if (maint_done_i) begin
+          state_d = W_TYPE;
+        end
+      end
+      W_TYPE: begin
+        if (rd_ready) begin
+          state_d = W_TYPE_WAIT;
+        end
+      end
+      W_TYPE_WAIT: begin
+        if (rsp_read && mem_rsp_i.tag == TagType) begin
+          state_d = mem_rsp_i.error ? W_DRAIN : W_ENTRY;
+        end
+      end
+      W_ENTRY: begin
+        if (type_bad_q) begin
+          state_d = W_DRAIN;
+        end else if (rd_ready) begin
+          state_d = W_ENTRY_WAIT;
+        end
+      end
+      W_ENTRY_WAIT: begin
+        if (rsp_read && mem_rsp_i.tag == TagEntry && mem_rsp_i.last) begin
+          if (mem_rsp_i.error || read_error_q) begin
+            state_d = W_DRAIN;
+          end else begin
+            state_d = rewrite_q ? W_BODY_SETUP : W_SIZE;
+          end
+        end
+      end
+      W_SIZE: begin
+        if (obj_size_q == '0 || obj_size_q > SizeWidth'(MaxObjectBytes)
+            || obj_size_q[2:0] != '0) begin
+          state_d = W_DRAIN;
+        end else begin
+          state_d = W_RANGE;
+        end
+      end
+      W_RANGE: state_d = W_RANGE_DONE;
+      W_RANGE_DONE: begin
+        if (!range_ok || (bump_q + 32'(obj_size_q) > scratch_bytes_i)) begin
+          state_d = W_DRAIN;
+        end else if (writeback_first_q || maint_each_q) begin
+          state_d = W_MAINT;
+        end else begin
+          state_d = W_BODY_SETUP;
+        end
+      end
+      W_MAINT: begin
+        if (maint_valid_o && maint_ready_i) begin
+          state_d = writeback_first_q ? W_MAINT_WAIT : W_BODY_SETUP;
+        end
+      end
+      W_MAINT_WAIT: begin
+        if (maint_done_i) begin
+          state_d = W_BODY_SETUP;
+        end
+      end
+      W_BODY_SETUP: state_d = W_BODY;
+      W_BODY: begin
+        if (read_error_q && body_left_q == '0) begin
+          state_d = W_DRAIN;
+        end else if (scan_emit && scan_last) begin
+          state_d = W_NEXT;
+        end
+      end
+      W_DRAIN: begin
+        if (walk_idle && (error_q || !rewrite_q || pack_bytes_q == (SizeWidth + 1)'(bump_q))) begin
+          state_d = W_DONE;
+        end
+      end
+      W_DONE: state_d = W_IDLE;
+      default: state_d = W_IDLE;
+    endcase
+  end
+
+  assign offset_we = (state_q == W_RANGE_DONE) && (state_d != W_DRAIN);
+
+  // Walk registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= W_IDLE;
+      rewrite_q <= 1'b0;
+      root_q <= '0;
+      table_q <= '0;
+      dst_base_q <= '0;
+      writeback_first_q <= 1'b0;
+      maint_each_q <= 1'b0;
+      maint_op_q <= L2_WRITEBACK;
+      entry_q <= '0;
+      index_q <= '0;
+      obj_addr_q <= '0;
+      obj_end_q <= '0;
+      obj_size_q <= '0;
+      type_index_q <= '0;
+      type_bad_q <= 1'b0;
+      map_q <= '0;
+      entry_beat_q <= '0;
+      bump_q <= '0;
+      lines_q <= '0;
+      maint_out_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+
+      if (state_q == W_IDLE && start_i) begin
+        rewrite_q <= rewrite_i;
+        root_q <= root_i;
+        table_q <= table_i;
+        dst_base_q <= dst_base_i;
+        writeback_first_q <= writeback_first_i && !rewrite_i;
+        maint_each_q <= maint_each_i && !rewrite_i;
+        maint_op_q <= maint_op_i;
+        entry_q <= entry_i;
+        index_q <= '0;
+        if (!rewrite_i) begin
+          bump_q  <= '0;
+          lines_q <= '0;
+        end
+      end
+
+      if (state_q == W_LIST_WAIT) begin
+        obj_addr_q <= {list_addr, 3'b0};
+        if (rewrite_q) begin
+          obj_size_q   <= shape_rdata.size;
+          type_index_q <= shape_rdata.type_index;
+        end
+      end
+
+      if (state_q == W_TYPE_WAIT && rsp_read && mem_rsp_i.tag == TagType) begin
+        type_index_q <= type_word[TypeIdxWidth-1:0];
+        type_bad_q <= (type_word[15:TypeIdxWidth] != '0) || (table_q[6:0] != '0) || (home_of(
+            table_q
+        ) != tile_id_i);
+        entry_beat_q <= '0;
+      end
+      if (state_q == W_LIST_WAIT) begin
+        type_bad_q   <= 1'b0;
+        entry_beat_q <= '0;
+      end
+
+      if (state_q == W_ENTRY_WAIT && rsp_read && mem_rsp_i.tag == TagEntry) begin
+        entry_beat_q <= entry_beat_q + 1'b1;
+        if (entry_beat_q == '0 && !rewrite_q) begin
+          obj_size_q <= mem_rsp_i.data[SizeWidth-1:0];
+        end
+        for (int b = MapFirstBeat; b < EntryBeats; b++) begin
+          if (32'(entry_beat_q) == b) begin
+            map_q[(b-MapFirstBeat)*DataWidth+:DataWidth] <= mem_rsp_i.data;
+          end
+        end
+      end
+
+      if (state_q == W_SIZE) begin
+        obj_end_q <= obj_addr_q + MemAddrWidth'(obj_size_q) - MemAddrWidth'(1);
+      end
+
+      if (offset_we) begin
+        bump_q <= bump_q + 32'(obj_size_q);
+      end
+      if (state_q == W_MAINT && maint_valid_o && maint_ready_i && maint_each_q) begin
+        lines_q <= lines_q + obj_lines;
+      end
+      if (scan_emit && scan_last) begin
+        index_q <= index_q + 1'b1;
+      end
+
+      maint_out_q <= maint_out_q ? !maint_done_i
+                                 : (state_q == W_MAINT && maint_valid_o && maint_ready_i);
+    end
+  end
+
+  // Body reader and scanner registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      body_addr_q <= '0;
+      body_left_q <= '0;
+      body_burst_q <= '0;
+      burst_done_q <= '0;
+      burst_beat_q <= '0;
+      reads_out_q <= '0;
+      scan_pos_q <= '0;
+      scan_word_q <= '0;
+      scan_pending_q <= 1'b0;
+      scan_have_q <= 1'b0;
+      scan_done_q <= 1'b0;
+      scan_beat_q <= '0;
+    end else begin
+      if (state_q == W_BODY_SETUP) begin
+        body_addr_q <= obj_addr_q;
+        body_left_q <= obj_size_q;
+        body_burst_q <= '0;
+        burst_done_q <= '0;
+        burst_beat_q <= '0;
+        scan_pos_q <= PosWidth'(obj_addr_q[BurstShift-1:0]);
+        scan_word_q <= '0;
+        scan_pending_q <= 1'b0;
+        scan_have_q <= 1'b0;
+        scan_done_q <= 1'b0;
+      end else begin
+        if (state_q == W_BODY && rd_valid && rd_ready) begin
+          body_addr_q  <= body_addr_q + MemAddrWidth'(body_bytes);
+          body_left_q  <= body_left_q - SizeWidth'(body_bytes);
+          body_burst_q <= body_burst_q + 1'b1;
+        end
+        if (rsp_body) begin
+          burst_beat_q[rsp_burst] <= burst_beat_q[rsp_burst] + 1'b1;
+          if (mem_rsp_i.last) begin
+            burst_done_q[rsp_burst] <= 1'b1;
+          end
+        end
+
+        scan_pending_q <= buf_re;
+        if (scan_pending_q) begin
+          scan_beat_q <= buf_rdata;
+          scan_have_q <= 1'b1;
+        end
+        if (scan_emit) begin
+          scan_pos_q  <= scan_pos_q + PosWidth'(8);
+          scan_word_q <= scan_word_q + 1'b1;
+          if (scan_lane == LaneWidth'(WordsPerBeat - 1)) begin
+            scan_have_q <= 1'b0;
+          end
+          if (scan_last) begin
+            scan_done_q <= 1'b1;
+            scan_have_q <= 1'b0;
+          end
+        end
+      end
+
+      reads_out_q <= reads_out_q + CountWidth'(rd_valid && rd_ready)
+                     - CountWidth'(rsp_read && mem_rsp_i.last);
+    end
+  end
+
+  // Errors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= 1'b0;
+      status_q <= ST_OK;
+      read_error_q <= 1'b0;
+      fault_addr_q <= '0;
+    end else begin
+      if (state_q == W_IDLE && start_i) begin
+        error_q <= 1'b0;
+        status_q <= ST_OK;
+        read_error_q <= 1'b0;
+        fault_addr_q <= root_i;
+      end else if (!error_q) begin
+        if (rsp_read && mem_rsp_i.error) begin
+          error_q <= 1'b1;
+          read_error_q <= 1'b1;
+          status_q <= ST_MEM_ERROR;
+          fault_addr_q <= {5'b0, tile_id_i, obj_addr_q};
+        end else if (mem_rsp_valid_i && mem_rsp_i.write && mem_rsp_i.error) begin
+          error_q <= 1'b1;
+          status_q <= ST_MEM_ERROR;
+          fault_addr_q <= scratch_base_i;
+        end else if (visit_addr_error) begin
+          error_q  <= 1'b1;
+          status_q <= ST_GRAPH_ADDR;
+        end else if (visit_space_error || visit_miss_error) begin
+          error_q  <= 1'b1;
+          status_q <= ST_GRAPH_SPACE;
+        end else if ((state_q == W_ENTRY && type_bad_q)
+                     || (state_q == W_SIZE && state_d == W_DRAIN)) begin
+          error_q <= 1'b1;
+          status_q <= ST_GRAPH_TYPE;
+          fault_addr_q <= {5'b0, tile_id_i, obj_addr_q};
+        end else if (state_q == W_RANGE_DONE && state_d == W_DRAIN) begin
+          error_q <= 1'b1;
+          status_q <= range_ok ? ST_GRAPH_SPACE : ST_GRAPH_ADDR;
+          fault_addr_q <= {5'b0, tile_id_i, obj_addr_q};
+        end
+      end
+    end
+  end
+
+  assign busy_o = (state_q != W_IDLE);
+  assign done_o = (state_q == W_DONE);
+  assign status_o = status_q;
+  assign used_o = bump_q;
+  assign lines_o = lines_q;
+  assign fault_addr_o = fault_addr_q;
+
+  // Checks
+  `ALN_ASSERT(StartIdle_A, start_i |-> state_q == W_IDLE)
+  `ALN_ASSERT(BeatRoom_A, beat_push |-> !beat_full)
+  `ALN_ASSERT(ReqRoom_A, req_push |-> !req_full)
+  `ALN_ASSERT(OutOnlyRewrite_A, out_valid |-> rewrite_q)
+  `ALN_ASSERT(OneMaint_A, maint_valid_o && maint_ready_i |-> !maint_out_q)
+  `ALN_ASSERT(ReadsBound_A, reads_out_q <= CountWidth'(Bursts))
+  `ALN_ASSERT(BodyTag_A, rsp_body |-> state_q == W_BODY || state_q == W_DRAIN)
+  `ALN_ASSERT(RequestNoCross_A,
+              mem_req_valid_o |-> (mem_req_o.addr[11:0] + 13'(mem_req_o.bytes)) <= 13'h1000)
+  `ALN_ASSERT_STABLE(ReqStable_A, mem_req_valid_o, mem_req_ready_i, mem_req_o)
+  `ALN_ASSERT_STABLE(MaintStable_A, maint_valid_o, maint_ready_i, maint_o)
+  `ALN_ASSERT_KNOWN(ReqValidKnown_A, mem_req_valid_o)
+  `ALN_COVER(PointerDense_C, scan_emit && word_ptr && !word_ready)
+  `ALN_COVER(WriteBurst_C, wr_valid && mem_req_ready_i && req_out.bytes == MemLenWidth'(256))
+
+endmodule
