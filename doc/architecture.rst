@@ -1,0 +1,155 @@
+Alnilam-NMA microarchitecture
+=============================
+
+This is the design as a new colleague should see it. What is visible at the ports and in the
+registers is specified in ``doc/interface.rst``, which wins wherever the two differ.
+
+The design basis is the thesis "Near-Memory Acceleration of Inter-Process Communication on
+Tile-Based Many-Core Architectures". We take from it the compositional atomics on software-defined
+structures (Section 3.5), the hardware-managed queues with coupled payload transfer (Chapter 4),
+the rule that the initiating tile never holds a resource while it waits for a home (its deadlock
+argument), and the near-memory graph copy with near-cache writeback and invalidate. We leave
+behind its bus locking, its FPGA sizes and its software API. Atomicity here comes from serializing
+each handle inside the engine.
+
+Block diagram
+-------------
+
+::
+
+          cores (AXI4 sub)                                 mesh (flits, 3 classes)
+                |                                                   |
+          +-----v------+   commands, per-core credits    +---------v---------+
+          |  core_fe   |-------------------------------->|   mesh_adapter    |
+          |            |<--------------------------------|  loopback + link  |
+          +--+------+--+   results                       +--+----------+-----+
+             |      |                                       |          | GRANT, DATA
+       async |      | registers                     CMD     |          |
+             v      v                                       v          v
+        +--------+ +------+                          +-----------+ +---------------+
+        | notify | | regs |-- cfg to every unit      | admission | | payload_mover |
+        +---+----+ +------+                          +-----+-----+ +-------+-------+
+            |                                              |               ^
+            |                                        +-----v-------+       | moves
+            |                                        | order_table |<------+ done
+            |                                        +-----+-------+       |
+            |                                              | dispatch      |
+            |                                        +-----v-------+       |
+            |                                        | desc_cache  |       |
+            |                                        +-----+-------+       |
+            |                    +----------------+--------+--------+------+
+            |                    v                v                 v
+            |             +------------+   +-----------+    +------------+  +-------------+
+            |             | atomic_seq |   | queue_mgr |    | graph_copy |  | cache_maint |--> L2
+            |             +-----+------+   +-----+-----+    +-----+------+  +-------------+
+            |                   |                |                |
+            +-------------------+----------------+----------------+--> mem_port --> AXI4 memory
+
+Life of a remote enqueue
+------------------------
+
+A core on tile I writes HANDLE, OPERAND0 (its source buffer) and LAUNCH of its command page. The
+core front end checks the source buffer against the core's windows, stamps the core's domain and
+slot into the command, and queues it for the mesh adapter. The adapter sends the CMD only when it
+holds that core's request credit for home tile H. At H the adapter writes the command into the
+core's own admission entry, which the credit guarantees is free.
+
+Admission checks the handle against the domain's windows, then arbitrates. Its grant moves the
+command into the ordering table and returns the request credit to I. The ordering table links the
+new entry behind any older operation on the same handle. When the entry holds the handle's token it
+is dispatched to the descriptor cache, which attaches the current line (from a forwarding entry, a
+bank read or a fill) and passes the operation to the queue manager.
+
+The queue manager checks for room, pops a buffer from the queue's embedded pool, counts the element
+as pending, writes the new line back and releases the token, so the next operation on the queue can
+start. When the pool read returns the buffer address it asks the payload mover to receive the
+payload. The mover sends GRANTs of at most 512 bytes to I, paced by the byte budget and chosen by
+weighted round-robin over domains. For each GRANT, I's payload mover reads the chunk of the source
+buffer, realigns it and streams DATA back. H's bulk sink writes the beats through the memory port.
+When the last write has been acknowledged, the ordering table dispatches the enqueue's second phase,
+which writes the ring slot, advances the tail and completes. The RESULT travels back to I, where the
+core front end releases the held read of SYNC_STATUS.
+
+A local command takes the same path, except that the mesh adapter loops it back instead of sending
+flits.
+
+Units
+-----
+
+Mesh adapter
+~~~~~~~~~~~~
+
+The adapter packs messages into flits and unpacks them, with one receive FIFO per class. Link
+credits count the partner's free flit buffers per class. The request credits, one per local core
+slot and home tile, live here too, so a core whose credit for a home is out never blocks another
+core. Results, grants and data for this tile are looped back without the link.
+
+Core front end
+~~~~~~~~~~~~~~
+
+The AXI subordinate serves the command pages. Each core has staging registers, a sync slot, eight
+async tags and a small launch FIFO. A held SYNC_STATUS read is parked in a per-core register so that
+the read channel keeps serving other IDs. The front end also registers the expected arrival of a
+dequeue's payload with the payload mover and completes the dequeue only when both the RESULT and
+the last byte have arrived.
+
+Admission
+~~~~~~~~~
+
+There is one admission entry for every core of every tile and one per tile for engine commands
+(1,152 entries in an SRAM). Pending flags live in flops, grouped so that the source choice can be
+made by a pipelined tree that still grants exactly as one flat round-robin. Domains are chosen by
+weighted round-robin among those with a pending entry and room in their quota.
+
+Ordering table
+~~~~~~~~~~~~~~
+
+Every operation in flight holds an entry. A same-handle relation recorded at allocation and an age
+order give the per-handle chains. Only the head of a chain (the token holder) is dispatched, and
+distinct handles dispatch one per cycle. Second phases of payload operations take the token in
+arrival order ahead of waiting first phases. Parked operations leave their chain and wait in
+per-handle lists kept by the resource they need.
+
+Descriptor cache
+~~~~~~~~~~~~~~~~
+
+Four ways, tags in flops and each way's data in its own single-port bank, so a dispatch read and a
+line write can proceed in one cycle. Four forwarding entries hold the most recently written lines,
+which serves a hot queue without touching the banks. A line is pinned while its handle has work in
+the ordering table and while any memory access for it is outstanding. A miss on a set whose ways
+are all pinned holds new operations on that set in the ordering table until a way unpins.
+
+Execute units
+~~~~~~~~~~~~~
+
+The atomic sequencer runs the multi-access sequences of the atomics. The queue manager runs rings
+and pools, including the two phases of payload operations. The graph copy unit walks object graphs
+through the type table. The maintenance unit turns ranges into L2 line commands, one per cycle.
+Each unit keeps several operations in flight and answers the ordering table with what it did: a new
+line, a token release, a completion, a park or a wait for a second phase.
+
+Payload mover and memory port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The mover holds the home's grant scheduler, 16 stream contexts for outgoing data, and the bulk sink
+for incoming data. A byte rotator realigns source beats to destination lanes. The memory port
+arbitrates the six requesters by programmable shares, allocates read IDs, and keeps a table of
+outstanding accesses with their line and 8-byte word mask, so that overlapping accesses stay in
+order while accesses to other words of a line pass freely.
+
+Notification and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The notification unit writes async completions into per-core completion queues and drives the
+interrupt levels with count and timeout coalescing. The register block holds the configuration,
+the error log and the per-domain counters.
+
+Deadlock freedom
+----------------
+
+The engine never holds a resource on the initiating tile while it waits for a home. A CMD is only
+sent with its core's request credit, so requests never wait for admission space. A RESULT goes only
+to a slot that reserved room for it at launch, and DATA goes only where the receiver asked for it,
+into a buffer reserved first, so responses and bulk data always sink. One ordering table entry per
+home is kept for engine commands outside every quota, so a graph copy's receive at the destination
+always finds an entry.

@@ -1,0 +1,530 @@
+Alnilam-NMA interface specification
+===================================
+
+Alnilam-NMA is the near-memory messaging and synchronization engine of one tile. It executes
+operations on structures that software keeps in the tile's memory slice (counters, semaphores,
+stacks, queues, buffer pools and object graphs) for the eight local cores and for cores on other
+tiles. Atomicity comes from serializing the operations on each handle inside the engine, while
+operations on distinct handles overlap. Every tile has one instance, and instances talk to each
+other only through the mesh.
+
+This document states what is seen at the ports and in the registers. It is the authority for the
+RTL, the reference model and the tests. The microarchitecture is described in
+``doc/architecture.rst``.
+
+Builds
+------
+
+Both builds have every feature. The build is chosen at compile time (``rtl/aln_large.f`` or
+``rtl/aln_small.f``).
+
+=====================================  ==========  ==========
+Parameter                              Large       Small
+=====================================  ==========  ==========
+Memory port and flit data width        256 bits    128 bits
+Operations in flight (ordering table)  64          16
+Outstanding memory reads (read IDs)    32          8
+Outstanding memory writes              32          16
+Descriptor cache, 4-way, 64-byte lines 256 lines   64 lines
+Protection domains                     16          4
+Windows per domain                     8           4
+Visited table entries                  4,096       1,024
+Parked-handle wait table               16 handles  4 handles
+Tiles addressed, local cores per tile  128, 8      128, 8
+Payload mover contexts                 16          16
+Async tags per local core              8           8
+=====================================  ==========  ==========
+
+The engine runs on one clock (575 MHz target, 1.739 ns) with one active-low asynchronous reset.
+
+Addresses and handles
+---------------------
+
+A global address has 48 bits. Bits [42:36] name the home tile and bits [35:0] are the byte offset
+in that tile's memory, which the memory port puts on AXI. Bits [47:43] must be zero.
+
+A *handle* is the global address of a 64-byte-aligned line in the home tile's memory. For a queue
+or pool the line is its descriptor. For a counter, semaphore, stack or list queue the line holds the
+structure's words. The engine caches the line write-back, so software reads or changes it only
+through an engine operation, after ``DESC_FLUSH`` (read), or after ``DESC_INVALIDATE`` (write).
+
+A core is named by its tile and a 4-bit local index. Indices 0 to 7 are the local cores and index 8
+is the tile's engine slot, which only the engine itself uses.
+
+Ports
+-----
+
+================================  =====  ==================================================
+Port                              Dir    Description
+================================  =====  ==================================================
+``clk_i``                         in     Clock
+``rst_ni``                        in     Asynchronous reset, active low
+``tile_id_i[6:0]``                in     This tile's number, stable while out of reset
+``s_axi_*``                       both   AXI4 subordinate, 64-bit data, 16-bit address,
+                                         8-bit ID, INCR bursts, AxPROT used
+``m_axi_*``                       both   AXI4 manager to the memory controller, 256 or
+                                         128-bit data, 36-bit address, 6-bit ID
+``mesh_tx_valid_o``               out    A flit is on ``mesh_tx_flit_o``
+``mesh_tx_flit_o``                out    ``{data, last, vc}`` (``aln_flit_t``)
+``mesh_tx_credit_i[2:0]``         in     One pulse returns one flit buffer of that class
+``mesh_rx_valid_i``               in     A flit is on ``mesh_rx_flit_i``
+``mesh_rx_flit_i``                in     ``aln_flit_t``
+``mesh_rx_credit_o[2:0]``         out    One pulse per freed receive buffer of that class
+``mesh_link_up_o``                out    High when this side can receive
+``mesh_link_up_i``                in     The link partner's ``link_up``
+``l2_req_valid_o``                out    Line command valid
+``l2_req_o``                      out    ``{op, line}`` (``aln_l2_req_t``)
+``l2_req_ready_i``                in     L2 accepts the command
+``l2_ack_valid_i``                in     One acknowledgement per accepted command, in order
+``irq_o[7:0]``                    out    Interrupt level per local core
+================================  =====  ==================================================
+
+Software interface
+------------------
+
+The AXI subordinate decodes 16 pages of 4 KB. Page *c* (0 to 7) is the command page of local
+core *c*. Pages 8 and 9 are privileged and need AxPROT[0] set, otherwise the access gets SLVERR.
+Pages 10 to 15 answer DECERR. Every register is 64 bits wide. Reads of an unused offset return zero,
+and writes to one are ignored.
+
+Command page
+~~~~~~~~~~~~
+
+=============  ======  ====  ==========================================================
+Register       Offset  Acc.  Contents
+=============  ======  ====  ==========================================================
+HANDLE         0x000   RW    Handle of the next command
+OPERAND0       0x008   RW    First operand
+OPERAND1       0x010   RW    Second operand
+OPERAND2       0x018   RW    Third operand
+LAUNCH         0x020   WO    Launch word (below). The write launches the command
+SYNC_STATUS    0x040   RO    ``{valid[63], opcode[13:8], status[3:0]}``, held (below)
+SYNC_RESULT0   0x048   RO    Result word 0 of the last synchronous command
+SYNC_RESULT1   0x050   RO    Result word 1 of the last synchronous command
+SLOT_BUSY      0x058   RO    ``[7:0]`` async tags in use, ``[8]`` sync slot in use
+CQ_HEAD        0x060   RW    Completion queue head, written by the core
+CQ_TAIL        0x068   RO    Completion queue tail, kept by the engine
+=============  ======  ====  ==========================================================
+
+Launch word (``aln_launch_t``):
+
+========  ========================================================
+Bits      Field
+========  ========================================================
+[5:0]     opcode
+[15]      async (1) or sync (0)
+[18:16]   async tag
+[44:32]   length in bytes
+[63:48]   wait budget in units of 16 cycles (0 means never wait)
+========  ========================================================
+
+A launch is refused with SLVERR, and an error is logged, when the sync slot (for a sync command) or
+the named tag (for an async one) is in use (``ERR_LAUNCH_BUSY``), or when a buffer named by the
+command fails the core's windows (``ERR_LAUNCH_RIGHTS``). ENQ's source buffer (OPERAND0, length
+bytes) needs a window of the core's domain with the read right, and DEQ's destination buffer needs
+the write right. A refused launch changes nothing else.
+
+A synchronous command completes when the core reads SYNC_STATUS. While the command is in flight,
+that read is held (the read data does not return) until the command's result arrives. Other AXI IDs,
+including other cores' accesses, keep flowing in the meantime. The read that returns ``valid=1``
+completes the command and frees the slot. With no synchronous command in flight, the read returns
+at once with ``valid=0``. A 3-beat INCR read starting at SYNC_STATUS returns status, result 0 and
+result 1 together.
+
+An asynchronous launch completes its AXI write at once. Its completion is later written to the
+core's completion queue, and the tag stays in use until that entry is written.
+
+Commands of one core leave in launch order. A core's commands to one home are admitted there one at
+a time in launch order.
+
+Completion queue
+~~~~~~~~~~~~~~~~
+
+Each local core has a completion queue in memory with 2^size_log2 entries of 16 bytes, at CQ_BASE.
+The engine writes entry ``tail mod size`` and then advances CQ_TAIL. The core consumes entries and
+moves CQ_HEAD. A completion that finds the queue full (``tail - head == size``) waits in its tag and
+is never dropped.
+
+==========  ==========================================================
+Bits        Field of ``aln_cq_entry_t``
+==========  ==========================================================
+[63:0]      result 0
+[103:64]    result 1 (low 40 bits)
+[107:104]   status
+[117:112]   opcode
+[122:120]   async tag
+[127]       phase, 1 on the first pass through the queue, inverted on
+            every wrap, so software can tell a new entry from an old one
+==========  ==========================================================
+
+A watermark event is posted as an entry with opcode 0, status OK and result 0 set to the handle.
+
+The interrupt of core *c* is a level. It is high while the queue is not empty (``tail != head``) and
+either ``tail - head`` has reached the coalescing count or the oldest unacknowledged entry has waited
+the coalescing timeout in cycles. A count of 0 or 1 interrupts on every completion. The level falls
+when the core moves CQ_HEAD so that the condition no longer holds. The error interrupt (below) is
+ORed into the levels of the cores selected in CTRL.
+
+Privileged page (page 8)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============  =========  ====  =====================================================
+Register       Offset     Acc.  Contents
+=============  =========  ====  =====================================================
+CORE_DOMAIN    0x000      RW    Domain of local core *c* in bits [4c+3:4c]
+DOM_WEIGHT     0x008      RW    Weight of domain *d* in bits [4d+3:4d] (0 acts as 1)
+DOM_QUOTA      0x010      RW    Quota of domains 0 to 7, 8 bits each
+DOM_QUOTA_HI   0x018      RW    Quota of domains 8 to 15
+MEM_SHARE      0x020      RW    Memory port share of requester *r* in [4r+3:4r]
+GRANT_BUDGET   0x028      RW    Bytes granted but not arrived, [15:0] (0 means 4,096)
+SCRATCH_BASE   0x030      RW    Global address of the graph scratch region
+SCRATCH_SIZE   0x038      RW    Bytes in the scratch region, [31:0]
+ERR_STATUS     0x040      RO    ``{overflow[47:16], count[4:0]}``
+ERR_CLEAR      0x048      WO    Any write empties the log and clears the overflow count
+CTRL           0x050      RW    ``[7:0]`` cores that receive the error interrupt,
+                                ``[8]`` write 1 to clear the counters
+CQ_BASE        0x100+8c   RW    Completion queue base of core *c* (local byte address)
+CQ_CFG         0x140+8c   RW    ``{enable[32], timeout[31:16], count[15:8],
+                                size_log2[4:0]}``
+ERR_LOG        0x200+16i  RO    Record *i*, 0 the oldest: word 0 the address,
+                                word 1 ``{code[63:60], core[58:48], opcode[45:40]}``
+COUNTERS       0x400+64d  RO    Domain *d*: +0 grants, +8 parked waits, +16 admission
+                                wait cycles, +24 occupancy sum, +32
+                                ``{peak[15:8], current[7:0]}``
+=============  =========  ====  =====================================================
+
+A quota of 0 lets the domain use the whole table. Memory port requesters are numbered 0 descriptor
+cache, 1 queue manager, 2 atomic sequencer, 3 payload mover, 4 graph copy, 5 notification.
+Every register resets to zero.
+
+Error codes in the log: 1 launch busy, 2 launch rights, 3 denied, 4 bad packet, 5 memory read
+error, 6 memory write error, 7 bad descriptor, 8 bad opcode, 9 graph error, 10 data out of range.
+The log keeps the 16 oldest records not yet cleared, and counts the ones it could not keep.
+
+Window page (page 9)
+~~~~~~~~~~~~~~~~~~~~
+
+Window *w* of domain *d* sits at offset ``(d * windows_per_domain + w) * 32``: +0 base (global),
++8 limit (the last byte, inclusive), +16 rights in bits [6:0]. A window whose limit is below its
+base is disabled. An access of *n* bytes at address *a* lies in the window when
+``base <= a`` and ``a + n - 1 <= limit``.
+
+======  =========  ==========================================================
+Bit     Right      Needed by
+======  =========  ==========================================================
+0       atomic     FETCH_ADD, CAS, SEM_WAIT, SEM_POST, STACK_*, LIST_*
+1       produce    ENQ, ENQ_PTR, POOL_PUSH
+2       consume    DEQ, DEQ_PTR, POOL_POP
+3       read       ENQ source buffer at launch
+4       write      DEQ destination buffer at launch, RANGE_WRITEBACK, RANGE_INVALIDATE
+5       admin      DESC_FLUSH, DESC_INVALIDATE, FLUSH_ALL
+6       copy       GRAPH_COPY, GRAPH_WRITEBACK, GRAPH_INVALIDATE
+======  =========  ==========================================================
+
+The windows are checked at the home against the domain carried by the command, which the initiating
+tile takes from CORE_DOMAIN. Every tile must be programmed with the same window table.
+
+Commands
+--------
+
+=================== ====  ============================  =====================================
+Opcode              Code  Operands                      Result
+=================== ====  ============================  =====================================
+FETCH_ADD           0x00  op0 addend, op1[2:0] word     r0 old value
+CAS                 0x01  op0 expected, op1 new,        r0 old value, CAS_FAIL if not equal
+                          op2[2:0] word
+SEM_WAIT            0x02  none (w0 count, w1 bound)     r0 new count. Count 0: waits, or EMPTY
+SEM_POST            0x03  none                          r0 new count. Count at bound: FULL
+STACK_PUSH          0x04  op0 node                      r0 node
+STACK_POP           0x05  none                          r0 node, EMPTY if none
+LIST_ENQ            0x06  op0 node                      r0 node
+LIST_DEQ            0x07  none                          r0 node, EMPTY if none
+ENQ                 0x08  op0 source buffer, length     r0 buffer that holds the element
+DEQ                 0x09  op0 destination, length       r0 element buffer, r1 bytes
+ENQ_PTR             0x0a  op0 slot value                none
+DEQ_PTR             0x0b  none                          r0 slot value
+POOL_POP            0x0c  none                          r0 buffer
+POOL_PUSH           0x0d  op0 buffer                    none
+GRAPH_COPY          0x10  op0 destination pool handle,  r0 output buffer, r1 used bytes
+                          op1 type table, op2[0] flush
+GRAPH_WRITEBACK     0x11  op1 type table                r0 lines issued
+GRAPH_INVALIDATE    0x12  op1 type table                r0 lines issued
+GRAPH_RECV          0x13  engine only                   r0 buffer, r1 used bytes
+RANGE_WRITEBACK     0x18  op0 bytes                     none
+RANGE_INVALIDATE    0x19  op0 bytes                     none
+DESC_FLUSH          0x1a  none                          none
+DESC_INVALIDATE     0x1b  none                          none
+FLUSH_ALL           0x1c  none                          none
+=================== ====  ============================  =====================================
+
+Every command can be sync or async and local or remote. The difference lives only in the initiating
+tile.
+
+Status codes
+~~~~~~~~~~~~
+
+======  ===========  ========================================================================
+Code    Status       Meaning
+======  ===========  ========================================================================
+0x0     OK           Done
+0x1     DENIED       The handle is outside the domain's windows or lacks the right
+0x2     BAD_DESC     The descriptor or a structure word is malformed
+0x3     BAD_OP       Unknown opcode, or GRAPH_RECV from a core
+0x4     EMPTY        Nothing to take, and the command did not wait
+0x5     FULL         No room, and the command did not wait
+0x6     TIMEOUT      The wait budget ran out
+0x7     CANCELLED    The handle was invalidated while the command waited
+0x8     MEM_ERROR    A memory access failed (see Errors)
+0x9     GRAPH_SIZE   The copy does not fit the destination buffer
+0xa     GRAPH_SPACE  The visited table or the worklist overflowed
+0xb     GRAPH_TYPE   An object's type index is outside the type table or its size is 0
+0xc     GRAPH_ADDR   A pointer leaves the source tile or the domain's windows
+0xd     CAS_FAIL     CAS found another value; r0 is that value
+======  ===========  ========================================================================
+
+Structures in memory
+--------------------
+
+Atomic lines
+~~~~~~~~~~~~
+
+FETCH_ADD and CAS act on one 64-bit word of the handle's line, chosen by the word operand. A
+semaphore keeps its count in word 0 and its bound in word 1. A linked stack keeps its head in word
+0. A list queue keeps its head in word 0 and its tail in word 1. Nodes are 8-byte-aligned global
+addresses on the home tile, and a node keeps its next pointer in its first word (0 ends the list).
+
+STACK_PUSH writes the old head into the node and makes the node the head. STACK_POP reads the head
+node's first word and makes it the head. LIST_ENQ writes 0 into the node, links it behind the tail
+(or makes it the head of an empty list) and makes it the tail. LIST_DEQ takes the head, and clears
+the tail when the list becomes empty.
+
+Ring queue descriptor
+~~~~~~~~~~~~~~~~~~~~~
+
+The descriptor is one line of eight 64-bit words (``aln_ring_desc_t``). Software writes the fields
+marked S before first use, and the engine keeps the fields marked E.
+
+====  ==========  =======================================================================
+Word  Bits        Field
+====  ==========  =======================================================================
+0     [3:0]       S version (0)
+0     [7:4]       S kind, 1 for a ring queue
+0     [15:8]      S owner (informational)
+0     [23:16]     S flags: bit 0 payload queue, bit 1 inline elements
+0     [36:24]     S element bytes (the largest element of a payload queue)
+0     [41:37]     S log2 of the number of ring slots
+1     [47:0]      S ring base (global, 8-byte aligned)
+2     [31:0]      E head index
+2     [63:32]     E tail index
+3     [31:0]      E pending enqueues
+4     [47:0]      S pool base (global), array of 8-byte buffer pointers
+5     [31:0]      E pool top (entries in use)
+5     [63:32]     S pool capacity (entries)
+6     [7:0]       S wait bound per list (0 means no waiting)
+6     [11:8]      E watermark armed bits
+6     [15:12]     S watermark event core
+6     [31:16]     S pool low watermark
+6     [47:32]     S pool high watermark
+6     [63:48]     S queue high watermark
+7     [63:0]      E engine word
+====  ==========  =======================================================================
+
+Head and tail are free-running 32-bit indices. Slot *i* lives at ``ring_base + (i mod 2^log2) * 8``.
+A slot of a payload queue holds the element's buffer pointer in bits [47:0] and its length in bits
+[60:48]. A pointer-only queue stores the whole 8-byte value.
+
+A standalone pool (``aln_pool_desc_t``, kind 3) keeps base in word 1, top and capacity in word 2,
+the wait bound, watermarks and event core in word 3, and the buffer size in bytes in word 0 bits
+[36:24].
+
+Queue and pool operations
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The capacity of a ring is 2^log2 slots. Published elements are ``tail - head``. An enqueue counts
+against capacity from its first phase, so an enqueue is FULL when
+``(tail - head) + pending >= capacity``.
+
+ENQ (payload) runs in two phases. The first checks for room, pops a buffer from the queue's
+embedded pool (EMPTY, or wait, when the pool is empty), counts the element as pending and moves the
+payload from the initiator's source buffer into the popped buffer. The second phase publishes: it
+writes the slot at the tail, advances the tail and completes OK. If the payload could not be read
+at the initiator or written at the home, the second phase instead pushes the buffer back to the
+pool and completes MEM_ERROR, and nothing is published. The result is sent only after every write
+of the payload has been acknowledged OKAY.
+
+DEQ (payload) takes the slot at the head, pushes the element's bytes to the destination buffer named
+by the command on the initiator's tile, pushes the element's buffer back to the pool and completes.
+The initiator completes the command only after the RESULT has arrived and every byte has been
+written at the destination with an OKAY response. An element longer than the destination buffer
+(the command's length) is cut to that length, and result 1 gives the bytes delivered.
+
+ENQ_PTR writes OPERAND0 to the slot at the tail and advances it. DEQ_PTR takes the slot at the
+head. POOL_POP returns ``base[top - 1]`` and decrements top (EMPTY at 0). POOL_PUSH writes
+``base[top]`` and increments top (FULL at capacity). Both work on a standalone pool and on a
+queue's embedded pool.
+
+Graph objects
+~~~~~~~~~~~~~
+
+An object starts with a type word whose bits [15:0] index the type table. A type table entry is 128
+bytes: word 0 bits [12:0] give the object size in bytes (8 to 4,096, a multiple of 8), and bytes 64
+to 127 are a pointer map with one bit per 8-byte word of the object (bit *k* set means word *k*
+holds a global pointer or 0). GRAPH_COPY copies every object reachable from the root into one
+buffer popped from the destination pool, packed in the order of a breadth-first walk, and rewrites
+every pointer to the address of the copy. A shared object is copied once, and cycles are preserved.
+The result names the buffer and the bytes used.
+
+Ordering and concurrency
+------------------------
+
+These rules state the outcome wherever requests can meet on one address or resource.
+
+Same handle
+  Operations on one handle take effect in the order they were admitted at the home. Admission
+  takes each core's commands to one home in launch order, so one core's operations on a handle take
+  effect in launch order. Between cores the order is the admission order, which is free.
+
+Distinct handles
+  Operations on distinct handles are not ordered with respect to each other.
+
+Enqueue against a pending publish
+  An enqueue counts against capacity from its first phase but cannot be dequeued until it is
+  published. Enqueues publish in admission order, so a later ENQ_PTR publishes after an earlier
+  payload ENQ whose data is still arriving, and a DEQ in between finds only what is already
+  published (EMPTY if nothing is).
+
+Invalidate against a transfer in flight
+  DESC_INVALIDATE takes effect after every payload enqueue and dequeue admitted before it on that
+  handle has finished its second phase. It then writes the line back, completes every operation
+  waiting on the handle with CANCELLED and drops the line.
+
+Pool slot reuse
+  A POOL_PUSH that follows a POOL_POP of the same slot writes the slot after the pop has read it.
+  The engine orders its own memory accesses to one 8-byte word in issue order.
+
+Two accesses to one memory word
+  Within the engine, accesses that overlap in an 8-byte word are performed in issue order. Accesses
+  from cores through their caches are not ordered against the engine's, so software keeps engine
+  structures (descriptors, rings, pool arrays, nodes) out of its own stores while they are in use.
+
+ABA
+  A node popped, pushed back and popped again by another core is handled in admission order on the
+  stack's handle, so each pop returns the node that is at the head at that point.
+
+Waiting
+-------
+
+An operation that finds its queue or pool empty or full, or a semaphore at zero, waits when its wait
+budget is not zero, the descriptor's wait bound is not zero and not yet reached on that list, and the
+home's wait table has room for the handle. Otherwise it completes EMPTY or FULL at once. Waiters are
+kept per handle in separate lists by what they wait for (a ring slot, a published element, a pool
+buffer, pool room, a semaphore count), each in arrival order. A newcomer joins the end of a
+non-empty list instead of overtaking it. After every operation on the handle, the heads of the
+lists whose need is now met are retried, oldest first, before new operations. A waiter whose budget
+runs out completes TIMEOUT. A DESC_INVALIDATE completes every waiter on the handle with CANCELLED.
+
+Admission, protection and quotas
+--------------------------------
+
+A command is checked at the home against the windows of its domain before it is arbitrated. A
+violation completes DENIED, is logged and counted, and touches no memory and no cache state, also
+when the handle's line is cached for another domain. The home arbitrates by weighted round-robin
+over domains that have a checked command waiting and room in their quota, and then picks among
+that domain's waiting sources in one round-robin order over all sources. A domain never holds more
+ordering table entries than its quota. One entry is kept free for each domain that has no running
+(unparked) entry, and one for engine commands.
+
+Errors
+------
+
+====================================================  ==========  ===================================
+Case                                                  Status      Memory
+====================================================  ==========  ===================================
+Rights violation                                      DENIED      untouched
+Bad descriptor or opcode                              BAD_DESC,   descriptor read only
+                                                      BAD_OP
+Empty or full without waiting                         EMPTY,      untouched
+                                                      FULL
+Wait budget spent, or invalidated while waiting       TIMEOUT,    untouched
+                                                      CANCELLED
+Read error before the structure changed               MEM_ERROR   structure unchanged
+Source read error or write error during a payload     MEM_ERROR   element not published, buffer
+enqueue                                                           returned to its pool
+Read error after the handle moved on (ring dequeue,   MEM_ERROR   the slot is consumed, the handle is
+pool pop), or a write error on a structure word or                marked faulted, and every later
+a descriptor writeback                                            operation on it gets MEM_ERROR
+                                                                  until DESC_INVALIDATE
+Graph errors                                          GRAPH_*,    output buffer returned to its pool
+                                                      EMPTY       by the destination
+====================================================  ==========  ===================================
+
+A DESC_INVALIDATE of a faulted handle drops the line even when its writeback fails again, and then
+completes MEM_ERROR.
+
+Mesh link
+---------
+
+The link carries one flit per cycle in each direction. A flit is ``{data, last, vc}``. There are
+three classes: request (0) carries CMD, response (1) carries GRANT, RESULT and CREDIT, and bulk (2)
+carries DATA. Each class has its own receive buffers of 16 flits at each end, and a sender sends a
+flit of a class only while it holds a credit for that class. Every flit a receiver frees returns one
+credit on ``mesh_rx_credit_o``. Responses and bulk data always sink at a tile, so neither class
+depends on the request class to drain.
+
+``mesh_link_up_o`` is low in reset and rises when the receiver is ready. A side returns its initial
+16 credits per class only after it has seen the partner's ``link_up`` high, and sends nothing
+before that. The two ends can therefore leave reset in any order and in different cycles without
+losing credits.
+
+A packet starts with a head flit whose low 26 bits are the route header (``aln_route_hdr_t``):
+bits [6:0] destination tile, [13:7] source tile, [16:14] message type, [25:17] number of flits in
+the packet including the head. The message body is the packed struct of the message, placed
+least significant bit first from bit 32 of the head flit and continuing in the following flits.
+DATA is different: its head flit holds the route header and ``aln_data_hdr_t`` from bit 32, and
+each following flit carries one data beat, with byte lanes at the destination address offset.
+
+=======  ========  ==================  ===================  ===================
+Message  Class     Body                Flits, Large         Flits, Small
+=======  ========  ==================  ===================  ===================
+CMD      request   ``aln_cmd_t``       2                    3
+GRANT    response  ``aln_grant_t``     1                    2
+RESULT   response  ``aln_result_t``    1                    2
+CREDIT   response  ``aln_credit_t``    1                    1
+DATA     bulk      ``aln_data_hdr_t``  1 + data beats       1 + data beats
+=======  ========  ==================  ===================  ===================
+
+A DATA packet carries at most 512 bytes. A malformed or unexpected packet is dropped whole and
+logged.
+
+A CMD is sent only with the issuing core's end-to-end request credit for that home (one for every
+local core and home tile, plus one for the engine slot). The home returns the credit when the
+command leaves its admission entry, in a CREDIT message. GRANTs carry at most 512 bytes each, and a
+home keeps the bytes granted but not yet arrived within GRANT_BUDGET. DATA moves only where the
+receiver asked for it, so it always sinks into memory writes.
+
+Memory port
+-----------
+
+The engine is an AXI4 manager with INCR bursts of the full bus width, at most 256 bytes, never
+crossing a 4 KB boundary. Reads use up to 32 (Large) or 8 (Small) IDs at once and may complete out
+of order. Writes that overlap an outstanding write in an 8-byte word are issued on that write's ID.
+SLVERR and DECERR are errors as stated in the Errors table.
+
+L2 port
+-------
+
+The engine issues line commands to its own tile's L2: writeback (1), invalidate (2) or both (3),
+one per accepted handshake, for the line given by address bits [35:6]. The L2 acknowledges every
+command once, in order, after the line is written back or dropped. GRAPH_COPY with OPERAND2 bit 0
+set, GRAPH_WRITEBACK and RANGE_WRITEBACK write back before they complete, and a destination buffer
+of a graph copy is invalidated in the destination's L2 before data is written to it.
+
+Reset
+-----
+
+While ``rst_ni`` is low, no port accepts a transfer and every output is idle: no AXI handshake on
+either interface, ``mesh_tx_valid_o``, every credit output and ``mesh_link_up_o`` low,
+``l2_req_valid_o`` low and every interrupt low. The reset is released synchronously inside the
+block. Reset clears all control state and the registers, and drops the descriptor cache without
+writeback, so software flushes first. The engines of all tiles and the mesh are reset together.
+An access in the first cycle after reset is accepted normally.
