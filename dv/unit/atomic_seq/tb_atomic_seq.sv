@@ -1,0 +1,501 @@
+// Atomic sequencer unit testbench
+//
+// Stands in for the ordering table and descriptor cache as the queue manager testbench does: one
+// operation per handle holds the token, written lines loop back into the next dispatch, and the
+// memory model answers with random latency and optional SLVERR. Results, lines and the final
+// node chains in memory are checked against a reference model of counters, semaphores, stacks and
+// lists.
+module tb_atomic_seq;
+  import aln_pkg::*;
+
+  localparam int unsigned Handles = 5;
+  localparam int unsigned Counter = 0;
+  localparam int unsigned Semaphore = 1;
+  localparam int unsigned Stack = 2;
+  localparam int unsigned List = 3;
+  localparam int unsigned Remote = 4;
+  localparam int unsigned Nodes = 12;
+  localparam aln_tile_t HomeTile = 7'd2;
+  localparam longint unsigned Watchdog = 400000;
+
+  typedef struct {
+    bit            valid;
+    int            handle;
+    aln_cmd_t      cmd;
+    aln_status_e   status;
+    bit            check_result0;
+    logic [63:0]   result0;
+    bit            parkable;
+    bit            popped;
+    logic [63:0]   popped_node;
+  } pending_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni;
+  always #1 clk_i = ~clk_i;
+
+  logic            exec_valid;
+  aln_exec_t       exec;
+  logic            exec_ready;
+  logic            done_valid;
+  aln_done_t       done;
+  logic            mem_req_valid;
+  aln_mem_req_t    mem_req;
+  logic            mem_req_ready;
+  logic            mem_wdata_valid;
+  aln_mem_wdata_t  mem_wdata;
+  logic            mem_wdata_ready;
+  logic            mem_rsp_valid;
+  aln_mem_rsp_t    mem_rsp;
+  logic            mem_rsp_ready;
+  logic            err_valid;
+  aln_err_t        err;
+
+  aln_atomic_seq dut (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .exec_valid_i      (exec_valid),
+    .exec_i            (exec),
+    .exec_ready_o      (exec_ready),
+    .done_valid_o      (done_valid),
+    .done_o            (done),
+    .mem_req_valid_o   (mem_req_valid),
+    .mem_req_o         (mem_req),
+    .mem_req_ready_i   (mem_req_ready),
+    .mem_wdata_valid_o (mem_wdata_valid),
+    .mem_wdata_o       (mem_wdata),
+    .mem_wdata_ready_i (mem_wdata_ready),
+    .mem_rsp_valid_i   (mem_rsp_valid),
+    .mem_rsp_i         (mem_rsp),
+    .mem_rsp_ready_o   (mem_rsp_ready),
+    .err_valid_o       (err_valid),
+    .err_o             (err)
+  );
+
+  int unsigned ops_total = 3000;
+  int unsigned mem_min = 1;
+  int unsigned mem_max = 40;
+  int unsigned mem_err_pct = 0;
+
+  longint cycle = 0;
+  int errors = 0;
+
+  aln_gaddr_t handle_addr[Handles];
+  aln_line_t line_of[Handles];
+  bit faulted_of[Handles];
+  bit poisoned[Handles];
+  int token_holder[Handles];
+
+  // Reference model
+  logic [63:0] ref_words[Handles][8];
+  logic [63:0] ref_chain[Handles][$];
+  logic [63:0] owned_nodes[Handles][$];
+
+  pending_t entries[OtEntries];
+  int free_entries[$];
+  int unsigned ops_issued = 0, ops_done = 0;
+  int unsigned status_count[16];
+
+  typedef struct {
+    aln_mem_rsp_t rsp;
+    longint due;
+  } mem_pending_t;
+
+  logic [63:0] memory[longint];
+  mem_pending_t mem_queue[$];
+  bit wdata_wait = 0;
+  aln_mem_req_t wdata_req;
+  bit injected[OtEntries];
+
+  function automatic aln_gaddr_t global_addr(logic [35:0] offset);
+    return {5'd0, HomeTile, offset};
+  endfunction
+
+  function automatic logic [63:0] mem_read(aln_maddr_t addr);
+    longint key;
+    key = longint'(addr >> 3);
+    return memory.exists(key) ? memory[key] : 64'h0bad_0000_0000_0000 | 64'(addr);
+  endfunction
+
+  function automatic void mem_write(aln_maddr_t addr, logic [63:0] value);
+    memory[longint'(addr >> 3)] = value;
+  endfunction
+
+  function automatic aln_line_t words_line(int h);
+    aln_line_t line;
+    for (int i = 0; i < 8; i++) line[i*64+:64] = ref_words[h][i];
+    return line;
+  endfunction
+
+  // Expected outcome at dispatch; pops undo themselves if their read fails
+  function automatic void ref_execute(int e);
+    int h;
+    aln_cmd_t cmd;
+    logic [63:0] node;
+    int index;
+    h = entries[e].handle;
+    cmd = entries[e].cmd;
+    entries[e].check_result0 = 1'b0;
+    entries[e].parkable = 1'b0;
+    entries[e].popped = 1'b0;
+    entries[e].status = ST_OK;
+    if (faulted_of[h]) begin
+      entries[e].status = ST_MEM_ERROR;
+      return;
+    end
+    unique case (cmd.opcode)
+      OP_FETCH_ADD: begin
+        index = int'(cmd.operand1[2:0]);
+        entries[e].check_result0 = 1'b1;
+        entries[e].result0 = ref_words[h][index];
+        ref_words[h][index] += cmd.operand0;
+      end
+      OP_CAS: begin
+        index = int'(cmd.operand2[2:0]);
+        entries[e].check_result0 = 1'b1;
+        entries[e].result0 = ref_words[h][index];
+        if (ref_words[h][index] == cmd.operand0) ref_words[h][index] = cmd.operand1;
+        else entries[e].status = ST_CAS_FAIL;
+      end
+      OP_SEM_WAIT: begin
+        if (ref_words[h][0] == 0) begin
+          entries[e].status = ST_EMPTY;
+          entries[e].parkable = 1'b1;
+        end else begin
+          ref_words[h][0]--;
+          entries[e].check_result0 = 1'b1;
+          entries[e].result0 = ref_words[h][0];
+        end
+      end
+      OP_SEM_POST: begin
+        entries[e].check_result0 = 1'b1;
+        if (ref_words[h][0] == ref_words[h][1]) begin
+          entries[e].status = ST_FULL;
+        end else begin
+          ref_words[h][0]++;
+        end
+        entries[e].result0 = ref_words[h][0];
+      end
+      OP_STACK_PUSH, OP_LIST_ENQ: begin
+        if (h == Remote || cmd.operand0[2:0] != 0 || cmd.operand0 == 0) begin
+          entries[e].status = ST_BAD_DESC;
+        end else begin
+          entries[e].check_result0 = 1'b1;
+          entries[e].result0 = cmd.operand0;
+          if (cmd.opcode == OP_STACK_PUSH) begin
+            ref_chain[h].push_front(cmd.operand0);
+            ref_words[h][0] = cmd.operand0;
+          end else begin
+            ref_chain[h].push_back(cmd.operand0);
+            if (ref_words[h][1] == 0) ref_words[h][0] = cmd.operand0;
+            ref_words[h][1] = cmd.operand0;
+          end
+        end
+      end
+      OP_STACK_POP, OP_LIST_DEQ: begin
+        if (ref_chain[h].size() == 0) begin
+          entries[e].status = ST_EMPTY;
+        end else begin
+          node = ref_chain[h].pop_front();
+          entries[e].popped = 1'b1;
+          entries[e].popped_node = node;
+          entries[e].check_result0 = 1'b1;
+          entries[e].result0 = node;
+          ref_words[h][0] = (ref_chain[h].size() > 0) ? ref_chain[h][0] : 64'h0;
+          if (cmd.opcode == OP_LIST_DEQ && ref_chain[h].size() == 0) ref_words[h][1] = 64'h0;
+        end
+      end
+      default: entries[e].status = ST_BAD_OP;
+    endcase
+  endfunction
+
+  function automatic aln_cmd_t random_cmd(int h);
+    aln_cmd_t cmd;
+    int pick;
+    cmd = '0;
+    cmd.handle = handle_addr[h];
+    cmd.src = '{tile: 7'($urandom_range(0, 3)), core: 4'($urandom_range(0, 7))};
+    cmd.slot = 4'($urandom_range(0, 8));
+    cmd.operand0 = {$urandom, $urandom};
+    cmd.operand1 = {$urandom, $urandom};
+    cmd.operand2 = {$urandom, $urandom};
+    pick = $urandom_range(0, 99);
+    unique case (h)
+      Counter: begin
+        if (pick < 50) begin
+          cmd.opcode = OP_FETCH_ADD;
+        end else if (pick < 95) begin
+          cmd.opcode = OP_CAS;
+          if (pick < 80) cmd.operand0 = ref_words[h][cmd.operand2[2:0]];
+        end else begin
+          cmd.opcode = OP_ENQ;
+        end
+      end
+      Semaphore: cmd.opcode = (pick < 50) ? OP_SEM_WAIT : OP_SEM_POST;
+      Stack, Remote: cmd.opcode = (pick < 50) ? OP_STACK_PUSH : OP_STACK_POP;
+      default: cmd.opcode = (pick < 50) ? OP_LIST_ENQ : OP_LIST_DEQ;
+    endcase
+    return cmd;
+  endfunction
+
+  int pick_handle;
+
+  task automatic drive_dispatch();
+    int start, e, h;
+    pick_handle = -1;
+    if (ops_issued < ops_total && free_entries.size() > 0) begin
+      start = $urandom_range(0, Handles - 1);
+      for (int k = 0; k < Handles; k++) begin
+        h = (start + k) % Handles;
+        if (token_holder[h] < 0) begin
+          pick_handle = h;
+          break;
+        end
+      end
+    end
+    if (pick_handle < 0) begin
+      exec_valid <= 1'b0;
+      return;
+    end
+    h = pick_handle;
+    e = free_entries.pop_front();
+    ops_issued++;
+    entries[e] = '{default: '0};
+    entries[e].valid = 1'b1;
+    entries[e].handle = h;
+    entries[e].cmd = random_cmd(h);
+    // Nodes are conserved: push only nodes the testbench owns
+    if (entries[e].cmd.opcode inside {OP_STACK_PUSH, OP_LIST_ENQ}) begin
+      if (owned_nodes[h].size() > 0 && $urandom_range(0, 19) != 0) begin
+        entries[e].cmd.operand0 = owned_nodes[h].pop_front();
+      end else if (h != Remote) begin
+        entries[e].cmd.opcode = (h == Stack) ? OP_STACK_POP : OP_LIST_DEQ;
+      end
+    end
+    exec_valid <= 1'b1;
+    exec.op <= '{entry: aln_ot_idx_t'(e), phase: PHASE_FIRST, xfer_error: 1'b0, xfer_bytes: '0,
+                 cmd: entries[e].cmd};
+    exec.line_valid <= 1'b1;
+    exec.faulted <= faulted_of[h];
+    exec.line <= line_of[h];
+    token_holder[h] = e;
+  endtask
+
+  task automatic dispatch_taken();
+    int e, h;
+    e = int'(exec.op.entry);
+    h = entries[e].handle;
+    if (!faulted_of[h] && !poisoned[h] && line_of[h] != words_line(h)) begin
+      $error("handle %0d line differs from the model: %h %h / %h %h", h, line_of[h][63:0], line_of[h][127:64], ref_words[h][0], ref_words[h][1]);
+      errors++;
+    end
+    ref_execute(e);
+  endtask
+
+  task automatic handle_done();
+    int e, h;
+    e = int'(done.entry);
+    h = entries[e].handle;
+    if (!entries[e].valid) begin
+      $error("done for idle entry %0d", e);
+      errors++;
+      return;
+    end
+    if (done.line_write) begin
+      line_of[h] = done.line;
+      if (done.faulted) faulted_of[h] = 1'b1;
+    end
+    if ((done.release_token || done.complete || done.park) && token_holder[h] == e) begin
+      token_holder[h] = -1;
+    end
+    if (!(done.complete || done.park)) return;
+    status_count[done.status]++;
+    if (injected[e]) begin
+      // A failed node read leaves the structure as it was; a failed write faults the handle
+      if (entries[e].popped) begin
+        if (done.status != ST_MEM_ERROR || done.line_write) begin
+          $error("entry %0d: failed pop answered %s", e, done.status.name());
+          errors++;
+        end
+        ref_chain[h].push_front(entries[e].popped_node);
+        ref_words[h][0] = entries[e].popped_node;
+        if (entries[e].cmd.opcode == OP_LIST_DEQ && ref_chain[h].size() == 1) begin
+          ref_words[h][1] = entries[e].popped_node;
+        end
+      end else begin
+        if (done.status != ST_MEM_ERROR || !done.faulted) begin
+          $error("entry %0d: failed write answered %s", e, done.status.name());
+          errors++;
+        end
+        poisoned[h] = 1'b1;
+      end
+      injected[e] = 1'b0;
+    end else if (poisoned[h]) begin
+      // Not predicted after a failed write on the handle
+    end else if (done.status != entries[e].status || done.park != entries[e].parkable
+        || (entries[e].check_result0 && done.result0 != entries[e].result0)) begin
+      $error("entry %0d %s: %s park %0d r0 %h, model %s park %0d r0 %h", e,
+             entries[e].cmd.opcode.name(), done.status.name(), done.park, done.result0,
+             entries[e].status.name(), entries[e].parkable, entries[e].result0);
+      errors++;
+    end
+    if (done.status == ST_OK && entries[e].popped) owned_nodes[h].push_back(done.result0);
+    entries[e].valid = 1'b0;
+    free_entries.push_back(e);
+    ops_done++;
+  endtask
+
+  task automatic memory_cycle();
+    aln_mem_rsp_t rsp;
+    mem_req_ready <= ($urandom_range(0, 3) != 0) && !wdata_wait;
+    mem_wdata_ready <= $urandom_range(0, 3) != 0;
+    if (mem_req_valid && mem_req_ready) begin
+      if (mem_req.write) begin
+        wdata_wait = 1'b1;
+        wdata_req = mem_req;
+        mem_req_ready <= 1'b0;
+      end else begin
+        rsp = '0;
+        rsp.tag = mem_req.tag;
+        rsp.last = 1'b1;
+        rsp.error = $urandom_range(0, 99) < mem_err_pct;
+        rsp.data[mem_req.addr[$clog2(DataBytes)-1:3]*64+:64] = mem_read(mem_req.addr);
+        mem_queue.push_back('{rsp: rsp, due: cycle + $urandom_range(mem_min, mem_max)});
+      end
+    end
+    if (mem_wdata_valid && mem_wdata_ready) begin
+      int lane;
+      lane = int'(wdata_req.addr[$clog2(DataBytes)-1:3]);
+      if (!wdata_wait || mem_wdata.strb != (DataBytes'(8'hff) << (lane * 8))) begin
+        $error("write data beat out of place");
+        errors++;
+      end
+      rsp = '0;
+      rsp.write = 1'b1;
+      rsp.tag = wdata_req.tag;
+      rsp.last = 1'b1;
+      rsp.error = $urandom_range(0, 99) < mem_err_pct;
+      if (!rsp.error) mem_write(wdata_req.addr, mem_wdata.data[lane*64+:64]);
+      mem_queue.push_back('{rsp: rsp, due: cycle + $urandom_range(mem_min, mem_max)});
+      wdata_wait = 1'b0;
+    end
+    if (mem_rsp_valid && mem_rsp_ready) begin
+      for (int i = 0; i < mem_queue.size(); i++) begin
+        if (mem_queue[i].rsp == mem_rsp) begin
+          mem_queue.delete(i);
+          break;
+        end
+      end
+      if (mem_rsp.error) begin
+        injected[int'(mem_rsp.tag)] = 1'b1;
+        // Later operations on the handle may already have seen the line of a failed write
+        if (mem_rsp.write) poisoned[entries[int'(mem_rsp.tag)].handle] = 1'b1;
+      end
+    end
+    if (!(mem_rsp_valid && !mem_rsp_ready)) begin
+      mem_rsp_valid <= 1'b0;
+      foreach (mem_queue[i]) begin
+        if (mem_queue[i].due <= cycle && $urandom_range(0, 1) == 0) begin
+          mem_rsp_valid <= 1'b1;
+          mem_rsp <= mem_queue[i].rsp;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Walk each chain in memory from the line's head
+  task automatic check_chains();
+    for (int h = Stack; h <= List; h++) begin
+      logic [63:0] node;
+      if (poisoned[h] || faulted_of[h]) continue;
+      if (line_of[h] != words_line(h)) begin
+        $error("handle %0d final line differs from the model", h);
+        errors++;
+      end
+      node = line_of[h][63:0];
+      for (int i = 0; i < ref_chain[h].size(); i++) begin
+        if (node != ref_chain[h][i]) begin
+          $error("handle %0d chain position %0d holds %h, model %h", h, i, node, ref_chain[h][i]);
+          errors++;
+          break;
+        end
+        node = mem_read(node[35:0]);
+      end
+      if (ref_chain[h].size() > 0 && node != 0) begin
+        $error("handle %0d chain does not end in null", h);
+        errors++;
+      end
+    end
+  endtask
+
+  initial begin
+    void'($value$plusargs("ops=%d", ops_total));
+    void'($value$plusargs("mem_min=%d", mem_min));
+    void'($value$plusargs("mem_max=%d", mem_max));
+    void'($value$plusargs("mem_err=%d", mem_err_pct));
+
+    exec_valid = 1'b0;
+    exec = '0;
+    mem_req_ready = 1'b0;
+    mem_wdata_ready = 1'b0;
+    mem_rsp_valid = 1'b0;
+    mem_rsp = '0;
+    rst_ni = 1'b0;
+
+    for (int h = 0; h < Handles; h++) begin
+      handle_addr[h] = global_addr(36'h4000 + 36'(h) * 64);
+      for (int i = 0; i < 8; i++) ref_words[h][i] = {$urandom, $urandom};
+      token_holder[h] = -1;
+      faulted_of[h] = 1'b0;
+      poisoned[h] = 1'b0;
+    end
+    ref_words[Semaphore][1] = 64'd3;
+    ref_words[Semaphore][0] = 64'd1;
+    for (int h = Stack; h <= Remote; h++) begin
+      ref_words[h][0] = 64'h0;
+      ref_words[h][1] = 64'h0;
+      for (int n = 0; n < Nodes; n++) begin
+        owned_nodes[h].push_back(64'(global_addr(36'h80000 + 36'(h) * 36'h1000 + 36'(n) * 64)));
+      end
+    end
+    // Nodes of the remote handle name another tile
+    for (int n = 0; n < Nodes; n++) begin
+      owned_nodes[Remote][n][HomeTileLsb+:TileWidth] = HomeTile + 7'd1;
+    end
+    for (int h = 0; h < Handles; h++) line_of[h] = words_line(h);
+    for (int e = 0; e < OtEntries; e++) begin
+      free_entries.push_back(e);
+      injected[e] = 1'b0;
+      entries[e].valid = 1'b0;
+    end
+
+    repeat (5) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    repeat (2) @(posedge clk_i);
+
+    while (ops_done < ops_total) begin
+      @(posedge clk_i);
+      cycle++;
+      if (exec_valid && exec_ready) dispatch_taken();
+      if (done_valid) handle_done();
+      memory_cycle();
+      if (!exec_valid || exec_ready) drive_dispatch();
+      if (cycle > Watchdog) begin
+        $fatal(1, "watchdog: %0d of %0d operations done", ops_done, ops_total);
+      end
+    end
+    exec_valid <= 1'b0;
+    repeat (100) @(posedge clk_i);
+    check_chains();
+
+    $display("operations %0d, OK %0d, CAS_FAIL %0d, EMPTY %0d, FULL %0d, BAD_DESC %0d, BAD_OP %0d, MEM_ERROR %0d",
+             ops_done, status_count[ST_OK], status_count[ST_CAS_FAIL], status_count[ST_EMPTY],
+             status_count[ST_FULL], status_count[ST_BAD_DESC], status_count[ST_BAD_OP],
+             status_count[ST_MEM_ERROR]);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("%0d errors", errors);
+    $finish;
+  end
+
+endmodule

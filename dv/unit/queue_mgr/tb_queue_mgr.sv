@@ -1,0 +1,967 @@
+// Queue manager unit testbench
+//
+// The testbench stands in for the ordering table and descriptor cache: it keeps each handle's
+// line, dispatches one operation per handle at a time and loops every written line back into the
+// next dispatch. Memory, payload mover and maintenance unit are models with random latency. Every
+// completion is checked against a reference model of the rings and pools kept here.
+module tb_queue_mgr;
+  import aln_pkg::*;
+
+  localparam int unsigned Handles = 5;
+  localparam int unsigned HotHandle = 1;
+  localparam int unsigned BadHandle = 4;
+  localparam int unsigned MaxPool = 16;
+  localparam aln_tile_t HomeTile = 7'd1;
+  localparam longint unsigned Watchdog = 400000;
+
+  typedef enum int {
+    KIND_PAYLOAD,
+    KIND_POINTER,
+    KIND_POOL,
+    KIND_BAD
+  } handle_kind_e;
+
+  // Expected outcome of one phase of an operation
+  typedef struct {
+    bit            valid;
+    int            handle;
+    aln_cmd_t      cmd;
+    aln_phase_e    phase;
+    aln_status_e   status;
+    bit            check_result0;
+    logic [63:0]   result0;
+    bit            check_result1;
+    logic [63:0]   result1;
+    bit            parkable;
+    bit            expect_move;
+    aln_move_t     move;
+    bit            expect_maint;
+    aln_maint_req_t maint;
+    bit            await_seen;
+    bit            move_seen;
+    bit            xfer_error;
+    logic [LengthWidth-1:0] xfer_bytes;
+    longint        dispatched_at;
+  } pending_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni;
+  always #1 clk_i = ~clk_i;
+
+  logic            exec_valid;
+  aln_exec_t       exec;
+  logic            exec_ready;
+  logic            done_valid;
+  aln_done_t       done;
+  logic            move_valid;
+  aln_move_t       move;
+  logic            move_ready;
+  logic            maint_valid;
+  aln_maint_req_t  maint;
+  logic            maint_ready;
+  logic            maint_done;
+  logic            wm_valid;
+  logic [CoreIdxWidth-1:0] wm_core;
+  aln_gaddr_t      wm_handle;
+  logic            mem_req_valid;
+  aln_mem_req_t    mem_req;
+  logic            mem_req_ready;
+  logic            mem_wdata_valid;
+  aln_mem_wdata_t  mem_wdata;
+  logic            mem_wdata_ready;
+  logic            mem_rsp_valid;
+  aln_mem_rsp_t    mem_rsp;
+  logic            mem_rsp_ready;
+  logic            err_valid;
+  aln_err_t        err;
+  aln_cfg_t        cfg;
+
+  aln_queue_mgr dut (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cfg_i             (cfg),
+    .exec_valid_i      (exec_valid),
+    .exec_i            (exec),
+    .exec_ready_o      (exec_ready),
+    .done_valid_o      (done_valid),
+    .done_o            (done),
+    .move_valid_o      (move_valid),
+    .move_o            (move),
+    .move_ready_i      (move_ready),
+    .maint_valid_o     (maint_valid),
+    .maint_o           (maint),
+    .maint_ready_i     (maint_ready),
+    .maint_done_i      (maint_done),
+    .wm_valid_o        (wm_valid),
+    .wm_core_o         (wm_core),
+    .wm_handle_o       (wm_handle),
+    .mem_req_valid_o   (mem_req_valid),
+    .mem_req_o         (mem_req),
+    .mem_req_ready_i   (mem_req_ready),
+    .mem_wdata_valid_o (mem_wdata_valid),
+    .mem_wdata_o       (mem_wdata),
+    .mem_wdata_ready_i (mem_wdata_ready),
+    .mem_rsp_valid_i   (mem_rsp_valid),
+    .mem_rsp_i         (mem_rsp),
+    .mem_rsp_ready_o   (mem_rsp_ready),
+    .err_valid_o       (err_valid),
+    .err_o             (err)
+  );
+
+  // Test knobs
+  int unsigned ops_total = 3000;
+  int unsigned mem_min = 1;
+  int unsigned mem_max = 40;
+  int unsigned mem_err_pct = 0;
+  int unsigned xfer_err_pct = 10;
+  int unsigned loop_delay = 1;
+  int unsigned hot_only = 0;
+  real hot_target = 8.0;
+
+  longint cycle = 0;
+  int errors = 0;
+
+  // Handle state seen by the dispatcher
+  handle_kind_e kind_of[Handles];
+  aln_gaddr_t handle_addr[Handles];
+  aln_line_t line_of[Handles];
+  bit faulted_of[Handles];
+  bit poisoned[Handles];
+  int token_holder[Handles];
+  longint ready_at[Handles];
+  int second_queue[Handles][$];
+
+  // Reference model
+  int unsigned ref_head[Handles], ref_tail[Handles], ref_pending[Handles], ref_top[Handles];
+  int unsigned ref_slots_log2[Handles], ref_pool_cap[Handles];
+  logic [63:0] ref_ring[Handles][int unsigned];
+  logic [63:0] ref_pool[Handles][MaxPool];
+  logic [3:0] ref_armed[Handles];
+  int unsigned ref_pool_low[Handles], ref_pool_high[Handles], ref_queue_high[Handles];
+  int unsigned wm_expected[Handles], wm_seen[Handles];
+  aln_gaddr_t ring_base[Handles], pool_base[Handles];
+  logic [LengthWidth-1:0] elem_bytes[Handles];
+
+  pending_t entries[OtEntries];
+  int free_entries[$];
+  int unsigned ops_issued = 0, ops_done = 0;
+  int unsigned status_count[16];
+  logic [63:0] owned_buffers[Handles][$];
+
+  // Hot queue measurement
+  longint last_hot_dispatch = -1;
+  longint hot_gap_sum = 0;
+  int unsigned hot_gaps = 0;
+  longint hot_gap_max = 0;
+
+  // Memory model
+  typedef struct {
+    aln_mem_rsp_t rsp;
+    longint due;
+  } mem_pending_t;
+
+  logic [63:0] memory[longint];
+  mem_pending_t mem_queue[$];
+  bit wdata_wait = 0;
+  aln_mem_req_t wdata_req;
+  bit injected[OtEntries];
+
+  // Mover and maintenance models
+  typedef struct {
+    aln_move_t move;
+    longint due;
+  } move_pending_t;
+  move_pending_t move_queue[$];
+  int maint_count = 0;
+  int maint_entry = 0;
+  bit maint_finished[OtEntries];
+  longint maint_due = 0;
+
+  function automatic logic [63:0] mem_read(aln_maddr_t addr);
+    longint key;
+    key = longint'(addr >> 3);
+    return memory.exists(key) ? memory[key] : 64'hdead_beef_0000_0000 | 64'(addr);
+  endfunction
+
+  function automatic void mem_write(aln_maddr_t addr, logic [63:0] value);
+    memory[longint'(addr >> 3)] = value;
+  endfunction
+
+  function automatic aln_gaddr_t global_addr(logic [35:0] offset);
+    return {5'd0, HomeTile, offset};
+  endfunction
+
+  function automatic int unsigned ring_capacity(int h);
+    return 1 << ref_slots_log2[h];
+  endfunction
+
+  // Descriptor setup
+  function automatic void setup_handle(int h, handle_kind_e kind, int slots_log2, int buffers,
+                                       int pool_cap, int low, int high, int queue_high);
+    aln_ring_desc_t ring;
+    aln_pool_desc_t pool;
+    kind_of[h] = kind;
+    handle_addr[h] = global_addr(36'h1000 + 36'(h) * 64);
+    ring_base[h] = global_addr(36'h10000 + 36'(h) * 36'h1000);
+    pool_base[h] = global_addr(36'h20000 + 36'(h) * 36'h1000);
+    if (kind == KIND_BAD) begin
+      ring_base[h][HomeTileLsb+:TileWidth] = HomeTile + 7'd1;
+    end
+    elem_bytes[h] = 13'd2048;
+    ref_slots_log2[h] = slots_log2;
+    ref_pool_cap[h] = pool_cap;
+    ref_head[h] = 32'hffff_fffe;
+    ref_tail[h] = 32'hffff_fffe;
+    ref_pending[h] = 0;
+    ref_top[h] = buffers;
+    ref_armed[h] = 4'b0111;
+    ref_pool_low[h] = low;
+    ref_pool_high[h] = high;
+    ref_queue_high[h] = queue_high;
+    for (int i = 0; i < MaxPool; i++) begin
+      ref_pool[h][i] = (i < buffers) ? 64'(global_addr(36'h100000 + 36'(h) * 36'h10000
+                                                 + 36'(i) * 36'h800)) : 64'h0;
+      mem_write(pool_base[h][35:0] + 36'(i) * 8, ref_pool[h][i]);
+    end
+    for (int i = 0; i < (1 << slots_log2); i++) begin
+      ref_ring[h][i] = 64'h0;
+      mem_write(ring_base[h][35:0] + 36'(i) * 8, 64'h0);
+    end
+    if (kind == KIND_POOL) begin
+      pool = '0;
+      pool.kind = DESC_POOL;
+      pool.base = pool_base[h];
+      pool.top = buffers;
+      pool.capacity = pool_cap;
+      pool.buffer_bytes = elem_bytes[h];
+      pool.pool_low = 16'(low);
+      pool.pool_high = 16'(high);
+      pool.armed = ref_armed[h];
+      pool.event_core = 4'(h);
+      pool.wait_bound = 8'(h + 3);
+      line_of[h] = aln_line_t'(pool);
+    end else begin
+      ring = '0;
+      ring.kind = DESC_RING;
+      ring.flags[RingFlagPayload] = kind == KIND_PAYLOAD;
+      ring.slots_log2 = 5'(slots_log2);
+      ring.elem_bytes = elem_bytes[h];
+      ring.ring_base = ring_base[h];
+      ring.head = ref_head[h];
+      ring.tail = ref_tail[h];
+      ring.pool_base = pool_base[h];
+      ring.pool_top = buffers;
+      ring.pool_capacity = pool_cap;
+      ring.pool_low = 16'(low);
+      ring.pool_high = 16'(high);
+      ring.queue_high = 16'(queue_high);
+      ring.armed = ref_armed[h];
+      ring.event_core = 4'(h);
+      ring.wait_bound = 8'(h + 3);
+      line_of[h] = aln_line_t'(ring);
+    end
+  endfunction
+
+  // Reference watermark rules
+  function automatic void ref_pool_level(int h, bit down);
+    if (down) begin
+      if (ref_top[h] < ref_pool_low[h]) begin
+        if (ref_armed[h][0]) wm_expected[h]++;
+        ref_armed[h][0] = 1'b0;
+      end else begin
+        ref_armed[h][0] = 1'b1;
+      end
+      if (ref_top[h] <= ref_pool_high[h]) ref_armed[h][1] = 1'b1;
+    end else begin
+      if (ref_pool_high[h] != 0 && ref_top[h] > ref_pool_high[h]) begin
+        if (ref_armed[h][1]) wm_expected[h]++;
+        ref_armed[h][1] = 1'b0;
+      end else begin
+        ref_armed[h][1] = 1'b1;
+      end
+      if (ref_top[h] >= ref_pool_low[h]) ref_armed[h][0] = 1'b1;
+    end
+  endfunction
+
+  function automatic void ref_queue_level(int h, bit down);
+    int unsigned level;
+    level = ref_tail[h] - ref_head[h];
+    if (down) begin
+      if (level <= ref_queue_high[h]) ref_armed[h][2] = 1'b1;
+    end else if (ref_queue_high[h] != 0 && level > ref_queue_high[h]) begin
+      if (ref_armed[h][2]) wm_expected[h]++;
+      ref_armed[h][2] = 1'b0;
+    end else begin
+      ref_armed[h][2] = 1'b1;
+    end
+  endfunction
+
+  function automatic logic [63:0] slot_value(logic [63:0] buffer, logic [LengthWidth-1:0] len);
+    logic [63:0] value;
+    value = {16'd0, buffer[47:0]};
+    value[SlotLengthLsb+:LengthWidth] = len;
+    return value;
+  endfunction
+
+  // Apply one phase to the reference model and record what the unit must answer
+  function automatic void ref_execute(int e);
+    int h;
+    int unsigned used, cap;
+    logic [63:0] value;
+    logic [LengthWidth-1:0] length;
+    h = entries[e].handle;
+    cap = ring_capacity(h);
+    used = (ref_tail[h] - ref_head[h]) + ref_pending[h];
+    entries[e].check_result0 = 1'b0;
+    entries[e].check_result1 = 1'b0;
+    entries[e].parkable = 1'b0;
+    entries[e].expect_move = 1'b0;
+    entries[e].expect_maint = 1'b0;
+    entries[e].await_seen = 1'b0;
+    entries[e].move_seen = 1'b0;
+    entries[e].status = ST_OK;
+    if (faulted_of[h]) begin
+      entries[e].status = ST_MEM_ERROR;
+      return;
+    end
+    if (unit_of(entries[e].cmd.opcode) != UNIT_QUEUE) begin
+      entries[e].status = ST_BAD_OP;
+      return;
+    end
+    if (kind_of[h] == KIND_BAD) begin
+      entries[e].status = ST_BAD_DESC;
+      return;
+    end
+    unique case (entries[e].cmd.opcode)
+      OP_ENQ: begin
+        if (entries[e].phase != PHASE_SECOND) begin
+          if (entries[e].cmd.length < 4 || entries[e].cmd.length > elem_bytes[h]) begin
+            entries[e].status = ST_BAD_DESC;
+          end else if (used >= cap || ref_top[h] == 0) begin
+            entries[e].status = (used >= cap) ? ST_FULL : ST_EMPTY;
+            entries[e].parkable = 1'b1;
+          end else begin
+            ref_top[h]--;
+            ref_pending[h]++;
+            ref_pool_level(h, 1'b1);
+            entries[e].expect_move = 1'b1;
+            entries[e].move = '{kind: MOVE_RECV, entry: aln_ot_idx_t'(e),
+                                domain: entries[e].cmd.domain, initiator: entries[e].cmd.src,
+                                slot: entries[e].cmd.slot,
+                                src_addr: entries[e].cmd.operand0[47:0],
+                                dst_addr: ref_pool[h][ref_top[h]][47:0],
+                                length: entries[e].cmd.length, xfer_kind: XFER_ENQ};
+          end
+        end else begin
+          value = 64'(entries[e].move.dst_addr);
+          ref_pending[h]--;
+          if (!entries[e].xfer_error) begin
+            ref_ring[h][ref_tail[h] % cap] = slot_value(value, entries[e].cmd.length);
+            ref_tail[h]++;
+            ref_queue_level(h, 1'b0);
+            entries[e].check_result0 = 1'b1;
+            entries[e].result0 = value;
+          end else if (ref_top[h] >= ref_pool_cap[h]) begin
+            entries[e].status = ST_BAD_DESC;
+          end else begin
+            ref_pool[h][ref_top[h]] = value;
+            ref_top[h]++;
+            ref_pool_level(h, 1'b0);
+            entries[e].status = ST_MEM_ERROR;
+          end
+        end
+      end
+      OP_DEQ: begin
+        if (entries[e].phase != PHASE_SECOND) begin
+          if (ref_tail[h] == ref_head[h]) begin
+            entries[e].status = ST_EMPTY;
+            entries[e].parkable = 1'b1;
+          end else begin
+            value = ref_ring[h][ref_head[h] % cap];
+            ref_head[h]++;
+            ref_queue_level(h, 1'b1);
+            length = value[SlotLengthLsb+:LengthWidth];
+            if (length > entries[e].cmd.length) length = entries[e].cmd.length;
+            entries[e].expect_move = 1'b1;
+            entries[e].move = '{kind: MOVE_PUSH, entry: aln_ot_idx_t'(e),
+                                domain: entries[e].cmd.domain, initiator: entries[e].cmd.src,
+                                slot: entries[e].cmd.slot, src_addr: value[47:0],
+                                dst_addr: entries[e].cmd.operand0[47:0], length: length,
+                                xfer_kind: XFER_DEQ};
+          end
+        end else begin
+          value = 64'(entries[e].move.src_addr);
+          if (ref_top[h] >= ref_pool_cap[h]) begin
+            entries[e].status = ST_BAD_DESC;
+            return;
+          end
+          ref_pool[h][ref_top[h]] = value;
+          ref_top[h]++;
+          ref_pool_level(h, 1'b0);
+          entries[e].status = entries[e].xfer_error ? ST_MEM_ERROR : ST_OK;
+          entries[e].check_result0 = 1'b1;
+          entries[e].result0 = value;
+          entries[e].check_result1 = 1'b1;
+          entries[e].result1 = 64'(entries[e].xfer_bytes);
+        end
+      end
+      OP_ENQ_PTR: begin
+        if (used >= cap) begin
+          entries[e].status = ST_FULL;
+          entries[e].parkable = 1'b1;
+        end else begin
+          ref_ring[h][ref_tail[h] % cap] = entries[e].cmd.operand0;
+          ref_tail[h]++;
+          ref_queue_level(h, 1'b0);
+        end
+      end
+      OP_DEQ_PTR: begin
+        if (ref_tail[h] == ref_head[h]) begin
+          entries[e].status = ST_EMPTY;
+          entries[e].parkable = 1'b1;
+        end else begin
+          entries[e].check_result0 = 1'b1;
+          entries[e].result0 = ref_ring[h][ref_head[h] % cap];
+          ref_head[h]++;
+          ref_queue_level(h, 1'b1);
+        end
+      end
+      OP_POOL_POP: begin
+        if (ref_top[h] == 0) begin
+          entries[e].status = ST_EMPTY;
+          entries[e].parkable = 1'b1;
+        end else begin
+          ref_top[h]--;
+          ref_pool_level(h, 1'b1);
+          entries[e].check_result0 = 1'b1;
+          entries[e].result0 = ref_pool[h][ref_top[h]];
+        end
+      end
+      OP_POOL_PUSH: begin
+        if (ref_top[h] >= ref_pool_cap[h]) begin
+          entries[e].status = ST_FULL;
+          entries[e].parkable = 1'b1;
+        end else begin
+          ref_pool[h][ref_top[h]] = entries[e].cmd.operand0;
+          ref_top[h]++;
+          ref_pool_level(h, 1'b0);
+        end
+      end
+      OP_GRAPH_RECV: begin
+        if (entries[e].phase != PHASE_SECOND) begin
+          if (ref_top[h] == 0) begin
+            entries[e].status = ST_EMPTY;
+          end else begin
+            ref_top[h]--;
+            ref_pool_level(h, 1'b1);
+            value = ref_pool[h][ref_top[h]];
+            entries[e].expect_maint = 1'b1;
+            entries[e].maint = '{op: L2_INVALIDATE, addr: value[35:0],
+                                 bytes: 32'(elem_bytes[h]), entry: OtIdxWidth'(e)};
+            entries[e].expect_move = 1'b1;
+            entries[e].move = '{kind: MOVE_RECV, entry: aln_ot_idx_t'(e),
+                                domain: entries[e].cmd.domain, initiator: entries[e].cmd.src,
+                                slot: entries[e].cmd.slot,
+                                src_addr: entries[e].cmd.operand0[47:0], dst_addr: value[47:0],
+                                length: elem_bytes[h], xfer_kind: XFER_GRAPH};
+          end
+        end else begin
+          value = 64'(entries[e].move.dst_addr);
+          entries[e].check_result0 = 1'b1;
+          entries[e].result0 = value;
+          if (entries[e].xfer_error && ref_top[h] >= ref_pool_cap[h]) begin
+            entries[e].status = ST_BAD_DESC;
+            entries[e].check_result0 = 1'b0;
+          end else if (entries[e].xfer_error) begin
+            ref_pool[h][ref_top[h]] = value;
+            ref_top[h]++;
+            ref_pool_level(h, 1'b0);
+            entries[e].status = ST_MEM_ERROR;
+          end else begin
+            entries[e].check_result1 = 1'b1;
+            entries[e].result1 = 64'(entries[e].xfer_bytes);
+          end
+        end
+      end
+      default: entries[e].status = ST_BAD_OP;
+    endcase
+  endfunction
+
+  // Random operation for a handle
+  function automatic aln_cmd_t random_cmd(int h);
+    aln_cmd_t cmd;
+    int pick;
+    cmd = '0;
+    cmd.handle = handle_addr[h];
+    cmd.src = '{tile: 7'($urandom_range(0, 3)), core: 4'($urandom_range(0, 7))};
+    cmd.slot = 4'($urandom_range(0, 8));
+    cmd.domain = 4'($urandom_range(0, Domains - 1));
+    cmd.wait_budget = 16'($urandom_range(0, 2));
+    cmd.operand0 = {$urandom, $urandom};
+    pick = $urandom_range(0, 99);
+    unique case (kind_of[h])
+      KIND_PAYLOAD: begin
+        if (pick < 35) begin
+          cmd.opcode = OP_ENQ;
+          cmd.length = 13'($urandom_range(1, 2100));
+          cmd.operand0 = 64'(global_addr(36'($urandom) << 3));
+        end else if (pick < 65) begin
+          cmd.opcode = OP_DEQ;
+          cmd.length = 13'($urandom_range(1, 4096));
+          cmd.operand0 = 64'(global_addr(36'($urandom) << 3));
+        end else if (pick < 80) begin
+          cmd.opcode = OP_DEQ_PTR;
+        end else begin
+          cmd.opcode = OP_POOL_PUSH;
+        end
+      end
+      KIND_POINTER: begin
+        if (hot_only != 0 || pick < 50) cmd.opcode = OP_ENQ_PTR;
+        else if (pick < 90) cmd.opcode = OP_DEQ_PTR;
+        else if (pick < 95) cmd.opcode = OP_POOL_POP;
+        else cmd.opcode = OP_POOL_PUSH;
+      end
+      KIND_POOL: begin
+        if (pick < 40) cmd.opcode = OP_POOL_POP;
+        else if (pick < 75) cmd.opcode = OP_POOL_PUSH;
+        else begin
+          cmd.opcode = OP_GRAPH_RECV;
+          cmd.src.core = 4'(EngineSlot);
+        end
+      end
+      default: cmd.opcode = (pick < 50) ? OP_ENQ_PTR : OP_FETCH_ADD;
+    endcase
+    return cmd;
+  endfunction
+
+  function automatic void check_line(int h);
+    aln_ring_desc_t ring;
+    aln_pool_desc_t pool;
+    if (faulted_of[h] || poisoned[h] || kind_of[h] == KIND_BAD) return;
+    ring = aln_ring_desc_t'(line_of[h]);
+    pool = aln_pool_desc_t'(line_of[h]);
+    if (kind_of[h] == KIND_POOL) begin
+      if (pool.top != ref_top[h] || pool.armed != ref_armed[h]) begin
+        $error("handle %0d pool line top %0d armed %b, model %0d %b", h, pool.top, pool.armed,
+               ref_top[h], ref_armed[h]);
+        errors++;
+      end
+    end else if (ring.head != ref_head[h] || ring.tail != ref_tail[h]
+        || ring.pending != ref_pending[h] || ring.pool_top != ref_top[h]
+        || ring.armed != ref_armed[h]) begin
+      $error("handle %0d ring line h/t/p/top %0d/%0d/%0d/%0d armed %b, model %0d/%0d/%0d/%0d %b",
+             h, ring.head, ring.tail, ring.pending, ring.pool_top, ring.armed, ref_head[h],
+             ref_tail[h], ref_pending[h], ref_top[h], ref_armed[h]);
+      errors++;
+    end
+  endfunction
+
+  // Dispatcher: pick a handle whose token is free, second phases first
+  int pick_handle;
+  int pick_entry;
+  bit pick_new;
+
+  task automatic choose_dispatch();
+    int start;
+    pick_handle = -1;
+    start = $urandom_range(0, Handles - 1);
+    for (int k = 0; k < Handles; k++) begin
+      int h;
+      h = (start + k) % Handles;
+      if (hot_only != 0 && h != HotHandle) continue;
+      if (token_holder[h] >= 0 || cycle < ready_at[h]) continue;
+      if (second_queue[h].size() > 0) begin
+        pick_handle = h;
+        pick_entry = second_queue[h][0];
+        pick_new = 1'b0;
+        return;
+      end
+      if (ops_issued < ops_total && free_entries.size() > 0) begin
+        pick_handle = h;
+        pick_entry = free_entries[0];
+        pick_new = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  task automatic drive_dispatch();
+    int e;
+    choose_dispatch();
+    if (pick_handle < 0) begin
+      exec_valid <= 1'b0;
+      return;
+    end
+    e = pick_entry;
+    if (pick_new) begin
+      void'(free_entries.pop_front());
+      ops_issued++;
+      entries[e] = '{default: '0};
+      entries[e].valid = 1'b1;
+      entries[e].handle = pick_handle;
+      entries[e].cmd = random_cmd(pick_handle);
+      entries[e].phase = PHASE_FIRST;
+      // Buffers of payload rings and pools are conserved, so only owned ones are pushed
+      if (entries[e].cmd.opcode == OP_POOL_PUSH && kind_of[pick_handle] != KIND_POINTER) begin
+        if (owned_buffers[pick_handle].size() > 0) begin
+          entries[e].cmd.operand0 = owned_buffers[pick_handle].pop_front();
+        end else begin
+          entries[e].cmd.opcode = OP_POOL_POP;
+        end
+      end
+    end else begin
+      void'(second_queue[pick_handle].pop_front());
+      entries[e].phase = PHASE_SECOND;
+    end
+    exec_valid <= 1'b1;
+    exec.op <= '{entry: aln_ot_idx_t'(e), phase: entries[e].phase,
+                 xfer_error: entries[e].xfer_error, xfer_bytes: entries[e].xfer_bytes,
+                 cmd: entries[e].cmd};
+    exec.line_valid <= 1'b1;
+    exec.faulted <= faulted_of[pick_handle];
+    exec.line <= line_of[pick_handle];
+    token_holder[pick_handle] = e;
+  endtask
+
+  // On the cycle the dispatch is taken, the reference model runs the phase
+  task automatic dispatch_taken();
+    int e, h;
+    e = int'(exec.op.entry);
+    h = entries[e].handle;
+    check_line(h);
+    entries[e].dispatched_at = cycle;
+    if (h == HotHandle && entries[e].cmd.opcode == OP_ENQ_PTR) begin
+      if (last_hot_dispatch >= 0) begin
+        hot_gap_sum += cycle - last_hot_dispatch;
+        hot_gaps++;
+        if (cycle - last_hot_dispatch > hot_gap_max) hot_gap_max = cycle - last_hot_dispatch;
+      end
+      last_hot_dispatch = cycle;
+    end
+    ref_execute(e);
+  endtask
+
+  function automatic void finish_entry(int e);
+    entries[e].valid = 1'b0;
+    free_entries.push_back(e);
+    ops_done++;
+  endfunction
+
+  // Done from the unit
+  task automatic handle_done();
+    int e, h;
+    e = int'(done.entry);
+    h = entries[e].handle;
+    if (!entries[e].valid) begin
+      $error("done for idle entry %0d", e);
+      errors++;
+      return;
+    end
+    if (done.line_write) begin
+      line_of[h] = done.line;
+      if (done.faulted) faulted_of[h] = 1'b1;
+    end
+    if ((done.release_token || done.complete || done.park) && token_holder[h] == e) begin
+      if (done.line_write == 1'b0 && done.complete == 1'b0 && done.park == 1'b0) begin
+        $error("token released without a line, entry %0d", e);
+        errors++;
+      end
+      token_holder[h] = -1;
+      ready_at[h] = cycle + loop_delay;
+    end
+    if (done.park) begin
+      if (poisoned[h]) begin
+        // Outcomes after an injected error on the same handle are not predicted
+      end else if (!entries[e].parkable || done.status != entries[e].status) begin
+        $error("entry %0d %s parked with %s, model %s parkable %0d", e,
+               entries[e].cmd.opcode.name(), done.status.name(), entries[e].status.name(),
+               entries[e].parkable);
+        errors++;
+      end
+      if (done.result1[7:0] != 8'(h + 3)) begin
+        $error("entry %0d wait bound %0d", e, done.result1[7:0]);
+        errors++;
+      end
+      status_count[done.status]++;
+      finish_entry(e);
+      return;
+    end
+    if (done.await_second) begin
+      entries[e].await_seen = 1'b1;
+      if (!entries[e].expect_move && !poisoned[h]) begin
+        $error("entry %0d awaits a second phase without a move", e);
+        errors++;
+      end
+    end
+    if (done.complete) begin
+      status_count[done.status]++;
+      if (injected[e]) begin
+        if (done.status != ST_MEM_ERROR || !done.faulted || !done.line_write) begin
+          $error("entry %0d: failed access completed %s faulted %0d", e, done.status.name(),
+                 done.faulted);
+          errors++;
+        end
+        injected[e] = 1'b0;
+      end else if (poisoned[h]) begin
+        // Results after an injected error on the same handle are not predicted
+      end else if (done.status != entries[e].status
+          || (entries[e].check_result0 && done.result0 != entries[e].result0)
+          || (entries[e].check_result1 && done.result1 != entries[e].result1)) begin
+        $error("entry %0d %s phase %0d: %s r0 %h r1 %h, model %s r0 %h r1 %h", e,
+               entries[e].cmd.opcode.name(), entries[e].phase, done.status.name(), done.result0,
+               done.result1, entries[e].status.name(), entries[e].result0, entries[e].result1);
+        errors++;
+      end
+      if (done.status == ST_OK && (entries[e].cmd.opcode == OP_POOL_POP
+          || entries[e].cmd.opcode == OP_DEQ_PTR) && kind_of[h] != KIND_POINTER) begin
+        owned_buffers[h].push_back({16'd0, done.result0[47:0]});
+      end
+      if (entries[e].expect_move && entries[e].phase != PHASE_SECOND && !poisoned[h]) begin
+        $error("entry %0d completed before its second phase", e);
+        errors++;
+      end
+      finish_entry(e);
+    end
+  endtask
+
+  // Memory model
+  task automatic memory_cycle();
+    aln_mem_rsp_t rsp;
+    mem_req_ready <= ($urandom_range(0, 3) != 0) && !wdata_wait;
+    mem_wdata_ready <= $urandom_range(0, 3) != 0;
+    if (mem_req_valid && mem_req_ready) begin
+      if (mem_req.bytes != 9'd8 || mem_req.addr[2:0] != 3'd0) begin
+        $error("memory access of %0d bytes at %h", mem_req.bytes, mem_req.addr);
+        errors++;
+      end
+      if (mem_req.write) begin
+        wdata_wait = 1'b1;
+        wdata_req = mem_req;
+        mem_req_ready <= 1'b0;
+      end else begin
+        rsp = '0;
+        rsp.tag = mem_req.tag;
+        rsp.last = 1'b1;
+        rsp.error = $urandom_range(0, 99) < mem_err_pct;
+        rsp.data = {(DataWidth / 64) {64'h0}};
+        rsp.data[mem_req.addr[$clog2(DataBytes)-1:3]*64+:64] = mem_read(mem_req.addr);
+        mem_queue.push_back('{rsp: rsp, due: cycle + $urandom_range(mem_min, mem_max)});
+      end
+    end
+    if (mem_wdata_valid && mem_wdata_ready) begin
+      int lane;
+      lane = int'(wdata_req.addr[$clog2(DataBytes)-1:3]);
+      if (!wdata_wait || mem_wdata.strb != (DataBytes'(8'hff) << (lane * 8)) || !mem_wdata.last) begin
+        $error("write data beat out of place");
+        errors++;
+      end
+      rsp = '0;
+      rsp.write = 1'b1;
+      rsp.tag = wdata_req.tag;
+      rsp.last = 1'b1;
+      rsp.error = $urandom_range(0, 99) < mem_err_pct;
+      if (!rsp.error) mem_write(wdata_req.addr, mem_wdata.data[lane*64+:64]);
+      mem_queue.push_back('{rsp: rsp, due: cycle + $urandom_range(mem_min, mem_max)});
+      wdata_wait = 1'b0;
+    end
+    if (mem_rsp_valid && mem_rsp_ready) begin
+      for (int i = 0; i < mem_queue.size(); i++) begin
+        if (mem_queue[i].rsp == mem_rsp) begin
+          mem_queue.delete(i);
+          break;
+        end
+      end
+      if (mem_rsp.error) begin
+        injected[int'(mem_rsp.tag)] = 1'b1;
+        poisoned[entries[int'(mem_rsp.tag)].handle] = 1'b1;
+      end
+    end
+    // Responses leave in any order once due, and a waiting response is held
+    if (!(mem_rsp_valid && !mem_rsp_ready)) begin
+      mem_rsp_valid <= 1'b0;
+      foreach (mem_queue[i]) begin
+        if (mem_queue[i].due <= cycle && $urandom_range(0, 1) == 0) begin
+          mem_rsp_valid <= 1'b1;
+          mem_rsp <= mem_queue[i].rsp;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Payload mover and maintenance models
+  task automatic mover_cycle();
+    move_ready <= $urandom_range(0, 2) != 0;
+    if (move_valid && move_ready) begin
+      int e;
+      e = int'(move.entry);
+      if (!entries[e].valid || (!poisoned[entries[e].handle]
+          && (!entries[e].expect_move || move != entries[e].move))) begin
+        $error("unexpected move for entry %0d: %p, model %p", e, move, entries[e].move);
+        errors++;
+      end
+      if (entries[e].expect_maint && !maint_finished[e]) begin
+        $error("move of entry %0d before its invalidate finished", e);
+        errors++;
+      end
+      move_queue.push_back('{move: move, due: cycle + $urandom_range(2, 60)});
+    end
+    foreach (move_queue[i]) begin
+      int e;
+      e = int'(move_queue[i].move.entry);
+      if (move_queue[i].due <= cycle && entries[e].await_seen) begin
+        entries[e].xfer_error = $urandom_range(0, 99) < xfer_err_pct;
+        entries[e].xfer_bytes = entries[e].xfer_error ? '0 :
+            (move_queue[i].move.xfer_kind == XFER_GRAPH ? 13'($urandom_range(1, 2048)) :
+             move_queue[i].move.length);
+        second_queue[entries[e].handle].push_back(e);
+        move_queue.delete(i);
+        break;
+      end
+    end
+    maint_ready <= $urandom_range(0, 1);
+    maint_done <= 1'b0;
+    if (maint_valid && maint_ready) begin
+      int e;
+      e = int'(maint.entry);
+      if (maint_count != 0 || (!poisoned[entries[e].handle]
+          && (!entries[e].expect_maint || maint != entries[e].maint))) begin
+        $error("unexpected invalidate %p", maint);
+        errors++;
+      end
+      maint_count = 1;
+      maint_entry = e;
+      maint_finished[e] = 1'b0;
+      maint_due = cycle + $urandom_range(3, 30);
+    end else if (maint_count != 0 && cycle >= maint_due) begin
+      maint_done <= 1'b1;
+      maint_count = 0;
+      maint_finished[maint_entry] = 1'b1;
+    end
+  endtask
+
+  always @(posedge clk_i) begin
+    if (wm_valid) begin
+      int h;
+      h = -1;
+      for (int i = 0; i < Handles; i++) if (handle_addr[i] == wm_handle) h = i;
+      if (h < 0 || wm_core != 4'(h)) begin
+        $error("watermark event for %h core %0d", wm_handle, wm_core);
+        errors++;
+      end else begin
+        wm_seen[h]++;
+      end
+    end
+    if (err_valid && err.code == ERR_NONE) begin
+      $error("error record without a code");
+      errors++;
+    end
+  end
+
+  // Final memory image against the model
+  task automatic check_memory();
+    for (int h = 0; h < Handles; h++) begin
+      if (poisoned[h] || faulted_of[h] || kind_of[h] == KIND_BAD) continue;
+      check_line(h);
+      for (int i = 0; i < int'(ref_top[h]); i++) begin
+        if (mem_read(pool_base[h][35:0] + 36'(i) * 8) != ref_pool[h][i]) begin
+          $error("handle %0d pool[%0d] %h, model %h", h, i,
+                 mem_read(pool_base[h][35:0] + 36'(i) * 8), ref_pool[h][i]);
+          errors++;
+        end
+      end
+      if (kind_of[h] != KIND_POOL) begin
+        for (int unsigned i = ref_head[h]; i != ref_tail[h]; i++) begin
+          int slot;
+          slot = int'(i % ring_capacity(h));
+          if (mem_read(ring_base[h][35:0] + 36'(slot) * 8) != ref_ring[h][slot]) begin
+            $error("handle %0d slot %0d differs", h, slot);
+            errors++;
+          end
+        end
+      end
+      if (mem_err_pct == 0 && wm_seen[h] != wm_expected[h]) begin
+        $error("handle %0d: %0d watermark events, model %0d", h, wm_seen[h], wm_expected[h]);
+        errors++;
+      end
+    end
+  endtask
+
+  initial begin
+    void'($value$plusargs("ops=%d", ops_total));
+    void'($value$plusargs("mem_min=%d", mem_min));
+    void'($value$plusargs("mem_max=%d", mem_max));
+    void'($value$plusargs("mem_err=%d", mem_err_pct));
+    void'($value$plusargs("xfer_err=%d", xfer_err_pct));
+    void'($value$plusargs("loop_delay=%d", loop_delay));
+    void'($value$plusargs("hot=%d", hot_only));
+
+    cfg = '0;
+    exec_valid = 1'b0;
+    exec = '0;
+    move_ready = 1'b0;
+    maint_ready = 1'b0;
+    maint_done = 1'b0;
+    mem_req_ready = 1'b0;
+    mem_wdata_ready = 1'b0;
+    mem_rsp_valid = 1'b0;
+    mem_rsp = '0;
+    rst_ni = 1'b0;
+
+    setup_handle(0, KIND_PAYLOAD, 2, 6, 8, 2, 5, 2);
+    setup_handle(1, KIND_POINTER, hot_only != 0 ? 12 : 3, 3, 8, 1, 3, 5);
+    setup_handle(2, KIND_POOL, 0, 4, 6, 2, 4, 0);
+    setup_handle(3, KIND_PAYLOAD, 4, 12, 16, 3, 10, 6);
+    setup_handle(BadHandle, KIND_BAD, 2, 2, 4, 0, 0, 0);
+    for (int h = 0; h < Handles; h++) begin
+      token_holder[h] = -1;
+      ready_at[h] = 0;
+      faulted_of[h] = 1'b0;
+      poisoned[h] = 1'b0;
+      wm_expected[h] = 0;
+      wm_seen[h] = 0;
+    end
+    for (int e = 0; e < OtEntries; e++) begin
+      free_entries.push_back(e);
+      injected[e] = 1'b0;
+      entries[e].valid = 1'b0;
+    end
+
+    repeat (5) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    repeat (2) @(posedge clk_i);
+
+    while (ops_done < ops_total) begin
+      @(posedge clk_i);
+      cycle++;
+      if (exec_valid && exec_ready) dispatch_taken();
+      if (done_valid) handle_done();
+      memory_cycle();
+      mover_cycle();
+      if (!exec_valid || exec_ready) drive_dispatch();
+      if (cycle > Watchdog) begin
+        $fatal(1, "watchdog: %0d of %0d operations done", ops_done, ops_total);
+      end
+    end
+    exec_valid <= 1'b0;
+    repeat (200) @(posedge clk_i);
+    check_memory();
+
+    $display("operations %0d, OK %0d, EMPTY %0d, FULL %0d, BAD_DESC %0d, BAD_OP %0d, MEM_ERROR %0d",
+             ops_done, status_count[ST_OK], status_count[ST_EMPTY], status_count[ST_FULL],
+             status_count[ST_BAD_DESC], status_count[ST_BAD_OP], status_count[ST_MEM_ERROR]);
+    if (hot_gaps > 0) begin
+      $display("hot handle: %0d dependent ENQ_PTR dispatches, mean gap %.2f cycles, max %0d",
+               hot_gaps + 1, real'(hot_gap_sum) / hot_gaps, hot_gap_max);
+      if (hot_only != 0 && real'(hot_gap_sum) / hot_gaps > hot_target) begin
+        $error("hot queue enqueues every %.2f cycles, target %.1f",
+               real'(hot_gap_sum) / hot_gaps, hot_target);
+        errors++;
+      end
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $error("%0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,341 @@
+// Proof harness: one 4-slot ring with an embedded 4-buffer pool around the queue manager
+//
+// The harness plays the ordering table and descriptor cache for a single handle (one operation
+// holds the token, written lines loop back) and the memory as eight words answering in order.
+// Shadow models of the ring (a FIFO) and the pool (a stack) are updated when an operation releases
+// the token, in token order, and every completion must return the shadow's value. Buffers only
+// leave the pool to the harness and come back from it, so the pool conserves them.
+module fv_queue_mgr
+  import aln_pkg::*;
+(
+  input logic                      clk_i,
+  input logic [31:0]               start_index,
+  input logic [3:0][63:0]          initial_buffers,
+  input logic                      issue,
+  input logic [1:0]                choice,
+  input logic [63:0]               value,
+  input logic [1:0]                held_pick
+);
+
+  localparam int unsigned Slots = 4;
+  localparam int unsigned Buffers = 4;
+  localparam logic [35:0] RingOffset = 36'h100;
+  localparam logic [35:0] PoolOffset = 36'h200;
+
+  // Reset for the first cycle only
+  logic [1:0] init_q = 2'd0;
+  logic rst_ni;
+  assign rst_ni = init_q == 2'd3;
+  always_ff @(posedge clk_i) begin
+    if (init_q != 2'd3) init_q <= init_q + 2'd1;
+  end
+
+  logic            exec_valid;
+  aln_exec_t       exec;
+  logic            exec_ready;
+  logic            done_valid;
+  aln_done_t       done;
+  logic            mem_req_valid;
+  aln_mem_req_t    mem_req;
+  logic            mem_req_ready;
+  logic            mem_wdata_valid;
+  aln_mem_wdata_t  mem_wdata;
+  logic            mem_wdata_ready;
+  logic            mem_rsp_valid;
+  aln_mem_rsp_t    mem_rsp;
+  logic            mem_rsp_ready;
+  logic            move_valid;
+  aln_move_t       move;
+  logic            maint_valid;
+  aln_maint_req_t  maint;
+  logic            wm_valid;
+  logic [CoreIdxWidth-1:0] wm_core;
+  aln_gaddr_t      wm_handle;
+  logic            err_valid;
+  aln_err_t        err;
+
+  aln_queue_mgr dut (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cfg_i             ('0),
+    .exec_valid_i      (exec_valid),
+    .exec_i            (exec),
+    .exec_ready_o      (exec_ready),
+    .done_valid_o      (done_valid),
+    .done_o            (done),
+    .move_valid_o      (move_valid),
+    .move_o            (move),
+    .move_ready_i      (1'b1),
+    .maint_valid_o     (maint_valid),
+    .maint_o           (maint),
+    .maint_ready_i     (1'b1),
+    .maint_done_i      (1'b0),
+    .wm_valid_o        (wm_valid),
+    .wm_core_o         (wm_core),
+    .wm_handle_o       (wm_handle),
+    .mem_req_valid_o   (mem_req_valid),
+    .mem_req_o         (mem_req),
+    .mem_req_ready_i   (mem_req_ready),
+    .mem_wdata_valid_o (mem_wdata_valid),
+    .mem_wdata_o       (mem_wdata),
+    .mem_wdata_ready_i (mem_wdata_ready),
+    .mem_rsp_valid_i   (mem_rsp_valid),
+    .mem_rsp_i         (mem_rsp),
+    .mem_rsp_ready_o   (mem_rsp_ready),
+    .err_valid_o       (err_valid),
+    .err_o             (err)
+  );
+
+  // Handle line and token
+  aln_line_t line_q;
+  logic token_busy_q;
+  aln_ot_idx_t token_entry_q;
+  logic [OtEntries-1:0] entry_busy_q;
+  aln_ot_idx_t free_entry;
+  logic entry_free;
+
+  always_comb begin
+    entry_free = 1'b0;
+    free_entry = '0;
+    for (int i = OtEntries - 1; i >= 0; i--) begin
+      if (!entry_busy_q[i]) begin
+        entry_free = 1'b1;
+        free_entry = aln_ot_idx_t'(i);
+      end
+    end
+  end
+
+  function automatic aln_line_t initial_line(logic [31:0] index);
+    aln_ring_desc_t ring;
+    ring = '0;
+    ring.kind = DESC_RING;
+    ring.slots_log2 = 5'd2;
+    ring.ring_base = {12'd0, RingOffset};
+    ring.head = index;
+    ring.tail = index;
+    ring.pool_base = {12'd0, PoolOffset};
+    ring.pool_top = Buffers;
+    ring.pool_capacity = Buffers;
+    return aln_line_t'(ring);
+  endfunction
+
+  // Shadow ring, pool and buffers held by the harness
+  logic [Slots-1:0][63:0] fifo_q;
+  logic [2:0] fifo_count_q;
+  logic [Buffers-1:0][63:0] stack_q;
+  logic [2:0] stack_count_q;
+  logic [Buffers-1:0][63:0] held_q;
+  logic [Buffers-1:0] held_valid_q;
+  logic [OtEntries-1:0][63:0] expect_q;
+  logic [OtEntries-1:0] expect_valid_q;
+  aln_opcode_e [OtEntries-1:0] opcode_q;
+  logic [2:0] in_flight_pops;
+
+  // First free place for a buffer handed to the harness
+  logic [1:0] held_slot;
+  always_comb begin
+    held_slot = '0;
+    for (int i = Buffers - 1; i >= 0; i--) begin
+      if (!held_valid_q[i]) held_slot = 2'(i);
+    end
+  end
+
+  aln_opcode_e next_opcode;
+  always_comb begin
+    unique case (choice)
+      2'd0: next_opcode = OP_ENQ_PTR;
+      2'd1: next_opcode = OP_DEQ_PTR;
+      2'd2: next_opcode = OP_POOL_POP;
+      default: next_opcode = OP_POOL_PUSH;
+    endcase
+  end
+
+  logic dispatch;
+  assign dispatch = rst_ni && !exec_valid && !token_busy_q && entry_free && issue
+      && !(next_opcode == OP_POOL_PUSH && !held_valid_q[held_pick]);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      exec_valid <= 1'b0;
+      exec <= '0;
+      token_busy_q <= 1'b0;
+      entry_busy_q <= '0;
+      line_q <= initial_line(start_index);
+      fifo_count_q <= '0;
+      stack_q <= initial_buffers;
+      stack_count_q <= 3'(Buffers);
+      held_valid_q <= '0;
+      expect_valid_q <= '0;
+    end else begin
+      if (exec_valid && exec_ready) begin
+        exec_valid <= 1'b0;
+      end
+      if (done_valid) begin
+        if (done.line_write) line_q <= done.line;
+        if ((done.release_token || done.complete || done.park) && done.entry == token_entry_q) begin
+          token_busy_q <= 1'b0;
+        end
+        if (done.complete || done.park) entry_busy_q[done.entry] <= 1'b0;
+
+        // Shadow models move in token order, on the done that hands the line on
+        if (done.line_write && done.release_token) begin
+          unique case (opcode_q[done.entry])
+            OP_ENQ_PTR: begin
+              fifo_q[fifo_count_q[1:0]] <= exec.op.cmd.operand0;
+              fifo_count_q <= fifo_count_q + 3'd1;
+            end
+            OP_DEQ_PTR: begin
+              for (int i = 0; i < Slots - 1; i++) fifo_q[i] <= fifo_q[i+1];
+              fifo_count_q <= fifo_count_q - 3'd1;
+              expect_q[done.entry] <= fifo_q[0];
+              expect_valid_q[done.entry] <= 1'b1;
+            end
+            OP_POOL_POP: begin
+              stack_count_q <= stack_count_q - 3'd1;
+              expect_q[done.entry] <= stack_q[stack_count_q[1:0]-2'd1];
+              expect_valid_q[done.entry] <= 1'b1;
+            end
+            default: begin
+              stack_q[stack_count_q[1:0]] <= exec.op.cmd.operand0;
+              stack_count_q <= stack_count_q + 3'd1;
+            end
+          endcase
+        end
+
+        // A popped buffer goes to the harness
+        if (done.complete && opcode_q[done.entry] == OP_POOL_POP && done.status == ST_OK) begin
+          held_valid_q[held_slot] <= 1'b1;
+          held_q[held_slot] <= done.result0;
+        end
+        if (done.complete) expect_valid_q[done.entry] <= 1'b0;
+      end
+      if (dispatch) begin
+        exec_valid <= 1'b1;
+        exec <= '0;
+        exec.op.entry <= free_entry;
+        exec.op.phase <= PHASE_FIRST;
+        exec.op.cmd.opcode <= next_opcode;
+        exec.op.cmd.handle <= 48'h1000;
+        exec.op.cmd.operand0 <= (next_opcode == OP_POOL_PUSH) ? held_q[held_pick] : value;
+        exec.line_valid <= 1'b1;
+        exec.line <= line_q;
+        token_busy_q <= 1'b1;
+        token_entry_q <= free_entry;
+        entry_busy_q[free_entry] <= 1'b1;
+        opcode_q[free_entry] <= next_opcode;
+        if (next_opcode == OP_POOL_PUSH) held_valid_q[held_pick] <= 1'b0;
+      end
+
+    end
+  end
+
+  // Memory: eight words, in order, one access at a time
+  logic [Slots-1:0][63:0] ring_mem_q;
+  logic [Buffers-1:0][63:0] pool_mem_q;
+  logic write_owed_q;
+  aln_mem_req_t write_req_q;
+  logic [1:0] word_index;
+
+  assign word_index = mem_req.addr[4:3];
+  assign mem_req_ready = !mem_rsp_valid && !write_owed_q;
+  assign mem_wdata_ready = write_owed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pool_mem_q <= initial_buffers;
+      write_owed_q <= 1'b0;
+      mem_rsp_valid <= 1'b0;
+      mem_rsp <= '0;
+    end else begin
+      if (mem_rsp_valid && mem_rsp_ready) mem_rsp_valid <= 1'b0;
+      if (mem_req_valid && mem_req_ready) begin
+        if (mem_req.write) begin
+          write_owed_q <= 1'b1;
+          write_req_q <= mem_req;
+        end else begin
+          mem_rsp_valid <= 1'b1;
+          mem_rsp <= '0;
+          mem_rsp.tag <= mem_req.tag;
+          mem_rsp.last <= 1'b1;
+          mem_rsp.data <= {(DataWidth / 64) {(mem_req.addr[35:8] == PoolOffset[35:8])
+              ? pool_mem_q[word_index] : ring_mem_q[word_index]}};
+        end
+      end
+      if (mem_wdata_valid && mem_wdata_ready) begin
+        write_owed_q <= 1'b0;
+        mem_rsp_valid <= 1'b1;
+        mem_rsp <= '0;
+        mem_rsp.write <= 1'b1;
+        mem_rsp.tag <= write_req_q.tag;
+        mem_rsp.last <= 1'b1;
+        if (write_req_q.addr[35:8] == PoolOffset[35:8]) begin
+          pool_mem_q[write_req_q.addr[4:3]] <= mem_wdata.data[63:0];
+        end else begin
+          ring_mem_q[write_req_q.addr[4:3]] <= mem_wdata.data[63:0];
+        end
+      end
+    end
+  end
+
+  // Environment: the pool starts with distinct buffers, taken while reset is asserted
+  logic distinct_buffers;
+  always_comb begin
+    distinct_buffers = 1'b1;
+    for (int i = 0; i < Buffers; i++) begin
+      for (int j = i + 1; j < Buffers; j++) begin
+        if (initial_buffers[i] == initial_buffers[j]) distinct_buffers = 1'b0;
+      end
+    end
+  end
+
+  DistinctBuffers_M: assume property (@(posedge clk_i) rst_ni || distinct_buffers);
+
+  always_comb begin
+    in_flight_pops = '0;
+    for (int i = 0; i < OtEntries; i++) begin
+      if (entry_busy_q[i] && opcode_q[i] == OP_POOL_POP && expect_valid_q[i]) begin
+        in_flight_pops = in_flight_pops + 3'd1;
+      end
+    end
+  end
+
+  // Properties
+  aln_ring_desc_t ring_view;
+  assign ring_view = aln_ring_desc_t'(line_q);
+
+  logic result_check;
+  assign result_check = done_valid && done.complete && expect_valid_q[done.entry];
+
+  // No pointer lost or duplicated and FIFO order: every dequeue returns the oldest enqueued value
+  DequeueOrder_A: assert property (@(posedge clk_i)
+      !(rst_ni && result_check && opcode_q[done.entry] == OP_DEQ_PTR)
+      || (done.status == ST_OK && done.result0 == expect_q[done.entry]));
+
+  // The ring holds exactly the values the shadow holds
+  RingCount_A: assert property (@(posedge clk_i)
+      !rst_ni || token_busy_q || ring_view.tail - ring_view.head == 32'(fifo_count_q));
+
+  // A pool pop returns the buffer on top of the shadow stack
+  PoolPopValue_A: assert property (@(posedge clk_i)
+      !(rst_ni && result_check && opcode_q[done.entry] == OP_POOL_POP)
+      || (done.status == ST_OK && done.result0 == expect_q[done.entry]));
+
+  // Buffers are conserved between the pool, operations in flight and the harness
+  PoolConserved_A: assert property (@(posedge clk_i)
+      !rst_ni || token_busy_q || 32'(stack_count_q) + 32'(in_flight_pops)
+      + 32'($countones(held_valid_q)) == Buffers);
+
+  PoolTop_A: assert property (@(posedge clk_i)
+      !rst_ni || token_busy_q || ring_view.pool_top == 32'(stack_count_q));
+
+  // Nothing refused for space that the shadow says is there
+  NoSpuriousFull_A: assert property (@(posedge clk_i)
+      !(rst_ni && done_valid && done.park) || (done.status == ST_FULL ? fifo_count_q == 3'(Slots)
+      || stack_count_q == 3'(Buffers) : fifo_count_q == 3'd0 || stack_count_q == 3'd0));
+
+  OneDonePerCycle_A: assert property (@(posedge clk_i)
+      !(rst_ni && done_valid) || entry_busy_q[done.entry]);
+
+  NoMoves_A: assert property (@(posedge clk_i) !(rst_ni && (move_valid || maint_valid)));
+
+endmodule
