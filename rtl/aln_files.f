@@ -3,6 +3,7 @@ rtl/aln_pkg.sv
 rtl/aln_desc_pkg.sv
 rtl/aln_queue_pkg.sv
 rtl/aln_mover_pkg.sv
+rtl/aln_core_fe_pkg.sv
 rtl/common/aln_rst_sync.sv
 rtl/common/aln_fifo.sv
 rtl/common/aln_rr_arb.sv
@@ -13,6 +14,8 @@ rtl/common/aln_ram_1r1w.sv
 rtl/aln_mesh_tx.sv
 rtl/aln_mesh_rx.sv
 rtl/aln_mesh_adapter.sv
+rtl/aln_core_fe_write.sv
+rtl/aln_core_fe_read.sv
 rtl/aln_core_fe.sv
 rtl/aln_admission_check.sv
 rtl/aln_admission_arb.sv
