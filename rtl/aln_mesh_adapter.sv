@@ -120,6 +120,11 @@ module aln_mesh_adapter
   logic hdr_take, hdr_has_beats, beat_phase;
   logic hdr_pending_d, hdr_pending_q;
 
+  logic [CoreSlots-1:0] tx_cmd_ready;
+  logic tx_credit_ready, tx_adm_result_ready, tx_ot_result_ready, tx_grant_ready;
+  logic tx_hdr_ready, tx_beat_ready;
+  logic sink_hdr_valid, sink_beat_valid;
+
   // Link-up: ready to receive right after reset, credits flow once the partner is up too
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,7 +150,7 @@ module aln_mesh_adapter
       .mesh_tx_credit_i      (mesh_tx_credit_i),
       .fe_cmd_valid_i        (fe_cmd_valid_i),
       .fe_cmd_i              (fe_cmd_i),
-      .fe_cmd_ready_o        (fe_cmd_ready_o),
+      .fe_cmd_ready_o        (tx_cmd_ready),
       .loop_cmd_valid_o      (loop_cmd_valid),
       .loop_cmd_o            (loop_cmd),
       .loop_cmd_free_i       (!rx_cmd_valid),
@@ -153,28 +158,28 @@ module aln_mesh_adapter
       .credit_rx_i           (rx_credit),
       .adm_credit_valid_i    (adm_credit_valid_i),
       .adm_credit_i          (adm_credit_i),
-      .adm_credit_ready_o    (adm_credit_ready_o),
+      .adm_credit_ready_o    (tx_credit_ready),
       .adm_result_valid_i    (adm_result_valid_i),
       .adm_result_i          (adm_result_i),
-      .adm_result_ready_o    (adm_result_ready_o),
+      .adm_result_ready_o    (tx_adm_result_ready),
       .ot_result_valid_i     (ot_result_valid_i),
       .ot_result_i           (ot_result_i),
-      .ot_result_ready_o     (ot_result_ready_o),
+      .ot_result_ready_o     (tx_ot_result_ready),
       .loop_result_valid_o   (loop_result_valid),
       .loop_result_o         (loop_result),
       .loop_result_ready_i   (loop_result_ready),
       .grant_tx_valid_i      (grant_tx_valid_i),
       .grant_tx_i            (grant_tx_i),
-      .grant_tx_ready_o      (grant_tx_ready_o),
+      .grant_tx_ready_o      (tx_grant_ready),
       .loop_grant_valid_o    (loop_grant_valid),
       .loop_grant_o          (loop_grant),
       .loop_grant_ready_i    (loop_grant_ready),
       .data_tx_hdr_valid_i   (data_tx_hdr_valid_i),
       .data_tx_hdr_i         (data_tx_hdr_i),
-      .data_tx_hdr_ready_o   (data_tx_hdr_ready_o),
+      .data_tx_hdr_ready_o   (tx_hdr_ready),
       .data_tx_beat_valid_i  (data_tx_beat_valid_i),
       .data_tx_beat_i        (data_tx_beat_i),
-      .data_tx_beat_ready_o  (data_tx_beat_ready_o),
+      .data_tx_beat_ready_o  (tx_beat_ready),
       .loop_data_hdr_valid_o (loop_hdr_valid),
       .loop_data_hdr_o       (loop_hdr),
       .loop_data_hdr_ready_i (loop_hdr_ready),
@@ -209,6 +214,15 @@ module aln_mesh_adapter
       .err_valid_o      (err_valid_o),
       .err_o            (err_o)
   );
+
+  // Every ready is closed while in reset, so no transfer is taken by logic that is held
+  assign fe_cmd_ready_o       = rst_ni ? tx_cmd_ready : '0;
+  assign adm_credit_ready_o   = rst_ni && tx_credit_ready;
+  assign adm_result_ready_o   = rst_ni && tx_adm_result_ready;
+  assign ot_result_ready_o    = rst_ni && tx_ot_result_ready;
+  assign grant_tx_ready_o     = rst_ni && tx_grant_ready;
+  assign data_tx_hdr_ready_o  = rst_ni && tx_hdr_ready;
+  assign data_tx_beat_ready_o = rst_ni && tx_beat_ready;
 
   // Commands to admission
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -310,7 +324,8 @@ module aln_mesh_adapter
     end
   end
 
-  assign data_rx_hdr_valid_o = hdr_source != OwnerNone;
+  assign sink_hdr_valid = hdr_source != OwnerNone;
+  assign data_rx_hdr_valid_o = rst_ni && sink_hdr_valid;
   assign data_rx_hdr_o = (hdr_source == OwnerLoop) ? loop_hdr : rx_hdr;
   assign hdr_take = data_rx_hdr_valid_o && data_rx_hdr_ready_i;
   assign hdr_has_beats = has_beats(data_rx_hdr_o.dst_addr[LaneWidth-1:0], data_rx_hdr_o.bytes);
@@ -318,8 +333,8 @@ module aln_mesh_adapter
   assign loop_hdr_ready = hdr_source == OwnerLoop && data_rx_hdr_ready_i;
 
   assign beat_phase = owner_q != OwnerNone && !hdr_pending_q;
-  assign data_rx_beat_valid_o = beat_phase && (owner_q == OwnerLoop ? loop_beat_valid
-                                                                    : rx_beat_valid);
+  assign sink_beat_valid = beat_phase && (owner_q == OwnerLoop ? loop_beat_valid : rx_beat_valid);
+  assign data_rx_beat_valid_o = rst_ni && sink_beat_valid;
   assign data_rx_beat_o = (owner_q == OwnerLoop) ? loop_beat : rx_beat;
   assign rx_beat_ready = beat_phase && owner_q == OwnerLink && data_rx_beat_ready_i;
   assign loop_beat_ready = beat_phase && owner_q == OwnerLoop && data_rx_beat_ready_i;
@@ -360,6 +375,10 @@ module aln_mesh_adapter
   `ALN_ASSERT_STABLE(DataRxHdrStable_A, data_rx_hdr_valid_o, data_rx_hdr_ready_i, data_rx_hdr_o)
   `ALN_ASSERT_STABLE(DataRxBeatStable_A, data_rx_beat_valid_o, data_rx_beat_ready_i, data_rx_beat_o)
   `ALN_ASSERT_KNOWN(LinkUpKnown_A, mesh_link_up_o)
+  `ALN_ASSERT(
+      IdleInReset_A,
+      !rst_ni |-> !mesh_tx_valid_o && mesh_rx_credit_o == '0 && !adm_cmd_valid_o && !fe_result_valid_o,
+      clk_i, 1'b1)
   `ALN_COVER(LoopAndLinkData_C, rx_hdr_valid && loop_hdr_valid)
 
 endmodule

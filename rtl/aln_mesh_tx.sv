@@ -367,7 +367,9 @@ module aln_mesh_tx
     rsp_pkt_d  = rsp_pkt_q;
     rsp_left_d = rsp_left_q;
     if (send_rsp) begin
-      rsp_pkt_d  = rsp_pkt_q >> FlitWidth;
+      // Widened first because a response packet can be a single flit, and a shift by the whole
+      // width is out of range
+      rsp_pkt_d  = RspPktBits'({FlitWidth'(0), rsp_pkt_q} >> FlitWidth);
       rsp_left_d = rsp_left_q - 1'b1;
     end
     if (rsp_load) begin

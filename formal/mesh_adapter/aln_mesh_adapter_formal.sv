@@ -138,7 +138,27 @@ module aln_mesh_adapter_formal
     if (rst_ni && past_valid_q) begin
       for (int c = 0; c < VcCount; c++) begin
         assert (32'(partner_may_send_q[c]) <= RxBufferFlits);
+        assert (32'(partner_owes_q[c]) <= RxBufferFlits);
+        // A flit in the output register has left the counter but is not yet owed
+        assert (32'(partner_owes_q[c]) + 32'(u_dut.u_tx.link_credit_q[c])
+                + 32'(mesh_tx_valid && mesh_tx_flit.vc == aln_vc_e'(c)) == RxBufferFlits);
       end
+    end
+  end
+
+  // Both ends reach a full credit count on every class within the bound
+  logic all_full;
+
+  always_comb begin
+    all_full = 1'b1;
+    for (int c = 0; c < VcCount; c++) begin
+      if (32'(partner_may_send_q[c]) != RxBufferFlits
+          || 32'(u_dut.u_tx.link_credit_q[c]) != RxBufferFlits) begin
+        all_full = 1'b0;
+      end
+    end
+    if (rst_ni) begin
+      cover (all_full);
     end
   end
 

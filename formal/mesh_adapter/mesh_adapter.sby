@@ -1,9 +1,6 @@
-[tasks]
-bmc
-
 [options]
-bmc: mode bmc
-bmc: depth 12
+mode bmc
+depth 24
 
 [engines]
 smtbmc bitwuzla

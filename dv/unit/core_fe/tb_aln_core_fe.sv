@@ -38,6 +38,7 @@ module tb_aln_core_fe;
   aln_err_t err;
 
   int unsigned failures, cycle;
+  logic hold_ready;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -130,10 +131,10 @@ module tb_aln_core_fe;
     if (cycle > Watchdog) begin
       $fatal(1, "watchdog");
     end
-    cmd_ready    <= $urandom;
-    expect_ready <= $urandom_range(2) != 0;
-    cpl_ready    <= $urandom_range(2) != 0;
-    rready       <= $urandom_range(3) != 0;
+    cmd_ready    <= hold_ready ? '0 : CoreSlots'($urandom);
+    expect_ready <= !hold_ready && $urandom_range(2) != 0;
+    cpl_ready    <= !hold_ready && $urandom_range(2) != 0;
+    rready       <= !hold_ready && $urandom_range(3) != 0;
     bready       <= $urandom_range(3) != 0;
     for (int c = 0; c < CoreSlots; c++) begin
       if (cmd_valid[c] && cmd_ready[c]) begin
@@ -282,6 +283,7 @@ module tb_aln_core_fe;
     int unsigned errs;
 
     rst_n = 1'b0;
+    hold_ready = 1'b0;
     tile_id = 7'd1;
     cfg = '0;
     for (int c = 0; c < LocalCores; c++) cfg.core_domain[c] = aln_domain_t'(c % Domains);
@@ -361,6 +363,30 @@ module tb_aln_core_fe;
     axi_read_wait(8'h06, 1);
     if (rbeats[6].pop_front() != 64'h3068 || reg_reads != 1) fail("CQ tail not forwarded");
 
+    // A register write and a register read at once each get their own response
+    for (int delay = -3; delay < 4; delay++) begin
+      int unsigned writes, reads;
+      writes = reg_writes;
+      reads  = reg_reads;
+      fork
+        begin
+          repeat (-delay) @(posedge clk);
+          axi_write(page_addr(PrivPage, 12'h010), 64'h2, 1'b1, resp);
+        end
+        begin
+          repeat (delay) @(posedge clk);
+          axi_read_issue(8'h08, page_addr(2, PG_CQ_TAIL), 1, 1'b0);
+        end
+      join
+      axi_read_wait(8'h08, 1);
+      if (resp != RESP_OKAY || reg_writes != writes + 1 || reg_reads != reads + 1) begin
+        fail("register accesses at once");
+      end
+      if (rbeats[8].pop_front() != 64'h2068 || rresps[8].pop_front() != RESP_OKAY) begin
+        fail("register read took the write's response");
+      end
+    end
+
     // Buffer rights: core 1 (domain 1) has no write window, core 0 has one
     stage(1, 48'h0001_0000_00c0, 64'(WindowBase + 48'h100));
     launch(1, OP_DEQ, 1'b0, 0, 64, resp);
@@ -405,6 +431,25 @@ module tb_aln_core_fe;
       fail("cancel on a refused DEQ");
     end
 
+    // A burst from below SYNC_STATUS is held as a whole and completes the command
+    stage(5, 48'h0001_0000_0140, 64'h3);
+    launch(5, OP_FETCH_ADD, 1'b0, 0, 0, resp);
+    if (resp != RESP_OKAY) fail("sync launch of core 5 refused");
+    axi_read_issue(8'h09, page_addr(5, 12'h030), 4, 1'b0);
+    repeat (20) @(posedge clk);
+    if (rbeats[9].size() != 0) fail("burst through SYNC_STATUS returned early");
+    send_result(5, SyncSlot, OP_FETCH_ADD, ST_OK, 64'h5a, 64'h0);
+    axi_read_wait(8'h09, 4);
+    repeat (2) begin
+      void'(rbeats[9].pop_front());
+      void'(rresps[9].pop_front());
+    end
+    check_status(9, 1'b1, OP_FETCH_ADD, ST_OK, "burst through SYNC_STATUS");
+    if (rbeats[9].pop_front() != 64'h5a) fail("burst through SYNC_STATUS result");
+    rresps[9].delete();
+    launch(5, OP_FETCH_ADD, 1'b0, 0, 0, resp);
+    if (resp != RESP_OKAY) fail("sync slot not freed by the burst");
+
     // Engine slot
     eng_cmd_valid <= 1'b1;
     eng_cmd <= cmd_log[0][0];
@@ -415,6 +460,82 @@ module tb_aln_core_fe;
     if (cmd_log[EngineSlot].size() != 1 || eng_result_log.size() != 1
         || eng_result_log[0].result0 != 64'h77)
       fail("engine slot");
+
+    // Reset in mid-traffic: commands queued, a completion and read data waiting, a DEQ launch
+    // waiting for its expectation and a held read
+    hold_ready = 1'b1;
+    repeat (2) @(posedge clk);
+    stage(6, 48'h0001_0000_0180, 64'h9);
+    launch(6, OP_FETCH_ADD, 1'b1, 1, 0, resp);
+    launch(6, OP_FETCH_ADD, 1'b0, 0, 0, resp);
+    send_result(6, 1, OP_FETCH_ADD, ST_OK, 64'h1, 64'h0);
+    axi_read_issue(8'h0a, page_addr(6, PG_SYNC_STATUS), 1, 1'b0);
+    axi_read_issue(8'h0b, page_addr(6, PG_SLOT_BUSY), 1, 1'b0);
+    stage(0, 48'h0001_0000_01c0, 64'(WindowBase + 48'h400));
+    fork
+      launch(0, OP_DEQ, 1'b1, 6, 64, resp);
+    join_none
+    repeat (12) @(posedge clk);
+    if (!cmd_valid[6] || !cpl_valid || !rvalid || !expect_valid) fail("no traffic at reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    disable fork;
+    repeat (3) begin
+      {awvalid, wvalid} = '0;
+      arvalid = 1'b1;
+      awvalid = 1'b1;
+      #1;
+      if (cmd_valid != '0 || rvalid || bvalid || expect_valid || cpl_valid || reg_req_valid
+          || err_valid || eng_result_valid || arready || awready || wready || eng_cmd_ready) begin
+        fail("core front end active in reset");
+      end
+      @(negedge clk);
+    end
+    {arvalid, awvalid} = '0;
+    hold_ready = 1'b0;
+
+    // First cycle after reset: a read and a write are both taken
+    @(posedge clk);
+    rst_n <= 1'b1;
+    araddr <= page_addr(6, PG_SLOT_BUSY);
+    arid <= 8'h0c;
+    arlen <= 8'd0;
+    arprot <= 3'b000;
+    arvalid <= 1'b1;
+    awaddr <= page_addr(6, PG_HANDLE);
+    awid <= 8'h10;
+    awlen <= 8'd0;
+    awprot <= 3'b000;
+    awvalid <= 1'b1;
+    @(negedge clk);
+    if (!arready || !awready) fail("access in the first cycle after reset refused");
+    @(posedge clk);
+    {arvalid, awvalid} <= '0;
+    wdata <= 64'h0001_0000_0200;
+    wstrb <= 8'hff;
+    wlast <= 1'b1;
+    wvalid <= 1'b1;
+    do @(posedge clk); while (!wready);
+    wvalid <= 1'b0;
+    do @(posedge clk); while (!(bvalid && bready));
+    if (bresp != RESP_OKAY) fail("write after reset");
+    axi_read_wait(8'h0c, 1);
+    if (rbeats[12].pop_front() != 64'h0) fail("slots still busy after reset");
+
+    // Every slot is free again: the sync status reads idle and the same slots launch
+    axi_read_issue(8'h0d, page_addr(6, PG_SYNC_STATUS), 1, 1'b0);
+    axi_read_wait(8'h0d, 1);
+    check_status(13, 1'b0, OP_FETCH_ADD, ST_OK, "sync status after reset");
+    launch(6, OP_FETCH_ADD, 1'b1, 1, 0, resp);
+    if (resp != RESP_OKAY) fail("tag refused after reset");
+    launch(6, OP_FETCH_ADD, 1'b0, 0, 0, resp);
+    if (resp != RESP_OKAY) fail("sync slot refused after reset");
+    stage(0, 48'h0001_0000_01c0, 64'(WindowBase + 48'h400));
+    launch(0, OP_DEQ, 1'b1, 6, 64, resp);
+    if (resp != RESP_OKAY) fail("DEQ refused after reset");
+    send_result(6, 1, OP_FETCH_ADD, ST_OK, 64'h2, 64'h0);
+    while (cpl_log.size() == 0 || cpl_log[$].dst.core != 6) @(posedge clk);
+    if (cpl_log[$].result0 != 64'h2) fail("completion after reset");
 
     repeat (20) @(posedge clk);
     if (failures == 0) $display("TEST PASSED");

@@ -182,24 +182,117 @@ module tb_aln_mesh_adapter;
     return strb;
   endfunction
 
-  // Resets released apart, in an order set by the seed
-  int unsigned gap;
-  logic first_side;
+  // Resets released apart, the order from +first_side or the seed, and once more after a reset of
+  // both sides in mid-traffic when +mid_reset names its cycle
+  int unsigned gap, first_side_arg, mid_reset_cycle;
+  logic first_side, no_inject;
+  logic [Sides-1:0] rsp_mid;
+
+  task automatic fail(string msg);
+    failures++;
+    $error("%s", msg);
+  endtask
+
+  // Called right after a clock edge: a command offered in the first cycle must be taken
+  task automatic first_access(int unsigned side);
+    #1;
+    fe_cmd_valid[side][0] = 1'b1;
+    fe_cmd[side][0] = random_cmd(side, 0);
+    cmds_sent[side][0]++;
+    @(negedge clk);
+    if (!fe_cmd_ready[side][0])
+      fail($sformatf("side %0d: first command after reset refused", side));
+  endtask
+
+  task automatic release_resets();
+    rst_n[first_side] <= 1'b1;
+    first_access(first_side);
+    repeat (gap) @(posedge clk);
+    rst_n[!first_side] <= 1'b1;
+    first_access(!first_side);
+  endtask
+
+  // Messages in flight are lost with the reset, so the scoreboards and the link start empty
+  task automatic flush();
+    for (int i = 0; i < Sides; i++) begin
+      for (int j = 0; j < Sides; j++) begin
+        for (int s = 0; s < CoreSlots; s++) cmd_expect[i][j][s].delete();
+        for (int t = 0; t < Streams; t++) result_expect[i][t][j].delete();
+        grant_expect[i][j][0].delete();
+        grant_expect[i][j][1].delete();
+        data_hdr_expect[i][j].delete();
+        data_beat_expect[i][j].delete();
+      end
+      credit_owed[i].delete();
+      link_queue[i].delete();
+      for (int c = 0; c < VcCount; c++) credit_pending[i][c] = 0;
+      rsp_mid[i] = 1'b0;
+      rx_data_busy[i] = 1'b0;
+      tx_beats_left[i] = 0;
+    end
+  endtask
+
+  // Inputs are offered during reset and nothing may take them
+  task automatic check_idle_in_reset();
+    for (int i = 0; i < Sides; i++) begin
+      fe_cmd_valid[i] = '1;
+      adm_credit_valid[i] = 1'b1;
+      res_valid[i] = '1;
+      grant_tx_valid[i] = 1'b1;
+      dtx_hdr_valid[i] = 1'b1;
+    end
+    #1;
+    for (int i = 0; i < Sides; i++) begin
+      fe_cmd_valid[i] = '0;
+      adm_credit_valid[i] = 1'b0;
+      res_valid[i] = '0;
+      grant_tx_valid[i] = 1'b0;
+      dtx_hdr_valid[i] = 1'b0;
+      if (tx_valid[i] || rx_credit[i] != '0 || link_up[i] || fe_result_valid[i] || adm_cmd_valid[i]
+          || grant_rx_valid[i] || eng_grant_valid[i] || drx_hdr_valid[i] || drx_beat_valid[i]
+          || err_valid[i]) begin
+        fail($sformatf("side %0d: output active in reset", i));
+      end
+      if (fe_cmd_ready[i] != '0 || adm_credit_ready[i] || res_ready[i] != '0 || grant_tx_ready[i]
+          || dtx_hdr_ready[i] || dtx_beat_ready[i]) begin
+        fail($sformatf("side %0d: input taken in reset", i));
+      end
+    end
+  endtask
 
   initial begin
     rst_n = '0;
-    gap = $urandom_range(2, 25);
-    first_side = $urandom_range(1);
+    no_inject = 1'b0;
+    if (!$value$plusargs("first_side=%d", first_side_arg)) first_side_arg = $urandom_range(1);
+    if (!$value$plusargs("mid_reset=%d", mid_reset_cycle)) mid_reset_cycle = 0;
+    first_side = 1'(first_side_arg);
+    gap = $urandom_range(5, 25);
     hold_percent = $urandom_range(10, 60);
     repeat (3) @(posedge clk);
-    rst_n[first_side] <= 1'b1;
-    repeat (gap) @(posedge clk);
-    rst_n[!first_side] <= 1'b1;
+    release_resets();
+
+    if (mid_reset_cycle != 0) begin
+      wait (cycle >= mid_reset_cycle);
+      no_inject = 1'b1;
+      repeat (20) @(posedge clk);
+      if (outstanding() == 0 || cycles_done()) fail("mid-traffic reset came after the traffic");
+      @(negedge clk);
+      rst_n = '0;
+      flush();
+      repeat (4) begin
+        @(negedge clk);
+        check_idle_in_reset();
+      end
+      @(posedge clk);
+      release_resets();
+      no_inject = 1'b0;
+      $display("reset of both sides at cycle %0d, side %0d released first", mid_reset_cycle,
+               first_side);
+    end
   end
 
   // The partner's link-up arrives a few cycles late
   logic [Sides-1:0][3:0] link_up_delay;
-  logic [Sides-1:0] rsp_mid;
 
   initial begin
     link_up_delay = '0;
@@ -234,7 +327,8 @@ module tb_aln_mesh_adapter;
         end
       end else if (bad_injected < BadPackets && cycle > 200 && $urandom_range(
               40
-          ) == 0 && credit_pending[dir][VC_RSP] != 0 && !rsp_mid[dir] && rst_n == '1) begin
+          ) == 0 && credit_pending[dir][VC_RSP] != 0 && !rsp_mid[dir] && rst_n == '1 &&
+              !no_inject) begin
         aln_route_hdr_t route;
         aln_flit_t flit;
         route = '0;
@@ -256,7 +350,12 @@ module tb_aln_mesh_adapter;
           credit_pending[dir][c]++;
         end
         tx_credit[dir][c] <= 1'b0;
-        if (credit_pending[dir][c] != 0 && $urandom_range(99) >= hold_percent) begin
+        // The last response credit stays back while bad packets are still to be injected, so
+        // that even a fast link leaves one for them
+        if (credit_pending[dir][c] != 0 && $urandom_range(
+                99
+            ) >= hold_percent && !(c == VC_RSP && credit_pending[dir][c] == 1 &&
+                                   bad_injected < BadPackets && cycle > 200)) begin
           tx_credit[dir][c] <= 1'b1;
           credit_pending[dir][c]--;
         end
