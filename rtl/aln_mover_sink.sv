@@ -71,7 +71,7 @@ module aln_mover_sink
   // Receive and expectation tables
   logic [Recvs-1:0] recv_valid_q, recv_graph_q, recv_error_q, recv_last_q;
   aln_maddr_t [Recvs-1:0] recv_base_q;
-  logic [Recvs-1:0][LengthWidth-1:0] recv_length_q, recv_count_q, recv_total_q;
+  logic [Recvs-1:0][LengthWidth-1:0] recv_length_q, recv_count_q, recv_seen_q, recv_total_q;
   logic [Recvs-1:0][SegCountWidth-1:0] recv_pend_q;
 
   logic [Expects-1:0] exp_valid_q, exp_error_q, exp_last_q;
@@ -157,14 +157,16 @@ module aln_mover_sink
 
   always_comb begin
     range_end = (OffsetWidth + 1)'(h1_diff_q[OffsetWidth-1:0]) + (OffsetWidth + 1)'(h1_hdr_q.bytes);
-    in_range = h1_known_q && h1_tile_ok_q && !h1_diff_q[MemAddrWidth]
-               && (h1_diff_q[MemAddrWidth-1:OffsetWidth] == '0)
-               && (range_end <= (OffsetWidth + 1)'(h1_length_q));
+    // A packet without bytes writes nothing, so only its transfer is checked
+    in_range = h1_known_q && h1_tile_ok_q
+               && ((h1_hdr_q.bytes == '0)
+                   || (!h1_diff_q[MemAddrWidth] && (h1_diff_q[MemAddrWidth-1:OffsetWidth] == '0)
+                       && (range_end <= (OffsetWidth + 1)'(h1_length_q))));
     seg_span = (BurstOffsetWidth + ChunkLenWidth + 1)'(h1_hdr_q.dst_addr[BurstOffsetWidth-1:0])
                + (BurstOffsetWidth + ChunkLenWidth + 1)'(h1_hdr_q.bytes)
                + (BurstOffsetWidth + ChunkLenWidth + 1)'(MaxBurstBytes - 1);
-    h1_segs = in_range ? SegCountWidth'(seg_span >> BurstOffsetWidth) : '0;
     decision_in.accept = in_range && (h1_hdr_q.bytes != '0);
+    h1_segs = decision_in.accept ? SegCountWidth'(seg_span >> BurstOffsetWidth) : '0;
     decision_in.addr = h1_hdr_q.dst_addr[MemAddrWidth-1:0];
     decision_in.bytes = h1_hdr_q.bytes;
     decision_in.beats = beats_of(h1_hdr_q.dst_addr[BeatOffsetWidth-1:0], h1_hdr_q.bytes);
@@ -382,6 +384,7 @@ module aln_mover_sink
       recv_base_q   <= '0;
       recv_length_q <= '0;
       recv_count_q  <= '0;
+      recv_seen_q   <= '0;
       recv_total_q  <= '0;
       recv_pend_q   <= '0;
       exp_valid_q   <= '0;
@@ -397,8 +400,12 @@ module aln_mover_sink
       for (int e = 0; e < Recvs; e++) begin
         recv_pend_q[e] <= recv_pend_q[e] + (recv_hit[e] ? h1_segs : '0)
                           - SegCountWidth'(recv_rsp_hit[e]);
+        // Dropped bytes count only as seen, never toward the receive
         if (recv_hit[e]) begin
-          recv_count_q[e] <= recv_count_q[e] + LengthWidth'(h1_hdr_q.bytes);
+          recv_seen_q[e] <= recv_seen_q[e] + LengthWidth'(h1_hdr_q.bytes);
+          if (in_range) begin
+            recv_count_q[e] <= recv_count_q[e] + LengthWidth'(h1_hdr_q.bytes);
+          end
           if (!in_range || h1_hdr_q.error) begin
             recv_error_q[e] <= 1'b1;
           end
@@ -421,6 +428,7 @@ module aln_mover_sink
           recv_base_q[e]   <= recv_i.dst_addr[MemAddrWidth-1:0];
           recv_length_q[e] <= recv_i.length;
           recv_count_q[e]  <= '0;
+          recv_seen_q[e]   <= '0;
           recv_total_q[e]  <= '0;
         end
       end
@@ -457,16 +465,27 @@ module aln_mover_sink
     end
   end
 
-  // Completion: the ready vectors are registered and the lowest entry reports first
+  // Completion: the ready vectors are registered and the lowest entry reports first. A payload
+  // receive ends when its bytes have all been written, or once its last packet has come and the
+  // dropped bytes make up the rest. A stray packet out of range therefore never ends a receive
+  // early, and no packet of the transfer is left to land in the next user of the entry.
+  logic [Recvs-1:0] recv_complete;
+
+  always_comb begin
+    for (int e = 0; e < Recvs; e++) begin
+      recv_complete[e] = recv_graph_q[e] ? recv_last_q[e]
+                       : ((recv_count_q[e] >= recv_length_q[e])
+                          || (recv_last_q[e] && recv_seen_q[e] >= recv_length_q[e]));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recv_ready_q <= '0;
       exp_ready_q  <= '0;
     end else begin
       for (int e = 0; e < Recvs; e++) begin
-        recv_ready_q[e] <= recv_valid_q[e] && (recv_pend_q[e] == '0)
-                           && (recv_graph_q[e] ? recv_last_q[e]
-                                               : (recv_count_q[e] >= recv_length_q[e]))
+        recv_ready_q[e] <= recv_valid_q[e] && (recv_pend_q[e] == '0) && recv_complete[e]
                            && !(recv_report && recv_report_index == aln_ot_idx_t'(e))
                            && !(recv_valid_i && recv_i.entry == aln_ot_idx_t'(e));
       end
@@ -543,5 +562,9 @@ module aln_mover_sink
   `ALN_ASSERT_STABLE(WrReqStable_A, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `ALN_ASSERT_KNOWN(HdrReadyKnown_A, {hdr_ready_o, beat_ready_o})
   `ALN_COVER(RangeDrop_C, h1_move && !in_range)
+  `ALN_COVER(RangeDropLive_C, h1_move && h1_known_q && !in_range)
+  `ALN_COVER(
+      EmptyGraphError_C,
+      h1_move && h1_known_q && h1_hdr_q.kind == XFER_GRAPH && h1_hdr_q.bytes == '0 && h1_hdr_q.error)
 
 endmodule

@@ -233,7 +233,7 @@ module aln_mover_stream
             state_d[c] = CTX_SETUP;
           end
         end
-        CTX_SETUP: state_d[c] = CTX_READ;
+        CTX_SETUP: state_d[c] = (left_q[c] == '0) ? CTX_WAIT : CTX_READ;
         CTX_READ: begin
           if (rd_load && rd_ctx == ctx_idx_t'(c) && rd_left_q[c] == rd_bytes[c]) begin
             state_d[c] = CTX_WAIT;
@@ -241,7 +241,7 @@ module aln_mover_stream
         end
         CTX_WAIT: begin
           if (emit_pick && emit_ctx == ctx_idx_t'(c)) begin
-            state_d[c] = CTX_EMIT;
+            state_d[c] = (pkt_bytes_q[c] == '0) ? CTX_DONE : CTX_EMIT;
           end
         end
         CTX_EMIT: begin
@@ -309,18 +309,20 @@ module aln_mover_stream
               src_q[c]        <= job_i.src;
               dst_q[c]        <= job_i.dst;
               left_q[c]       <= job_i.bytes;
-              err_q[c]        <= 1'b0;
+              err_q[c]        <= (job_i.bytes == '0);
               err_logged_q[c] <= 1'b0;
             end
           end
           CTX_SETUP: begin
             pkt_bytes_q[c] <= chunk[c];
-            src_beats_q[c] <= beats_of(src_q[c][BeatOffsetWidth-1:0], chunk[c]);
-            rcv_q[c]       <= '0;
-            rd_addr_q[c]   <= src_q[c];
-            rd_left_q[c]   <= chunk[c];
-            rd_slot_q[c]   <= '0;
-            rd_idx_q[c]    <= '0;
+            src_beats_q[c] <= (chunk[c] == '0) ? '0 : beats_of(
+                src_q[c][BeatOffsetWidth-1:0], chunk[c]
+            );
+            rcv_q[c] <= '0;
+            rd_addr_q[c] <= src_q[c];
+            rd_left_q[c] <= chunk[c];
+            rd_slot_q[c] <= '0;
+            rd_idx_q[c] <= '0;
           end
           CTX_READ: begin
             if (rd_load && rd_ctx == ctx_idx_t'(c)) begin
@@ -419,8 +421,13 @@ module aln_mover_stream
     pick_hdr.kind = job_q[emit_ctx].kind;
     pick_hdr.xfer_id = job_q[emit_ctx].xfer_id;
     pick_hdr.dst_addr = dst_q[emit_ctx];
+    // A graph push of zero bytes reports a failed copy. It reads nothing and sends a header
+    // with the error flag at a beat-aligned address, so no beat follows on the link.
+    if (pick_bytes == '0) begin
+      pick_hdr.dst_addr[BeatOffsetWidth-1:0] = '0;
+    end
     pick_hdr.bytes = pick_bytes;
-    pick_hdr.last = pick_final && job_q[emit_ctx].last;
+    pick_hdr.last  = pick_final && job_q[emit_ctx].last;
     pick_hdr.error = err_q[emit_ctx];
     pick_hdr.total = job_q[emit_ctx].total;
   end
@@ -496,7 +503,7 @@ module aln_mover_stream
       if (eng_last_read) begin
         eng_busy_q <= 1'b0;
       end
-      if (emit_pick) begin
+      if (emit_pick && pick_bytes != '0) begin
         // A source offset at or past the destination offset needs one source beat ahead
         eng_busy_q <= 1'b1;
         eng_ctx_q <= emit_ctx;
@@ -580,7 +587,8 @@ module aln_mover_stream
   // Assertions
   `ALN_ASSERT(OutNoOverflow_A, p2_valid_q |-> !out_full)
   `ALN_ASSERT(JobToIdle_A, job_valid_i |-> state_q[job_ctx_i] == CTX_IDLE)
-  `ALN_ASSERT(JobBytes_A, job_valid_i |-> job_i.bytes != '0)
+  `ALN_ASSERT(JobBytes_A, job_valid_i |-> job_i.bytes != '0 || job_i.origin == ORIGIN_GRAPH)
+  `ALN_ASSERT(EmptyJobNoRead_A, rd_load |-> rd_bytes[rd_ctx] != '0)
   `ALN_ASSERT(ReadRspOwned_A,
               rd_rsp_valid_i |-> (state_q[rsp_ctx] == CTX_READ || state_q[rsp_ctx] == CTX_WAIT))
   `ALN_ASSERT(ReadRspNotWrite_A, rd_rsp_valid_i |-> !rd_rsp_i.write)
@@ -588,5 +596,6 @@ module aln_mover_stream
   `ALN_ASSERT_STABLE(RdReqStable_A, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `ALN_ASSERT_KNOWN(OutValidKnown_A, {hdr_valid_o, beat_valid_o, rd_req_valid_o, done_valid_o})
   `ALN_COVER(Realign_C, emit_pick && pick_src_lane != pick_dst_lane)
+  `ALN_COVER(EmptyPacket_C, emit_pick && pick_bytes == '0)
 
 endmodule

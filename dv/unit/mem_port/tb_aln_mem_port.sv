@@ -17,7 +17,7 @@ module tb_aln_mem_port;
   // Reset falls before the first clock edge, so every flop is defined at that edge
   initial #2 rst_n = 1'b0;
 
-  aln_cfg_t cfg;
+  aln_cfg_t                        cfg;
 
   logic           [Requesters-1:0] req_valid;
   aln_mem_req_t   [Requesters-1:0] req;
@@ -40,52 +40,52 @@ module tb_aln_mem_port;
   logic [DataBytes-1:0] wstrb;
 
   aln_mem_port u_dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .cfg_i          (cfg),
-    .req_valid_i    (req_valid),
-    .req_i          (req),
-    .req_ready_o    (req_ready),
-    .wdata_valid_i  (wdata_valid),
-    .wdata_i        (wdata),
-    .wdata_ready_o  (wdata_ready),
-    .rsp_valid_o    (rsp_valid),
-    .rsp_o          (rsp),
-    .rsp_ready_i    (rsp_ready),
-    .m_axi_awid_o   (awid),
-    .m_axi_awaddr_o (awaddr),
-    .m_axi_awlen_o  (awlen),
-    .m_axi_awsize_o (awsize),
-    .m_axi_awburst_o(awburst),
-    .m_axi_awvalid_o(awvalid),
-    .m_axi_awready_i(awready),
-    .m_axi_wdata_o  (wdata_bus),
-    .m_axi_wstrb_o  (wstrb),
-    .m_axi_wlast_o  (wlast),
-    .m_axi_wvalid_o (wvalid),
-    .m_axi_wready_i (wready),
-    .m_axi_bid_i    (bid),
-    .m_axi_bresp_i  (bresp),
-    .m_axi_bvalid_i (bvalid),
-    .m_axi_bready_o (bready),
-    .m_axi_arid_o   (arid),
-    .m_axi_araddr_o (araddr),
-    .m_axi_arlen_o  (arlen),
-    .m_axi_arsize_o (arsize),
-    .m_axi_arburst_o(arburst),
-    .m_axi_arvalid_o(arvalid),
-    .m_axi_arready_i(arready),
-    .m_axi_rid_i    (rid),
-    .m_axi_rdata_i  (rdata),
-    .m_axi_rresp_i  (rresp),
-    .m_axi_rlast_i  (rlast),
-    .m_axi_rvalid_i (rvalid),
-    .m_axi_rready_o (rready)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .req_valid_i    (req_valid),
+      .req_i          (req),
+      .req_ready_o    (req_ready),
+      .wdata_valid_i  (wdata_valid),
+      .wdata_i        (wdata),
+      .wdata_ready_o  (wdata_ready),
+      .rsp_valid_o    (rsp_valid),
+      .rsp_o          (rsp),
+      .rsp_ready_i    (rsp_ready),
+      .m_axi_awid_o   (awid),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (awsize),
+      .m_axi_awburst_o(awburst),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready),
+      .m_axi_wdata_o  (wdata_bus),
+      .m_axi_wstrb_o  (wstrb),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (wready),
+      .m_axi_bid_i    (bid),
+      .m_axi_bresp_i  (bresp),
+      .m_axi_bvalid_i (bvalid),
+      .m_axi_bready_o (bready),
+      .m_axi_arid_o   (arid),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .m_axi_arsize_o (arsize),
+      .m_axi_arburst_o(arburst),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(arready),
+      .m_axi_rid_i    (rid),
+      .m_axi_rdata_i  (rdata),
+      .m_axi_rresp_i  (rresp),
+      .m_axi_rlast_i  (rlast),
+      .m_axi_rvalid_i (rvalid),
+      .m_axi_rready_o (rready)
   );
 
   // Memory contents, model and reference
   byte unsigned model_mem[longint unsigned];
-  byte unsigned ref_mem[longint unsigned];
+  byte unsigned ref_mem  [longint unsigned];
 
   function automatic byte unsigned init_byte(longint unsigned a);
     return 8'(a ^ (a >> 8) ^ 8'h5a);
@@ -239,7 +239,7 @@ module tb_aln_mem_port;
           for (int b = 0; b < w.beats; b++) begin
             for (int l = 0; l < DataBytes; l++) begin
               if (w.strb[b][l] && !w.error) begin
-                model_mem[w.addr + b * DataBytes + l] = w.data[b][8*l+:8];
+                model_mem[w.addr+b*DataBytes+l] = w.data[b][8*l+:8];
               end
             end
           end
@@ -300,7 +300,7 @@ module tb_aln_mem_port;
           end
         end
         if (candidates.size() != 0 && ($urandom % 100) < ready_pct) begin
-          automatic read_rec r = r_pending[candidates[$urandom % candidates.size()]];
+          automatic read_rec r = r_pending[candidates[$urandom%candidates.size()]];
           rvalid <= 1'b1;
           rid    <= ManIdWidth'(r.id);
           rdata  <= r.data[r.sent];
@@ -366,9 +366,9 @@ module tb_aln_mem_port;
   task automatic load_request(int r, script_t s);
     req_valid[r] <= 1'b1;
     req[r].write <= s.write;
-    req[r].addr <= MemAddrWidth'(s.addr);
+    req[r].addr  <= MemAddrWidth'(s.addr);
     req[r].bytes <= MemLenWidth'(s.bytes);
-    req[r].tag <= MemTagWidth'(next_tag[r]);
+    req[r].tag   <= MemTagWidth'(next_tag[r]);
   endtask
 
   always @(posedge clk) begin
@@ -395,10 +395,10 @@ module tb_aln_mem_port;
         if (req_valid[r] && req_ready[r]) begin
           automatic expect_rec e = new();
           e.write = req[r].write;
-          e.addr = req[r].addr;
+          e.addr  = req[r].addr;
           e.bytes = req[r].bytes;
           e.beats = beat_count(e.addr, e.bytes);
-          e.seen = 0;
+          e.seen  = 0;
           e.error = poisoned(e.addr, e.bytes);
           if (pending[r].exists(int'(req[r].tag))) begin
             fail($sformatf("tag reuse in testbench"));
@@ -415,7 +415,7 @@ module tb_aln_mem_port;
                   beat.data[8*l+:8] = v;
                   beat.strb[l] = 1'b1;
                   if (!e.error) begin
-                    ref_mem[e.addr + k] = v;
+                    ref_mem[e.addr+k] = v;
                   end
                 end
               end
@@ -468,8 +468,8 @@ module tb_aln_mem_port;
               fail($sformatf("requester %0d tag %0d: write flag %0b", r, t, rsp[r].write));
             end
             if (rsp[r].error != e.error) begin
-              fail($sformatf("requester %0d tag %0d: error %0b, expected %0b", r, t, rsp[r].error,
-                     e.error));
+              fail($sformatf(
+                   "requester %0d tag %0d: error %0b, expected %0b", r, t, rsp[r].error, e.error));
             end
             if (rsp[r].error) begin
               errors_seen++;
@@ -478,18 +478,27 @@ module tb_aln_mem_port;
               void'(pending[r].delete(t));
               done_count[r]++;
             end else begin
-              automatic longint unsigned base = (e.addr / DataBytes) * DataBytes + e.seen * DataBytes;
+              automatic
+              longint unsigned
+              base = (e.addr / DataBytes) * DataBytes + e.seen * DataBytes;
               for (int l = 0; l < DataBytes; l++) begin
                 automatic longint unsigned a = base + l;
                 if (!e.error && a >= e.addr && a < e.addr + e.bytes
                     && rsp[r].data[8*l+:8] != e.data[a-e.addr]) begin
-                  fail($sformatf("requester %0d tag %0d: byte %0h is %0h, expected %0h", r, t, a,
-                         rsp[r].data[8*l+:8], e.data[a-e.addr]));
+                  fail($sformatf(
+                       "requester %0d tag %0d: byte %0h is %0h, expected %0h",
+                       r,
+                       t,
+                       a,
+                       rsp[r].data[8*l+:8],
+                       e.data[a-e.addr]
+                       ));
                 end
               end
               e.seen++;
               if (rsp[r].last != (e.seen == e.beats)) begin
-                fail($sformatf("requester %0d tag %0d: last on beat %0d of %0d", r, t, e.seen, e.beats));
+                fail($sformatf(
+                     "requester %0d tag %0d: last on beat %0d of %0d", r, t, e.seen, e.beats));
               end
               if (e.seen == e.beats) begin
                 void'(pending[r].delete(t));
@@ -553,7 +562,8 @@ module tb_aln_mem_port;
       event_t e = find_event(aw_log, start, i);
       event_t first = find_event(aw_log, start, 0);
       if (e.t != first.t + i) begin
-        fail($sformatf("same-line write %0d issued at cycle %0d, expected %0d", i, e.t, first.t + i));
+        fail($sformatf("same-line write %0d issued at cycle %0d, expected %0d", i, e.t, first.t + i
+             ));
       end
     end
     if (find_event(b_log, start, 0).t < find_event(aw_log, start, WordsPerLine - 1).t) begin
@@ -567,15 +577,16 @@ module tb_aln_mem_port;
     script[1].push_back('{1'b0, 64'h9008, 8});
     script[1].push_back('{1'b0, 64'h9000, 8});
     wait_idle();
-    write_b = find_event(b_log, start, 0);
+    write_b  = find_event(b_log, start, 0);
     other_ar = find_event(ar_log, start, 0);
-    read_ar = find_event(ar_log, start, 1);
+    read_ar  = find_event(ar_log, start, 1);
     if (other_ar.t >= write_b.t) begin
       fail($sformatf("read of another word waited for the write"));
     end
     if (read_ar.t <= write_b.t) begin
-      fail($sformatf("read after write issued at %0d before the write response at %0d", read_ar.t,
-             write_b.t));
+      fail($sformatf(
+           "read after write issued at %0d before the write response at %0d", read_ar.t, write_b.t
+           ));
     end
 
     // Write after read: same word waits for the read data, other word passes
@@ -585,14 +596,14 @@ module tb_aln_mem_port;
     script[2].push_back('{1'b1, 64'h9100, 8});
     wait_idle();
     read_rlast = find_event(rlast_log, start, 0);
-    other_ar = find_event(aw_log, start, 0);
-    write_aw = find_event(aw_log, start, 1);
+    other_ar   = find_event(aw_log, start, 0);
+    write_aw   = find_event(aw_log, start, 1);
     if (other_ar.t >= read_rlast.t) begin
       fail($sformatf("write of another word waited for the read"));
     end
     if (write_aw.t <= read_rlast.t) begin
-      fail($sformatf("write after read issued at %0d before the read data at %0d", write_aw.t,
-             read_rlast.t));
+      fail($sformatf(
+           "write after read issued at %0d before the read data at %0d", write_aw.t, read_rlast.t));
     end
 
     // Write after write: same AWID, no wait, and a later read sees the second write
@@ -601,9 +612,9 @@ module tb_aln_mem_port;
     script[3].push_back('{1'b1, 64'h9208, 16});
     script[3].push_back('{1'b0, 64'h9200, 24});
     wait_idle();
-    write_aw = find_event(aw_log, start, 0);
+    write_aw  = find_event(aw_log, start, 0);
     aw_second = find_event(aw_log, start, 1);
-    write_b = find_event(b_log, start, 0);
+    write_b   = find_event(b_log, start, 0);
     if (aw_second.id != write_aw.id) begin
       fail($sformatf("overlapping write went out on AWID %0d, not %0d", aw_second.id, write_aw.id));
     end

@@ -11,6 +11,9 @@ module tb_aln_payload_mover;
   localparam int unsigned Slot = 64'h2000;
   localparam int unsigned Watchdog = 400000;
   localparam int unsigned Entries = (OtEntries < 16) ? OtEntries : 16;
+  localparam int unsigned StreamGrants = 128;
+  // Launches keep two entries free, which the proof size cannot spare for four receives
+  localparam int unsigned SinkRecvs = (Entries > 5) ? 4 : Entries - 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -43,54 +46,54 @@ module tb_aln_payload_mover;
   aln_err_t err;
 
   aln_payload_mover u_dut (
-    .clk_i               (clk),
-    .rst_ni              (rst_n),
-    .tile_id_i           (Tile),
-    .cfg_i               (cfg),
-    .queue_move_valid_i  (queue_move_valid),
-    .queue_move_i        (queue_move),
-    .queue_move_ready_o  (queue_move_ready),
-    .graph_move_valid_i  (graph_move_valid),
-    .graph_move_i        (graph_move),
-    .graph_move_ready_o  (graph_move_ready),
-    .move_done_valid_o   (move_done_valid),
-    .move_done_o         (move_done),
-    .graph_done_valid_o  (graph_done_valid),
-    .graph_done_o        (graph_done),
-    .expect_valid_i      (expect_valid),
-    .expect_i            (expect_req),
-    .expect_ready_o      (expect_ready),
-    .expect_done_valid_o (expect_done_valid),
-    .expect_done_o       (expect_done),
-    .grant_tx_valid_o    (grant_tx_valid),
-    .grant_tx_o          (grant_tx),
-    .grant_tx_ready_i    (grant_tx_ready),
-    .grant_rx_valid_i    (grant_rx_valid),
-    .grant_rx_i          (grant_rx),
-    .grant_rx_ready_o    (grant_rx_ready),
-    .data_tx_hdr_valid_o (tx_hdr_valid),
-    .data_tx_hdr_o       (tx_hdr),
-    .data_tx_hdr_ready_i (tx_hdr_ready),
-    .data_tx_beat_valid_o(tx_beat_valid),
-    .data_tx_beat_o      (tx_beat),
-    .data_tx_beat_ready_i(tx_beat_ready),
-    .data_rx_hdr_valid_i (rx_hdr_valid),
-    .data_rx_hdr_i       (rx_hdr),
-    .data_rx_hdr_ready_o (rx_hdr_ready),
-    .data_rx_beat_valid_i(rx_beat_valid),
-    .data_rx_beat_i      (rx_beat),
-    .data_rx_beat_ready_o(rx_beat_ready),
-    .mem_req_valid_o     (mem_req_valid),
-    .mem_req_o           (mem_req),
-    .mem_req_ready_i     (mem_req_ready),
-    .mem_wdata_valid_o   (mem_wdata_valid),
-    .mem_wdata_o         (mem_wdata),
-    .mem_wdata_ready_i   (mem_wdata_ready),
-    .mem_rsp_valid_i     (mem_rsp_valid),
-    .mem_rsp_i           (mem_rsp),
-    .mem_rsp_ready_o     (mem_rsp_ready),
-    .err_valid_o         (err_valid),
-    .err_o               (err)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .tile_id_i           (Tile),
+      .cfg_i               (cfg),
+      .queue_move_valid_i  (queue_move_valid),
+      .queue_move_i        (queue_move),
+      .queue_move_ready_o  (queue_move_ready),
+      .graph_move_valid_i  (graph_move_valid),
+      .graph_move_i        (graph_move),
+      .graph_move_ready_o  (graph_move_ready),
+      .move_done_valid_o   (move_done_valid),
+      .move_done_o         (move_done),
+      .graph_done_valid_o  (graph_done_valid),
+      .graph_done_o        (graph_done),
+      .expect_valid_i      (expect_valid),
+      .expect_i            (expect_req),
+      .expect_ready_o      (expect_ready),
+      .expect_done_valid_o (expect_done_valid),
+      .expect_done_o       (expect_done),
+      .grant_tx_valid_o    (grant_tx_valid),
+      .grant_tx_o          (grant_tx),
+      .grant_tx_ready_i    (grant_tx_ready),
+      .grant_rx_valid_i    (grant_rx_valid),
+      .grant_rx_i          (grant_rx),
+      .grant_rx_ready_o    (grant_rx_ready),
+      .data_tx_hdr_valid_o (tx_hdr_valid),
+      .data_tx_hdr_o       (tx_hdr),
+      .data_tx_hdr_ready_i (tx_hdr_ready),
+      .data_tx_beat_valid_o(tx_beat_valid),
+      .data_tx_beat_o      (tx_beat),
+      .data_tx_beat_ready_i(tx_beat_ready),
+      .data_rx_hdr_valid_i (rx_hdr_valid),
+      .data_rx_hdr_i       (rx_hdr),
+      .data_rx_hdr_ready_o (rx_hdr_ready),
+      .data_rx_beat_valid_i(rx_beat_valid),
+      .data_rx_beat_i      (rx_beat),
+      .data_rx_beat_ready_o(rx_beat_ready),
+      .mem_req_valid_o     (mem_req_valid),
+      .mem_req_o           (mem_req),
+      .mem_req_ready_i     (mem_req_ready),
+      .mem_wdata_valid_o   (mem_wdata_valid),
+      .mem_wdata_o         (mem_wdata),
+      .mem_wdata_ready_i   (mem_wdata_ready),
+      .mem_rsp_valid_i     (mem_rsp_valid),
+      .mem_rsp_i           (mem_rsp),
+      .mem_rsp_ready_o     (mem_rsp_ready),
+      .err_valid_o         (err_valid),
+      .err_o               (err)
   );
 
   int fails = 0;
@@ -133,6 +136,7 @@ module tb_aln_payload_mover;
 
   mem_op write_wait[$];
   mem_op rsp_wait[$];
+  int unsigned mem_reads = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -143,14 +147,17 @@ module tb_aln_payload_mover;
       if (mem_req_valid && mem_req_ready) begin
         automatic mem_op op = new();
         op.write = mem_req.write;
-        op.addr = mem_req.addr;
+        op.addr  = mem_req.addr;
         op.bytes = mem_req.bytes;
-        op.tag = mem_req.tag;
+        op.tag   = mem_req.tag;
         op.beats = ((op.addr % DataBytes) + op.bytes + DataBytes - 1) / DataBytes;
-        op.sent = 0;
-        op.got = 0;
+        op.sent  = 0;
+        op.got   = 0;
         op.error = poisoned(op.addr, op.bytes);
-        op.due = cycle + lat_min + ($urandom % (lat_max - lat_min + 1));
+        op.due   = cycle + lat_min + ($urandom % (lat_max - lat_min + 1));
+        if (!op.write) begin
+          mem_reads++;
+        end
         if (op.bytes == 0 || op.bytes > MaxBurstBytes
             || (op.addr % PageBytes) + op.bytes > PageBytes) begin
           fail($sformatf("bad memory request at %0h, %0d bytes", op.addr, op.bytes));
@@ -203,10 +210,10 @@ module tb_aln_payload_mover;
           end
         end
         if (due.size() != 0 && ($urandom % 100) < ready_pct) begin
-          automatic int pick = due[$urandom % due.size()];
+          automatic int pick = due[$urandom%due.size()];
           automatic mem_op op = rsp_wait[pick];
           mem_rsp_valid <= 1'b1;
-          mem_rsp.tag <= MemTagWidth'(op.tag);
+          mem_rsp.tag   <= MemTagWidth'(op.tag);
           mem_rsp.error <= op.error;
           mem_rsp.write <= op.write;
           if (op.write) begin
@@ -228,7 +235,7 @@ module tb_aln_payload_mover;
           end
         end
       end
-      mem_req_ready <= ($urandom % 100) < ready_pct;
+      mem_req_ready   <= ($urandom % 100) < ready_pct;
       // Write data is only taken for a request already accepted, as at the memory port
       mem_wdata_ready <= ($urandom % 100) < ready_pct && write_wait.size() != 0;
     end
@@ -254,6 +261,7 @@ module tb_aln_payload_mover;
     int unsigned capacity;
     int unsigned used;
     bit error;
+    bit abort;
     bit range_fault;
     bit hold;
     bit recv_done;
@@ -280,9 +288,15 @@ module tb_aln_payload_mover;
   endfunction
 
   // Queue moves and expectations
+  bit present_at_release = 1'b0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      queue_move_valid <= 1'b0;
+      // A move can be waiting when reset ends, to be taken in the first cycle after it
+      queue_move_valid <= present_at_release && move_script.size() != 0;
+      if (move_script.size() != 0) begin
+        queue_move <= move_script[0];
+      end
       expect_valid <= 1'b0;
       graph_move_valid <= 1'b0;
     end else begin
@@ -344,7 +358,7 @@ module tb_aln_payload_mover;
           m.slot = grant_tx.slot;
           m.src_addr = to_global(t.src);
           m.dst_addr = grant_tx.dst_addr;
-          m.length = LengthWidth'(t.used);
+          m.length = t.abort ? '0 : LengthWidth'(t.used);
           m.xfer_kind = XFER_GRAPH;
           graph_script.push_back(m);
         end else if (t.hold) begin
@@ -352,8 +366,7 @@ module tb_aln_payload_mover;
         end else begin
           grant_loop.push_back(grant_tx);
         end
-        if (grant_tx.dst_addr[MemAddrWidth-1:0] < t.dst
-            || grant_tx.bytes > MaxChunkBytes) begin
+        if (grant_tx.dst_addr[MemAddrWidth-1:0] < t.dst || grant_tx.bytes > MaxChunkBytes) begin
           fail("grant outside its transfer");
         end
       end
@@ -372,6 +385,12 @@ module tb_aln_payload_mover;
   end
 
   // DATA loops back packet by packet; extra packets can be slipped in between
+  aln_data_hdr_t empty_packets[$];
+
+  function automatic int unsigned beats_of_hdr(aln_data_hdr_t h);
+    return ((h.dst_addr % DataBytes) + h.bytes + DataBytes - 1) / DataBytes;
+  endfunction
+
   aln_data_hdr_t pkt_hdr[$];
   aln_data_beat_t pkt_beats[$];
   int unsigned pkt_beat_count[$];
@@ -390,9 +409,9 @@ module tb_aln_payload_mover;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tx_hdr_ready <= 1'b0;
+      tx_hdr_ready  <= 1'b0;
       tx_beat_ready <= 1'b0;
-      rx_hdr_valid <= 1'b0;
+      rx_hdr_valid  <= 1'b0;
       rx_beat_valid <= 1'b0;
     end else begin
       if (tx_hdr_valid && tx_hdr_ready) begin
@@ -416,11 +435,13 @@ module tb_aln_payload_mover;
             fail("DATA beats range_before their header");
           end else begin
             automatic aln_data_hdr_t h = tx_cur_hdr.pop_front();
-            automatic int unsigned want =
-                ((h.dst_addr % DataBytes) + h.bytes + DataBytes - 1) / DataBytes;
+            automatic
+            int unsigned
+            want = ((h.dst_addr % DataBytes) + h.bytes + DataBytes - 1) / DataBytes;
             if (tx_beats_in_pkt != want) begin
-              fail($sformatf("packet of %0d bytes at %0h has %0d beats", h.bytes, h.dst_addr,
-                             tx_beats_in_pkt));
+              fail($sformatf(
+                   "packet of %0d bytes at %0h has %0d beats", h.bytes, h.dst_addr, tx_beats_in_pkt
+                   ));
             end
             if (drain_tx) begin
               drained_bytes += h.bytes;
@@ -433,7 +454,18 @@ module tb_aln_payload_mover;
           tx_beats_in_pkt = 0;
         end
       end
-      tx_hdr_ready <= ($urandom % 100) < link_pct;
+      // A header without beats is a whole packet once the packets before it are
+      while (tx_beats_in_pkt == 0 && tx_cur_hdr.size() != 0 && beats_of_hdr(
+          tx_cur_hdr[0]
+      ) == 0) begin
+        automatic aln_data_hdr_t h = tx_cur_hdr.pop_front();
+        empty_packets.push_back(h);
+        if (!drain_tx) begin
+          pkt_hdr.push_back(h);
+          pkt_beat_count.push_back(0);
+        end
+      end
+      tx_hdr_ready  <= ($urandom % 100) < link_pct;
       tx_beat_ready <= ($urandom % 100) < link_pct;
     end
   end
@@ -443,7 +475,10 @@ module tb_aln_payload_mover;
   aln_data_beat_t rx_queue[$];
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      rx_hdr_valid  <= 1'b0;
+      rx_beat_valid <= 1'b0;
+    end else begin
       if (rx_hdr_valid && rx_hdr_ready) begin
         rx_hdr_valid <= 1'b0;
       end
@@ -522,17 +557,26 @@ module tb_aln_payload_mover;
           if (is_push) begin
             t.push_done = 1'b1;
             if (move_done.bytes != LengthWidth'(t.length) || move_done.error != t.error) begin
-              fail($sformatf("push done entry %0d: bytes %0d error %0b", move_done.entry,
-                             move_done.bytes, move_done.error));
+              fail($sformatf(
+                   "push done entry %0d: bytes %0d error %0b",
+                   move_done.entry,
+                   move_done.bytes,
+                   move_done.error
+                   ));
             end
           end else begin
             automatic int unsigned want = (t.kind == T_GRAPH) ? t.used : t.length;
             t.recv_done = 1'b1;
             if (move_done.bytes != LengthWidth'(want)
                 || move_done.error != (t.error || t.range_fault)) begin
-              fail($sformatf("receive done entry %0d: bytes %0d error %0b, expected %0d %0b",
-                             move_done.entry, move_done.bytes, move_done.error, want,
-                             t.error || t.range_fault));
+              fail($sformatf(
+                   "receive done entry %0d: bytes %0d error %0b, expected %0d %0b",
+                   move_done.entry,
+                   move_done.bytes,
+                   move_done.error,
+                   want,
+                   t.error || t.range_fault
+                   ));
             end
           end
           by_entry.delete(int'(move_done.entry));
@@ -558,8 +602,13 @@ module tb_aln_payload_mover;
           automatic transfer t = by_expect[key];
           t.exp_done = 1'b1;
           if (expect_done.bytes != LengthWidth'(t.length) || expect_done.error != t.error) begin
-            fail($sformatf("expect done %0d/%0d: bytes %0d error %0b", expect_done.core,
-                           expect_done.slot, expect_done.bytes, expect_done.error));
+            fail($sformatf(
+                 "expect done %0d/%0d: bytes %0d error %0b",
+                 expect_done.core,
+                 expect_done.slot,
+                 expect_done.bytes,
+                 expect_done.error
+                 ));
           end
           by_expect.delete(key);
           free_expects.push_back(key);
@@ -601,7 +650,7 @@ module tb_aln_payload_mover;
       t.length = t.capacity;
     end
     for (int i = 0; i < length + 64; i++) begin
-      mem[t.dst - 32 + i] = 8'hd5;
+      mem[t.dst-32+i] = 8'hd5;
     end
     t.entry = free_entries.pop_front();
     t.push_entry = t.entry;
@@ -654,8 +703,8 @@ module tb_aln_payload_mover;
   task automatic wait_quiet();
     do begin
       @(posedge clk);
-    end while (by_entry.size() != 0 || by_expect.size() != 0 || move_script.size() != 0
-               || graph_script.size() != 0);
+    end while (by_entry.size() != 0 || by_expect.size() != 0 || move_script.size() != 0 ||
+               graph_script.size() != 0);
     repeat (20) @(posedge clk);
   endtask
 
@@ -679,9 +728,21 @@ module tb_aln_payload_mover;
       end
       for (int b = 0; b < n; b++) begin
         if (mem_read(t.dst + b) != mem_read(t.src + b)) begin
-          fail($sformatf("transfer %0d (kind %0d, %0d bytes, %0h to %0h): byte %0d is %0h, not %0h",
-                         i, t.kind, n, t.src, t.dst, b, mem_read(t.dst + b),
-                         mem_read(t.src + b)));
+          fail($sformatf(
+               "transfer %0d (kind %0d, %0d bytes, %0h to %0h): byte %0d is %0h, not %0h",
+               i,
+               t.kind,
+               n,
+               t.src,
+               t.dst,
+               b,
+               mem_read(
+                   t.dst + b
+               ),
+               mem_read(
+                   t.src + b
+               )
+               ));
           break;
         end
       end
@@ -689,6 +750,50 @@ module tb_aln_payload_mover;
         fail($sformatf("transfer %0d wrote outside its destination", i));
       end
     end
+  endtask
+
+  // Nothing leaves or is taken while the mover is in reset
+  task automatic check_idle();
+    if (queue_move_ready || graph_move_ready || grant_rx_ready || expect_ready || rx_hdr_ready
+        || rx_beat_ready || mem_rsp_ready) begin
+      fail("the mover took an input during reset");
+    end
+    if (grant_tx_valid || tx_hdr_valid || tx_beat_valid || mem_req_valid || mem_wdata_valid
+        || move_done_valid || graph_done_valid || expect_done_valid || err_valid) begin
+      fail("the mover drove an output during reset");
+    end
+  endtask
+
+  // Transfers cut by a reset are forgotten, with everything the models held for them
+  task automatic flush_testbench();
+    by_entry.delete();
+    by_expect.delete();
+    all.delete();
+    move_script.delete();
+    expect_script.delete();
+    graph_script.delete();
+    grant_loop.delete();
+    held.delete();
+    pkt_hdr.delete();
+    pkt_beats.delete();
+    pkt_beat_count.delete();
+    tx_cur_hdr.delete();
+    tx_beats_in_pkt = 0;
+    rx_queue.delete();
+    rx_left = 0;
+    rsp_wait.delete();
+    write_wait.delete();
+    free_entries.delete();
+    for (int e = 0; e < Entries; e++) begin
+      free_entries.push_back(e);
+    end
+    free_expects.delete();
+    for (int c = 0; c < LocalCores; c++) begin
+      for (int s = 0; s < AsyncTags + 1; s++) begin
+        free_expects.push_back(c * 16 + s);
+      end
+    end
+    free_expects.shuffle();
   endtask
 
   initial begin
@@ -782,6 +887,193 @@ module tb_aln_payload_mover;
       end
     end
 
+    // A failed graph copy pushes no bytes, so one empty DATA with the error flag must end it
+    begin
+      automatic transfer t;
+      automatic aln_data_hdr_t h;
+      automatic int unsigned reads_before = mem_reads;
+      automatic int unsigned empty_before = empty_packets.size();
+      launch(T_GRAPH, 600, 1'b0, 5, 3, 1'b0);
+      t = all[$];
+      t.abort = 1'b1;
+      t.used = 0;
+      t.error = 1'b1;
+      wait_quiet();
+      if (!t.recv_done || !t.push_done) begin
+        fail("the failed graph copy did not finish");
+      end
+      if (mem_reads != reads_before) begin
+        fail("an empty graph push read memory");
+      end
+      if (empty_packets.size() != empty_before + 1) begin
+        fail("the failed graph copy did not send exactly one empty packet");
+      end else begin
+        h = empty_packets[$];
+        if (h.kind != XFER_GRAPH || !h.last || !h.error || h.total != '0
+            || h.xfer_id != XferIdWidth'(t.entry)) begin
+          fail("empty graph packet header");
+        end
+      end
+      for (int b = 0; b < 600; b++) begin
+        if (mem_read(t.dst + b) != 8'hd5) begin
+          fail("the failed graph copy wrote its buffer");
+          break;
+        end
+      end
+      $display("failed graph copy done at cycle %0d", cycle);
+    end
+
+    // Dropped bytes never end a receive: a stray packet first, then a last packet out of range
+    begin
+      automatic aln_data_hdr_t h = '0;
+      automatic transfer t;
+      automatic int unsigned range_before = range_logged;
+      launch(T_RECV, 300, 1'b0, 0, 4, 1'b1);
+      t = all[$];
+      t.range_fault = 1'b1;
+      while (held.size() != 1) begin
+        @(posedge clk);
+      end
+      h.dst_tile = Tile;
+      h.kind = XFER_ENQ;
+      h.xfer_id = XferIdWidth'(t.entry);
+      h.dst_addr = to_global(t.dst + 1024);
+      h.bytes = 400;
+      h.total = 400;
+      inject(h);
+      repeat (200) @(posedge clk);
+      if (t.recv_done) begin
+        fail("an out-of-range packet ended its receive");
+      end
+      grant_loop.push_back(held.pop_front());
+      t.hold = 1'b0;
+      wait_quiet();
+      if (!t.recv_done || range_logged != range_before + 1) begin
+        fail("the receive with a stray packet did not end once, with the drop logged");
+      end
+      if (mem_read(t.dst + 1024) == 8'hee) begin
+        fail("a stray packet reached memory");
+      end
+
+      launch(T_RECV, 700, 1'b0, 0, 0, 1'b1);
+      t = all[$];
+      t.range_fault = 1'b1;
+      while (held.size() != 2) begin
+        @(posedge clk);
+      end
+      held.delete();
+      h.xfer_id = XferIdWidth'(t.entry);
+      h.dst_addr = to_global(t.dst + 2048);
+      h.bytes = 188;
+      h.total = 700;
+      h.last = 1'b1;
+      inject(h);
+      repeat (200) @(posedge clk);
+      if (t.recv_done) begin
+        fail("a last packet out of range ended its receive before the rest arrived");
+      end
+      h.dst_addr = to_global(t.dst);
+      h.bytes = ChunkLenWidth'(MaxChunkBytes);
+      h.last = 1'b0;
+      inject_copy(h, t.src);
+      wait_quiet();
+      if (!t.recv_done || range_logged != range_before + 2) begin
+        fail("the receive with its last packet out of range did not end");
+      end
+      $display("out-of-range accounting done at cycle %0d", cycle);
+    end
+
+    // A cancelled expectation reports nothing, and a packet for it is dropped
+    begin
+      automatic aln_expect_t e = '0;
+      automatic aln_data_hdr_t h = '0;
+      automatic int unsigned range_before = range_logged;
+      automatic int key = free_expects.pop_front();
+      automatic longint unsigned base = DstBase + 64'h0030_0000;
+      e.core = CoreIdxWidth'(key / 16);
+      e.slot = SlotWidth'(key % 16);
+      e.dst_addr = to_global(base);
+      e.length = 256;
+      expect_script.push_back(e);
+      e.cancel = 1'b1;
+      expect_script.push_back(e);
+      while (expect_script.size() != 0) begin
+        @(posedge clk);
+      end
+      repeat (5) @(posedge clk);
+      h.dst_tile = Tile;
+      h.kind = XFER_DEQ;
+      h.xfer_id = XferIdWidth'({e.core, e.slot});
+      h.dst_addr = to_global(base);
+      h.bytes = 64;
+      h.total = 64;
+      h.last = 1'b1;
+      inject(h);
+      repeat (300) @(posedge clk);
+      if (range_logged != range_before + 1) begin
+        fail("a packet for a cancelled expectation was not logged");
+      end
+      if (mem_read(base) == 8'hee) begin
+        fail("a packet for a cancelled expectation reached memory");
+      end
+      free_expects.push_back(key);
+      $display("cancelled expectation done at cycle %0d", cycle);
+    end
+
+    // Reset in mid-traffic, with a move waiting in the first cycle after it
+    begin
+      automatic transfer t;
+      automatic int unsigned waited = 0;
+      for (int i = 0; i < 12; i++) begin
+        automatic int unsigned pick = $urandom % 10;
+        automatic kind_e kind = (pick < 5) ? T_RECV : (pick < 9) ? T_PUSH : T_GRAPH;
+        launch(kind, rand_length(), 1'b0, $urandom % 64, $urandom % 64, 1'b0);
+      end
+      repeat (150 + $urandom % 100) @(posedge clk);
+      if (by_entry.size() == 0) begin
+        fail("no transfer was in flight at reset");
+      end
+      rst_n <= 1'b0;
+      repeat (8) begin
+        @(negedge clk);
+        check_idle();
+      end
+      flush_testbench();
+      present_at_release = 1'b1;
+      launch(T_RECV, 1500, 1'b0, 13, 7, 1'b0);
+      t = all[$];
+      @(negedge clk);
+      check_idle();
+      @(posedge clk);
+      rst_n <= 1'b1;
+      @(negedge clk);
+      if (!queue_move_valid) begin
+        fail("no move waited in the first cycle after reset");
+      end
+      while (move_script.size() != 0 && waited < 10) begin
+        @(posedge clk);
+        waited++;
+      end
+      present_at_release = 1'b0;
+      if (move_script.size() != 0) begin
+        fail("the move waiting at the end of reset was not taken");
+      end
+      wait_quiet();
+      if (!t.recv_done) begin
+        fail("the first transfer after reset did not finish");
+      end
+      check_images();
+      $display("reset in mid-traffic done at cycle %0d, first move taken %0d cycles after release",
+               cycle, waited);
+    end
+
+    // The rates are measured from an idle mover and idle models
+    while (rsp_wait.size() != 0 || write_wait.size() != 0 || pkt_hdr.size() != 0
+           || grant_loop.size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+
     // Link rate of the streams alone: grants from another home, DATA leaves the tile
     begin
       real rate;
@@ -793,7 +1085,7 @@ module tb_aln_payload_mover;
       measuring = 1'b1;
       link_first = 0;
       link_bytes = 0;
-      for (int i = 0; i < 32; i++) begin
+      for (int i = 0; i < StreamGrants; i++) begin
         automatic aln_grant_t g = '0;
         g.dst.tile = Tile;
         g.dst.core = CoreIdxWidth'(i % LocalCores);
@@ -807,24 +1099,25 @@ module tb_aln_payload_mover;
         g.xfer_id = XferIdWidth'(i / 4);
         grant_loop.push_back(g);
       end
-      while (grant_loop.size() != 0 || drained_bytes < 32 * MaxChunkBytes) begin
+      while (grant_loop.size() != 0 || drained_bytes < StreamGrants * MaxChunkBytes) begin
         @(posedge clk);
       end
       measuring = 1'b0;
       drain_tx = 1'b0;
       rate = real'(link_bytes) / (real'(link_last - link_first + 1) * DataBytes);
-      $display("stream link rate, 2 KB in 512-byte grants: %0.3f of the flit rate (%0d bytes in %0d cycles)",
-               rate, link_bytes, link_last - link_first + 1);
+      $display(
+          "stream link rate, 2 KB in 512-byte grants: %0.3f of the flit rate (%0d bytes in %0d cycles)",
+          rate, link_bytes, link_last - link_first + 1);
       if (rate < 0.85) begin
         fail("stream payload below 85% of the link rate");
       end
     end
 
-    // Link rate of the sink alone: packets arrive back to back for four 2 KB receives
+    // Link rate of the sink alone: packets arrive back to back for a few 2 KB receives
     begin
       automatic transfer recvs[$];
       real rate;
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < SinkRecvs; i++) begin
         launch(T_RECV, 2048, 1'b0, 0, 0, 1'b1);
         all[$].range_fault = 1'b0;
         recvs.push_back(all[$]);
@@ -853,8 +1146,9 @@ module tb_aln_payload_mover;
       held.delete();
       rx_measuring = 1'b0;
       rate = real'(rx_bytes) / (real'(rx_last - rx_first + 1) * DataBytes);
-      $display("sink link rate, four 2 KB receives: %0.3f of the flit rate (%0d bytes in %0d cycles)",
-               rate, rx_bytes, rx_last - rx_first + 1);
+      $display(
+          "sink link rate, %0d receives of 2 KB: %0.3f of the flit rate (%0d bytes in %0d cycles)",
+          SinkRecvs, rate, rx_bytes, rx_last - rx_first + 1);
       if (rate < 0.85) begin
         fail("sink payload below 85% of the link rate");
       end
