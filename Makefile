@@ -39,7 +39,9 @@ lint-slang:
 
 lint-format:
 	@echo "verible format check"
-	@verible-verilog-format --verify --inplace $(filter %.sv,$(RTL_SOURCES))
+	@out=$$(verible-verilog-format --verify --inplace $(filter %.sv,$(RTL_SOURCES)) 2>&1); \
+	  status=$$?; \
+	  if [ $$status -ne 0 ] || [ -n "$$out" ]; then echo "$$out"; echo "format check failed"; exit 1; fi
 
 elab:
 	@scripts/check_sources.sh rtl/aln_files.f
