@@ -131,6 +131,11 @@ completes the command and frees the slot. With no synchronous command in flight,
 at once with ``valid=0``. A 3-beat INCR read starting at SYNC_STATUS returns status, result 0 and
 result 1 together.
 
+Writes and reads of a command page may be INCR bursts, and each beat acts as a single access to its
+own register. A read burst any beat of which falls on SYNC_STATUS, including one that starts below
+it, is held as a whole before its first beat until the synchronous command completes. That beat
+then returns ``valid=1`` and completes the command.
+
 An asynchronous launch completes its AXI write at once. Its completion is later written to the
 core's completion queue, and the tag stays in use until that entry is written.
 
@@ -157,7 +162,9 @@ Bits        Field of ``aln_cq_entry_t``
             every wrap, so software can tell a new entry from an old one
 ==========  ==========================================================
 
-A watermark event is posted as an entry with opcode 0, status OK and result 0 set to the handle.
+A watermark event is posted as an entry with opcode 0x3f, tag 0, status OK, result 0 set to the
+handle and result 1 set to the watermark that was crossed (0 pool low, 1 pool high, 2 queue high).
+No command uses opcode 0x3f, so software tells events from completions by it.
 
 The interrupt of core *c* is a level. It is high while the queue is not empty (``tail != head``) and
 either ``tail - head`` has reached the coalescing count or the oldest unacknowledged entry has waited
@@ -358,10 +365,23 @@ The initiator completes the command only after the RESULT has arrived and every 
 written at the destination with an OKAY response. An element longer than the destination buffer
 (the command's length) is cut to that length, and result 1 gives the bytes delivered.
 
+ENQ and DEQ need a payload queue (flag bit 0), and an ENQ whose length is below 4 or above the
+element bytes completes BAD_DESC without a change. ENQ_PTR and DEQ_PTR work on any ring.
+
 ENQ_PTR writes OPERAND0 to the slot at the tail and advances it. DEQ_PTR takes the slot at the
 head. POOL_POP returns ``base[top - 1]`` and decrements top (EMPTY at 0). POOL_PUSH writes
 ``base[top]`` and increments top (FULL at capacity). Both work on a standalone pool and on a
-queue's embedded pool.
+queue's embedded pool. A buffer that a second phase returns to a pool that is already full is not
+written, and the command completes BAD_DESC.
+
+Every address that the engine takes from a descriptor, an operand or a node (ring base, pool base,
+buffers, list and stack nodes, graph objects) must lie on the home tile, otherwise the command
+completes BAD_DESC (GRAPH_ADDR for a graph). It must also lie inside a window of the command's
+domain with the right that the opcode needs, so that a domain cannot reach another domain's memory
+through a descriptor it wrote. A ring or pool array, or an operand node, that fails this check
+completes DENIED with the structure unchanged. A buffer or node pointer read from memory that fails
+it completes MEM_ERROR. The structure is then unchanged if the handle was still held (STACK_POP,
+LIST_DEQ), and otherwise the slot is consumed and the handle is faulted.
 
 Graph objects
 ~~~~~~~~~~~~~
@@ -371,7 +391,9 @@ bytes: word 0 bits [12:0] give the object size in bytes (8 to 4,096, a multiple 
 to 127 are a pointer map with one bit per 8-byte word of the object (bit *k* set means word *k*
 holds a global pointer or 0). GRAPH_COPY copies every object reachable from the root into one
 buffer popped from the destination pool, packed in the order of a breadth-first walk, and rewrites
-every pointer to the address of the copy. A shared object is copied once, and cycles are preserved.
+every pointer to the address of the copy. The root is placed at offset 0 of the buffer. A shared
+object is copied once, and cycles are preserved. Every object, and the type table entry, must lie in
+a window of the command's domain with the copy or read right, otherwise the copy ends GRAPH_ADDR.
 The result names the buffer and the bytes used.
 
 Ordering and concurrency
@@ -426,7 +448,9 @@ runs out completes TIMEOUT. A DESC_INVALIDATE completes every waiter on the hand
 Admission, protection and quotas
 --------------------------------
 
-A command is checked at the home against the windows of its domain before it is arbitrated. A
+A command is checked at the home against the windows of its domain before it is arbitrated. The
+whole 64-byte line of the handle must lie in one window with the needed right, and a range opcode
+needs its whole range in one window. A
 violation completes DENIED, is logged and counted, and touches no memory and no cache state, also
 when the handle's line is cached for another domain. The home arbitrates by weighted round-robin
 over domains that have a checked command waiting and room in their quota, and then picks among
@@ -458,8 +482,10 @@ Graph errors                                          GRAPH_*,    output buffer 
                                                       EMPTY       by the destination
 ====================================================  ==========  ===================================
 
-A DESC_INVALIDATE of a faulted handle drops the line even when its writeback fails again, and then
-completes MEM_ERROR.
+A DESC_INVALIDATE of a faulted handle writes the line back, drops it even when the writeback fails
+again, and always completes MEM_ERROR. A write error on the slot of an ENQ_PTR consumes the slot
+(the tail advances) and faults the handle. A write error at a DEQ destination on the initiator
+completes the DEQ with MEM_ERROR, after the element has left the queue.
 
 Mesh link
 ---------
@@ -493,8 +519,11 @@ CREDIT   response  ``aln_credit_t``    1                    1
 DATA     bulk      ``aln_data_hdr_t``  1 + data beats       1 + data beats
 =======  ========  ==================  ===================  ===================
 
-A DATA packet carries at most 512 bytes. A malformed or unexpected packet is dropped whole and
-logged.
+A DATA packet carries at most 512 bytes. A packet of 0 bytes has no data flits, and is only sent as
+the last packet of a graph transfer that failed (error flag set). A receiver writes a DATA packet
+only when every byte of it lies inside the transfer that asked for it. Otherwise the packet is
+dropped whole, logged, and the transfer fails, and its bytes never count toward the transfer. A
+malformed or unexpected packet is dropped whole and logged.
 
 A CMD is sent only with the issuing core's end-to-end request credit for that home (one for every
 local core and home tile, plus one for the engine slot). The home returns the credit when the
