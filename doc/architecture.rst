@@ -110,6 +110,12 @@ distinct handles dispatch one per cycle. Second phases of payload operations tak
 arrival order ahead of waiting first phases. Parked operations leave their chain and wait in
 per-handle lists kept by the resource they need.
 
+The model of this pipeline (``doc/models.rst``) showed three rules that the table must keep. The
+compare stage of allocation also matches the operation in the encode stage, which then becomes the
+tail. An append checks that its tail is still in the chain after the token release of the same
+cycle, and otherwise starts a new chain. A second phase whose data has arrived waits for an older
+second phase of the handle that is still waiting for data, while first phases go on.
+
 Descriptor cache
 ~~~~~~~~~~~~~~~~
 
@@ -117,7 +123,11 @@ Four ways, tags in flops and each way's data in its own single-port bank, so a d
 line write can proceed in one cycle. Four forwarding entries hold the most recently written lines,
 which serves a hot queue without touching the banks. A line is pinned while its handle has work in
 the ordering table and while any memory access for it is outstanding. A miss on a set whose ways
-are all pinned holds new operations on that set in the ordering table until a way unpins.
+are all pinned holds new operations on that set in the ordering table until a way unpins, and a
+miss that finds no free miss register waits in a queue of its own so that hits behind it go on. A
+bank write lands a cycle after its line is written, or later when a dispatch read holds the bank,
+so the forwarding entries are needed for correctness as well as speed. DESC_INVALIDATE also drops
+the handle's forwarding entry.
 
 Execute units
 ~~~~~~~~~~~~~

@@ -429,6 +429,15 @@ Two accesses to one memory word
   from cores through their caches are not ordered against the engine's, so software keeps engine
   structures (descriptors, rings, pool arrays, nodes) out of its own stores while they are in use.
 
+Invalidate then rewrite
+  After DESC_INVALIDATE completes, no copy of the line is left in the engine, including its
+  forwarding entries. Software may then rewrite the descriptor, and the next operation on the handle
+  reads the rewritten line.
+
+Graph receive on an empty pool
+  GRAPH_RECV on an empty destination pool answers EMPTY and sends no GRANT, so the graph copy ends
+  EMPTY and no data moves.
+
 ABA
   A node popped, pushed back and popped again by another core is handled in admission order on the
   stack's handle, so each pop returns the node that is at the head at that point.
@@ -518,6 +527,29 @@ RESULT   response  ``aln_result_t``    1                    2
 CREDIT   response  ``aln_credit_t``    1                    1
 DATA     bulk      ``aln_data_hdr_t``  1 + data beats       1 + data beats
 =======  ========  ==================  ===================  ===================
+
+Field positions within each body, counting from bit 0 of the body (bit 32 of the head flit).
+A body bit *b* travels in flit ``(b + 32) / W`` at position ``(b + 32) mod W`` for a flit width
+*W* of 256 (Large) or 128 (Small).
+
+=======  ===================================================================================
+Message  Fields, low bit first
+=======  ===================================================================================
+CMD      slot [3:0], src.core [7:4], src.tile [14:8], domain [18:15], wait_budget [34:19],
+         length [47:35], operand2 [111:48], operand1 [175:112], operand0 [239:176],
+         handle [287:240], opcode [293:288]
+RESULT   result1 [63:0], result0 [127:64], status [131:128], opcode [137:132], slot [141:138],
+         dst.core [145:142], dst.tile [152:146]
+GRANT    xfer_id [8:0], last [9], total [22:10], bytes [32:23], dst_addr [80:33],
+         src_addr [128:81], slot [132:129], dst.core [136:133], dst.tile [143:137]
+CREDIT   cores [8:0] (one bit per core slot), tile [15:9] (the home that returns them)
+DATA     total [12:0], error [13], last [14], bytes [24:15], dst_addr [72:25], xfer_id [81:73],
+         kind [83:82], dst_tile [90:84]
+=======  ===================================================================================
+
+A DATA head is followed by ``ceil((dst_addr mod W/8 + bytes) / (W/8))`` data flits. Strobes are not
+sent, because the receiver derives them from ``dst_addr`` and ``bytes``. The last flit of every
+packet has ``last`` set, and bits above a body are zero.
 
 A DATA packet carries at most 512 bytes. A packet of 0 bytes has no data flits, and is only sent as
 the last packet of a graph transfer that failed (error flag set). A receiver writes a DATA packet
