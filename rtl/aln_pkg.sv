@@ -96,8 +96,8 @@ package aln_pkg;
 
   // Core slot 0..7 is a local core, EngineSlot carries engine commands
   typedef struct packed {
-    aln_tile_t                tile;
-    logic [CoreIdxWidth-1:0]  core;
+    aln_tile_t               tile;
+    logic [CoreIdxWidth-1:0] core;
   } aln_core_id_t;
 
   // Opcodes
@@ -167,45 +167,45 @@ package aln_pkg;
   } aln_rights_t;
 
   typedef struct packed {
-    aln_gaddr_t   base;
-    aln_gaddr_t   limit;
-    aln_rights_t  rights;
+    aln_gaddr_t  base;
+    aln_gaddr_t  limit;
+    aln_rights_t rights;
   } aln_window_t;
 
   // Command as launched by a core and carried by CMD
   typedef struct packed {
-    aln_opcode_e                 opcode;
-    aln_gaddr_t                  handle;
-    logic [63:0]                 operand0;
-    logic [63:0]                 operand1;
-    logic [63:0]                 operand2;
-    logic [LengthWidth-1:0]      length;
-    logic [WaitBudgetWidth-1:0]  wait_budget;
-    aln_domain_t                 domain;
-    aln_core_id_t                src;
-    logic [SlotWidth-1:0]        slot;
+    aln_opcode_e                opcode;
+    aln_gaddr_t                 handle;
+    logic [63:0]                operand0;
+    logic [63:0]                operand1;
+    logic [63:0]                operand2;
+    logic [LengthWidth-1:0]     length;
+    logic [WaitBudgetWidth-1:0] wait_budget;
+    aln_domain_t                domain;
+    aln_core_id_t               src;
+    logic [SlotWidth-1:0]       slot;
   } aln_cmd_t;
 
   // Completion of one command, carried by RESULT
   typedef struct packed {
-    aln_core_id_t          dst;
-    logic [SlotWidth-1:0]  slot;
-    aln_opcode_e           opcode;
-    aln_status_e           status;
-    logic [63:0]           result0;
-    logic [63:0]           result1;
+    aln_core_id_t         dst;
+    logic [SlotWidth-1:0] slot;
+    aln_opcode_e          opcode;
+    aln_status_e          status;
+    logic [63:0]          result0;
+    logic [63:0]          result1;
   } aln_result_t;
 
   // Home grants one chunk of a payload to the sender
   typedef struct packed {
-    aln_core_id_t              dst;
-    logic [SlotWidth-1:0]      slot;
-    aln_gaddr_t                src_addr;
-    aln_gaddr_t                dst_addr;
-    logic [ChunkLenWidth-1:0]  bytes;
-    logic [LengthWidth-1:0]    total;
-    logic                      last;
-    logic [XferIdWidth-1:0]    xfer_id;
+    aln_core_id_t             dst;
+    logic [SlotWidth-1:0]     slot;
+    aln_gaddr_t               src_addr;
+    aln_gaddr_t               dst_addr;
+    logic [ChunkLenWidth-1:0] bytes;
+    logic [LengthWidth-1:0]   total;
+    logic                     last;
+    logic [XferIdWidth-1:0]   xfer_id;
   } aln_grant_t;
 
   // Kind of transfer a DATA packet belongs to
@@ -217,20 +217,20 @@ package aln_pkg;
 
   // DATA header; beats follow, each lane placed at its destination byte offset
   typedef struct packed {
-    aln_tile_t                 dst_tile;
-    aln_xfer_kind_e            kind;
-    logic [XferIdWidth-1:0]    xfer_id;
-    aln_gaddr_t                dst_addr;
-    logic [ChunkLenWidth-1:0]  bytes;
-    logic                      last;
-    logic                      error;
-    logic [LengthWidth-1:0]    total;
+    aln_tile_t                dst_tile;
+    aln_xfer_kind_e           kind;
+    logic [XferIdWidth-1:0]   xfer_id;
+    aln_gaddr_t               dst_addr;
+    logic [ChunkLenWidth-1:0] bytes;
+    logic                     last;
+    logic                     error;
+    logic [LengthWidth-1:0]   total;
   } aln_data_hdr_t;
 
   typedef struct packed {
-    logic [DataWidth-1:0]  data;
-    logic [DataBytes-1:0]  strb;
-    logic                  last;
+    logic [DataWidth-1:0] data;
+    logic [DataBytes-1:0] strb;
+    logic                 last;
   } aln_data_beat_t;
 
   // Mesh link
@@ -251,17 +251,17 @@ package aln_pkg;
   } aln_msg_e;
 
   typedef struct packed {
-    logic [FlitWidth-1:0]  data;
-    logic                  last;
-    aln_vc_e               vc;
+    logic [FlitWidth-1:0] data;
+    logic                 last;
+    aln_vc_e              vc;
   } aln_flit_t;
 
   // Routing header in the low bits of every head flit
   typedef struct packed {
-    logic [8:0]  flits;
-    aln_msg_e    msg;
-    aln_tile_t   src_tile;
-    aln_tile_t   dst_tile;
+    logic [8:0] flits;
+    aln_msg_e   msg;
+    aln_tile_t  src_tile;
+    aln_tile_t  dst_tile;
   } aln_route_hdr_t;
 
   localparam int unsigned RouteHdrWidth = $bits(aln_route_hdr_t);
@@ -269,8 +269,8 @@ package aln_pkg;
 
   // Request credits returned to one source tile
   typedef struct packed {
-    aln_tile_t               tile;
-    logic [CoreSlots-1:0]    cores;
+    aln_tile_t            tile;
+    logic [CoreSlots-1:0] cores;
   } aln_credit_t;
 
   localparam int unsigned RxBufferFlits = 16;
@@ -283,45 +283,45 @@ package aln_pkg;
   } aln_phase_e;
 
   typedef struct packed {
-    aln_ot_idx_t  entry;
-    aln_phase_e   phase;
-    logic         xfer_error;
-    logic [LengthWidth-1:0]  xfer_bytes;
-    aln_cmd_t     cmd;
+    aln_ot_idx_t            entry;
+    aln_phase_e             phase;
+    logic                   xfer_error;
+    logic [LengthWidth-1:0] xfer_bytes;
+    aln_cmd_t               cmd;
   } aln_op_t;
 
   // Dispatch with the handle's line, from the descriptor cache
   typedef struct packed {
-    aln_op_t     op;
-    logic        line_valid;
-    logic        faulted;
-    aln_line_t   line;
+    aln_op_t   op;
+    logic      line_valid;
+    logic      faulted;
+    aln_line_t line;
   } aln_exec_t;
 
   // Wait lists of a parked operation, by awaited resource
   typedef enum logic [2:0] {
-    WAIT_ENQ      = 3'd0,
-    WAIT_DEQ      = 3'd1,
-    WAIT_POOL_POP = 3'd2,
+    WAIT_ENQ       = 3'd0,
+    WAIT_DEQ       = 3'd1,
+    WAIT_POOL_POP  = 3'd2,
     WAIT_POOL_PUSH = 3'd3,
-    WAIT_SEM      = 3'd4
+    WAIT_SEM       = 3'd4
   } aln_wait_e;
 
   // What an execute unit did with an operation
   typedef struct packed {
-    aln_ot_idx_t    entry;
-    logic           line_write;
-    logic           faulted;
-    aln_line_t      line;
-    logic           release_token;
-    logic           complete;
-    logic           await_second;
-    logic           park;
-    aln_wait_e      wait_list;
-    logic [4:0]     wake;
-    aln_status_e    status;
-    logic [63:0]    result0;
-    logic [63:0]    result1;
+    aln_ot_idx_t entry;
+    logic        line_write;
+    logic        faulted;
+    aln_line_t   line;
+    logic        release_token;
+    logic        complete;
+    logic        await_second;
+    logic        park;
+    aln_wait_e   wait_list;
+    logic [4:0]  wake;
+    aln_status_e status;
+    logic [63:0] result0;
+    logic [63:0] result1;
   } aln_done_t;
 
   // Payload mover transfer request from the home pipeline
@@ -332,68 +332,68 @@ package aln_pkg;
   } aln_move_e;
 
   typedef struct packed {
-    aln_move_e               kind;
-    aln_ot_idx_t             entry;
-    aln_domain_t             domain;
-    aln_core_id_t            initiator;
-    logic [SlotWidth-1:0]    slot;
-    aln_gaddr_t              src_addr;
-    aln_gaddr_t              dst_addr;
-    logic [LengthWidth-1:0]  length;
-    aln_xfer_kind_e          xfer_kind;
+    aln_move_e              kind;
+    aln_ot_idx_t            entry;
+    aln_domain_t            domain;
+    aln_core_id_t           initiator;
+    logic [SlotWidth-1:0]   slot;
+    aln_gaddr_t             src_addr;
+    aln_gaddr_t             dst_addr;
+    logic [LengthWidth-1:0] length;
+    aln_xfer_kind_e         xfer_kind;
   } aln_move_t;
 
   typedef struct packed {
-    aln_ot_idx_t             entry;
-    logic                    error;
-    logic [LengthWidth-1:0]  bytes;
+    aln_ot_idx_t            entry;
+    logic                   error;
+    logic [LengthWidth-1:0] bytes;
   } aln_move_done_t;
 
   // Initiator registers where a dequeue's payload will land
   typedef struct packed {
-    logic [CoreIdxWidth-1:0]  core;
-    logic [SlotWidth-1:0]     slot;
-    aln_gaddr_t               dst_addr;
-    logic [LengthWidth-1:0]   length;
-    logic                     cancel;
+    logic [CoreIdxWidth-1:0] core;
+    logic [SlotWidth-1:0]    slot;
+    aln_gaddr_t              dst_addr;
+    logic [LengthWidth-1:0]  length;
+    logic                    cancel;
   } aln_expect_t;
 
   typedef struct packed {
-    logic [CoreIdxWidth-1:0]  core;
-    logic [SlotWidth-1:0]     slot;
-    logic                     error;
-    logic [LengthWidth-1:0]   bytes;
+    logic [CoreIdxWidth-1:0] core;
+    logic [SlotWidth-1:0]    slot;
+    logic                    error;
+    logic [LengthWidth-1:0]  bytes;
   } aln_expect_done_t;
 
   // Memory port requester side
   typedef struct packed {
-    logic                    write;
-    aln_maddr_t              addr;
-    logic [MemLenWidth-1:0]  bytes;
-    logic [MemTagWidth-1:0]  tag;
+    logic                   write;
+    aln_maddr_t             addr;
+    logic [MemLenWidth-1:0] bytes;
+    logic [MemTagWidth-1:0] tag;
   } aln_mem_req_t;
 
   typedef struct packed {
-    logic [DataWidth-1:0]  data;
-    logic [DataBytes-1:0]  strb;
-    logic                  last;
+    logic [DataWidth-1:0] data;
+    logic [DataBytes-1:0] strb;
+    logic                 last;
   } aln_mem_wdata_t;
 
   typedef struct packed {
-    logic                    write;
-    logic [MemTagWidth-1:0]  tag;
-    logic [DataWidth-1:0]    data;
-    logic                    last;
-    logic                    error;
+    logic                   write;
+    logic [MemTagWidth-1:0] tag;
+    logic [DataWidth-1:0]   data;
+    logic                   last;
+    logic                   error;
   } aln_mem_rsp_t;
 
   typedef enum logic [2:0] {
-    MEMREQ_DESC    = 3'd0,
-    MEMREQ_QUEUE   = 3'd1,
-    MEMREQ_ATOMIC  = 3'd2,
-    MEMREQ_MOVER   = 3'd3,
-    MEMREQ_GRAPH   = 3'd4,
-    MEMREQ_NOTIFY  = 3'd5
+    MEMREQ_DESC   = 3'd0,
+    MEMREQ_QUEUE  = 3'd1,
+    MEMREQ_ATOMIC = 3'd2,
+    MEMREQ_MOVER  = 3'd3,
+    MEMREQ_GRAPH  = 3'd4,
+    MEMREQ_NOTIFY = 3'd5
   } aln_mem_requester_e;
 
   // L2 line commands
@@ -404,16 +404,16 @@ package aln_pkg;
   } aln_l2_op_e;
 
   typedef struct packed {
-    aln_l2_op_e  op;
-    logic [MemAddrWidth-1:LineOffsetWidth]  line;
+    aln_l2_op_e op;
+    logic [MemAddrWidth-1:LineOffsetWidth] line;
   } aln_l2_req_t;
 
   // Range of lines for the maintenance unit
   typedef struct packed {
-    aln_l2_op_e              op;
-    aln_maddr_t              addr;
-    logic [31:0]             bytes;
-    logic [OtIdxWidth-1:0]   entry;
+    aln_l2_op_e            op;
+    aln_maddr_t            addr;
+    logic [31:0]           bytes;
+    logic [OtIdxWidth-1:0] entry;
   } aln_maint_req_t;
 
   // AXI widths
@@ -431,41 +431,41 @@ package aln_pkg;
   } aln_axi_resp_e;
 
   // Command page offsets
-  localparam logic [11:0] PG_HANDLE      = 12'h000;
-  localparam logic [11:0] PG_OPERAND0    = 12'h008;
-  localparam logic [11:0] PG_OPERAND1    = 12'h010;
-  localparam logic [11:0] PG_OPERAND2    = 12'h018;
-  localparam logic [11:0] PG_LAUNCH      = 12'h020;
+  localparam logic [11:0] PG_HANDLE = 12'h000;
+  localparam logic [11:0] PG_OPERAND0 = 12'h008;
+  localparam logic [11:0] PG_OPERAND1 = 12'h010;
+  localparam logic [11:0] PG_OPERAND2 = 12'h018;
+  localparam logic [11:0] PG_LAUNCH = 12'h020;
   localparam logic [11:0] PG_SYNC_STATUS = 12'h040;
   localparam logic [11:0] PG_SYNC_RESULT0 = 12'h048;
   localparam logic [11:0] PG_SYNC_RESULT1 = 12'h050;
-  localparam logic [11:0] PG_SLOT_BUSY   = 12'h058;
-  localparam logic [11:0] PG_CQ_HEAD     = 12'h060;
-  localparam logic [11:0] PG_CQ_TAIL     = 12'h068;
+  localparam logic [11:0] PG_SLOT_BUSY = 12'h058;
+  localparam logic [11:0] PG_CQ_HEAD = 12'h060;
+  localparam logic [11:0] PG_CQ_TAIL = 12'h068;
 
   // Launch word written to PG_LAUNCH
   typedef struct packed {
-    logic [WaitBudgetWidth-1:0]  wait_budget;
-    logic [2:0]                  reserved_47_45;
-    logic [LengthWidth-1:0]      length;
-    logic [12:0]                 reserved_31_19;
-    logic [2:0]                  tag;
-    logic                        async;
-    logic [8:0]                  reserved_14_6;
-    aln_opcode_e                 opcode;
+    logic [WaitBudgetWidth-1:0] wait_budget;
+    logic [2:0]                 reserved_47_45;
+    logic [LengthWidth-1:0]     length;
+    logic [12:0]                reserved_31_19;
+    logic [2:0]                 tag;
+    logic                       async;
+    logic [8:0]                 reserved_14_6;
+    aln_opcode_e                opcode;
   } aln_launch_t;
 
   // Completion queue entry, 16 bytes
   typedef struct packed {
-    logic         phase;
-    logic [3:0]   reserved_126_123;
-    logic [2:0]   tag;
-    logic [1:0]   reserved_119_118;
-    aln_opcode_e  opcode;
-    logic [3:0]   reserved_111_108;
-    aln_status_e  status;
-    logic [39:0]  result1;
-    logic [63:0]  result0;
+    logic        phase;
+    logic [3:0]  reserved_126_123;
+    logic [2:0]  tag;
+    logic [1:0]  reserved_119_118;
+    aln_opcode_e opcode;
+    logic [3:0]  reserved_111_108;
+    aln_status_e status;
+    logic [39:0] result1;
+    logic [63:0] result0;
   } aln_cq_entry_t;
 
   // Privileged pages: configuration, log and counters on PrivPage, domain windows on WindowPage
@@ -473,42 +473,42 @@ package aln_pkg;
   localparam int unsigned WindowStride = 32;
   localparam int unsigned CounterStride = 64;
   localparam int unsigned ErrRecordStride = 16;
-  localparam logic [11:0] PRIV_CORE_DOMAIN  = 12'h000;
-  localparam logic [11:0] PRIV_DOM_WEIGHT   = 12'h008;
-  localparam logic [11:0] PRIV_DOM_QUOTA    = 12'h010;
-  localparam logic [11:0] PRIV_MEM_SHARE    = 12'h020;
+  localparam logic [11:0] PRIV_CORE_DOMAIN = 12'h000;
+  localparam logic [11:0] PRIV_DOM_WEIGHT = 12'h008;
+  localparam logic [11:0] PRIV_DOM_QUOTA = 12'h010;
+  localparam logic [11:0] PRIV_MEM_SHARE = 12'h020;
   localparam logic [11:0] PRIV_GRANT_BUDGET = 12'h028;
   localparam logic [11:0] PRIV_SCRATCH_BASE = 12'h030;
   localparam logic [11:0] PRIV_SCRATCH_SIZE = 12'h038;
-  localparam logic [11:0] PRIV_ERR_STATUS   = 12'h040;
-  localparam logic [11:0] PRIV_ERR_CLEAR    = 12'h048;
-  localparam logic [11:0] PRIV_CTRL         = 12'h050;
-  localparam logic [11:0] PRIV_CQ_BASE      = 12'h100;
-  localparam logic [11:0] PRIV_CQ_CFG       = 12'h140;
-  localparam logic [11:0] PRIV_ERR_LOG      = 12'h200;
-  localparam logic [11:0] PRIV_COUNTERS     = 12'h400;
+  localparam logic [11:0] PRIV_ERR_STATUS = 12'h040;
+  localparam logic [11:0] PRIV_ERR_CLEAR = 12'h048;
+  localparam logic [11:0] PRIV_CTRL = 12'h050;
+  localparam logic [11:0] PRIV_CQ_BASE = 12'h100;
+  localparam logic [11:0] PRIV_CQ_CFG = 12'h140;
+  localparam logic [11:0] PRIV_ERR_LOG = 12'h200;
+  localparam logic [11:0] PRIV_COUNTERS = 12'h400;
 
   // Per-core completion queue and coalescing settings
   typedef struct packed {
-    aln_maddr_t   base;
-    logic [4:0]   size_log2;
-    logic [7:0]   coal_count;
-    logic [15:0]  coal_timeout;
-    logic         enable;
+    aln_maddr_t  base;
+    logic [4:0]  size_log2;
+    logic [7:0]  coal_count;
+    logic [15:0] coal_timeout;
+    logic        enable;
   } aln_cq_cfg_t;
 
   // Configuration distributed from the registers
   typedef struct packed {
-    aln_window_t [Domains-1:0][WindowsPerDomain-1:0]  window;
-    logic [Domains-1:0][WeightWidth-1:0]               weight;
-    logic [Domains-1:0][QuotaWidth-1:0]                quota;
-    aln_domain_t [LocalCores-1:0]                      core_domain;
-    logic [MemRequesters-1:0][WeightWidth-1:0]         mem_share;
-    logic [15:0]                                       grant_budget;
-    aln_gaddr_t                                        scratch_base;
-    logic [31:0]                                       scratch_bytes;
-    aln_cq_cfg_t [LocalCores-1:0]                      cq;
-    logic [LocalCores-1:0]                             error_irq_core;
+    aln_window_t [Domains-1:0][WindowsPerDomain-1:0] window;
+    logic [Domains-1:0][WeightWidth-1:0]             weight;
+    logic [Domains-1:0][QuotaWidth-1:0]              quota;
+    aln_domain_t [LocalCores-1:0]                    core_domain;
+    logic [MemRequesters-1:0][WeightWidth-1:0]       mem_share;
+    logic [15:0]                                     grant_budget;
+    aln_gaddr_t                                      scratch_base;
+    logic [31:0]                                     scratch_bytes;
+    aln_cq_cfg_t [LocalCores-1:0]                    cq;
+    logic [LocalCores-1:0]                           error_irq_core;
   } aln_cfg_t;
 
   // Error log record
@@ -527,19 +527,19 @@ package aln_pkg;
   } aln_err_code_e;
 
   typedef struct packed {
-    aln_err_code_e  code;
-    aln_core_id_t   src;
-    aln_opcode_e    opcode;
-    aln_gaddr_t     addr;
+    aln_err_code_e code;
+    aln_core_id_t  src;
+    aln_opcode_e   opcode;
+    aln_gaddr_t    addr;
   } aln_err_t;
 
   localparam int unsigned ErrSources = 8;
 
   // Per-domain counter events
   typedef struct packed {
-    logic [Domains-1:0]  grant;
-    logic [Domains-1:0]  park;
-    logic [Domains-1:0]  waiting;
+    logic [Domains-1:0] grant;
+    logic [Domains-1:0] park;
+    logic [Domains-1:0] waiting;
   } aln_dom_evt_t;
 
   typedef logic [Domains-1:0][OtIdxWidth:0] aln_dom_occ_t;
@@ -553,30 +553,30 @@ package aln_pkg;
 
   // Ring queue descriptor, one line
   typedef struct packed {
-    logic [63:0]             engine_word;
-    logic [15:0]             queue_high;
-    logic [15:0]             pool_high;
-    logic [15:0]             pool_low;
-    logic [3:0]              event_core;
-    logic [3:0]              armed;
-    logic [7:0]              wait_bound;
-    logic [31:0]             pool_capacity;
-    logic [31:0]             pool_top;
-    aln_gaddr_t              pool_base;
-    logic [15:0]             reserved_w4;
-    logic [31:0]             reserved_w3;
-    logic [31:0]             pending;
-    logic [31:0]             tail;
-    logic [31:0]             head;
-    logic [15:0]             reserved_w1;
-    aln_gaddr_t              ring_base;
-    logic [21:0]             reserved_w0;
-    logic [4:0]              slots_log2;
-    logic [LengthWidth-1:0]  elem_bytes;
-    logic [7:0]              flags;
-    logic [7:0]              owner;
-    aln_desc_kind_e          kind;
-    logic [3:0]              version;
+    logic [63:0]            engine_word;
+    logic [15:0]            queue_high;
+    logic [15:0]            pool_high;
+    logic [15:0]            pool_low;
+    logic [3:0]             event_core;
+    logic [3:0]             armed;
+    logic [7:0]             wait_bound;
+    logic [31:0]            pool_capacity;
+    logic [31:0]            pool_top;
+    aln_gaddr_t             pool_base;
+    logic [15:0]            reserved_w4;
+    logic [31:0]            reserved_w3;
+    logic [31:0]            pending;
+    logic [31:0]            tail;
+    logic [31:0]            head;
+    logic [15:0]            reserved_w1;
+    aln_gaddr_t             ring_base;
+    logic [21:0]            reserved_w0;
+    logic [4:0]             slots_log2;
+    logic [LengthWidth-1:0] elem_bytes;
+    logic [7:0]             flags;
+    logic [7:0]             owner;
+    aln_desc_kind_e         kind;
+    logic [3:0]             version;
   } aln_ring_desc_t;
 
   localparam int unsigned RingFlagPayload = 0;
@@ -584,27 +584,27 @@ package aln_pkg;
 
   // Standalone pool descriptor, one line
   typedef struct packed {
-    logic [63:0]             reserved_w7;
-    logic [63:0]             reserved_w6;
-    logic [63:0]             reserved_w5;
-    logic [63:0]             reserved_w4;
-    logic [15:0]             pool_high;
-    logic [15:0]             pool_low;
-    logic [3:0]              event_core;
-    logic [3:0]              armed;
-    logic [7:0]              wait_bound;
-    logic [15:0]             reserved_w3;
-    logic [31:0]             capacity;
-    logic [31:0]             top;
-    logic [15:0]             reserved_w1;
-    aln_gaddr_t              base;
-    logic [21:0]             reserved_w0;
-    logic [4:0]              reserved_slots;
-    logic [LengthWidth-1:0]  buffer_bytes;
-    logic [7:0]              flags;
-    logic [7:0]              owner;
-    aln_desc_kind_e          kind;
-    logic [3:0]              version;
+    logic [63:0]            reserved_w7;
+    logic [63:0]            reserved_w6;
+    logic [63:0]            reserved_w5;
+    logic [63:0]            reserved_w4;
+    logic [15:0]            pool_high;
+    logic [15:0]            pool_low;
+    logic [3:0]             event_core;
+    logic [3:0]             armed;
+    logic [7:0]             wait_bound;
+    logic [15:0]            reserved_w3;
+    logic [31:0]            capacity;
+    logic [31:0]            top;
+    logic [15:0]            reserved_w1;
+    aln_gaddr_t             base;
+    logic [21:0]            reserved_w0;
+    logic [4:0]             reserved_slots;
+    logic [LengthWidth-1:0] buffer_bytes;
+    logic [7:0]             flags;
+    logic [7:0]             owner;
+    aln_desc_kind_e         kind;
+    logic [3:0]             version;
   } aln_pool_desc_t;
 
   // Graph type table entry, 128 bytes
@@ -615,9 +615,10 @@ package aln_pkg;
   function automatic aln_unit_e unit_of(aln_opcode_e opcode);
     unique case (opcode)
       OP_FETCH_ADD, OP_CAS, OP_SEM_WAIT, OP_SEM_POST,
-      OP_STACK_PUSH, OP_STACK_POP, OP_LIST_ENQ, OP_LIST_DEQ: return UNIT_ATOMIC;
-      OP_ENQ, OP_DEQ, OP_ENQ_PTR, OP_DEQ_PTR,
-      OP_POOL_POP, OP_POOL_PUSH, OP_GRAPH_RECV: return UNIT_QUEUE;
+      OP_STACK_PUSH, OP_STACK_POP, OP_LIST_ENQ, OP_LIST_DEQ:
+      return UNIT_ATOMIC;
+      OP_ENQ, OP_DEQ, OP_ENQ_PTR, OP_DEQ_PTR, OP_POOL_POP, OP_POOL_PUSH, OP_GRAPH_RECV:
+      return UNIT_QUEUE;
       OP_GRAPH_COPY, OP_GRAPH_WRITEBACK, OP_GRAPH_INVALIDATE: return UNIT_GRAPH;
       OP_RANGE_WRITEBACK, OP_RANGE_INVALIDATE: return UNIT_MAINT;
       OP_DESC_FLUSH, OP_DESC_INVALIDATE, OP_FLUSH_ALL: return UNIT_DESC;
@@ -641,7 +642,8 @@ package aln_pkg;
     rights = '0;
     unique case (opcode)
       OP_FETCH_ADD, OP_CAS, OP_SEM_WAIT, OP_SEM_POST,
-      OP_STACK_PUSH, OP_STACK_POP, OP_LIST_ENQ, OP_LIST_DEQ: rights.atomic = 1'b1;
+      OP_STACK_PUSH, OP_STACK_POP, OP_LIST_ENQ, OP_LIST_DEQ:
+      rights.atomic = 1'b1;
       OP_ENQ, OP_ENQ_PTR, OP_POOL_PUSH: rights.produce = 1'b1;
       OP_DEQ, OP_DEQ_PTR, OP_POOL_POP: rights.consume = 1'b1;
       OP_GRAPH_COPY, OP_GRAPH_WRITEBACK, OP_GRAPH_INVALIDATE: rights.copy = 1'b1;
