@@ -6,9 +6,16 @@
 // the token until the next pointer has been read, so the line they write back is still current.
 module aln_atomic_seq
   import aln_pkg::*;
+  import aln_queue_pkg::qm_hits_t;
+  import aln_queue_pkg::qm_last_t;
+  import aln_queue_pkg::window_hits;
 (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic     clk_i,
+    input logic     rst_ni,
+    // Only the domain windows are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input aln_cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic      exec_valid_i,
     input  aln_exec_t exec_i,
@@ -62,6 +69,7 @@ module aln_atomic_seq
     aln_opcode_e          opcode;
     aln_gaddr_t           handle;
     aln_core_id_t         src;
+    aln_domain_t          domain;
     aln_line_t            line;
   } at_ctx_t;
 
@@ -96,6 +104,7 @@ module aln_atomic_seq
     logic        at_bound;
     logic        node_ok;
     logic        head_ok;
+    qm_hits_t    node_hits;
   } stage_b_t;
 
   // Stage registers carry whole records and synthesis trims the fields a stage does not read
@@ -124,8 +133,18 @@ module aln_atomic_seq
   aln_ot_idx_t                                  ram_raddr;
   at_ctx_t                                      ctx;
   logic                                         r_valid_q;
+  logic                                         t_valid_q;
+  // The lane and the line's upper words of the record are not needed after the word is picked
+  /* verilator lint_off UNUSEDSIGNAL */
+  at_ctx_t                                      t_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [                    63:0]      t_word;
+  logic                                         t_next_ok;
+  qm_hits_t                                     t_hits_q;
+  logic                                         t_next_bad;
   /* verilator lint_off UNUSEDSIGNAL */
   aln_mem_rsp_t                                 r_rsp_q;
+  aln_mem_rsp_t                                 t_rsp_q;
   /* verilator lint_on UNUSEDSIGNAL */
   aln_ot_idx_t                                  r_entry;
   logic         [                    63:0]      word;
@@ -180,6 +199,13 @@ module aln_atomic_seq
     return node[GlobalAddrWidth-1:0] != '0 && node[2:0] == 3'd0
         && node[63:GlobalAddrWidth] == '0 && home_of(node[GlobalAddrWidth-1:0]) == home_of(handle);
   endfunction
+
+  // Nodes are 8-byte aligned where they are checked, so the last byte needs no adder
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic qm_last_t node_last(logic [63:0] node);
+    return {1'b0, node[GlobalAddrWidth-1:3], 3'b111};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Pipeline control
   assign advance = !(b_valid_q && !c_fire);
@@ -242,6 +268,15 @@ module aln_atomic_seq
     b_d.second_zero = second == '0;
     b_d.at_bound = first == second;
     b_d.node_ok = node_valid(a_q.op.cmd.operand0, a_q.op.cmd.handle);
+    b_d.node_hits = window_hits(
+      cfg_i.window[a_q.op.cmd.domain],
+      a_q.op.cmd.operand0[GlobalAddrWidth-1:0],
+      node_last(
+        a_q.op.cmd.operand0
+      ),
+      rights_needed(
+        a_q.op.cmd.opcode)
+    );
     b_d.head_ok = node_valid(first, a_q.op.cmd.handle);
   end
 
@@ -258,8 +293,10 @@ module aln_atomic_seq
     aln_cmd_t cmd;
     /* verilator lint_on UNUSEDSIGNAL */
     logic change;
+    logic engine;
 
     cmd = b_q.a.op.cmd;
+    engine = cmd.src.core == CoreIdxWidth'(EngineSlot);
     sum = {b_q.a.word[63:32] + b_q.a.addend[63:32] + 32'(b_q.carry), b_q.sum_low};
     first = line_word(b_q.a.line, 3'd0);
     second = line_word(b_q.a.line, 3'd1);
@@ -279,6 +316,7 @@ module aln_atomic_seq
     c_ctx.opcode = cmd.opcode;
     c_ctx.handle = cmd.handle;
     c_ctx.src = cmd.src;
+    c_ctx.domain = cmd.domain;
 
     if (b_q.a.faulted) begin
       c_done.complete = 1'b1;
@@ -348,6 +386,11 @@ module aln_atomic_seq
             c_done.complete = 1'b1;
             c_done.status = ST_BAD_DESC;
             c_err_valid = 1'b1;
+          end else if (!engine && b_q.node_hits == '0) begin
+            c_done.complete = 1'b1;
+            c_done.status = ST_DENIED;
+            c_err_valid = 1'b1;
+            c_err.code = ERR_DENIED;
           end else begin
             change = 1'b1;
             line[63:0] = cmd.operand0;
@@ -365,6 +408,11 @@ module aln_atomic_seq
             c_done.complete = 1'b1;
             c_done.status = ST_BAD_DESC;
             c_err_valid = 1'b1;
+          end else if (!engine && b_q.node_hits == '0) begin
+            c_done.complete = 1'b1;
+            c_done.status = ST_DENIED;
+            c_err_valid = 1'b1;
+            c_err.code = ERR_DENIED;
           end else begin
             change = 1'b1;
             line[127:64] = cmd.operand0;
@@ -420,7 +468,7 @@ module aln_atomic_seq
   end
 
   // Responses take the done port first
-  assign c_fire = b_valid_q && !r_valid_q && !(c_issue && issue_full);
+  assign c_fire = b_valid_q && !t_valid_q && !(c_issue && issue_full);
 
   // Memory issue queue
   aln_fifo #(
@@ -512,17 +560,51 @@ module aln_atomic_seq
     end
   end
 
-  assign r_entry = aln_ot_idx_t'(r_rsp_q.tag);
+  // Next pointer check. The word is compared with the windows in the response register, and
+  // the hits are used a cycle later together with the rest of the response.
   assign word = r_rsp_q.data[ctx.lane*64+:64];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t_valid_q <= 1'b0;
+    end else begin
+      t_valid_q <= r_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_q) begin
+      t_rsp_q <= r_rsp_q;
+      t_ctx <= ctx;
+      t_word <= word;
+      t_next_ok <= node_valid(word, ctx.handle);
+      t_hits_q <= window_hits(
+          cfg_i.window[ctx.domain],
+          word[GlobalAddrWidth-1:0],
+          node_last(
+              word
+          ),
+          rights_needed(
+              ctx.opcode)
+      );
+    end
+  end
+
+  // A next pointer of 0 ends the list. Any other must be a node the domain may reach, or the
+  // pop fails with the structure unchanged.
+  assign t_next_bad = t_word != '0 && (!t_next_ok || (t_ctx.src.core != CoreIdxWidth'(EngineSlot)
+      && t_hits_q == '0));
+
+  assign r_entry = aln_ot_idx_t'(t_rsp_q.tag);
   assign r_last = remaining_q[r_entry] == 2'd1;
-  assign r_failed = failed_q[r_entry] || r_rsp_q.error;
+  assign r_failed = failed_q[r_entry] || t_rsp_q.error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       remaining_q <= '0;
       failed_q <= '0;
     end else begin
-      if (r_valid_q) begin
+      if (t_valid_q) begin
         remaining_q[r_entry] <= remaining_q[r_entry] - 2'd1;
         failed_q[r_entry] <= r_failed && !r_last;
       end
@@ -535,15 +617,15 @@ module aln_atomic_seq
 
   always_comb begin
     aln_line_t line;
-    line = ctx.line;
+    line = t_ctx.line;
     r_done = '0;
     r_done.entry = r_entry;
-    r_done.result0 = 64'(ctx.node);
+    r_done.result0 = 64'(t_ctx.node);
     r_err_valid = 1'b0;
-    r_err = '{code: ERR_MEM_WRITE, src: ctx.src, opcode: ctx.opcode, addr: ctx.handle};
-    r_done_valid = r_valid_q && r_last;
+    r_err = '{code: ERR_MEM_WRITE, src: t_ctx.src, opcode: t_ctx.opcode, addr: t_ctx.handle};
+    r_done_valid = t_valid_q && r_last;
 
-    unique case (ctx.kind)
+    unique case (t_ctx.kind)
       CTX_WRITES: begin
         r_done.complete = 1'b1;
         if (r_failed) begin
@@ -551,7 +633,7 @@ module aln_atomic_seq
           r_done.status = ST_MEM_ERROR;
           r_done.line_write = 1'b1;
           r_done.faulted = 1'b1;
-          r_done.line = ctx.line;
+          r_done.line = t_ctx.line;
           r_err_valid = 1'b1;
         end else begin
           r_done.status = ST_OK;
@@ -559,13 +641,17 @@ module aln_atomic_seq
       end
       default: begin
         r_done.complete = 1'b1;
-        if (r_rsp_q.error) begin
+        if (t_rsp_q.error) begin
           r_done.status = ST_MEM_ERROR;
           r_err_valid = 1'b1;
           r_err.code = ERR_MEM_READ;
+        end else if (t_next_bad) begin
+          r_done.status = ST_MEM_ERROR;
+          r_err_valid = 1'b1;
+          r_err.code = ERR_DENIED;
         end else begin
-          line[63:0] = word;
-          if (ctx.kind == CTX_DEQ_NEXT && word == '0) begin
+          line[63:0] = t_word;
+          if (t_ctx.kind == CTX_DEQ_NEXT && t_word == '0) begin
             line[127:64] = '0;
           end
           r_done.status = ST_OK;

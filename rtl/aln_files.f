@@ -30,6 +30,7 @@ rtl/aln_desc_ops.sv
 rtl/aln_desc_cache.sv
 rtl/aln_atomic_seq.sv
 rtl/aln_queue_rsp.sv
+rtl/aln_queue_decide.sv
 rtl/aln_queue_mgr.sv
 rtl/aln_mover_grant.sv
 rtl/aln_mover_sink.sv

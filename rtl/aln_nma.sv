@@ -510,6 +510,7 @@ module aln_nma
   aln_atomic_seq u_atomic_seq (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
+      .cfg_i            (cfg),
       .exec_valid_i     (dc_exec_valid && exec_unit == UNIT_ATOMIC),
       .exec_i           (dc_exec),
       .exec_ready_o     (atomic_exec_ready),

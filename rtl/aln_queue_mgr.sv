@@ -1,17 +1,18 @@
 // Queue manager: ring queues, embedded and standalone pools, and the receive side of a graph copy
 //
-// A dispatched operation runs through three stages (index arithmetic, sums and addresses, decision)
-// and leaves the last one with its new line, the token released and at most one memory access
-// queued, so the next operation on a hot handle can follow a few cycles later. Accesses are tagged
-// with the ordering table entry and the operation's record waits in a RAM until the response, which
-// aln_queue_rsp turns into a completion, a payload move or an L2 invalidate.
+// A dispatched operation runs through three stages (index arithmetic and range ends, sums and
+// window compares, decision) and leaves the last one with its new line, the token released and at
+// most one memory access queued, so the next operation on a hot handle can follow a few cycles
+// later. Accesses are tagged with the ordering table entry and the operation's record waits in a
+// RAM until the response, which aln_queue_rsp checks and turns into a completion, a payload move or
+// an L2 invalidate.
 module aln_queue_mgr
   import aln_pkg::*;
   import aln_queue_pkg::*;
 (
     input logic     clk_i,
     input logic     rst_ni,
-    // Configuration is not used by the queue manager
+    // Only the domain windows are used
     /* verilator lint_off UNUSEDSIGNAL */
     input aln_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -49,51 +50,11 @@ module aln_queue_mgr
 
   `include "aln_assert.svh"
 
-  // Stage records
-  typedef struct packed {
-    aln_op_t     op;
-    logic        line_valid;
-    logic        faulted;
-    aln_line_t   line;
-    qm_class_e   op_class;
-    logic        second;
-    logic        ring_desc;
-    logic        pool_desc;
-    logic [31:0] occupancy;
-    logic [31:0] tail_next;
-    logic [31:0] head_next;
-    logic [31:0] pending_up;
-    logic [31:0] pending_down;
-    logic [31:0] top_down;
-    logic [31:0] top_up;
-    logic [32:0] capacity;
-    logic [31:0] ring_index;
-    logic        top_zero;
-    logic        top_full;
-    logic        home_ok;
-    logic        length_ok;
-    aln_gaddr_t  buffer;
-  } stage_a_t;
-
-  typedef struct packed {
-    stage_a_t    a;
-    logic [32:0] used;
-    aln_maddr_t  slot_addr;
-    aln_maddr_t  pool_addr;
-    logic        occupancy_zero;
-    logic        low_hit_pop;
-    logic        high_ok_pop;
-    logic        high_hit_push;
-    logic        low_ok_push;
-    logic        queue_hit_publish;
-    logic        queue_ok_consume;
-  } stage_b_t;
-
   // Stage registers carry whole records and synthesis trims the fields a stage does not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic a_valid_q, b_valid_q;
-  stage_a_t a_d, a_q;
-  stage_b_t b_d, b_q;
+  qm_stage_a_t a_d, a_q;
+  qm_stage_b_t b_d, b_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                   stall;
   logic                                   advance;
@@ -220,8 +181,21 @@ module aln_queue_mgr
       default: a_d.home_ok = 1'b0;
     endcase
 
+    // A pushed buffer is an address too
+    if (a_d.op_class == QM_POOL_PUSH) begin
+      a_d.home_ok = a_d.home_ok && exec_i.op.cmd.operand0[63:GlobalAddrWidth] == '0 &&
+          home_of(exec_i.op.cmd.operand0[GlobalAddrWidth-1:0]) == home_of(exec_i.op.cmd.handle);
+    end
+
     a_d.length_ok = exec_i.op.cmd.length >= LengthWidth'(MinElementBytes)
         && exec_i.op.cmd.length <= ring.elem_bytes;
+
+    // Ends of the ranges that the windows must hold. Second phases and engine commands skip the
+    // check, because their first phase or the engine already vouched for the addresses.
+    a_d.checked = !a_d.second && exec_i.op.cmd.src.core != CoreIdxWidth'(EngineSlot);
+    a_d.ring_last = {1'b0, ring.ring_base} + qm_last_t'({mask, 3'b111});
+    a_d.pool_last = {1'b0, pool.base} + qm_last_t'({pool.capacity, 3'b000}) - qm_last_t'(1);
+    a_d.operand_last = buffer_last(exec_i.op.cmd.operand0[GlobalAddrWidth-1:0], pool.buffer_bytes);
   end
 
   // Stage B: sums, addresses and watermark comparisons
@@ -232,8 +206,12 @@ module aln_queue_mgr
     /* verilator lint_on UNUSEDSIGNAL */
     logic [31:0] pool_index;
     logic [16:0] queue_high_next;
+    aln_window_t [WindowsPerDomain-1:0] windows;
+    aln_rights_t needed;
 
     ring = aln_ring_desc_t'(a_q.line);
+    windows = cfg_i.window[a_q.op.cmd.domain];
+    needed = rights_needed(a_q.op.cmd.opcode);
     pool = pool_view(a_q.line);
     queue_high_next = {1'b0, ring.queue_high} + 17'd1;
 
@@ -254,341 +232,26 @@ module aln_queue_mgr
     b_d.low_ok_push = a_q.top_up >= {16'd0, pool.low};
     b_d.queue_hit_publish = ring.queue_high != '0 && a_q.occupancy >= {16'd0, ring.queue_high};
     b_d.queue_ok_consume = a_q.occupancy <= {15'd0, queue_high_next};
+
+    b_d.ring_hits = window_hits(windows, ring.ring_base, a_q.ring_last, needed);
+    b_d.pool_hits = window_hits(windows, pool.base, a_q.pool_last, needed);
+    b_d.operand_hits =
+        window_hits(windows, a_q.op.cmd.operand0[GlobalAddrWidth-1:0], a_q.operand_last, needed);
   end
 
   // Stage C: decision, new line, access and record
-  always_comb begin
-    aln_ring_desc_t ring;
-    aln_pool_desc_t pool_line;
-    /* verilator lint_off UNUSEDSIGNAL */
-    qm_pool_view_t pool;
-    aln_cmd_t cmd;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic full;
-    logic change;
-    logic [31:0] top_new;
-    logic [31:0] tail_new;
-    logic [31:0] head_new;
-    logic [31:0] pending_new;
-    logic [3:0] armed;
-    qm_level_e pool_move;
-    qm_level_e queue_move;
-
-    ring = aln_ring_desc_t'(b_q.a.line);
-    pool_line = aln_pool_desc_t'(b_q.a.line);
-    pool = pool_view(b_q.a.line);
-    cmd = b_q.a.op.cmd;
-    full = b_q.used >= b_q.a.capacity;
-
-    change = 1'b0;
-    top_new = pool.top;
-    tail_new = ring.tail;
-    head_new = ring.head;
-    pending_new = ring.pending;
-    pool_move = LEVEL_SAME;
-    queue_move = LEVEL_SAME;
-
-    c_done = '0;
-    c_done.entry = b_q.a.op.entry;
-    c_done.result1 = 64'(pool.wait_bound);
-    c_issue = 1'b0;
-    c_write = 1'b0;
-    c_addr = '0;
-    c_wdata = '0;
-    c_wm = 1'b0;
-    c_err_valid = 1'b0;
-    c_err = '{code: ERR_BAD_DESC, src: cmd.src, opcode: cmd.opcode, addr: cmd.handle};
-
-    c_ctx = '0;
-    c_ctx.status = ST_OK;
-    c_ctx.opcode = cmd.opcode;
-    c_ctx.handle = cmd.handle;
-    c_ctx.src = cmd.src;
-    c_ctx.slot = cmd.slot;
-    c_ctx.domain = cmd.domain;
-
-    if (b_q.a.faulted) begin
-      c_done.complete = 1'b1;
-      c_done.status   = ST_MEM_ERROR;
-    end else if (b_q.a.op_class == QM_BAD) begin
-      c_done.complete = 1'b1;
-      c_done.status = ST_BAD_OP;
-      c_err_valid = 1'b1;
-      c_err.code = ERR_BAD_OP;
-    end else if (!b_q.a.line_valid || !b_q.a.home_ok
-        || (b_q.a.op_class == QM_ENQ && !b_q.a.second && !b_q.a.length_ok)) begin
-      c_done.complete = 1'b1;
-      c_done.status = ST_BAD_DESC;
-      c_err_valid = 1'b1;
-    end else begin
-      unique case (b_q.a.op_class)
-        QM_ENQ: begin
-          if (!b_q.a.second) begin
-            if (full || b_q.a.top_zero) begin
-              c_done.park = 1'b1;
-              c_done.wait_list = WAIT_ENQ;
-              c_done.status = full ? ST_FULL : ST_EMPTY;
-            end else begin
-              change = 1'b1;
-              top_new = b_q.a.top_down;
-              pending_new = b_q.a.pending_up;
-              pool_move = LEVEL_DOWN;
-              c_done.wake = wake_bit(WAIT_POOL_PUSH);
-              c_issue = 1'b1;
-              c_addr = b_q.pool_addr;
-              c_ctx.kind = CTX_ENQ_BUFFER;
-              c_ctx.addr = cmd.operand0[GlobalAddrWidth-1:0];
-              c_ctx.length = cmd.length;
-            end
-          end else if (!b_q.a.op.xfer_error) begin
-            change = 1'b1;
-            tail_new = b_q.a.tail_next;
-            pending_new = b_q.a.pending_down;
-            queue_move = LEVEL_UP;
-            c_done.wake = wake_bit(WAIT_DEQ);
-            c_issue = 1'b1;
-            c_write = 1'b1;
-            c_addr = b_q.slot_addr;
-            c_wdata = slot_word(b_q.a.buffer, cmd.length);
-            c_ctx.kind = CTX_WRITE;
-            c_ctx.addr = b_q.a.buffer;
-          end else if (b_q.a.top_full) begin
-            c_done.complete = 1'b1;
-            c_done.status = ST_BAD_DESC;
-            c_err_valid = 1'b1;
-          end else begin
-            // Payload failed: nothing is published and the buffer goes back to the pool
-            change = 1'b1;
-            top_new = b_q.a.top_up;
-            pending_new = b_q.a.pending_down;
-            pool_move = LEVEL_UP;
-            c_done.wake = wake_bit(WAIT_POOL_POP) | wake_bit(WAIT_ENQ);
-            c_issue = 1'b1;
-            c_write = 1'b1;
-            c_addr = b_q.pool_addr;
-            c_wdata = 64'(b_q.a.buffer);
-            c_ctx.kind = CTX_WRITE;
-            c_ctx.status = ST_MEM_ERROR;
-            c_ctx.addr = b_q.a.buffer;
-          end
-        end
-
-        QM_DEQ: begin
-          if (!b_q.a.second) begin
-            if (b_q.occupancy_zero) begin
-              c_done.park = 1'b1;
-              c_done.wait_list = WAIT_DEQ;
-              c_done.status = ST_EMPTY;
-            end else begin
-              change = 1'b1;
-              head_new = b_q.a.head_next;
-              queue_move = LEVEL_DOWN;
-              c_done.wake = wake_bit(WAIT_ENQ);
-              c_issue = 1'b1;
-              c_addr = b_q.slot_addr;
-              c_ctx.kind = CTX_DEQ_SLOT;
-              c_ctx.addr = cmd.operand0[GlobalAddrWidth-1:0];
-              c_ctx.length = cmd.length;
-            end
-          end else if (b_q.a.top_full) begin
-            // A pool that is full cannot take its buffer back, so the descriptor is inconsistent
-            c_done.complete = 1'b1;
-            c_done.status = ST_BAD_DESC;
-            c_err_valid = 1'b1;
-          end else begin
-            change = 1'b1;
-            top_new = b_q.a.top_up;
-            pool_move = LEVEL_UP;
-            c_done.wake = wake_bit(WAIT_POOL_POP) | wake_bit(WAIT_ENQ);
-            c_issue = 1'b1;
-            c_write = 1'b1;
-            c_addr = b_q.pool_addr;
-            c_wdata = 64'(b_q.a.buffer);
-            c_ctx.kind = CTX_WRITE;
-            c_ctx.status = b_q.a.op.xfer_error ? ST_MEM_ERROR : ST_OK;
-            c_ctx.addr = b_q.a.buffer;
-            c_ctx.length = b_q.a.op.xfer_bytes;
-          end
-        end
-
-        QM_ENQ_PTR: begin
-          if (full) begin
-            c_done.park = 1'b1;
-            c_done.wait_list = WAIT_ENQ;
-            c_done.status = ST_FULL;
-          end else begin
-            change = 1'b1;
-            tail_new = b_q.a.tail_next;
-            queue_move = LEVEL_UP;
-            c_done.wake = wake_bit(WAIT_DEQ);
-            c_issue = 1'b1;
-            c_write = 1'b1;
-            c_addr = b_q.slot_addr;
-            c_wdata = cmd.operand0;
-            c_ctx.kind = CTX_WRITE;
-          end
-        end
-
-        QM_DEQ_PTR: begin
-          if (b_q.occupancy_zero) begin
-            c_done.park = 1'b1;
-            c_done.wait_list = WAIT_DEQ;
-            c_done.status = ST_EMPTY;
-          end else begin
-            change = 1'b1;
-            head_new = b_q.a.head_next;
-            queue_move = LEVEL_DOWN;
-            c_done.wake = wake_bit(WAIT_ENQ);
-            c_issue = 1'b1;
-            c_addr = b_q.slot_addr;
-            c_ctx.kind = CTX_READ_RESULT;
-          end
-        end
-
-        QM_POOL_POP: begin
-          if (b_q.a.top_zero) begin
-            c_done.park = 1'b1;
-            c_done.wait_list = WAIT_POOL_POP;
-            c_done.status = ST_EMPTY;
-          end else begin
-            change = 1'b1;
-            top_new = b_q.a.top_down;
-            pool_move = LEVEL_DOWN;
-            c_done.wake = wake_bit(WAIT_POOL_PUSH);
-            c_issue = 1'b1;
-            c_addr = b_q.pool_addr;
-            c_ctx.kind = CTX_READ_RESULT;
-          end
-        end
-
-        QM_POOL_PUSH: begin
-          if (b_q.a.top_full) begin
-            c_done.park = 1'b1;
-            c_done.wait_list = WAIT_POOL_PUSH;
-            c_done.status = ST_FULL;
-          end else begin
-            change = 1'b1;
-            top_new = b_q.a.top_up;
-            pool_move = LEVEL_UP;
-            c_done.wake = wake_bit(WAIT_POOL_POP) | wake_bit(WAIT_ENQ);
-            c_issue = 1'b1;
-            c_write = 1'b1;
-            c_addr = b_q.pool_addr;
-            c_wdata = cmd.operand0;
-            c_ctx.kind = CTX_WRITE;
-          end
-        end
-
-        QM_RECV: begin
-          if (!b_q.a.second) begin
-            // Engine commands never park
-            if (b_q.a.top_zero) begin
-              c_done.complete = 1'b1;
-              c_done.status   = ST_EMPTY;
-            end else begin
-              change = 1'b1;
-              top_new = b_q.a.top_down;
-              pool_move = LEVEL_DOWN;
-              c_done.wake = wake_bit(WAIT_POOL_PUSH);
-              c_issue = 1'b1;
-              c_addr = b_q.pool_addr;
-              c_ctx.kind = CTX_RECV_BUFFER;
-              c_ctx.addr = cmd.operand0[GlobalAddrWidth-1:0];
-              c_ctx.length = pool.buffer_bytes;
-            end
-          end else if (!b_q.a.op.xfer_error) begin
-            c_done.complete = 1'b1;
-            c_done.status   = ST_OK;
-            c_done.result0  = 64'(b_q.a.buffer);
-            c_done.result1  = 64'(b_q.a.op.xfer_bytes);
-          end else if (b_q.a.top_full) begin
-            c_done.complete = 1'b1;
-            c_done.status = ST_BAD_DESC;
-            c_err_valid = 1'b1;
-          end else begin
-            change = 1'b1;
-            top_new = b_q.a.top_up;
-            pool_move = LEVEL_UP;
-            c_done.wake = wake_bit(WAIT_POOL_POP) | wake_bit(WAIT_ENQ);
-            c_issue = 1'b1;
-            c_write = 1'b1;
-            c_addr = b_q.pool_addr;
-            c_wdata = 64'(b_q.a.buffer);
-            c_ctx.kind = CTX_WRITE;
-            c_ctx.status = ST_MEM_ERROR;
-            c_ctx.addr = b_q.a.buffer;
-          end
-        end
-
-        default: begin
-          c_done.complete = 1'b1;
-          c_done.status   = ST_BAD_OP;
-        end
-      endcase
-    end
-
-    // Watermarks fire once per crossing and re-arm inside the band
-    armed = pool.armed;
-    unique case (pool_move)
-      LEVEL_DOWN: begin
-        if (b_q.low_hit_pop) begin
-          c_wm = armed[ArmPoolLow];
-          armed[ArmPoolLow] = 1'b0;
-        end else begin
-          armed[ArmPoolLow] = 1'b1;
-        end
-        if (b_q.high_ok_pop) begin
-          armed[ArmPoolHigh] = 1'b1;
-        end
-      end
-      LEVEL_UP: begin
-        if (b_q.high_hit_push) begin
-          c_wm = armed[ArmPoolHigh];
-          armed[ArmPoolHigh] = 1'b0;
-        end else begin
-          armed[ArmPoolHigh] = 1'b1;
-        end
-        if (b_q.low_ok_push) begin
-          armed[ArmPoolLow] = 1'b1;
-        end
-      end
-      default: ;
-    endcase
-    unique case (queue_move)
-      LEVEL_UP: begin
-        if (b_q.queue_hit_publish) begin
-          c_wm = armed[ArmQueueHigh];
-          armed[ArmQueueHigh] = 1'b0;
-        end else begin
-          armed[ArmQueueHigh] = 1'b1;
-        end
-      end
-      LEVEL_DOWN: begin
-        if (b_q.queue_ok_consume) begin
-          armed[ArmQueueHigh] = 1'b1;
-        end
-      end
-      default: ;
-    endcase
-
-    // New line in the layout of its descriptor
-    ring.tail = tail_new;
-    ring.head = head_new;
-    ring.pending = pending_new;
-    ring.pool_top = top_new;
-    ring.armed = armed;
-    pool_line.top = top_new;
-    pool_line.armed = armed;
-
-    if (change) begin
-      c_done.line_write = 1'b1;
-      c_done.release_token = 1'b1;
-      c_done.line = b_q.a.pool_desc ? aln_line_t'(pool_line) : aln_line_t'(ring);
-    end
-
-    c_ctx.lane = c_addr[LaneLsb+:LaneWidth];
-    c_ctx.line = c_done.line;
-  end
+  aln_queue_decide u_decide (
+      .stage_i    (b_q),
+      .done_o     (c_done),
+      .issue_o    (c_issue),
+      .write_o    (c_write),
+      .addr_o     (c_addr),
+      .wdata_o    (c_wdata),
+      .ctx_o      (c_ctx),
+      .wm_o       (c_wm),
+      .err_valid_o(c_err_valid),
+      .err_o      (c_err)
+  );
 
   // The decision stage waits while a response or the invalidate slot holds the done port
   assign c_fire = b_valid_q && !rsp_busy && !(c_issue && issue_full);
@@ -627,7 +290,7 @@ module aln_queue_mgr
 
   // A write's data beat follows its request before the next request goes out
   assign mem_req_valid_o = !issue_empty && !wdata_owed_q;
-  assign mem_req_o = '{
+  assign mem_req_o = issue_empty ? '0 : '{
           write: issue_head.write,
           addr: issue_head.addr,
           bytes: MemLenWidth'(8),
@@ -656,6 +319,7 @@ module aln_queue_mgr
   aln_queue_rsp u_rsp (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .window_i       (cfg_i.window),
       .ctx_we_i       (c_fire && c_issue),
       .ctx_entry_i    (b_q.a.op.entry),
       .ctx_i          (c_ctx),
@@ -685,18 +349,23 @@ module aln_queue_mgr
       done_valid_q <= 1'b0;
       err_valid_q  <= 1'b0;
       wm_valid_q   <= 1'b0;
+      done_q       <= '0;
+      err_q        <= '0;
+      wm_core_q    <= '0;
+      wm_handle_q  <= '0;
     end else begin
       done_valid_q <= rsp_done_valid || c_fire;
       err_valid_q  <= rsp_done_valid ? rsp_err_valid : c_fire && c_err_valid;
       wm_valid_q   <= c_fire && c_wm;
+      if (rsp_done_valid || c_fire) begin
+        done_q <= rsp_done_valid ? rsp_done : c_done;
+        err_q  <= rsp_done_valid ? rsp_err : c_err;
+      end
+      if (c_fire) begin
+        wm_core_q   <= pool_view(b_q.a.line).event_core;
+        wm_handle_q <= b_q.a.op.cmd.handle;
+      end
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    done_q <= rsp_done_valid ? rsp_done : c_done;
-    err_q <= rsp_done_valid ? rsp_err : c_err;
-    wm_core_q <= pool_view(b_q.a.line).event_core;
-    wm_handle_q <= b_q.a.op.cmd.handle;
   end
 
   assign done_valid_o = done_valid_q;

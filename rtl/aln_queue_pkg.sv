@@ -1,4 +1,4 @@
-// Types shared by the queue manager and its response stage
+// Types and checks shared by the queue manager, its stages and the atomic sequencer
 package aln_queue_pkg;
   import aln_pkg::*;
 
@@ -120,6 +120,77 @@ package aln_queue_pkg;
       OP_GRAPH_RECV: return QM_RECV;
       default:       return QM_BAD;
     endcase
+  endfunction
+
+  typedef logic [WindowsPerDomain-1:0] qm_hits_t;
+
+  // Inclusive last byte of a range, with a carry bit that fails every window on wrap
+  typedef logic [GlobalAddrWidth:0] qm_last_t;
+
+  // Pipeline records of the decision path
+  typedef struct packed {
+    aln_op_t     op;
+    logic        line_valid;
+    logic        faulted;
+    aln_line_t   line;
+    qm_class_e   op_class;
+    logic        second;
+    logic        ring_desc;
+    logic        pool_desc;
+    logic [31:0] occupancy;
+    logic [31:0] tail_next;
+    logic [31:0] head_next;
+    logic [31:0] pending_up;
+    logic [31:0] pending_down;
+    logic [31:0] top_down;
+    logic [31:0] top_up;
+    logic [32:0] capacity;
+    logic [31:0] ring_index;
+    logic        top_zero;
+    logic        top_full;
+    logic        home_ok;
+    logic        length_ok;
+    logic        checked;
+    qm_last_t    ring_last;
+    qm_last_t    pool_last;
+    qm_last_t    operand_last;
+    aln_gaddr_t  buffer;
+  } qm_stage_a_t;
+
+  typedef struct packed {
+    qm_stage_a_t a;
+    logic [32:0] used;
+    aln_maddr_t  slot_addr;
+    aln_maddr_t  pool_addr;
+    logic        occupancy_zero;
+    logic        low_hit_pop;
+    logic        high_ok_pop;
+    logic        high_hit_push;
+    logic        low_ok_push;
+    logic        queue_hit_publish;
+    logic        queue_ok_consume;
+    qm_hits_t    ring_hits;
+    qm_hits_t    pool_hits;
+    qm_hits_t    operand_hits;
+  } qm_stage_b_t;
+
+  // Windows of the domain that hold first..last with every needed right. The range is compared
+  // here and the hits are ORed a stage later, to keep 48-bit compares apart from the decision.
+  function automatic qm_hits_t window_hits(aln_window_t [WindowsPerDomain-1:0] windows,
+                                           aln_gaddr_t first, qm_last_t last, aln_rights_t needed);
+    qm_hits_t hits;
+    for (int w = 0; w < WindowsPerDomain; w++) begin
+      hits[w] = (windows[w].rights & needed) == needed && windows[w].base <= first
+          && !last[GlobalAddrWidth] && last[GlobalAddrWidth-1:0] <= windows[w].limit;
+    end
+    return hits;
+  endfunction
+
+  // Last byte of a buffer of the given length, taking a length of 0 as one byte
+  function automatic qm_last_t buffer_last(aln_gaddr_t first, logic [LengthWidth-1:0] length);
+    logic [LengthWidth-1:0] bytes;
+    bytes = (length == '0) ? LengthWidth'(1) : length;
+    return {1'b0, first} + qm_last_t'(bytes) - qm_last_t'(1);
   endfunction
 
   function automatic logic [4:0] wake_bit(aln_wait_e list);

@@ -2,14 +2,17 @@
 //
 // Each memory response is matched to its entry's record, kept in a RAM since the access was
 // queued, and becomes a completion, a payload move with a wait for the second phase, or for a
-// graph receive an L2 invalidate of the buffer followed by the move. One invalidate is in flight
-// at a time because the maintenance unit answers with an untagged pulse.
+// graph receive an L2 invalidate of the buffer followed by the move. A buffer pointer read from
+// memory is first checked against the domain's windows over three stages (range end, compares,
+// decision). One invalidate is in flight at a time because the maintenance unit answers with an
+// untagged pulse.
 module aln_queue_rsp
   import aln_pkg::*;
   import aln_queue_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input aln_window_t [Domains-1:0][WindowsPerDomain-1:0] window_i,
 
     input  logic        ctx_we_i,
     input  aln_ot_idx_t ctx_entry_i,
@@ -46,24 +49,51 @@ module aln_queue_rsp
     MAINT_MOVE = 2'd3
   } maint_state_e;
 
+  // Response stage records after the memory response
+  typedef struct packed {
+    logic        error;
+    logic        write;
+    aln_ot_idx_t entry;
+    logic [63:0] word;
+    qm_ctx_t     ctx;
+    logic        check;
+    aln_rights_t needed;
+    qm_last_t    last;
+  } rsp_stage_t;
+
   logic           [  OtEntries-1:0] outstanding_q;
   logic                             rsp_accept;
   logic                             ram_re;
   aln_ot_idx_t                      ram_raddr;
-  qm_ctx_t                          ctx;
+  qm_ctx_t                          r_ctx;
 
-  logic                             r_valid_q;
   // Only the entry bits of the tag and the one beat of an 8-byte read are used
   /* verilator lint_off UNUSEDSIGNAL */
+  logic                             r_valid_q;
   aln_mem_rsp_t                     r_rsp_q;
+  rsp_stage_t                       r_stage;
+  logic                             v_valid_q;
+  rsp_stage_t                       v_q;
+  logic                             s_valid_q;
+  rsp_stage_t                       s_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  aln_ot_idx_t                      r_entry;
-  logic           [           63:0] word;
+  logic                             v_ready;
+  logic                             s_ready;
+  qm_hits_t                         s_hits_q;
+  // The lane of the record was used when the word was picked
+  /* verilator lint_off UNUSEDSIGNAL */
+  qm_ctx_t                          s_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  aln_ot_idx_t                      s_entry;
+  logic           [           63:0] s_word;
+  logic                             s_denied;
+  logic                             s_failed;
   logic                             need_move;
   logic                             need_maint;
-  logic                             r_go;
-  aln_move_t                        r_move;
-  logic           [LengthWidth-1:0] element_bytes;
+  logic                             s_go;
+  aln_move_t                        s_move;
+  logic           [LengthWidth-1:0] s_element_bytes;
 
   maint_state_e                     maint_state_q;
   aln_maint_req_t                   maint_q;
@@ -75,8 +105,8 @@ module aln_queue_rsp
 
   // Entry records
   assign rsp_accept = mem_rsp_valid_i && mem_rsp_ready_o;
-  assign ram_re = rsp_accept || (r_valid_q && !r_go);
-  assign ram_raddr = rsp_accept ? aln_ot_idx_t'(mem_rsp_i.tag) : r_entry;
+  assign ram_re = rsp_accept || (r_valid_q && !v_ready);
+  assign ram_raddr = rsp_accept ? aln_ot_idx_t'(mem_rsp_i.tag) : r_stage.entry;
 
   aln_ram_1r1w #(
       .Width($bits(qm_ctx_t)),
@@ -88,7 +118,7 @@ module aln_queue_rsp
       .wdata_i(ctx_i),
       .re_i   (ram_re),
       .raddr_i(ram_raddr),
-      .rdata_o(ctx)
+      .rdata_o(r_ctx)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -104,14 +134,26 @@ module aln_queue_rsp
     end
   end
 
-  // Response register
-  assign mem_rsp_ready_o = !r_valid_q || r_go;
+  // Stage valids
+  assign s_ready = !s_valid_q || s_go;
+  assign v_ready = !v_valid_q || s_ready;
+  assign mem_rsp_ready_o = !r_valid_q || v_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_valid_q <= 1'b0;
-    end else if (mem_rsp_ready_o) begin
-      r_valid_q <= mem_rsp_valid_i;
+      v_valid_q <= 1'b0;
+      s_valid_q <= 1'b0;
+    end else begin
+      if (mem_rsp_ready_o) begin
+        r_valid_q <= mem_rsp_valid_i;
+      end
+      if (v_ready) begin
+        v_valid_q <= r_valid_q;
+      end
+      if (s_ready) begin
+        s_valid_q <= v_valid_q;
+      end
     end
   end
 
@@ -119,37 +161,89 @@ module aln_queue_rsp
     if (rsp_accept) begin
       r_rsp_q <= mem_rsp_i;
     end
+    if (v_ready) begin
+      v_q <= r_stage;
+    end
+    if (s_ready) begin
+      s_q <= v_q;
+      s_hits_q <= window_hits(
+          window_i[v_q.ctx.domain], v_q.word[GlobalAddrWidth-1:0], v_q.last, v_q.needed
+      );
+    end
   end
 
-  assign r_entry = aln_ot_idx_t'(r_rsp_q.tag);
-  assign word = r_rsp_q.data[ctx.lane*64+:64];
-  assign element_bytes = word[SlotLengthLsb+:LengthWidth];
+  // Range end of a pointer read from memory. Pool pops, payload enqueue buffers and dequeued
+  // elements are checked, and engine commands are not.
+  always_comb begin
+    logic [63:0] word;
+    logic [LengthWidth-1:0] bytes;
+    word = r_rsp_q.data[r_ctx.lane*64+:64];
+    unique case (r_ctx.kind)
+      CTX_DEQ_SLOT: bytes = word[SlotLengthLsb+:LengthWidth];
+      default:      bytes = r_ctx.length;
+    endcase
+    r_stage = '{
+        error: r_rsp_q.error,
+        write: r_rsp_q.write,
+        entry: aln_ot_idx_t'(r_rsp_q.tag),
+        word: word,
+        ctx: r_ctx,
+        check:
+        r_ctx.src.core
+        !=
+        CoreIdxWidth
+        '(
+        EngineSlot
+        ) && (
+        r_ctx.kind
+        inside {
+        CTX_ENQ_BUFFER
+        ,
+        CTX_DEQ_SLOT
+        } || (
+        r_ctx.kind == CTX_READ_RESULT && r_ctx.opcode == OP_POOL_POP
+        )
+        ),
+        needed: rights_needed(r_ctx.opcode),
+        last: buffer_last(word[GlobalAddrWidth-1:0], bytes)
+    };
+  end
 
-  assign need_move = !r_rsp_q.error && (ctx.kind == CTX_ENQ_BUFFER || ctx.kind == CTX_DEQ_SLOT);
-  assign need_maint = !r_rsp_q.error && ctx.kind == CTX_RECV_BUFFER;
-  assign r_go = r_valid_q && maint_state_q != MAINT_MOVE && !(need_move && move_valid_q)
+  // Decision stage
+  assign s_entry = s_q.entry;
+  assign s_ctx = s_q.ctx;
+  assign s_word = s_q.word;
+  assign s_element_bytes = s_word[SlotLengthLsb+:LengthWidth];
+  // Slot words of payload rings carry the element length above the pointer
+  assign s_denied = s_q.check && !s_q.error && (s_hits_q == '0
+      || (s_ctx.kind != CTX_DEQ_SLOT && s_word[63:GlobalAddrWidth] != '0));
+  assign s_failed = s_q.error || s_denied;
+
+  assign need_move = !s_failed && (s_ctx.kind == CTX_ENQ_BUFFER || s_ctx.kind == CTX_DEQ_SLOT);
+  assign need_maint = !s_failed && s_ctx.kind == CTX_RECV_BUFFER;
+  assign s_go = s_valid_q && maint_state_q != MAINT_MOVE && !(need_move && move_valid_q)
       && !(need_maint && maint_state_q != MAINT_IDLE);
-  assign busy_o = r_valid_q || maint_state_q == MAINT_MOVE;
+  assign busy_o = s_valid_q || maint_state_q == MAINT_MOVE;
 
   // Move for a payload enqueue or dequeue
   always_comb begin
-    r_move = '0;
-    r_move.entry = r_entry;
-    r_move.domain = ctx.domain;
-    r_move.initiator = ctx.src;
-    r_move.slot = ctx.slot;
-    if (ctx.kind == CTX_DEQ_SLOT) begin
-      r_move.kind = MOVE_PUSH;
-      r_move.src_addr = word[GlobalAddrWidth-1:0];
-      r_move.dst_addr = ctx.addr;
-      r_move.length = (element_bytes < ctx.length) ? element_bytes : ctx.length;
-      r_move.xfer_kind = XFER_DEQ;
+    s_move = '0;
+    s_move.entry = s_entry;
+    s_move.domain = s_ctx.domain;
+    s_move.initiator = s_ctx.src;
+    s_move.slot = s_ctx.slot;
+    if (s_ctx.kind == CTX_DEQ_SLOT) begin
+      s_move.kind = MOVE_PUSH;
+      s_move.src_addr = s_word[GlobalAddrWidth-1:0];
+      s_move.dst_addr = s_ctx.addr;
+      s_move.length = (s_element_bytes < s_ctx.length) ? s_element_bytes : s_ctx.length;
+      s_move.xfer_kind = XFER_DEQ;
     end else begin
-      r_move.kind = MOVE_RECV;
-      r_move.src_addr = ctx.addr;
-      r_move.dst_addr = word[GlobalAddrWidth-1:0];
-      r_move.length = ctx.length;
-      r_move.xfer_kind = (ctx.kind == CTX_RECV_BUFFER) ? XFER_GRAPH : XFER_ENQ;
+      s_move.kind = MOVE_RECV;
+      s_move.src_addr = s_ctx.addr;
+      s_move.dst_addr = s_word[GlobalAddrWidth-1:0];
+      s_move.length = s_ctx.length;
+      s_move.xfer_kind = (s_ctx.kind == CTX_RECV_BUFFER) ? XFER_GRAPH : XFER_ENQ;
     end
   end
 
@@ -157,33 +251,37 @@ module aln_queue_rsp
   always_comb begin
     done_o = '0;
     err_valid_o = 1'b0;
-    err_o = '{code: ERR_MEM_READ, src: ctx.src, opcode: ctx.opcode, addr: ctx.handle};
+    err_o = '{code: ERR_MEM_READ, src: s_ctx.src, opcode: s_ctx.opcode, addr: s_ctx.handle};
     if (maint_move_fire) begin
       done_o.entry = maint_move_q.entry;
       done_o.await_second = 1'b1;
     end else begin
-      done_o.entry = r_entry;
-      if (r_rsp_q.error) begin
+      done_o.entry = s_entry;
+      if (s_failed) begin
         // The line already moved on, so the handle is left faulted
         done_o.complete = 1'b1;
         done_o.status = ST_MEM_ERROR;
         done_o.line_write = 1'b1;
         done_o.faulted = 1'b1;
-        done_o.line = ctx.line;
+        done_o.line = s_ctx.line;
         err_valid_o = 1'b1;
-        err_o.code = r_rsp_q.write ? ERR_MEM_WRITE : ERR_MEM_READ;
+        if (s_denied) begin
+          err_o.code = ERR_DENIED;
+        end else if (s_q.write) begin
+          err_o.code = ERR_MEM_WRITE;
+        end
       end else begin
-        unique case (ctx.kind)
+        unique case (s_ctx.kind)
           CTX_WRITE: begin
             done_o.complete = 1'b1;
-            done_o.status   = ctx.status;
-            done_o.result0  = 64'(ctx.addr);
-            done_o.result1  = 64'(ctx.length);
+            done_o.status   = s_ctx.status;
+            done_o.result0  = 64'(s_ctx.addr);
+            done_o.result1  = 64'(s_ctx.length);
           end
           CTX_READ_RESULT: begin
             done_o.complete = 1'b1;
             done_o.status   = ST_OK;
-            done_o.result0  = word;
+            done_o.result0  = s_word;
           end
           default: begin
             done_o.await_second = 1'b1;
@@ -193,13 +291,13 @@ module aln_queue_rsp
     end
   end
 
-  assign done_valid_o = maint_move_fire || (r_go && !need_maint);
+  assign done_valid_o = maint_move_fire || (s_go && !need_maint);
 
   // Buffer kept for the second phase
-  assign buffer_we_o = r_go && !r_rsp_q.error && ctx.kind inside {CTX_ENQ_BUFFER, CTX_DEQ_SLOT,
+  assign buffer_we_o = s_go && !s_failed && s_ctx.kind inside {CTX_ENQ_BUFFER, CTX_DEQ_SLOT,
       CTX_RECV_BUFFER};
-  assign buffer_entry_o = r_entry;
-  assign buffer_o = word[GlobalAddrWidth-1:0];
+  assign buffer_entry_o = s_entry;
+  assign buffer_o = s_word[GlobalAddrWidth-1:0];
 
   // Invalidate slot
   assign maint_move_fire = maint_state_q == MAINT_MOVE && !move_valid_q;
@@ -212,7 +310,7 @@ module aln_queue_rsp
     end else begin
       unique case (maint_state_q)
         MAINT_IDLE: begin
-          if (r_go && need_maint) begin
+          if (s_go && need_maint) begin
             maint_state_q <= MAINT_REQ;
           end
         end
@@ -236,15 +334,18 @@ module aln_queue_rsp
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (r_go && need_maint) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_q      <= '0;
+      maint_move_q <= '0;
+    end else if (s_go && need_maint) begin
       maint_q <= '{
           op: L2_INVALIDATE,
-          addr: word[MemAddrWidth-1:0],
-          bytes: 32'(ctx.length),
-          entry: r_entry
+          addr: s_word[MemAddrWidth-1:0],
+          bytes: 32'(s_ctx.length),
+          entry: s_entry
       };
-      maint_move_q <= r_move;
+      maint_move_q <= s_move;
     end
   end
 
@@ -252,18 +353,20 @@ module aln_queue_rsp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       move_valid_q <= 1'b0;
-    end else if (maint_move_fire || (r_go && need_move)) begin
+    end else if (maint_move_fire || (s_go && need_move)) begin
       move_valid_q <= 1'b1;
     end else if (move_ready_i) begin
       move_valid_q <= 1'b0;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (maint_move_fire) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_q <= '0;
+    end else if (maint_move_fire) begin
       move_q <= maint_move_q;
-    end else if (r_go && need_move) begin
-      move_q <= r_move;
+    end else if (s_go && need_move) begin
+      move_q <= s_move;
     end
   end
 
@@ -274,7 +377,7 @@ module aln_queue_rsp
   `ALN_ASSERT(RspForOutstanding_A, rsp_accept |-> outstanding_q[aln_ot_idx_t'(mem_rsp_i.tag)])
   `ALN_ASSERT(OneAccessPerEntry_A, ctx_we_i |-> !outstanding_q[ctx_entry_i])
   `ALN_ASSERT(SingleBeatRsp_A, rsp_accept |-> mem_rsp_i.last)
-  `ALN_ASSERT(MoveLoadWhenFree_A, (maint_move_fire || (r_go && need_move)) |-> !move_valid_q)
+  `ALN_ASSERT(MoveLoadWhenFree_A, (maint_move_fire || (s_go && need_move)) |-> !move_valid_q)
   `ALN_ASSERT_STABLE(MoveStable_A, move_valid_o, move_ready_i, move_o)
   `ALN_ASSERT_STABLE(MaintStable_A, maint_valid_o, maint_ready_i, maint_o)
   `ALN_ASSERT(MaintDoneExpected_A, maint_done_i |-> maint_state_q == MAINT_WAIT)

@@ -54,10 +54,20 @@ module fv_queue_mgr
   logic            err_valid;
   aln_err_t        err;
 
+  // Every domain reaches all memory, so the proof covers the queue and not the window check
+  aln_cfg_t cfg;
+
+  always_comb begin
+    cfg = '0;
+    for (int d = 0; d < Domains; d++) begin
+      cfg.window[d][0] = '{base: '0, limit: '1, rights: '1};
+    end
+  end
+
   aln_queue_mgr dut (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
-    .cfg_i             ('0),
+    .cfg_i             (cfg),
     .exec_valid_i      (exec_valid),
     .exec_i            (exec),
     .exec_ready_o      (exec_ready),
@@ -277,11 +287,13 @@ module fv_queue_mgr
     end
   end
 
-  // Environment: the pool starts with distinct buffers, taken while reset is asserted
+  // Environment: the pool starts with distinct buffers on the home tile (tile 0), taken while
+  // reset is asserted
   logic distinct_buffers;
   always_comb begin
     distinct_buffers = 1'b1;
     for (int i = 0; i < Buffers; i++) begin
+      if (initial_buffers[i][63:MemAddrWidth] != '0) distinct_buffers = 1'b0;
       for (int j = i + 1; j < Buffers; j++) begin
         if (initial_buffers[i] == initial_buffers[j]) distinct_buffers = 1'b0;
       end

@@ -28,6 +28,7 @@ module tb_atomic_seq;
     bit            parkable;
     bit            popped;
     logic [63:0]   popped_node;
+    bit            refused;
   } pending_t;
 
   logic clk_i = 1'b0;
@@ -54,6 +55,7 @@ module tb_atomic_seq;
   aln_atomic_seq dut (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .cfg_i             (cfg),
     .exec_valid_i      (exec_valid),
     .exec_i            (exec),
     .exec_ready_o      (exec_ready),
@@ -106,6 +108,19 @@ module tb_atomic_seq;
   bit wdata_wait = 0;
   aln_mem_req_t wdata_req;
   bit injected[OtEntries];
+
+  // Every domain reaches the whole home tile with every right. In the denied mode domain 1 lacks
+  // the atomic right, so its pushed nodes are refused.
+  aln_cfg_t cfg;
+  int unsigned denied_mode = 0;
+
+  function automatic void setup_windows();
+    cfg = '0;
+    for (int d = 0; d < Domains; d++) begin
+      cfg.window[d][0] = '{base: global_addr(36'h0), limit: global_addr(36'hf_ffff_ffff),
+                           rights: (denied_mode != 0 && d == 1) ? 7'h7e : 7'h7f};
+    end
+  endfunction
 
   function automatic aln_gaddr_t global_addr(logic [35:0] offset);
     return {5'd0, HomeTile, offset};
@@ -179,6 +194,9 @@ module tb_atomic_seq;
       OP_STACK_PUSH, OP_LIST_ENQ: begin
         if (h == Remote || cmd.operand0[2:0] != 0 || cmd.operand0 == 0) begin
           entries[e].status = ST_BAD_DESC;
+        end else if (denied_mode != 0 && cmd.domain == 1) begin
+          entries[e].status = ST_DENIED;
+          entries[e].refused = 1'b1;
         end else begin
           entries[e].check_result0 = 1'b1;
           entries[e].result0 = cmd.operand0;
@@ -195,6 +213,10 @@ module tb_atomic_seq;
       OP_STACK_POP, OP_LIST_DEQ: begin
         if (ref_chain[h].size() == 0) begin
           entries[e].status = ST_EMPTY;
+        end else if (denied_mode != 0 && cmd.domain == 1 && ref_chain[h].size() > 1) begin
+          // The next pointer is a node the domain may not reach, so nothing changes
+          entries[e].status = ST_MEM_ERROR;
+          entries[e].refused = 1'b1;
         end else begin
           node = ref_chain[h].pop_front();
           entries[e].popped = 1'b1;
@@ -216,6 +238,7 @@ module tb_atomic_seq;
     cmd.handle = handle_addr[h];
     cmd.src = '{tile: 7'($urandom_range(0, 3)), core: 4'($urandom_range(0, 7))};
     cmd.slot = 4'($urandom_range(0, 8));
+    cmd.domain = 4'($urandom_range(0, Domains - 1));
     cmd.operand0 = {$urandom, $urandom};
     cmd.operand1 = {$urandom, $urandom};
     cmd.operand2 = {$urandom, $urandom};
@@ -340,6 +363,7 @@ module tb_atomic_seq;
       errors++;
     end
     if (done.status == ST_OK && entries[e].popped) owned_nodes[h].push_back(done.result0);
+    if (done.status == ST_DENIED && entries[e].refused) owned_nodes[h].push_back(entries[e].cmd.operand0);
     entries[e].valid = 1'b0;
     free_entries.push_back(e);
     ops_done++;
@@ -442,6 +466,8 @@ module tb_atomic_seq;
     mem_rsp_valid = 1'b0;
     mem_rsp = '0;
     rst_ni = 1'b0;
+    void'($value$plusargs("denied=%d", denied_mode));
+    setup_windows();
 
     for (int h = 0; h < Handles; h++) begin
       handle_addr[h] = global_addr(36'h4000 + 36'(h) * 64);
@@ -493,6 +519,11 @@ module tb_atomic_seq;
              ops_done, status_count[ST_OK], status_count[ST_CAS_FAIL], status_count[ST_EMPTY],
              status_count[ST_FULL], status_count[ST_BAD_DESC], status_count[ST_BAD_OP],
              status_count[ST_MEM_ERROR]);
+    $display("DENIED %0d", status_count[ST_DENIED]);
+    if (denied_mode != 0 && status_count[ST_DENIED] == 0) begin
+      $error("no node was denied");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
     $finish;

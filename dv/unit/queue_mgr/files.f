@@ -4,5 +4,6 @@ rtl/common/aln_fifo.sv
 rtl/common/aln_ram_1r1w.sv
 rtl/aln_queue_pkg.sv
 rtl/aln_queue_rsp.sv
+rtl/aln_queue_decide.sv
 rtl/aln_queue_mgr.sv
 dv/unit/queue_mgr/tb_queue_mgr.sv

@@ -40,6 +40,9 @@ module tb_queue_mgr;
     bit            await_seen;
     bit            move_seen;
     bit            xfer_error;
+    bit            expect_fault;
+    aln_wait_e     expect_list;
+    longint        expires_at;
     logic [LengthWidth-1:0] xfer_bytes;
     longint        dispatched_at;
   } pending_t;
@@ -116,6 +119,8 @@ module tb_queue_mgr;
   int unsigned xfer_err_pct = 10;
   int unsigned loop_delay = 1;
   int unsigned hot_only = 0;
+  int unsigned denied_mode = 0;
+  int unsigned wait_mode = 0;
   real hot_target = 8.0;
 
   longint cycle = 0;
@@ -130,6 +135,11 @@ module tb_queue_mgr;
   int token_holder[Handles];
   longint ready_at[Handles];
   int second_queue[Handles][$];
+
+  // Wait lists and woken entries, as the ordering table keeps them
+  int wait_lists[Handles][5][$];
+  int wake_queue[Handles][$];
+  int unsigned woken_ok = 0, woken_total = 0, expired = 0, pointer_faults = 0;
 
   // Reference model
   int unsigned ref_head[Handles], ref_tail[Handles], ref_pending[Handles], ref_top[Handles];
@@ -189,6 +199,45 @@ module tb_queue_mgr;
 
   function automatic aln_gaddr_t global_addr(logic [35:0] offset);
     return {5'd0, HomeTile, offset};
+  endfunction
+
+  // Window rule of the specification, written out independently of the design
+  function automatic bit window_ok(aln_domain_t domain, logic [63:0] first, longint unsigned bytes,
+                                   aln_rights_t needed);
+    longint unsigned last;
+    if (first[63:48] != 0) return 1'b0;
+    if (bytes == 0) bytes = 1;
+    last = longint'(first) + bytes - 1;
+    for (int w = 0; w < WindowsPerDomain; w++) begin
+      aln_window_t win;
+      win = cfg.window[domain][w];
+      if ((win.rights & needed) == needed && longint'(win.base) <= longint'(first)
+          && last <= longint'(win.limit)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic aln_window_t make_window(logic [35:0] first, logic [35:0] last,
+                                              logic [6:0] rights);
+    return '{base: global_addr(first), limit: global_addr(last), rights: rights};
+  endfunction
+
+  // Every domain reaches the whole home tile. The denied modes narrow domain 1 to the arrays
+  // (produce only, or produce and consume) and the buffers (produce only).
+  function automatic void setup_windows();
+    cfg = '0;
+    for (int d = 0; d < Domains; d++) begin
+      cfg.window[d][0] = make_window(36'h0, 36'hf_ffff_ffff, 7'h7f);
+    end
+    if (denied_mode == 1) begin
+      cfg.window[1][0] = make_window(36'h10000, 36'h2ffff, 7'h02);
+      cfg.window[1][1] = make_window(36'h100000, 36'h1fffff, 7'h06);
+    end else if (denied_mode == 2) begin
+      cfg.window[1][0] = make_window(36'h10000, 36'h2ffff, 7'h06);
+      cfg.window[1][1] = make_window(36'h100000, 36'h1fffff, 7'h02);
+    end
   endfunction
 
   function automatic int unsigned ring_capacity(int h);
@@ -303,6 +352,40 @@ module tb_queue_mgr;
     return value;
   endfunction
 
+  // Arrays and operand buffer of a first phase against the windows; engine commands skip it
+  function automatic bit arrays_allowed(int e);
+    int h;
+    aln_rights_t needed;
+    bit ring_in, pool_in;
+    h = entries[e].handle;
+    if (entries[e].phase == PHASE_SECOND || entries[e].cmd.src.core == 4'(EngineSlot)) return 1'b1;
+    needed = rights_needed(entries[e].cmd.opcode);
+    ring_in = window_ok(entries[e].cmd.domain, 64'(ring_base[h]),
+                        longint'(ring_capacity(h)) * 8, needed);
+    pool_in = window_ok(entries[e].cmd.domain, 64'(pool_base[h]), longint'(ref_pool_cap[h]) * 8,
+                        needed);
+    unique case (entries[e].cmd.opcode)
+      OP_ENQ, OP_DEQ: return ring_in && pool_in;
+      OP_ENQ_PTR, OP_DEQ_PTR: return ring_in;
+      OP_POOL_POP: return pool_in;
+      OP_POOL_PUSH:
+      return pool_in && window_ok(entries[e].cmd.domain, entries[e].cmd.operand0,
+                                  longint'(elem_bytes[h]), needed);
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // A buffer read from memory outside the windows consumes its slot and faults the handle
+  function automatic bit pointer_allowed(int e, logic [63:0] pointer, longint unsigned bytes);
+    if (entries[e].cmd.src.core == 4'(EngineSlot)
+        || window_ok(entries[e].cmd.domain, pointer, bytes, rights_needed(entries[e].cmd.opcode))) begin
+      return 1'b1;
+    end
+    entries[e].status = ST_MEM_ERROR;
+    entries[e].expect_fault = 1'b1;
+    return 1'b0;
+  endfunction
+
   // Apply one phase to the reference model and record what the unit must answer
   function automatic void ref_execute(int e);
     int h;
@@ -320,6 +403,7 @@ module tb_queue_mgr;
     entries[e].await_seen = 1'b0;
     entries[e].move_seen = 1'b0;
     entries[e].status = ST_OK;
+    entries[e].expect_fault = 1'b0;
     if (faulted_of[h]) begin
       entries[e].status = ST_MEM_ERROR;
       return;
@@ -328,22 +412,33 @@ module tb_queue_mgr;
       entries[e].status = ST_BAD_OP;
       return;
     end
-    if (kind_of[h] == KIND_BAD) begin
+    if (kind_of[h] == KIND_BAD || (entries[e].cmd.opcode == OP_POOL_PUSH
+        && (entries[e].cmd.operand0[63:48] != 0
+        || entries[e].cmd.operand0[HomeTileLsb+:TileWidth] != HomeTile))) begin
       entries[e].status = ST_BAD_DESC;
+      return;
+    end
+    if (entries[e].cmd.opcode == OP_ENQ && entries[e].phase != PHASE_SECOND
+        && (entries[e].cmd.length < 4 || entries[e].cmd.length > elem_bytes[h])) begin
+      entries[e].status = ST_BAD_DESC;
+      return;
+    end
+    if (!arrays_allowed(e)) begin
+      entries[e].status = ST_DENIED;
       return;
     end
     unique case (entries[e].cmd.opcode)
       OP_ENQ: begin
         if (entries[e].phase != PHASE_SECOND) begin
-          if (entries[e].cmd.length < 4 || entries[e].cmd.length > elem_bytes[h]) begin
-            entries[e].status = ST_BAD_DESC;
-          end else if (used >= cap || ref_top[h] == 0) begin
+          if (used >= cap || ref_top[h] == 0) begin
             entries[e].status = (used >= cap) ? ST_FULL : ST_EMPTY;
+            entries[e].expect_list = (used >= cap) ? WAIT_ENQ : WAIT_POOL_POP;
             entries[e].parkable = 1'b1;
           end else begin
             ref_top[h]--;
             ref_pending[h]++;
             ref_pool_level(h, 1'b1);
+            if (!pointer_allowed(e, ref_pool[h][ref_top[h]], entries[e].cmd.length)) return;
             entries[e].expect_move = 1'b1;
             entries[e].move = '{kind: MOVE_RECV, entry: aln_ot_idx_t'(e),
                                 domain: entries[e].cmd.domain, initiator: entries[e].cmd.src,
@@ -375,12 +470,14 @@ module tb_queue_mgr;
         if (entries[e].phase != PHASE_SECOND) begin
           if (ref_tail[h] == ref_head[h]) begin
             entries[e].status = ST_EMPTY;
+            entries[e].expect_list = WAIT_DEQ;
             entries[e].parkable = 1'b1;
           end else begin
             value = ref_ring[h][ref_head[h] % cap];
             ref_head[h]++;
             ref_queue_level(h, 1'b1);
             length = value[SlotLengthLsb+:LengthWidth];
+            if (!pointer_allowed(e, {16'd0, value[47:0]}, longint'(length))) return;
             if (length > entries[e].cmd.length) length = entries[e].cmd.length;
             entries[e].expect_move = 1'b1;
             entries[e].move = '{kind: MOVE_PUSH, entry: aln_ot_idx_t'(e),
@@ -408,6 +505,7 @@ module tb_queue_mgr;
       OP_ENQ_PTR: begin
         if (used >= cap) begin
           entries[e].status = ST_FULL;
+          entries[e].expect_list = WAIT_ENQ;
           entries[e].parkable = 1'b1;
         end else begin
           ref_ring[h][ref_tail[h] % cap] = entries[e].cmd.operand0;
@@ -418,6 +516,7 @@ module tb_queue_mgr;
       OP_DEQ_PTR: begin
         if (ref_tail[h] == ref_head[h]) begin
           entries[e].status = ST_EMPTY;
+          entries[e].expect_list = WAIT_DEQ;
           entries[e].parkable = 1'b1;
         end else begin
           entries[e].check_result0 = 1'b1;
@@ -429,10 +528,12 @@ module tb_queue_mgr;
       OP_POOL_POP: begin
         if (ref_top[h] == 0) begin
           entries[e].status = ST_EMPTY;
+          entries[e].expect_list = WAIT_POOL_POP;
           entries[e].parkable = 1'b1;
         end else begin
           ref_top[h]--;
           ref_pool_level(h, 1'b1);
+          if (!pointer_allowed(e, ref_pool[h][ref_top[h]], longint'(elem_bytes[h]))) return;
           entries[e].check_result0 = 1'b1;
           entries[e].result0 = ref_pool[h][ref_top[h]];
         end
@@ -440,6 +541,7 @@ module tb_queue_mgr;
       OP_POOL_PUSH: begin
         if (ref_top[h] >= ref_pool_cap[h]) begin
           entries[e].status = ST_FULL;
+          entries[e].expect_list = WAIT_POOL_PUSH;
           entries[e].parkable = 1'b1;
         end else begin
           ref_pool[h][ref_top[h]] = entries[e].cmd.operand0;
@@ -496,8 +598,10 @@ module tb_queue_mgr;
     cmd.src = '{tile: 7'($urandom_range(0, 3)), core: 4'($urandom_range(0, 7))};
     cmd.slot = 4'($urandom_range(0, 8));
     cmd.domain = 4'($urandom_range(0, Domains - 1));
-    cmd.wait_budget = 16'($urandom_range(0, 2));
-    cmd.operand0 = {$urandom, $urandom};
+    cmd.wait_budget = 16'($urandom_range(wait_mode != 0 ? 1 : 0, 2));
+    // Pointer-only pools take any buffer on the home tile, and now and then one elsewhere
+    cmd.operand0 = ($urandom_range(0, 9) == 0) ? {$urandom, $urandom}
+        : 64'(global_addr(36'($urandom_range(0, 32'h3fff_ffff)) << 3));
     pick = $urandom_range(0, 99);
     unique case (kind_of[h])
       KIND_PAYLOAD: begin
@@ -560,6 +664,7 @@ module tb_queue_mgr;
   int pick_handle;
   int pick_entry;
   bit pick_new;
+  bit pick_wake;
 
   task automatic choose_dispatch();
     int start;
@@ -574,6 +679,14 @@ module tb_queue_mgr;
         pick_handle = h;
         pick_entry = second_queue[h][0];
         pick_new = 1'b0;
+        pick_wake = 1'b0;
+        return;
+      end
+      if (wake_queue[h].size() > 0) begin
+        pick_handle = h;
+        pick_entry = wake_queue[h][0];
+        pick_new = 1'b0;
+        pick_wake = 1'b1;
         return;
       end
       if (ops_issued < ops_total && free_entries.size() > 0) begin
@@ -609,6 +722,10 @@ module tb_queue_mgr;
           entries[e].cmd.opcode = OP_POOL_POP;
         end
       end
+    end else if (pick_wake) begin
+      void'(wake_queue[pick_handle].pop_front());
+      entries[e].phase = PHASE_WAKE;
+      woken_total++;
     end else begin
       void'(second_queue[pick_handle].pop_front());
       entries[e].phase = PHASE_SECOND;
@@ -647,6 +764,57 @@ module tb_queue_mgr;
     ops_done++;
   endfunction
 
+  // Each wake bit moves the head of that list to the front of the handle's chain
+  function automatic void apply_wakes(int h);
+    for (int list = 0; list < 5; list++) begin
+      if (done.wake[list] && wait_lists[h][list].size() > 0) begin
+        wake_queue[h].push_back(wait_lists[h][list].pop_front());
+      end
+    end
+  endfunction
+
+  // Whether the model would let the waiter at the head of a list proceed
+  function automatic bit need_met(int h, int list);
+    int unsigned used;
+    used = (ref_tail[h] - ref_head[h]) + ref_pending[h];
+    unique case (aln_wait_e'(list))
+      WAIT_ENQ:       return used < ring_capacity(h);
+      WAIT_DEQ:       return ref_tail[h] != ref_head[h];
+      WAIT_POOL_POP:  return ref_top[h] != 0;
+      WAIT_POOL_PUSH: return ref_top[h] < ref_pool_cap[h];
+      default:        return 1'b0;
+    endcase
+  endfunction
+
+  // The table times waiters out. A head whose need is met while the handle is idle was never
+  // woken, which is a lost wake.
+  task automatic expire_waiters();
+    for (int h = 0; h < Handles; h++) begin
+      for (int list = 0; list < 5; list++) begin
+        if (wait_lists[h][list].size() == 0) continue;
+        if (!poisoned[h] && !faulted_of[h] && token_holder[h] < 0 && wake_queue[h].size() == 0
+            && second_queue[h].size() == 0 && need_met(h, list)) begin
+          $error("handle %0d list %0d: head entry %0d (%s) was never woken", h, list,
+                 wait_lists[h][list][0], entries[wait_lists[h][list][0]].cmd.opcode.name());
+          errors++;
+          finish_entry(wait_lists[h][list].pop_front());
+          continue;
+        end
+        for (int i = 0; i < wait_lists[h][list].size(); i++) begin
+          int e;
+          e = wait_lists[h][list][i];
+          if (cycle >= entries[e].expires_at) begin
+            wait_lists[h][list].delete(i);
+            status_count[ST_TIMEOUT]++;
+            expired++;
+            finish_entry(e);
+            break;
+          end
+        end
+      end
+    end
+  endtask
+
   // Done from the unit
   task automatic handle_done();
     int e, h;
@@ -682,10 +850,26 @@ module tb_queue_mgr;
         $error("entry %0d wait bound %0d", e, done.result1[7:0]);
         errors++;
       end
-      status_count[done.status]++;
-      finish_entry(e);
+      if (!poisoned[h] && done.wait_list != entries[e].expect_list) begin
+        $error("entry %0d %s parked on %s, model %s", e, entries[e].cmd.opcode.name(),
+               done.wait_list.name(), entries[e].expect_list.name());
+        errors++;
+      end
+      apply_wakes(h);
+      // A woken entry goes back to the head of its list, a new one joins the tail if it may wait
+      if (entries[e].phase == PHASE_WAKE) begin
+        wait_lists[h][done.wait_list].push_front(e);
+      end else if (entries[e].cmd.wait_budget != 0
+          && wait_lists[h][done.wait_list].size() < int'(done.result1[7:0])) begin
+        wait_lists[h][done.wait_list].push_back(e);
+        entries[e].expires_at = cycle + 400 * longint'(entries[e].cmd.wait_budget);
+      end else begin
+        status_count[done.status]++;
+        finish_entry(e);
+      end
       return;
     end
+    apply_wakes(h);
     if (done.await_second) begin
       entries[e].await_seen = 1'b1;
       if (!entries[e].expect_move && !poisoned[h]) begin
@@ -695,7 +879,14 @@ module tb_queue_mgr;
     end
     if (done.complete) begin
       status_count[done.status]++;
-      if (injected[e]) begin
+      if (entries[e].expect_fault && !injected[e]) begin
+        pointer_faults++;
+        if (done.status != ST_MEM_ERROR || !done.faulted || !done.line_write) begin
+          $error("entry %0d: pointer outside the windows completed %s faulted %0d", e,
+                 done.status.name(), done.faulted);
+          errors++;
+        end
+      end else if (injected[e]) begin
         if (done.status != ST_MEM_ERROR || !done.faulted || !done.line_write) begin
           $error("entry %0d: failed access completed %s faulted %0d", e, done.status.name(),
                  done.faulted);
@@ -716,6 +907,7 @@ module tb_queue_mgr;
           || entries[e].cmd.opcode == OP_DEQ_PTR) && kind_of[h] != KIND_POINTER) begin
         owned_buffers[h].push_back({16'd0, done.result0[47:0]});
       end
+      if (entries[e].phase == PHASE_WAKE && done.status == ST_OK) woken_ok++;
       if (entries[e].expect_move && entries[e].phase != PHASE_SECOND && !poisoned[h]) begin
         $error("entry %0d completed before its second phase", e);
         errors++;
@@ -760,6 +952,8 @@ module tb_queue_mgr;
       rsp.tag = wdata_req.tag;
       rsp.last = 1'b1;
       rsp.error = $urandom_range(0, 99) < mem_err_pct;
+      // A failed write leaves memory stale at once, so later reads on the handle are unpredicted
+      if (rsp.error) poisoned[entries[int'(wdata_req.tag)].handle] = 1'b1;
       if (!rsp.error) mem_write(wdata_req.addr, mem_wdata.data[lane*64+:64]);
       mem_queue.push_back('{rsp: rsp, due: cycle + $urandom_range(mem_min, mem_max)});
       wdata_wait = 1'b0;
@@ -895,8 +1089,10 @@ module tb_queue_mgr;
     void'($value$plusargs("xfer_err=%d", xfer_err_pct));
     void'($value$plusargs("loop_delay=%d", loop_delay));
     void'($value$plusargs("hot=%d", hot_only));
+    void'($value$plusargs("denied=%d", denied_mode));
+    void'($value$plusargs("wait=%d", wait_mode));
 
-    cfg = '0;
+    setup_windows();
     exec_valid = 1'b0;
     exec = '0;
     move_ready = 1'b0;
@@ -938,6 +1134,7 @@ module tb_queue_mgr;
       if (done_valid) handle_done();
       memory_cycle();
       mover_cycle();
+      expire_waiters();
       if (!exec_valid || exec_ready) drive_dispatch();
       if (cycle > Watchdog) begin
         $fatal(1, "watchdog: %0d of %0d operations done", ops_done, ops_total);
@@ -950,6 +1147,20 @@ module tb_queue_mgr;
     $display("operations %0d, OK %0d, EMPTY %0d, FULL %0d, BAD_DESC %0d, BAD_OP %0d, MEM_ERROR %0d",
              ops_done, status_count[ST_OK], status_count[ST_EMPTY], status_count[ST_FULL],
              status_count[ST_BAD_DESC], status_count[ST_BAD_OP], status_count[ST_MEM_ERROR]);
+    $display("DENIED %0d, buffers outside the windows %0d, woken %0d of which OK %0d, timed out %0d",
+             status_count[ST_DENIED], pointer_faults, woken_total, woken_ok, expired);
+    if (wait_mode != 0 && woken_ok == 0) begin
+      $error("no parked operation was woken and completed");
+      errors++;
+    end
+    if (denied_mode == 1 && status_count[ST_DENIED] == 0) begin
+      $error("no operation was denied");
+      errors++;
+    end
+    if (denied_mode == 2 && pointer_faults == 0) begin
+      $error("no buffer read from memory failed the windows");
+      errors++;
+    end
     if (hot_gaps > 0) begin
       $display("hot handle: %0d dependent ENQ_PTR dispatches, mean gap %.2f cycles, max %0d",
                hot_gaps + 1, real'(hot_gap_sum) / hot_gaps, hot_gap_max);

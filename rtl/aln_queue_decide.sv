@@ -1,0 +1,390 @@
+// Decision stage of the queue manager
+//
+// Takes the sums and window hits of the earlier stages and decides what one operation does: its
+// new line, its done (complete, park, wait for a second phase, wakes) and at most one memory access
+// with the record the response stage needs. It is combinational and sits before the done register.
+module aln_queue_decide
+  import aln_pkg::*;
+  import aln_queue_pkg::*;
+(
+    input qm_stage_b_t stage_i,
+
+    output aln_done_t         done_o,
+    output logic              issue_o,
+    output logic              write_o,
+    output aln_maddr_t        addr_o,
+    output logic       [63:0] wdata_o,
+    output qm_ctx_t           ctx_o,
+    output logic              wm_o,
+    output logic              err_valid_o,
+    output aln_err_t          err_o
+);
+
+  always_comb begin
+    aln_ring_desc_t ring;
+    aln_pool_desc_t pool_line;
+    /* verilator lint_off UNUSEDSIGNAL */
+    qm_pool_view_t pool;
+    aln_cmd_t cmd;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic full;
+    logic ring_ok;
+    logic pool_ok;
+    logic operand_ok;
+    logic allowed;
+    logic change;
+    logic [31:0] top_new;
+    logic [31:0] tail_new;
+    logic [31:0] head_new;
+    logic [31:0] pending_new;
+    logic [3:0] armed;
+    qm_level_e pool_move;
+    qm_level_e queue_move;
+
+    ring = aln_ring_desc_t'(stage_i.a.line);
+    pool_line = aln_pool_desc_t'(stage_i.a.line);
+    pool = pool_view(stage_i.a.line);
+    cmd = stage_i.a.op.cmd;
+    full = stage_i.used >= stage_i.a.capacity;
+
+    // Window hits of the arrays and the operand buffer
+    ring_ok = |stage_i.ring_hits;
+    pool_ok = |stage_i.pool_hits;
+    operand_ok = |stage_i.operand_hits;
+    unique case (stage_i.a.op_class)
+      QM_ENQ, QM_DEQ:         allowed = ring_ok && pool_ok;
+      QM_ENQ_PTR, QM_DEQ_PTR: allowed = ring_ok;
+      QM_POOL_POP:            allowed = pool_ok;
+      QM_POOL_PUSH:           allowed = pool_ok && operand_ok;
+      default:                allowed = 1'b1;
+    endcase
+    allowed = allowed || !stage_i.a.checked;
+
+    change = 1'b0;
+    top_new = pool.top;
+    tail_new = ring.tail;
+    head_new = ring.head;
+    pending_new = ring.pending;
+    pool_move = LEVEL_SAME;
+    queue_move = LEVEL_SAME;
+
+    done_o = '0;
+    done_o.entry = stage_i.a.op.entry;
+    done_o.result1 = 64'(pool.wait_bound);
+    issue_o = 1'b0;
+    write_o = 1'b0;
+    addr_o = '0;
+    wdata_o = '0;
+    wm_o = 1'b0;
+    err_valid_o = 1'b0;
+    err_o = '{code: ERR_BAD_DESC, src: cmd.src, opcode: cmd.opcode, addr: cmd.handle};
+
+    ctx_o = '0;
+    ctx_o.status = ST_OK;
+    ctx_o.opcode = cmd.opcode;
+    ctx_o.handle = cmd.handle;
+    ctx_o.src = cmd.src;
+    ctx_o.slot = cmd.slot;
+    ctx_o.domain = cmd.domain;
+
+    if (stage_i.a.faulted) begin
+      done_o.complete = 1'b1;
+      done_o.status   = ST_MEM_ERROR;
+    end else if (stage_i.a.op_class == QM_BAD) begin
+      done_o.complete = 1'b1;
+      done_o.status = ST_BAD_OP;
+      err_valid_o = 1'b1;
+      err_o.code = ERR_BAD_OP;
+    end else if (!stage_i.a.line_valid || !stage_i.a.home_ok
+        || (stage_i.a.op_class == QM_ENQ && !stage_i.a.second && !stage_i.a.length_ok)) begin
+      done_o.complete = 1'b1;
+      done_o.status = ST_BAD_DESC;
+      err_valid_o = 1'b1;
+    end else if (!allowed) begin
+      done_o.complete = 1'b1;
+      done_o.status = ST_DENIED;
+      err_valid_o = 1'b1;
+      err_o.code = ERR_DENIED;
+    end else begin
+      unique case (stage_i.a.op_class)
+        QM_ENQ: begin
+          if (!stage_i.a.second) begin
+            // A ring with room but no buffer waits on the buffer list, so that a later ENQ_PTR
+            // with room is not held behind it on the slot list. A woken enqueue that parks for
+            // the other resource passes its wake on, or the next head of its old list would be
+            // left waiting for a resource that is already there.
+            if (full) begin
+              done_o.park = 1'b1;
+              done_o.wait_list = WAIT_ENQ;
+              done_o.status = ST_FULL;
+              done_o.wake = stage_i.a.top_zero ? '0 : wake_bit(WAIT_POOL_POP);
+            end else if (stage_i.a.top_zero) begin
+              done_o.park = 1'b1;
+              done_o.wait_list = WAIT_POOL_POP;
+              done_o.status = ST_EMPTY;
+              done_o.wake = wake_bit(WAIT_ENQ);
+            end else begin
+              change = 1'b1;
+              top_new = stage_i.a.top_down;
+              pending_new = stage_i.a.pending_up;
+              pool_move = LEVEL_DOWN;
+              done_o.wake = wake_bit(WAIT_POOL_PUSH);
+              issue_o = 1'b1;
+              addr_o = stage_i.pool_addr;
+              ctx_o.kind = CTX_ENQ_BUFFER;
+              ctx_o.addr = cmd.operand0[GlobalAddrWidth-1:0];
+              ctx_o.length = cmd.length;
+            end
+          end else if (!stage_i.a.op.xfer_error) begin
+            change = 1'b1;
+            tail_new = stage_i.a.tail_next;
+            pending_new = stage_i.a.pending_down;
+            queue_move = LEVEL_UP;
+            done_o.wake = wake_bit(WAIT_DEQ);
+            issue_o = 1'b1;
+            write_o = 1'b1;
+            addr_o = stage_i.slot_addr;
+            wdata_o = slot_word(stage_i.a.buffer, cmd.length);
+            ctx_o.kind = CTX_WRITE;
+            ctx_o.addr = stage_i.a.buffer;
+          end else if (stage_i.a.top_full) begin
+            done_o.complete = 1'b1;
+            done_o.status = ST_BAD_DESC;
+            err_valid_o = 1'b1;
+          end else begin
+            // Payload failed: nothing is published and the buffer goes back to the pool. Both the
+            // slot and the buffer lists may now proceed.
+            change = 1'b1;
+            top_new = stage_i.a.top_up;
+            pending_new = stage_i.a.pending_down;
+            pool_move = LEVEL_UP;
+            done_o.wake = wake_bit(WAIT_POOL_POP) | wake_bit(WAIT_ENQ);
+            issue_o = 1'b1;
+            write_o = 1'b1;
+            addr_o = stage_i.pool_addr;
+            wdata_o = 64'(stage_i.a.buffer);
+            ctx_o.kind = CTX_WRITE;
+            ctx_o.status = ST_MEM_ERROR;
+            ctx_o.addr = stage_i.a.buffer;
+          end
+        end
+
+        QM_DEQ: begin
+          if (!stage_i.a.second) begin
+            if (stage_i.occupancy_zero) begin
+              done_o.park = 1'b1;
+              done_o.wait_list = WAIT_DEQ;
+              done_o.status = ST_EMPTY;
+            end else begin
+              change = 1'b1;
+              head_new = stage_i.a.head_next;
+              queue_move = LEVEL_DOWN;
+              done_o.wake = wake_bit(WAIT_ENQ);
+              issue_o = 1'b1;
+              addr_o = stage_i.slot_addr;
+              ctx_o.kind = CTX_DEQ_SLOT;
+              ctx_o.addr = cmd.operand0[GlobalAddrWidth-1:0];
+              ctx_o.length = cmd.length;
+            end
+          end else if (stage_i.a.top_full) begin
+            // A pool that is full cannot take its buffer back, so the descriptor is inconsistent
+            done_o.complete = 1'b1;
+            done_o.status = ST_BAD_DESC;
+            err_valid_o = 1'b1;
+          end else begin
+            change = 1'b1;
+            top_new = stage_i.a.top_up;
+            pool_move = LEVEL_UP;
+            done_o.wake = wake_bit(WAIT_POOL_POP);
+            issue_o = 1'b1;
+            write_o = 1'b1;
+            addr_o = stage_i.pool_addr;
+            wdata_o = 64'(stage_i.a.buffer);
+            ctx_o.kind = CTX_WRITE;
+            ctx_o.status = stage_i.a.op.xfer_error ? ST_MEM_ERROR : ST_OK;
+            ctx_o.addr = stage_i.a.buffer;
+            ctx_o.length = stage_i.a.op.xfer_bytes;
+          end
+        end
+
+        QM_ENQ_PTR: begin
+          if (full) begin
+            done_o.park = 1'b1;
+            done_o.wait_list = WAIT_ENQ;
+            done_o.status = ST_FULL;
+          end else begin
+            change = 1'b1;
+            tail_new = stage_i.a.tail_next;
+            queue_move = LEVEL_UP;
+            done_o.wake = wake_bit(WAIT_DEQ);
+            issue_o = 1'b1;
+            write_o = 1'b1;
+            addr_o = stage_i.slot_addr;
+            wdata_o = cmd.operand0;
+            ctx_o.kind = CTX_WRITE;
+          end
+        end
+
+        QM_DEQ_PTR: begin
+          if (stage_i.occupancy_zero) begin
+            done_o.park = 1'b1;
+            done_o.wait_list = WAIT_DEQ;
+            done_o.status = ST_EMPTY;
+          end else begin
+            change = 1'b1;
+            head_new = stage_i.a.head_next;
+            queue_move = LEVEL_DOWN;
+            done_o.wake = wake_bit(WAIT_ENQ);
+            issue_o = 1'b1;
+            addr_o = stage_i.slot_addr;
+            ctx_o.kind = CTX_READ_RESULT;
+          end
+        end
+
+        QM_POOL_POP: begin
+          if (stage_i.a.top_zero) begin
+            done_o.park = 1'b1;
+            done_o.wait_list = WAIT_POOL_POP;
+            done_o.status = ST_EMPTY;
+          end else begin
+            change = 1'b1;
+            top_new = stage_i.a.top_down;
+            pool_move = LEVEL_DOWN;
+            done_o.wake = wake_bit(WAIT_POOL_PUSH);
+            issue_o = 1'b1;
+            addr_o = stage_i.pool_addr;
+            ctx_o.kind = CTX_READ_RESULT;
+            ctx_o.length = pool.buffer_bytes;
+          end
+        end
+
+        QM_POOL_PUSH: begin
+          if (stage_i.a.top_full) begin
+            done_o.park = 1'b1;
+            done_o.wait_list = WAIT_POOL_PUSH;
+            done_o.status = ST_FULL;
+          end else begin
+            change = 1'b1;
+            top_new = stage_i.a.top_up;
+            pool_move = LEVEL_UP;
+            done_o.wake = wake_bit(WAIT_POOL_POP);
+            issue_o = 1'b1;
+            write_o = 1'b1;
+            addr_o = stage_i.pool_addr;
+            wdata_o = cmd.operand0;
+            ctx_o.kind = CTX_WRITE;
+          end
+        end
+
+        QM_RECV: begin
+          if (!stage_i.a.second) begin
+            // Engine commands never park
+            if (stage_i.a.top_zero) begin
+              done_o.complete = 1'b1;
+              done_o.status   = ST_EMPTY;
+            end else begin
+              change = 1'b1;
+              top_new = stage_i.a.top_down;
+              pool_move = LEVEL_DOWN;
+              done_o.wake = wake_bit(WAIT_POOL_PUSH);
+              issue_o = 1'b1;
+              addr_o = stage_i.pool_addr;
+              ctx_o.kind = CTX_RECV_BUFFER;
+              ctx_o.addr = cmd.operand0[GlobalAddrWidth-1:0];
+              ctx_o.length = pool.buffer_bytes;
+            end
+          end else if (!stage_i.a.op.xfer_error) begin
+            done_o.complete = 1'b1;
+            done_o.status   = ST_OK;
+            done_o.result0  = 64'(stage_i.a.buffer);
+            done_o.result1  = 64'(stage_i.a.op.xfer_bytes);
+          end else if (stage_i.a.top_full) begin
+            done_o.complete = 1'b1;
+            done_o.status = ST_BAD_DESC;
+            err_valid_o = 1'b1;
+          end else begin
+            change = 1'b1;
+            top_new = stage_i.a.top_up;
+            pool_move = LEVEL_UP;
+            done_o.wake = wake_bit(WAIT_POOL_POP);
+            issue_o = 1'b1;
+            write_o = 1'b1;
+            addr_o = stage_i.pool_addr;
+            wdata_o = 64'(stage_i.a.buffer);
+            ctx_o.kind = CTX_WRITE;
+            ctx_o.status = ST_MEM_ERROR;
+            ctx_o.addr = stage_i.a.buffer;
+          end
+        end
+
+        default: begin
+          done_o.complete = 1'b1;
+          done_o.status   = ST_BAD_OP;
+        end
+      endcase
+    end
+
+    // Watermarks fire once per crossing and re-arm inside the band
+    armed = pool.armed;
+    unique case (pool_move)
+      LEVEL_DOWN: begin
+        if (stage_i.low_hit_pop) begin
+          wm_o = armed[ArmPoolLow];
+          armed[ArmPoolLow] = 1'b0;
+        end else begin
+          armed[ArmPoolLow] = 1'b1;
+        end
+        if (stage_i.high_ok_pop) begin
+          armed[ArmPoolHigh] = 1'b1;
+        end
+      end
+      LEVEL_UP: begin
+        if (stage_i.high_hit_push) begin
+          wm_o = armed[ArmPoolHigh];
+          armed[ArmPoolHigh] = 1'b0;
+        end else begin
+          armed[ArmPoolHigh] = 1'b1;
+        end
+        if (stage_i.low_ok_push) begin
+          armed[ArmPoolLow] = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+    unique case (queue_move)
+      LEVEL_UP: begin
+        if (stage_i.queue_hit_publish) begin
+          wm_o = armed[ArmQueueHigh];
+          armed[ArmQueueHigh] = 1'b0;
+        end else begin
+          armed[ArmQueueHigh] = 1'b1;
+        end
+      end
+      LEVEL_DOWN: begin
+        if (stage_i.queue_ok_consume) begin
+          armed[ArmQueueHigh] = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+
+    // New line in the layout of its descriptor
+    ring.tail = tail_new;
+    ring.head = head_new;
+    ring.pending = pending_new;
+    ring.pool_top = top_new;
+    ring.armed = armed;
+    pool_line.top = top_new;
+    pool_line.armed = armed;
+
+    if (change) begin
+      done_o.line_write = 1'b1;
+      done_o.release_token = 1'b1;
+      done_o.line = stage_i.a.pool_desc ? aln_line_t'(pool_line) : aln_line_t'(ring);
+    end
+
+    ctx_o.lane = addr_o[LaneLsb+:LaneWidth];
+    ctx_o.line = done_o.line;
+  end
+
+endmodule
