@@ -106,7 +106,7 @@ module aln_payload_mover
   logic queue_recv, grant_recv_ready;
   logic recv_valid;
 
-  assign queue_recv = (queue_move_i.kind == MOVE_RECV);
+  assign queue_recv = queue_move_valid_i && queue_move_i.kind == MOVE_RECV;
   assign recv_valid = queue_move_valid && queue_recv;
 
   // Stream jobs from the three sources
