@@ -1,0 +1,142 @@
+Top-level test plan
+===================
+
+The top-level testbench (``dv/tb/tb_top.sv``) connects two or more real engines through behavioural
+models of everything around them, drives them from core models and scores every completion and the
+final memory image against one transaction-level reference model. Both the model and the tests are
+written from ``doc/interface.rst`` alone. Where the two disagree with the RTL, the specification
+decides.
+
+Environment
+-----------
+
+==========================  ==========================================================================
+Component                   What it does
+==========================  ==========================================================================
+Core model                  One AXI4 manager per tile, shared by its eight cores. Each core stages
+                            HANDLE and OPERAND0 to 2 and writes LAUNCH. A sync command is completed
+                            by a held 3-beat read of SYNC_STATUS while other IDs keep flowing. Async
+                            completions are taken from the completion queue in memory when the
+                            interrupt rises, and CQ_HEAD is written back.
+Mesh model                  Routes each packet by the destination tile in its head flit, keeps a
+                            16-flit buffer per class and tile, returns one credit per flit, adds a
+                            random hop latency, delivers classes interleaved and stalls at random.
+                            It gives its initial credits only once both ends show ``link_up``.
+Memory model                AXI4 subordinate per tile over a shared backing store. Random latency
+                            or a fixed 100 cycles, responses out of order across IDs, SLVERR on
+                            chosen lines. Write data may arrive before its address and is held
+                            until the address comes.
+L2 model                    Acknowledges line commands in order after a random delay. It holds the
+                            lines that the tests wrote as dirty core data and fails the run when the
+                            engine reads such a line before it was written back.
+Interrupt check             A completion found in memory must raise the core's level within the
+                            coalescing timeout.
+Reference model             Executes every command on a copy of memory (atomics, rings, pools,
+                            payload moves, waiting, faulted handles, rights). Each command keeps
+                            the injected errors that stood at its launch, so scoring after the
+                            test has cleared them still sees them.
+Scoreboard                  Searches for an order of each handle's commands that explains every
+                            status and result seen. One core's commands follow launch order, a
+                            command launched after another completed comes after it, and second
+                            phases follow arrival order. Commands on distinct handles are free.
+                            The memory image is compared after a DESC_FLUSH of every handle.
+==========================  ==========================================================================
+
+Assertions run throughout: handshake stability and known values on every port, no handshake and idle
+outputs in reset, credit overflow and flit counts on the mesh, burst size, length and 4 KB rule on
+memory reads and writes. Every engine input is checked known out of reset, so an X that fires an
+engine assertion can be traced to the engine itself. A cycle watchdog ends a hung run with
+``$fatal``.
+
+With ``+verbose`` every command prints a launch line and a completion line with the cycle,
+tile, core, opcode, handle, status and results. At the end of every test each tile's error log is
+read through the privileged page and printed. The configuration gives every tile a 1 MB graph
+scratch region.
+
+Tests
+-----
+
+Every test runs on a fixed seed in both builds unless noted, prints ``TEST PASSED`` on success and
+reports each mismatch with ``$error``. ``make test TESTS=<name>`` runs one.
+
+=======================  ==============================================================================
+Test                     Stimulus and check
+=======================  ==============================================================================
+top_mesh_model           Mesh model alone with three endpoints: every flit arrives in order per source
+                         and class, credits never overrun.
+top_ref_model            Scoreboard alone on hand-made histories: legal orders are accepted, a
+                         program-order violation and a duplicated dequeue are refused.
+top_remote_sync          Sync ENQ and DEQ with payload between two tiles at 4, 128, 2,048 and 4,096
+                         bytes, unaligned source and destination, then twelve in flight at once.
+top_remote_async         The same with async launches completed through the completion queue.
+top_local_ptr            ENQ_PTR, DEQ_PTR, POOL_POP and POOL_PUSH on the local tile including EMPTY and
+                         FULL, then eight cores at once, then the same ring from the remote tile.
+top_atomics              FETCH_ADD, CAS (swap and CAS_FAIL), SEM_WAIT and SEM_POST (bound, EMPTY, a
+                         parked waiter released by a post), STACK_PUSH and STACK_POP, LIST_ENQ and
+                         LIST_DEQ, and the ABA case on one stack from two tiles.
+top_denied               A domain with one window touches lines cached for domain 0 and gets DENIED,
+                         memory unchanged. An ENQ whose source is outside its read windows is refused
+                         at launch with SLVERR.
+top_random               Every core of every tile issues random sync and async commands on counters,
+                         rings and pools of all tiles with ready at 50% on every port.
+top_slverr               A read error in the middle of a 2,048-byte remote ENQ source (MEM_ERROR, the
+                         element is never published, the buffer returns to the pool), a read error
+                         on a descriptor fill, and a write error on a ring slot that faults the
+                         handle until DESC_INVALIDATE.
+top_reset                Payload traffic is cut by a reset of every tile and the mesh. A status read
+                         is issued in the first cycle after reset, and the remote payload test then
+                         runs again.
+top_graph                GRAPH_COPY of a graph with a cycle, a self-loop and shared children, two of
+                         its lines still dirty in the L2. The copy is checked isomorphic with no
+                         pointer into the source region.
+top_hot_queue            Large only, 16 tiles. 60 producers on 15 tiles send ENQ_PTR to one ring with
+                         100-cycle memory. The rate between first and last completion is printed and
+                         must be at most 8 cycles per enqueue. The ring is then checked for every
+                         value once and FIFO order per producer.
+=======================  ==============================================================================
+
+Cover points
+------------
+
+==================================  =========================================  ===================
+Cover point                         Where                                      Test
+==================================  =========================================  ===================
+Each opcode completes OK            scoreboard, per opcode and status          all
+EMPTY, FULL, CAS_FAIL, DENIED       scoreboard                                 local_ptr, atomics,
+                                                                               denied
+MEM_ERROR on payload, fill, slot    scoreboard                                 slverr
+A parked waiter is woken            scoreboard (wake move taken)               atomics
+Payload at 4, 128, 2,048, 4,096 B   test                                       remote_sync, async
+Unaligned source and destination    test                                       remote_sync, async
+Held sync read with other IDs       core model                                 random
+Interrupt raised                    ``IrqSeen_C``                              remote_async
+Bulk class used                     ``BulkFlit_C``                             remote_sync
+Classes interleaved at a tile       mesh model                                 remote_sync
+Credit stall (no credit, flit)      mesh model                                 random
+Out-of-order memory responses       memory model                               all
+Reset in mid-traffic                test                                       reset
+Resets released in either order     test                                       every test start
+Dirty line written back first       L2 model                                   graph
+==================================  =========================================  ===================
+
+Specification points still open
+-------------------------------
+
+The tests assume the following where the specification is silent, and change when it is settled:
+
+* A watermark event and an async FETCH_ADD both carry opcode 0 in a completion entry. The core model
+  tells them apart by the pending tag only.
+* A DESC_INVALIDATE of a faulted handle is expected to complete MEM_ERROR whether or not its
+  writeback fails again.
+* A write error on an ENQ_PTR slot is expected to consume the slot (tail advances).
+* The DENIED check is taken over the whole 64-byte line of the handle.
+* The bit positions of a standalone pool's word 3 (wait bound, armed bits, event core, watermarks)
+  are taken from ``aln_pool_desc_t``. The armed bits are engine state and are not compared.
+* A watermark event's async tag field is not stated, which is why the core model needs the
+  pending tag above.
+* Whether a graph copy needs the scratch region, and the outcome when SCRATCH_SIZE is 0, are not
+  stated. The tests always program one.
+* The L2 port does not state that ``l2_req_valid_o`` and ``l2_req_o`` hold until
+  ``l2_req_ready_i``, so the L2 model does not check it.
+* With the flush bit set, a graph copy is expected to have written back every dirty source line
+  when it completes OK, and never to read a line that the L2 holds dirty.

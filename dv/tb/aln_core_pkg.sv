@@ -1,0 +1,314 @@
+// Core models: one AXI4 manager per tile shared by its eight cores
+package aln_core_pkg;
+  import aln_pkg::*;
+  import aln_tb_pkg::*;
+
+  typedef struct {
+    logic [63:0] data;
+    logic [1:0] resp;
+    logic last;
+  } aln_rbeat_t;
+
+  localparam int unsigned CqBytesLog2 = 6;
+  localparam longint unsigned CqRegion = 64'h0_f000_0000;
+
+  class aln_core_driver;
+    virtual aln_core_if vif;
+    int tile;
+    semaphore ar_lock;
+    semaphore aw_lock;
+    semaphore core_lock[LocalCores];
+    aln_rbeat_t r_beats[int][$];
+    logic [1:0] b_resps[int][$];
+    bit tag_busy[LocalCores][AsyncTags];
+    aln_cmd_rec async_recs[LocalCores][AsyncTags];
+    aln_cmd_rec sync_rec[LocalCores];
+    int cq_head[LocalCores];
+    int cq_log2 = CqBytesLog2;
+    int coal_timeout = 64;
+    bit irq_seen[LocalCores];
+    bit running;
+
+    function new(virtual aln_core_if core_vif, int tile_index);
+      vif = core_vif;
+      tile = tile_index;
+      ar_lock = new(1);
+      aw_lock = new(1);
+      foreach (core_lock[c]) core_lock[c] = new(1);
+    endfunction
+
+    function aln_gaddr_t cq_base(int core);
+      return gaddr(tile, CqRegion + longint'(core) * 64'h1000);
+    endfunction
+
+    // Manager outputs idle, queues and tag state dropped
+    function void clear();
+      vif.awvalid <= 1'b0;
+      vif.wvalid <= 1'b0;
+      vif.arvalid <= 1'b0;
+      vif.bready <= 1'b0;
+      vif.rready <= 1'b0;
+      r_beats.delete();
+      b_resps.delete();
+      foreach (tag_busy[c, t]) begin
+        tag_busy[c][t] = 1'b0;
+        async_recs[c][t] = null;
+      end
+      foreach (sync_rec[c]) sync_rec[c] = null;
+      foreach (cq_head[c]) cq_head[c] = 0;
+      ar_lock = new(1);
+      aw_lock = new(1);
+      foreach (core_lock[c]) core_lock[c] = new(1);
+    endfunction
+
+    task automatic cycles(int count);
+      repeat (count) @(posedge vif.clk_i);
+    endtask
+
+    // Response collectors with random ready
+    task automatic collect();
+      forever begin
+        @(posedge vif.clk_i);
+        if (vif.rst_ni && vif.rvalid && vif.rready) begin
+          aln_rbeat_t beat;
+          beat.data = vif.rdata;
+          beat.resp = vif.rresp;
+          beat.last = vif.rlast;
+          r_beats[int'(vif.rid)].push_back(beat);
+        end
+        if (vif.rst_ni && vif.bvalid && vif.bready) b_resps[int'(vif.bid)].push_back(vif.bresp);
+        vif.rready <= ($urandom_range(99) < g_ready_percent);
+        vif.bready <= ($urandom_range(99) < g_ready_percent);
+      end
+    endtask
+
+    task automatic read(int id, logic [SubAddrWidth-1:0] addr, int beats, bit privileged,
+                        output logic [63:0] data[$], output logic [1:0] resp);
+      ar_lock.get(1);
+      vif.arid <= SubIdWidth'(id);
+      vif.araddr <= addr;
+      vif.arlen <= 8'(beats - 1);
+      vif.arsize <= 3'd3;
+      vif.arburst <= 2'b01;
+      vif.arprot <= {2'b00, privileged};
+      vif.arvalid <= 1'b1;
+      do @(posedge vif.clk_i); while (!vif.arready);
+      vif.arvalid <= 1'b0;
+      ar_lock.put(1);
+      data.delete();
+      resp = RESP_OKAY;
+      while (data.size() < beats) begin
+        if (r_beats.exists(id) && r_beats[id].size() > 0) begin
+          aln_rbeat_t beat;
+          beat = r_beats[id].pop_front();
+          data.push_back(beat.data);
+          if (beat.resp != RESP_OKAY) resp = beat.resp;
+          if (beat.last != (data.size() == beats)) begin
+            tb_error($sformatf("tile %0d: RLAST wrong on beat %0d of id %0h", tile, data.size(),
+                               id));
+          end
+        end else begin
+          @(posedge vif.clk_i);
+        end
+      end
+    endtask
+
+    task automatic write(int id, logic [SubAddrWidth-1:0] addr, logic [63:0] data,
+                         bit privileged, output logic [1:0] resp);
+      bit aw_done;
+      bit w_done;
+      aw_lock.get(1);
+      vif.awid <= SubIdWidth'(id);
+      vif.awaddr <= addr;
+      vif.awlen <= 8'd0;
+      vif.awsize <= 3'd3;
+      vif.awburst <= 2'b01;
+      vif.awprot <= {2'b00, privileged};
+      vif.awvalid <= 1'b1;
+      vif.wdata <= data;
+      vif.wstrb <= 8'hff;
+      vif.wlast <= 1'b1;
+      vif.wvalid <= 1'b1;
+      aw_done = 1'b0;
+      w_done = 1'b0;
+      while (!(aw_done && w_done)) begin
+        @(posedge vif.clk_i);
+        if (vif.awvalid && vif.awready) begin
+          aw_done = 1'b1;
+          vif.awvalid <= 1'b0;
+        end
+        if (vif.wvalid && vif.wready) begin
+          w_done = 1'b1;
+          vif.wvalid <= 1'b0;
+        end
+      end
+      aw_lock.put(1);
+      while (!(b_resps.exists(id) && b_resps[id].size() > 0)) @(posedge vif.clk_i);
+      resp = b_resps[id].pop_front();
+    endtask
+
+    function logic [SubAddrWidth-1:0] page_addr(int page, logic [11:0] offset);
+      return SubAddrWidth'(page * PageBytes) | SubAddrWidth'(offset);
+    endfunction
+
+    task automatic priv_write(int page, logic [11:0] offset, logic [63:0] value);
+      logic [1:0] resp;
+      write(8'hf0, page_addr(page, offset), value, 1'b1, resp);
+      if (resp != RESP_OKAY) begin
+        tb_error($sformatf("tile %0d: privileged write %0d:%h answered %0d", tile, page, offset,
+                           resp));
+      end
+    endtask
+
+    task automatic priv_read(int page, logic [11:0] offset, output logic [63:0] value);
+      logic [63:0] data[$];
+      logic [1:0] resp;
+      read(8'hf1, page_addr(page, offset), 1, 1'b1, data, resp);
+      value = data[0];
+      if (resp != RESP_OKAY) begin
+        tb_error($sformatf("tile %0d: privileged read %0d:%h answered %0d", tile, page, offset,
+                           resp));
+      end
+    endtask
+
+    // Stage the fields and launch; returns the launch write's response
+    task automatic launch(aln_cmd_rec rec, output logic [1:0] resp);
+      aln_launch_t word;
+      int id;
+      id = rec.core * 16 + 2;
+      core_lock[rec.core].get(1);
+      write(id, page_addr(rec.core, PG_HANDLE), 64'(rec.handle), 1'b0, resp);
+      write(id, page_addr(rec.core, PG_OPERAND0), rec.operand0, 1'b0, resp);
+      write(id, page_addr(rec.core, PG_OPERAND1), rec.operand1, 1'b0, resp);
+      write(id, page_addr(rec.core, PG_OPERAND2), rec.operand2, 1'b0, resp);
+      word = '0;
+      word.opcode = rec.opcode;
+      word.async = rec.async;
+      word.tag = 3'(rec.tag);
+      word.length = LengthWidth'(rec.length);
+      word.wait_budget = WaitBudgetWidth'(rec.wait_budget);
+      if (rec.async) begin
+        async_recs[rec.core][rec.tag] = rec;
+        tag_busy[rec.core][rec.tag] = 1'b1;
+      end else begin
+        sync_rec[rec.core] = rec;
+      end
+      rec.launch_time = g_cycle;
+      write(id, page_addr(rec.core, PG_LAUNCH), word, 1'b0, resp);
+      core_lock[rec.core].put(1);
+      rec.launched = (resp == RESP_OKAY);
+      note($sformatf("launch %s tag %0d -> resp %0d", rec.describe(), rec.tag, resp));
+      if (!rec.launched && rec.async) begin
+        async_recs[rec.core][rec.tag] = null;
+        tag_busy[rec.core][rec.tag] = 1'b0;
+      end
+    endtask
+
+    // Held read of SYNC_STATUS, result words in the same burst
+    task automatic sync_wait(aln_cmd_rec rec);
+      logic [63:0] data[$];
+      logic [1:0] resp;
+      read(rec.core * 16 + 1, page_addr(rec.core, PG_SYNC_STATUS), 3, 1'b0, data, resp);
+      rec.complete_time = g_cycle;
+      if (resp != RESP_OKAY || !data[0][63]) begin
+        tb_error($sformatf("tile %0d: sync read of %s answered resp %0d valid %0d", tile,
+                           rec.describe(), resp, data[0][63]));
+        return;
+      end
+      if (data[0][13:8] != rec.opcode) begin
+        tb_error($sformatf("tile %0d: sync status names opcode %h for %s", tile, data[0][13:8],
+                           rec.describe()));
+      end
+      rec.status = aln_status_e'(data[0][3:0]);
+      rec.result0 = data[1];
+      rec.result1 = data[2];
+      rec.done = 1'b1;
+      sync_rec[rec.core] = null;
+      note($sformatf("done %s -> %s r0=%h r1=%h", rec.describe(), rec.status.name(), rec.result0,
+                     rec.result1));
+    endtask
+
+    function int free_tag(int core);
+      for (int t = 0; t < AsyncTags; t++) if (!tag_busy[core][t]) return t;
+      return -1;
+    endfunction
+
+    // Completion queue of one core: entries from memory, in order, then CQ_HEAD
+    task automatic cq_service(int core);
+      int waited;
+      logic [1:0] resp;
+      forever begin
+        aln_gaddr_t entry_addr;
+        logic [127:0] raw;
+        aln_cq_entry_t entry;
+        bit expected_phase;
+        entry_addr = cq_base(core) + aln_gaddr_t'((cq_head[core] % (1 << cq_log2)) * 16);
+        expected_phase = ((cq_head[core] >> cq_log2) % 2) == 0;
+        raw = {mem_read64(entry_addr + 8), mem_read64(entry_addr)};
+        entry = aln_cq_entry_t'(raw);
+        if (!running || entry.phase != expected_phase) begin
+          waited = 0;
+          @(posedge vif.clk_i);
+          continue;
+        end
+
+        // A new entry must raise the level within the coalescing timeout
+        waited = 0;
+        while (!vif.irq[core] && waited < coal_timeout + 64) begin
+          @(posedge vif.clk_i);
+          waited++;
+        end
+        if (!vif.irq[core]) begin
+          tb_error($sformatf("tile %0d core %0d: completion in memory but no interrupt", tile,
+                             core));
+        end
+        irq_seen[core] = 1'b1;
+        consume(core, entry);
+        cq_head[core]++;
+        write(core * 16 + 3, page_addr(core, PG_CQ_HEAD), 64'(cq_head[core]), 1'b0, resp);
+      end
+    endtask
+
+    function void consume(int core, aln_cq_entry_t entry);
+      aln_cmd_rec rec;
+      rec = async_recs[core][entry.tag];
+
+      // Watermark events share opcode 0 with FETCH_ADD
+      if (entry.opcode == aln_opcode_e'(6'h0) && (rec == null || rec.opcode != OP_FETCH_ADD)) begin
+        return;
+      end
+      if (rec == null) begin
+        tb_error($sformatf("tile %0d core %0d: completion for idle tag %0d", tile, core,
+                           entry.tag));
+        return;
+      end
+      if (entry.opcode != rec.opcode) begin
+        tb_error($sformatf("tile %0d core %0d: completion opcode %h for %s", tile, core,
+                           entry.opcode, rec.describe()));
+      end
+      rec.status = entry.status;
+      rec.result0 = entry.result0;
+      rec.result1 = 64'(entry.result1);
+      rec.complete_time = g_cycle;
+      rec.done = 1'b1;
+      note($sformatf("done %s -> %s r0=%h r1=%h", rec.describe(), rec.status.name(), rec.result0,
+                     rec.result1));
+      async_recs[core][entry.tag] = null;
+      tag_busy[core][entry.tag] = 1'b0;
+    endfunction
+
+    // Called from the tile's own process, so that a test's wait fork never waits on these
+    task automatic start();
+      fork
+        collect();
+      join_none
+      for (int c = 0; c < LocalCores; c++) begin
+        automatic int core = c;
+        fork
+          cq_service(core);
+        join_none
+      end
+    endtask
+  endclass
+
+endpackage

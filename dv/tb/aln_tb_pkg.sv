@@ -1,0 +1,1051 @@
+// Testbench state shared by the models, the reference model and the scoreboard
+package aln_tb_pkg;
+  import aln_pkg::*;
+
+  // Backing store of every tile, keyed by global address
+  byte unsigned g_mem[aln_gaddr_t];
+
+  // Injected memory errors, keyed by global line address (address >> 6)
+  bit g_read_err[aln_gaddr_t];
+  bit g_write_err[aln_gaddr_t];
+
+  // Lines that cores hold dirty in their L2, keyed by global line address
+  logic [LineBits-1:0] g_l2_dirty[aln_gaddr_t];
+
+  // Model knobs
+  int g_mem_fixed_latency = 0;
+  int g_mem_max_latency = 40;
+  int g_ready_percent = 80;
+  int g_hop_max = 12;
+  longint unsigned g_cycle;
+  int g_errors = 0;
+  int g_num_tiles = 2;
+
+  function automatic aln_gaddr_t gaddr(int tile, longint unsigned offset);
+    aln_gaddr_t addr;
+    addr = '0;
+    addr[HomeTileLsb+:TileWidth] = aln_tile_t'(tile);
+    addr[MemAddrWidth-1:0] = aln_maddr_t'(offset);
+    return addr;
+  endfunction
+
+  function automatic aln_gaddr_t line_of(aln_gaddr_t addr);
+    return addr >> LineOffsetWidth;
+  endfunction
+
+  function automatic bit range_hits(ref bit err[aln_gaddr_t], input aln_gaddr_t addr,
+                                    input longint unsigned bytes);
+    aln_gaddr_t first;
+    aln_gaddr_t last;
+    if (bytes == 0) return 1'b0;
+    first = line_of(addr);
+    last = line_of(addr + aln_gaddr_t'(bytes - 1));
+    for (aln_gaddr_t line = first; line <= last; line++) begin
+      if (err.exists(line)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic byte unsigned mem_byte(aln_gaddr_t addr);
+    return g_mem.exists(addr) ? g_mem[addr] : 8'h00;
+  endfunction
+
+  function automatic logic [63:0] mem_read64(aln_gaddr_t addr);
+    logic [63:0] value;
+    for (int i = 0; i < 8; i++) value[8*i+:8] = mem_byte(addr + aln_gaddr_t'(i));
+    return value;
+  endfunction
+
+  function automatic void mem_write64(aln_gaddr_t addr, logic [63:0] value);
+    for (int i = 0; i < 8; i++) g_mem[addr + aln_gaddr_t'(i)] = value[8*i+:8];
+  endfunction
+
+  // Per-command launch and completion lines with +verbose
+  bit g_verbose = 1'b0;
+
+  function automatic void note(string text);
+    if (g_verbose) $display("[%0d] %s", g_cycle, text);
+  endfunction
+
+  // Self-tests of the checkers set g_quiet to see refusals without failing the run
+  bit g_quiet = 1'b0;
+  int g_refusals = 0;
+
+  function automatic void tb_error(string text);
+    if (g_quiet) begin
+      g_refusals++;
+      return;
+    end
+    g_errors++;
+    $error("%s", text);
+  endfunction
+
+  // One command as launched by a core and as seen to complete
+  class aln_cmd_rec;
+    int id;
+    int epoch;
+    int tile;
+    int core;
+    aln_opcode_e opcode;
+    aln_gaddr_t handle;
+    logic [63:0] operand0;
+    logic [63:0] operand1;
+    logic [63:0] operand2;
+    int length;
+    int wait_budget;
+    bit async;
+    int tag;
+    longint unsigned launch_time;
+    longint unsigned complete_time;
+    bit launched;
+    bit done;
+    aln_status_e status;
+    logic [63:0] result0;
+    logic [63:0] result1;
+    // Injected errors as they stood at launch, because scoring runs after the test clears them
+    bit read_err[aln_gaddr_t];
+    bit write_err[aln_gaddr_t];
+    // Model bookkeeping during linearization
+    aln_gaddr_t model_buffer;
+    int model_bytes;
+    bit model_error;
+
+    function string describe();
+      return $sformatf("cmd%0d t%0d.c%0d %s h=%h op0=%h len=%0d %s", id, tile, core, opcode.name(),
+                       handle, operand0, length, async ? "async" : "sync");
+    endfunction
+  endclass
+
+  // Outcome of applying one event to the model
+  typedef enum int {
+    OUT_COMPLETE,
+    OUT_SECOND,
+    OUT_PARK,
+    OUT_REFUSE
+  } aln_outcome_e;
+
+  typedef struct {
+    aln_gaddr_t addr;
+    bit existed;
+    byte unsigned value;
+  } aln_undo_t;
+
+  // Transaction-level model of the engines of every tile: memory image, rights and the
+  // semantics of each command. The scoreboard drives it one event at a time.
+  class aln_ref_model;
+    byte unsigned image[aln_gaddr_t];
+    bit no_compare[aln_gaddr_t];
+    aln_undo_t undo_log[$];
+
+    // Windows as programmed (identical on every tile) and core domains per tile
+    aln_window_t windows[int][$];
+    int core_domain[int];
+
+    function void preload64(aln_gaddr_t addr, logic [63:0] value);
+      for (int i = 0; i < 8; i++) image[addr + aln_gaddr_t'(i)] = value[8*i+:8];
+    endfunction
+
+    function void preload_byte(aln_gaddr_t addr, byte unsigned value);
+      image[addr] = value;
+    endfunction
+
+    function void mask(aln_gaddr_t addr, int bytes);
+      for (int i = 0; i < bytes; i++) no_compare[addr + aln_gaddr_t'(i)] = 1'b1;
+    endfunction
+
+    function byte unsigned rd8(aln_gaddr_t addr);
+      return image.exists(addr) ? image[addr] : 8'h00;
+    endfunction
+
+    function void wr8(aln_gaddr_t addr, byte unsigned value);
+      aln_undo_t entry;
+      entry.addr = addr;
+      entry.existed = image.exists(addr);
+      entry.value = entry.existed ? image[addr] : 8'h00;
+      undo_log.push_back(entry);
+      image[addr] = value;
+    endfunction
+
+    function logic [63:0] rd64(aln_gaddr_t addr);
+      logic [63:0] value;
+      for (int i = 0; i < 8; i++) value[8*i+:8] = rd8(addr + aln_gaddr_t'(i));
+      return value;
+    endfunction
+
+    function void wr64(aln_gaddr_t addr, logic [63:0] value);
+      for (int i = 0; i < 8; i++) wr8(addr + aln_gaddr_t'(i), value[8*i+:8]);
+    endfunction
+
+    function aln_line_t rd_line(aln_gaddr_t handle);
+      aln_line_t line;
+      for (int w = 0; w < WordsPerLine; w++) line[64*w+:64] = rd64(handle + aln_gaddr_t'(8 * w));
+      return line;
+    endfunction
+
+    function void wr_line(aln_gaddr_t handle, aln_line_t line);
+      for (int w = 0; w < WordsPerLine; w++) wr64(handle + aln_gaddr_t'(8 * w), line[64*w+:64]);
+    endfunction
+
+    function int undo_mark();
+      return undo_log.size();
+    endfunction
+
+    function void undo_to(int mark);
+      aln_undo_t entry;
+      while (undo_log.size() > mark) begin
+        entry = undo_log.pop_back();
+        if (entry.existed) image[entry.addr] = entry.value;
+        else image.delete(entry.addr);
+      end
+    endfunction
+
+    // Faulted flags live beside the image at a pseudo address so that undo covers them
+    function aln_gaddr_t fault_key(aln_gaddr_t handle);
+      return handle | (aln_gaddr_t'(1) << 47);
+    endfunction
+
+    function bit faulted(aln_gaddr_t handle);
+      return rd8(fault_key(handle)) != 0;
+    endfunction
+
+    function void set_fault(aln_gaddr_t handle, bit value);
+      wr8(fault_key(handle), 8'(value));
+      no_compare[fault_key(handle)] = 1'b1;
+    endfunction
+
+    function void add_window(int domain, aln_gaddr_t base, aln_gaddr_t limit, aln_rights_t rights);
+      aln_window_t window;
+      window.base = base;
+      window.limit = limit;
+      window.rights = rights;
+      windows[domain].push_back(window);
+    endfunction
+
+    function int domain_of(int tile, int core);
+      return core_domain.exists(tile * CoreSlots + core) ? core_domain[tile * CoreSlots + core] : 0;
+    endfunction
+
+    function bit allowed(int domain, aln_gaddr_t addr, longint unsigned bytes, aln_rights_t need);
+      if (!windows.exists(domain)) return 1'b0;
+      for (int i = 0; i < windows[domain].size(); i++) begin
+        aln_window_t w;
+        w = windows[domain][i];
+        if (w.limit < w.base) continue;
+        if (w.base <= addr && addr + aln_gaddr_t'(bytes) - 1 <= w.limit
+            && (w.rights & need) == need) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Launch-time buffer check at the initiator; 1 means the launch must be refused
+    function bit launch_refused(aln_cmd_rec rec);
+      aln_rights_t need;
+      int domain;
+      need = '0;
+      domain = domain_of(rec.tile, rec.core);
+      if (rec.opcode == OP_ENQ) begin
+        need.read = 1'b1;
+        return !allowed(domain, rec.operand0[47:0], rec.length, need);
+      end
+      if (rec.opcode == OP_DEQ) begin
+        need.write = 1'b1;
+        return !allowed(domain, rec.operand0[47:0], rec.length, need);
+      end
+      return 1'b0;
+    endfunction
+
+    function bit denied(aln_cmd_rec rec);
+      return !allowed(domain_of(rec.tile, rec.core), rec.handle, LineBytes,
+                      rights_needed(rec.opcode));
+    endfunction
+
+    // Ring helpers on a descriptor line
+    function bit ring_ok(aln_ring_desc_t desc);
+      return desc.kind == DESC_RING && desc.version == 4'h0;
+    endfunction
+
+    function aln_gaddr_t slot_addr(aln_ring_desc_t desc, logic [31:0] index);
+      logic [31:0] mask_bits;
+      mask_bits = (32'd1 << desc.slots_log2) - 1;
+      return desc.ring_base + aln_gaddr_t'({index & mask_bits, 3'b000});
+    endfunction
+
+    // Embedded or standalone pool view of a line
+    function void pool_fields(aln_line_t line, output aln_gaddr_t base, output logic [31:0] top,
+                              output logic [31:0] capacity, output bit ok);
+      aln_ring_desc_t ring;
+      aln_pool_desc_t pool;
+      ring = aln_ring_desc_t'(line);
+      pool = aln_pool_desc_t'(line);
+      ok = 1'b1;
+      if (ring.kind == DESC_RING) begin
+        base = ring.pool_base;
+        top = ring.pool_top;
+        capacity = ring.pool_capacity;
+      end else if (pool.kind == DESC_POOL) begin
+        base = pool.base;
+        top = pool.top;
+        capacity = pool.capacity;
+      end else begin
+        base = '0;
+        top = '0;
+        capacity = '0;
+        ok = 1'b0;
+      end
+      if (line[3:0] != 4'h0) ok = 1'b0;
+    endfunction
+
+    function aln_line_t pool_set_top(aln_line_t line, logic [31:0] top);
+      aln_ring_desc_t ring;
+      aln_pool_desc_t pool;
+      ring = aln_ring_desc_t'(line);
+      pool = aln_pool_desc_t'(line);
+      if (ring.kind == DESC_RING) begin
+        ring.pool_top = top;
+        return aln_line_t'(ring);
+      end
+      pool.top = top;
+      return aln_line_t'(pool);
+    endfunction
+
+    function logic [7:0] wait_bound_of(aln_line_t line);
+      aln_ring_desc_t ring;
+      aln_pool_desc_t pool;
+      ring = aln_ring_desc_t'(line);
+      pool = aln_pool_desc_t'(line);
+      return (ring.kind == DESC_RING) ? ring.wait_bound : pool.wait_bound;
+    endfunction
+
+    function void copy_bytes(aln_gaddr_t src, aln_gaddr_t dst, int bytes);
+      for (int i = 0; i < bytes; i++) wr8(dst + aln_gaddr_t'(i), rd8(src + aln_gaddr_t'(i)));
+    endfunction
+
+    // First phase (or a retry of a waiter). allow_park chooses the waiting branch where the
+    // specification allows both waiting and an immediate EMPTY or FULL.
+    function aln_outcome_e first_phase(aln_cmd_rec rec, bit allow_park, bit retry,
+                                       output aln_status_e status, output logic [63:0] result0,
+                                       output logic [63:0] result1, output bit check_results);
+      aln_line_t line;
+      aln_ring_desc_t ring;
+      aln_gaddr_t base;
+      logic [31:0] top;
+      logic [31:0] capacity;
+      logic [63:0] word;
+      logic [63:0] value;
+      aln_gaddr_t node;
+      bit ok;
+      bit can_wait;
+      int word_index;
+      status = ST_OK;
+      result0 = '0;
+      result1 = '0;
+      check_results = 1'b1;
+
+      if (!retry && denied(rec)) begin
+        status = ST_DENIED;
+        check_results = 1'b0;
+        return OUT_COMPLETE;
+      end
+
+      // Maintenance commands leave the model's state alone
+      if (rec.opcode inside {OP_DESC_FLUSH, OP_FLUSH_ALL, OP_RANGE_WRITEBACK,
+                             OP_RANGE_INVALIDATE}) begin
+        check_results = 1'b0;
+        return OUT_COMPLETE;
+      end
+      if (rec.opcode == OP_DESC_INVALIDATE) begin
+        check_results = 1'b0;
+        if (faulted(rec.handle)) begin
+          set_fault(rec.handle, 1'b0);
+          status = ST_MEM_ERROR;
+        end
+        return OUT_COMPLETE;
+      end
+
+      if (faulted(rec.handle) || range_hits(rec.read_err, rec.handle, LineBytes)) begin
+        status = ST_MEM_ERROR;
+        check_results = 1'b0;
+        return OUT_COMPLETE;
+      end
+
+      line = rd_line(rec.handle);
+      ring = aln_ring_desc_t'(line);
+      can_wait = allow_park && rec.wait_budget != 0;
+      unique case (rec.opcode)
+        OP_FETCH_ADD: begin
+          word_index = int'(rec.operand1[2:0]);
+          word = line[64*word_index+:64];
+          result0 = word;
+          wr64(rec.handle + aln_gaddr_t'(8 * word_index), word + rec.operand0);
+          return OUT_COMPLETE;
+        end
+        OP_CAS: begin
+          word_index = int'(rec.operand2[2:0]);
+          word = line[64*word_index+:64];
+          result0 = word;
+          if (word == rec.operand0) begin
+            wr64(rec.handle + aln_gaddr_t'(8 * word_index), rec.operand1);
+          end else begin
+            status = ST_CAS_FAIL;
+          end
+          return OUT_COMPLETE;
+        end
+        OP_SEM_WAIT: begin
+          word = line[63:0];
+          if (word == 0) begin
+            if (can_wait) return OUT_PARK;
+            status = ST_EMPTY;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          result0 = word - 1;
+          wr64(rec.handle, word - 1);
+          return OUT_COMPLETE;
+        end
+        OP_SEM_POST: begin
+          word = line[63:0];
+          if (word == line[127:64]) begin
+            status = ST_FULL;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          result0 = word + 1;
+          wr64(rec.handle, word + 1);
+          return OUT_COMPLETE;
+        end
+        OP_STACK_PUSH: begin
+          node = rec.operand0[47:0];
+          wr64(node, line[63:0]);
+          wr64(rec.handle, 64'(node));
+          result0 = 64'(node);
+          return OUT_COMPLETE;
+        end
+        OP_STACK_POP: begin
+          node = line[47:0];
+          if (node == 0) begin
+            if (can_wait) return OUT_PARK;
+            status = ST_EMPTY;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          wr64(rec.handle, rd64(node));
+          result0 = 64'(node);
+          return OUT_COMPLETE;
+        end
+        OP_LIST_ENQ: begin
+          node = rec.operand0[47:0];
+          wr64(node, 64'h0);
+          if (line[111:64] == 0) wr64(rec.handle, 64'(node));
+          else wr64(line[111:64], 64'(node));
+          wr64(rec.handle + 8, 64'(node));
+          result0 = 64'(node);
+          return OUT_COMPLETE;
+        end
+        OP_LIST_DEQ: begin
+          node = line[47:0];
+          if (node == 0) begin
+            if (can_wait) return OUT_PARK;
+            status = ST_EMPTY;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          value = rd64(node);
+          wr64(rec.handle, value);
+          if (value == 0) wr64(rec.handle + 8, 64'h0);
+          result0 = 64'(node);
+          return OUT_COMPLETE;
+        end
+        OP_ENQ_PTR, OP_ENQ: begin
+          if (!ring_ok(ring)) begin
+            status = ST_BAD_DESC;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          if ((ring.tail - ring.head) + ring.pending >= (32'd1 << ring.slots_log2)) begin
+            if (can_wait && ring.wait_bound != 0) return OUT_PARK;
+            status = ST_FULL;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          if (rec.opcode == OP_ENQ_PTR) begin
+            if (range_hits(rec.write_err, slot_addr(ring, ring.tail), 8)) begin
+              ring.tail = ring.tail + 1;
+              wr_line(rec.handle, aln_line_t'(ring));
+              set_fault(rec.handle, 1'b1);
+              mask(rec.handle, LineBytes);
+              status = ST_MEM_ERROR;
+              check_results = 1'b0;
+              return OUT_COMPLETE;
+            end
+            wr64(slot_addr(ring, ring.tail), rec.operand0);
+            ring.tail = ring.tail + 1;
+            wr_line(rec.handle, aln_line_t'(ring));
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          if (ring.pool_top == 0) begin
+            if (can_wait && ring.wait_bound != 0) return OUT_PARK;
+            status = ST_EMPTY;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          ring.pool_top = ring.pool_top - 1;
+          rec.model_buffer = aln_gaddr_t'(rd64(ring.pool_base + aln_gaddr_t'(ring.pool_top * 8)));
+          ring.pending = ring.pending + 1;
+          wr_line(rec.handle, aln_line_t'(ring));
+          return OUT_SECOND;
+        end
+        OP_DEQ_PTR, OP_DEQ: begin
+          if (!ring_ok(ring)) begin
+            status = ST_BAD_DESC;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          if (ring.tail == ring.head) begin
+            if (can_wait && ring.wait_bound != 0) return OUT_PARK;
+            status = ST_EMPTY;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          value = rd64(slot_addr(ring, ring.head));
+          if (range_hits(rec.read_err, slot_addr(ring, ring.head), 8)) begin
+            ring.head = ring.head + 1;
+            wr_line(rec.handle, aln_line_t'(ring));
+            set_fault(rec.handle, 1'b1);
+            mask(rec.handle, LineBytes);
+            status = ST_MEM_ERROR;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          ring.head = ring.head + 1;
+          wr_line(rec.handle, aln_line_t'(ring));
+          if (rec.opcode == OP_DEQ_PTR) begin
+            result0 = value;
+            return OUT_COMPLETE;
+          end
+          rec.model_buffer = value[47:0];
+          rec.model_bytes = int'(value[SlotLengthLsb+:LengthWidth]);
+          if (rec.model_bytes > rec.length) rec.model_bytes = rec.length;
+          return OUT_SECOND;
+        end
+        OP_POOL_POP: begin
+          pool_fields(line, base, top, capacity, ok);
+          if (!ok) begin
+            status = ST_BAD_DESC;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          if (top == 0) begin
+            if (can_wait && wait_bound_of(line) != 0) return OUT_PARK;
+            status = ST_EMPTY;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          top = top - 1;
+          wr_line(rec.handle, pool_set_top(line, top));
+          if (range_hits(rec.read_err, base + aln_gaddr_t'(top * 8), 8)) begin
+            set_fault(rec.handle, 1'b1);
+            mask(rec.handle, LineBytes);
+            status = ST_MEM_ERROR;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          result0 = rd64(base + aln_gaddr_t'(top * 8));
+          return OUT_COMPLETE;
+        end
+        OP_POOL_PUSH: begin
+          pool_fields(line, base, top, capacity, ok);
+          if (!ok) begin
+            status = ST_BAD_DESC;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          if (top == capacity) begin
+            if (can_wait && wait_bound_of(line) != 0) return OUT_PARK;
+            status = ST_FULL;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
+          wr64(base + aln_gaddr_t'(top * 8), rec.operand0);
+          wr_line(rec.handle, pool_set_top(line, top + 1));
+          check_results = 1'b0;
+          return OUT_COMPLETE;
+        end
+        default: begin
+          status = ST_BAD_OP;
+          check_results = 1'b0;
+          return OUT_COMPLETE;
+        end
+      endcase
+    endfunction
+
+    // Second phase of a payload ENQ (publish or abort) or DEQ (deliver and return the buffer)
+    function void second_phase(aln_cmd_rec rec, output aln_status_e status,
+                               output logic [63:0] result0, output logic [63:0] result1,
+                               output bit check_results);
+      aln_ring_desc_t ring;
+      aln_gaddr_t source;
+      aln_gaddr_t destination;
+      ring = aln_ring_desc_t'(rd_line(rec.handle));
+      status = ST_OK;
+      result0 = '0;
+      result1 = '0;
+      check_results = 1'b1;
+      if (rec.opcode == OP_ENQ) begin
+        source = rec.operand0[47:0];
+        if (range_hits(rec.read_err, source, rec.length)
+            || range_hits(rec.write_err, rec.model_buffer, rec.length)) begin
+          wr64(ring.pool_base + aln_gaddr_t'(ring.pool_top * 8), 64'(rec.model_buffer));
+          ring.pool_top = ring.pool_top + 1;
+          ring.pending = ring.pending - 1;
+          wr_line(rec.handle, aln_line_t'(ring));
+          status = ST_MEM_ERROR;
+          check_results = 1'b0;
+          // The popped buffer may hold any part of the payload
+          mask(rec.model_buffer, rec.length);
+          return;
+        end
+        copy_bytes(source, rec.model_buffer, rec.length);
+        wr64(slot_addr(ring, ring.tail),
+             (64'(rec.length) << SlotLengthLsb) | 64'(rec.model_buffer));
+        ring.tail = ring.tail + 1;
+        ring.pending = ring.pending - 1;
+        wr_line(rec.handle, aln_line_t'(ring));
+        result0 = 64'(rec.model_buffer);
+        return;
+      end
+      destination = rec.operand0[47:0];
+      copy_bytes(rec.model_buffer, destination, rec.model_bytes);
+      wr64(ring.pool_base + aln_gaddr_t'(ring.pool_top * 8), 64'(rec.model_buffer));
+      ring.pool_top = ring.pool_top + 1;
+      wr_line(rec.handle, aln_line_t'(ring));
+      result0 = 64'(rec.model_buffer);
+      result1 = 64'(rec.model_bytes);
+    endfunction
+
+    // Compare the model image with the backing store
+    function int compare_memory(string label);
+      int mismatches;
+      mismatches = 0;
+      foreach (image[addr]) begin
+        if (addr[47]) continue;
+        if (no_compare.exists(addr)) continue;
+        if (mem_byte(addr) != image[addr]) begin
+          if (mismatches < 16) begin
+            tb_error($sformatf("%s: memory at %h is %h, model %h", label, addr, mem_byte(addr),
+                               image[addr]));
+          end
+          mismatches++;
+        end
+      end
+      if (mismatches >= 16) tb_error($sformatf("%s: %0d bytes differ", label, mismatches));
+      return mismatches;
+    endfunction
+  endclass
+
+  // Move of the linearization search
+  typedef enum int {
+    MV_FIRST,
+    MV_FIRST_PARK,
+    MV_SECOND,
+    MV_WAKE,
+    MV_TIMEOUT
+  } aln_move_kind_e;
+
+  class aln_search_frame;
+    aln_move_kind_e move_kind[$];
+    int move_arg[$];
+    int choice;
+    int mark;
+    int next_index[$];
+    int second_queue[$];
+    int parked[$];
+    bit resolved[$];
+  endclass
+
+  // Checks the completions of each handle against some legal order of its operations. The
+  // order per core follows launch order, a command launched after another completed comes after
+  // it, and second phases follow arrival order.
+  class aln_scoreboard;
+    aln_ref_model model;
+    aln_cmd_rec records[$];
+    int epoch;
+    int next_id;
+    int search_budget = 2000000;
+    int checked;
+    int outcome_count[string];
+    int wakes;
+
+    function new(aln_ref_model ref_model);
+      model = ref_model;
+    endfunction
+
+    function aln_cmd_rec create();
+      aln_cmd_rec rec;
+      rec = new();
+      rec.id = next_id++;
+      rec.epoch = epoch;
+      rec.read_err = g_read_err;
+      rec.write_err = g_write_err;
+      return rec;
+    endfunction
+
+    function void add(aln_cmd_rec rec);
+      records.push_back(rec);
+    endfunction
+
+    // Drop everything in flight, for a reset in mid-traffic
+    function void flush_epoch();
+      records.delete();
+      epoch++;
+    endfunction
+
+    function bit results_match(aln_cmd_rec rec, aln_status_e status, logic [63:0] result0,
+                               logic [63:0] result1, bit check_results);
+      if (rec.status != status) return 1'b0;
+      if (!check_results) return 1'b1;
+      if (rec.async) return rec.result0 == result0 && rec.result1[39:0] == result1[39:0];
+      return rec.result0 == result0 && rec.result1 == result1;
+    endfunction
+
+    // Linearize every handle and check; returns the number of failures
+    function int check_all(string label);
+      aln_gaddr_t handles[$];
+      bit seen[aln_gaddr_t];
+      int failures;
+      failures = 0;
+      foreach (records[i]) begin
+        if (!records[i].launched) continue;
+        if (!records[i].done) begin
+          tb_error($sformatf("%s: never completed: %s", label, records[i].describe()));
+          failures++;
+          continue;
+        end
+        if (!seen.exists(records[i].handle)) begin
+          seen[records[i].handle] = 1'b1;
+          handles.push_back(records[i].handle);
+        end
+      end
+      foreach (handles[i]) failures += check_handle(handles[i], label);
+      records.delete();
+      return failures;
+    endfunction
+
+    function int check_handle(aln_gaddr_t handle, string label);
+      aln_cmd_rec cmds[$];
+      int sources[$];
+      int source_cmds[$][$];
+      int source_of_cmd[$];
+      int prior[$][$];
+      aln_search_frame frames[$];
+      aln_search_frame frame;
+      aln_search_frame top;
+      int empty_list[$];
+      int steps;
+      int total;
+      int key;
+      int found;
+      bit progress;
+
+      foreach (records[i]) begin
+        if (records[i].launched && records[i].done && records[i].handle == handle) begin
+          cmds.push_back(records[i]);
+        end
+      end
+      total = cmds.size();
+      if (total == 0) return 0;
+
+      // Group by source in launch order
+      foreach (cmds[i]) begin
+        key = cmds[i].tile * CoreSlots + cmds[i].core;
+        found = -1;
+        foreach (sources[s]) if (sources[s] == key) found = s;
+        if (found < 0) begin
+          sources.push_back(key);
+          source_cmds.push_back(empty_list);
+          found = sources.size() - 1;
+        end
+        source_cmds[found].push_back(i);
+        source_of_cmd.push_back(found);
+      end
+      foreach (source_cmds[s]) begin
+        source_cmds[s].sort() with (cmds[item].launch_time * 64'd1000000 + 64'(cmds[item].id));
+      end
+
+      // Commands that completed before each command was launched
+      foreach (cmds[i]) begin
+        prior.push_back(empty_list);
+        foreach (cmds[j]) begin
+          if (cmds[j].complete_time < cmds[i].launch_time) prior[i].push_back(j);
+        end
+      end
+
+      add_ring_order(cmds, prior);
+
+      frame = new();
+      frame.mark = model.undo_mark();
+      foreach (sources[s]) frame.next_index.push_back(0);
+      foreach (cmds[i]) frame.resolved.push_back(1'b0);
+      build_moves(frame, cmds, source_cmds, prior);
+      frames.push_back(frame);
+      steps = 0;
+
+      while (frames.size() > 0) begin
+        top = frames[$];
+        if (all_resolved(top)) begin
+          checked += total;
+          foreach (cmds[i]) begin
+            string name;
+            name = {cmds[i].opcode.name(), " ", cmds[i].status.name()};
+            if (!outcome_count.exists(name)) outcome_count[name] = 0;
+            outcome_count[name]++;
+          end
+          foreach (frames[i]) begin
+            if (i > 0 && frames[i - 1].move_kind[frames[i - 1].choice - 1] == MV_WAKE) wakes++;
+          end
+          return 0;
+        end
+        steps++;
+        if (steps > search_budget) begin
+          tb_error($sformatf("%s: no decision on handle %h after %0d steps (%0d commands)", label,
+                             handle, steps, total));
+          model.undo_to(frames[0].mark);
+          return 1;
+        end
+        progress = 1'b0;
+        while (top.choice < top.move_kind.size()) begin
+          frame = try_move(top, top.choice, cmds, source_cmds, prior);
+          top.choice++;
+          if (frame != null) begin
+            frames.push_back(frame);
+            progress = 1'b1;
+            break;
+          end
+        end
+        if (!progress) begin
+          void'(frames.pop_back());
+          model.undo_to(top.mark);
+        end
+      end
+      tb_error($sformatf("%s: no legal order explains the completions on handle %h", label,
+                         handle));
+      if (!g_quiet) foreach (cmds[i]) begin
+        $display("  %s -> %s r0=%h r1=%h launch=%0d done=%0d", cmds[i].describe(),
+                 cmds[i].status.name(), cmds[i].result0, cmds[i].result1, cmds[i].launch_time,
+                 cmds[i].complete_time);
+      end
+      return 1;
+    endfunction
+
+    // Ring FIFO order as extra precedence. A value enqueued and dequeued exactly once links its
+    // ENQ_PTR to its DEQ_PTR, and when one dequeue finished before another began, the first
+    // value was enqueued first. Without this the search tries every order of the ENQ_PTRs.
+    function void add_ring_order(ref aln_cmd_rec cmds[$], ref int prior[$][$]);
+      int enq_of[logic [63:0]];
+      int deq_of[logic [63:0]];
+      int enq_count[logic [63:0]];
+      int deq_count[logic [63:0]];
+      logic [63:0] values[$];
+      foreach (cmds[i]) begin
+        if (cmds[i].opcode == OP_ENQ_PTR && cmds[i].status == ST_OK) begin
+          enq_count[cmds[i].operand0] = enq_count.exists(cmds[i].operand0)
+              ? enq_count[cmds[i].operand0] + 1 : 1;
+          enq_of[cmds[i].operand0] = i;
+        end
+        if (cmds[i].opcode == OP_DEQ_PTR && cmds[i].status == ST_OK) begin
+          deq_count[cmds[i].result0] = deq_count.exists(cmds[i].result0)
+              ? deq_count[cmds[i].result0] + 1 : 1;
+          deq_of[cmds[i].result0] = i;
+        end
+      end
+      foreach (enq_of[value]) begin
+        if (enq_count[value] == 1 && deq_count.exists(value) && deq_count[value] == 1) begin
+          values.push_back(value);
+          prior[deq_of[value]].push_back(enq_of[value]);
+        end
+      end
+      foreach (values[a]) begin
+        foreach (values[b]) begin
+          if (cmds[deq_of[values[a]]].complete_time < cmds[deq_of[values[b]]].launch_time) begin
+            prior[enq_of[values[b]]].push_back(enq_of[values[a]]);
+          end
+        end
+      end
+    endfunction
+
+    function bit all_resolved(aln_search_frame frame);
+      foreach (frame.resolved[i]) if (!frame.resolved[i]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function bit eligible(aln_search_frame frame, int index, ref int prior[$][$]);
+      for (int k = 0; k < prior[index].size(); k++) begin
+        if (!frame.resolved[prior[index][k]]) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // Candidate moves, most likely first
+    function void build_moves(aln_search_frame frame, ref aln_cmd_rec cmds[$],
+                              ref int source_cmds[$][$], ref int prior[$][$]);
+      longint unsigned keys[$];
+      aln_move_kind_e kinds[$];
+      int args[$];
+      int order[$];
+      int index;
+      bit pending_publish;
+      pending_publish = 1'b0;
+      foreach (frame.second_queue[i]) begin
+        if (cmds[frame.second_queue[i]].opcode == OP_ENQ) pending_publish = 1'b1;
+      end
+      if (frame.second_queue.size() > 0) begin
+        index = frame.second_queue[0];
+        kinds.push_back(MV_SECOND);
+        args.push_back(index);
+        keys.push_back(cmds[index].complete_time);
+      end
+      foreach (frame.parked[i]) begin
+        index = frame.parked[i];
+        kinds.push_back(MV_WAKE);
+        args.push_back(index);
+        keys.push_back(cmds[index].complete_time);
+        if (cmds[index].status inside {ST_TIMEOUT, ST_CANCELLED}) begin
+          kinds.push_back(MV_TIMEOUT);
+          args.push_back(index);
+          keys.push_back(cmds[index].complete_time);
+        end
+      end
+      foreach (source_cmds[s]) begin
+        if (frame.next_index[s] >= source_cmds[s].size()) continue;
+        index = source_cmds[s][frame.next_index[s]];
+        if (!eligible(frame, index, prior)) continue;
+        if (cmds[index].opcode == OP_ENQ_PTR && pending_publish) continue;
+        if (cmds[index].opcode == OP_DESC_INVALIDATE && frame.second_queue.size() > 0) continue;
+        kinds.push_back(MV_FIRST);
+        args.push_back(index);
+        keys.push_back(cmds[index].launch_time);
+        if (cmds[index].wait_budget != 0) begin
+          kinds.push_back(MV_FIRST_PARK);
+          args.push_back(index);
+          keys.push_back(cmds[index].launch_time);
+        end
+      end
+      foreach (kinds[i]) order.push_back(i);
+      order.sort() with (keys[item]);
+      foreach (order[i]) begin
+        frame.move_kind.push_back(kinds[order[i]]);
+        frame.move_arg.push_back(args[order[i]]);
+      end
+    endfunction
+
+    // Apply one move to a copy of the frame; null when the outcome contradicts what was seen
+    function aln_search_frame try_move(aln_search_frame top, int choice, ref aln_cmd_rec cmds[$],
+                                       ref int source_cmds[$][$], ref int prior[$][$]);
+      aln_search_frame next;
+      aln_cmd_rec rec;
+      aln_move_kind_e kind;
+      aln_outcome_e outcome;
+      aln_status_e status;
+      logic [63:0] result0;
+      logic [63:0] result1;
+      bit check_results;
+      int index;
+      int mark;
+      kind = top.move_kind[choice];
+      index = top.move_arg[choice];
+      rec = cmds[index];
+      mark = model.undo_mark();
+      next = new();
+      next.mark = mark;
+      next.next_index = top.next_index;
+      next.second_queue = top.second_queue;
+      next.parked = top.parked;
+      next.resolved = top.resolved;
+
+      unique case (kind)
+        MV_FIRST, MV_FIRST_PARK: begin
+          foreach (source_cmds[s]) begin
+            if (source_cmds[s].size() > next.next_index[s]
+                && source_cmds[s][next.next_index[s]] == index) next.next_index[s]++;
+          end
+          outcome = model.first_phase(rec, kind == MV_FIRST_PARK, 1'b0, status, result0, result1,
+                                      check_results);
+          if (kind == MV_FIRST_PARK && outcome != OUT_PARK) begin
+            model.undo_to(mark);
+            return null;
+          end
+          if (outcome == OUT_PARK) begin
+            next.parked.push_back(index);
+          end else if (outcome == OUT_SECOND) begin
+            next.second_queue.push_back(index);
+          end else begin
+            if (!results_match(rec, status, result0, result1, check_results)) begin
+              model.undo_to(mark);
+              return null;
+            end
+            next.resolved[index] = 1'b1;
+          end
+          if (rec.opcode == OP_DESC_INVALIDATE) begin
+            // Every waiter of the handle completes CANCELLED
+            foreach (next.parked[i]) begin
+              if (cmds[next.parked[i]].status != ST_CANCELLED) begin
+                model.undo_to(mark);
+                return null;
+              end
+              next.resolved[next.parked[i]] = 1'b1;
+            end
+            next.parked.delete();
+          end
+        end
+        MV_SECOND: begin
+          void'(next.second_queue.pop_front());
+          model.second_phase(rec, status, result0, result1, check_results);
+          if (!results_match(rec, status, result0, result1, check_results)) begin
+            model.undo_to(mark);
+            return null;
+          end
+          next.resolved[index] = 1'b1;
+        end
+        MV_WAKE: begin
+          outcome = model.first_phase(rec, 1'b0, 1'b1, status, result0, result1, check_results);
+          if (status inside {ST_EMPTY, ST_FULL}) begin
+            model.undo_to(mark);
+            return null;
+          end
+          foreach (next.parked[i]) begin
+            if (next.parked[i] == index) begin
+              next.parked.delete(i);
+              break;
+            end
+          end
+          if (outcome == OUT_SECOND) begin
+            next.second_queue.push_back(index);
+          end else begin
+            if (!results_match(rec, status, result0, result1, check_results)) begin
+              model.undo_to(mark);
+              return null;
+            end
+            next.resolved[index] = 1'b1;
+          end
+        end
+        MV_TIMEOUT: begin
+          foreach (next.parked[i]) begin
+            if (next.parked[i] == index) begin
+              next.parked.delete(i);
+              break;
+            end
+          end
+          next.resolved[index] = 1'b1;
+        end
+        default: ;
+      endcase
+      build_moves(next, cmds, source_cmds, prior);
+      return next;
+    endfunction
+    function void report();
+      $display("scoreboard: %0d commands checked, %0d wakes", checked, wakes);
+      foreach (outcome_count[name]) $display("  %s: %0d", name, outcome_count[name]);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,837 @@
+// Target measurements at the top level, chosen by +TEST=<name> on tb_perf
+package aln_perf_pkg;
+  import aln_pkg::*;
+  import aln_tb_pkg::*;
+  import aln_core_pkg::*;
+  import aln_tests_pkg::*;
+
+  localparam int unsigned HomeTile = 0;
+  localparam int unsigned MemLatency = 100;
+  localparam int unsigned WindowGrants = 1000;
+  localparam int unsigned ProducersPerTile = 4;
+  localparam int unsigned ConsumerCores = 4;
+  localparam int unsigned ConsumerLanes = 4;
+  localparam int unsigned LongWait = 16'hffff;
+  localparam int unsigned ConsumerWait = 64;
+  localparam longint unsigned StepLimit = 400000;
+  localparam logic [63:0] FullLimit = 64'h0000_ffff_ffff_ffff;
+
+  // About the bandwidth-delay product of the home link: a grant crosses the mesh, the source reads
+  // 100-cycle memory and the data crosses back, some 160 cycles at one flit per cycle.
+  localparam logic [63:0] GrantBudget = 64'(160 * DataBytes);
+
+  // Events seen on the home tile's mesh port
+  typedef struct {
+    longint unsigned cycle;
+    int tile;
+    int core;
+    aln_opcode_e opcode;
+    aln_status_e status;
+  } result_event_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    int src_tile;
+    aln_gaddr_t dst_addr;
+    int bytes;
+    bit error;
+  } data_event_t;
+
+  result_event_t results[$];
+  data_event_t arrivals[$];
+  longint unsigned bulk_flits;
+
+  // Workload control
+  bit stop_producers;
+  bit stop_consumers;
+  int consumed;
+  int lanes_running;
+  int producers_running;
+  longint unsigned victim_latency[$];
+  longint unsigned latency_sum;
+
+  function automatic void home_result(aln_result_t result);
+    result_event_t event_rec;
+    event_rec.cycle = g_cycle;
+    event_rec.tile = int'(result.dst.tile);
+    event_rec.core = int'(result.dst.core);
+    event_rec.opcode = result.opcode;
+    event_rec.status = result.status;
+    results.push_back(event_rec);
+  endfunction
+
+  function automatic void home_data(int src_tile, aln_data_hdr_t hdr);
+    data_event_t event_rec;
+    event_rec.cycle = g_cycle;
+    event_rec.src_tile = src_tile;
+    event_rec.dst_addr = hdr.dst_addr;
+    event_rec.bytes = int'(hdr.bytes);
+    event_rec.error = hdr.error;
+    arrivals.push_back(event_rec);
+  endfunction
+
+  function automatic void home_bulk_flit();
+    bulk_flits++;
+  endfunction
+
+  // One line per target, and an error when it is missed
+  function automatic void report(string target, real value, string unit, bit at_most,
+                                 real limit, string detail = "");
+    bit pass;
+    pass = at_most ? (value <= limit) : (value >= limit);
+    $display("target %s: %0.4f %s (target %s %0.4g) %s%s", target, value, unit,
+             at_most ? "<=" : ">=", limit, pass ? "PASS" : "FAIL",
+             detail == "" ? "" : {", ", detail});
+    if (!pass) tb_error($sformatf("target %s missed: %0.4f %s", target, value, unit));
+  endfunction
+
+  // Setup
+
+  function automatic aln_gaddr_t make_ptr_ring(int tile, int slots_log2);
+    aln_ring_desc_t desc;
+    aln_gaddr_t handle;
+    handle = alloc(tile, LineBytes);
+    desc = '0;
+    desc.kind = DESC_RING;
+    desc.flags[RingFlagInline] = 1'b1;
+    desc.elem_bytes = LengthWidth'(8);
+    desc.slots_log2 = 5'(slots_log2);
+    desc.ring_base = alloc(tile, 8 << slots_log2);
+    desc.pool_high = 16'hffff;
+    desc.queue_high = 16'hffff;
+    for (int w = 0; w < WordsPerLine; w++) begin
+      mem_write64(handle + aln_gaddr_t'(8 * w), desc[64*w+:64]);
+    end
+    return handle;
+  endfunction
+
+  // Payload ring whose embedded pool starts full; buffer contents are left as they are
+  function automatic aln_gaddr_t make_payload_ring(int tile, int slots_log2, int elem_bytes,
+                                                   int buffers, output aln_gaddr_t first_buffer,
+                                                   output aln_gaddr_t last_byte);
+    aln_ring_desc_t desc;
+    aln_gaddr_t handle;
+    aln_gaddr_t buffer;
+    handle = alloc(tile, LineBytes);
+    desc = '0;
+    desc.kind = DESC_RING;
+    desc.flags[RingFlagPayload] = 1'b1;
+    desc.elem_bytes = LengthWidth'(elem_bytes);
+    desc.slots_log2 = 5'(slots_log2);
+    desc.ring_base = alloc(tile, 8 << slots_log2);
+    desc.wait_bound = 8'd255;
+    desc.pool_high = 16'hffff;
+    desc.queue_high = 16'hffff;
+    desc.pool_base = alloc(tile, 8 * buffers);
+    desc.pool_capacity = 32'(buffers);
+    desc.pool_top = 32'(buffers);
+    first_buffer = '0;
+    for (int i = 0; i < buffers; i++) begin
+      buffer = alloc(tile, elem_bytes);
+      if (i == 0) first_buffer = buffer;
+      mem_write64(desc.pool_base + aln_gaddr_t'(8 * i), 64'(buffer));
+    end
+    last_byte = buffer + aln_gaddr_t'(elem_bytes - 1);
+    for (int w = 0; w < WordsPerLine; w++) begin
+      mem_write64(handle + aln_gaddr_t'(8 * w), desc[64*w+:64]);
+    end
+    return handle;
+  endfunction
+
+  // Same window table on every tile, core domains, weights, quotas and grant budget
+  task automatic configure_tile_domains(int tile, logic [63:0] core_domain, logic [63:0] weights,
+                                        logic [63:0] quota_low);
+    aln_core_driver drv;
+    drv = drivers[tile];
+    for (int d = 0; d < Domains; d++) begin
+      logic [11:0] offset;
+      offset = 12'(d * WindowsPerDomain * WindowStride);
+      drv.priv_write(WindowPage, offset, 64'h0);
+      drv.priv_write(WindowPage, offset + 12'h008, FullLimit);
+      drv.priv_write(WindowPage, offset + 12'h010, AllRights);
+    end
+    drv.priv_write(PrivPage, PRIV_CORE_DOMAIN, core_domain);
+    drv.priv_write(PrivPage, PRIV_DOM_WEIGHT, weights);
+    drv.priv_write(PrivPage, PRIV_DOM_QUOTA, quota_low);
+    drv.priv_write(PrivPage, PRIV_GRANT_BUDGET, GrantBudget);
+  endtask
+
+  task automatic configure_all(logic [63:0] remote_domains, logic [63:0] home_domains,
+                               logic [63:0] weights, logic [63:0] quota_low);
+    for (int t = 0; t < g_num_tiles; t++) begin
+      automatic int tile = t;
+      fork
+        configure_tile_domains(tile, tile == HomeTile ? home_domains : remote_domains, weights,
+                               quota_low);
+      join_none
+    end
+    wait fork;
+  endtask
+
+  task automatic read_counter(int domain, int word, output longint unsigned value);
+    logic [63:0] data;
+    drivers[HomeTile].priv_read(PrivPage, PRIV_COUNTERS + 12'(domain * CounterStride + 8 * word),
+                                data);
+    value = longint'(data);
+  endtask
+
+  // Grants, parked waits, admission wait cycles and peak occupancy of the first domains
+  task automatic show_counters(string label, int domains);
+    longint unsigned value[5];
+    for (int d = 0; d < domains; d++) begin
+      for (int w = 0; w < 5; w++) if (w != 3) read_counter(d, w, value[w]);
+      $display("%s: domain %0d at the home: %0d grants, %0d parked, %0d wait cycles, peak %0d",
+               label, d, value[0], value[1], value[2], (value[4] >> 8) & 8'hff);
+    end
+  endtask
+
+  // Commands
+
+  function automatic aln_cmd_rec new_cmd(int tile, int core, aln_opcode_e opcode,
+                                         aln_gaddr_t handle, logic [63:0] operand0 = '0,
+                                         int length = 0, int wait_budget = 0);
+    aln_cmd_rec rec;
+    rec = new();
+    rec.tile = tile;
+    rec.core = core;
+    rec.opcode = opcode;
+    rec.handle = handle;
+    rec.operand0 = operand0;
+    rec.operand1 = '0;
+    rec.operand2 = '0;
+    rec.length = length;
+    rec.wait_budget = wait_budget;
+    return rec;
+  endfunction
+
+  task automatic issue_sync(aln_cmd_rec rec);
+    logic [1:0] resp;
+    rec.async = 1'b0;
+    drivers[rec.tile].launch(rec, resp);
+    if (resp != RESP_OKAY) begin
+      tb_error($sformatf("%s: launch answered %0d", rec.describe(), resp));
+      return;
+    end
+    drivers[rec.tile].sync_wait(rec);
+  endtask
+
+  // Launch on a free async tag, waiting for one
+  task automatic launch_any_tag(aln_cmd_rec rec);
+    logic [1:0] resp;
+    int tag;
+    rec.async = 1'b1;
+    tag = drivers[rec.tile].free_tag(rec.core);
+    while (tag < 0) begin
+      cycles(1);
+      tag = drivers[rec.tile].free_tag(rec.core);
+    end
+    rec.tag = tag;
+    drivers[rec.tile].launch(rec, resp);
+    if (resp != RESP_OKAY) tb_error($sformatf("%s: launch answered %0d", rec.describe(), resp));
+  endtask
+
+  // Launch on a fixed tag and wait for the completion
+  task automatic issue_on_tag(aln_cmd_rec rec, int tag);
+    logic [1:0] resp;
+    longint unsigned waited;
+    rec.async = 1'b1;
+    rec.tag = tag;
+    drivers[rec.tile].launch(rec, resp);
+    if (resp != RESP_OKAY) begin
+      tb_error($sformatf("%s: launch answered %0d", rec.describe(), resp));
+      return;
+    end
+    waited = 0;
+    while (!rec.done && waited < StepLimit) begin
+      cycles(4);
+      waited += 4;
+    end
+    if (!rec.done) tb_error($sformatf("%s: no completion after %0d cycles", rec.describe(), waited));
+  endtask
+
+  task automatic wait_records(ref aln_cmd_rec recs[$], input string label);
+    longint unsigned waited;
+    int open;
+    waited = 0;
+    do begin
+      open = 0;
+      foreach (recs[i]) if (recs[i].launched && !recs[i].done) open++;
+      if (open > 0) begin
+        cycles(64);
+        waited += 64;
+      end
+    end while (open > 0 && waited < StepLimit);
+    if (open > 0) tb_error($sformatf("%s: %0d commands still open", label, open));
+    foreach (recs[i]) begin
+      if (recs[i].done && recs[i].status != ST_OK) begin
+        tb_error($sformatf("%s: %s completed %s", label, recs[i].describe(),
+                           recs[i].status.name()));
+      end
+    end
+  endtask
+
+  task automatic wait_count(ref int counter, input int target, input string label);
+    longint unsigned waited;
+    waited = 0;
+    while (counter != target && waited < StepLimit) begin
+      cycles(64);
+      waited += 64;
+    end
+    if (counter != target) begin
+      tb_error($sformatf("%s: %0d of %0d after %0d cycles", label, counter, target, waited));
+    end
+  endtask
+
+  // Local consumer lanes: DEQ_PTR, then POOL_PUSH of the element's buffer
+  task automatic consumer_lane(int core, int tag, aln_gaddr_t ring);
+    aln_cmd_rec take;
+    aln_cmd_rec give;
+    lanes_running++;
+    while (!stop_consumers) begin
+      take = new_cmd(HomeTile, core, OP_DEQ_PTR, ring, '0, 0, ConsumerWait);
+      issue_on_tag(take, tag);
+      if (!take.done) break;
+      if (take.status == ST_OK) begin
+        give = new_cmd(HomeTile, core, OP_POOL_PUSH, ring, take.result0 & 64'(FullLimit));
+        issue_on_tag(give, tag);
+        if (!give.done) break;
+        if (give.status != ST_OK) begin
+          tb_error($sformatf("consumer: %s completed %s", give.describe(), give.status.name()));
+        end
+        consumed++;
+      end else if (!(take.status inside {ST_EMPTY, ST_TIMEOUT})) begin
+        tb_error($sformatf("consumer: %s completed %s", take.describe(), take.status.name()));
+      end
+    end
+    lanes_running--;
+  endtask
+
+  task automatic start_consumers(aln_gaddr_t ring, int first_core, int cores, int lanes);
+    for (int c = first_core; c < first_core + cores; c++) begin
+      for (int l = 0; l < lanes; l++) begin
+        automatic int core = c;
+        automatic int tag = l;
+        fork
+          consumer_lane(core, tag, ring);
+        join_none
+      end
+    end
+  endtask
+
+  task automatic stop_all_consumers();
+    stop_consumers = 1'b1;
+    wait_count(lanes_running, 0, "consumer lanes");
+    stop_consumers = 1'b0;
+  endtask
+
+  function automatic int producer_index(int tile, int core);
+    return (tile - 1) * ProducersPerTile + core;
+  endfunction
+
+  // (1) Hot queue: ENQ_PTR from every core 0-3 of every remote tile on one resident ring
+  task automatic test_hot_queue(int per_core);
+    aln_gaddr_t ring;
+    aln_cmd_rec warm;
+    aln_cmd_rec recs[$];
+    int producers;
+    int expected;
+    int seen;
+    int first;
+    int last;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+    real per_enqueue;
+
+    producers = (g_num_tiles - 1) * ProducersPerTile;
+    expected = producers * per_core;
+    ring = make_ptr_ring(HomeTile, $clog2(expected) + 1);
+    configure_all(64'h0, 64'h0, 64'h0, 64'h0);
+
+    // The descriptor is made resident by an empty dequeue
+    warm = new_cmd(HomeTile, 0, OP_DEQ_PTR, ring);
+    issue_sync(warm);
+    results.delete();
+
+    for (int t = 1; t < g_num_tiles; t++) begin
+      for (int c = 0; c < ProducersPerTile; c++) begin
+        automatic int tile = t;
+        automatic int core = c;
+        fork
+          for (int i = 0; i < per_core; i++) begin
+            aln_cmd_rec rec;
+            rec = new_cmd(tile, core, OP_ENQ_PTR, ring, 64'(tile * 65536 + core * 4096 + i));
+            recs.push_back(rec);
+            launch_any_tag(rec);
+          end
+        join_none
+      end
+    end
+    wait fork;
+    wait_records(recs, "hot queue");
+
+    // Steady window: the middle 80% of the completions leaving the home
+    seen = 0;
+    first = expected / 10;
+    last = expected - expected / 10;
+    first_cycle = 0;
+    last_cycle = 0;
+    foreach (results[i]) begin
+      if (results[i].opcode != OP_ENQ_PTR) continue;
+      if (seen == first) first_cycle = results[i].cycle;
+      if (seen == last) last_cycle = results[i].cycle;
+      seen++;
+    end
+    if (seen != expected) begin
+      tb_error($sformatf("hot queue: %0d ENQ_PTR results left the home, expected %0d", seen,
+                         expected));
+      return;
+    end
+    per_enqueue = real'(last_cycle - first_cycle) / real'(last - first);
+    report("hot_queue", per_enqueue, "cycles per enqueue", 1'b1, 8.0,
+           $sformatf("%0d producers, %0d enqueues, window of %0d at the home", producers,
+                     expected, last - first));
+  endtask
+
+  // Minimum of Jain's index over every window of WindowGrants consecutive grants
+  function automatic real min_jain(ref int grant_owner[$], input int owners, input int span,
+                                   output int windows);
+    int count[];
+    longint sum_sq;
+    real jain;
+    real lowest;
+    count = new[owners];
+    foreach (count[i]) count[i] = 0;
+    sum_sq = 0;
+    lowest = 1.0;
+    windows = 0;
+    for (int i = 0; i < span; i++) begin
+      int add;
+      add = grant_owner[i];
+      sum_sq += 2 * count[add] + 1;
+      count[add]++;
+      if (i >= WindowGrants) begin
+        int drop;
+        drop = grant_owner[i - WindowGrants];
+        sum_sq -= 2 * count[drop] - 1;
+        count[drop]--;
+      end
+      if (i >= WindowGrants - 1) begin
+        jain = real'(WindowGrants) * real'(WindowGrants) / (real'(owners) * real'(sum_sq));
+        if (jain < lowest) lowest = jain;
+        windows++;
+      end
+    end
+    return lowest;
+  endfunction
+
+  // (2) Fair sharing: the scalability workload at one element size
+  task automatic test_fair(int per_core, int size);
+    aln_gaddr_t ring;
+    aln_gaddr_t first_buffer;
+    aln_gaddr_t last_byte;
+    aln_gaddr_t source[int];
+    int producers;
+    int grant_owner[$];
+    int granted[];
+    int span;
+    int windows;
+    real lowest;
+
+    producers = (g_num_tiles - 1) * ProducersPerTile;
+    configure_all(64'h0, 64'h0, 64'h0, 64'h0);
+    ring = make_payload_ring(HomeTile, 10, size, 256, first_buffer, last_byte);
+    for (int p = 0; p < producers; p++) source[p] = alloc(1 + p / ProducersPerTile, size);
+    results.delete();
+    consumed = 0;
+    producers_running = 0;
+    start_consumers(ring, 0, ConsumerCores, ConsumerLanes);
+
+    for (int t = 1; t < g_num_tiles; t++) begin
+      for (int c = 0; c < ProducersPerTile; c++) begin
+        automatic int tile = t;
+        automatic int core = c;
+        automatic aln_gaddr_t buffer = source[producer_index(t, c)];
+        producers_running++;
+        fork
+          begin
+            for (int i = 0; i < per_core; i++) begin
+              aln_cmd_rec rec;
+              rec = new_cmd(tile, core, OP_ENQ, ring, 64'(buffer), size, LongWait);
+              issue_sync(rec);
+              if (rec.done && rec.status != ST_OK) begin
+                tb_error($sformatf("fair: %s completed %s", rec.describe(), rec.status.name()));
+              end
+            end
+            producers_running--;
+          end
+        join_none
+      end
+    end
+    wait_count(producers_running, 0, "fair producers");
+    wait_count(consumed, producers * per_core, "fair consumers");
+    stop_all_consumers();
+    show_counters("fair", 1);
+
+    // Grants in the order of their RESULTs, while every producer still had work
+    granted = new[producers];
+    foreach (granted[i]) granted[i] = 0;
+    span = 0;
+    foreach (results[i]) begin
+      int owner;
+      if (results[i].opcode != OP_ENQ || results[i].tile == HomeTile) continue;
+      owner = producer_index(results[i].tile, results[i].core);
+      if (owner < 0 || owner >= producers || results[i].core >= ProducersPerTile) begin
+        tb_error($sformatf("fair: ENQ result for tile %0d core %0d", results[i].tile,
+                           results[i].core));
+        continue;
+      end
+      grant_owner.push_back(owner);
+      granted[owner]++;
+      if (granted[owner] == per_core && span == 0) span = grant_owner.size();
+    end
+    if (grant_owner.size() != producers * per_core) begin
+      tb_error($sformatf("fair: %0d ENQ results left the home, expected %0d", grant_owner.size(),
+                         producers * per_core));
+      return;
+    end
+    if (span < WindowGrants) begin
+      tb_error($sformatf("fair: only %0d grants before the first producer finished, a window is %0d",
+                         span, WindowGrants));
+      return;
+    end
+    lowest = min_jain(grant_owner, producers, span, windows);
+    report($sformatf("fair_%0d_tiles_%0d_bytes", g_num_tiles - 1, size), lowest,
+           "minimum Jain index", 1'b0, 0.99,
+           $sformatf("%0d producers, %0d windows of %0d grants, %0d ENQs each", producers, windows,
+                     WindowGrants, per_core));
+  endtask
+
+  // (3a) Weighted shares: core c of every remote tile in domain c mod 4, weights 1:2:4:8
+  task automatic test_weights(int window);
+    aln_gaddr_t ring;
+    aln_cmd_rec recs[$];
+    longint unsigned grants_start[4];
+    longint unsigned grants_end[4];
+    longint unsigned wait_start[4];
+    longint unsigned wait_end[4];
+    longint unsigned start_cycle;
+    longint unsigned cycles_used;
+    longint unsigned total;
+    logic [63:0] core_domain;
+    int weight[4] = '{1, 2, 4, 8};
+    int warmup;
+
+    core_domain = '0;
+    for (int c = 0; c < LocalCores; c++) core_domain[4*c+:4] = 4'(c % 4);
+    configure_all(core_domain, 64'h0, 64'h8421, 64'h0);
+    ring = make_ptr_ring(HomeTile, 16);
+    warmup = 500;
+    results.delete();
+    stop_producers = 1'b0;
+    producers_running = 0;
+
+    for (int t = 1; t < g_num_tiles; t++) begin
+      for (int c = 0; c < LocalCores; c++) begin
+        automatic int tile = t;
+        automatic int core = c;
+        producers_running++;
+        fork
+          begin
+            int i;
+            i = 0;
+            while (!stop_producers) begin
+              aln_cmd_rec rec;
+              rec = new_cmd(tile, core, OP_ENQ_PTR, ring, 64'(tile * 65536 + core * 4096 + i));
+              recs.push_back(rec);
+              launch_any_tag(rec);
+              i++;
+            end
+            producers_running--;
+          end
+        join_none
+      end
+    end
+
+    // Counter snapshots around a window of grants after the warm-up
+    while (results.size() < warmup) cycles(16);
+    start_cycle = g_cycle;
+    for (int d = 0; d < 4; d++) begin
+      read_counter(d, 0, grants_start[d]);
+      read_counter(d, 2, wait_start[d]);
+    end
+    while (results.size() < warmup + window) cycles(16);
+    cycles_used = g_cycle - start_cycle;
+    for (int d = 0; d < 4; d++) begin
+      read_counter(d, 0, grants_end[d]);
+      read_counter(d, 2, wait_end[d]);
+    end
+    stop_producers = 1'b1;
+    wait_count(producers_running, 0, "weighted producers");
+    wait_records(recs, "weighted shares");
+
+    total = 0;
+    for (int d = 0; d < 4; d++) total += grants_end[d] - grants_start[d];
+    if (total == 0) begin
+      tb_error("weights: the grant counters did not move");
+      return;
+    end
+    for (int d = 0; d < 4; d++) begin
+      real share;
+      real expected;
+      real backlog;
+      real deviation;
+      share = real'(grants_end[d] - grants_start[d]) / real'(total);
+      expected = real'(weight[d]) / 15.0;
+      backlog = real'(wait_end[d] - wait_start[d]) / real'(cycles_used);
+      deviation = (share - expected) / expected;
+      if (deviation < 0.0) deviation = -deviation;
+      report($sformatf("isolation_weight_domain_%0d", d), deviation,
+             "relative deviation from its weight share", 1'b1, 0.05,
+             $sformatf("%0d of %0d grants, waiting in %0.2f of the cycles",
+                       grants_end[d] - grants_start[d], total, backlog));
+      if (backlog < 0.9) begin
+        tb_error($sformatf("weights: domain %0d waited only %0.2f of the cycles, not saturated", d,
+                           backlog));
+      end
+    end
+  endtask
+
+  function automatic longint unsigned percentile99(longint unsigned samples[$]);
+    int index;
+    samples.sort();
+    index = (samples.size() * 99 + 99) / 100 - 1;
+    return samples[index];
+  endfunction
+
+  // Victim cores (core 0 of every remote tile) run sync 128-byte ENQs and return latencies
+  task automatic victim_run(aln_gaddr_t ring, int per_core, output longint unsigned latency[$]);
+    int running;
+    running = 0;
+    victim_latency.delete();
+    for (int t = 1; t < g_num_tiles; t++) begin
+      automatic int tile = t;
+      automatic aln_gaddr_t buffer = alloc(t, 128);
+      running++;
+      fork
+        begin
+          for (int i = 0; i < per_core; i++) begin
+            aln_cmd_rec rec;
+            rec = new_cmd(tile, 0, OP_ENQ, ring, 64'(buffer), 128, LongWait);
+            issue_sync(rec);
+            if (rec.done && rec.status == ST_OK) begin
+              victim_latency.push_back(rec.complete_time - rec.launch_time);
+            end else if (rec.done) begin
+              tb_error($sformatf("victim: %s completed %s", rec.describe(), rec.status.name()));
+            end
+          end
+          running--;
+        end
+      join_none
+    end
+    wait_count(running, 0, "victim cores");
+    latency = victim_latency;
+  endtask
+
+  // (3b) Aggressor: cores 1-3 of every remote tile flood 2,048-byte ENQs beside the victims
+  task automatic test_aggressor(int per_core);
+    aln_gaddr_t victim_ring;
+    aln_gaddr_t flood_ring;
+    aln_gaddr_t victim_first;
+    aln_gaddr_t victim_last;
+    aln_gaddr_t flood_first;
+    aln_gaddr_t flood_last;
+    aln_cmd_rec recs[$];
+    longint unsigned solo[$];
+    longint unsigned loaded[$];
+    longint unsigned solo_p99;
+    longint unsigned loaded_p99;
+    longint unsigned flood_start;
+    longint unsigned flood_bytes;
+    logic [63:0] remote_domains;
+    int victim_launched;
+    int flood_arrived;
+    int flood_done;
+
+    // Victim domain 1, aggressor domain 2 on the same tiles, home consumers in domain 3
+    remote_domains = 64'h2222_2221;
+    configure_all(remote_domains, 64'h3333_3333, 64'h1111, 64'(OtEntries / 4) << 16);
+    victim_ring = make_payload_ring(HomeTile, 8, 128, 64, victim_first, victim_last);
+    flood_ring = make_payload_ring(HomeTile, 8, 2048, 64, flood_first, flood_last);
+    consumed = 0;
+    start_consumers(victim_ring, 0, 1, 2);
+    start_consumers(flood_ring, 1, 3, ConsumerLanes);
+
+    victim_run(victim_ring, per_core, solo);
+
+    // Flood until the victims are done
+    stop_producers = 1'b0;
+    producers_running = 0;
+    for (int t = 1; t < g_num_tiles; t++) begin
+      for (int c = 1; c < ProducersPerTile; c++) begin
+        automatic int tile = t;
+        automatic int core = c;
+        automatic aln_gaddr_t buffer = alloc(t, 2048);
+        producers_running++;
+        fork
+          begin
+            while (!stop_producers) begin
+              aln_cmd_rec rec;
+              rec = new_cmd(tile, core, OP_ENQ, flood_ring, 64'(buffer), 2048, LongWait);
+              recs.push_back(rec);
+              launch_any_tag(rec);
+            end
+            producers_running--;
+          end
+        join_none
+      end
+    end
+    flood_arrived = arrivals.size();
+    while (arrivals.size() < flood_arrived + 64) cycles(16);
+    flood_start = g_cycle;
+    flood_arrived = arrivals.size();
+    victim_run(victim_ring, per_core, loaded);
+    flood_bytes = 0;
+    for (int i = flood_arrived; i < arrivals.size(); i++) begin
+      if (arrivals[i].dst_addr >= flood_first && arrivals[i].dst_addr <= flood_last) begin
+        flood_bytes += longint'(arrivals[i].bytes);
+      end
+    end
+    $display("aggressor: %0.2f payload bytes per cycle into the home while the victims ran",
+             real'(flood_bytes) / real'(g_cycle - flood_start));
+    stop_producers = 1'b1;
+    wait_count(producers_running, 0, "aggressor cores");
+    wait_records(recs, "aggressor");
+    victim_launched = (g_num_tiles - 1) * per_core;
+    flood_done = 0;
+    foreach (recs[i]) if (recs[i].done && recs[i].status == ST_OK) flood_done++;
+    wait_count(consumed, solo.size() + loaded.size() + flood_done, "aggressor consumers");
+    stop_all_consumers();
+    show_counters("aggressor", 4);
+
+    if (solo.size() != victim_launched || loaded.size() != victim_launched) begin
+      tb_error($sformatf("aggressor: %0d solo and %0d loaded samples, expected %0d each",
+                         solo.size(), loaded.size(), victim_launched));
+      return;
+    end
+    solo_p99 = percentile99(solo);
+    loaded_p99 = percentile99(loaded);
+    report("isolation_aggressor", real'(loaded_p99) / real'(solo_p99),
+           "times the solo victim p99 latency", 1'b1, 1.2,
+           $sformatf("p99 %0d cycles solo, %0d with the aggressor, %0d samples each", solo_p99,
+                     loaded_p99, victim_launched));
+  endtask
+
+  // (4) Payload rate: sync 2,048-byte ENQs from cores 0-3 of every remote tile
+  task automatic test_payload(int per_core);
+    aln_gaddr_t ring;
+    aln_gaddr_t first_buffer;
+    aln_gaddr_t last_byte;
+    longint unsigned total;
+    longint unsigned sum;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+    longint unsigned window_bytes;
+    int producers;
+    real rate;
+
+    producers = (g_num_tiles - 1) * ProducersPerTile;
+    configure_all(64'h0, 64'h0, 64'h0, 64'h0);
+    ring = make_payload_ring(HomeTile, 8, 2048, 128, first_buffer, last_byte);
+    arrivals.delete();
+    consumed = 0;
+    latency_sum = 0;
+    producers_running = 0;
+    start_consumers(ring, 0, ConsumerCores, ConsumerLanes);
+    for (int t = 1; t < g_num_tiles; t++) begin
+      for (int c = 0; c < ProducersPerTile; c++) begin
+        automatic int tile = t;
+        automatic int core = c;
+        automatic aln_gaddr_t buffer = alloc(t, 2048);
+        producers_running++;
+        fork
+          begin
+            for (int i = 0; i < per_core; i++) begin
+              aln_cmd_rec rec;
+              rec = new_cmd(tile, core, OP_ENQ, ring, 64'(buffer), 2048, LongWait);
+              issue_sync(rec);
+              if (rec.done && rec.status != ST_OK) begin
+                tb_error($sformatf("payload: %s completed %s", rec.describe(), rec.status.name()));
+              end
+              latency_sum += rec.complete_time - rec.launch_time;
+            end
+            producers_running--;
+          end
+        join_none
+      end
+    end
+    wait_count(producers_running, 0, "payload producers");
+    wait_count(consumed, producers * per_core, "payload consumers");
+    stop_all_consumers();
+    show_counters("payload", 1);
+
+    // Payload bytes between the arrivals at 10% and at 90% of the total
+    total = 0;
+    foreach (arrivals[i]) if (!arrivals[i].error) total += longint'(arrivals[i].bytes);
+    if (total != longint'(producers) * longint'(per_core) * 2048) begin
+      tb_error($sformatf("payload: %0d bytes arrived at the home, expected %0d", total,
+                         producers * per_core * 2048));
+      return;
+    end
+    sum = 0;
+    first_cycle = 0;
+    last_cycle = 0;
+    window_bytes = 0;
+    foreach (arrivals[i]) begin
+      if (arrivals[i].error) continue;
+      if (sum >= total / 10 && sum < total - total / 10) begin
+        if (first_cycle == 0) first_cycle = arrivals[i].cycle;
+        last_cycle = arrivals[i].cycle;
+        window_bytes += longint'(arrivals[i].bytes);
+      end
+      sum += longint'(arrivals[i].bytes);
+    end
+    if (last_cycle <= first_cycle) begin
+      tb_error("payload: no steady window");
+      return;
+    end
+    rate = real'(window_bytes) / real'(last_cycle - first_cycle) / real'(DataBytes);
+    $display("payload: mean ENQ latency %0.1f cycles at the producers",
+             real'(latency_sum) / real'(producers * per_core));
+    report("payload", rate, "of the home link rate", 1'b0, 0.85,
+           $sformatf("%0d producers on %0d tiles, %0d bytes per cycle, %0d bulk flits in all",
+                     producers, g_num_tiles - 1, DataBytes, bulk_flits));
+  endtask
+
+  task automatic run_perf(string name);
+    int per_core;
+    int size;
+    int grants;
+    g_mem_fixed_latency = MemLatency;
+    g_ready_percent = 100;
+    env_start();
+    bulk_flits = 0;
+    if (!$value$plusargs("per_core=%d", per_core)) per_core = 32;
+    $display("test %s on %0d tiles, %0d per core", name, g_num_tiles, per_core);
+    unique case (name)
+      "hot_queue": test_hot_queue(per_core);
+      "fair": begin
+        if ($value$plusargs("size=%d", size)) begin
+          test_fair(per_core, size);
+        end else begin
+          test_fair(per_core, 4);
+          test_fair(per_core, 128);
+          test_fair(per_core, 2048);
+        end
+      end
+      "weights": begin
+        if (!$value$plusargs("grants=%d", grants)) grants = 3000;
+        test_weights(grants);
+      end
+      "aggressor": test_aggressor(per_core);
+      "payload": test_payload(per_core);
+      default: tb_error($sformatf("unknown test %s", name));
+    endcase
+    $display("test %s ended at cycle %0d", name, g_cycle);
+  endtask
+
+endpackage

@@ -1,0 +1,910 @@
+// Test programs of the top-level testbench, chosen by +TEST=<name>
+package aln_tests_pkg;
+  import aln_pkg::*;
+  import aln_tb_pkg::*;
+  import aln_core_pkg::*;
+
+  aln_core_driver drivers[int];
+  aln_ref_model model;
+  aln_scoreboard board;
+
+  // Reset and link controls sampled by the top
+  bit tile_reset_n[128];
+  bit router_up[128];
+  bit mesh_reset_n;
+
+  // Bump allocator of test memory per tile
+  longint unsigned next_free[int];
+
+  localparam longint unsigned HeapBase = 64'h0_1000_0000;
+  localparam logic [63:0] AllRights = 64'h7f;
+  localparam longint unsigned ScratchBase = 64'h0_e000_0000;
+  localparam logic [63:0] ScratchBytes = 64'h10_0000;
+
+  // Environment
+
+  task automatic cycles(int count);
+    drivers[0].cycles(count);
+  endtask
+
+  function automatic aln_gaddr_t alloc(int tile, longint unsigned bytes, int align = 64);
+    longint unsigned base;
+    if (!next_free.exists(tile)) next_free[tile] = HeapBase;
+    base = (next_free[tile] + longint'(align) - 1) / longint'(align) * longint'(align);
+    next_free[tile] = base + bytes;
+    return gaddr(tile, base);
+  endfunction
+
+  function automatic void poke64(aln_gaddr_t addr, logic [63:0] value);
+    mem_write64(addr, value);
+    model.preload64(addr, value);
+  endfunction
+
+  function automatic void poke_line(aln_gaddr_t addr, aln_line_t line);
+    for (int w = 0; w < WordsPerLine; w++) poke64(addr + aln_gaddr_t'(8 * w), line[64*w+:64]);
+  endfunction
+
+  function automatic void poke_random(aln_gaddr_t addr, int bytes);
+    byte unsigned value;
+    for (int i = 0; i < bytes; i++) begin
+      value = 8'($urandom);
+      g_mem[addr + aln_gaddr_t'(i)] = value;
+      model.preload_byte(addr + aln_gaddr_t'(i), value);
+    end
+  endfunction
+
+  // Resets released in random order, link partners in random order
+  task automatic reset_all();
+    int order[$];
+    for (int t = 0; t < g_num_tiles; t++) begin
+      tile_reset_n[t] = 1'b0;
+      router_up[t] = 1'b0;
+    end
+    mesh_reset_n = 1'b0;
+    cycles(5);
+    mesh_reset_n = 1'b1;
+    for (int t = 0; t < 2 * g_num_tiles; t++) order.push_back(t);
+    order.shuffle();
+    foreach (order[i]) begin
+      cycles($urandom_range(3));
+      if (order[i] < g_num_tiles) tile_reset_n[order[i]] = 1'b1;
+      else router_up[order[i] - g_num_tiles] = 1'b1;
+    end
+    cycles(2);
+  endtask
+
+  task automatic configure_tile(int tile);
+    aln_core_driver drv;
+    drv = drivers[tile];
+    drv.priv_write(PrivPage, PRIV_CORE_DOMAIN, '0);
+    drv.priv_write(PrivPage, PRIV_MEM_SHARE, 64'h11_1111);
+    drv.priv_write(PrivPage, PRIV_GRANT_BUDGET, 64'd4096);
+    drv.priv_write(PrivPage, PRIV_SCRATCH_BASE, 64'(gaddr(tile, ScratchBase)));
+    drv.priv_write(PrivPage, PRIV_SCRATCH_SIZE, ScratchBytes);
+    drv.priv_write(WindowPage, 12'h000, 64'h0);
+    drv.priv_write(WindowPage, 12'h008, 64'h0000_ffff_ffff_ffff);
+    drv.priv_write(WindowPage, 12'h010, AllRights);
+    for (int c = 0; c < LocalCores; c++) begin
+      drv.priv_write(PrivPage, PRIV_CQ_BASE + 12'(8 * c), 64'(drv.cq_base(c)) & 64'hf_ffff_ffff);
+      drv.priv_write(PrivPage, PRIV_CQ_CFG + 12'(8 * c),
+                     (64'd1 << 32) | (64'(drv.coal_timeout) << 16) | (64'd1 << 8)
+                     | 64'(drv.cq_log2));
+    end
+  endtask
+
+  task automatic env_start();
+    model = new();
+    board = new(model);
+    void'($value$plusargs("search_budget=%d", board.search_budget));
+    model.add_window(0, '0, 48'hffff_ffff_ffff, aln_rights_t'(AllRights));
+    for (int t = 0; t < g_num_tiles; t++) begin
+      for (int c = 0; c < LocalCores; c++) begin
+        for (int i = 0; i < (1 << CqBytesLog2) * 16; i += 8) begin
+          mem_write64(drivers[t].cq_base(c) + aln_gaddr_t'(i), 64'h0);
+        end
+      end
+    end
+    reset_all();
+    for (int t = 0; t < g_num_tiles; t++) begin
+      automatic int tile = t;
+      fork
+        configure_tile(tile);
+      join_none
+    end
+    wait fork;
+    for (int t = 0; t < g_num_tiles; t++) drivers[t].running = 1'b1;
+  endtask
+
+  // Structures
+
+  function automatic aln_gaddr_t make_ring(int tile, int slots_log2, bit payload, int elem_bytes,
+                                           int buffers, int wait_bound = 0);
+    aln_ring_desc_t desc;
+    aln_gaddr_t handle;
+    aln_gaddr_t buffer;
+    handle = alloc(tile, LineBytes);
+    desc = '0;
+    desc.kind = DESC_RING;
+    desc.flags[RingFlagPayload] = payload;
+    desc.flags[RingFlagInline] = !payload;
+    desc.elem_bytes = LengthWidth'(elem_bytes);
+    desc.slots_log2 = 5'(slots_log2);
+    desc.ring_base = alloc(tile, 8 << slots_log2);
+    for (int i = 0; i < (1 << slots_log2); i++) poke64(desc.ring_base + aln_gaddr_t'(8 * i), '0);
+    desc.wait_bound = 8'(wait_bound);
+    desc.pool_low = 16'h0;
+    desc.pool_high = 16'hffff;
+    desc.queue_high = 16'hffff;
+    if (buffers > 0) begin
+      desc.pool_base = alloc(tile, 8 * buffers);
+      desc.pool_capacity = 32'(buffers);
+      desc.pool_top = 32'(buffers);
+      for (int i = 0; i < buffers; i++) begin
+        buffer = alloc(tile, elem_bytes);
+        poke64(desc.pool_base + aln_gaddr_t'(8 * i), 64'(buffer));
+        poke_random(buffer, elem_bytes);
+      end
+    end
+    poke_line(handle, aln_line_t'(desc));
+    model.mask(handle + 56, 8);
+    model.mask(handle + 48 + 1, 1);
+    return handle;
+  endfunction
+
+  function automatic aln_gaddr_t make_pool(int tile, int capacity, int filled, int buffer_bytes,
+                                           int wait_bound = 0);
+    aln_pool_desc_t desc;
+    aln_gaddr_t handle;
+    handle = alloc(tile, LineBytes);
+    desc = '0;
+    desc.kind = DESC_POOL;
+    desc.buffer_bytes = LengthWidth'(buffer_bytes);
+    desc.base = alloc(tile, 8 * capacity);
+    desc.capacity = 32'(capacity);
+    desc.top = 32'(filled);
+    desc.wait_bound = 8'(wait_bound);
+    desc.pool_low = 16'h0;
+    desc.pool_high = 16'hffff;
+    for (int i = 0; i < capacity; i++) begin
+      poke64(desc.base + aln_gaddr_t'(8 * i), i < filled ? 64'(alloc(tile, buffer_bytes)) : '0);
+    end
+    poke_line(handle, aln_line_t'(desc));
+    model.mask(handle + 24 + 3, 1);
+    return handle;
+  endfunction
+
+  function automatic aln_gaddr_t make_line(int tile, logic [63:0] word0 = '0,
+                                           logic [63:0] word1 = '0);
+    aln_gaddr_t handle;
+    handle = alloc(tile, LineBytes);
+    poke64(handle, word0);
+    poke64(handle + 8, word1);
+    for (int w = 2; w < WordsPerLine; w++) poke64(handle + aln_gaddr_t'(8 * w), '0);
+    return handle;
+  endfunction
+
+  // Commands
+
+  function automatic aln_cmd_rec cmd(int tile, int core, aln_opcode_e opcode, aln_gaddr_t handle,
+                                     logic [63:0] operand0 = '0, logic [63:0] operand1 = '0,
+                                     logic [63:0] operand2 = '0, int length = 0,
+                                     int wait_budget = 0);
+    aln_cmd_rec rec;
+    rec = board.create();
+    rec.tile = tile;
+    rec.core = core;
+    rec.opcode = opcode;
+    rec.handle = handle;
+    rec.operand0 = operand0;
+    rec.operand1 = operand1;
+    rec.operand2 = operand2;
+    rec.length = length;
+    rec.wait_budget = wait_budget;
+    return rec;
+  endfunction
+
+  task automatic run_sync(aln_cmd_rec rec);
+    logic [1:0] resp;
+    bit refuse;
+    rec.async = 1'b0;
+    refuse = model.launch_refused(rec);
+    drivers[rec.tile].launch(rec, resp);
+    if (refuse) begin
+      if (resp != RESP_SLVERR) begin
+        tb_error($sformatf("%s: launch answered %0d, expected SLVERR", rec.describe(), resp));
+      end
+      return;
+    end
+    if (resp != RESP_OKAY) begin
+      tb_error($sformatf("%s: launch answered %0d", rec.describe(), resp));
+      return;
+    end
+    board.add(rec);
+    drivers[rec.tile].sync_wait(rec);
+  endtask
+
+  // Launch with a free tag, waiting for one if needed; the completion arrives by itself
+  task automatic launch_async(aln_cmd_rec rec);
+    logic [1:0] resp;
+    int tag;
+    int waited;
+    rec.async = 1'b1;
+    tag = drivers[rec.tile].free_tag(rec.core);
+    waited = 0;
+    while (tag < 0) begin
+      cycles(1);
+      tag = drivers[rec.tile].free_tag(rec.core);
+    end
+    rec.tag = tag;
+    drivers[rec.tile].launch(rec, resp);
+    if (model.launch_refused(rec)) begin
+      if (resp != RESP_SLVERR) begin
+        tb_error($sformatf("%s: launch answered %0d, expected SLVERR", rec.describe(), resp));
+      end
+      return;
+    end
+    if (resp != RESP_OKAY) begin
+      tb_error($sformatf("%s: launch answered %0d", rec.describe(), resp));
+      return;
+    end
+    board.add(rec);
+  endtask
+
+  task automatic wait_all_done(int limit = 200000);
+    int waited;
+    bit busy;
+    waited = 0;
+    do begin
+      busy = 1'b0;
+      foreach (board.records[i]) begin
+        if (board.records[i].launched && !board.records[i].done) busy = 1'b1;
+      end
+      if (busy) cycles(16);
+      waited += 16;
+    end while (busy && waited < limit);
+    if (busy) tb_error("commands still in flight at the end of the wait");
+  endtask
+
+  // Flush every handle the test touched, then score and compare memory
+  task automatic check_end(string label);
+    aln_gaddr_t handles[$];
+    bit seen[aln_gaddr_t];
+    aln_cmd_rec rec;
+    wait_all_done();
+    foreach (board.records[i]) begin
+      if (!seen.exists(board.records[i].handle)) begin
+        seen[board.records[i].handle] = 1'b1;
+        handles.push_back(board.records[i].handle);
+      end
+    end
+    foreach (handles[i]) begin
+      rec = cmd(int'(home_of(handles[i])), 0, OP_DESC_FLUSH, handles[i]);
+      run_sync(rec);
+    end
+    void'(board.check_all(label));
+    void'(model.compare_memory(label));
+  endtask
+
+  // Error log of every tile, printed for the case notes of a failing run
+  task automatic show_error_logs();
+    logic [63:0] status;
+    logic [63:0] address;
+    logic [63:0] record;
+    int count;
+    for (int t = 0; t < g_num_tiles; t++) begin
+      drivers[t].priv_read(PrivPage, PRIV_ERR_STATUS, status);
+      count = int'(status[4:0]);
+      if (count == 0) continue;
+      $display("tile %0d error log: %0d records, %0d lost", t, count, status[47:16]);
+      for (int i = 0; i < count && i < 16; i++) begin
+        drivers[t].priv_read(PrivPage, PRIV_ERR_LOG + 12'(16 * i), address);
+        drivers[t].priv_read(PrivPage, PRIV_ERR_LOG + 12'(16 * i + 8), record);
+        $display("  code %0d core %0h opcode %h address %h", record[63:60], record[58:48],
+                 record[45:40], address);
+      end
+    end
+  endtask
+
+  function automatic int round_up(int value, int step);
+    return (value + step - 1) / step * step;
+  endfunction
+
+  // (1) and (2): payload ENQ and DEQ between two tiles
+  task automatic test_remote_payload(bit async);
+    int sizes[4] = '{4, 128, 2048, 4096};
+    aln_gaddr_t ring[2];
+    aln_gaddr_t source;
+    aln_gaddr_t destination;
+    aln_cmd_rec rec;
+    for (int home = 0; home < 2; home++) ring[home] = make_ring(home, 3, 1'b1, 4096, 8);
+    foreach (sizes[i]) begin
+      for (int home = 0; home < 2; home++) begin
+        int initiator;
+        initiator = 1 - home;
+        source = alloc(initiator, sizes[i] + 64) + aln_gaddr_t'(1 + 2 * i);
+        destination = alloc(initiator, sizes[i] + 64) + aln_gaddr_t'(5 + 3 * i);
+        poke_random(source, sizes[i]);
+        poke_random(destination, sizes[i]);
+        rec = cmd(initiator, i, OP_ENQ, ring[home], 64'(source), '0, '0, sizes[i]);
+        if (async) launch_async(rec);
+        else run_sync(rec);
+        if (async) wait_all_done();
+        rec = cmd(initiator, i + 4, OP_DEQ, ring[home], 64'(destination), '0, '0, sizes[i]);
+        if (async) launch_async(rec);
+        else run_sync(rec);
+      end
+    end
+
+    // Several in flight at once from both tiles
+    for (int k = 0; k < 6; k++) begin
+      for (int initiator = 0; initiator < 2; initiator++) begin
+        int bytes;
+        bytes = sizes[k % 4];
+        source = alloc(initiator, bytes + 64) + aln_gaddr_t'(k);
+        poke_random(source, bytes);
+        rec = cmd(initiator, k, OP_ENQ, ring[1 - initiator], 64'(source), '0, '0, bytes);
+        if (async) launch_async(rec);
+        else fork
+          automatic aln_cmd_rec r = rec;
+          run_sync(r);
+        join_none
+      end
+    end
+    wait fork;
+    wait_all_done();
+    for (int k = 0; k < 6; k++) begin
+      for (int initiator = 0; initiator < 2; initiator++) begin
+        destination = alloc(initiator, 4096 + 64) + aln_gaddr_t'(7 + k);
+        poke_random(destination, 4096);
+        rec = cmd(initiator, k, OP_DEQ, ring[1 - initiator], 64'(destination), '0, '0, 4096);
+        if (async) launch_async(rec);
+        else fork
+          automatic aln_cmd_rec r = rec;
+          run_sync(r);
+        join_none
+      end
+    end
+    wait fork;
+    check_end(async ? "remote_async" : "remote_sync");
+  endtask
+
+  // (3) local pointer and pool operations
+  task automatic test_local_ptr();
+    aln_gaddr_t ring;
+    aln_gaddr_t pool;
+    aln_cmd_rec rec;
+    ring = make_ring(0, 2, 1'b0, 8, 0);
+    pool = make_pool(0, 4, 2, 256);
+
+    run_sync(cmd(0, 0, OP_DEQ_PTR, ring));
+    for (int i = 0; i < 5; i++) run_sync(cmd(0, i % 2, OP_ENQ_PTR, ring, 64'h1000 + 64'(i)));
+    for (int i = 0; i < 5; i++) run_sync(cmd(0, 2 + i % 2, OP_DEQ_PTR, ring));
+    for (int i = 0; i < 3; i++) run_sync(cmd(0, 4, OP_POOL_POP, pool));
+    for (int i = 0; i < 5; i++) run_sync(cmd(0, 5, OP_POOL_PUSH, pool, 64'(gaddr(0, 64'h2_0000
+                                                                                  + 64'(i) * 64))));
+    run_sync(cmd(0, 6, OP_POOL_POP, pool));
+
+    // Concurrent producers and consumers on one ring and one pool
+    for (int c = 0; c < LocalCores; c++) begin
+      automatic int core = c;
+      fork
+        for (int i = 0; i < 12; i++) begin
+          if (core < 4) run_sync(cmd(0, core, OP_ENQ_PTR, ring, 64'(core * 256 + i)));
+          else run_sync(cmd(0, core, OP_DEQ_PTR, ring));
+          if (core % 2 == 0) run_sync(cmd(0, core, OP_POOL_POP, pool));
+          else run_sync(cmd(0, core, OP_POOL_PUSH, pool, 64'(gaddr(0, 64'h3_0000
+                                                                      + 64'(core * 64 + i) * 64))));
+        end
+      join_none
+    end
+    wait fork;
+
+    // The same from the remote tile
+    for (int i = 0; i < 4; i++) run_sync(cmd(1, i, OP_ENQ_PTR, ring, 64'hbeef_0000 + 64'(i)));
+    for (int i = 0; i < 4; i++) run_sync(cmd(1, 7 - i, OP_DEQ_PTR, ring));
+    check_end("local_ptr");
+  endtask
+
+  // (4) atomics and the ABA case
+  task automatic test_atomics();
+    aln_gaddr_t counter;
+    aln_gaddr_t sem;
+    aln_gaddr_t stack;
+    aln_gaddr_t list;
+    aln_gaddr_t nodes[8];
+    aln_cmd_rec waiter;
+    counter = make_line(1, 64'd100, 64'd7);
+    sem = make_line(1, 64'd1, 64'd2);
+    stack = make_line(1);
+    list = make_line(1);
+    foreach (nodes[i]) nodes[i] = make_line(1, 64'hdead);
+
+    run_sync(cmd(0, 0, OP_FETCH_ADD, counter, 64'd5, 64'd0));
+    run_sync(cmd(0, 1, OP_FETCH_ADD, counter, 64'd3, 64'd1));
+    run_sync(cmd(0, 2, OP_CAS, counter, 64'd105, 64'd200, 64'd0));
+    run_sync(cmd(0, 2, OP_CAS, counter, 64'd105, 64'd300, 64'd0));
+    for (int c = 0; c < LocalCores; c++) begin
+      automatic int core = c;
+      fork
+        for (int i = 0; i < 8; i++) run_sync(cmd(core % 2, core, OP_FETCH_ADD, counter,
+                                                 64'(core + 1), 64'd2));
+      join_none
+    end
+    wait fork;
+
+    // Semaphore: bound, empty, and a waiter released by a post
+    run_sync(cmd(0, 0, OP_SEM_POST, sem));
+    run_sync(cmd(0, 0, OP_SEM_POST, sem));
+    run_sync(cmd(0, 1, OP_SEM_WAIT, sem));
+    run_sync(cmd(0, 1, OP_SEM_WAIT, sem));
+    run_sync(cmd(0, 1, OP_SEM_WAIT, sem));
+    waiter = cmd(0, 2, OP_SEM_WAIT, sem, '0, '0, '0, 0, 1000);
+    fork
+      run_sync(waiter);
+    join_none
+    cycles(300);
+    run_sync(cmd(1, 3, OP_SEM_POST, sem));
+    wait fork;
+
+    // Stack and list
+    run_sync(cmd(0, 4, OP_STACK_POP, stack));
+    for (int i = 0; i < 4; i++) run_sync(cmd(i % 2, 4, OP_STACK_PUSH, stack, 64'(nodes[i])));
+    for (int i = 0; i < 2; i++) run_sync(cmd(0, 5, OP_STACK_POP, stack));
+    run_sync(cmd(0, 6, OP_LIST_DEQ, list));
+    for (int i = 4; i < 8; i++) run_sync(cmd(1, 6, OP_LIST_ENQ, list, 64'(nodes[i])));
+    for (int i = 0; i < 5; i++) run_sync(cmd(0, 7, OP_LIST_DEQ, list));
+
+    // ABA: pop, push back and pop again from another core within a few cycles
+    fork
+      begin
+        aln_cmd_rec pop;
+        pop = cmd(0, 0, OP_STACK_POP, stack);
+        run_sync(pop);
+        run_sync(cmd(0, 0, OP_STACK_PUSH, stack, pop.result0));
+      end
+      begin
+        cycles($urandom_range(6));
+        run_sync(cmd(0, 1, OP_STACK_POP, stack));
+      end
+      begin
+        cycles($urandom_range(6));
+        run_sync(cmd(1, 1, OP_STACK_POP, stack));
+      end
+    join
+    check_end("atomics");
+  endtask
+
+  // (5) a domain without rights, also on a line cached for another domain
+  task automatic test_denied();
+    aln_gaddr_t counter;
+    aln_gaddr_t ring;
+    aln_gaddr_t open_region;
+    aln_rights_t rights;
+    counter = make_line(1, 64'd1);
+    ring = make_ring(1, 2, 1'b0, 8, 0);
+    open_region = alloc(1, 4096, 4096);
+
+    // Core 7 of every tile runs in domain 1 with atomic, read and write rights on one page
+    rights = '0;
+    rights.atomic = 1'b1;
+    rights.read = 1'b1;
+    rights.write = 1'b1;
+    model.add_window(1, open_region, open_region + 4095, rights);
+    for (int t = 0; t < g_num_tiles; t++) begin
+      model.core_domain[t * CoreSlots + 7] = 1;
+      drivers[t].priv_write(PrivPage, PRIV_CORE_DOMAIN, 64'h1000_0000);
+      drivers[t].priv_write(WindowPage, 12'(WindowsPerDomain * WindowStride), 64'(open_region));
+      drivers[t].priv_write(WindowPage, 12'(WindowsPerDomain * WindowStride + 8),
+                            64'(open_region + 4095));
+      drivers[t].priv_write(WindowPage, 12'(WindowsPerDomain * WindowStride + 16), 64'(rights));
+    end
+
+    // Cache the lines for domain 0, then hit them from domain 1
+    run_sync(cmd(0, 0, OP_FETCH_ADD, counter, 64'd1, 64'd0));
+    run_sync(cmd(0, 0, OP_ENQ_PTR, ring, 64'h55));
+    for (int t = 0; t < 2; t++) begin
+      run_sync(cmd(t, 7, OP_FETCH_ADD, counter, 64'd100, 64'd0));
+      run_sync(cmd(t, 7, OP_DEQ_PTR, ring));
+      run_sync(cmd(t, 7, OP_DESC_INVALIDATE, counter));
+    end
+    run_sync(cmd(0, 1, OP_FETCH_ADD, counter, 64'd1, 64'd0));
+    run_sync(cmd(1, 1, OP_DEQ_PTR, ring));
+
+    // Inside the window the atomic works, a queue operation does not
+    begin
+      aln_gaddr_t in_window;
+      in_window = open_region;
+      poke64(in_window, 64'd9);
+      for (int w = 1; w < WordsPerLine; w++) poke64(in_window + aln_gaddr_t'(8 * w), '0);
+      run_sync(cmd(0, 7, OP_FETCH_ADD, in_window, 64'd1, 64'd0));
+      run_sync(cmd(0, 7, OP_POOL_POP, in_window));
+    end
+
+    // Launch-time refusal of a source buffer outside the domain's read windows
+    run_sync(cmd(0, 7, OP_ENQ, ring, 64'(gaddr(0, 64'h2000_0000)), '0, '0, 64));
+    check_end("denied");
+  endtask
+
+  // (6) random traffic from many cores with backpressure everywhere
+  task automatic test_random(int operations);
+    aln_gaddr_t counters[$];
+    aln_gaddr_t rings[$];
+    aln_gaddr_t pools[$];
+    g_ready_percent = 50;
+    for (int t = 0; t < g_num_tiles; t++) begin
+      counters.push_back(make_line(t, 64'(t * 1000)));
+      rings.push_back(make_ring(t, 4, 1'b0, 8, 0));
+      pools.push_back(make_pool(t, 8, 4, 128));
+    end
+
+    // Two overlapping ENQ_PTRs whose dequeues also overlap can take either order, and the
+    // scoreboard keeps only one of them. The rings are drained below, so every value is checked
+    // by its DEQ_PTR result and the dead slots are left out of the memory compare.
+    foreach (rings[i]) begin
+      aln_ring_desc_t desc;
+      desc = aln_ring_desc_t'(model.rd_line(rings[i]));
+      model.mask(desc.ring_base, 8 << desc.slots_log2);
+    end
+    for (int t = 0; t < g_num_tiles; t++) begin
+      for (int c = 0; c < LocalCores; c++) begin
+        automatic int tile = t;
+        automatic int core = c;
+        fork
+          for (int i = 0; i < operations; i++) begin
+            aln_cmd_rec rec;
+            int pick;
+            int home;
+            home = $urandom_range(g_num_tiles - 1);
+            pick = $urandom_range(4);
+            unique case (pick)
+              0: rec = cmd(tile, core, OP_FETCH_ADD, counters[home], 64'($urandom_range(9, 1)),
+                           64'd0);
+              1: rec = cmd(tile, core, OP_ENQ_PTR, rings[home],
+                           64'(tile * 65536 + core * 4096 + i));
+              2: rec = cmd(tile, core, OP_DEQ_PTR, rings[home]);
+              3: rec = cmd(tile, core, OP_POOL_POP, pools[home]);
+              default: rec = cmd(tile, core, OP_POOL_PUSH, pools[home],
+                                 64'(gaddr(home, 64'h4000_0000 + 64'(tile * 4096 + core * 256
+                                                                      + i) * 64)));
+            endcase
+            if ($urandom_range(1) == 1) run_sync(rec);
+            else launch_async(rec);
+            cycles($urandom_range(20));
+          end
+        join_none
+      end
+    end
+    wait fork;
+    wait_all_done();
+
+    // Drain the rings so that their order is observed
+    foreach (rings[i]) for (int k = 0; k < 17; k++) run_sync(cmd(i, 0, OP_DEQ_PTR, rings[i]));
+    check_end("random");
+    g_ready_percent = 80;
+  endtask
+
+  // (7) injected SLVERR on reads and writes
+  task automatic test_slverr();
+    aln_gaddr_t ring;
+    aln_gaddr_t ptr_ring;
+    aln_gaddr_t bad_line;
+    aln_gaddr_t source;
+    aln_gaddr_t destination;
+    aln_ring_desc_t desc;
+    ring = make_ring(1, 2, 1'b1, 2048, 2);
+    source = alloc(0, 2048 + 64) + 3;
+    poke_random(source, 2048);
+
+    // Read error mid-payload at the initiator: nothing published, buffer back in the pool
+    g_read_err[line_of(source + 1000)] = 1'b1;
+    run_sync(cmd(0, 0, OP_ENQ, ring, 64'(source), '0, '0, 2048));
+    run_sync(cmd(0, 1, OP_DEQ_PTR, ring));
+    g_read_err.delete();
+    run_sync(cmd(0, 0, OP_ENQ, ring, 64'(source), '0, '0, 2048));
+    destination = alloc(0, 2048 + 64) + 1;
+    run_sync(cmd(0, 2, OP_DEQ, ring, 64'(destination), '0, '0, 2048));
+
+    // Read error on a descriptor fill leaves the structure alone
+    ptr_ring = make_ring(1, 2, 1'b0, 8, 0);
+    g_read_err[line_of(ptr_ring)] = 1'b1;
+    run_sync(cmd(0, 3, OP_ENQ_PTR, ptr_ring, 64'h77));
+    g_read_err.delete();
+
+    // Write error on a ring slot faults the handle until DESC_INVALIDATE
+    bad_line = make_ring(1, 2, 1'b0, 8, 0);
+    desc = aln_ring_desc_t'(model.rd_line(bad_line));
+    g_write_err[line_of(desc.ring_base)] = 1'b1;
+    run_sync(cmd(0, 4, OP_ENQ_PTR, bad_line, 64'h1));
+    run_sync(cmd(0, 4, OP_ENQ_PTR, bad_line, 64'h2));
+    run_sync(cmd(0, 4, OP_DESC_INVALIDATE, bad_line));
+    g_write_err.delete();
+    check_end("slverr");
+  endtask
+
+  // (8) reset in mid-traffic, then an access in the first cycle after reset
+  task automatic test_reset_mid_traffic();
+    aln_gaddr_t ring;
+    logic [63:0] data[$];
+    logic [1:0] resp;
+    ring = make_ring(1, 3, 1'b1, 2048, 8);
+    fork
+      begin
+        for (int c = 0; c < LocalCores; c++) begin
+          automatic int core = c;
+          fork
+            forever begin
+              aln_gaddr_t source;
+              source = alloc(0, 2048 + 64) + aln_gaddr_t'(core);
+              poke_random(source, 2048);
+              run_sync(cmd(0, core, OP_ENQ, ring, 64'(source), '0, '0, 2048));
+              run_sync(cmd(0, core, OP_DEQ_PTR, ring));
+            end
+          join_none
+        end
+        cycles(800 + $urandom_range(400));
+        disable fork;
+      end
+    join
+    for (int t = 0; t < g_num_tiles; t++) begin
+      tile_reset_n[t] = 1'b0;
+      drivers[t].running = 1'b0;
+      drivers[t].clear();
+    end
+    mesh_reset_n = 1'b0;
+    for (int t = 0; t < g_num_tiles; t++) router_up[t] = 1'b0;
+    board.flush_epoch();
+    model = new();
+    board = new(model);
+    model.add_window(0, '0, 48'hffff_ffff_ffff, aln_rights_t'(AllRights));
+    cycles(10);
+    mesh_reset_n = 1'b1;
+    for (int t = 0; t < g_num_tiles; t++) router_up[t] = 1'b1;
+    for (int t = g_num_tiles - 1; t >= 0; t--) tile_reset_n[t] = 1'b1;
+
+    // First cycle after reset: nothing in flight, so the status read answers valid=0
+    drivers[0].read(8'h01, drivers[0].page_addr(0, PG_SYNC_STATUS), 1, 1'b0, data, resp);
+    if (resp != RESP_OKAY || data[0][63]) begin
+      tb_error($sformatf("status read after reset answered resp %0d valid %0d", resp,
+                         data[0][63]));
+    end
+    for (int t = 0; t < g_num_tiles; t++) begin
+      automatic int tile = t;
+      fork
+        configure_tile(tile);
+      join_none
+    end
+    wait fork;
+    for (int t = 0; t < g_num_tiles; t++) drivers[t].running = 1'b1;
+    test_remote_payload(1'b0);
+  endtask
+
+  // (9) graph copy: acyclic, cyclic and shared children
+  task automatic test_graph();
+    aln_gaddr_t types;
+    aln_gaddr_t objects[$];
+    aln_gaddr_t pool;
+    aln_cmd_rec rec;
+    int sizes[3] = '{16, 32, 64};
+    types = alloc(0, 3 * TypeEntryBytes, 128);
+    for (int k = 0; k < 3; k++) begin
+      aln_gaddr_t entry;
+      entry = types + aln_gaddr_t'(k * TypeEntryBytes);
+      for (int w = 0; w < 16; w++) mem_write64(entry + aln_gaddr_t'(8 * w), '0);
+      mem_write64(entry, 64'(sizes[k]));
+      // Word 0 is the type word; words 1 and up to 2 more hold pointers
+      mem_write64(entry + 64, (k == 0) ? 64'b010 : (k == 1) ? 64'b0110 : 64'b1110);
+    end
+
+    // Twelve objects: a tree, a cycle back to the root and a shared child
+    for (int i = 0; i < 12; i++) objects.push_back(alloc(0, 64, 64));
+    foreach (objects[i]) begin
+      int kind;
+      kind = i % 3;
+      mem_write64(objects[i], 64'(kind));
+      for (int w = 1; w < sizes[kind] / 8; w++) begin
+        mem_write64(objects[i] + aln_gaddr_t'(8 * w), 64'h1234_0000 + 64'(i * 16 + w));
+      end
+    end
+    mem_write64(objects[0] + 8, 64'(objects[1]));
+    mem_write64(objects[1] + 8, 64'(objects[2]));
+    mem_write64(objects[1] + 16, 64'(objects[3]));
+    mem_write64(objects[2] + 8, 64'(objects[4]));
+    mem_write64(objects[2] + 16, 64'(objects[4]));
+    mem_write64(objects[2] + 24, 64'(objects[0]));
+    mem_write64(objects[3] + 8, 64'(objects[5]));
+    mem_write64(objects[4] + 8, 64'(objects[5]));
+    mem_write64(objects[4] + 16, 64'(objects[4]));
+    mem_write64(objects[5] + 8, 64'(objects[5]));
+    mem_write64(objects[5] + 16, 64'h0);
+    mem_write64(objects[5] + 24, 64'(objects[1]));
+
+    // The root and one child are still dirty in the L2 when the copy starts
+    for (int k = 0; k < 2; k++) begin
+      aln_gaddr_t line;
+      line = line_of(objects[k]);
+      for (int i = 0; i < LineBytes; i++) g_l2_dirty[line][8*i+:8] = mem_byte(objects[k]
+                                                                        + aln_gaddr_t'(i));
+      for (int i = 0; i < LineBytes; i++) g_mem[objects[k] + aln_gaddr_t'(i)] = 8'hcc;
+    end
+    pool = make_pool(1, 4, 2, 4096);
+    rec = cmd(0, 0, OP_GRAPH_COPY, objects[0], 64'(pool), 64'(types), 64'd1);
+    run_sync(rec);
+
+    // With the flush bit set, the dirty source lines are written back before completion
+    if (rec.status == ST_OK) foreach (g_l2_dirty[line]) begin
+      tb_error($sformatf("graph: source line %h still dirty in the L2 after the copy",
+                         line << LineOffsetWidth));
+    end
+    if (rec.status != ST_OK) begin
+      tb_error($sformatf("graph copy completed %s", rec.status.name()));
+    end else begin
+      check_graph(objects[0], rec.result0[47:0], int'(rec.result1), types,
+                  objects[0], objects[$] + 64);
+    end
+    board.records.delete();
+  endtask
+
+  // Walks source and copy together: same shape, same data, no pointer into the source
+  task automatic check_graph(aln_gaddr_t root, aln_gaddr_t copy, int used, aln_gaddr_t types,
+                             aln_gaddr_t source_low, aln_gaddr_t source_high);
+    aln_gaddr_t to_copy[aln_gaddr_t];
+    aln_gaddr_t from_copy[aln_gaddr_t];
+    aln_gaddr_t work[$];
+    int objects;
+    to_copy[root] = copy;
+    from_copy[copy] = root;
+    work.push_back(root);
+    objects = 0;
+    while (work.size() > 0) begin
+      aln_gaddr_t source;
+      aln_gaddr_t target;
+      logic [63:0] type_word;
+      logic [63:0] map;
+      int size;
+      source = work.pop_front();
+      target = to_copy[source];
+      objects++;
+      type_word = mem_read64(source);
+      size = int'(mem_read64(types + aln_gaddr_t'(type_word[15:0] * TypeEntryBytes)) & 64'h1fff);
+      map = mem_read64(types + aln_gaddr_t'(type_word[15:0] * TypeEntryBytes + 64));
+      if (mem_read64(target) != type_word) begin
+        tb_error($sformatf("graph: copy of %h has type %h", source, mem_read64(target)));
+      end
+      for (int w = 1; w < size / 8; w++) begin
+        logic [63:0] original;
+        logic [63:0] copied;
+        original = mem_read64(source + aln_gaddr_t'(8 * w));
+        copied = mem_read64(target + aln_gaddr_t'(8 * w));
+        if (!map[w]) begin
+          if (copied != original) begin
+            tb_error($sformatf("graph: word %0d of %h copied as %h, expected %h", w, source,
+                               copied, original));
+          end
+          continue;
+        end
+        if (original == 0) begin
+          if (copied != 0) tb_error($sformatf("graph: null pointer of %h copied as %h", source,
+                                              copied));
+          continue;
+        end
+        if (copied >= 64'(source_low) && copied < 64'(source_high)) begin
+          tb_error($sformatf("graph: copy of %h points into the source at %h", source, copied));
+        end
+        if (copied < 64'(copy) || copied >= 64'(copy) + 64'(used)) begin
+          tb_error($sformatf("graph: pointer %h of %h leaves the output", copied, source));
+        end
+        if (to_copy.exists(original[47:0])) begin
+          if (to_copy[original[47:0]] != copied[47:0]) begin
+            tb_error($sformatf("graph: %h copied twice (%h and %h)", original,
+                               to_copy[original[47:0]], copied));
+          end
+        end else begin
+          if (from_copy.exists(copied[47:0])) begin
+            tb_error($sformatf("graph: two objects share copy %h", copied));
+          end
+          to_copy[original[47:0]] = copied[47:0];
+          from_copy[copied[47:0]] = original[47:0];
+          work.push_back(original[47:0]);
+        end
+      end
+    end
+    $display("graph: %0d objects checked, %0d bytes used", objects, used);
+  endtask
+
+  // (10) hot queue: producers on every other tile, ENQ_PTR on one resident ring
+  task automatic test_hot_queue(int per_core);
+    aln_gaddr_t ring;
+    aln_ring_desc_t desc;
+    longint unsigned first_done;
+    longint unsigned last_done;
+    int completions;
+    int producers;
+    int next_seq[int];
+    g_mem_fixed_latency = 100;
+    ring = make_ring(0, 12, 1'b0, 8, 0);
+    run_sync(cmd(0, 0, OP_DEQ_PTR, ring));
+    producers = 0;
+    first_done = 0;
+    last_done = 0;
+    completions = 0;
+    for (int t = 1; t < g_num_tiles; t++) begin
+      for (int c = 0; c < 4; c++) begin
+        automatic int tile = t;
+        automatic int core = c;
+        producers++;
+        fork
+          for (int i = 0; i < per_core; i++) begin
+            aln_cmd_rec rec;
+            rec = cmd(tile, core, OP_ENQ_PTR, ring, 64'(tile * 65536 + core * 4096 + i));
+            launch_async(rec);
+          end
+        join_none
+      end
+    end
+    wait fork;
+    wait_all_done();
+    foreach (board.records[i]) begin
+      if (board.records[i].opcode != OP_ENQ_PTR) continue;
+      if (board.records[i].status != ST_OK) begin
+        tb_error($sformatf("hot queue: %s completed %s", board.records[i].describe(),
+                           board.records[i].status.name()));
+      end
+      completions++;
+      if (first_done == 0 || board.records[i].complete_time < first_done) begin
+        first_done = board.records[i].complete_time;
+      end
+      if (board.records[i].complete_time > last_done) last_done = board.records[i].complete_time;
+    end
+    $display("hot queue: %0d producers, %0d enqueues in %0d cycles, %0.2f cycles each",
+             producers, completions, last_done - first_done,
+             real'(last_done - first_done) / real'(completions - 1));
+    if (real'(last_done - first_done) / real'(completions - 1) > 8.0) begin
+      tb_error("hot queue: slower than one enqueue per 8 cycles");
+    end
+
+    // The ring must hold every value once, in order per producer
+    board.records.delete();
+    run_sync(cmd(0, 0, OP_DESC_FLUSH, ring));
+    board.records.delete();
+    desc = aln_ring_desc_t'({mem_read64(ring + 56), mem_read64(ring + 48), mem_read64(ring + 40),
+                             mem_read64(ring + 32), mem_read64(ring + 24), mem_read64(ring + 16),
+                             mem_read64(ring + 8), mem_read64(ring)});
+    if (desc.tail - desc.head != 32'(completions)) begin
+      tb_error($sformatf("hot queue: ring holds %0d, expected %0d", desc.tail - desc.head,
+                         completions));
+    end
+    for (logic [31:0] i = desc.head; i != desc.tail; i++) begin
+      logic [63:0] value;
+      int producer;
+      value = mem_read64(desc.ring_base + aln_gaddr_t'({i[11:0], 3'b000}));
+      producer = int'(value >> 12);
+      if (!next_seq.exists(producer)) next_seq[producer] = 0;
+      if (int'(value & 64'hfff) != next_seq[producer]) begin
+        tb_error($sformatf("hot queue: producer %0h value %0d out of order (expected %0d)",
+                           producer, value & 64'hfff, next_seq[producer]));
+      end
+      next_seq[producer] = int'(value & 64'hfff) + 1;
+    end
+    g_mem_fixed_latency = 0;
+  endtask
+
+  task automatic run(string name);
+    env_start();
+    $display("test %s on %0d tiles", name, g_num_tiles);
+    unique case (name)
+      "remote_sync": test_remote_payload(1'b0);
+      "remote_async": test_remote_payload(1'b1);
+      "local_ptr": test_local_ptr();
+      "atomics": test_atomics();
+      "denied": test_denied();
+      "random": test_random(40);
+      "slverr": test_slverr();
+      "reset": test_reset_mid_traffic();
+      "graph": test_graph();
+      "hot_queue": test_hot_queue(64);
+      default: tb_error($sformatf("unknown test %s", name));
+    endcase
+    show_error_logs();
+  endtask
+
+endpackage
