@@ -6,8 +6,11 @@ set -euo pipefail
 
 list=dv/tests.list
 known=dv/known_issues.list
-logdir=build/test
+logdir=${TEST_LOG_DIR:-build/test}
+# A top-level simulation takes up to about 3 GB, so the job count also follows the free memory
+memory_jobs=$(awk '/MemAvailable/ { print int($2 / 3145728) }' /proc/meminfo)
 jobs=${JOBS:-$(nproc)}
+[[ $memory_jobs -ge 1 && $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
 timeout_s=${TEST_TIMEOUT:-1800}
 : "${SIM_CMD:?SIM_CMD names the simulator command}"
 
@@ -101,5 +104,5 @@ done < "$selected"
 if [[ $known_failed -gt 0 ]]; then
   echo "known failures listed in $known: $known_failed"
 fi
-echo "$passed passed, $failed failed"
+echo "$passed passed, $((failed - known_failed)) failed"
 [[ $((failed - known_failed)) -eq 0 ]]
