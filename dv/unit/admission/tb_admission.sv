@@ -1,0 +1,682 @@
+// Admission unit testbench with a reference rights check and a flat round-robin monitor
+module tb_admission;
+  import aln_pkg::*;
+
+  localparam int unsigned TileId = 5;
+  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned UsedDomains = 4;
+  localparam longint unsigned RegionBytes = 64'h10_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = !clk;
+
+  // Device under test
+  aln_cfg_t cfg;
+  logic cmd_valid;
+  aln_cmd_t cmd;
+  logic credit_valid, credit_ready;
+  aln_core_id_t credit;
+  logic result_valid, result_ready;
+  aln_result_t result;
+  logic alloc_valid, alloc_ready;
+  aln_cmd_t alloc;
+  logic free_valid, free_engine;
+  aln_domain_t free_domain;
+  logic park_valid, unpark_valid;
+  aln_domain_t park_domain, unpark_domain;
+  logic graph_room;
+  aln_dom_evt_t dom_evt;
+  logic err_valid;
+  aln_err_t err;
+
+  aln_admission u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .tile_id_i      (aln_tile_t'(TileId)),
+      .cfg_i          (cfg),
+      .cmd_valid_i    (cmd_valid),
+      .cmd_i          (cmd),
+      .credit_valid_o (credit_valid),
+      .credit_o       (credit),
+      .credit_ready_i (credit_ready),
+      .result_valid_o (result_valid),
+      .result_o       (result),
+      .result_ready_i (result_ready),
+      .alloc_valid_o  (alloc_valid),
+      .alloc_o        (alloc),
+      .alloc_ready_i  (alloc_ready),
+      .free_valid_i   (free_valid),
+      .free_domain_i  (free_domain),
+      .free_engine_i  (free_engine),
+      .park_valid_i   (park_valid),
+      .park_domain_i  (park_domain),
+      .unpark_valid_i (unpark_valid),
+      .unpark_domain_i(unpark_domain),
+      .graph_room_i   (graph_room),
+      .dom_evt_o      (dom_evt),
+      .err_valid_o    (err_valid),
+      .err_o          (err)
+  );
+
+  // Address helpers
+  function automatic aln_gaddr_t region_base(int unsigned domain);
+    return {aln_tile_t'(TileId), 36'(64'h100_0000 + domain * RegionBytes)};
+  endfunction
+
+  function automatic int unsigned index_of(aln_core_id_t id);
+    return int'(id.tile) * CoreSlots + int'(id.core);
+  endfunction
+
+  // Reference rights check, written from the window rules
+  function automatic bit ref_allowed(aln_cmd_t c);
+    longint unsigned low, high, len;
+    aln_rights_t need;
+    bit engine;
+    engine = (c.src.core == EngineSlot);
+    if (unit_of(c.opcode) == UNIT_NONE) return 1'b0;
+    if (engine) return 1'b1;
+    if (c.opcode == OP_GRAPH_RECV) return 1'b0;
+    if (c.domain >= Domains) return 1'b0;
+    len = 1;
+    if (c.opcode == OP_RANGE_WRITEBACK || c.opcode == OP_RANGE_INVALIDATE) begin
+      if (c.operand0[63:48] != 0) return 1'b0;
+      len = (c.operand0 == 0) ? 1 : c.operand0;
+    end
+    low  = c.handle;
+    high = low + len - 1;
+    if (high >= 64'h1_0000_0000_0000) return 1'b0;
+    if (low[42:36] != TileId || high[42:36] != TileId) return 1'b0;
+    need = rights_needed(c.opcode);
+    for (int w = 0; w < WindowsPerDomain; w++) begin
+      aln_window_t win;
+      win = cfg.window[c.domain][w];
+      if (win.base <= win.limit && win.base <= low && high <= win.limit
+          && (win.rights & need) == need) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Sources and their outstanding commands
+  typedef struct {
+    aln_cmd_t cmd;
+    bit       allowed;
+    int       sent;
+    bit       outcome;
+    bit       credit;
+  } outstanding_t;
+
+  outstanding_t outstanding[int];
+  int last_grant[int];
+  int granted_count[int];
+  int grants_total;
+  int denied_total;
+  int err_total;
+  int errors;
+  int cycle;
+
+  // Ordering table model
+  typedef struct {
+    aln_domain_t domain;
+    bit          engine;
+    bit          graph;
+    int          free_at;
+    bit          parked;
+  } table_entry_t;
+
+  table_entry_t table_q[$];
+  int hold_min = 1;
+  int hold_max = 4;
+  int alloc_ready_pct = 100;
+  int out_ready_pct = 100;
+  int occ[int];
+  int engine_occ;
+  int evt_grants[int];
+  bit graph_room_low_since_valid;
+  int graph_room_low_since;
+
+  // Command queue for the driver, one command per cycle
+  aln_cmd_t send_q[$];
+
+  function automatic aln_cmd_t make_cmd(aln_core_id_t src, aln_domain_t domain, aln_opcode_e op,
+                                        aln_gaddr_t handle, logic [63:0] op0);
+    aln_cmd_t c;
+    c = '0;
+    c.opcode = op;
+    c.handle = handle;
+    c.operand0 = op0;
+    c.operand1 = 64'(cycle);
+    c.length = 13'd64;
+    c.domain = domain;
+    c.src = src;
+    c.slot = 4'(SyncSlot);
+    return c;
+  endfunction
+
+  function automatic bit source_free(aln_core_id_t src);
+    return !outstanding.exists(index_of(src));
+  endfunction
+
+  // Monitor and drivers, sampled between clock edges
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+      free_valid <= 1'b0;
+      park_valid <= 1'b0;
+      unpark_valid <= 1'b0;
+    end else begin
+      cycle++;
+      alloc_ready  = ($urandom_range(99) < alloc_ready_pct);
+      result_ready = ($urandom_range(99) < out_ready_pct);
+      credit_ready = ($urandom_range(99) < out_ready_pct);
+
+      // Allocations into the table model
+      if (alloc_valid && alloc_ready) begin
+        int k;
+        table_entry_t e;
+        k = index_of(alloc.src);
+        grants_total++;
+        if (!outstanding.exists(k) || outstanding[k].outcome) begin
+          $error("alloc for source %0d without an outstanding command", k);
+          errors++;
+        end else begin
+          if (outstanding[k].cmd !== alloc) begin
+            $error("alloc payload differs for source %0d", k);
+            errors++;
+          end
+          if (!outstanding[k].allowed) begin
+            $error("source %0d allocated although its command must be denied", k);
+            errors++;
+          end
+          outstanding[k].outcome = 1'b1;
+          check_round_robin(k);
+          if (outstanding[k].credit) outstanding.delete(k);
+        end
+        e.domain  = alloc.domain;
+        e.engine  = (alloc.src.core == EngineSlot);
+        e.graph   = (unit_of(alloc.opcode) == UNIT_GRAPH);
+        e.free_at = cycle + $urandom_range(hold_max, hold_min);
+        e.parked  = 1'b0;
+        if (e.graph && graph_room_low_since_valid && cycle - graph_room_low_since > 12) begin
+          $error("graph command granted while the graph unit had no room");
+          errors++;
+        end
+        table_q.push_back(e);
+        if (e.engine) begin
+          engine_occ++;
+        end else begin
+          occ[e.domain] = occ.exists(e.domain) ? occ[e.domain] + 1 : 1;
+          granted_count[e.domain] = granted_count.exists(e.domain) ? granted_count[e.domain] + 1 :
+              1;
+          if (cfg.quota[e.domain] != 0 && occ[e.domain] > cfg.quota[e.domain]) begin
+            $error("domain %0d holds %0d entries over its quota %0d", e.domain, occ[e.domain],
+                   cfg.quota[e.domain]);
+            errors++;
+          end
+        end
+        if (table_q.size() > OtEntries) begin
+          $error("table overflow: %0d entries", table_q.size());
+          errors++;
+        end
+      end
+
+      // Results of refused commands
+      if (result_valid && result_ready) begin
+        int k;
+        k = index_of(result.dst);
+        denied_total++;
+        if (!outstanding.exists(k) || outstanding[k].outcome) begin
+          $error("result for source %0d without an outstanding command", k);
+          errors++;
+        end else begin
+          aln_status_e expect_status;
+          expect_status = (unit_of(outstanding[k].cmd.opcode) == UNIT_NONE) ? ST_BAD_OP : ST_DENIED;
+          if (outstanding[k].allowed) begin
+            $error("source %0d refused although its command is allowed", k);
+            errors++;
+          end
+          if (result.status !== expect_status || result.slot !== outstanding[k].cmd.slot
+              || result.opcode !== outstanding[k].cmd.opcode || result.result0 !== '0) begin
+            $error("bad refusal result for source %0d", k);
+            errors++;
+          end
+          outstanding[k].outcome = 1'b1;
+          if (outstanding[k].credit) outstanding.delete(k);
+        end
+      end
+
+      if (err_valid) begin
+        err_total++;
+        if (err.code != ERR_DENIED && err.code != ERR_BAD_OP) begin
+          $error("unexpected error code %0d", err.code);
+          errors++;
+        end
+      end
+
+      // Credits
+      if (credit_valid && credit_ready) begin
+        int k;
+        k = index_of(credit);
+        if (!outstanding.exists(k) || outstanding[k].credit) begin
+          $error("credit for source %0d not owed", k);
+          errors++;
+        end else begin
+          outstanding[k].credit = 1'b1;
+          if (outstanding[k].outcome) outstanding.delete(k);
+        end
+      end
+
+      // Domain events
+      for (int d = 0; d < Domains; d++) begin
+        if (dom_evt.grant[d]) evt_grants[d] = evt_grants.exists(d) ? evt_grants[d] + 1 : 1;
+      end
+
+      // Frees from the table model, one per cycle
+      free_valid   <= 1'b0;
+      park_valid   <= 1'b0;
+      unpark_valid <= 1'b0;
+      foreach (table_q[i]) begin
+        if (table_q[i].free_at <= cycle && !table_q[i].parked) begin
+          free_valid  <= 1'b1;
+          free_domain <= table_q[i].domain;
+          free_engine <= table_q[i].engine;
+          if (table_q[i].engine) engine_occ--;
+          else occ[table_q[i].domain]--;
+          table_q.delete(i);
+          break;
+        end
+      end
+
+      // Command driver
+      cmd_valid <= 1'b0;
+      if (send_q.size() != 0) begin
+        aln_cmd_t c;
+        int k;
+        c = send_q[0];
+        k = index_of(c.src);
+        if (!outstanding.exists(k)) begin
+          void'(send_q.pop_front());
+          outstanding[k] = '{
+              cmd: c,
+              allowed: ref_allowed(c),
+              sent: cycle,
+              outcome: 0,
+              credit: 0
+          };
+          cmd_valid <= 1'b1;
+          cmd <= c;
+        end
+      end
+    end
+  end
+
+  // The granted source must be the first source of its domain, after the previous grant, that has
+  // been pending long enough to be seen by the arbiter.
+  localparam int unsigned SeenAfter = 16;
+
+  task automatic check_round_robin(int k);
+    int d, last, j;
+    if (outstanding[k].cmd.src.core == EngineSlot) return;
+    d = outstanding[k].cmd.domain;
+    if (!last_grant.exists(d)) begin
+      last_grant[d] = k;
+      return;
+    end
+    last = last_grant[d];
+    j = (last + 1) % AdmEntries;
+    while (j != k) begin
+      if (outstanding.exists(
+              j
+          ) && !outstanding[j].outcome && outstanding[j].allowed &&
+              outstanding[j].cmd.domain == d && outstanding[j].cmd.src.core != EngineSlot &&
+              cycle - outstanding[j].sent > SeenAfter && alloc_ready_pct == 100) begin
+        $error("round robin: source %0d granted prior %0d in domain %0d", k, j, d);
+        errors++;
+        break;
+      end
+      j = (j + 1) % AdmEntries;
+    end
+    last_grant[d] = k;
+  endtask
+
+  // Configuration
+  task automatic set_window(int d, int w, aln_gaddr_t base, aln_gaddr_t limit, aln_rights_t r);
+    cfg.window[d][w].base   = base;
+    cfg.window[d][w].limit  = limit;
+    cfg.window[d][w].rights = r;
+  endtask
+
+  task automatic default_config();
+    cfg = '0;
+    for (int d = 0; d < Domains; d++) begin
+      set_window(d, 0, region_base(d), region_base(d) + RegionBytes - 1, 7'h7f);
+      set_window(d, 1, region_base(d) + RegionBytes, region_base(d) + 2 * RegionBytes - 1,
+                 7'b0000100);
+      cfg.weight[d] = 4'd1;
+    end
+  endtask
+
+  function automatic aln_core_id_t source(int tile, int core);
+    aln_core_id_t id;
+    id.tile = aln_tile_t'(tile);
+    id.core = CoreIdxWidth'(core);
+    return id;
+  endfunction
+
+  task automatic wait_idle(int limit);
+    int start;
+    start = cycle;
+    while ((send_q.size() != 0 || outstanding.size() != 0) && cycle - start < limit) begin
+      @(negedge clk);
+    end
+    if (outstanding.size() != 0) begin
+      $error("%0d commands still outstanding", outstanding.size());
+      errors++;
+      foreach (outstanding[k]) begin
+        $display("  source %0d opcode %0d allowed %0d outcome %0d credit %0d", k,
+                 outstanding[k].cmd.opcode, outstanding[k].allowed, outstanding[k].outcome,
+                 outstanding[k].credit);
+      end
+      outstanding.delete();
+    end
+  endtask
+
+  // Tests
+  task automatic test_rights();
+    aln_gaddr_t base;
+    int n;
+    $display("rights check");
+    base = region_base(1);
+    n = 0;
+    for (int i = 0; i < 400; i++) begin
+      aln_opcode_e op;
+      aln_gaddr_t handle;
+      logic [63:0] op0;
+      int d, pick;
+      d = $urandom_range(UsedDomains - 1);
+      pick = $urandom_range(11);
+      case ($urandom_range(
+          7
+      ))
+        0: op = OP_FETCH_ADD;
+        1: op = OP_ENQ;
+        2: op = OP_DEQ_PTR;
+        3: op = OP_RANGE_WRITEBACK;
+        4: op = OP_GRAPH_COPY;
+        5: op = OP_DESC_FLUSH;
+        6: op = aln_opcode_e'(6'h3f);
+        default: op = OP_GRAPH_RECV;
+      endcase
+      handle = region_base(d) + 64 * $urandom_range(3000);
+      op0 = $urandom_range(200);
+      case (pick)
+        0: handle = region_base((d + 1) % UsedDomains) + 128;
+        1: handle = region_base(d) + RegionBytes + 64 * $urandom_range(100);
+        2: handle = region_base(d) + RegionBytes - 64;
+        3: handle = {aln_tile_t'(TileId + 1), handle[35:0]};
+        4: op0 = 64'h1_0000_0000_0000;
+        5: op0 = RegionBytes;
+        default: ;
+      endcase
+      send_q.push_back(make_cmd(source(i % 40, i % 8), aln_domain_t'(d), op, handle, op0));
+      n++;
+    end
+    wait_idle(20000);
+  endtask
+
+  task automatic test_fairness();
+    $display("flat round robin in one domain");
+    alloc_ready_pct = 100;
+    for (int round = 0; round < 60; round++) begin
+      for (int t = 0; t < 24; t++) begin
+        aln_core_id_t src;
+        src = source(t * 5 % 128, (t * 3) % 8);
+        if (source_free(src) && send_q.size() < 16) begin
+          send_q.push_back(make_cmd(src, 0, OP_FETCH_ADD, region_base(0) + 64 * t, 0));
+        end
+      end
+      repeat (20) @(negedge clk);
+    end
+    wait_idle(20000);
+  endtask
+
+  task automatic saturate(int grants_wanted, int sources_per_domain);
+    int start;
+    start = grants_total;
+    while (grants_total - start < grants_wanted) begin
+      for (int d = 0; d < UsedDomains; d++) begin
+        for (int s = 0; s < sources_per_domain; s++) begin
+          aln_core_id_t src;
+          src = source(20 + s * UsedDomains + d, d % 8);
+          if (source_free(src) && send_q.size() < 4) begin
+            bit queued;
+            queued = 1'b0;
+            foreach (send_q[i]) if (send_q[i].src == src) queued = 1'b1;
+            if (!queued) begin
+              send_q.push_back(make_cmd(src, aln_domain_t'(d), OP_ENQ_PTR, region_base(d), 0));
+            end
+          end
+        end
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic test_weights();
+    int base_count[int];
+    int total;
+    real share, target;
+    $display("weighted shares 1:2:4:8");
+    for (int d = 0; d < UsedDomains; d++) cfg.weight[d] = 4'(1 << d);
+    saturate(300, 6);
+    for (int d = 0; d < UsedDomains; d++)
+      base_count[d] = granted_count.exists(d) ? granted_count[d] : 0;
+    saturate(4000, 6);
+    total = 0;
+    for (int d = 0; d < UsedDomains; d++) total += granted_count[d] - base_count[d];
+    for (int d = 0; d < UsedDomains; d++) begin
+      share  = real'(granted_count[d] - base_count[d]) / real'(total);
+      target = real'(1 << d) / 15.0;
+      $display("  domain %0d share %0.4f target %0.4f", d, share, target);
+      if (share < target * 0.95 || share > target * 1.05) begin
+        $error("domain %0d share %0.4f outside 5%% of %0.4f", d, share, target);
+        errors++;
+      end
+    end
+    wait_idle(20000);
+    for (int d = 0; d < Domains; d++) cfg.weight[d] = 4'd1;
+  endtask
+
+  task automatic test_quotas();
+    $display("quotas, reservations and the engine entry");
+    cfg.quota[0] = 0;
+    cfg.quota[1] = 2;
+    cfg.quota[2] = 1;
+    cfg.quota[3] = 3;
+    hold_min = 40;
+    hold_max = 120;
+    alloc_ready_pct = 70;
+    saturate(600, 8);
+    // Engine commands pass while every domain is saturated
+    for (int t = 0; t < 6; t++) begin
+      send_q.push_back(make_cmd(source(t, EngineSlot), 0, OP_GRAPH_RECV, region_base(0), 0));
+    end
+    saturate(300, 8);
+    wait_idle(40000);
+    cfg.quota = '0;
+    hold_min = 1;
+    hold_max = 4;
+    alloc_ready_pct = 100;
+  endtask
+
+  task automatic test_reservation();
+    int prior;
+    $display("one entry kept for an idle domain");
+    hold_min = 3000;
+    hold_max = 3000;
+    // Domain 0 fills every entry it may take and holds them
+    for (int s = 0; s < 2 * OtEntries; s++) begin
+      send_q.push_back(make_cmd(source(60 + s, 0), 0, OP_FETCH_ADD, region_base(0), 0));
+    end
+    repeat (400) @(negedge clk);
+    prior = granted_count.exists(1) ? granted_count[1] : 0;
+    send_q.push_back(make_cmd(source(100, 1), 1, OP_FETCH_ADD, region_base(1), 0));
+    send_q.push_back(make_cmd(source(101, EngineSlot), 0, OP_GRAPH_RECV, region_base(0), 0));
+    repeat (100) @(negedge clk);
+    if ((granted_count.exists(1) ? granted_count[1] : 0) != prior + 1) begin
+      $error("idle domain did not get its kept entry");
+      errors++;
+    end
+    if (outstanding.exists(
+            101 * CoreSlots + EngineSlot
+        ) && !outstanding[101*CoreSlots+EngineSlot].outcome) begin
+      $error("engine command did not get its kept entry");
+      errors++;
+    end
+    foreach (table_q[i]) table_q[i].free_at = cycle;
+    hold_min = 1;
+    hold_max = 4;
+    wait_idle(20000);
+  endtask
+
+  task automatic test_graph_room();
+    $display("graph commands wait for room");
+    graph_room = 1'b0;
+    graph_room_low_since = cycle;
+    graph_room_low_since_valid = 1'b1;
+    for (int s = 0; s < 6; s++) begin
+      send_q.push_back(make_cmd(source(30 + s, 2), 2, OP_GRAPH_COPY, region_base(2) + 64 * s, 0));
+      send_q.push_back(make_cmd(source(30 + s, 3), 2, OP_FETCH_ADD, region_base(2) + 64 * s, 0));
+    end
+    repeat (300) @(negedge clk);
+    graph_room_low_since_valid = 1'b0;
+    graph_room = 1'b1;
+    wait_idle(20000);
+  endtask
+
+  task automatic test_backpressure();
+    $display("random backpressure on every output");
+    out_ready_pct   = 30;
+    alloc_ready_pct = 40;
+    for (int i = 0; i < 300; i++) begin
+      aln_core_id_t src;
+      src = source($urandom_range(127), $urandom_range(8));
+      if (source_free(src)) begin
+        send_q.push_back(make_cmd(
+                         src,
+                         aln_domain_t'($urandom_range(
+                             UsedDomains - 1
+                         )),
+                         ($urandom_range(
+                             3
+                         ) == 0) ? OP_DEQ : OP_SEM_POST,
+                         region_base(
+                             $urandom_range(UsedDomains - 1)
+                         ),
+                         0
+                         ));
+      end
+      @(negedge clk);
+    end
+    wait_idle(40000);
+    out_ready_pct   = 100;
+    alloc_ready_pct = 100;
+  endtask
+
+  task automatic test_reset();
+    int k, release_cycle;
+    $display("reset in mid-traffic, then a command in the first cycle");
+    alloc_ready_pct = 50;
+    fork
+      saturate(200, 4);
+    join_none
+    repeat (150) @(negedge clk);
+    disable fork;
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      if (credit_valid || alloc_valid || result_valid || err_valid) begin
+        $error("output active during reset");
+        errors++;
+      end
+    end
+    send_q.delete();
+    outstanding.delete();
+    table_q.delete();
+    occ.delete();
+    last_grant.delete();
+    engine_occ = 0;
+    send_q.push_back(make_cmd(source(77, 2), 1, OP_CAS, region_base(1) + 64, 0));
+    k = 77 * CoreSlots + 2;
+    @(posedge clk);
+    #2 rst_n = 1'b1;
+    release_cycle = cycle;
+    @(negedge clk);
+    #1;
+    if (!outstanding.exists(k) || outstanding[k].sent != release_cycle + 1) begin
+      $error("first command after reset not sent in the first cycle");
+      errors++;
+    end
+    alloc_ready_pct = 100;
+    wait_idle(2000);
+  endtask
+
+  initial begin
+    #1 rst_n = 1'b0;
+    default_config();
+    cmd_valid = 1'b0;
+    cmd = '0;
+    free_valid = 1'b0;
+    free_domain = '0;
+    free_engine = 1'b0;
+    park_valid = 1'b0;
+    park_domain = '0;
+    unpark_valid = 1'b0;
+    unpark_domain = '0;
+    graph_room = 1'b1;
+    alloc_ready = 1'b1;
+    result_ready = 1'b1;
+    credit_ready = 1'b1;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    test_rights();
+    test_fairness();
+    test_weights();
+    test_quotas();
+    test_reservation();
+    test_graph_room();
+    test_backpressure();
+    repeat (20) @(negedge clk);
+    check_events();
+    test_reset();
+    repeat (20) @(negedge clk);
+    $display("grants %0d, refusals %0d", grants_total, denied_total);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  task automatic check_events();
+    for (int d = 0; d < UsedDomains; d++) begin
+      int a, b;
+      a = granted_count.exists(d) ? granted_count[d] : 0;
+      b = evt_grants.exists(d) ? evt_grants[d] : 0;
+      if (a != b) begin
+        $error("domain %0d: %0d allocations but %0d grant events", d, a, b);
+        errors++;
+      end
+    end
+    if (err_total != denied_total) begin
+      $error("%0d refusals but %0d error records", denied_total, err_total);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule
