@@ -1,0 +1,714 @@
+// Ordering table testbench with a behavioural model of the execute units
+module tb_aln_order_table;
+  import aln_pkg::*;
+
+  localparam int unsigned Handles = 6;
+  localparam int unsigned MaxOps = 32768;
+  localparam int unsigned Sources = 5;
+  localparam int unsigned SemBound = 3;
+  localparam int unsigned DeqBound = 4;
+  localparam int unsigned HotInterval = 5;
+
+  // Operation states in the model
+  typedef enum int {
+    OpNone,
+    OpQueued,
+    OpHolding,
+    OpFlight,
+    OpAwait,
+    OpMoved,
+    OpParkSent,
+    OpFinished
+  } op_state_e;
+
+  // A done waiting for its turn on one source
+  typedef struct {
+    int         id;
+    aln_phase_e phase;
+    longint     due;
+    int         step;
+  } job_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint cycle = 0;
+  int errors = 0;
+  int total_ops;
+
+  always #5 clk = !clk;
+
+  // DUT
+  logic alloc_valid, alloc_ready;
+  aln_cmd_t alloc_cmd;
+  logic free_valid, free_engine, park_valid, unpark_valid;
+  aln_domain_t free_domain, park_domain, unpark_domain;
+  aln_dom_occ_t occupancy;
+  logic disp_valid, disp_ready;
+  aln_op_t disp;
+  logic idle_valid;
+  aln_gaddr_t idle_handle;
+  logic [MissRegs-1:0] hold_valid;
+  logic [MissRegs-1:0][DcSetWidth-1:0] hold_set;
+  logic [Sources-1:0] done_valid;
+  aln_done_t [Sources-1:0] done;
+  logic move_done_valid;
+  aln_move_done_t move_done;
+  logic result_valid, result_ready;
+  aln_result_t result;
+
+  aln_order_table u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .alloc_valid_i      (alloc_valid),
+      .alloc_i            (alloc_cmd),
+      .alloc_ready_o      (alloc_ready),
+      .free_valid_o       (free_valid),
+      .free_domain_o      (free_domain),
+      .free_engine_o      (free_engine),
+      .park_valid_o       (park_valid),
+      .park_domain_o      (park_domain),
+      .unpark_valid_o     (unpark_valid),
+      .unpark_domain_o    (unpark_domain),
+      .occupancy_o        (occupancy),
+      .disp_valid_o       (disp_valid),
+      .disp_o             (disp),
+      .disp_ready_i       (disp_ready),
+      .idle_valid_o       (idle_valid),
+      .idle_handle_o      (idle_handle),
+      .hold_valid_i       (hold_valid),
+      .hold_set_i         (hold_set),
+      .atomic_done_valid_i(done_valid[0]),
+      .atomic_done_i      (done[0]),
+      .queue_done_valid_i (done_valid[1]),
+      .queue_done_i       (done[1]),
+      .graph_done_valid_i (done_valid[2]),
+      .graph_done_i       (done[2]),
+      .maint_done_valid_i (done_valid[3]),
+      .maint_done_i       (done[3]),
+      .desc_done_valid_i  (done_valid[4]),
+      .desc_done_i        (done[4]),
+      .move_done_valid_i  (move_done_valid),
+      .move_done_i        (move_done),
+      .result_valid_o     (result_valid),
+      .result_o           (result),
+      .result_ready_i     (result_ready)
+  );
+
+  initial begin
+    #(10 * 400000);
+    $fatal(1, "watchdog expired");
+  end
+
+  // Model state per operation
+  op_state_e op_state[MaxOps];
+  int op_handle[MaxOps];
+  aln_opcode_e op_opcode[MaxOps];
+  aln_ot_idx_t op_entry[MaxOps];
+  longint op_alloc_cycle[MaxOps];
+  longint op_park_cycle[MaxOps];
+  int op_budget[MaxOps];
+  bit op_first_sent[MaxOps];
+  bit op_parked_once[MaxOps];
+  aln_wait_e op_list[MaxOps];
+  int op_inval_seen[MaxOps];
+  aln_status_e exp_status[MaxOps];
+  logic [63:0] exp_result0[MaxOps];
+  logic [63:0] exp_result1[MaxOps];
+  aln_domain_t op_domain[MaxOps];
+
+  int arrivals[Handles][$];
+  int awaiting[Handles][$];
+  int holder[Handles];
+  int resource[Handles];
+  int invalidations[Handles];
+  job_t jobs[Sources][$];
+  int moves[$];
+  longint move_due[$];
+
+  int allocated = 0;
+  int completed = 0;
+  int frees = 0;
+  int parks = 0;
+  int unparks = 0;
+  int timeouts = 0;
+  int cancels = 0;
+  int refusals = 0;
+  int dropped = 0;
+  int idles = 0;
+  longint reset_at = 0;
+  int wakes = 0;
+  int seconds = 0;
+  bit hot;
+  int hot_dispatches = 0;
+  longint hot_first, hot_last;
+  int full_cycles = 0;
+  int hold_cycles = 0;
+  int live_per_domain[Domains];
+  longint hold_start;
+
+  function automatic aln_gaddr_t handle_addr(int h);
+    return aln_gaddr_t'(48'h0123_4560_0000 + 48'(h) * 48'h1040);
+  endfunction
+
+  function automatic int handle_index(aln_gaddr_t addr);
+    for (int h = 0; h < Handles; h++) begin
+      if (handle_addr(h) == addr) begin
+        return h;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Handles 0 and 1 are semaphores, 2 to 5 queues
+  function automatic aln_opcode_e random_opcode(int h);
+    int pick;
+    pick = $urandom_range(99);
+    if (h < 2) begin
+      if (pick < 40) return OP_SEM_WAIT;
+      if (pick < 70) return OP_SEM_POST;
+      if (pick < 95) return OP_FETCH_ADD;
+      return OP_DESC_INVALIDATE;
+    end
+    if (pick < 30) return OP_ENQ;
+    if (pick < 55) return OP_DEQ_PTR;
+    if (pick < 75) return OP_ENQ_PTR;
+    if (pick < 85) return OP_FETCH_ADD;
+    if (pick < 92) return OP_RANGE_WRITEBACK;
+    return OP_DESC_INVALIDATE;
+  endfunction
+
+  function automatic int source_of(aln_opcode_e opcode);
+    unique case (unit_of(
+        opcode
+    ))
+      UNIT_ATOMIC: return 0;
+      UNIT_QUEUE: return 1;
+      UNIT_MAINT: return 3;
+      UNIT_DESC: return 4;
+      default: return 2;
+    endcase
+  endfunction
+
+  function automatic longint later(int low, int high);
+    return cycle + longint'($urandom_range(high, low));
+  endfunction
+
+  // Token and order checks at dispatch
+  task automatic on_dispatch(aln_op_t op);
+    int id, h, oldest;
+    job_t job;
+    id = int'(op.cmd.operand0);
+    h  = handle_index(op.cmd.handle);
+    if (id >= allocated || h < 0 || op_state[id] == OpNone || op_state[id] == OpFinished) begin
+      $error("dispatch of unknown operation %0d", id);
+      errors++;
+      return;
+    end
+    if (holder[h] >= 0) begin
+      $error("handle %0d dispatched op %0d while op %0d holds its token", h, id, holder[h]);
+      errors++;
+    end
+    holder[h] = id;
+    if (hot && op.phase == PHASE_FIRST) begin
+      if (hot_dispatches == 0) begin
+        hot_first = cycle;
+      end
+      hot_last = cycle;
+      hot_dispatches++;
+    end
+    op_entry[id] = op.entry;
+    unique case (op.phase)
+      PHASE_FIRST: begin
+        if (op_state[id] != OpQueued || op_first_sent[id]) begin
+          $error("first phase of op %0d in state %0d", id, op_state[id]);
+          errors++;
+        end
+        oldest = -1;
+        for (int k = 0; k < arrivals[h].size(); k++) begin
+          if (!op_first_sent[arrivals[h][k]] && op_state[arrivals[h][k]] != OpFinished) begin
+            oldest = arrivals[h][k];
+            break;
+          end
+        end
+        if (oldest != id && unit_of(op_opcode[id]) != UNIT_DESC) begin
+          $error("handle %0d dispatched op %0d ahead of op %0d", h, id, oldest);
+          errors++;
+        end
+        if (hold_valid[0] && op_alloc_cycle[id] >= hold_start && unit_of(
+                op_opcode[id]
+            ) != UNIT_DESC && dc_set_of(
+                op.cmd.handle
+            ) == hold_set[0]) begin
+          $error("op %0d dispatched while its set is held", id);
+          errors++;
+        end
+        if ((op_opcode[id] == OP_ENQ_PTR || op_opcode[id] == OP_DESC_INVALIDATE)
+            && awaiting[h].size() != 0) begin
+          $error("op %0d overtook a pending second phase", id);
+          errors++;
+        end
+        op_first_sent[id] = 1'b1;
+      end
+      PHASE_SECOND: begin
+        if (op_state[id] != OpMoved) begin
+          $error("second phase of op %0d in state %0d", id, op_state[id]);
+          errors++;
+        end
+        if (awaiting[h].size() == 0 || awaiting[h][0] != id) begin
+          $error("second phase of op %0d out of order on handle %0d", id, h);
+          errors++;
+        end else begin
+          void'(awaiting[h].pop_front());
+        end
+        if (op.xfer_bytes != LengthWidth'(id)) begin
+          $error("second phase of op %0d carries %0d bytes", id, op.xfer_bytes);
+          errors++;
+        end
+        seconds++;
+      end
+      default: begin
+        if (op_state[id] != OpParkSent || op_budget[id] == 0) begin
+          $error("wake of op %0d that was not parked", id);
+          errors++;
+        end
+        wakes++;
+      end
+    endcase
+    op_state[id] = OpHolding;
+    job.id = id;
+    job.phase = op.phase;
+    job.due = hot ? cycle + 1 : later(1, 8);
+    job.step = 0;
+    jobs[source_of(op_opcode[id])].push_back(job);
+  endtask
+
+  function automatic aln_done_t blank_done(int id);
+    aln_done_t d;
+    d = '0;
+    d.entry = op_entry[id];
+    return d;
+  endfunction
+
+  function automatic void finish(ref aln_done_t d, input int id, input aln_status_e status,
+                                 input logic [63:0] result0, input logic [63:0] result1);
+    d.complete = 1'b1;
+    d.release_token = 1'b1;
+    d.status = status;
+    d.result0 = result0;
+    d.result1 = result1;
+    exp_status[id] = status;
+    exp_result0[id] = result0;
+    exp_result1[id] = result1;
+    op_state[id] = OpFinished;
+  endfunction
+
+  // The execute unit's decision for one operation
+  task automatic run_job(job_t job, output aln_done_t d, output bit requeue, output job_t next);
+    int id, h;
+    id = job.id;
+    h = op_handle[id];
+    d = blank_done(id);
+    requeue = 1'b0;
+    next = job;
+    if (job.phase == PHASE_SECOND) begin
+      finish(d, id, ST_OK, 64'(id), 64'(h));
+      resource[h]++;
+      d.wake[WAIT_DEQ] = 1'b1;
+      holder[h] = -1;
+      return;
+    end
+    unique case (op_opcode[id])
+      OP_FETCH_ADD, OP_RANGE_WRITEBACK: begin
+        if (job.step == 0 && !hot && $urandom_range(1) == 0) begin
+          d.release_token = 1'b1;
+          op_state[id] = OpFlight;
+          holder[h] = -1;
+          requeue = 1'b1;
+          next.step = 1;
+          next.due = later(1, 12);
+        end else begin
+          if (op_opcode[id] == OP_RANGE_WRITEBACK) begin
+            finish(d, id, ST_OK, '0, '0);
+          end else begin
+            finish(d, id, ST_OK, 64'(id) ^ 64'h5a5a, 64'(cycle));
+          end
+          if (job.step == 0) begin
+            holder[h] = -1;
+          end
+        end
+      end
+      OP_SEM_POST, OP_ENQ_PTR: begin
+        finish(d, id, ST_OK, 64'(id), '0);
+        resource[h]++;
+        d.wake[(h<2)?WAIT_SEM : WAIT_DEQ] = 1'b1;
+        holder[h] = -1;
+      end
+      OP_SEM_WAIT, OP_DEQ_PTR: begin
+        if (resource[h] > 0) begin
+          resource[h]--;
+          finish(d, id, ST_OK, 64'(id), 64'(resource[h]));
+        end else begin
+          d.park = 1'b1;
+          d.release_token = 1'b1;
+          d.wait_list = (h < 2) ? WAIT_SEM : WAIT_DEQ;
+          d.result1 = 64'((h < 2) ? SemBound : DeqBound);
+          d.status = ST_EMPTY;
+          op_list[id] = d.wait_list;
+          op_state[id] = OpParkSent;
+          if (!op_parked_once[id]) begin
+            op_park_cycle[id]  = cycle;
+            op_parked_once[id] = 1'b1;
+          end
+          op_inval_seen[id] = invalidations[h];
+        end
+        holder[h] = -1;
+      end
+      OP_ENQ: begin
+        d.release_token = 1'b1;
+        d.await_second = 1'b1;
+        op_state[id] = OpAwait;
+        awaiting[h].push_back(id);
+        moves.push_back(id);
+        move_due.push_back(later(2, 40));
+        holder[h] = -1;
+      end
+      OP_DESC_INVALIDATE: begin
+        finish(d, id, ST_OK, '0, '0);
+        invalidations[h]++;
+        holder[h] = -1;
+      end
+      default: begin
+        $error("no model for opcode %s", op_opcode[id].name());
+        errors++;
+      end
+    endcase
+  endtask
+
+  task automatic check_result(aln_result_t r);
+    int id;
+    id = int'({r.dst.tile, r.dst.core, r.slot});
+    if (id >= allocated || op_state[id] == OpNone) begin
+      $error("result for unknown operation %p", r);
+      errors++;
+      return;
+    end
+    if (r.opcode != op_opcode[id]) begin
+      $error("op %0d result opcode %s", id, r.opcode.name());
+      errors++;
+    end
+    if (op_state[id] == OpParkSent) begin
+      unique case (r.status)
+        ST_TIMEOUT: begin
+          timeouts++;
+          if (cycle - op_park_cycle[id] < longint'(op_budget[id] - 1) * 16) begin
+            $error("op %0d timed out after %0d cycles with budget %0d", id,
+                   cycle - op_park_cycle[id], op_budget[id]);
+            errors++;
+          end
+        end
+        ST_CANCELLED: begin
+          cancels++;
+          if (invalidations[op_handle[id]] == op_inval_seen[id]) begin
+            $error("op %0d cancelled with no invalidate", id);
+            errors++;
+          end
+        end
+        ST_EMPTY: begin
+          refusals++;
+        end
+        default: begin
+          $error("parked op %0d completed with %s", id, r.status.name());
+          errors++;
+        end
+      endcase
+      if (r.result0 != '0 || r.result1 != '0) begin
+        $error("op %0d table completion carries result words", id);
+        errors++;
+      end
+    end else if (op_state[id] != OpFinished) begin
+      $error("op %0d completed in state %0d", id, op_state[id]);
+      errors++;
+    end else if (r.status != exp_status[id] || r.result0 != exp_result0[id]
+                 || r.result1 != exp_result1[id]) begin
+      $error("op %0d result %p", id, r);
+      errors++;
+    end
+    if (op_budget[id] == 0 && r.status == ST_TIMEOUT) begin
+      $error("op %0d with no budget timed out", id);
+      errors++;
+    end
+    op_state[id] = OpNone;
+    for (int k = 0; k < arrivals[op_handle[id]].size(); k++) begin
+      if (arrivals[op_handle[id]][k] == id) begin
+        arrivals[op_handle[id]].delete(k);
+        break;
+      end
+    end
+    live_per_domain[op_domain[id]]--;
+    completed++;
+  endtask
+
+  // Reset in mid-traffic: every operation in flight is lost, and a command waits at the port as the
+  // reset ends
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    alloc_valid = 1'b0;
+    done_valid = '0;
+    move_done_valid = 1'b0;
+    for (int k = 0; k < allocated; k++) begin
+      if (op_state[k] != OpNone) begin
+        op_state[k] = OpNone;
+        dropped++;
+      end
+    end
+    for (int k = 0; k < Handles; k++) begin
+      arrivals[k].delete();
+      awaiting[k].delete();
+      holder[k]   = -1;
+      resource[k] = 0;
+    end
+    for (int k = 0; k < Sources; k++) begin
+      jobs[k].delete();
+    end
+    moves.delete();
+    move_due.delete();
+    for (int k = 0; k < Domains; k++) begin
+      live_per_domain[k] = 0;
+    end
+    repeat (3) begin
+      @(negedge clk);
+      cycle++;
+      if (alloc_ready || disp_valid || result_valid || free_valid || park_valid || unpark_valid
+          || idle_valid) begin
+        $error("output active in reset");
+        errors++;
+      end
+    end
+    rst_n = 1'b1;
+  endtask
+
+  // Stimulus and model, evaluated between clock edges
+  int alloc_rate, hold_rate, ready_rate;
+
+  initial begin
+    aln_cmd_t cmd;
+    int h;
+    bit requeue;
+    bit alloc_taken;
+    job_t next;
+    aln_done_t d;
+
+    if (!$value$plusargs("OPS=%d", total_ops)) begin
+      total_ops = 2000;
+    end
+    hot = $test$plusargs("HOT");
+    void'($value$plusargs("RESET_AT=%d", reset_at));
+    if (total_ops > MaxOps) begin
+      $fatal(1, "at most %0d operations", MaxOps);
+    end
+    for (int k = 0; k < Handles; k++) begin
+      holder[k] = -1;
+      resource[k] = 0;
+      invalidations[k] = 0;
+    end
+    alloc_valid = 1'b0;
+    alloc_cmd = '0;
+    disp_ready = 1'b0;
+    hold_valid = '0;
+    hold_set = '0;
+    done_valid = '0;
+    done = '0;
+    move_done_valid = 1'b0;
+    move_done = '0;
+    result_ready = 1'b0;
+    hold_start = 0;
+    alloc_taken = 1'b0;
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    while (completed + dropped < total_ops || allocated < total_ops) begin
+      @(negedge clk);
+      cycle++;
+      if (cycle == reset_at) begin
+        apply_reset();
+      end
+      alloc_rate = hot ? 100 : ((cycle / 3000) % 3 == 0) ? 90 : 40;
+      hold_rate  = ((cycle / 5000) % 2 == 1) ? 1 : 0;
+      ready_rate = hot ? 100 : ((cycle / 2000) % 4 == 3) ? 30 : 85;
+      hold_rate  = hot ? 0 : hold_rate;
+
+      // outputs seen this cycle
+      if (free_valid) begin
+        frees++;
+      end
+      if (!alloc_ready) begin
+        full_cycles++;
+      end
+      if (hold_valid[0]) begin
+        hold_cycles++;
+      end
+      if (park_valid) begin
+        parks++;
+      end
+      if (unpark_valid) begin
+        unparks++;
+      end
+      if (idle_valid) begin
+        h = handle_index(idle_handle);
+        if (h < 0) begin
+          $error("idle for unknown handle");
+          errors++;
+        end else begin
+          for (int k = 0; k < arrivals[h].size(); k++) begin
+            if (op_state[arrivals[h][k]] inside {OpQueued, OpHolding, OpFlight, OpAwait, OpMoved}) begin
+              $error("handle %0d idle while op %0d is in state %0d", h, arrivals[h][k],
+                     op_state[arrivals[h][k]]);
+              errors++;
+            end
+          end
+          idles++;
+        end
+      end
+
+      done_valid = '0;
+      move_done_valid = 1'b0;
+
+
+      // new command, held while it waits
+      if (alloc_valid && !alloc_taken) begin
+        alloc_valid = 1'b1;
+      end else if (allocated < total_ops && $urandom_range(99) < alloc_rate) begin
+        h = hot ? 2 : $urandom_range(Handles - 1);
+        cmd = '0;
+        cmd.opcode = hot ? OP_FETCH_ADD : random_opcode(h);
+        cmd.handle = handle_addr(h);
+        cmd.operand0 = 64'(allocated);
+        cmd.length = LengthWidth'(allocated);
+        cmd.wait_budget = ($urandom_range(3) == 0) ? '0 : WaitBudgetWidth'($urandom_range(40, 1));
+        cmd.domain = aln_domain_t'($urandom_range(Domains - 1));
+        cmd.src.tile = 7'(allocated >> 8);
+        cmd.src.core = 4'(allocated >> 4);
+        cmd.slot = 4'(allocated);
+        op_handle[allocated] = h;
+        op_opcode[allocated] = cmd.opcode;
+        op_budget[allocated] = int'(cmd.wait_budget);
+        op_domain[allocated] = cmd.domain;
+        op_first_sent[allocated] = 1'b0;
+        op_parked_once[allocated] = 1'b0;
+        alloc_cmd = cmd;
+        alloc_valid = 1'b1;
+      end else begin
+        alloc_valid = 1'b0;
+      end
+
+      // cache hold on the set of handle 2
+      if (!hold_valid[0] && $urandom_range(999) < hold_rate * 5) begin
+        hold_valid[0] = 1'b1;
+        hold_set[0] = dc_set_of(handle_addr(2));
+        hold_start = cycle + 1;
+      end else if (hold_valid[0] && $urandom_range(99) < 3) begin
+        hold_valid[0] = 1'b0;
+      end
+
+      // execute units answer
+      for (int s = 0; s < Sources; s++) begin
+        for (int k = 0; k < jobs[s].size(); k++) begin
+          if (jobs[s][k].due <= cycle) begin
+            run_job(jobs[s][k], d, requeue, next);
+            jobs[s].delete(k);
+            if (requeue) begin
+              jobs[s].push_back(next);
+            end
+            done[s] = d;
+            done_valid[s] = 1'b1;
+            break;
+          end
+        end
+      end
+
+      // transfers finish in any order
+      for (int k = 0; k < moves.size(); k++) begin
+        if (move_due[k] <= cycle) begin
+          move_done_valid = 1'b1;
+          move_done.entry = op_entry[moves[k]];
+          move_done.error = 1'b0;
+          move_done.bytes = LengthWidth'(moves[k]);
+          if (op_state[moves[k]] == OpAwait) begin
+            op_state[moves[k]] = OpMoved;
+          end
+          moves.delete(k);
+          move_due.delete(k);
+          break;
+        end
+      end
+
+      disp_ready   = ($urandom_range(99) < ready_rate);
+      result_ready = ($urandom_range(99) < ready_rate);
+
+      // handshakes at the coming edge
+      #1;
+      alloc_taken = alloc_valid && alloc_ready;
+      if (result_valid && result_ready) begin
+        check_result(result);
+      end
+      if (disp_valid && disp_ready) begin
+        on_dispatch(disp);
+      end
+      if (alloc_taken) begin
+        op_state[allocated] = OpQueued;
+        op_alloc_cycle[allocated] = cycle;
+        arrivals[op_handle[allocated]].push_back(allocated);
+        live_per_domain[op_domain[allocated]]++;
+        allocated++;
+      end
+    end
+
+    // drain the pulses
+    repeat (20)
+    @(negedge clk) begin
+      frees += int'(free_valid);
+      parks += int'(park_valid);
+      unparks += int'(unpark_valid);
+    end
+    if (frees < completed || frees > completed + dropped) begin
+      $error("%0d frees for %0d results and %0d operations lost to reset", frees, completed,
+             dropped);
+      errors++;
+    end
+    if (reset_at == 0 && parks != unparks) begin
+      $error("%0d parks but %0d unparks", parks, unparks);
+      errors++;
+    end
+    for (int k = 0; k < Domains; k++) begin
+      if (occupancy[k] != '0) begin
+        $error("domain %0d occupancy %0d at the end", k, occupancy[k]);
+        errors++;
+      end
+    end
+    $display("entries %0d full cycles %0d hold cycles %0d idle pulses %0d", OtEntries, full_cycles,
+             hold_cycles, idles);
+    $display(
+        "ops %0d lost to reset %0d seconds %0d parks %0d wakes %0d timeouts %0d cancels %0d refusals %0d",
+        total_ops, dropped, seconds, parks, wakes, timeouts, cancels, refusals);
+    if (hot) begin
+      // One handle, execute answering in one cycle: the table's own share of the loop
+      $display("hot handle: %0d dispatches, %0.2f cycles apart", hot_dispatches,
+               real'(hot_last - hot_first) / real'(hot_dispatches - 1));
+      if (hot_last - hot_first > longint'(hot_dispatches - 1) * HotInterval) begin
+        $error("hot handle dispatches more than %0d cycles apart", HotInterval);
+        errors++;
+      end
+    end else if (parks == 0 || wakes == 0 || timeouts == 0 || seconds == 0) begin
+      $error("a feature was not exercised");
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,208 @@
+// Token scheduler of the ordering table: eligibility, pick and dispatch
+//
+// Eligibility is computed from the entry states one cycle ahead of the pick, so the pick masks the
+// handle it chose in the previous cycle, whose token is not yet visible. The picked entry's command
+// is read from the command RAM and queued for the descriptor cache.
+module aln_order_sched
+  import aln_pkg::*;
+#(
+    parameter int unsigned Entries = OtEntries
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic        [Entries-1:0][    Entries-1:0] same_i,
+    input  logic        [Entries-1:0][    Entries-1:0] older_col_i,
+    input  logic        [Entries-1:0]                  chain_i,
+    input  logic        [Entries-1:0]                  exec_i,
+    input  logic        [Entries-1:0]                  await_i,
+    input  logic        [Entries-1:0]                  second_i,
+    input  logic        [Entries-1:0]                  woken_i,
+    input  logic        [Entries-1:0]                  wake_pending_i,
+    input  logic        [Entries-1:0]                  strict_i,
+    input  logic        [Entries-1:0]                  xfer_error_i,
+    input  logic        [Entries-1:0][LengthWidth-1:0] xfer_bytes_i,
+    input  logic                                       alloc_i,
+    input  aln_ot_idx_t                                alloc_idx_i,
+    input  aln_cmd_t                                   alloc_cmd_i,
+    output logic                                       pick_o,
+    output aln_ot_idx_t                                pick_idx_o,
+    output aln_phase_e                                 pick_phase_o,
+    output logic                                       disp_valid_o,
+    output aln_op_t                                    disp_o,
+    input  logic                                       disp_ready_i
+);
+
+  `include "aln_assert.svh"
+
+  localparam int unsigned DispDepth = 4;
+
+  typedef logic [Entries-1:0] vec_t;
+
+  // Eligibility for the token, one entry per handle at most
+  vec_t sec_pending, sec_ok, elig_d, ready_q;
+  aln_phase_e [Entries-1:0] elig_phase_d, ready_phase_q;
+
+  assign sec_pending = await_i | second_i;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      sec_ok[i] = second_i[i] && ((same_i[i] & older_col_i[i] & sec_pending) == '0);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      logic token_busy, sec_ready, older_chain, older_woken, any_woken, strict;
+      token_busy      = (same_i[i] & exec_i) != '0;
+      sec_ready       = (same_i[i] & sec_ok) != '0;
+      older_chain     = (same_i[i] & older_col_i[i] & chain_i) != '0;
+      older_woken     = (same_i[i] & older_col_i[i] & woken_i) != '0;
+      any_woken       = (same_i[i] & (woken_i | wake_pending_i)) != '0;
+      strict          = strict_i[i];
+      elig_d[i]       = 1'b0;
+      elig_phase_d[i] = PHASE_FIRST;
+      if (!token_busy) begin
+        if (sec_ok[i]) begin
+          elig_d[i] = 1'b1;
+          elig_phase_d[i] = PHASE_SECOND;
+        end else if (woken_i[i] && !older_woken && !sec_ready) begin
+          elig_d[i] = 1'b1;
+          elig_phase_d[i] = PHASE_WAKE;
+        end else if (chain_i[i] && !older_chain && !any_woken && !sec_ready
+                     && !(strict && ((same_i[i] & sec_pending) != '0))) begin
+          elig_d[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q       <= '0;
+      ready_phase_q <= '0;
+    end else begin
+      ready_q       <= elig_d;
+      ready_phase_q <= elig_phase_d;
+    end
+  end
+
+  // Dispatch pick, command read in the same cycle
+  logic pick, read_valid_q, last_valid_q, direct, disp_full, disp_empty;
+  vec_t pick_candidates, pick_grant, pick_requests, last_same_q;
+  aln_ot_idx_t pick_idx;
+  aln_op_t read_op_q, read_op, fifo_op;
+  aln_cmd_t cmd_rdata;
+  logic [$clog2(DispDepth+1)-1:0] disp_count;
+
+  // Only entries that kept their state since ready_q was computed. The previous pick's handle is
+  // masked because its token shows in ready_q one cycle late.
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      unique case (ready_phase_q[i])
+        PHASE_SECOND: pick_candidates[i] = ready_q[i] && second_i[i];
+        PHASE_WAKE:   pick_candidates[i] = ready_q[i] && woken_i[i];
+        default:      pick_candidates[i] = ready_q[i] && chain_i[i];
+      endcase
+    end
+  end
+
+  assign pick_requests = pick_candidates & ~(last_valid_q ? last_same_q : '0);
+  assign pick = (pick_requests != '0) && (32'(disp_count) + 32'(read_valid_q) < DispDepth);
+
+  aln_rr_arb #(
+      .Width(Entries)
+  ) u_pick_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (pick ? pick_requests : '0),
+      .grant_o  (pick_grant),
+      .advance_i(pick)
+  );
+
+  always_comb begin
+    pick_idx = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (pick_grant[i]) begin
+        pick_idx |= aln_ot_idx_t'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      read_op_q    <= '0;
+      last_valid_q <= 1'b0;
+      last_same_q  <= '0;
+    end else begin
+      read_valid_q <= pick;
+      last_valid_q <= pick;
+      if (pick) begin
+        read_op_q            <= '0;
+        read_op_q.entry      <= pick_idx;
+        read_op_q.phase      <= ready_phase_q[pick_idx];
+        read_op_q.xfer_error <= xfer_error_i[pick_idx];
+        read_op_q.xfer_bytes <= xfer_bytes_i[pick_idx];
+        last_same_q          <= same_i[pick_idx] | pick_grant;
+      end
+    end
+  end
+
+  aln_ram_1r1w #(
+      .Width($bits(aln_cmd_t)),
+      .Depth(Entries)
+  ) u_cmd_ram (
+      .clk_i  (clk_i),
+      .we_i   (alloc_i),
+      .waddr_i(alloc_idx_i),
+      .wdata_i(alloc_cmd_i),
+      .re_i   (pick),
+      .raddr_i(pick_idx),
+      .rdata_o(cmd_rdata)
+  );
+
+  always_comb begin
+    read_op = read_op_q;
+    read_op.cmd = cmd_rdata;
+  end
+
+  // The read goes straight out when nothing is queued ahead of it
+  assign direct = read_valid_q && disp_empty;
+
+  aln_fifo #(
+      .Width($bits(aln_op_t)),
+      .Depth(DispDepth)
+  ) u_disp_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (read_valid_q && !(direct && disp_ready_i)),
+      .data_i (read_op),
+      .full_o (disp_full),
+      .pop_i  (!disp_empty && disp_ready_i),
+      .data_o (fifo_op),
+      .empty_o(disp_empty),
+      .count_o(disp_count)
+  );
+
+  assign disp_valid_o = !disp_empty || read_valid_q;
+  assign disp_o = disp_empty ? read_op : fifo_op;
+
+  logic elig_clash;
+
+  always_comb begin
+    elig_clash = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      elig_clash |= elig_d[i] && ((same_i[i] & elig_d) != '0);
+    end
+  end
+
+  assign pick_o = pick;
+  assign pick_idx_o = pick_idx;
+  assign pick_phase_o = ready_phase_q[pick_idx];
+
+  `ALN_ASSERT(DispNeverOverflows_A, read_valid_q |-> !disp_full)
+  `ALN_ASSERT(NoReadOfNewEntry_A, !(pick && alloc_i && pick_idx == alloc_idx_i))
+  `ALN_ASSERT(OneEligiblePerHandle_A, !elig_clash)
+  `ALN_ASSERT(PickOneHot_A, $onehot0(pick_grant))
+
+endmodule

@@ -1,0 +1,348 @@
+// Wait lists of the ordering table: parking, wakes, cancels and timeouts
+//
+// A list is the set of parked entries of one handle and one awaited resource, kept in arrival order
+// by the table's age matrix, so its head is the oldest parked entry of that list. Park requests are
+// decided one at a time (pick, slot match and count, commit). Wakes, cancels and timeouts set flags
+// on parked entries, and one flagged entry per cycle, the oldest, leaves its list.
+module aln_order_wait
+  import aln_pkg::*;
+#(
+    parameter int unsigned Entries = OtEntries,
+    parameter int unsigned Sources = 5
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  aln_gaddr_t  [        Entries-1:0]              handle_i,
+    input  logic        [        Entries-1:0][Entries-1:0] same_i,
+    input  logic        [        Entries-1:0][Entries-1:0] older_col_i,
+    input  logic        [        Entries-1:0]              parked_i,
+    input  logic        [        Entries-1:0]              park_req_i,
+    input  logic        [        Entries-1:0]              woken_i,
+    input  logic        [        Entries-1:0]              alloc_i,
+    input  logic        [WaitBudgetWidth-1:0]              alloc_budget_i,
+    input  aln_wait_e   [        Entries-1:0]              list_i,
+    input  logic        [        Entries-1:0][        7:0] bound_i,
+    input  logic        [        Sources-1:0]              done_valid_i,
+    input  aln_done_t   [        Sources-1:0]              done_i,
+    input  logic        [        Sources-1:0]              recheck_i,
+    input  logic        [        Entries-1:0]              cancel_i,
+    output logic                                           park_commit_o,
+    output logic                                           park_accept_o,
+    output logic                                           park_cancel_o,
+    output aln_ot_idx_t                                    park_idx_o,
+    output logic                                           engine_valid_o,
+    output aln_ot_idx_t                                    engine_idx_o,
+    output logic                                           engine_wake_o,
+    output aln_status_e                                    engine_status_o,
+    output logic        [        Entries-1:0]              wake_flag_o
+);
+
+  `include "aln_assert.svh"
+
+  localparam int unsigned Lists = 2 ** $bits(aln_wait_e);
+  localparam int unsigned SlotIdxWidth = (WaitHandles > 1) ? $clog2(WaitHandles) : 1;
+  localparam int unsigned TickWidth = WaitBudgetWidth + 1;
+  localparam int unsigned TickShift = 4;
+  localparam int unsigned CountWidth = OtIdxWidth + 1;
+
+  typedef logic [Entries-1:0] vec_t;
+
+  typedef enum logic [1:0] {
+    ParkIdle   = 2'd0,
+    ParkMatch  = 2'd1,
+    ParkCommit = 2'd2
+  } park_state_e;
+
+  function automatic vec_t oldest_of(vec_t req, vec_t [Entries-1:0] older_col);
+    vec_t sel;
+    for (int i = 0; i < Entries; i++) begin
+      sel[i] = req[i] && ((req & older_col[i]) == '0);
+    end
+    return sel;
+  endfunction
+
+  function automatic aln_ot_idx_t index_of(vec_t onehot);
+    aln_ot_idx_t idx;
+    idx = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (onehot[i]) begin
+        idx |= aln_ot_idx_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  // Entry under park decision
+  park_state_e park_state_q;
+  aln_ot_idx_t park_idx_q;
+
+  // Time base in units of 16 cycles
+  logic [TickWidth+TickShift-1:0] cycles_q;
+  logic [TickWidth-1:0] tick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycles_q <= '0;
+    end else begin
+      cycles_q <= cycles_q + 1'b1;
+    end
+  end
+
+  assign tick = cycles_q[TickShift+:TickWidth];
+
+  // List heads. An entry whose park is still being decided already counts as a member, so a wake
+  // that comes before the commit is kept on it instead of being lost.
+  vec_t member;
+  vec_t [Lists-1:0] in_list;
+  vec_t head;
+
+  assign member = parked_i | park_req_i;
+
+  always_comb begin
+    for (int l = 0; l < Lists; l++) begin
+      for (int i = 0; i < Entries; i++) begin
+        in_list[l][i] = member[i] && (list_i[i] == aln_wait_e'(l));
+      end
+    end
+    for (int i = 0; i < Entries; i++) begin
+      head[i] = member[i] && ((same_i[i] & older_col_i[i] & in_list[list_i[i]]) == '0);
+    end
+  end
+
+  // Wake requests
+  logic recheck_q;
+  vec_t recheck_row_q;
+  aln_wait_e recheck_list_q;
+  vec_t wake_set;
+
+  always_comb begin
+    wake_set = '0;
+    for (int s = 0; s < Sources; s++) begin
+      for (int i = 0; i < Entries; i++) begin
+        if (done_valid_i[s] && same_i[done_i[s].entry][i] && head[i]) begin
+          if (((Lists'(done_i[s].wake) >> list_i[i]) & Lists'(1)) != '0) begin
+            wake_set[i] = 1'b1;
+          end
+          if (recheck_i[s] && list_i[i] == list_i[done_i[s].entry]) begin
+            wake_set[i] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int i = 0; i < Entries; i++) begin
+      if (recheck_q && recheck_row_q[i] && head[i] && list_i[i] == recheck_list_q) begin
+        wake_set[i] = 1'b1;
+      end
+    end
+  end
+
+  // Timeout sweep, one entry per cycle
+  logic [Entries-1:0][TickWidth-1:0] deadline_q;
+  vec_t armed_q;
+  aln_ot_idx_t sweep_q;
+  logic sweep_expired;
+  logic [TickWidth-1:0] sweep_left;
+
+  assign sweep_left = tick - deadline_q[sweep_q];
+  assign sweep_expired = parked_i[sweep_q] && armed_q[sweep_q] && !sweep_left[TickWidth-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q <= '0;
+    end else if (32'(sweep_q) == Entries - 1) begin
+      sweep_q <= '0;
+    end else begin
+      sweep_q <= sweep_q + 1'b1;
+    end
+  end
+
+  // Flags on parked entries
+  vec_t wake_q, cancel_q, timeout_q;
+  vec_t engine_cand, engine_sel;
+
+  assign engine_cand = parked_i & (wake_q | cancel_q | timeout_q);
+  assign engine_sel = oldest_of(engine_cand, older_col_i);
+  assign engine_valid_o = (engine_cand != '0);
+  assign engine_idx_o = index_of(engine_sel);
+  assign engine_wake_o = wake_q[engine_idx_o] && !cancel_q[engine_idx_o];
+  assign engine_status_o = cancel_q[engine_idx_o] ? ST_CANCELLED : ST_TIMEOUT;
+  assign wake_flag_o = wake_q;
+
+  logic timeout_recheck, refuse_recheck;
+
+  assign timeout_recheck = engine_valid_o && !engine_wake_o && !cancel_q[engine_idx_o]
+                           && head[engine_idx_o];
+  assign refuse_recheck = park_commit_o && !park_accept_o && wake_q[park_idx_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_q         <= '0;
+      cancel_q       <= '0;
+      timeout_q      <= '0;
+      recheck_q      <= 1'b0;
+      recheck_row_q  <= '0;
+      recheck_list_q <= WAIT_ENQ;
+    end else begin
+      wake_q    <= (wake_q | wake_set) & member;
+      cancel_q  <= (cancel_q | cancel_i) & member;
+      timeout_q <= timeout_q & parked_i;
+      if (sweep_expired) begin
+        timeout_q[sweep_q] <= 1'b1;
+      end
+      if (park_commit_o && !park_accept_o) begin
+        wake_q[park_idx_q]   <= 1'b0;
+        cancel_q[park_idx_q] <= 1'b0;
+      end
+      if (engine_valid_o) begin
+        wake_q[engine_idx_o]    <= 1'b0;
+        cancel_q[engine_idx_o]  <= 1'b0;
+        timeout_q[engine_idx_o] <= 1'b0;
+      end
+
+      // A timed-out head, or a woken one whose park is refused, hands its turn to the next one
+      if (timeout_recheck) begin
+        recheck_q      <= 1'b1;
+        recheck_row_q  <= same_i[engine_idx_o];
+        recheck_list_q <= list_i[engine_idx_o];
+      end else begin
+        recheck_q      <= refuse_recheck;
+        recheck_row_q  <= same_i[park_idx_q];
+        recheck_list_q <= list_i[park_idx_q];
+      end
+    end
+  end
+
+  // Wait table slots, one per handle with waiters
+  logic [WaitHandles-1:0] slot_valid_q, slot_used;
+  aln_gaddr_t [WaitHandles-1:0] slot_handle_q;
+  logic [Entries-1:0][SlotIdxWidth-1:0] wslot_q;
+
+  // Park processor
+  vec_t park_sel;
+  logic [WaitHandles-1:0] slot_hit;
+  logic slot_hit_any, slot_free_any;
+  logic [SlotIdxWidth-1:0] slot_hit_idx, slot_free_idx;
+  logic match_hit_q, match_free_q;
+  logic [SlotIdxWidth-1:0] match_slot_q;
+  logic [CountWidth-1:0] list_count, list_count_q;
+  logic park_ok;
+
+  assign park_sel = oldest_of(park_req_i, older_col_i);
+
+  always_comb begin
+    slot_hit = '0;
+    slot_hit_idx = '0;
+    slot_free_any = 1'b0;
+    slot_free_idx = '0;
+    for (int s = WaitHandles - 1; s >= 0; s--) begin
+      slot_hit[s] = slot_valid_q[s] && (slot_handle_q[s] == handle_i[park_idx_q]);
+      if (!slot_valid_q[s]) begin
+        slot_free_any = 1'b1;
+        slot_free_idx = SlotIdxWidth'(s);
+      end
+    end
+    for (int s = 0; s < WaitHandles; s++) begin
+      if (slot_hit[s]) begin
+        slot_hit_idx |= SlotIdxWidth'(s);
+      end
+    end
+    slot_hit_any = (slot_hit != '0);
+    list_count   = '0;
+    for (int i = 0; i < Entries; i++) begin
+      list_count += CountWidth'(same_i[park_idx_q][i] && in_list[list_i[park_idx_q]][i]);
+    end
+  end
+
+  assign park_ok = (armed_q[park_idx_q] || deadline_q[park_idx_q] != '0)
+                   && (match_hit_q || match_free_q)
+                   && (list_count_q < CountWidth'(bound_i[park_idx_q]));
+
+  assign park_commit_o = (park_state_q == ParkCommit) && park_req_i[park_idx_q];
+  assign park_cancel_o = cancel_q[park_idx_q];
+  assign park_accept_o = park_ok && !park_cancel_o;
+  assign park_idx_o = park_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_state_q <= ParkIdle;
+      park_idx_q   <= '0;
+      match_hit_q  <= 1'b0;
+      match_free_q <= 1'b0;
+      match_slot_q <= '0;
+      list_count_q <= '0;
+    end else begin
+      unique case (park_state_q)
+        ParkIdle: begin
+          if (park_req_i != '0) begin
+            park_idx_q   <= index_of(park_sel);
+            park_state_q <= ParkMatch;
+          end
+        end
+        ParkMatch: begin
+          match_hit_q  <= slot_hit_any;
+          match_free_q <= slot_free_any;
+          match_slot_q <= slot_hit_any ? slot_hit_idx : slot_free_idx;
+          list_count_q <= list_count;
+          park_state_q <= ParkCommit;
+        end
+        default: begin
+          park_state_q <= ParkIdle;
+        end
+      endcase
+    end
+  end
+
+  // Slots stay while any parked or woken entry names them
+  always_comb begin
+    slot_used = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (parked_i[i] || woken_i[i]) begin
+        slot_used[wslot_q[i]] = 1'b1;
+      end
+    end
+    if (park_state_q == ParkMatch && slot_hit_any) begin
+      slot_used[slot_hit_idx] = 1'b1;
+    end
+    if (park_state_q == ParkCommit && match_hit_q) begin
+      slot_used[match_slot_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q  <= '0;
+      slot_handle_q <= '0;
+      wslot_q       <= '0;
+      armed_q       <= '0;
+      deadline_q    <= '0;
+    end else begin
+      slot_valid_q <= slot_valid_q & slot_used;
+      if (park_commit_o && park_accept_o) begin
+        wslot_q[park_idx_q] <= match_slot_q;
+        slot_valid_q[match_slot_q] <= 1'b1;
+        slot_handle_q[match_slot_q] <= handle_i[park_idx_q];
+        if (!armed_q[park_idx_q]) begin
+          armed_q[park_idx_q]    <= 1'b1;
+          deadline_q[park_idx_q] <= tick + TickWidth'(deadline_q[park_idx_q]);
+        end
+      end
+
+      // Before its first park an entry keeps its wait budget where the deadline will go
+      for (int i = 0; i < Entries; i++) begin
+        if (alloc_i[i]) begin
+          armed_q[i]    <= 1'b0;
+          deadline_q[i] <= TickWidth'(alloc_budget_i);
+        end
+      end
+    end
+  end
+
+  `ALN_ASSERT(EngineOneHot_A, $onehot0(engine_sel))
+  `ALN_ASSERT(ParkPickOneHot_A, $onehot0(park_sel))
+  `ALN_ASSERT(FlagsOnMembers_A, ((wake_q | cancel_q) & ~member) == '0)
+  `ALN_ASSERT(TimeoutOnParked_A, (timeout_q & ~parked_i) == '0)
+  `ALN_ASSERT(ParkedHasSlot_A, (parked_i != '0) |-> (slot_valid_q != '0))
+  `ALN_ASSERT(CommitOnRequest_A, park_commit_o |-> park_req_i[park_idx_o])
+  `ALN_ASSERT_KNOWN(EngineKnown_A, {engine_valid_o, park_commit_o})
+
+endmodule
