@@ -12,6 +12,25 @@ with open(table) as handle:
 tests = [line.split()[0] for line in open("dv/tests.list") if line.strip() and not line.startswith("#")]
 
 
+# Files of one unit share a prefix
+UNIT_OF_PREFIX = [
+    ("mesh_", "mesh_adapter"),
+    ("core_fe", "core_fe"),
+    ("admission", "admission"),
+    ("order_", "order_table"),
+    ("desc_", "desc_cache"),
+    ("atomic_", "atomic_seq"),
+    ("queue_", "queue_mgr"),
+    ("mover_", "payload_mover"),
+    ("payload_", "payload_mover"),
+    ("graph_", "graph_copy"),
+    ("cache_maint", "cache_maint"),
+    ("mem_port", "mem_port"),
+    ("notify", "notify"),
+    ("regs", "regs"),
+]
+
+
 def enum_states(path):
     """Members of each enum declared in the file, by member name."""
     text = open(path).read()
@@ -63,8 +82,9 @@ def draw(lines, quota):
         if not options:
             continue
         name = path.split("/")[-1][len("aln_"):-len(".sv")]
-        unit = next((u for u in sorted(units, key=len, reverse=True) if name.startswith(u)), name)
-        test = next((t for t in tests if unit in t), "top")
+        unit = next((u for prefix, u in UNIT_OF_PREFIX if name.startswith(prefix)), name)
+        test = next((t for t in tests if t == unit), None) \
+            or next((t for t in tests if t.startswith(unit)), "top_random")
         with open(table, "a") as handle:
             handle.write("\t".join([unit, path, number, text, random.choice(options), test]) + "\n")
         taken.add((path, number))

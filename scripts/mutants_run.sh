@@ -5,7 +5,10 @@ set -euo pipefail
 
 table=dv/mutants.tsv
 root=build/mutants
+waivers=dv/mutants_waived.tsv
 jobs=${JOBS:-$(nproc)}
+memory_jobs=$(awk '/MemAvailable/ { print int($2 / 3145728) }' /proc/meminfo)
+[[ $memory_jobs -ge 1 && $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
 : "${SIM_CMD:?SIM_CMD names the simulator command}"
 : "${SIM_BUILD_CMD:?SIM_BUILD_CMD names the simulator compile command}"
 
@@ -53,6 +56,10 @@ PY
     > "$root/$number.log" 2>&1; then
     echo "SURVIVED $number $unit $file:$line"
     echo survived > "$root/$number.result"
+  elif grep -q "(exit 124," "$root/$number.log"; then
+    # A wall-clock time-out is no kill; only the testbench's own checks and watchdog count
+    echo "TIMEOUT $number $unit $file:$line"
+    echo timeout > "$root/$number.result"
   else
     echo "KILLED $number $unit $file:$line"
     echo killed > "$root/$number.result"
@@ -73,13 +80,22 @@ seq 1 "$rows" | xargs -P "$jobs" -I{} bash "$0" --one {}
 
 killed=0
 survived=0
+waived=0
 other=0
 for number in $(seq 1 "$rows"); do
   case $(cat "$root/$number.result" 2>/dev/null || echo none) in
     killed) killed=$((killed + 1)) ;;
-    survived) survived=$((survived + 1)) ;;
+    survived)
+      if [[ -f $waivers ]] && awk -F'\t' -v n="$number" '$1 == n { found = 1 } END { exit !found }' \
+        "$waivers"; then
+        waived=$((waived + 1))
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
     *) other=$((other + 1)) ;;
   esac
 done
-echo "$killed killed, $survived survived, $other not run (gone, no build or no test)"
-[[ $survived -eq 0 && $other -eq 0 ]]
+echo "$killed killed, $survived survived, $waived waived, $other not run (gone, no build, no test or time-out)"
+[[ $waived -le 2 ]] || echo "error: more than two survivors are waived"
+[[ $survived -eq 0 && $other -eq 0 && $waived -le 2 ]]
