@@ -163,7 +163,7 @@ Bits        Field of ``aln_cq_entry_t``
 ==========  ==========================================================
 
 A watermark event is posted as an entry with opcode 0x3f, tag 0, status OK, result 0 set to the
-handle and result 1 set to the watermark that was crossed (0 pool low, 1 pool high, 2 queue high).
+handle and result 1 zero. Software reads the descriptor (after DESC_FLUSH) to see which level moved.
 No command uses opcode 0x3f, so software tells events from completions by it.
 
 The interrupt of core *c* is a level. It is high while the queue is not empty (``tail != head``) and

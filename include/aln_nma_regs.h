@@ -199,8 +199,8 @@
 /*
  * Completion queue entry, 16 bytes at base + (index mod size) * 16. The phase bit is 1 on the
  * first pass through the queue and flips on every wrap, so a consumer sees a new entry when the
- * phase matches the pass it expects. A watermark event has opcode 0, status OK and the handle in
- * result0. Only the low 40 bits of result1 are kept.
+ * phase matches the pass it expects. A watermark event has opcode ALN_CQE_EVENT_OPCODE, status OK
+ * and the handle in result0. Only the low 40 bits of result1 are kept.
  */
 typedef struct {
   uint64_t result0;
@@ -212,6 +212,7 @@ typedef struct {
 #define ALN_CQE_STATUS_MASK       0xfull
 #define ALN_CQE_OPCODE_SHIFT      48u
 #define ALN_CQE_OPCODE_MASK       0x3full
+#define ALN_CQE_EVENT_OPCODE      0x3full
 #define ALN_CQE_TAG_SHIFT         56u
 #define ALN_CQE_TAG_MASK          0x7ull
 #define ALN_CQE_PHASE_SHIFT       63u

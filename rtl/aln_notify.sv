@@ -115,7 +115,7 @@ module aln_notify
     cand_entry = '0;
     cand_entry.phase = !issued_q[cand_core][cfg_i.cq[cand_core].size_log2];
     if (use_wm) begin
-      cand_entry.opcode  = aln_opcode_e'(6'h00);
+      cand_entry.opcode  = aln_opcode_e'(WatermarkEventOpcode);
       cand_entry.status  = ST_OK;
       cand_entry.result0 = 64'(wm_head.handle);
     end else begin

@@ -127,6 +127,9 @@ package aln_pkg;
     OP_FLUSH_ALL        = 6'h1c
   } aln_opcode_e;
 
+  // Opcode field of a watermark event in a completion queue entry, used by no command
+  localparam logic [5:0] WatermarkEventOpcode = 6'h3f;
+
   // Execute unit that serves an opcode
   typedef enum logic [2:0] {
     UNIT_ATOMIC = 3'd0,

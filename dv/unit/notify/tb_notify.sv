@@ -380,6 +380,7 @@ module tb_notify;
     wm_core = 4'd6;
     wm_handle = 48'h0123_4567_89c0;
     e = '0;
+    e.opcode = aln_opcode_e'(WatermarkEventOpcode);
     e.status = ST_OK;
     e.result0 = 64'h0123_4567_89c0;
     expected[6].push_back(e);
