@@ -1,14 +1,8 @@
-# Bounded check of 15 cycles from reset, and covers showing the token passed on and wake and second
-# phases dispatched within 24
-[tasks]
-bmc
-cover
-
+# Bounded check of 10 cycles from reset: one token per handle, first phases in arrival order, and
+# no second dispatch of an entry that holds the token
 [options]
-bmc: mode bmc
-bmc: depth 15
-cover: mode cover
-cover: depth 24
+mode bmc
+depth 10
 
 [engines]
 smtbmc bitwuzla

@@ -1,0 +1,24 @@
+# Covers showing the token passed on, and wake and second phases dispatched, within 24 cycles
+[options]
+mode cover
+depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DALN_TINY -DSYNTHESIS -DFORMAL -I. aln_pkg.sv aln_fifo.sv aln_rr_arb.sv aln_ram_1r1w.sv aln_order_wait.sv aln_order_sched.sv aln_order_table.sv aln_order_table_fv.sv --top aln_order_table_fv
+prep -top aln_order_table_fv
+async2sync
+dffunmap
+
+[files]
+../../rtl/aln_pkg.sv
+../../rtl/include/aln_assert.svh
+../../rtl/common/aln_fifo.sv
+../../rtl/common/aln_rr_arb.sv
+../../rtl/common/aln_ram_1r1w.sv
+../../rtl/aln_order_wait.sv
+../../rtl/aln_order_sched.sv
+../../rtl/aln_order_table.sv
+aln_order_table_fv.sv
