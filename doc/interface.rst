@@ -587,5 +587,23 @@ While ``rst_ni`` is low, no port accepts a transfer and every output is idle: no
 either interface, ``mesh_tx_valid_o``, every credit output and ``mesh_link_up_o`` low,
 ``l2_req_valid_o`` low and every interrupt low. The reset is released synchronously inside the
 block. Reset clears all control state and the registers, and drops the descriptor cache without
-writeback, so software flushes first. The engines of all tiles and the mesh are reset together.
-An access in the first cycle after reset is accepted normally.
+writeback, so software flushes first. An access in the first cycle after reset is accepted
+normally.
+
+The block has one clock domain, and its reset is normally asserted together with those of every
+other tile and of the mesh. A reset of one tile's engine alone, while the mesh and the other tiles
+run, is also allowed:
+
+- The tile's ``mesh_link_up_o`` falls. The router must then forget the link credits it held for the
+  tile, and may drop flits that were queued toward it.
+- Every command that was in flight at the tile, as initiator or as home, is lost. The other tiles'
+  commands to it do not complete, so software quiesces traffic to and from a tile before it resets
+  the tile alone, or resets every tile.
+- When the tile leaves reset it raises ``mesh_link_up_o`` and returns its initial credits once it
+  sees the router's ``link_up``, as after a full reset.
+
+A reset of the router side of one link alone is seen by the engine as ``mesh_link_up_i`` falling.
+The engine then sets its transmit credits for that link to zero, sends nothing more, and when
+``mesh_link_up_i`` rises again it returns one credit for every receive buffer that is free, and the
+others as they drain. Packets that the engine receives for a slot that has nothing in flight (a
+RESULT or GRANT left over from before a reset) are dropped and logged as bad packets.
