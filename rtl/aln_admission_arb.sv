@@ -176,7 +176,9 @@ module aln_admission_arb
       has_budget[c] = (budget_q[c] != '0);
     end
 
-    refill = ~|(requesting & has_budget);
+    // Refill only when some class asks and none of those asking has budget left. With the table
+    // full nobody asks, and refilling then would hand every freed entry out in plain round-robin.
+    refill = |requesting && ~|(requesting & has_budget);
     candidates = refill ? eligible : (eligible & has_budget);
     pick = start_allow_i && |candidates;
 

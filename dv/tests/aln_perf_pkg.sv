@@ -655,10 +655,13 @@ package aln_perf_pkg;
     // Victim domain 1, aggressor domain 2 on the same tiles, home consumers in domain 3
     remote_domains = 64'h2222_2221;
     configure_all(remote_domains, 64'h3333_3333, 64'h1111, 64'(OtEntries / 4) << 16);
-    victim_ring = make_payload_ring(HomeTile, 8, 128, 64, victim_first, victim_last);
+    victim_ring = make_payload_ring(HomeTile, 9, 128, 256, victim_first, victim_last);
     flood_ring = make_payload_ring(HomeTile, 8, 2048, 64, flood_first, flood_last);
     consumed = 0;
-    start_consumers(victim_ring, 0, 1, 2);
+    // The victim ring gets two chains on each of two cores and a deep pool, so that the victims
+    // time their enqueues and not a dry pool. Two chains in all drained an element about every
+    // 250 cycles against one every 150 from the victims, and both runs timed the consumer.
+    start_consumers(victim_ring, 4, 2, 2);
     start_consumers(flood_ring, 1, 3, ConsumerLanes);
 
     victim_run(victim_ring, per_core, solo);

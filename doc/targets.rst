@@ -1,0 +1,112 @@
+Target measurements
+-------------------
+
+The four targets of the requirements are measured at the top level by ``dv/tb/tb_perf.sv`` with the
+programs of ``dv/tests/aln_perf_pkg.sv``. Every tile runs a real engine, tile 0 is the home of the
+structures under test, and the remote tiles carry the producers. Memory answers after a fixed 100
+cycles, the mesh adds a random hop latency of 1 to 12 cycles, and the models apply no random
+backpressure, so the figures belong to the engine and not to a throttled model. Each test prints one
+line per target in the form ``target <name>: <figure> <unit> (target <op> <limit>) PASS`` and
+reports a miss with ``$error``. A test that cannot produce its figure (a command that never
+completes, a count that does not add up, too few grants for one window) fails as well, and the
+watchdog fails a run that hangs.
+
+We observe the home from outside the engine. A monitor on the home tile's mesh port reassembles the
+packets leaving it and records each RESULT (destination core, opcode, status, cycle), which marks the
+completion of one remote command. A second monitor on the mesh model's port into the home records
+the header of each DATA packet (bytes, destination address, cycle) and counts bulk flits. The
+privileged page gives the per-domain grant and admission wait counters.
+
+Every test programs the same window table on every tile (one window per domain over the whole
+address space with every right), the core domains, the domain weights and quotas, and a
+GRANT_BUDGET of 160 flits of payload (5,120 bytes in Large, 2,560 in Small), which is about the
+bandwidth-delay product of one grant round trip with 100-cycle memory.
+
+=========================  ==============  ========================================================
+Test                       Top, build      Workload
+=========================  ==============  ========================================================
+perf_hot_queue             16 tiles, both  Cores 0 to 3 of 15 remote tiles launch async ENQ_PTR on
+                                           one pointer-only ring at the home, eight tags each. The
+                                           ring is made resident by an empty DEQ_PTR first and is
+                                           twice the total count, so it never fills.
+perf_fair_t<N>_<bytes>     2, 5, 16 tiles  The scalability workload of "Near-Memory Acceleration of
+                                           Inter-Process Communication on Tile-Based Many-Core
+                                           Architectures", Section 4.6.3.2, at 4, 128 and 2,048
+                                           bytes, one test per tile count (1, 4, 15) and size.
+                                           Cores 0 to 3 of each remote tile run sync ENQs into one
+                                           payload ring, and four home cores dequeue with DEQ_PTR
+                                           and return the buffer with POOL_PUSH. Small runs 4 tiles
+                                           at 128 bytes.
+perf_isolation_weights     5 tiles, both   Core *c* of every remote tile is in domain *c* mod 4,
+                                           so every tile holds all four domains. Weights 1:2:4:8,
+                                           no quotas. All 32 cores flood async ENQ_PTR on one ring.
+perf_isolation_aggressor   5 tiles, both   Core 0 of every remote tile is the victim (domain 1,
+                                           sync 128-byte ENQs), cores 1 to 7 are the aggressor
+                                           (domain 2) and cores 1 to 3 flood async 2,048-byte ENQs
+                                           on a second ring. Equal weights, the aggressor's quota
+                                           is a quarter of the ordering table. Home consumers run
+                                           in domain 3.
+perf_payload               5 tiles, both   Cores 0 to 3 of four remote tiles run sync 2,048-byte
+                                           ENQs into one payload ring, drained by four home
+                                           consumers.
+=========================  ==============  ========================================================
+
+The home consumers keep four chains each (DEQ_PTR then POOL_PUSH of the element's buffer, on their
+own async tags), so that the pool never limits the producers for long. Producers wait for a buffer
+when the pool runs dry (wait budget 0xffff, wait bound 255), so no producer command is expected to
+end in EMPTY or FULL, and any status other than OK fails the test.
+
+Hot queue
+~~~~~~~~~
+
+The figure is the number of cycles per ENQ_PTR completion at the home. We take the RESULTs for
+ENQ_PTR that leave the home and measure the cycles between the completion at 10% of the total and
+the one at 90%, divided by the completions in between. The ramp at the start and the drain at the
+end are left out. The target is at most 8 cycles per enqueue. The run also checks that every
+enqueue completed OK and that the count of RESULTs equals the commands launched.
+
+Fair sharing
+~~~~~~~~~~~~
+
+A grant is the RESULT of one producer ENQ leaving the home, in the order of the RESULTs. The
+per-domain grant counter cannot tell cores apart, so it is not used here. We keep the grants up to
+the moment the first producer has received its last completion, because after that not every
+producer is competing. Over every run of 1,000 consecutive grants in that span (a sliding window,
+one window per grant) we compute Jain's index across the producer cores,
+``J = (sum x)^2 / (n * sum x^2)``, where *x* is a core's grants in the window and *n* counts every
+producer, including cores with no grant in the window. The figure is the lowest index over all
+windows, and the target is at least 0.99. The consumers' own operations are not counted, because
+each element costs them two operations.
+
+The thesis runs 1,000 ENQs per core. To keep the runs within a few minutes the test scales the
+count per core down (``+per_core``) while the window stays 1,000 grants. The count is chosen so
+that every run still holds at least one full window before the first producer finishes, and the
+test fails when it does not.
+
+Isolation
+~~~~~~~~~
+
+The weighted-share figure uses the per-domain grant counters at the home, read through the
+privileged page after 500 warm-up completions and again 3,000 completions later. Each domain's
+share of the grants in between is compared with its weight share (1/15, 2/15, 4/15 and 8/15), and
+the figure is the relative deviation, at most 0.05 in either direction. The share is only
+meaningful while every domain has a command waiting, so the test also reads the admission wait
+counters over the same span and fails when a domain waited in less than 90% of the cycles.
+
+The aggressor figure compares the victim's 99th-percentile latency with and without the aggressor.
+A victim latency runs from the core's LAUNCH write to the return of its held SYNC_STATUS read. Each
+victim core first runs its ENQs alone, then the aggressor starts, and once 64 DATA packets have
+reached the home the victims run the same count again. The 99th percentile is the sample at rank
+``ceil(0.99 * n)``, and the figure is the loaded value divided by the solo value, at most 1.2. The
+test also prints the aggressor's payload bytes per cycle into the home during the loaded run, to
+show that it was flooding.
+
+Payload
+~~~~~~~
+
+The home's ejection link carries one flit per cycle, so its payload rate is the flit width (32
+bytes in Large, 16 in Small) per cycle. We sum the bytes of the DATA packets entering the home,
+check that the total equals every ENQ's 2,048 bytes, and take the packets that arrive between 10%
+and 90% of the total. The figure is their bytes divided by the cycles between the first and the
+last of them and by the flit width, and the target is at least 0.85. Note that the packet heads
+and the commands share the same link, so with 512-byte chunks the ceiling is about 0.91 in Large.
