@@ -22,10 +22,19 @@ run_one() {
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
 
+  # A line that moved is found again by its text, when the text is unique in the file
   if [[ $(sed -n "${line}p" "$copy/$file") != "$old" ]]; then
-    echo "GONE $number $file:$line"
-    echo gone > "$root/$number.result"
-    return 0
+    local found
+    found=$(OLD=$old python3 -c 'import os, sys
+lines = open(sys.argv[1]).read().split("\n")
+hits = [i + 1 for i, text in enumerate(lines) if text == os.environ["OLD"]]
+print(hits[0] if len(hits) == 1 else "")' "$copy/$file")
+    if [[ -z $found ]]; then
+      echo "GONE $number $file:$line"
+      echo gone > "$root/$number.result"
+      return 0
+    fi
+    line=$found
   fi
   OLD=$old NEW=$new LINE=$line python3 - "$copy/$file" <<'PY'
 import os, sys
