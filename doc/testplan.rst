@@ -93,7 +93,53 @@ top_hot_queue            Large only, 16 tiles. 60 producers on 15 tiles send ENQ
                          100-cycle memory. The rate between first and last completion is printed and
                          must be at most 8 cycles per enqueue. The ring is then checked for every
                          value once and FIFO order per producer.
+top_aba                  A stack node and a pool buffer are popped, pushed back and popped by a core
+                         of the other tile, with the second pop launched 0 to 5 cycles after the
+                         first. Each pop must return what the admission order puts at the head.
+top_park_flush           Dequeues and a pool pop park on an empty ring and pool. DESC_FLUSH and
+                         FLUSH_ALL keep them parked, and later enqueues and a push wake them OK. A
+                         second set is completed CANCELLED by DESC_INVALIDATE.
+top_enq_read_error       SLVERR on a line in the middle of a 2,048-byte sync remote ENQ source.
+                         The ENQ completes MEM_ERROR, the flushed descriptor shows the pool full
+                         and nothing published or pending, a DEQ answers EMPTY, and both buffers
+                         then carry elements again.
+top_denied_cached        A counter, a ring and a pool are cached for domain 0. Domain 1 gets DENIED
+                         for every opcode on them from both tiles, their memory lines do not change,
+                         and domain 0 then reads the values it left.
+top_wait_buffer          Second review S1. The only buffer of a payload ring is popped, a payload
+                         ENQ parks for a buffer, and an ENQ_PTR of the popped buffer must complete
+                         at once while it waits. A DEQ_PTR then gets that element, and a push of
+                         the buffer wakes the parked ENQ.
+top_window_pointer       Second review S2. Domain 1 owns a ring and a pool descriptor whose arrays
+                         lie in domain 0's memory. ENQ_PTR, DEQ_PTR, POOL_PUSH and POOL_POP from
+                         domain 1 complete DENIED and domain 0's words are unchanged.
+top_parked_full          Small only, second review S4. Dequeues of two domains with wait budgets
+                         park on four rings until the table is full, and enqueues of both domains
+                         must still be admitted. No dequeue may end TIMEOUT.
+top_deq_write_ack        Second review S5. At fixed 100-cycle memory, a remote DEQ of 128, 2,048
+                         and 4,096 bytes must find every destination byte in memory when it
+                         completes. A write SLVERR at the destination ends MEM_ERROR, and the
+                         element is gone from the queue.
+top_link_reset           Second review S6. Tile 0's engine leaves reset 9 cycles before its mesh
+                         link partner and tile 1's after it, then the other way round. Payload
+                         traffic runs both ways after each, and the mesh must then hold all 16
+                         credits of every class from both tiles.
+top_model_cases          The counterexamples of the models: ENQ_PTR pairs from two tiles on one
+                         ring with the second launched 0 to 5 cycles later, ENQ_PTR then
+                         DESC_INVALIDATE then a rewrite of the descriptor in memory then ENQ_PTR
+                         (the slot at the rewritten tail must hold it), and graph copies from
+                         tile 0 to 1 and back at once while other cores keep both tables busy.
+top_reset_first_cycle    In mid-traffic, each of these resets alone for 12 cycles: tile 0's engine,
+                         tile 1's engine, tile 0's mesh link partner and the mesh. An access is
+                         made in the first cycle after it ends (a SYNC_STATUS read of the reset
+                         tile, which must answer at once with valid=0). Because engines and mesh
+                         are specified to reset together, a full reset follows before traffic
+                         is checked again.
 =======================  ==============================================================================
+
+Concurrent pushes to one pool can take either order, and no result shows which. The entries of a
+pool array below top are therefore compared as a multiset, and an entry at or above top must hold a
+buffer that the pool held at some time. The top itself and every other byte are compared exactly.
 
 Cover points
 ------------
@@ -115,8 +161,21 @@ Classes interleaved at a tile       mesh model                                 r
 Credit stall (no credit, flit)      mesh model                                 random
 Out-of-order memory responses       memory model                               all
 Reset in mid-traffic                test                                       reset
-Resets released in either order     test                                       every test start
+Resets released in either order     test                                       every test start,
+                                                                               link_reset
 Dirty line written back first       L2 model                                   graph
+ABA pop swept 0 to 5 cycles         test                                       aba
+Waiter kept across a flush          test                                       park_flush
+Waiter CANCELLED by invalidate      scoreboard                                 park_flush
+DENIED on a line cached elsewhere   test                                       denied_cached
+DENIED on an array off the windows  scoreboard                                 window_pointer
+ENQ_PTR passes a parked ENQ         test                                       wait_buffer
+Table full of parked entries        test                                       parked_full
+MEM_ERROR on a DEQ destination      scoreboard                                 deq_write_ack
+Every link credit returned          mesh model                                 link_reset
+Invalidate then rewrite             test                                       model_cases
+Crossed graph copies                test                                       model_cases
+Each reset alone, first access      test                                       reset_first_cycle
 ==================================  =========================================  ===================
 
 Specification points still open

@@ -38,6 +38,7 @@ module aln_mesh_model
   int owed[NumTiles][VcCount];
   int credits[NumTiles][VcCount];
   bit initial_given[NumTiles];
+  bit partner_up[NumTiles];
   longint unsigned now;
 
   // Counters for rate measurements
@@ -58,6 +59,7 @@ module aln_mesh_model
         packets[t][v] = 0;
       end
       initial_given[t] = 1'b0;
+      partner_up[t] = 1'b0;
     end
   endfunction
 
@@ -103,7 +105,20 @@ module aln_mesh_model
             tb_error($sformatf("mesh: tile %0d returned too many class %0d credits", t, c));
             credits[t][c] = RxBufferFlits;
           end
+          g_link_credits[t * 4 + c] = credits[t][c];
         end
+
+        // A tile whose link_up falls was reset alone, so its link starts over
+        if (partner_up[t] && !link_up_i[t]) begin
+          for (int c = 0; c < VcCount; c++) begin
+            credits[t][c] = 0;
+            owed[t][c] = 0;
+            out_q[t][c].delete();
+            in_q[t][c].delete();
+          end
+          initial_given[t] = 1'b0;
+        end
+        partner_up[t] = link_up_i[t];
 
         // Initial credits once both ends are up
         if (!initial_given[t] && router_up_i[t] && link_up_i[t]) begin

@@ -20,6 +20,8 @@ package aln_tb_pkg;
   longint unsigned g_cycle;
   int g_errors = 0;
   int g_num_tiles = 2;
+  // Link credits that the mesh model holds for each tile and class, as tile * 4 + class
+  int g_link_credits[int];
 
   function automatic aln_gaddr_t gaddr(int tile, longint unsigned offset);
     aln_gaddr_t addr;
@@ -259,6 +261,27 @@ package aln_tb_pkg;
                       rights_needed(rec.opcode));
     endfunction
 
+    function bit array_denied(aln_cmd_rec rec, aln_line_t line);
+      aln_ring_desc_t ring;
+      aln_gaddr_t base;
+      logic [31:0] top;
+      logic [31:0] capacity;
+      bit ok;
+      int domain;
+      domain = domain_of(rec.tile, rec.core);
+      ring = aln_ring_desc_t'(line);
+      if (rec.opcode inside {OP_ENQ_PTR, OP_DEQ_PTR, OP_ENQ, OP_DEQ} && ring_ok(ring)) begin
+        if (!allowed(domain, ring.ring_base, 64'd8 << ring.slots_log2,
+                     rights_needed(rec.opcode))) return 1'b1;
+      end
+      if (rec.opcode inside {OP_POOL_POP, OP_POOL_PUSH, OP_ENQ, OP_DEQ}) begin
+        pool_fields(line, base, top, capacity, ok);
+        if (ok && capacity != 0 && !allowed(domain, base, 64'(capacity) * 8,
+                                            rights_needed(rec.opcode))) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     // Ring helpers on a descriptor line
     function bit ring_ok(aln_ring_desc_t desc);
       return desc.kind == DESC_RING && desc.version == 4'h0;
@@ -371,6 +394,13 @@ package aln_tb_pkg;
       line = rd_line(rec.handle);
       ring = aln_ring_desc_t'(line);
       can_wait = allow_park && rec.wait_budget != 0;
+
+      // Ring and pool arrays checked against the command's windows
+      if (!retry && array_denied(rec, line)) begin
+        status = ST_DENIED;
+        check_results = 1'b0;
+        return OUT_COMPLETE;
+      end
       unique case (rec.opcode)
         OP_FETCH_ADD: begin
           word_index = int'(rec.operand1[2:0]);
@@ -615,6 +645,15 @@ package aln_tb_pkg;
         return;
       end
       destination = rec.operand0[47:0];
+      if (range_hits(rec.write_err, destination, rec.model_bytes)) begin
+        wr64(ring.pool_base + aln_gaddr_t'(ring.pool_top * 8), 64'(rec.model_buffer));
+        ring.pool_top = ring.pool_top + 1;
+        wr_line(rec.handle, aln_line_t'(ring));
+        status = ST_MEM_ERROR;
+        check_results = 1'b0;
+        mask(destination, rec.model_bytes);
+        return;
+      end
       copy_bytes(rec.model_buffer, destination, rec.model_bytes);
       wr64(ring.pool_base + aln_gaddr_t'(ring.pool_top * 8), 64'(rec.model_buffer));
       ring.pool_top = ring.pool_top + 1;
@@ -623,13 +662,85 @@ package aln_tb_pkg;
       result1 = 64'(rec.model_bytes);
     endfunction
 
+    // Values each pool array may hold, by pool handle: its initial buffers and every buffer
+    // pushed or returned to it
+    bit pool_values[aln_gaddr_t][logic [63:0]];
+
+    function void track_pool(aln_gaddr_t handle);
+      aln_gaddr_t base;
+      logic [31:0] top;
+      logic [31:0] capacity;
+      bit ok;
+      pool_fields(rd_line(handle), base, top, capacity, ok);
+      pool_values[handle][64'h0] = 1'b1;
+      for (int i = 0; i < int'(capacity); i++) begin
+        pool_values[handle][rd64(base + aln_gaddr_t'(8 * i))] = 1'b1;
+      end
+    endfunction
+
+    // Concurrent pushes to one pool take either order and nothing in their results shows
+    // which, so the entries below top are compared as a multiset. Entries at or above top are
+    // stale and must hold a value the pool has held.
+    function int compare_pools(string label, ref bit skip[aln_gaddr_t]);
+      int failures;
+      failures = 0;
+      foreach (pool_values[handle]) begin
+        aln_gaddr_t base;
+        aln_gaddr_t mem_base;
+        logic [31:0] top;
+        logic [31:0] mem_top;
+        logic [31:0] capacity;
+        logic [31:0] mem_capacity;
+        aln_line_t mem_line;
+        bit ok;
+        bit mem_ok;
+        int count[logic [63:0]];
+        pool_fields(rd_line(handle), base, top, capacity, ok);
+        for (int w = 0; w < WordsPerLine; w++) begin
+          mem_line[64*w+:64] = mem_read64(handle + aln_gaddr_t'(8 * w));
+        end
+        pool_fields(mem_line, mem_base, mem_top, mem_capacity, mem_ok);
+        if (!ok || !mem_ok || mem_base != base || mem_top != top || mem_capacity != capacity) begin
+          tb_error($sformatf("%s: pool %h has top %0d of %0d in memory, model top %0d of %0d",
+                             label, handle, mem_top, mem_capacity, top, capacity));
+          failures++;
+          continue;
+        end
+        for (int i = 0; i < int'(capacity); i++) begin
+          logic [63:0] seen;
+          logic [63:0] expected;
+          seen = mem_read64(base + aln_gaddr_t'(8 * i));
+          expected = rd64(base + aln_gaddr_t'(8 * i));
+          for (int b = 0; b < 8; b++) skip[base + aln_gaddr_t'(8 * i + b)] = 1'b1;
+          if (i < int'(top)) begin
+            count[seen] = count.exists(seen) ? count[seen] + 1 : 1;
+            count[expected] = count.exists(expected) ? count[expected] - 1 : -1;
+          end else if (seen != expected && !pool_values[handle].exists(seen)) begin
+            tb_error($sformatf("%s: pool %h entry %0d above top holds %h, never in the pool",
+                               label, handle, i, seen));
+            failures++;
+          end
+        end
+        foreach (count[value]) begin
+          if (count[value] != 0) begin
+            tb_error($sformatf("%s: pool %h holds buffer %h %0d times more than the model",
+                               label, handle, value, count[value]));
+            failures++;
+          end
+        end
+      end
+      return failures;
+    endfunction
+
     // Compare the model image with the backing store
     function int compare_memory(string label);
       int mismatches;
-      mismatches = 0;
+      bit skip[aln_gaddr_t];
+      mismatches = compare_pools(label, skip);
       foreach (image[addr]) begin
         if (addr[47]) continue;
         if (no_compare.exists(addr)) continue;
+        if (skip.exists(addr)) continue;
         if (mem_byte(addr) != image[addr]) begin
           if (mismatches < 16) begin
             tb_error($sformatf("%s: memory at %h is %h, model %h", label, addr, mem_byte(addr),
@@ -727,6 +838,14 @@ package aln_tb_pkg;
         end
       end
       foreach (handles[i]) failures += check_handle(handles[i], label);
+      foreach (records[i]) begin
+        if (!model.pool_values.exists(records[i].handle) || records[i].status != ST_OK) continue;
+        if (records[i].opcode == OP_POOL_PUSH) begin
+          model.pool_values[records[i].handle][records[i].operand0] = 1'b1;
+        end else if (records[i].opcode inside {OP_ENQ, OP_DEQ}) begin
+          model.pool_values[records[i].handle][records[i].result0] = 1'b1;
+        end
+      end
       records.delete();
       return failures;
     endfunction

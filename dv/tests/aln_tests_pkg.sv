@@ -148,6 +148,7 @@ package aln_tests_pkg;
     poke_line(handle, aln_line_t'(desc));
     model.mask(handle + 56, 8);
     model.mask(handle + 48 + 1, 1);
+    if (buffers > 0) model.track_pool(handle);
     return handle;
   endfunction
 
@@ -170,6 +171,7 @@ package aln_tests_pkg;
     end
     poke_line(handle, aln_line_t'(desc));
     model.mask(handle + 24 + 3, 1);
+    model.track_pool(handle);
     return handle;
   endfunction
 
@@ -888,6 +890,671 @@ package aln_tests_pkg;
     g_mem_fixed_latency = 0;
   endtask
 
+  // Shared helpers of the corner-case tests
+
+  task automatic set_domain_one(int first_core, aln_rights_t rights, aln_gaddr_t base,
+                                aln_gaddr_t limit);
+    logic [63:0] domains;
+    domains = '0;
+    for (int c = first_core; c < LocalCores; c++) domains[4*c+:4] = 4'd1;
+    model.add_window(1, base, limit, rights);
+    for (int t = 0; t < g_num_tiles; t++) begin
+      for (int c = first_core; c < LocalCores; c++) model.core_domain[t * CoreSlots + c] = 1;
+      drivers[t].priv_write(PrivPage, PRIV_CORE_DOMAIN, domains);
+      drivers[t].priv_write(WindowPage, 12'(WindowsPerDomain * WindowStride), 64'(base));
+      drivers[t].priv_write(WindowPage, 12'(WindowsPerDomain * WindowStride + 8), 64'(limit));
+      drivers[t].priv_write(WindowPage, 12'(WindowsPerDomain * WindowStride + 16), 64'(rights));
+    end
+  endtask
+
+  function automatic aln_line_t mem_line(aln_gaddr_t handle);
+    aln_line_t line;
+    for (int w = 0; w < WordsPerLine; w++) line[64*w+:64] = mem_read64(handle + aln_gaddr_t'(8 * w));
+    return line;
+  endfunction
+
+  function automatic void expect_status(aln_cmd_rec rec, aln_status_e status, string label);
+    if (rec.status != status) begin
+      tb_error($sformatf("%s: %s completed %s, expected %s", label, rec.describe(),
+                         rec.status.name(), status.name()));
+    end
+  endfunction
+
+  // ABA on a linked stack and on a pool, with the second pop swept 0 to 5 cycles later
+  task automatic test_aba();
+    aln_gaddr_t stack;
+    aln_gaddr_t pool;
+    aln_gaddr_t nodes[4];
+    stack = make_line(1);
+    pool = make_pool(1, 4, 3, 256);
+    foreach (nodes[i]) nodes[i] = make_line(1, 64'hdead);
+    foreach (nodes[i]) run_sync(cmd(1, 0, OP_STACK_PUSH, stack, 64'(nodes[i])));
+    for (int offset = 0; offset < 6; offset++) begin
+      fork
+        begin
+          aln_cmd_rec pop;
+          pop = cmd(0, 0, OP_STACK_POP, stack);
+          run_sync(pop);
+          run_sync(cmd(0, 0, OP_STACK_PUSH, stack, pop.result0));
+        end
+        begin
+          cycles(offset);
+          run_sync(cmd(1, 1, OP_STACK_POP, stack));
+        end
+        begin
+          aln_cmd_rec pop;
+          pop = cmd(1, 2, OP_POOL_POP, pool);
+          run_sync(pop);
+          run_sync(cmd(1, 2, OP_POOL_PUSH, pool, pop.result0));
+        end
+        begin
+          cycles(offset);
+          run_sync(cmd(0, 3, OP_POOL_POP, pool));
+        end
+      join
+      run_sync(cmd(1, 4, OP_STACK_PUSH, stack, 64'(nodes[offset % 4])));
+      run_sync(cmd(1, 4, OP_POOL_PUSH, pool, 64'(gaddr(1, 64'h5000_0000 + 64'(offset) * 256))));
+      void'(board.check_all("aba"));
+    end
+    for (int i = 0; i < 6; i++) run_sync(cmd(0, 5, OP_STACK_POP, stack));
+    for (int i = 0; i < 5; i++) run_sync(cmd(0, 6, OP_POOL_POP, pool));
+    check_end("aba");
+  endtask
+
+  // Waiters parked across DESC_FLUSH stay parked; DESC_INVALIDATE completes them CANCELLED
+  task automatic test_park_flush();
+    aln_gaddr_t ring;
+    aln_gaddr_t pool;
+    aln_cmd_rec waiters[$];
+    aln_cmd_rec rec;
+    ring = make_ring(1, 2, 1'b0, 8, 0, 4);
+    pool = make_pool(1, 4, 0, 128, 4);
+    run_sync(cmd(1, 0, OP_DEQ_PTR, ring));
+    run_sync(cmd(1, 0, OP_POOL_POP, pool));
+
+    // Flush keeps them
+    waiters.push_back(cmd(0, 1, OP_DEQ_PTR, ring, '0, '0, '0, 0, 2000));
+    waiters.push_back(cmd(1, 2, OP_DEQ_PTR, ring, '0, '0, '0, 0, 2000));
+    waiters.push_back(cmd(0, 3, OP_POOL_POP, pool, '0, '0, '0, 0, 2000));
+    foreach (waiters[i]) launch_async(waiters[i]);
+    cycles(400);
+    run_sync(cmd(1, 4, OP_DESC_FLUSH, ring));
+    run_sync(cmd(0, 4, OP_DESC_FLUSH, pool));
+    run_sync(cmd(1, 4, OP_FLUSH_ALL, ring));
+    cycles(200);
+    foreach (waiters[i]) begin
+      if (waiters[i].done) begin
+        tb_error($sformatf("park_flush: %s completed %s across a flush", waiters[i].describe(),
+                           waiters[i].status.name()));
+      end
+    end
+    run_sync(cmd(0, 5, OP_ENQ_PTR, ring, 64'h111));
+    run_sync(cmd(0, 5, OP_ENQ_PTR, ring, 64'h222));
+    run_sync(cmd(1, 5, OP_POOL_PUSH, pool, 64'(gaddr(1, 64'h5100_0000))));
+    wait_all_done();
+    foreach (waiters[i]) expect_status(waiters[i], ST_OK, "park_flush");
+    void'(board.check_all("park_flush"));
+
+    // Invalidate cancels them
+    waiters.delete();
+    waiters.push_back(cmd(0, 1, OP_DEQ_PTR, ring, '0, '0, '0, 0, 2000));
+    waiters.push_back(cmd(1, 2, OP_DEQ_PTR, ring, '0, '0, '0, 0, 2000));
+    waiters.push_back(cmd(0, 3, OP_POOL_POP, pool, '0, '0, '0, 0, 2000));
+    foreach (waiters[i]) launch_async(waiters[i]);
+    cycles(400);
+    rec = cmd(1, 4, OP_DESC_INVALIDATE, ring);
+    run_sync(rec);
+    expect_status(rec, ST_OK, "park_flush");
+    rec = cmd(1, 4, OP_DESC_INVALIDATE, pool);
+    run_sync(rec);
+    expect_status(rec, ST_OK, "park_flush");
+    wait_all_done();
+    foreach (waiters[i]) expect_status(waiters[i], ST_CANCELLED, "park_flush");
+    run_sync(cmd(0, 5, OP_ENQ_PTR, ring, 64'h333));
+    run_sync(cmd(1, 6, OP_DEQ_PTR, ring));
+    check_end("park_flush");
+  endtask
+
+  // Read error in the middle of a 2,048-byte sync remote ENQ source
+  task automatic test_enq_read_error();
+    aln_gaddr_t ring;
+    aln_gaddr_t source;
+    aln_gaddr_t destination;
+    aln_ring_desc_t desc;
+    aln_cmd_rec rec;
+    ring = make_ring(1, 2, 1'b1, 2048, 2);
+    source = alloc(0, 2048 + 64) + 5;
+    poke_random(source, 2048);
+    g_read_err[line_of(source + 1024)] = 1'b1;
+    rec = cmd(0, 0, OP_ENQ, ring, 64'(source), '0, '0, 2048);
+    run_sync(rec);
+    expect_status(rec, ST_MEM_ERROR, "enq_read_error");
+    g_read_err.delete();
+
+    // The pool is full again and nothing was published
+    run_sync(cmd(1, 1, OP_DESC_FLUSH, ring));
+    desc = aln_ring_desc_t'(mem_line(ring));
+    if (desc.pool_top != 2 || desc.pending != 0 || desc.tail != desc.head) begin
+      tb_error($sformatf("enq_read_error: pool top %0d pending %0d published %0d after the error",
+                         desc.pool_top, desc.pending, desc.tail - desc.head));
+    end
+    rec = cmd(0, 2, OP_DEQ, ring, 64'(alloc(0, 2048)), '0, '0, 2048);
+    run_sync(rec);
+    expect_status(rec, ST_EMPTY, "enq_read_error");
+
+    // Both buffers still serve
+    for (int i = 0; i < 2; i++) run_sync(cmd(0, 3, OP_ENQ, ring, 64'(source), '0, '0, 2048));
+    for (int i = 0; i < 2; i++) begin
+      destination = alloc(0, 2048 + 64) + 3;
+      rec = cmd(0, 4, OP_DEQ, ring, 64'(destination), '0, '0, 2048);
+      run_sync(rec);
+      expect_status(rec, ST_OK, "enq_read_error");
+    end
+    check_end("enq_read_error");
+  endtask
+
+  // A denied domain on lines cached for domain 0: DENIED, and domain 0 sees them unchanged
+  task automatic test_denied_cached();
+    aln_gaddr_t counter;
+    aln_gaddr_t ring;
+    aln_gaddr_t pool;
+    aln_gaddr_t open_region;
+    aln_rights_t rights;
+    aln_line_t saved[3];
+    aln_gaddr_t lines[3];
+    aln_cmd_rec rec;
+    counter = make_line(1, 64'd40);
+    ring = make_ring(1, 2, 1'b0, 8, 0);
+    pool = make_pool(1, 4, 2, 64);
+    open_region = alloc(1, 4096, 4096);
+    rights = '1;
+    set_domain_one(7, rights, open_region, open_region + 4095);
+
+    run_sync(cmd(0, 0, OP_FETCH_ADD, counter, 64'd2, 64'd0));
+    run_sync(cmd(0, 0, OP_ENQ_PTR, ring, 64'h55));
+    run_sync(cmd(0, 0, OP_POOL_POP, pool));
+    lines = '{counter, ring, pool};
+    foreach (lines[i]) saved[i] = mem_line(lines[i]);
+    for (int t = 0; t < 2; t++) begin
+      aln_opcode_e ops[7] = '{OP_FETCH_ADD, OP_CAS, OP_DEQ_PTR, OP_ENQ_PTR, OP_POOL_PUSH,
+                              OP_DESC_FLUSH, OP_DESC_INVALIDATE};
+      foreach (ops[k]) begin
+        rec = cmd(t, 7, ops[k], k < 2 ? counter : k < 4 ? ring : k == 4 ? pool : lines[t + 1],
+                  64'(open_region), 64'd1);
+        run_sync(rec);
+        expect_status(rec, ST_DENIED, "denied_cached");
+      end
+    end
+    foreach (lines[i]) begin
+      if (mem_line(lines[i]) != saved[i]) begin
+        tb_error($sformatf("denied_cached: line %h changed in memory", lines[i]));
+      end
+    end
+    rec = cmd(1, 1, OP_FETCH_ADD, counter, 64'd1, 64'd0);
+    run_sync(rec);
+    if (rec.result0 != 64'd42) tb_error($sformatf("denied_cached: counter read %0d", rec.result0));
+    rec = cmd(1, 1, OP_DEQ_PTR, ring);
+    run_sync(rec);
+    if (rec.result0 != 64'h55) tb_error($sformatf("denied_cached: ring gave %h", rec.result0));
+    rec = cmd(0, 1, OP_POOL_POP, pool);
+    run_sync(rec);
+    expect_status(rec, ST_OK, "denied_cached");
+    check_end("denied_cached");
+  endtask
+
+  // Second review S1: a parked payload ENQ must not hold back an ENQ_PTR of the popped buffer
+  task automatic test_wait_buffer();
+    aln_gaddr_t ring;
+    aln_gaddr_t source;
+    aln_cmd_rec pop;
+    aln_cmd_rec waiter;
+    aln_cmd_rec publish;
+    aln_cmd_rec take;
+    ring = make_ring(1, 2, 1'b1, 256, 1, 4);
+    source = alloc(0, 256 + 64) + 1;
+    poke_random(source, 256);
+    pop = cmd(1, 0, OP_POOL_POP, ring);
+    run_sync(pop);
+    expect_status(pop, ST_OK, "wait_buffer");
+    waiter = cmd(0, 1, OP_ENQ, ring, 64'(source), '0, '0, 256, 3000);
+    launch_async(waiter);
+    cycles(300);
+    publish = cmd(1, 0, OP_ENQ_PTR, ring, (64'd256 << SlotLengthLsb) | pop.result0);
+    run_sync(publish);
+    expect_status(publish, ST_OK, "wait_buffer");
+    if (publish.complete_time - publish.launch_time > 2000) begin
+      tb_error($sformatf("wait_buffer: ENQ_PTR took %0d cycles behind the parked ENQ",
+                         publish.complete_time - publish.launch_time));
+    end
+    if (waiter.done) tb_error("wait_buffer: the parked ENQ completed without a buffer");
+    take = cmd(0, 2, OP_DEQ_PTR, ring);
+    run_sync(take);
+    expect_status(take, ST_OK, "wait_buffer");
+    if (take.result0 != publish.operand0) begin
+      tb_error($sformatf("wait_buffer: DEQ_PTR gave %h, expected %h", take.result0,
+                         publish.operand0));
+    end
+
+    // Returning the buffer wakes the parked ENQ
+    run_sync(cmd(1, 3, OP_POOL_PUSH, ring, pop.result0));
+    wait_all_done();
+    expect_status(waiter, ST_OK, "wait_buffer");
+    run_sync(cmd(0, 4, OP_DEQ, ring, 64'(alloc(0, 256 + 64) + 2), '0, '0, 256));
+    check_end("wait_buffer");
+  endtask
+
+  // Second review S2: a descriptor of domain 1 whose ring lies in domain 0's memory
+  task automatic test_window_pointer();
+    aln_gaddr_t open_region;
+    aln_gaddr_t ring;
+    aln_gaddr_t pool;
+    aln_gaddr_t foreign;
+    aln_ring_desc_t desc;
+    aln_pool_desc_t pool_desc;
+    aln_rights_t rights;
+    aln_cmd_rec rec;
+    open_region = alloc(1, 4096, 4096);
+    rights = '1;
+    set_domain_one(6, rights, open_region, open_region + 4095);
+    foreign = alloc(1, 256, 64);
+    for (int i = 0; i < 32; i++) poke64(foreign + aln_gaddr_t'(8 * i), 64'hf00d_0000 + 64'(i));
+
+    // Ring and pool descriptors in domain 1's window, arrays in domain 0's memory
+    ring = open_region;
+    desc = '0;
+    desc.kind = DESC_RING;
+    desc.flags[RingFlagInline] = 1'b1;
+    desc.elem_bytes = LengthWidth'(8);
+    desc.slots_log2 = 5'd2;
+    desc.ring_base = foreign;
+    desc.tail = 32'd2;
+    desc.pool_high = 16'hffff;
+    desc.queue_high = 16'hffff;
+    poke_line(ring, aln_line_t'(desc));
+    model.mask(ring + 56, 8);
+    pool = open_region + 64;
+    pool_desc = '0;
+    pool_desc.kind = DESC_POOL;
+    pool_desc.buffer_bytes = LengthWidth'(64);
+    pool_desc.base = foreign + 128;
+    pool_desc.capacity = 32'd8;
+    pool_desc.top = 32'd4;
+    pool_desc.pool_high = 16'hffff;
+    poke_line(pool, aln_line_t'(pool_desc));
+    model.mask(pool + 24 + 3, 1);
+    for (int t = 0; t < 2; t++) begin
+      aln_opcode_e ops[4] = '{OP_ENQ_PTR, OP_DEQ_PTR, OP_POOL_PUSH, OP_POOL_POP};
+      foreach (ops[k]) begin
+        // The pushed buffer is a legal one of domain 1, so only the array is at fault
+        rec = cmd(t, 6, ops[k], k < 2 ? ring : pool,
+                  k == 2 ? 64'(open_region + 1024) : 64'h0bad_0bad);
+        run_sync(rec);
+        expect_status(rec, ST_DENIED, "window_pointer");
+      end
+    end
+    check_end("window_pointer");
+    for (int i = 0; i < 32; i++) begin
+      if (mem_read64(foreign + aln_gaddr_t'(8 * i)) != 64'hf00d_0000 + 64'(i)) begin
+        tb_error($sformatf("window_pointer: domain 0 word %0d changed", i));
+      end
+    end
+  endtask
+
+  // Second review S4: parked dequeues of two domains fill the table; enqueues still get in
+  task automatic test_parked_full();
+    aln_gaddr_t rings[4];
+    aln_cmd_rec waiters[$];
+    aln_cmd_rec rec;
+    int woken;
+    set_domain_one(4, aln_rights_t'(AllRights), '0, 48'hffff_ffff_ffff);
+    for (int t = 0; t < g_num_tiles; t++) drivers[t].priv_write(PrivPage, PRIV_DOM_QUOTA, 64'h0a0a);
+    foreach (rings[i]) rings[i] = make_ring(1, 4, 1'b0, 8, 0, 16);
+    for (int t = 0; t < 2; t++) begin
+      for (int c = 0; c < LocalCores; c++) begin
+        rec = cmd(t, c, OP_DEQ_PTR, rings[(c / 4) * 2 + t], '0, '0, '0, 0, 4000);
+        waiters.push_back(rec);
+        launch_async(rec);
+      end
+    end
+    cycles(1500);
+    for (int c = 0; c < LocalCores; c++) begin
+      for (int t = 0; t < 2; t++) begin
+        automatic int tile = t;
+        automatic int core = c;
+        fork
+          begin
+            aln_cmd_rec put;
+            put = cmd(tile, core, OP_ENQ_PTR, rings[(core / 4) * 2 + tile],
+                      64'(tile * 256 + core));
+            run_sync(put);
+            expect_status(put, ST_OK, "parked_full");
+          end
+        join_none
+      end
+    end
+    wait fork;
+    wait_all_done();
+    woken = 0;
+    foreach (waiters[i]) begin
+      if (waiters[i].status == ST_TIMEOUT) begin
+        tb_error($sformatf("parked_full: %s timed out", waiters[i].describe()));
+      end
+      if (waiters[i].status == ST_OK) woken++;
+    end
+    $display("parked_full: %0d of %0d dequeues got an element", woken, waiters.size());
+    foreach (rings[i]) for (int k = 0; k < 4; k++) run_sync(cmd(1, 0, OP_DEQ_PTR, rings[i]));
+    check_end("parked_full");
+  endtask
+
+  // Second review S5: a remote DEQ completes only with its bytes in memory; a write error
+  task automatic test_deq_write_ack();
+    aln_gaddr_t ring;
+    aln_gaddr_t source;
+    aln_gaddr_t destination;
+    aln_cmd_rec rec;
+    int sizes[3] = '{128, 2048, 4096};
+    ring = make_ring(1, 3, 1'b1, 4096, 4);
+    g_mem_fixed_latency = 100;
+    foreach (sizes[i]) begin
+      source = alloc(0, sizes[i] + 64) + aln_gaddr_t'(i);
+      poke_random(source, sizes[i]);
+      run_sync(cmd(0, 0, OP_ENQ, ring, 64'(source), '0, '0, sizes[i]));
+      destination = alloc(0, sizes[i] + 64) + aln_gaddr_t'(3 + i);
+      poke_random(destination, sizes[i]);
+      rec = cmd(0, 1, OP_DEQ, ring, 64'(destination), '0, '0, sizes[i]);
+      run_sync(rec);
+      expect_status(rec, ST_OK, "deq_write_ack");
+      // Read at completion, before anything else runs
+      for (int b = 0; b < sizes[i]; b++) begin
+        if (mem_byte(destination + aln_gaddr_t'(b)) != mem_byte(source + aln_gaddr_t'(b))) begin
+          tb_error($sformatf("deq_write_ack: byte %0d of %0d not in memory at completion", b,
+                             sizes[i]));
+          break;
+        end
+      end
+    end
+    g_mem_fixed_latency = 0;
+
+    // Write error at the destination
+    source = alloc(0, 2048 + 64) + 7;
+    poke_random(source, 2048);
+    run_sync(cmd(0, 0, OP_ENQ, ring, 64'(source), '0, '0, 2048));
+    destination = alloc(0, 2048 + 64) + 9;
+    g_write_err[line_of(destination + 700)] = 1'b1;
+    rec = cmd(0, 2, OP_DEQ, ring, 64'(destination), '0, '0, 2048);
+    run_sync(rec);
+    expect_status(rec, ST_MEM_ERROR, "deq_write_ack");
+    g_write_err.delete();
+    rec = cmd(0, 3, OP_DEQ, ring, 64'(destination), '0, '0, 2048);
+    run_sync(rec);
+    expect_status(rec, ST_EMPTY, "deq_write_ack");
+    check_end("deq_write_ack");
+  endtask
+
+  // Payload traffic both ways, then every link credit must be back at the mesh
+  task automatic link_traffic_and_credits(string label);
+    aln_gaddr_t ring[2];
+    for (int home = 0; home < 2; home++) ring[home] = make_ring(home, 3, 1'b1, 2048, 8);
+    for (int k = 0; k < 4; k++) begin
+      for (int initiator = 0; initiator < 2; initiator++) begin
+        automatic int tile = initiator;
+        automatic int index = k;
+        fork
+          begin
+            aln_gaddr_t source;
+            aln_gaddr_t destination;
+            source = alloc(tile, 2048 + 64) + aln_gaddr_t'(index);
+            poke_random(source, 2048);
+            run_sync(cmd(tile, index, OP_ENQ, ring[1 - tile], 64'(source), '0, '0, 2048));
+            destination = alloc(tile, 2048 + 64) + aln_gaddr_t'(index + 1);
+            run_sync(cmd(tile, index + 4, OP_DEQ, ring[1 - tile], 64'(destination), '0, '0,
+                         2048));
+          end
+        join_none
+      end
+    end
+    wait fork;
+    check_end(label);
+    cycles(200);
+    for (int t = 0; t < g_num_tiles; t++) begin
+      for (int c = 0; c < VcCount; c++) begin
+        if (!g_link_credits.exists(t * 4 + c) || g_link_credits[t * 4 + c] != RxBufferFlits) begin
+          tb_error($sformatf("%s: tile %0d holds back %0d class %0d credits", label, t,
+                             RxBufferFlits - (g_link_credits.exists(t * 4 + c)
+                                              ? g_link_credits[t * 4 + c] : 0), c));
+        end
+      end
+    end
+  endtask
+
+  // Engines and mesh partners released apart, in both orders
+  task automatic restart_apart(bit engine_first);
+    for (int t = 0; t < g_num_tiles; t++) begin
+      tile_reset_n[t] = 1'b0;
+      router_up[t] = 1'b0;
+      drivers[t].running = 1'b0;
+      drivers[t].clear();
+    end
+    mesh_reset_n = 1'b0;
+    board.flush_epoch();
+    cycles(5);
+    mesh_reset_n = 1'b1;
+    cycles(2);
+    // Tile 0 in the chosen order, tile 1 in the other
+    if (engine_first) tile_reset_n[0] = 1'b1;
+    else router_up[0] = 1'b1;
+    if (engine_first) router_up[1] = 1'b1;
+    else tile_reset_n[1] = 1'b1;
+    cycles(9);
+    tile_reset_n[0] = 1'b1;
+    router_up[0] = 1'b1;
+    tile_reset_n[1] = 1'b1;
+    router_up[1] = 1'b1;
+    cycles(2);
+    for (int t = 0; t < g_num_tiles; t++) begin
+      automatic int tile = t;
+      fork
+        configure_tile(tile);
+      join_none
+    end
+    wait fork;
+    for (int t = 0; t < g_num_tiles; t++) drivers[t].running = 1'b1;
+  endtask
+
+  task automatic test_link_reset();
+    restart_apart(1'b1);
+    link_traffic_and_credits("link_reset engine first");
+    restart_apart(1'b0);
+    link_traffic_and_credits("link_reset partner first");
+  endtask
+
+  // Three-object graph of one type on a tile: a root, a child and a cycle back to the root
+  function automatic aln_gaddr_t make_small_graph(int tile, output aln_gaddr_t types,
+                                                  output aln_gaddr_t high);
+    aln_gaddr_t objects[3];
+    types = alloc(tile, TypeEntryBytes, 128);
+    for (int w = 0; w < 16; w++) mem_write64(types + aln_gaddr_t'(8 * w), '0);
+    mem_write64(types, 64'd32);
+    mem_write64(types + 64, 64'b0110);
+    foreach (objects[i]) objects[i] = alloc(tile, 64, 64);
+    foreach (objects[i]) begin
+      mem_write64(objects[i], 64'h0);
+      mem_write64(objects[i] + 24, 64'h5eed_0000 + 64'(i));
+    end
+    mem_write64(objects[0] + 8, 64'(objects[1]));
+    mem_write64(objects[0] + 16, 64'(objects[2]));
+    mem_write64(objects[1] + 8, 64'(objects[2]));
+    mem_write64(objects[1] + 16, 64'h0);
+    mem_write64(objects[2] + 8, 64'(objects[0]));
+    mem_write64(objects[2] + 16, 64'(objects[2]));
+    high = objects[2] + 64;
+    return objects[0];
+  endfunction
+
+  // Counterexamples of the protocol and pipeline models
+  task automatic test_model_cases();
+    aln_gaddr_t ring;
+    aln_gaddr_t roots[2];
+    aln_gaddr_t types[2];
+    aln_gaddr_t highs[2];
+    aln_gaddr_t pools[2];
+    aln_cmd_rec copies[2];
+    aln_ring_desc_t desc;
+    aln_gaddr_t new_base;
+    aln_cmd_rec rec;
+    ring = make_ring(1, 5, 1'b0, 8, 0);
+
+    // Two sources allocate on one ring back to back, then pairs swept by 0 to 5 cycles
+    for (int offset = 0; offset < 6; offset++) begin
+      for (int pair = 0; pair < 2; pair++) begin
+        automatic int delay = offset;
+        automatic int first = pair;
+        fork
+          run_sync(cmd(first, 0, OP_ENQ_PTR, ring, 64'(16'ha000 + offset * 16 + pair * 2)));
+          begin
+            cycles(delay);
+            run_sync(cmd(1 - first, 1, OP_ENQ_PTR, ring,
+                         64'(16'ha000 + offset * 16 + pair * 2 + 1)));
+          end
+        join
+      end
+      for (int k = 0; k < 4; k++) run_sync(cmd(1, 2, OP_DEQ_PTR, ring));
+    end
+    void'(board.check_all("model_cases"));
+
+    // Invalidate, rewrite in memory, then ENQ_PTR lands at the rewritten tail
+    run_sync(cmd(1, 3, OP_ENQ_PTR, ring, 64'h1111));
+    rec = cmd(1, 3, OP_DESC_INVALIDATE, ring);
+    run_sync(rec);
+    void'(board.check_all("model_cases"));
+    desc = aln_ring_desc_t'(model.rd_line(ring));
+    new_base = alloc(1, 8 << desc.slots_log2, 64);
+    for (int i = 0; i < (1 << desc.slots_log2); i++) poke64(new_base + aln_gaddr_t'(8 * i), '0);
+    desc.ring_base = new_base;
+    desc.head = 32'd7;
+    desc.tail = 32'd7;
+    desc.pending = '0;
+    poke_line(ring, aln_line_t'(desc));
+    rec = cmd(1, 3, OP_ENQ_PTR, ring, 64'h2222);
+    run_sync(rec);
+    run_sync(cmd(1, 4, OP_DESC_FLUSH, ring));
+    if (mem_read64(new_base + 8 * 7) != 64'h2222) begin
+      tb_error($sformatf("model_cases: rewritten slot 7 holds %h", mem_read64(new_base + 8 * 7)));
+    end
+    check_end("model_cases");
+
+    // Graph copies crossing between the tiles at once, with both tables busy
+    for (int t = 0; t < 2; t++) begin
+      roots[t] = make_small_graph(t, types[t], highs[t]);
+      pools[t] = make_pool(t, 2, 1, 1024);
+    end
+    for (int t = 0; t < 2; t++) begin
+      automatic int tile = t;
+      for (int c = 2; c < LocalCores; c++) begin
+        automatic int core = c;
+        fork
+          for (int i = 0; i < 6; i++) run_sync(cmd(tile, core, OP_FETCH_ADD, make_line(tile),
+                                                   64'd1, 64'd0));
+        join_none
+      end
+      copies[t] = cmd(t, 0, OP_GRAPH_COPY, roots[t], 64'(pools[1 - t]), 64'(types[t]), 64'd0);
+      fork
+        run_sync(copies[tile]);
+      join_none
+    end
+    wait fork;
+    for (int t = 0; t < 2; t++) begin
+      expect_status(copies[t], ST_OK, "model_cases");
+      if (copies[t].status == ST_OK) begin
+        check_graph(roots[t], copies[t].result0[47:0], int'(copies[t].result1), types[t],
+                    roots[t], highs[t]);
+      end
+    end
+    board.records.delete();
+  endtask
+
+  // One reset alone in mid-traffic, an access in its first cycle, then a full restart
+  task automatic reset_alone(int which, string label);
+    aln_gaddr_t ring;
+    logic [63:0] data[$];
+    logic [1:0] resp;
+    ring = make_ring(1, 3, 1'b1, 1024, 8);
+    fork
+      begin
+        for (int c = 0; c < 4; c++) begin
+          automatic int core = c;
+          fork
+            forever begin
+              aln_gaddr_t source;
+              source = alloc(core % 2, 1024 + 64) + aln_gaddr_t'(core);
+              poke_random(source, 1024);
+              run_sync(cmd(core % 2, core, OP_ENQ, ring, 64'(source), '0, '0, 1024));
+              run_sync(cmd(core % 2, core, OP_DEQ_PTR, ring));
+            end
+          join_none
+        end
+        cycles(400 + $urandom_range(300));
+        disable fork;
+      end
+    join
+    board.flush_epoch();
+    unique case (which)
+      0, 1: begin
+        tile_reset_n[which] = 1'b0;
+        drivers[which].running = 1'b0;
+        drivers[which].clear();
+      end
+      2: router_up[0] = 1'b0;
+      default: mesh_reset_n = 1'b0;
+    endcase
+    cycles(12);
+    unique case (which)
+      0, 1: tile_reset_n[which] = 1'b1;
+      2: router_up[0] = 1'b1;
+      default: mesh_reset_n = 1'b1;
+    endcase
+
+    // The access in the first cycle after the reset ends
+    if (which < 2) begin
+      drivers[which].read(8'h02, drivers[which].page_addr(0, PG_SYNC_STATUS), 1, 1'b0, data,
+                          resp);
+      if (resp != RESP_OKAY || data[0][63]) begin
+        tb_error($sformatf("%s: status read after reset answered resp %0d valid %0d", label,
+                           resp, data[0][63]));
+      end
+    end else begin
+      drivers[0].priv_read(PrivPage, PRIV_ERR_STATUS, data[0]);
+      drivers[1].priv_read(PrivPage, PRIV_ERR_STATUS, data[0]);
+    end
+    cycles(200);
+
+    // Engines and mesh are specified to reset together, so traffic resumes after a full one
+    for (int t = 0; t < g_num_tiles; t++) begin
+      drivers[t].running = 1'b0;
+      drivers[t].clear();
+    end
+    model = new();
+    board = new(model);
+    model.add_window(0, '0, 48'hffff_ffff_ffff, aln_rights_t'(AllRights));
+    reset_all();
+    for (int t = 0; t < g_num_tiles; t++) begin
+      automatic int tile = t;
+      fork
+        configure_tile(tile);
+      join_none
+    end
+    wait fork;
+    for (int t = 0; t < g_num_tiles; t++) drivers[t].running = 1'b1;
+    link_traffic_and_credits(label);
+  endtask
+
+  task automatic test_reset_first_cycle();
+    reset_alone(0, "reset_first_cycle engine 0");
+    reset_alone(1, "reset_first_cycle engine 1");
+    reset_alone(2, "reset_first_cycle link partner 0");
+    reset_alone(3, "reset_first_cycle mesh");
+  endtask
+
   task automatic run(string name);
     env_start();
     $display("test %s on %0d tiles", name, g_num_tiles);
@@ -902,6 +1569,17 @@ package aln_tests_pkg;
       "reset": test_reset_mid_traffic();
       "graph": test_graph();
       "hot_queue": test_hot_queue(64);
+      "aba": test_aba();
+      "park_flush": test_park_flush();
+      "enq_read_error": test_enq_read_error();
+      "denied_cached": test_denied_cached();
+      "wait_buffer": test_wait_buffer();
+      "window_pointer": test_window_pointer();
+      "parked_full": test_parked_full();
+      "deq_write_ack": test_deq_write_ack();
+      "link_reset": test_link_reset();
+      "model_cases": test_model_cases();
+      "reset_first_cycle": test_reset_first_cycle();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     show_error_logs();
