@@ -467,6 +467,16 @@ that domain's waiting sources in one round-robin order over all sources. A domai
 ordering table entries than its quota. One entry is kept free for each domain that has no running
 (unparked) entry, and one for engine commands.
 
+A waiting source is granted within a bounded number of grants. Let *A* be the number of arbitration
+classes (the domains plus one class for engine commands), *W* the sum of the weights of all classes
+(a weight of 0 counts as 1, and the engine class has weight 1), *w* the weight of the source's
+domain and *S* the number of sources of that domain with a checked command waiting. At most
+``W - w + A - 1`` grants go to other classes between two grants of the domain, and at most ``S - 1``
+grants of the domain go to other sources before this one, so the source is granted within
+``S * (W - w + A)`` grants. Only grants made while the domain has room in its quota count. For
+example, at the proof size of 3 sources and 2 domains, the bound is 57 grants. One domain is
+granted at most every other cycle, and different domains may be granted in consecutive cycles.
+
 Errors
 ------
 
