@@ -474,7 +474,7 @@ domain and *S* the number of sources of that domain with a checked command waiti
 ``W - w + A - 1`` grants go to other classes between two grants of the domain, and at most ``S - 1``
 grants of the domain go to other sources before this one, so the source is granted within
 ``S * (W - w + A)`` grants. Only grants made while the domain has room in its quota count. For
-example, at the proof size of 3 sources and 2 domains, the bound is 57 grants. One domain is
+example, at the proof size of 3 sources and 2 domains, both of weight 15, the bound is 57 grants. One domain is
 granted at most every other cycle, and different domains may be granted in consecutive cycles.
 
 Errors
