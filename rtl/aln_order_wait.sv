@@ -44,6 +44,9 @@ module aln_order_wait
   localparam int unsigned TickWidth = WaitBudgetWidth + 1;
   localparam int unsigned TickShift = 4;
   localparam int unsigned CountWidth = OtIdxWidth + 1;
+  // Once every running entry has finished, the table must still hold one entry for each domain and
+  // one for engine commands, so at most this many entries wait at once
+  localparam int unsigned ParkLimit = (Entries > Domains + 1) ? Entries - Domains - 1 : 0;
 
   typedef logic [Entries-1:0] vec_t;
 
@@ -225,7 +228,8 @@ module aln_order_wait
   logic match_hit_q, match_free_q;
   logic [SlotIdxWidth-1:0] match_slot_q;
   logic [CountWidth-1:0] list_count, list_count_q;
-  logic park_ok;
+  logic [CountWidth-1:0] parked_count_q;
+  logic park_ok, park_room;
 
   assign park_sel = oldest_of(park_req_i, older_col_i);
 
@@ -253,9 +257,22 @@ module aln_order_wait
     end
   end
 
+  // Parked entries, counted as they commit and as the wait engine takes them out
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_count_q <= '0;
+    end else begin
+      parked_count_q <= parked_count_q + CountWidth'(park_commit_o && park_accept_o)
+                        - CountWidth'(engine_valid_o);
+    end
+  end
+
+  assign park_room = (parked_count_q < CountWidth'(ParkLimit));
+
   assign park_ok = (armed_q[park_idx_q] || deadline_q[park_idx_q] != '0)
                    && (match_hit_q || match_free_q)
-                   && (list_count_q < CountWidth'(bound_i[park_idx_q]));
+                   && (list_count_q < CountWidth'(bound_i[park_idx_q]))
+                   && park_room;
 
   assign park_commit_o = (park_state_q == ParkCommit) && park_req_i[park_idx_q];
   assign park_cancel_o = cancel_q[park_idx_q];
@@ -343,6 +360,9 @@ module aln_order_wait
   `ALN_ASSERT(TimeoutOnParked_A, (timeout_q & ~parked_i) == '0)
   `ALN_ASSERT(ParkedHasSlot_A, (parked_i != '0) |-> (slot_valid_q != '0))
   `ALN_ASSERT(CommitOnRequest_A, park_commit_o |-> park_req_i[park_idx_o])
+  `ALN_ASSERT(ParkedCount_A, 32'(parked_count_q) == 32'($countones(parked_i)))
+  `ALN_ASSERT(ParkLimit_A, 32'(parked_count_q) <= ParkLimit)
+  `ALN_COVER(ParkRefusedFull_C, park_commit_o && !park_room)
   `ALN_ASSERT_KNOWN(EngineKnown_A, {engine_valid_o, park_commit_o})
 
 endmodule

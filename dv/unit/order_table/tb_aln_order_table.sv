@@ -8,6 +8,10 @@ module tb_aln_order_table;
   localparam int unsigned SemBound = 3;
   localparam int unsigned DeqBound = 4;
   localparam int unsigned HotInterval = 5;
+  localparam int unsigned ParkLimit = OtEntries - Domains - 1;
+  localparam int unsigned FloodDeqs = OtEntries + 8;
+  localparam int unsigned FloodBudget = 2000;
+  localparam int unsigned FloodBound = 255;
 
   // Operation states in the model
   typedef enum int {
@@ -139,6 +143,10 @@ module tb_aln_order_table;
   int wakes = 0;
   int seconds = 0;
   bit hot;
+  bit flood;
+  int parked_now = 0;
+  int parked_peak = 0;
+  int dequeued = 0;
   int hot_dispatches = 0;
   longint hot_first, hot_last;
   int full_cycles = 0;
@@ -351,7 +359,7 @@ module tb_aln_order_table;
           d.park = 1'b1;
           d.release_token = 1'b1;
           d.wait_list = (h < 2) ? WAIT_SEM : WAIT_DEQ;
-          d.result1 = 64'((h < 2) ? SemBound : DeqBound);
+          d.result1 = 64'(flood ? FloodBound : (h < 2) ? SemBound : DeqBound);
           d.status = ST_EMPTY;
           op_list[id] = d.wait_list;
           op_state[id] = OpParkSent;
@@ -437,6 +445,9 @@ module tb_aln_order_table;
       $error("op %0d with no budget timed out", id);
       errors++;
     end
+    if (op_state[id] == OpFinished && r.opcode == OP_DEQ_PTR && r.status == ST_OK) begin
+      dequeued++;
+    end
     op_state[id] = OpNone;
     for (int k = 0; k < arrivals[op_handle[id]].size(); k++) begin
       if (arrivals[op_handle[id]][k] == id) begin
@@ -475,6 +486,7 @@ module tb_aln_order_table;
     for (int k = 0; k < Domains; k++) begin
       live_per_domain[k] = 0;
     end
+    parked_now = 0;
     repeat (3) begin
       @(negedge clk);
       cycle++;
@@ -501,8 +513,12 @@ module tb_aln_order_table;
     if (!$value$plusargs("OPS=%d", total_ops)) begin
       total_ops = 2000;
     end
-    hot = $test$plusargs("HOT");
+    hot   = $test$plusargs("HOT");
+    flood = $test$plusargs("FLOOD");
     void'($value$plusargs("RESET_AT=%d", reset_at));
+    if (flood) begin
+      total_ops = 2 * FloodDeqs;
+    end
     if (total_ops > MaxOps) begin
       $fatal(1, "at most %0d operations", MaxOps);
     end
@@ -554,6 +570,14 @@ module tb_aln_order_table;
       if (unpark_valid) begin
         unparks++;
       end
+      parked_now += int'(park_valid) - int'(unpark_valid);
+      if (parked_now > parked_peak) begin
+        parked_peak = parked_now;
+      end
+      if (parked_now > int'(ParkLimit)) begin
+        $error("%0d entries parked, more than %0d", parked_now, ParkLimit);
+        errors++;
+      end
       if (idle_valid) begin
         h = handle_index(idle_handle);
         if (h < 0) begin
@@ -578,7 +602,32 @@ module tb_aln_order_table;
       // new command, held while it waits
       if (alloc_valid && !alloc_taken) begin
         alloc_valid = 1'b1;
-      end else if (allocated < total_ops && $urandom_range(99) < alloc_rate) begin
+      end else if (flood && allocated < total_ops) begin
+        // Dequeues on empty queues first. The first enqueue waits until every dequeue has parked
+        // or been refused, so the refusals are exactly the dequeues past the limit.
+        if (allocated != int'(FloodDeqs) || refusals + parked_now == int'(FloodDeqs)) begin
+          h = 2 + allocated % 4;
+          cmd = '0;
+          cmd.opcode = (allocated < int'(FloodDeqs)) ? OP_DEQ_PTR : OP_ENQ_PTR;
+          cmd.handle = handle_addr(h);
+          cmd.operand0 = 64'(allocated);
+          cmd.wait_budget = WaitBudgetWidth'(FloodBudget);
+          cmd.domain = aln_domain_t'(allocated % Domains);
+          cmd.src.tile = 7'(allocated >> 8);
+          cmd.src.core = 4'(allocated >> 4);
+          cmd.slot = 4'(allocated);
+          op_handle[allocated] = h;
+          op_opcode[allocated] = cmd.opcode;
+          op_budget[allocated] = int'(cmd.wait_budget);
+          op_domain[allocated] = cmd.domain;
+          op_first_sent[allocated] = 1'b0;
+          op_parked_once[allocated] = 1'b0;
+          alloc_cmd = cmd;
+          alloc_valid = 1'b1;
+        end else begin
+          alloc_valid = 1'b0;
+        end
+      end else if (!flood && allocated < total_ops && $urandom_range(99) < alloc_rate) begin
         h = hot ? 2 : $urandom_range(Handles - 1);
         cmd = '0;
         cmd.opcode = hot ? OP_FETCH_ADD : random_opcode(h);
@@ -697,6 +746,15 @@ module tb_aln_order_table;
                real'(hot_last - hot_first) / real'(hot_dispatches - 1));
       if (hot_last - hot_first > longint'(hot_dispatches - 1) * HotInterval) begin
         $error("hot handle dispatches more than %0d cycles apart", HotInterval);
+        errors++;
+      end
+    end else if (flood) begin
+      // The table holds exactly the limit of waiters, refuses the rest and wakes every waiter
+      $display("flood: peak %0d parked, limit %0d", parked_peak, ParkLimit);
+      if (parked_peak != int'(ParkLimit) || refusals != int'(FloodDeqs - ParkLimit)
+          || dequeued != int'(ParkLimit) || timeouts != 0) begin
+        $error("flood: peak %0d refusals %0d dequeued %0d timeouts %0d", parked_peak, refusals,
+               dequeued, timeouts);
         errors++;
       end
     end else if (parks == 0 || wakes == 0 || timeouts == 0 || seconds == 0) begin
