@@ -447,7 +447,9 @@ Waiting
 
 An operation that finds its queue or pool empty or full, or a semaphore at zero, waits when its wait
 budget is not zero, the descriptor's wait bound is not zero and not yet reached on that list, and the
-home's wait table has room for the handle. Otherwise it completes EMPTY or FULL at once. Waiters are
+home's wait table has room for the handle, and fewer than ``entries - domains - 1`` operations are
+already waiting at the home (11 in Small, 47 in Large), so that the table always keeps one entry for
+every domain and one for engine commands. Otherwise it completes EMPTY or FULL at once. Waiters are
 kept per handle in separate lists by what they wait for (a ring slot, a published element, a pool
 buffer, pool room, a semaphore count), each in arrival order. A newcomer joins the end of a
 non-empty list instead of overtaking it. After every operation on the handle, the heads of the
