@@ -107,6 +107,9 @@ module aln_core_fe
   logic eng_result_valid_q;
   aln_result_t eng_result_q;
 
+  logic wr_err_valid, stale_valid, stale_wait_d, stale_wait_q;
+  aln_err_t wr_err, stale, stale_held_q;
+
   aln_core_fe_write u_write (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -148,8 +151,8 @@ module aln_core_fe
       .reg_req_ready_i(wr_reg_ready),
       .reg_rsp_valid_i(wr_reg_rsp_valid),
       .reg_rsp_error_i(reg_rsp_error_i),
-      .err_valid_o    (err_valid_o),
-      .err_o          (err_o)
+      .err_valid_o    (wr_err_valid),
+      .err_o          (wr_err)
   );
 
   aln_core_fe_read u_read (
@@ -190,8 +193,30 @@ module aln_core_fe
       .reg_req_ready_i    (rd_reg_ready),
       .reg_rsp_valid_i    (rd_reg_rsp_valid),
       .reg_rsp_rdata_i    (reg_rsp_rdata_i),
-      .reg_rsp_error_i    (reg_rsp_error_i)
+      .reg_rsp_error_i    (reg_rsp_error_i),
+      .stale_valid_o      (stale_valid),
+      .stale_o            (stale)
   );
+
+  // Error log: launch errors go first, and a stale completion waits one cycle behind one
+  assign stale_wait_d = (stale_valid || stale_wait_q) && wr_err_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_wait_q <= 1'b0;
+    end else begin
+      stale_wait_q <= stale_wait_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stale_valid) begin
+      stale_held_q <= stale;
+    end
+  end
+
+  assign err_valid_o             = wr_err_valid || stale_valid || stale_wait_q;
+  assign err_o                   = wr_err_valid ? wr_err : (stale_wait_q ? stale_held_q : stale);
 
   // Engine commands pass straight through their slot, closed while in reset
   assign cmd_valid_o[EngineSlot] = rst_ni && eng_cmd_valid_i;

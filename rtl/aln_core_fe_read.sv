@@ -4,7 +4,8 @@
 // in order per ID. A burst that reaches PG_SYNC_STATUS of a core whose sync command is in flight
 // stays in the table until the command completes, while bursts with other IDs go ahead. RESULTs
 // land in a per-slot result RAM, and a slot completes once its RESULT and, for a DEQ, its
-// expect_done are in.
+// expect_done are in. A RESULT or expect_done for a slot that is not waiting for it is left over
+// from before a reset, so we drop it and report it for the error log.
 module aln_core_fe_read
   import aln_pkg::*;
   import aln_core_fe_pkg::*;
@@ -58,7 +59,10 @@ module aln_core_fe_read
     input  logic        reg_req_ready_i,
     input  logic        reg_rsp_valid_i,
     input  logic [63:0] reg_rsp_rdata_i,
-    input  logic        reg_rsp_error_i
+    input  logic        reg_rsp_error_i,
+
+    output logic     stale_valid_o,
+    output aln_err_t stale_o
 );
 
   `include "aln_assert.svh"
@@ -106,6 +110,10 @@ module aln_core_fe_read
   // Slot state
   fe_slot_vec_t busy_q, res_got_q, exp_wait_q, exp_err_q, cancel_q;
   fe_slot_vec_t busy_clr, res_set, exp_done_set, complete;
+  logic result_local, result_wanted, expect_local, expect_wanted;
+  logic [FeCoreWidth-1:0] result_core, expect_core;
+  logic stale_valid_q;
+  aln_err_t stale_q;
 
   // Result RAM
   logic ram_we, ram_re;
@@ -153,9 +161,13 @@ module aln_core_fe_read
     end
   end
 
-  // Results of local cores go into the result RAM
-  assign ram_we = result_valid_i && 32'(result_i.dst.core) < LocalCores;
-  assign ram_waddr = slot_index(FeCoreWidth'(result_i.dst.core), result_i.slot);
+  // Results of local cores go into the result RAM, if their slot is waiting for one
+  assign result_core = result_i.dst.core[FeCoreWidth-1:0];
+  assign result_local = result_valid_i && 32'(result_i.dst.core) < LocalCores;
+  assign result_wanted = 32'(result_i.slot) < CoreSlots && busy_q[result_core][result_i.slot]
+                         && !res_got_q[result_core][result_i.slot];
+  assign ram_we = result_local && result_wanted;
+  assign ram_waddr = slot_index(result_core, result_i.slot);
   assign ram_wdata = '{
           opcode: result_i.opcode,
           status: result_i.status,
@@ -180,12 +192,41 @@ module aln_core_fe_read
     res_set      = '0;
     exp_done_set = '0;
     if (ram_we) begin
-      res_set[result_i.dst.core[FeCoreWidth-1:0]][result_i.slot] = 1'b1;
+      res_set[result_core][result_i.slot] = 1'b1;
     end
-    if (expect_done_valid_i && 32'(expect_done_i.core) < LocalCores) begin
-      exp_done_set[expect_done_i.core[FeCoreWidth-1:0]][expect_done_i.slot] = 1'b1;
+    if (expect_local && expect_wanted) begin
+      exp_done_set[expect_core][expect_done_i.slot] = 1'b1;
     end
   end
+
+  assign expect_core = expect_done_i.core[FeCoreWidth-1:0];
+  assign expect_local = expect_done_valid_i && 32'(expect_done_i.core) < LocalCores;
+  assign expect_wanted = 32'(expect_done_i.slot) < CoreSlots
+                         && busy_q[expect_core][expect_done_i.slot]
+                         && exp_wait_q[expect_core][expect_done_i.slot];
+
+  // Stale completions, one report per cycle with the RESULT first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_valid_q <= 1'b0;
+    end else begin
+      stale_valid_q <= (result_local && !result_wanted) || (expect_local && !expect_wanted);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stale_q        <= '0;
+    stale_q.code   <= ERR_BAD_PACKET;
+    stale_q.src    <= '{tile: tile_id_i, core: result_i.dst.core};
+    stale_q.opcode <= result_i.opcode;
+    if (!(result_local && !result_wanted)) begin
+      stale_q.src.core <= expect_done_i.core;
+      stale_q.opcode   <= OP_DEQ;
+    end
+  end
+
+  assign stale_valid_o = stale_valid_q;
+  assign stale_o       = stale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -527,11 +568,11 @@ module aln_core_fe_read
   assign unused_inputs = ^{expect_done_i.bytes, rd_req_q.len};
 
   // Assertions
-  `ALN_ASSERT(ResultToBusySlot_A,
-              ram_we |-> busy_q[result_i.dst.core[FeCoreWidth-1:0]][result_i.slot])
+  `ALN_ASSERT(ResultToBusySlot_A, ram_we |-> busy_q[result_core][result_i.slot])
   `ALN_ASSERT(RamNoReadWriteClash_A, !(ram_re && ram_we && ram_raddr == ram_waddr))
-  `ALN_ASSERT(ExpectDoneExpected_A,
-              expect_done_valid_i |-> (|exp_wait_q[expect_done_i.core[FeCoreWidth-1:0]]))
+  `ALN_ASSERT(ExpectDoneExpected_A, (exp_done_set & ~exp_wait_q) == '0)
+  `ALN_COVER(StaleResult_C, result_local && !result_wanted)
+  `ALN_COVER(StaleExpectDone_C, expect_local && !expect_wanted)
   `ALN_ASSERT(
       SyncFreedOnlyWhenComplete_A,
       rd_state_q == RdOut && s_axi_rready_i && rlast_q && rd_free_sync_q |-> complete[FeCoreWidth'(rd_req_q.addr[OffsetWidth+:PageWidth])][SyncSlot])

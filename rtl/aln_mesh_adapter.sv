@@ -80,6 +80,11 @@ module aln_mesh_adapter
   } data_owner_e;
 
   logic link_up_q, link_ready_q;
+  logic credit_dup;
+  logic rx_err_valid;
+  aln_err_t rx_err;
+  logic dup_err_d, dup_err_q;
+  aln_tile_t dup_tile_q;
 
   logic loop_cmd_valid;
   aln_cmd_t loop_cmd;
@@ -125,16 +130,14 @@ module aln_mesh_adapter
   logic tx_hdr_ready, tx_beat_ready;
   logic sink_hdr_valid, sink_beat_valid;
 
-  // Link-up: ready to receive right after reset, credits flow once the partner is up too
+  // Link-up: ready to receive right after reset, credits flow while the partner is up too
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_up_q    <= 1'b0;
       link_ready_q <= 1'b0;
     end else begin
-      link_up_q <= 1'b1;
-      if (link_up_q && mesh_link_up_i) begin
-        link_ready_q <= 1'b1;
-      end
+      link_up_q    <= 1'b1;
+      link_ready_q <= link_up_q && mesh_link_up_i;
     end
   end
 
@@ -145,6 +148,7 @@ module aln_mesh_adapter
       .rst_ni                (rst_ni),
       .tile_id_i             (tile_id_i),
       .link_ready_i          (link_ready_q),
+      .link_up_i             (mesh_link_up_i),
       .mesh_tx_valid_o       (mesh_tx_valid_o),
       .mesh_tx_flit_o        (mesh_tx_flit_o),
       .mesh_tx_credit_i      (mesh_tx_credit_i),
@@ -185,7 +189,8 @@ module aln_mesh_adapter
       .loop_data_hdr_ready_i (loop_hdr_ready),
       .loop_data_beat_valid_o(loop_beat_valid),
       .loop_data_beat_o      (loop_beat),
-      .loop_data_beat_ready_i(loop_beat_ready)
+      .loop_data_beat_ready_i(loop_beat_ready),
+      .credit_dup_o          (credit_dup)
   );
 
   aln_mesh_rx u_rx (
@@ -193,6 +198,7 @@ module aln_mesh_adapter
       .rst_ni           (rst_ni),
       .tile_id_i        (tile_id_i),
       .link_ready_i     (link_ready_q),
+      .link_up_i        (mesh_link_up_i),
       .mesh_rx_valid_i  (mesh_rx_valid_i),
       .mesh_rx_flit_i   (mesh_rx_flit_i),
       .mesh_rx_credit_o (mesh_rx_credit_o),
@@ -211,9 +217,36 @@ module aln_mesh_adapter
       .data_beat_valid_o(rx_beat_valid),
       .data_beat_o      (rx_beat),
       .data_beat_ready_i(rx_beat_ready),
-      .err_valid_o      (err_valid_o),
-      .err_o            (err_o)
+      .err_valid_o      (rx_err_valid),
+      .err_o            (rx_err)
   );
+
+  // Error log: a duplicate CREDIT waits while the receive side logs a packet in the same cycle
+  assign dup_err_d = credit_dup || (dup_err_q && rx_err_valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dup_err_q <= 1'b0;
+    end else begin
+      dup_err_q <= dup_err_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (credit_dup) begin
+      dup_tile_q <= rx_credit.tile;
+    end
+  end
+
+  always_comb begin
+    err_valid_o = rx_err_valid || dup_err_q;
+    err_o       = rx_err;
+    if (!rx_err_valid) begin
+      err_o          = '0;
+      err_o.code     = ERR_BAD_PACKET;
+      err_o.src.tile = dup_tile_q;
+    end
+  end
 
   // Every ready is closed while in reset, so no transfer is taken by logic that is held
   assign fe_cmd_ready_o       = rst_ni ? tx_cmd_ready : '0;
@@ -380,5 +413,6 @@ module aln_mesh_adapter
       !rst_ni |-> !mesh_tx_valid_o && mesh_rx_credit_o == '0 && !adm_cmd_valid_o && !fe_result_valid_o,
       clk_i, 1'b1)
   `ALN_COVER(LoopAndLinkData_C, rx_hdr_valid && loop_hdr_valid)
+  `ALN_COVER(LinkPartnerReset_C, link_up_q && $fell(mesh_link_up_i))
 
 endmodule

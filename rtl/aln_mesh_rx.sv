@@ -4,7 +4,9 @@
 // classes may interleave on the link. Request and response buffers are popped every cycle, because
 // their outputs always accept. A packet that fails a check is dropped up to its last flit and
 // logged, and nothing of it is delivered. Every popped flit returns one link credit, except that a
-// GRANT keeps the credits of its flits until it leaves the grant buffer.
+// GRANT keeps the credits of its flits until it leaves the grant buffer. When the router side of
+// the link resets, we drain the flits that came before it, then drop any packet they left
+// unfinished and return the free buffers as credits once the link is back.
 module aln_mesh_rx
   import aln_pkg::*;
 (
@@ -12,6 +14,7 @@ module aln_mesh_rx
     input logic      rst_ni,
     input aln_tile_t tile_id_i,
     input logic      link_ready_i,
+    input logic      link_up_i,
 
     // Link
     input  logic                    mesh_rx_valid_i,
@@ -95,6 +98,13 @@ module aln_mesh_rx
   logic [2:0] rsp_ret_add;
   logic bulk_pop;
   logic [VcCount-1:0] ret_pulse;
+  logic [VcCount-1:0][BufferCountWidth-1:0] held_flits;
+
+  // Link reset: flits that arrived before it, and packets it cut
+  logic [VcCount-1:0][BufferCountWidth-1:0] stale_d, stale_q;
+  logic [VcCount-1:0] cut_d, cut_q, abandon;
+  logic req_abandon, rsp_abandon, bulk_abandon, abandon_bad;
+  logic bulk_pad_d, bulk_pad_q;
 
   // Request class
   logic [FlitCountWidth-1:0] req_idx_d, req_idx_q;
@@ -169,7 +179,7 @@ module aln_mesh_rx
   assign overrun = mesh_rx_valid_i && !bad_vc && buf_full[mesh_rx_flit_i.vc];
 
   // Commands
-  assign buf_pop[VC_REQ] = !buf_empty[VC_REQ];
+  assign buf_pop[VC_REQ] = !buf_empty[VC_REQ] && !req_abandon;
 
   always_comb begin
     req_pkt = req_asm_q;
@@ -186,6 +196,11 @@ module aln_mesh_rx
     req_bad     = 1'b0;
     cmd_valid_d = 1'b0;
     cmd_d       = req_cmd;
+
+    if (req_abandon) begin
+      req_idx_d  = '0;
+      req_drop_d = 1'b0;
+    end
 
     if (buf_pop[VC_REQ]) begin
       req_asm_d = req_pkt;
@@ -222,7 +237,7 @@ module aln_mesh_rx
   end
 
   // Results, credits and grants
-  assign buf_pop[VC_RSP] = !buf_empty[VC_RSP];
+  assign buf_pop[VC_RSP] = !buf_empty[VC_RSP] && !rsp_abandon;
   assign rsp_msg    = (rsp_idx_q == '0) ? head_route[VC_RSP].msg : rsp_route_q.msg;
   assign rsp_expect = rsp_flits(rsp_msg);
 
@@ -248,6 +263,13 @@ module aln_mesh_rx
     credit_d       = rsp_credit;
     grant_push     = 1'b0;
     rsp_ret_add    = '0;
+
+    if (rsp_abandon) begin
+      rsp_idx_d   = '0;
+      rsp_drop_d  = 1'b0;
+      rsp_held_d  = '0;
+      rsp_ret_add = 3'(rsp_held_q);
+    end
 
     if (buf_pop[VC_RSP]) begin
       rsp_asm_d = rsp_pkt;
@@ -336,11 +358,13 @@ module aln_mesh_rx
 
   assign data_hdr_valid_o = bulk_hdr_valid_q;
   assign data_hdr_o = bulk_hdr_q;
+  // The beats of a packet cut by a link reset are made up with no byte enabled, and an empty
+  // packet with the error flag follows, so the transfer fails instead of counting missing bytes
   assign data_beat_valid_o = !bulk_drop_q && !bulk_hdr_valid_q && bulk_left_q != '0
-                             && !buf_empty[VC_BULK];
-  assign data_beat_o.data = head_data[VC_BULK];
+                             && (bulk_pad_q || !buf_empty[VC_BULK]);
+  assign data_beat_o.data = bulk_pad_q ? '0 : head_data[VC_BULK];
   assign data_beat_o.last = bulk_left_q == BeatCountWidth'(1);
-  assign data_beat_o.strb  = (bulk_first_q ? first_strb_q : '1)
+  assign data_beat_o.strb  = bulk_pad_q ? '0 : (bulk_first_q ? first_strb_q : '1)
                              & ((bulk_left_q == BeatCountWidth'(1)) ? last_strb_q : '1);
 
   always_comb begin
@@ -355,15 +379,34 @@ module aln_mesh_rx
     bulk_bad         = 1'b0;
     bulk_frame_bad   = 1'b0;
     bulk_pop         = 1'b0;
+    bulk_pad_d       = bulk_pad_q;
+
+    if (bulk_abandon) begin
+      bulk_drop_d = 1'b0;
+      bulk_pad_d  = bulk_left_q != '0;
+    end
 
     if (bulk_hdr_valid_q) begin
       if (data_hdr_ready_i) begin
         bulk_hdr_valid_d = 1'b0;
       end
     end else if (bulk_drop_q) begin
-      bulk_pop = !buf_empty[VC_BULK];
+      bulk_pop = !buf_empty[VC_BULK] && !bulk_abandon;
       if (bulk_pop && head_last[VC_BULK]) begin
         bulk_drop_d = 1'b0;
+      end
+    end else if (bulk_pad_q) begin
+      if (data_beat_valid_o && data_beat_ready_i) begin
+        bulk_left_d  = bulk_left_q - 1'b1;
+        bulk_first_d = 1'b0;
+        if (bulk_left_q == BeatCountWidth'(1)) begin
+          bulk_pad_d                         = 1'b0;
+          bulk_hdr_valid_d                   = 1'b1;
+          bulk_hdr_d.bytes                   = '0;
+          bulk_hdr_d.error                   = 1'b1;
+          bulk_hdr_d.last                    = 1'b0;
+          bulk_hdr_d.dst_addr[LaneWidth-1:0] = '0;
+        end
       end
     end else if (bulk_left_q != '0) begin
       bulk_pop = data_beat_valid_o && data_beat_ready_i;
@@ -377,7 +420,7 @@ module aln_mesh_rx
           bulk_drop_d = 1'b1;
         end
       end
-    end else if (!buf_empty[VC_BULK]) begin
+    end else if (!buf_empty[VC_BULK] && !bulk_abandon) begin
       bulk_pop   = 1'b1;
       bulk_src_d = head_route[VC_BULK].src_tile;
       if (head_route[VC_BULK].msg != MSG_DATA || head_route[VC_BULK].dst_tile != tile_id_i
@@ -399,14 +442,41 @@ module aln_mesh_rx
 
   // Credit return, starting with the full buffer once the partner is up
   assign buf_pop[VC_BULK] = bulk_pop;
-  assign ret_add[VC_REQ]  = 3'(buf_pop[VC_REQ]);
-  assign ret_add[VC_RSP]  = rsp_ret_add;
+  assign ret_add[VC_REQ] = 3'(buf_pop[VC_REQ]);
+  assign ret_add[VC_RSP] = rsp_ret_add;
   assign ret_add[VC_BULK] = 3'(bulk_pop);
+
+  // While the router side is down it holds no credit of ours, so every buffer that is free after
+  // this cycle is owed to it, and returns pulsed meanwhile are lost with its reset
+  assign held_flits[VC_REQ] = '0;
+  assign held_flits[VC_RSP]  = BufferCountWidth'(rsp_held_q) + BufferCountWidth'(grant_count)
+                               * BufferCountWidth'(GrantFlits);
+  assign held_flits[VC_BULK] = '0;
 
   for (genvar c = 0; c < VcCount; c++) begin : gen_return
     assign ret_pulse[c] = link_ready_i && ret_q[c] != '0;
-    assign ret_d[c]     = ret_q[c] + LinkCreditWidth'(ret_add[c]) - LinkCreditWidth'(ret_pulse[c]);
+    assign ret_d[c] = link_up_i
+        ? ret_q[c] + LinkCreditWidth'(ret_add[c]) - LinkCreditWidth'(ret_pulse[c])
+        : LinkCreditWidth'(RxBufferFlits) - LinkCreditWidth'(buf_count[c])
+          - LinkCreditWidth'(held_flits[c]) - LinkCreditWidth'(buf_push[c])
+          + LinkCreditWidth'(ret_add[c]);
   end
+
+  // Flits still buffered from before a link reset are counted out. Once none is left, a packet
+  // they did not finish is dropped, because the router lost its rest.
+  for (genvar c = 0; c < VcCount; c++) begin : gen_stale
+    assign stale_d[c] = !link_up_i ? buf_count[c] + BufferCountWidth'(buf_push[c])
+                                     - BufferCountWidth'(buf_pop[c])
+                                   : stale_q[c] - BufferCountWidth'(buf_pop[c] && stale_q[c] != '0);
+    assign cut_d[c] = !link_up_i || (cut_q[c] && stale_q[c] != '0);
+    assign abandon[c] = cut_q[c] && stale_q[c] == '0;
+  end
+
+  assign req_abandon = abandon[VC_REQ] && (req_idx_q != '0 || req_drop_q);
+  assign rsp_abandon = abandon[VC_RSP] && (rsp_idx_q != '0 || rsp_drop_q);
+  assign bulk_abandon = abandon[VC_BULK] && !bulk_pad_q && (bulk_left_q != '0 || bulk_drop_q);
+  assign abandon_bad  = (req_abandon && req_idx_q != '0) || (rsp_abandon && rsp_idx_q != '0)
+                        || (bulk_abandon && bulk_left_q != '0);
 
   assign mesh_rx_credit_o = ret_pulse;
 
@@ -426,6 +496,9 @@ module aln_mesh_rx
       err_d.addr     = bulk_bad ? head_hdr.dst_addr : bulk_hdr_q.dst_addr;
     end else if (bad_vc || overrun) begin
       err_d.src.tile = in_src_tile;
+    end else if (abandon_bad) begin
+      err_d.src.tile = req_abandon ? req_route_q.src_tile
+                     : (rsp_abandon ? rsp_route_q.src_tile : bulk_src_q);
     end else begin
       err_valid_d = 1'b0;
     end
@@ -446,6 +519,9 @@ module aln_mesh_rx
       bulk_drop_q      <= 1'b0;
       bulk_hdr_valid_q <= 1'b0;
       bulk_first_q     <= 1'b0;
+      bulk_pad_q       <= 1'b0;
+      stale_q          <= '0;
+      cut_q            <= '0;
       err_valid_q      <= 1'b0;
     end else begin
       ret_q            <= ret_d;
@@ -461,6 +537,9 @@ module aln_mesh_rx
       bulk_drop_q      <= bulk_drop_d;
       bulk_hdr_valid_q <= bulk_hdr_valid_d;
       bulk_first_q     <= bulk_first_d;
+      bulk_pad_q       <= bulk_pad_d;
+      stale_q          <= stale_d;
+      cut_q            <= cut_d;
       err_valid_q      <= err_valid_d;
     end
   end
@@ -496,6 +575,7 @@ module aln_mesh_rx
     `ALN_ASSERT(BufferAndReturnBound_A, 32'(buf_count[c]) + 32'(ret_q[c]) <= RxBufferFlits)
     `ALN_ASSERT(ReturnNoOverflow_A,
                 32'(ret_q[c]) + 32'(ret_add[c]) - 32'(ret_pulse[c]) <= RxBufferFlits)
+    `ALN_ASSERT(StaleWithinBuffer_A, stale_q[c] <= buf_count[c])
     `ALN_ASSERT(BufferNoOverrun_A,
                 mesh_rx_valid_i && mesh_rx_flit_i.vc == aln_vc_e'(c) |-> !buf_full[c])
   end
@@ -509,6 +589,9 @@ module aln_mesh_rx
   `ALN_ASSERT_STABLE(DataHdrStable_A, data_hdr_valid_o, data_hdr_ready_i, data_hdr_o)
   `ALN_ASSERT_STABLE(DataBeatStable_A, data_beat_valid_o, data_beat_ready_i, data_beat_o)
   `ALN_ASSERT_STABLE(GrantStable_A, grant_valid_o, grant_ready_i, grant_o)
+  `ALN_ASSERT(PadOnlyInBeats_A, bulk_pad_q |-> bulk_left_q != '0 && !bulk_drop_q)
+  `ALN_COVER(PacketCut_C, abandon_bad)
+  `ALN_COVER(DataPadded_C, bulk_pad_q && data_beat_valid_o && data_beat_ready_i)
   `ALN_COVER(GrantBufferFull_C, grant_full)
   `ALN_COVER(BadPacket_C, err_valid_q)
 

@@ -39,6 +39,7 @@ module aln_mesh_tx
     input logic      rst_ni,
     input aln_tile_t tile_id_i,
     input logic      link_ready_i,
+    input logic      link_up_i,
 
     // Link
     output logic                    mesh_tx_valid_o,
@@ -91,7 +92,9 @@ module aln_mesh_tx
     input  logic           loop_data_hdr_ready_i,
     output logic           loop_data_beat_valid_o,
     output aln_data_beat_t loop_data_beat_o,
-    input  logic           loop_data_beat_ready_i
+    input  logic           loop_data_beat_ready_i,
+
+    output logic credit_dup_o
 );
 
   `include "aln_assert.svh"
@@ -111,11 +114,12 @@ module aln_mesh_tx
   localparam int unsigned LinkCreditWidth = $clog2(RxBufferFlits + 1);
   localparam int unsigned FlitCountWidth = $clog2(CmdFlits + 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     BulkIdle,
     BulkHead,
     BulkBeats,
-    BulkLoop
+    BulkLoop,
+    BulkDrop
   } bulk_state_e;
 
   typedef enum int unsigned {
@@ -155,6 +159,11 @@ module aln_mesh_tx
   logic [CmdPktBits-1:0] req_pkt_d, req_pkt_q;
   logic [FlitCountWidth-1:0] req_left_d, req_left_q;
   logic req_free, req_load;
+  logic [VcCount-1:0] mid_d, mid_q;
+  logic link_up_q, link_fall;
+  logic req_cut, rsp_cut, bulk_cut;
+  logic [SlotWidth-1:0] req_slot_q;
+  logic [TileIdxWidth-1:0] req_home_q;
   logic [RspPktBits-1:0] rsp_pkt_d, rsp_pkt_q;
   logic [FlitCountWidth-1:0] rsp_left_d, rsp_left_q;
   logic rsp_free, rsp_load;
@@ -173,6 +182,7 @@ module aln_mesh_tx
   logic [CoreSlots-1:0] cmd_local, cmd_credit, cmd_eligible, cmd_grant;
   aln_tile_t [CoreSlots-1:0] cmd_home;
   aln_cmd_t cmd_sel;
+  logic [SlotWidth-1:0] cmd_sel_slot;
   aln_tile_t cmd_sel_home;
   logic cmd_sel_local, cmd_take;
 
@@ -211,11 +221,13 @@ module aln_mesh_tx
 
   always_comb begin
     cmd_sel       = '0;
+    cmd_sel_slot  = '0;
     cmd_sel_home  = '0;
     cmd_sel_local = 1'b0;
     for (int s = 0; s < CoreSlots; s++) begin
       if (cmd_grant[s]) begin
         cmd_sel       = fe_cmd_i[s];
+        cmd_sel_slot  = SlotWidth'(s);
         cmd_sel_home  = cmd_home[s];
         cmd_sel_local = cmd_local[s];
       end
@@ -247,6 +259,21 @@ module aln_mesh_tx
         if (credit_rx_i.cores[s]) begin
           req_credit_d[s][TileIdxWidth'(credit_rx_i.tile)] = 1'b1;
         end
+      end
+    end
+    // A command cut off by a link reset never reaches its home, so its credit comes back here
+    if (req_cut) begin
+      req_credit_d[req_slot_q][req_home_q] = 1'b1;
+    end
+  end
+
+  // A CREDIT for a credit that is already here is left over from before a reset and only logged
+  always_comb begin
+    credit_dup_o = 1'b0;
+    for (int s = 0; s < CoreSlots; s++) begin
+      if (credit_rx_valid_i && credit_rx_i.cores[s]
+          && req_credit_q[s][TileIdxWidth'(credit_rx_i.tile)]) begin
+        credit_dup_o = 1'b1;
       end
     end
   end
@@ -348,9 +375,22 @@ module aln_mesh_tx
   assign req_free = (req_left_q == '0) || (req_left_q == FlitCountWidth'(1) && send_req);
   assign rsp_free = (rsp_left_q == '0) || (rsp_left_q == FlitCountWidth'(1) && send_rsp);
 
+  // Link reset: a packet with flits already sent is abandoned, because the router drops its
+  // start. One that has not started waits for the link to come back.
+  assign req_cut  = !link_up_i && mid_q[VC_REQ] && !send_req;
+  assign rsp_cut  = !link_up_i && mid_q[VC_RSP] && !send_rsp;
+  assign bulk_cut = !link_up_i && bulk_state_q == BulkBeats && !send_bulk;
+
+  for (genvar c = 0; c < VcCount; c++) begin : gen_mid
+    assign mid_d[c] = class_send[c] ? !class_last[c] : (link_up_i && mid_q[c]);
+  end
+
   always_comb begin
     req_pkt_d  = req_pkt_q;
     req_left_d = req_left_q;
+    if (req_cut) begin
+      req_left_d = '0;
+    end
     if (send_req) begin
       req_pkt_d  = req_pkt_q >> FlitWidth;
       req_left_d = req_left_q - 1'b1;
@@ -366,6 +406,9 @@ module aln_mesh_tx
   always_comb begin
     rsp_pkt_d  = rsp_pkt_q;
     rsp_left_d = rsp_left_q;
+    if (rsp_cut) begin
+      rsp_left_d = '0;
+    end
     if (send_rsp) begin
       // Widened first because a response packet can be a single flit, and a shift by the whole
       // width is out of range
@@ -410,6 +453,12 @@ module aln_mesh_tx
           end
         end
       end
+      BulkDrop: begin
+        data_tx_beat_ready_o = 1'b1;
+        if (data_tx_beat_valid_i && data_tx_beat_i.last) begin
+          bulk_state_d = BulkIdle;
+        end
+      end
       BulkLoop: begin
         loop_data_beat_valid_o = data_tx_beat_valid_i;
         data_tx_beat_ready_o   = loop_data_beat_ready_i;
@@ -419,6 +468,11 @@ module aln_mesh_tx
       end
       default: ;
     endcase
+
+    // The rest of a cut data packet is taken from the mover and dropped
+    if (bulk_cut) begin
+      bulk_state_d = BulkDrop;
+    end
 
     // The next header loads as the previous packet's final flit leaves
     if (bulk_free && data_tx_hdr_valid_i) begin
@@ -478,8 +532,9 @@ module aln_mesh_tx
   assign send_rsp  = class_send[VC_RSP];
   assign send_bulk = class_send[VC_BULK];
 
+  // A flit picked in the cycle the link goes down is not sent, since the router is already in reset
   always_comb begin
-    tx_valid_d = |class_send;
+    tx_valid_d = |class_send && link_up_i;
     tx_flit_d  = '0;
     for (int c = 0; c < VcCount; c++) begin
       if (class_send[c]) begin
@@ -490,9 +545,15 @@ module aln_mesh_tx
     end
   end
 
+  // The router forgets our buffers when its side of the link goes down, and returns them all when
+  // it comes back. Only the fall clears them, because after a reset a partner's first credits may
+  // arrive before its link-up does.
+  assign link_fall = link_up_q && !link_up_i;
+
   for (genvar c = 0; c < VcCount; c++) begin : gen_link_credit
-    assign link_credit_d[c] = link_credit_q[c] + LinkCreditWidth'(mesh_tx_credit_i[c])
-                              - LinkCreditWidth'(class_send[c]);
+    assign link_credit_d[c] = link_fall ? '0
+                                        : link_credit_q[c] + LinkCreditWidth'(mesh_tx_credit_i[c])
+                                          - LinkCreditWidth'(class_send[c]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -507,6 +568,8 @@ module aln_mesh_tx
       credit_pend_q       <= '0;
       loop_pick_ot_q      <= 1'b0;
       tx_valid_q          <= 1'b0;
+      mid_q               <= '0;
+      link_up_q           <= 1'b0;
     end else begin
       link_credit_q       <= link_credit_d;
       req_left_q          <= req_left_d;
@@ -518,6 +581,8 @@ module aln_mesh_tx
       credit_pend_q       <= credit_pend_d;
       loop_pick_ot_q      <= loop_pick_ot_d;
       tx_valid_q          <= tx_valid_d;
+      mid_q               <= mid_d;
+      link_up_q           <= link_up_i;
     end
   end
 
@@ -527,6 +592,10 @@ module aln_mesh_tx
     rsp_pkt_q   <= rsp_pkt_d;
     bulk_head_q <= bulk_head_d;
     tx_flit_q   <= tx_flit_d;
+    if (req_load) begin
+      req_slot_q <= cmd_sel_slot;
+      req_home_q <= TileIdxWidth'(cmd_sel_home);
+    end
   end
 
   assign mesh_tx_valid_o = tx_valid_q;
@@ -547,10 +616,11 @@ module aln_mesh_tx
       LocalCreditWasTaken_A,
       adm_credit_take && adm_credit_local |-> !req_credit_q[adm_credit_i.core][TileIdxWidth'(tile_id_i)])
   `ALN_ASSERT(AdmCreditCoreInRange_A, adm_credit_valid_i |-> 32'(adm_credit_i.core) < CoreSlots)
-  for (genvar s = 0; s < CoreSlots; s++) begin : gen_remote_credit_assert
-    `ALN_ASSERT(RemoteCreditWasTaken_A,
-                credit_rx_valid_i && credit_rx_i.cores[s] |-> !req_credit_q[s][TileIdxWidth'(credit_rx_i.tile)])
-  end
+  `ALN_ASSERT(NoCreditsAfterLinkFall_A, link_fall |=> link_credit_q == '0)
+  `ALN_ASSERT(CutOnlyMidPacket_A, req_cut |-> req_left_q != '0)
+  `ALN_COVER(CmdCut_C, req_cut)
+  `ALN_COVER(DataCut_C, bulk_cut)
+  `ALN_COVER(DuplicateCredit_C, credit_dup_o)
   `ALN_ASSERT(
       BeatLastMatchesCount_A,
       bulk_state_q == BulkBeats && send_bulk |-> data_tx_beat_i.last == (bulk_left_q == BeatCountWidth'(1)))

@@ -102,12 +102,16 @@ module aln_mesh_adapter_formal
     end
   end
 
-  // Partner bookkeeping: credits it holds for us, and flits of ours it has not yet freed
+  // Partner bookkeeping: credits it holds for us, and flits of ours it has not yet freed. While
+  // its link-up is low the partner is in reset, forgets both, and owes us its full buffer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       partner_may_send_q <= '0;
       partner_owes_q     <= '0;
       past_valid_q       <= 1'b0;
+    end else if (past_valid_q && !mesh_link_up_i) begin
+      partner_may_send_q <= '0;
+      partner_owes_q     <= {VcCount{CountWidth'(RxBufferFlits)}};
     end else begin
       past_valid_q <= 1'b1;
       for (int c = 0; c < VcCount; c++) begin
@@ -125,10 +129,10 @@ module aln_mesh_adapter_formal
     assume (!mesh_rx_valid_i || mesh_rx_flit_i.vc != 2'd3);
     for (int c = 0; c < VcCount; c++) begin
       if (mesh_rx_valid_i && mesh_rx_flit_i.vc == aln_vc_e'(c)) begin
-        assume (partner_may_send_q[c] != '0);
+        assume (mesh_link_up_i && partner_may_send_q[c] != '0);
       end
       if (mesh_tx_credit_i[c]) begin
-        assume (past_valid_q && partner_owes_q[c] != '0);
+        assume (mesh_link_up_i && past_valid_q && partner_owes_q[c] != '0);
       end
     end
   end

@@ -281,6 +281,7 @@ module tb_aln_core_fe;
   initial begin
     logic [1:0] resp;
     int unsigned errs;
+    int unsigned cpls;
 
     rst_n = 1'b0;
     hold_ready = 1'b0;
@@ -536,6 +537,36 @@ module tb_aln_core_fe;
     send_result(6, 1, OP_FETCH_ADD, ST_OK, 64'h2, 64'h0);
     while (cpl_log.size() == 0 || cpl_log[$].dst.core != 6) @(posedge clk);
     if (cpl_log[$].result0 != 64'h2) fail("completion after reset");
+
+    // Completions left over from before a reset: an idle tag, an idle expectation and a second
+    // RESULT for the sync slot are dropped and logged, and the first RESULT stands
+    repeat (10) @(posedge clk);
+    errs = err_log.size();
+    cpls = cpl_log.size();
+    send_result(3, 7, OP_FETCH_ADD, ST_OK, 64'hdead, 64'h0);
+    send_expect_done(2, 3, 1'b0);
+    send_result(6, SyncSlot, OP_FETCH_ADD, ST_OK, 64'h33, 64'h0);
+    send_result(6, SyncSlot, OP_FETCH_ADD, ST_OK, 64'h44, 64'h0);
+    repeat (10) @(posedge clk);
+    if (err_log.size() != errs + 3) begin
+      fail($sformatf("%0d stale completions logged, 3 expected", err_log.size() - errs));
+    end
+    for (int i = errs; i < err_log.size(); i++) begin
+      if (err_log[i].code != ERR_BAD_PACKET) fail("stale completion logged with the wrong code");
+    end
+    if (err_log.size() == errs + 3 && (err_log[errs].src.core != 3 || err_log[errs+1].src.core != 2
+                                       || err_log[errs+2].src.core != 6)) begin
+      fail("stale completion logged for the wrong core");
+    end
+    if (cpl_log.size() != cpls) fail("stale RESULT completed a tag");
+    axi_read_issue(8'h0e, page_addr(6, PG_SYNC_STATUS), 2, 1'b0);
+    axi_read_wait(8'h0e, 2);
+    check_status(14, 1'b1, OP_FETCH_ADD, ST_OK, "sync status after a second RESULT");
+    if (rbeats[14].pop_front() != 64'h33) fail("second RESULT overwrote the first");
+    rresps[14].delete();
+    axi_read_issue(8'h0f, page_addr(3, PG_SLOT_BUSY), 1, 1'b0);
+    axi_read_wait(8'h0f, 1);
+    if (rbeats[15].pop_front() != 64'h0) fail("stale RESULT marked a slot");
 
     repeat (20) @(posedge clk);
     if (failures == 0) $display("TEST PASSED");

@@ -1,4 +1,11 @@
 // Two mesh adapters back to back through a link with random delay and credit backpressure
+//
+// With +link_reset the link alone goes down in mid-traffic, as when the routers on both sides
+// reset: flits and credits on it are lost, and both adapters must drop what was cut, return their
+// free buffers and carry on. Messages that were in flight may then be missing, so the checkers
+// skip forward to the next match, and cut data shows up as beats without strobes followed by an
+// empty packet with the error flag. No new command is offered after the link reset, because one
+// that was lost keeps its request credit.
 module tb_aln_mesh_adapter;
   import aln_pkg::*;
 
@@ -184,8 +191,9 @@ module tb_aln_mesh_adapter;
 
   // Resets released apart, the order from +first_side or the seed, and once more after a reset of
   // both sides in mid-traffic when +mid_reset names its cycle
-  int unsigned gap, first_side_arg, mid_reset_cycle;
-  logic first_side, no_inject;
+  int unsigned gap, first_side_arg, mid_reset_cycle, link_reset_cycle;
+  logic first_side, no_inject, link_down, lossy;
+  int unsigned received_at_link_reset;
   logic [Sides-1:0] rsp_mid;
 
   task automatic fail(string msg);
@@ -265,6 +273,9 @@ module tb_aln_mesh_adapter;
     no_inject = 1'b0;
     if (!$value$plusargs("first_side=%d", first_side_arg)) first_side_arg = $urandom_range(1);
     if (!$value$plusargs("mid_reset=%d", mid_reset_cycle)) mid_reset_cycle = 0;
+    if (!$value$plusargs("link_reset=%d", link_reset_cycle)) link_reset_cycle = 0;
+    link_down = 1'b0;
+    lossy = 1'b0;
     first_side = 1'(first_side_arg);
     gap = $urandom_range(5, 25);
     hold_percent = $urandom_range(10, 60);
@@ -289,6 +300,18 @@ module tb_aln_mesh_adapter;
       $display("reset of both sides at cycle %0d, side %0d released first", mid_reset_cycle,
                first_side);
     end
+
+    if (link_reset_cycle != 0) begin
+      wait (cycle >= link_reset_cycle);
+      @(negedge clk);
+      if (outstanding() == 0 || cycles_done()) fail("link reset came after the traffic");
+      link_down = 1'b1;
+      lossy = 1'b1;
+      received_at_link_reset = received;
+      repeat ($urandom_range(3, 30)) @(negedge clk);
+      link_down = 1'b0;
+      $display("link down at cycle %0d", link_reset_cycle);
+    end
   end
 
   // The partner's link-up arrives a few cycles late
@@ -304,7 +327,7 @@ module tb_aln_mesh_adapter;
   always @(posedge clk) begin
     for (int i = 0; i < Sides; i++) begin
       link_up_delay[i] <= {link_up_delay[i][2:0], link_up[1-i]};
-      link_up_in[i] <= link_up_delay[i][3];
+      link_up_in[i] <= link_up_delay[i][3] && !link_down;
     end
   end
 
@@ -313,6 +336,14 @@ module tb_aln_mesh_adapter;
     for (int dir = 0; dir < Sides; dir++) begin
       int unsigned dst;
       dst = 1 - dir;
+      if (link_down) begin
+        link_queue[dir].delete();
+        for (int c = 0; c < VcCount; c++) credit_pending[dir][c] = 0;
+        rsp_mid[dir] <= 1'b0;
+        rx_valid[dst] <= 1'b0;
+        tx_credit[dir] <= '0;
+        continue;
+      end
       if (tx_valid[dir]) begin
         link_queue[dir].push_back(tx_flit[dir]);
       end
@@ -331,12 +362,21 @@ module tb_aln_mesh_adapter;
               !no_inject) begin
         aln_route_hdr_t route;
         aln_flit_t flit;
+        aln_credit_t credit;
         route = '0;
         route.flits = 9'd1;
         route.msg = (bad_injected % 2 == 0) ? aln_msg_e'(3'd7) : MSG_CMD;
         route.src_tile = tile_id[dir];
         route.dst_tile = tile_id[dst];
         flit.data = FlitWidth'(route);
+        // Every third one is a CREDIT for a credit that is already home, which only a run
+        // without resets can be sure of until it lands
+        if (bad_injected % 3 == 2 && mid_reset_cycle == 0 && link_reset_cycle == 0) begin
+          route.msg = MSG_CREDIT;
+          credit.tile = tile_id[dir];
+          credit.cores = CoreSlots'(1);
+          flit.data = FlitWidth'({credit, 6'b0, route});
+        end
         flit.last = 1'b1;
         flit.vc = VC_RSP;
         // An injected packet spends a credit that the sender would otherwise get back
@@ -385,7 +425,7 @@ module tb_aln_mesh_adapter;
             cmd_expect[i][side_of(home_of(fe_cmd[i][s].handle))][s].push_back(fe_cmd[i][s]);
             fe_cmd_valid[i][s] <= 1'b0;
           end
-          if ((!fe_cmd_valid[i][s] || fe_cmd_ready[i][s]) && cmds_sent[i][s] < CmdsPerSlot
+          if ((!fe_cmd_valid[i][s] || fe_cmd_ready[i][s]) && cmds_sent[i][s] < CmdsPerSlot && !lossy
               && $urandom_range(
                   3
               ) == 0) begin
@@ -399,6 +439,12 @@ module tb_aln_mesh_adapter;
         if (adm_cmd_valid[i]) begin
           int unsigned src;
           src = side_of(adm_cmd[i].src.tile);
+          if (lossy) begin
+            while (cmd_expect[src][i][adm_cmd[i].src.core].size() > 1
+                   && cmd_expect[src][i][adm_cmd[i].src.core][0] != adm_cmd[i]) begin
+              void'(cmd_expect[src][i][adm_cmd[i].src.core].pop_front());
+            end
+          end
           if (cmd_expect[src][i][adm_cmd[i].src.core].size() == 0) begin
             failures++;
             $error("side %0d: unexpected command from %0d", i, src);
@@ -524,6 +570,12 @@ module tb_aln_mesh_adapter;
           key = 32'(fe_result[i].result0[63:56]);
           src = key / Streams;
           stream = key % Streams;
+          if (lossy) begin
+            while (result_expect[src][stream][i].size() > 1
+                   && result_expect[src][stream][i][0] != fe_result[i]) begin
+              void'(result_expect[src][stream][i].pop_front());
+            end
+          end
           if (result_expect[src][stream][i].size() == 0) begin
             failures++;
             $error("side %0d: unexpected result", i);
@@ -546,7 +598,13 @@ module tb_aln_mesh_adapter;
             failures++;
             $error("side %0d: data header inside a packet", i);
           end
-          if (data_hdr_expect[src][i].size() == 0) begin
+          if (lossy) skip_data(src, i, drx_hdr[i]);
+          if (lossy && drx_hdr[i].bytes == '0 && drx_hdr[i].error && !drx_hdr[i].last
+              && drx_hdr[i].dst_addr[LaneWidth-1:0] == '0
+              && (data_hdr_expect[src][i].size() == 0 || data_hdr_expect[src][i][0] != drx_hdr[i])) begin
+            // The empty packet that closes a transfer cut by the link reset
+            padded_closed++;
+          end else if (data_hdr_expect[src][i].size() == 0) begin
             failures++;
             $error("side %0d: unexpected data header", i);
           end else if (data_hdr_expect[src][i].pop_front() != drx_hdr[i]) begin
@@ -561,6 +619,10 @@ module tb_aln_mesh_adapter;
           if (!rx_data_busy[i] || data_beat_expect[rx_data_src[i]][i].size() == 0) begin
             failures++;
             $error("side %0d: unexpected data beat", i);
+          end else if (lossy && drx_beat[i].strb == '0
+                       && data_beat_expect[rx_data_src[i]][i][0] != drx_beat[i]) begin
+            void'(data_beat_expect[rx_data_src[i]][i].pop_front());
+            padded_beats++;
           end else if (data_beat_expect[rx_data_src[i]][i].pop_front() != drx_beat[i]) begin
             failures++;
             $error("side %0d: data beat mismatch from %0d", i, rx_data_src[i]);
@@ -580,9 +642,34 @@ module tb_aln_mesh_adapter;
     end
   end
 
+  int unsigned padded_beats, padded_closed;
+
+  // Packets lost with the link are skipped, each header with its beats
+  function automatic int unsigned beats_of(aln_data_hdr_t hdr);
+    return (32'(hdr.dst_addr[LaneWidth-1:0]) + 32'(hdr.bytes) + DataBytes - 1) / DataBytes;
+  endfunction
+
+  task automatic skip_data(int unsigned src, int unsigned side, aln_data_hdr_t hdr);
+    int found;
+    found = -1;
+    foreach (data_hdr_expect[src][side][k]) begin
+      if (found < 0 && data_hdr_expect[src][side][k] == hdr) found = k;
+    end
+    for (int k = 0; k < found; k++) begin
+      aln_data_hdr_t lost;
+      lost = data_hdr_expect[src][side].pop_front();
+      for (int b = 0; b < beats_of(lost); b++) void'(data_beat_expect[src][side].pop_front());
+    end
+  endtask
+
   task automatic check_grant(int unsigned side, aln_grant_t grant, int unsigned eng);
     int unsigned src;
     src = 32'(grant.xfer_id[8]);
+    if (lossy) begin
+      while (grant_expect[src][side][eng].size() > 1 && grant_expect[src][side][eng][0] != grant) begin
+        void'(grant_expect[src][side][eng].pop_front());
+      end
+    end
     if (grant_expect[src][side][eng].size() == 0) begin
       failures++;
       $error("side %0d: unexpected grant", side);
@@ -604,16 +691,35 @@ module tb_aln_mesh_adapter;
         count += grant_expect[i][j][0].size() + grant_expect[i][j][1].size();
         count += data_hdr_expect[i][j].size() + data_beat_expect[i][j].size();
       end
-      count += credit_owed[i].size() + 32'(adm_credit_valid[i]) + 32'(|fe_cmd_valid[i]);
+      // A command whose request credit was lost with the link can never leave
+      count += credit_owed[i].size() + 32'(adm_credit_valid[i]) + 32'(|fe_cmd_valid[i] && !lossy);
       count += 32'(|res_valid[i]) + 32'(grant_tx_valid[i]) + 32'(dtx_hdr_valid[i]);
       count += tx_beats_left[i] + 32'(dtx_beat_valid[i]);
     end
     return count;
   endfunction
 
+  int unsigned lost_wait;
+
+  task automatic clear_lost();
+    for (int i = 0; i < Sides; i++) begin
+      for (int j = 0; j < Sides; j++) begin
+        for (int s = 0; s < CoreSlots; s++) cmd_expect[i][j][s].delete();
+        for (int t = 0; t < Streams; t++) result_expect[i][t][j].delete();
+        grant_expect[i][j][0].delete();
+        grant_expect[i][j][1].delete();
+        if (!rx_data_busy[j]) begin
+          data_hdr_expect[i][j].delete();
+          data_beat_expect[i][j].delete();
+        end
+      end
+    end
+  endtask
+
   initial begin
     int unsigned idle;
     idle = 0;
+    lost_wait = 0;
     wait (rst_n == '1);
     while (idle < 300) begin
       @(posedge clk);
@@ -621,8 +727,16 @@ module tb_aln_mesh_adapter;
         $fatal(1, "watchdog: %0d messages outstanding", outstanding());
       end
       idle = (outstanding() == 0 && cycles_done()) ? idle + 1 : 0;
+      if (lossy && cycles_done() && !link_down && idle == 0) begin
+        lost_wait++;
+        // Whatever is still expected after a long quiet spell was lost with the link
+        if (lost_wait > 3000) begin
+          clear_lost();
+          lost_wait = 0;
+        end
+      end
     end
-    if (errors_seen != bad_injected) begin
+    if (lossy ? errors_seen < bad_injected : errors_seen != bad_injected) begin
       failures++;
       $error("bad packets: %0d injected, %0d logged", bad_injected, errors_seen);
     end
@@ -635,10 +749,20 @@ module tb_aln_mesh_adapter;
       failures++;
       $error("link credits not all returned");
     end
-    if (gen_side[0].u_adapter.u_tx.req_credit_q != '1
-        || gen_side[1].u_adapter.u_tx.req_credit_q != '1) begin
+    // A command or CREDIT lost with the link keeps its request credit away, so only a run without
+    // a link reset can count them
+    if (!lossy && (gen_side[0].u_adapter.u_tx.req_credit_q != '1
+                   || gen_side[1].u_adapter.u_tx.req_credit_q != '1)) begin
       failures++;
       $error("request credits not all returned");
+    end
+    if (lossy && received < received_at_link_reset + 500) begin
+      failures++;
+      $error("only %0d messages after the link reset", received - received_at_link_reset);
+    end
+    if (lossy) begin
+      $display("link reset: %0d beats made up, %0d cut transfers closed", padded_beats,
+               padded_closed);
     end
     $display("received %0d messages, %0d bad packets dropped, reset gap %0d", received,
              errors_seen, gap);
@@ -651,7 +775,7 @@ module tb_aln_mesh_adapter;
   function automatic logic cycles_done();
     for (int i = 0; i < Sides; i++) begin
       if (data_sent[i] < DataPerSide || grants_sent[i] < GrantsPerSide) return 1'b0;
-      for (int s = 0; s < CoreSlots; s++) if (cmds_sent[i][s] < CmdsPerSlot) return 1'b0;
+      for (int s = 0; s < CoreSlots; s++) if (cmds_sent[i][s] < CmdsPerSlot && !lossy) return 1'b0;
       for (int t = 0; t < Streams; t++) if (results_sent[i][t] < ResultsPerStream) return 1'b0;
     end
     return 1'b1;
