@@ -5,7 +5,9 @@
 // outstanding access, and an issue stage that decides from the registered match. A read waits
 // behind an overlapping older write, a write behind an overlapping older read, and a write that
 // overlaps older writes of one AWID is issued on that AWID, because AXI keeps writes of one ID in
-// order. Read data and write responses are routed back by ID through a small buffer per requester.
+// order. An access that waits for an older one is set aside in one of a few park slots so that
+// later accesses keep flowing. Read data and write responses are routed back by ID through a small
+// buffer per requester.
 module aln_mem_port
   import aln_pkg::*;
 (
@@ -212,7 +214,6 @@ module aln_mem_port
   access_t iss_q;
   logic [ReadIds-1:0] cmp_rd_hit;
   logic [WriteMax-1:0] cmp_wr_hit;
-  logic cmp_pred_hit;
 
   always_comb begin
     for (int i = 0; i < ReadIds; i++) begin
@@ -223,11 +224,8 @@ module aln_mem_port
     end
   end
 
-  // The access ahead in the issue stage is not in the tables yet
-  assign cmp_pred_hit = iss_valid_q && spans_overlap(iss_q.span, cmp_q.span);
-
-  logic cmp_move;
-  assign cmp_move = cmp_valid_q && (!iss_valid_q || iss_fire);
+  logic cmp_move, iss_leave;
+  assign cmp_move = cmp_valid_q && (!iss_valid_q || iss_leave);
   assign cmp_advance = !cmp_valid_q || cmp_move;
 
   // Issue stage state
@@ -237,11 +235,32 @@ module aln_mem_port
   wr_idx_t iss_wr_entry;
   logic [ManIdWidth-1:0] iss_awid;
 
+  // Parked accesses
+  localparam int unsigned ParkSlots = 4;
+  localparam int unsigned ParkIdxWidth = $clog2(ParkSlots);
+
+  typedef logic [ParkIdxWidth-1:0] park_idx_t;
+
+  logic [ParkSlots-1:0] park_valid_q;
+  access_t [ParkSlots-1:0] park_q;
+  logic [ParkSlots-1:0][ReadIds-1:0] park_rd_hit_q;
+  logic [ParkSlots-1:0][WriteMax-1:0] park_wr_hit_q;
+  logic park_fire, park_take, iss_behind_park;
+  park_idx_t park_fire_idx, park_take_idx;
+
+  // The access that issues this cycle, from a park slot or the issue stage. Its overlap with the
+  // younger accesses is compared per source and then selected, to keep the compare off the mux.
+  logic sel_fire;
+  access_t sel_q;
+  logic [WriteMax-1:0] sel_live_wr_hit;
+  logic [ParkSlots-1:0] park_cmp_overlap, park_iss_overlap;
+  logic sel_cmp_overlap, sel_iss_overlap;
+
   always_comb begin
     iss_rd_hit_d = cmp_rd_hit;
     iss_wr_hit_d = cmp_wr_hit;
-    if (iss_fire && cmp_pred_hit) begin
-      if (iss_q.write) begin
+    if (sel_fire && sel_cmp_overlap) begin
+      if (sel_q.write) begin
         iss_wr_hit_d[iss_wr_entry] = 1'b1;
       end else begin
         iss_rd_hit_d[iss_rd_id] = 1'b1;
@@ -267,8 +286,14 @@ module aln_mem_port
         iss_q        <= cmp_q;
         iss_rd_hit_q <= iss_rd_hit_d;
         iss_wr_hit_q <= iss_wr_hit_d;
-      end else if (iss_fire) begin
+      end else if (iss_leave) begin
         iss_valid_q <= 1'b0;
+      end else if (park_fire && sel_iss_overlap) begin
+        if (sel_q.write) begin
+          iss_wr_hit_q[iss_wr_entry] <= 1'b1;
+        end else begin
+          iss_rd_hit_q[iss_rd_id] <= 1'b1;
+        end
       end
     end
   end
@@ -310,15 +335,96 @@ module aln_mem_port
     end
   end
 
-  assign iss_fire = iss_valid_q && !iss_blocked;
+  // An access that waits for an older one moves to a free park slot, and the next access goes
+  // ahead unless it conflicts with a parked one (overlap with a write on either side). A write
+  // also waits behind a parked write of its own requester, because write data follows each
+  // requester's request order. Parked accesses never conflict with each other, and they have
+  // priority for the one issue slot.
+  logic iss_hazard;
+  logic [ParkSlots-1:0] park_ready, park_conflict;
+  logic [ParkSlots-1:0][WriteMax-1:0] park_live_wr_hit;
+  logic [ParkSlots-1:0][ManIdWidth-1:0] park_awid;
+  logic [ManIdWidth-1:0] iss_own_awid;
+
+  always_comb begin
+    park_fire_idx = '0;
+    park_take_idx = '0;
+    for (int i = ParkSlots - 1; i >= 0; i--) begin
+      logic [ManIdWidth-1:0] id_or, id_and;
+      logic one_id;
+      park_live_wr_hit[i] = park_wr_hit_q[i] & wr_busy_q;
+      id_or = '0;
+      id_and = '1;
+      for (int w = 0; w < WriteMax; w++) begin
+        if (park_live_wr_hit[i][w]) begin
+          id_or  = id_or | wr_id_q[w];
+          id_and = id_and & wr_id_q[w];
+        end
+      end
+      one_id = (park_live_wr_hit[i] == '0) || (id_or == id_and);
+      park_awid[i] = (park_live_wr_hit[i] != '0) ? id_or : wr_free_id_q;
+      if (park_q[i].write) begin
+        park_ready[i] = park_valid_q[i] && ((park_rd_hit_q[i] & rd_busy_q) == '0) && one_id
+                        && wr_entry_ready_q && wr_id_ready_q && !aw_full && !worder_full;
+      end else begin
+        park_ready[i] = park_valid_q[i] && (park_live_wr_hit[i] == '0) && rd_id_ready_q && !ar_full;
+      end
+      park_cmp_overlap[i] = spans_overlap(park_q[i].span, cmp_q.span);
+      park_iss_overlap[i] = spans_overlap(park_q[i].span, iss_q.span);
+      park_conflict[i] = park_valid_q[i] && (park_q[i].write || iss_q.write) &&
+          (park_iss_overlap[i] || (park_q[i].write && park_q[i].requester == iss_q.requester));
+      if (park_ready[i]) begin
+        park_fire_idx = park_idx_t'(i);
+      end
+      if (!park_valid_q[i]) begin
+        park_take_idx = park_idx_t'(i);
+      end
+    end
+  end
+
+  assign iss_hazard = iss_q.write ? ((live_rd_hit != '0) || !wr_hits_one_id) : (live_wr_hit != '0);
+  assign park_fire = (park_ready != '0);
+  assign iss_behind_park = (park_conflict != '0);
+  assign park_take = iss_valid_q && iss_hazard && !iss_behind_park && !(&park_valid_q);
+  assign iss_fire = iss_valid_q && !iss_blocked && !park_fire && !iss_behind_park;
+  assign iss_leave = iss_fire || park_take;
+  assign iss_own_awid = (live_wr_hit != '0) ? hit_id_or : wr_free_id_q;
+
+  assign sel_fire = park_fire || iss_fire;
+  assign sel_q = park_fire ? park_q[park_fire_idx] : iss_q;
+  assign sel_live_wr_hit = park_fire ? park_live_wr_hit[park_fire_idx] : live_wr_hit;
+  assign sel_cmp_overlap = park_fire ? park_cmp_overlap[park_fire_idx] : spans_overlap(
+      iss_q.span, cmp_q.span
+  );
+  assign sel_iss_overlap = park_iss_overlap[park_fire_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q  <= '0;
+      park_q        <= '0;
+      park_rd_hit_q <= '0;
+      park_wr_hit_q <= '0;
+    end else begin
+      if (park_take) begin
+        park_valid_q[park_take_idx]  <= 1'b1;
+        park_q[park_take_idx]        <= iss_q;
+        park_rd_hit_q[park_take_idx] <= live_rd_hit;
+        park_wr_hit_q[park_take_idx] <= live_wr_hit;
+      end
+      if (park_fire) begin
+        park_valid_q[park_fire_idx] <= 1'b0;
+      end
+    end
+  end
+
   assign iss_rd_id = rd_free_id_q;
   assign iss_wr_entry = wr_free_entry_q;
-  assign iss_awid = (live_wr_hit != '0) ? hit_id_or : wr_free_id_q;
+  assign iss_awid = park_fire ? park_awid[park_fire_idx] : iss_own_awid;
 
   logic iss_read, iss_write, iss_chain;
-  assign iss_read  = iss_fire && !iss_q.write;
-  assign iss_write = iss_fire && iss_q.write;
-  assign iss_chain = iss_write && (live_wr_hit != '0);
+  assign iss_read  = sel_fire && !sel_q.write;
+  assign iss_write = sel_fire && sel_q.write;
+  assign iss_chain = iss_write && (sel_live_wr_hit != '0);
 
   // Address channels
   logic ar_empty, aw_empty;
@@ -331,7 +437,7 @@ module aln_mem_port
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (iss_read),
-      .data_i ({ManIdWidth'(iss_rd_id), iss_q.addr, iss_q.len}),
+      .data_i ({ManIdWidth'(iss_rd_id), sel_q.addr, sel_q.len}),
       .full_o (ar_full),
       .pop_i  (m_axi_arvalid_o && m_axi_arready_i),
       .data_o (ar_head),
@@ -346,7 +452,7 @@ module aln_mem_port
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (iss_write),
-      .data_i ({iss_awid, iss_q.addr, iss_q.len}),
+      .data_i ({iss_awid, sel_q.addr, sel_q.len}),
       .full_o (aw_full),
       .pop_i  (m_axi_awvalid_o && m_axi_awready_i),
       .data_o (aw_head),
@@ -381,7 +487,7 @@ module aln_mem_port
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (iss_write),
-      .data_i (iss_q.requester),
+      .data_i (sel_q.requester),
       .full_o (worder_full),
       .pop_i  (wsel_take && wsel.last),
       .data_o (worder_head),
@@ -522,9 +628,9 @@ module aln_mem_port
 
   always_ff @(posedge clk_i) begin
     if (iss_read) begin
-      rd_span_q[iss_rd_id]      <= iss_q.span;
-      rd_requester_q[iss_rd_id] <= iss_q.requester;
-      rd_tag_q[iss_rd_id]       <= iss_q.tag;
+      rd_span_q[iss_rd_id]      <= sel_q.span;
+      rd_requester_q[iss_rd_id] <= sel_q.requester;
+      rd_tag_q[iss_rd_id]       <= sel_q.tag;
     end
   end
 
@@ -616,9 +722,9 @@ module aln_mem_port
 
   always_ff @(posedge clk_i) begin
     if (iss_write) begin
-      wr_span_q[iss_wr_entry]      <= iss_q.span;
-      wr_requester_q[iss_wr_entry] <= iss_q.requester;
-      wr_tag_q[iss_wr_entry]       <= iss_q.tag;
+      wr_span_q[iss_wr_entry]      <= sel_q.span;
+      wr_requester_q[iss_wr_entry] <= sel_q.requester;
+      wr_tag_q[iss_wr_entry]       <= sel_q.tag;
       wr_id_q[iss_wr_entry]        <= iss_awid;
     end
     if (link_write) begin
@@ -708,8 +814,12 @@ module aln_mem_port
   `ALN_ASSERT(
       BidKnown_A,
       b_valid_q |-> (b_id_q < ManIdWidth'(WriteIds)) && id_busy_q[b_id_idx] && wr_busy_q[b_entry] && wr_id_q[b_entry] == b_id_q)
-  `ALN_ASSERT(ReadNeverAfterWrite_A, iss_read |-> live_wr_hit == '0)
-  `ALN_ASSERT(WriteNeverAfterRead_A, iss_write |-> live_rd_hit == '0)
+  `ALN_ASSERT(ReadNeverAfterWrite_A, iss_read |-> sel_live_wr_hit == '0)
+  `ALN_ASSERT(OneIssuePerCycle_A, !(park_fire && iss_fire))
+  `ALN_ASSERT(NothingPassesParkedOverlap_A, iss_fire |-> !iss_behind_park)
+  `ALN_ASSERT(WriteNeverAfterRead_A, iss_fire && iss_q.write |-> live_rd_hit == '0)
+  `ALN_ASSERT(ParkedWriteNeverAfterRead_A,
+              park_fire && sel_q.write |-> (park_rd_hit_q[park_fire_idx] & rd_busy_q) == '0)
   `ALN_ASSERT(ChainOnBusyId_A, iss_chain |-> id_busy_q[iss_id_idx])
   `ALN_ASSERT(FreeIdIsFree_A, rd_id_ready_q |-> !rd_busy_q[rd_free_id_q])
   `ALN_ASSERT(FreeEntryIsFree_A, wr_entry_ready_q |-> !wr_busy_q[wr_free_entry_q])
@@ -723,6 +833,9 @@ module aln_mem_port
       clk_i, 1'b1)
   `ALN_COVER(ChainedWrite_C, iss_chain)
   `ALN_COVER(ReadWaitsForWrite_C, iss_valid_q && !iss_q.write && live_wr_hit != '0)
+  `ALN_COVER(AccessPassesParked_C, park_valid_q != '0 && iss_fire)
+  `ALN_COVER(WriteParked_C, park_take && iss_q.write)
+  `ALN_COVER(ParkFull_C, &park_valid_q)
   `ALN_COVER(WriteWaitsForRead_C, iss_valid_q && iss_q.write && live_rd_hit != '0)
 
 endmodule
