@@ -9,12 +9,13 @@ JOBS ?= $(shell nproc)
 TESTS ?=
 BUILD ?=
 
-.PHONY: help lint lint-verilator lint-slang lint-format elab test formal model synth mutants clean
+.PHONY: help lint lint-verilator lint-slang lint-format elab test coverage formal model synth mutants clean
 
 help:
 	@echo "make lint      Verilator and slang on each build, Verible format check of rtl/"
 	@echo "make elab      synthesis lint of each build: latches, loops, undriven and multiply driven nets"
 	@echo "make test      every test of dv/tests.list in the simulator (TESTS=a,b for some, BUILD=small to override)"
+	@echo "make coverage  line and branch coverage of rtl/ in Verilator from the tests but perf_* (TESTS=a,b)"
 	@echo "make formal    every formal/*/*.sby proof"
 	@echo "make model     every model/*.m through rumur, five minutes each (outside CI)"
 	@echo "make synth     full-size synthesis of $(TOP) for ASAP7 with syn/aln_nma.sdc (outside CI)"
@@ -54,6 +55,9 @@ elab:
 
 test:
 	@SIM_CMD="$(SIM_CMD)" TESTS="$(TESTS)" JOBS="$(JOBS)" BUILD="$(BUILD)" scripts/run_tests.sh
+
+coverage:
+	@TESTS="$(TESTS)" scripts/run_coverage.sh
 
 formal:
 	@scripts/run_formal.sh

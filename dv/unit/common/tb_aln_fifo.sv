@@ -15,7 +15,7 @@ module tb_aln_fifo;
   end
 
   // One checker block per FIFO shape
-  typedef struct {
+  typedef struct packed {
     int width;
     int depth;
   } shape_t;

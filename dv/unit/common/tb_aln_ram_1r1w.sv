@@ -13,7 +13,7 @@ module tb_aln_ram_1r1w;
     $fatal(1, "watchdog expired");
   end
 
-  typedef struct {
+  typedef struct packed {
     int width;
     int depth;
   } shape_t;

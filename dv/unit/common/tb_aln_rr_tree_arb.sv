@@ -18,7 +18,7 @@ module tb_aln_rr_tree_arb;
     $fatal(1, "watchdog expired");
   end
 
-  typedef struct {
+  typedef struct packed {
     int width;
     int group_size;
   } shape_t;

@@ -1,0 +1,119 @@
+Code coverage
+=============
+
+We measure line and branch coverage of the RTL in Verilator, because the simulator that runs
+``make test`` counts none. ``make coverage`` builds every testbench of ``dv/tests.list`` with
+Verilator's line coverage, runs the tests on the same fixed seed as ``make test``, merges their
+coverage files with ``verilator_coverage`` and reports the points that lie in ``rtl/`` per unit and
+in total. The testbench, the macro models of ``syn/models`` and the reference model are not counted.
+
+The target is 90% of the RTL's lines and 90% of its branches. ``make coverage`` fails when a test
+fails in Verilator or either figure is below 90%, and it prints the figures either way.
+
+How the points are counted
+--------------------------
+
+Verilator places a line point on every block of statements and a branch point on every arm of an
+``if``, ``case`` item and ``?:``. A branch point that was never taken, such as the ``else`` of an
+``if`` that was always true, shows up as a missed branch even when every line ran. We count each
+point once per source position. A point that sits in several instances, builds or testbenches is hit
+when any of them hit it, so a FIFO that fills in one unit covers its full path for every unit.
+
+Cover points (``cover property`` and the ``ALN_COVER`` macro in the RTL and the testbench) are
+collected with ``--coverage-user`` and listed with the missed ones by name. They do not gate the
+target.
+
+=================================  ================================================================
+Output (under ``build/coverage``)  Contents
+=================================  ================================================================
+``summary.txt``                    Per-unit table, total and the cover points not hit
+``missed.txt``                     Every missed point as file, line, column, kind and arm
+``annotate/``                      The RTL sources annotated by ``verilator_coverage``
+``merged.dat``                     Merged coverage of every test, for ``verilator_coverage --rank``
+``log/``                           One log per test
+=================================  ================================================================
+
+Tests and settings
+------------------
+
+Every unit and ``top_*`` test of ``dv/tests.list`` runs, in the build that the list gives it. The
+``perf_*`` tests and ``top_hot_queue`` are left out. They measure the targets of
+``doc/targets.rst`` on 5 to 16 tiles, add little coverage and would take most of the time budget.
+Tests run with ``+verilator+seed+1`` from an all-zero state.
+
+The models are built without C++ optimization (``-O0``) and with loops unrolled only up to four
+iterations, and the engine is kept as a module of its own (``lint/coverage.vlt``) so that the tiles
+of a top-level testbench share its code. A top-level model then takes about three minutes to build
+on three cores instead of twenty, and a top-level test about 45 seconds to run. Up to three jobs run
+at once (``JOBS=N`` changes it), fewer when free memory is short, since verilating a top-level model
+takes about 2.5 GB.
+
+``TESTS=a,b`` runs a subset, which is useful to see what one test adds. ``verilator_coverage --rank
+build/coverage/dat/*.dat`` ranks the tests by the points that only they hit.
+
+Differences from the simulator
+------------------------------
+
+Verilator simulates two states, so the testbench had to avoid a few constructs.
+
+* The common-cell testbenches declare their table of test shapes as a packed struct, because
+  Verilator cannot take a parameter from an unpacked struct array.
+* A task output must not be bound to a queue element (``data[0]``), because Verilator generates C++
+  that cannot assign it. Such a call needs a plain variable.
+* ``ENUMVALUE`` is waived, because the queue manager testbench clears structs that hold enums with
+  ``'{default: '0}``.
+* Tests start from zeros, not from the random state that ``make test`` uses. In a two-state start the
+  reset is already low at time zero, so no reset edge occurs and the registers keep their random
+  values until the first clock edge, where the reset checks of the L2 model fire. The four-state
+  simulator sees an edge from X to 0 and resets the registers at once.
+
+Exclusions
+----------
+
+None. Every point in ``rtl/`` counts.
+
+Results
+-------
+
+The figures below come from 81 of the 108 selected tests, on the large build and part of the small
+one. The small-build models of the atomic sequencer, descriptor cache, graph copy, notification,
+queue manager and register units had not been built yet, so their ``*_small`` tests are missing,
+and seven tests failed in Verilator (listed below). A "line" is one of Verilator's statement blocks.
+
+===============  =============  ========  ===============  ========
+Unit             Lines          %         Branches         %
+===============  =============  ========  ===============  ========
+common           41/41          100.0     78/78            100.0
+mesh_adapter     63/75          84.0      139/150          92.7
+core_fe          94/99          94.9      125/132          94.7
+admission        80/80          100.0     139/140          99.3
+order_table      103/107        96.3      140/142          98.6
+desc_cache       131/133        98.5      271/282          96.1
+atomic_seq       50/63          79.4      55/56            98.2
+queue_mgr        79/84          94.0      107/108          99.1
+payload_mover    93/95          97.9      202/206          98.1
+graph_copy       84/93          90.3      200/226          88.5
+cache_maint      17/18          94.4      22/26            84.6
+mem_port         38/38          100.0     90/90            100.0
+notify           20/21          95.2      43/50            86.0
+regs             70/71          98.6      73/76            96.1
+top              4/6            66.7      0/0              100.0
+Total            967/1024       94.4      1684/1762        95.6
+===============  =============  ========  ===============  ========
+
+Both totals reach 90%. Of 136 cover points (counted per instance), 80 were hit. Most of the
+rest are FIFO-full points at the top level and the graph copy's visited-set and queue-full points.
+
+==============================  ===============================================================
+Test failing in Verilator       Failing check
+==============================  ===============================================================
+graph_copy, graph_copy_slow_mem ``queue of four still shows room``. The testbench reads
+                                ``room_o`` in the time step of the clock edge, so the result
+                                depends on the simulator's order of processes.
+common_ram_1p_macros            Shape 5 (30 bits) reads back a model value with bits 31 and 30
+                                set, which a 30-bit variable cannot hold. The generate-local
+                                ``expected`` appears to get another shape's width in Verilator.
+notify                          Completion entry 203 of core 6 differs in bits 119 to 112.
+atomic_seq_mem_error            The handle's line differs from the model after a read error.
+top_reset_first_cycle (both)    ``LinkCreditNoOverflow_A`` in the mesh transmitter fires.
+==============================  ===============================================================

@@ -1,0 +1,132 @@
+#!/usr/bin/env bash
+# Line and branch coverage of rtl/ from the tests of dv/tests.list, built and run in Verilator
+# Environment: TESTS (comma list, empty for all but perf_* and top_hot_queue), JOBS (3 by default),
+# COV_DIR (build folder), COV_THRESHOLD (percent), TEST_TIMEOUT (seconds per test)
+set -euo pipefail
+
+list=dv/tests.list
+known=dv/known_issues.list
+covdir=${COV_DIR:-build/coverage}
+threshold=${COV_THRESHOLD:-90}
+timeout_s=${TEST_TIMEOUT:-1200}
+jobs=${JOBS:-3}
+# Verilating a top-level model takes up to about 2.5 GB, a run far less
+memory_jobs=$(awk '/MemAvailable/ { print int($2 / 2621440) }' /proc/meminfo)
+[[ $memory_jobs -ge 1 && $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
+
+# The C++ is compiled without optimization and loops are unrolled only when short, because a
+# top-level model then builds in about three minutes rather than twenty.
+# ENUMVALUE is waived because a testbench clears structs that hold enums with '{default: '0}.
+verilator_flags=(
+  --binary --timing --assert
+  --coverage-line --coverage-user
+  -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE
+  --unroll-count 4 --output-groups 0
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+)
+
+build_one() {
+  local key=$1 build=$2 top=$3 filelist=$4 build_jobs=${5:-1}
+  local define=()
+  [[ $build == small ]] && define=(+define+ALN_SMALL)
+  rm -rf "${covdir:?}/obj/$key"
+  if verilator "${verilator_flags[@]}" --build-jobs "$build_jobs" --verilate-jobs "$build_jobs" \
+    --Mdir "$covdir/obj/$key" --top-module "$top" \
+    lint/verilator.vlt dv/tb/verilator_tb.vlt lint/coverage.vlt \
+    +incdir+rtl/include "${define[@]}" -f "$filelist" > "$covdir/obj/$key.log" 2>&1; then
+    echo "built $key"
+  else
+    echo "BUILD-FAIL $key ($covdir/obj/$key.log)"
+  fi
+}
+
+run_one() {
+  local name=$1 build=$2 top=$3 filelist=$4
+  shift 4
+  local key=${top}_${build}_$(basename "$(dirname "$filelist")")_$(basename "$filelist" .f)
+  local binary=$covdir/obj/$key/V$top
+  local log=$covdir/log/$name.log
+  local status=0 result=fail
+  rm -f "$covdir/dat/$name.dat"
+
+  if [[ -x $binary ]]; then
+    timeout "$timeout_s" "$binary" +verilator+seed+1 \
+      "+verilator+coverage+file+$covdir/dat/$name.dat" "$@" > "$log" 2>&1 || status=$?
+    [[ $status -eq 0 ]] && grep -q 'TEST PASSED' "$log" && result=pass
+  else
+    echo "no binary $binary" > "$log"
+  fi
+
+  if [[ $result == pass ]]; then
+    echo "PASS $name"
+  elif grep -qE "^$name([[:space:]]|$)" "$known" 2>/dev/null; then
+    echo "KNOWN-FAIL $name"
+    result=known
+  else
+    echo "FAIL $name (exit $status, $log)"
+  fi
+  echo "$result" > "$covdir/log/$name.result"
+}
+
+case ${1:-} in
+  --build) shift; build_one "$@"; exit 0 ;;
+  --run) shift; run_one "$@"; exit 0 ;;
+esac
+
+[[ -f $list ]] || { echo "error: $list is missing"; exit 1; }
+mkdir -p "$covdir/obj" "$covdir/log" "$covdir/dat"
+
+# Selected tests. The perf_* runs and top_hot_queue (16 tiles) measure targets and are left out for
+# run time.
+selected=$covdir/selected.list
+grep -vE '^[[:space:]]*(#|$)' "$list" | grep -vE '^(perf_|top_hot_queue )' > "$selected.all" || true
+if [[ -n ${TESTS:-} ]]; then
+  : > "$selected"
+  for name in ${TESTS//,/ }; do
+    awk -v n="$name" '$1 == n { found = 1; print } END { exit !found }' "$selected.all" \
+      >> "$selected" || { echo "error: test $name is not selectable from $list"; exit 1; }
+  done
+else
+  cp "$selected.all" "$selected"
+fi
+rm -f "$selected.all"
+[[ -s $selected ]] || { echo "error: no test selected"; exit 1; }
+
+# One model per testbench, build and file list. The top-level ones are built one at a time with
+# every job, the unit ones side by side.
+awk '{ f = $4; n = split(f, p, "/"); d = p[n - 1]; sub(/\.f$/, "", p[n]);
+       print $3 "_" $2 "_" d "_" p[n], $2, $3, $4 }' "$selected" | sort -u > "$covdir/builds.list"
+while read -r key build top filelist; do
+  build_one "$key" "$build" "$top" "$filelist" "$jobs"
+done < <(grep -E ' tb_(top|hot) ' "$covdir/builds.list")
+grep -vE ' tb_(top|hot) ' "$covdir/builds.list" | xargs -r -P "$jobs" -L 1 bash "$0" --build
+
+xargs -P "$jobs" -L 1 bash "$0" --run < "$selected"
+
+passed=0
+failed=0
+known_failed=0
+while read -r name _; do
+  case $(cat "$covdir/log/$name.result" 2>/dev/null || echo fail) in
+    pass) passed=$((passed + 1)) ;;
+    known) known_failed=$((known_failed + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done < "$selected"
+echo "$passed passed, $failed failed, $known_failed listed in $known"
+
+# Merge, annotate and report rtl/ only
+shopt -s nullglob
+dats=("$covdir"/dat/*.dat)
+[[ ${#dats[@]} -gt 0 ]] || { echo "error: no coverage data written"; exit 1; }
+verilator_coverage --write "$covdir/merged.dat" "${dats[@]}" > "$covdir/merge.log" 2>&1 \
+  || { cat "$covdir/merge.log"; echo "error: coverage merge failed"; exit 1; }
+rm -rf "$covdir/annotate"
+verilator_coverage --annotate "$covdir/annotate" --annotate-points "$covdir/merged.dat" \
+  >> "$covdir/merge.log" 2>&1 || { cat "$covdir/merge.log"; echo "error: annotation failed"; exit 1; }
+report_status=0
+python3 scripts/coverage_report.py --threshold "$threshold" --missed "$covdir/missed.txt" \
+  "$covdir/merged.dat" | tee "$covdir/summary.txt" || report_status=$?
+echo "missed points in $covdir/missed.txt, annotated sources in $covdir/annotate"
+
+[[ $failed -eq 0 && $report_status -eq 0 ]]
