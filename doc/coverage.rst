@@ -62,6 +62,10 @@ Verilator simulates two states, so the testbench had to avoid a few constructs.
   that cannot assign it. Such a call needs a plain variable.
 * ``ENUMVALUE`` is waived, because the queue manager testbench clears structs that hold enums with
   ``'{default: '0}``.
+* A part-select write that runs past the top of a vector (``wdata[i+:32]`` on 30 bits) leaves the
+  bits above its width set, so random data is built in whole words and then truncated.
+* Two nonblocking writes to one signal in the same time step can end with the first value, so a
+  driver task drops its valid with a blocking write at the falling edge.
 * Tests start from zeros, not from the random state that ``make test`` uses. In a two-state start the
   reset is already low at time zero, so no reset edge occurs and the registers keep their random
   values until the first clock edge, where the reset checks of the L2 model fire. The four-state
@@ -107,13 +111,5 @@ rest are FIFO-full points at the top level and the graph copy's visited-set and 
 ==============================  ===============================================================
 Test failing in Verilator       Failing check
 ==============================  ===============================================================
-graph_copy, graph_copy_slow_mem ``queue of four still shows room``. The testbench reads
-                                ``room_o`` in the time step of the clock edge, so the result
-                                depends on the simulator's order of processes.
-common_ram_1p_macros            Shape 5 (30 bits) reads back a model value with bits 31 and 30
-                                set, which a 30-bit variable cannot hold. The generate-local
-                                ``expected`` appears to get another shape's width in Verilator.
-notify                          Completion entry 203 of core 6 differs in bits 119 to 112.
-atomic_seq_mem_error            The handle's line differs from the model after a read error.
 top_reset_first_cycle (both)    ``LinkCreditNoOverflow_A`` in the mesh transmitter fires.
 ==============================  ===============================================================

@@ -400,6 +400,9 @@ module tb_atomic_seq;
       rsp.last = 1'b1;
       rsp.error = $urandom_range(0, 99) < mem_err_pct;
       if (!rsp.error) mem_write(wdata_req.addr, mem_wdata.data[lane*64+:64]);
+      // Poison the handle when its write is dropped, not when the error reaches the sequencer,
+      // because the token has moved on and the next operation can read the stale word before that
+      if (rsp.error) poisoned[entries[int'(wdata_req.tag)].handle] = 1'b1;
       mem_queue.push_back('{rsp: rsp, due: cycle + $urandom_range(mem_min, mem_max)});
       wdata_wait = 1'b0;
     end
@@ -410,11 +413,7 @@ module tb_atomic_seq;
           break;
         end
       end
-      if (mem_rsp.error) begin
-        injected[int'(mem_rsp.tag)] = 1'b1;
-        // Later operations on the handle may already have seen the line of a failed write
-        if (mem_rsp.write) poisoned[entries[int'(mem_rsp.tag)].handle] = 1'b1;
-      end
+      if (mem_rsp.error) injected[int'(mem_rsp.tag)] = 1'b1;
     end
     if (!(mem_rsp_valid && !mem_rsp_ready)) begin
       mem_rsp_valid <= 1'b0;

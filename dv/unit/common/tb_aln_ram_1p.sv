@@ -42,6 +42,10 @@ module tb_aln_ram_1p;
     logic [W-1:0] model[D];
     logic [D-1:0] written;
 
+    logic [W-1:0] expected;
+    logic check;
+    logic [(W+31)/32*32-1:0] random_bits;
+
     aln_ram_1p #(
         .Width(W),
         .Depth(D)
@@ -55,9 +59,6 @@ module tb_aln_ram_1p;
     );
 
     initial begin
-      logic [W-1:0] expected;
-      logic check;
-
       done[s] = 1'b0;
       written = '0;
       req = 1'b0;
@@ -81,9 +82,12 @@ module tb_aln_ram_1p;
         if (!we && !written[addr]) begin
           we = 1'b1;
         end
+        // Fill whole words, then truncate. Verilator stores all 32 bits of a part-select that
+        // runs past the top of wdata, which leaves bits above the width set.
         for (int i = 0; i < W; i += 32) begin
-          wdata[i+:32] = $urandom;
+          random_bits[i+:32] = $urandom;
         end
+        wdata = random_bits[W-1:0];
 
         @(posedge clk);
         check = req && !we;

@@ -452,7 +452,11 @@ module tb_graph_copy;
     next_entry++;
     @(posedge clk_i);
     while (!exec_ready) @(posedge clk_i);
-    exec_valid <= 1'b0;
+
+    // Drop valid at the falling edge with a blocking write. Verilator lets this nonblocking write
+    // win over the next launch's in the same time step, so back-to-back launches were lost.
+    @(negedge clk_i);
+    exec_valid = 1'b0;
   endtask
 
   task automatic wait_done(output aln_done_t result);
@@ -705,7 +709,6 @@ module tb_graph_copy;
       for (int i = 0; i < 4; i++) begin
         launch(i[0] ? OP_GRAPH_WRITEBACK : OP_GRAPH_COPY, obj_addr[shared_root], 1'b0);
       end
-      @(posedge clk_i);
       if (room) begin
         `TB_ERROR(("queue of four still shows room"));
       end
