@@ -110,6 +110,27 @@ distinct handles dispatch one per cycle. Second phases of payload operations tak
 arrival order ahead of waiting first phases. Parked operations leave their chain and wait in
 per-handle lists kept by the resource they need.
 
+The rate of a hot queue is set by the loop that its token runs through the table, the descriptor
+cache and an execute unit. To keep that loop short, the table reads the command of a busy handle's
+next first phase ahead into a standby register, and the holder's release sends it to the cache in
+the next cycle, ahead of picks already queued. Only a release from the atomic sequencer or the
+queue manager fires the standby, and only when the release neither parks nor waits for a second
+phase and the handle has no second phase ready and no waiter, because those take the token first.
+Any other release still counts in the eligibility of its own cycle, so the successor is then picked
+one cycle later by the normal path. For ENQ_PTR on a resident ring the loop takes 7 cycles:
+
+=====  ==================  ===========================================================
+Cycle  Unit                Step
+=====  ==================  ===========================================================
+0      queue manager       done with the new line and the token released
+1      ordering table      standby of the next ENQ_PTR dispatched
+2      descriptor cache    tag row read and forwarding match
+3      descriptor cache    hit decision, line from the forwarding entry
+4      queue manager       exec taken, indices and increments
+5      queue manager       sums, slot address and window compares
+6      queue manager       decision, new line and slot write queued
+=====  ==================  ===========================================================
+
 The model of this pipeline (``doc/models.rst``) showed three rules that the table must keep. The
 compare stage of allocation also matches the operation in the encode stage, which then becomes the
 tail. An append checks that its tail is still in the chain after the token release of the same

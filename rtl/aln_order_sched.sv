@@ -2,7 +2,9 @@
 //
 // Eligibility is computed from the entry states one cycle ahead of the pick, so the pick masks the
 // handle it chose in the previous cycle, whose token is not yet visible. The picked entry's command
-// is read from the command RAM and queued for the descriptor cache.
+// is read from the command RAM and queued for the descriptor cache. For a busy handle the next first
+// phase is read ahead into a standby register, and the holder's release sends it out in the next
+// cycle. A release that misses the standby still lets the successor be picked one cycle later.
 module aln_order_sched
   import aln_pkg::*;
 #(
@@ -18,6 +20,8 @@ module aln_order_sched
     input  logic        [Entries-1:0]                  second_i,
     input  logic        [Entries-1:0]                  woken_i,
     input  logic        [Entries-1:0]                  wake_pending_i,
+    input  logic        [Entries-1:0]                  waiting_i,
+    input  logic        [Entries-1:0]                  release_i,
     input  logic        [Entries-1:0]                  strict_i,
     input  logic        [Entries-1:0]                  xfer_error_i,
     input  logic        [Entries-1:0][LengthWidth-1:0] xfer_bytes_i,
@@ -27,6 +31,8 @@ module aln_order_sched
     output logic                                       pick_o,
     output aln_ot_idx_t                                pick_idx_o,
     output aln_phase_e                                 pick_phase_o,
+    output logic                                       fire_o,
+    output aln_ot_idx_t                                fire_idx_o,
     output logic                                       disp_valid_o,
     output aln_op_t                                    disp_o,
     input  logic                                       disp_ready_i
@@ -35,11 +41,12 @@ module aln_order_sched
   `include "aln_assert.svh"
 
   localparam int unsigned DispDepth = 4;
+  localparam int unsigned StandbyDepth = 2;
 
   typedef logic [Entries-1:0] vec_t;
 
   // Eligibility for the token, one entry per handle at most
-  vec_t sec_pending, sec_ok, elig_d, ready_q;
+  vec_t sec_pending, sec_ok, elig_d, ready_q, next_d, next_q;
   aln_phase_e [Entries-1:0] elig_phase_d, ready_phase_q;
 
   assign sec_pending = await_i | second_i;
@@ -52,8 +59,11 @@ module aln_order_sched
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      logic token_busy, sec_ready, older_chain, older_woken, any_woken, strict;
-      token_busy      = (same_i[i] & exec_i) != '0;
+      logic holder, token_busy, quiet, sec_ready, older_chain, older_woken, any_woken, strict;
+      // A handle with waiters keeps the full cycle, because the release may wake one of them
+      quiet           = (same_i[i] & waiting_i) == '0;
+      holder          = (same_i[i] & exec_i) != '0;
+      token_busy      = (same_i[i] & exec_i & ~(quiet ? release_i : '0)) != '0;
       sec_ready       = (same_i[i] & sec_ok) != '0;
       older_chain     = (same_i[i] & older_col_i[i] & chain_i) != '0;
       older_woken     = (same_i[i] & older_col_i[i] & woken_i) != '0;
@@ -73,6 +83,9 @@ module aln_order_sched
           elig_d[i] = 1'b1;
         end
       end
+      // Next first phase of a handle whose holder still runs
+      next_d[i] = holder && quiet && chain_i[i] && !older_chain && !sec_ready
+                  && !(strict && ((same_i[i] & sec_pending) != '0));
     end
   end
 
@@ -80,9 +93,11 @@ module aln_order_sched
     if (!rst_ni) begin
       ready_q       <= '0;
       ready_phase_q <= '0;
+      next_q        <= '0;
     end else begin
       ready_q       <= elig_d;
       ready_phase_q <= elig_phase_d;
+      next_q        <= next_d;
     end
   end
 
@@ -148,6 +163,63 @@ module aln_order_sched
     end
   end
 
+  // Standby fill: the read port is free whenever nothing is picked
+  logic standby_valid_q, standby_read_q, standby_fill, fire, standby_full, standby_empty;
+  aln_ot_idx_t standby_idx_q, standby_fill_idx;
+  vec_t standby_same;
+  aln_op_t standby_op_q, standby_out;
+  logic standby_keep;
+
+  always_comb begin
+    standby_fill_idx = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (next_q[i] && chain_i[i]) begin
+        standby_fill_idx = aln_ot_idx_t'(i);
+      end
+    end
+  end
+
+  assign standby_fill = !standby_valid_q && !pick && ((next_q & chain_i) != '0);
+
+  // The row is read live, because an entry freed since the fill may hold another handle now
+  assign standby_same = same_i[standby_idx_q];
+
+  // The standby stays while its entry is still next in line. It leaves when it fires, when the
+  // normal pick takes it, or when the handle gains a second phase or a waiter.
+  assign standby_keep = next_q[standby_idx_q] && chain_i[standby_idx_q]
+                        && ((standby_same & (second_i | waiting_i)) == '0);
+  assign fire = standby_valid_q && !standby_read_q && standby_keep && !standby_full
+                && ((release_i & exec_i & standby_same) != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      standby_valid_q <= 1'b0;
+      standby_read_q  <= 1'b0;
+      standby_idx_q   <= '0;
+    end else begin
+      standby_read_q <= standby_fill;
+      if (standby_fill) begin
+        standby_valid_q <= 1'b1;
+        standby_idx_q   <= standby_fill_idx;
+      end else if (fire || !standby_keep || (pick && pick_idx == standby_idx_q)) begin
+        standby_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (standby_fill) begin
+      standby_op_q            <= '0;
+      standby_op_q.entry      <= standby_fill_idx;
+      standby_op_q.phase      <= PHASE_FIRST;
+      standby_op_q.xfer_error <= xfer_error_i[standby_fill_idx];
+      standby_op_q.xfer_bytes <= xfer_bytes_i[standby_fill_idx];
+    end
+    if (standby_read_q) begin
+      standby_op_q.cmd <= cmd_rdata;
+    end
+  end
+
   aln_ram_1r1w #(
       .Width($bits(aln_cmd_t)),
       .Depth(Entries)
@@ -156,14 +228,50 @@ module aln_order_sched
       .we_i   (alloc_i),
       .waddr_i(alloc_idx_i),
       .wdata_i(alloc_cmd_i),
-      .re_i   (pick),
-      .raddr_i(pick_idx),
+      .re_i   (pick || standby_fill),
+      .raddr_i(pick ? pick_idx : standby_fill_idx),
       .rdata_o(cmd_rdata)
   );
 
   always_comb begin
     read_op = read_op_q;
     read_op.cmd = cmd_rdata;
+  end
+
+  // Fired standbys queue apart from the picks and go out first, unless a pick already waits at
+  // the output, which must stay stable until taken
+  logic main_valid, main_accept, standby_sel, main_wait_q;
+  aln_op_t main_op;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(StandbyDepth+1)-1:0] standby_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  aln_fifo #(
+      .Width($bits(aln_op_t)),
+      .Depth(StandbyDepth)
+  ) u_standby_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (fire),
+      .data_i (standby_op_q),
+      .full_o (standby_full),
+      .pop_i  (standby_sel && disp_ready_i),
+      .data_o (standby_out),
+      .empty_o(standby_empty),
+      .count_o(standby_count)
+  );
+
+  assign main_valid = !disp_empty || read_valid_q;
+  assign main_op = disp_empty ? read_op : fifo_op;
+  assign standby_sel = !standby_empty && !main_wait_q;
+  assign main_accept = main_valid && !standby_sel && disp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_wait_q <= 1'b0;
+    end else begin
+      main_wait_q <= main_valid && !standby_sel && !disp_ready_i;
+    end
   end
 
   // The read goes straight out when nothing is queued ahead of it
@@ -175,17 +283,17 @@ module aln_order_sched
   ) u_disp_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (read_valid_q && !(direct && disp_ready_i)),
+      .push_i (read_valid_q && !(direct && main_accept)),
       .data_i (read_op),
       .full_o (disp_full),
-      .pop_i  (!disp_empty && disp_ready_i),
+      .pop_i  (!disp_empty && main_accept),
       .data_o (fifo_op),
       .empty_o(disp_empty),
       .count_o(disp_count)
   );
 
-  assign disp_valid_o = !disp_empty || read_valid_q;
-  assign disp_o = disp_empty ? read_op : fifo_op;
+  assign disp_valid_o = main_valid || !standby_empty;
+  assign disp_o = standby_sel ? standby_out : main_op;
 
   logic elig_clash;
 
@@ -199,10 +307,15 @@ module aln_order_sched
   assign pick_o = pick;
   assign pick_idx_o = pick_idx;
   assign pick_phase_o = ready_phase_q[pick_idx];
+  assign fire_o = fire;
+  assign fire_idx_o = standby_idx_q;
 
   `ALN_ASSERT(DispNeverOverflows_A, read_valid_q |-> !disp_full)
   `ALN_ASSERT(NoReadOfNewEntry_A, !(pick && alloc_i && pick_idx == alloc_idx_i))
+  `ALN_ASSERT(NoFillOfNewEntry_A, !(standby_fill && alloc_i && standby_fill_idx == alloc_idx_i))
   `ALN_ASSERT(OneEligiblePerHandle_A, !elig_clash)
   `ALN_ASSERT(PickOneHot_A, $onehot0(pick_grant))
+  `ALN_ASSERT(FireNotPicked_A, !(fire && pick && pick_idx == standby_idx_q))
+  `ALN_COVER(StandbyFire_C, fire)
 
 endmodule

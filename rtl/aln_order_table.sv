@@ -235,9 +235,9 @@ module aln_order_table
   end
 
   // Token eligibility and dispatch
-  vec_t wake_flag, strict;
-  logic pick;
-  aln_ot_idx_t pick_idx;
+  vec_t wake_flag, strict, token_release;
+  logic pick, fire;
+  aln_ot_idx_t pick_idx, fire_idx;
   aln_phase_e pick_phase;
 
   always_comb begin
@@ -259,6 +259,8 @@ module aln_order_table
       .second_i      (is_second),
       .woken_i       (is_woken),
       .wake_pending_i((is_parked | is_park_req) & wake_flag),
+      .waiting_i     (is_parked | is_park_req | is_woken),
+      .release_i     (token_release),
       .strict_i      (strict),
       .xfer_error_i  (xfer_error_q),
       .xfer_bytes_i  (xfer_bytes_q),
@@ -268,6 +270,8 @@ module aln_order_table
       .pick_o        (pick),
       .pick_idx_o    (pick_idx),
       .pick_phase_o  (pick_phase),
+      .fire_o        (fire),
+      .fire_idx_o    (fire_idx),
       .disp_valid_o  (disp_valid_o),
       .disp_o        (disp_o),
       .disp_ready_i  (disp_ready_i)
@@ -312,6 +316,20 @@ module aln_order_table
   always_comb begin
     for (int r = 0; r < ResultRams; r++) begin
       done_complete[r] = done_ok[r] && done[r].complete;
+    end
+  end
+
+  // Token holders that pass the token on in this cycle and stay out of the second phase and wait
+  // paths. Only the atomic sequencer and the queue manager count. Their new line is in a forwarding
+  // entry from the next cycle, a cycle before the successor's tag lookup, while the other sources
+  // change no line or change the cache's own state.
+  always_comb begin
+    token_release = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (done_ok[s] && !done[s].park && !done[s].await_second
+          && (done[s].release_token || done[s].complete)) begin
+        token_release[done[s].entry] = 1'b1;
+      end
     end
   end
 
@@ -633,6 +651,11 @@ module aln_order_table
       phase_d[pick_idx]     = pick_phase;
       xfer_seen_d[pick_idx] = 1'b0;
     end
+    if (fire) begin
+      state_d[fire_idx]     = EntExec;
+      phase_d[fire_idx]     = PHASE_FIRST;
+      xfer_seen_d[fire_idx] = 1'b0;
+    end
     if (complete_pick) begin
       state_d[complete_idx] = EntFree;
     end
@@ -704,6 +727,9 @@ module aln_order_table
       if (pick && pick_phase == PHASE_FIRST) begin
         first_sent_q[pick_idx] <= 1'b1;
       end
+      if (fire) begin
+        first_sent_q[fire_idx] <= 1'b1;
+      end
       if (alloc) begin
         arrivals_q               <= arrivals_q + 1'b1;
         arrival_q[free_idx_q]    <= arrivals_q;
@@ -715,9 +741,14 @@ module aln_order_table
   always_comb begin
     order_break = 1'b0;
     for (int j = 0; j < Entries; j++) begin
-      order_break |= pick && pick_phase == PHASE_FIRST && unit_of(opcode_q[pick_idx]) !=
-          UNIT_DESC && !is_free[j] && !first_sent_q[j] && aln_ot_idx_t'(j) != pick_idx &&
+      order_break |= pick && pick_phase == PHASE_FIRST && unit_of(
+          opcode_q[pick_idx]
+      ) != UNIT_DESC && !is_free[j] && !first_sent_q[j] && aln_ot_idx_t'(j) != pick_idx &&
           handle_q[j] == handle_q[pick_idx] && arrival_q[j] < arrival_q[pick_idx];
+      order_break |= fire && unit_of(
+          opcode_q[fire_idx]
+      ) != UNIT_DESC && !is_free[j] && !first_sent_q[j] && aln_ot_idx_t'(j) != fire_idx &&
+          handle_q[j] == handle_q[fire_idx] && arrival_q[j] < arrival_q[fire_idx];
     end
   end
 
@@ -739,6 +770,7 @@ module aln_order_table
                                      park_valid_o, unpark_valid_o, idle_valid_o})
   `ALN_COVER(SecondPhase_C, pick && pick_phase == PHASE_SECOND)
   `ALN_COVER(WakePhase_C, pick && pick_phase == PHASE_WAKE)
+  `ALN_ASSERT(FireOnlyFromChain_A, fire |-> is_chain[fire_idx])
 `endif
 
 endmodule
