@@ -1,9 +1,10 @@
 // Grant scheduler of the payload mover at a home
 //
 // Every receive waits in the list of its domain. The scheduler picks a domain by weighted
-// round-robin, takes the head transfer, grants its next chunk of at most 512 bytes once the bytes
-// granted but not yet arrived leave room in the budget, and puts the transfer back at the tail
-// while bytes remain. A graph receive gets one grant for its whole buffer and is not paced.
+// round-robin and grants the next chunk of at most 512 bytes of that domain's head transfer once
+// the bytes granted but not yet arrived leave room in the budget. A transfer leaves the head with
+// its last chunk, so transfers of one domain finish in arrival order rather than all together.
+// A graph receive gets one grant for its whole buffer and is not paced.
 module aln_mover_grant
   import aln_pkg::*;
   import aln_mover_pkg::*;
@@ -117,7 +118,7 @@ module aln_mover_grant
   // Budget
   logic [BudgetWidth-1:0] budget;
   logic [LengthWidth-1:0] remaining;
-  logic fits, send, requeue;
+  logic fits, send, finish;
 
   assign budget = (cfg_i.grant_budget == '0) ? BudgetWidth'(DefaultGrantBudget)
                                              : BudgetWidth'(cfg_i.grant_budget);
@@ -125,10 +126,9 @@ module aln_mover_grant
   assign fits = graph_q[cur_q] || (outstanding_q == '0)
                 || (outstanding_q + BudgetWidth'(chunk_q) <= budget);
   assign send = (state_q == G_SEND) && grant_ready_i;
-  assign requeue = send && !grant_o.last;
+  assign finish = send && grant_o.last;
 
-  // Two appends cannot share a cycle, so a new receive waits for a requeue
-  assign recv_ready_o = !requeue;
+  assign recv_ready_o = 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,7 +229,7 @@ module aln_mover_grant
     end
   end
 
-  // Domain lists: pop at the pick, append for a new receive or a requeue
+  // Domain lists: pop with the last chunk, append for a new receive
   logic [Domains-1:0] listed_d;
   aln_ot_idx_t [Domains-1:0] head_d, tail_d;
   aln_ot_idx_t [Recvs-1:0] next_d;
@@ -237,20 +237,20 @@ module aln_mover_grant
   dom_idx_t append_domain;
   aln_ot_idx_t append_entry;
 
-  assign append = (recv_valid_i && recv_ready_o) || requeue;
-  assign append_domain = requeue ? cur_domain_q : dom_idx_t'(recv_i.domain);
-  assign append_entry = requeue ? cur_q : recv_i.entry;
+  assign append = recv_valid_i && recv_ready_o;
+  assign append_domain = dom_idx_t'(recv_i.domain);
+  assign append_entry = recv_i.entry;
 
   always_comb begin
     listed_d = listed_q;
     head_d   = head_q;
     tail_d   = tail_q;
     next_d   = next_q;
-    if (pick) begin
-      if (head_q[pick_domain] == tail_q[pick_domain]) begin
-        listed_d[pick_domain] = 1'b0;
+    if (finish) begin
+      if (head_q[cur_domain_q] == tail_q[cur_domain_q]) begin
+        listed_d[cur_domain_q] = 1'b0;
       end else begin
-        head_d[pick_domain] = next_q[pick_entry];
+        head_d[cur_domain_q] = next_q[cur_q];
       end
     end
     if (append) begin
@@ -287,6 +287,8 @@ module aln_mover_grant
       state_q == G_ADD_LO && !graph_q[cur_q] |-> chunk_q <= LengthWidth'(MaxChunkBytes) && chunk_q != '0)
   `ALN_ASSERT(BudgetKept_A, outstanding_q <= budget + BudgetWidth'(MaxChunkBytes))
   `ALN_ASSERT_STABLE(GrantStable_A, grant_valid_o, grant_ready_i, grant_o)
+  `ALN_ASSERT(HeadInService_A,
+              state_q != G_IDLE |-> listed_q[cur_domain_q] && head_q[cur_domain_q] == cur_q)
   `ALN_COVER(BudgetWait_C, state_q == G_ADD_LO && !fits)
 
 endmodule

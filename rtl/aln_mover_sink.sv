@@ -64,7 +64,9 @@ module aln_mover_sink
   localparam int unsigned OffsetWidth = LengthWidth;
   localparam int unsigned DecisionDepth = 4;
   localparam int unsigned SegDepth = 4;
-  localparam int unsigned BeatDepth = 8;
+  localparam int unsigned BeatDepth = 32;
+  localparam int unsigned PieceBeats = MaxBurstBytes / DataBytes;
+  localparam int unsigned AvailWidth = $clog2(BeatDepth + SegDepth * PacketBeats) + 1;
 
   typedef logic [IndexWidth-1:0] index_t;
 
@@ -139,6 +141,7 @@ module aln_mover_sink
     logic                       accept;
     aln_maddr_t                 addr;
     logic [ChunkLenWidth-1:0]   bytes;
+    logic [ChunkLenWidth-1:0]   first;
     logic [PacketBeatWidth-1:0] beats;
     logic [MemTagWidth-1:0]     tag;
   } decision_t;
@@ -169,6 +172,7 @@ module aln_mover_sink
     h1_segs = decision_in.accept ? SegCountWidth'(seg_span >> BurstOffsetWidth) : '0;
     decision_in.addr = h1_hdr_q.dst_addr[MemAddrWidth-1:0];
     decision_in.bytes = h1_hdr_q.bytes;
+    decision_in.first = burst_bytes(h1_hdr_q.dst_addr[BurstOffsetWidth-1:0], h1_hdr_q.bytes);
     decision_in.beats = beats_of(h1_hdr_q.dst_addr[BeatOffsetWidth-1:0], h1_hdr_q.bytes);
     decision_in.tag = {h1_deq_q, h1_index_q};
   end
@@ -231,6 +235,10 @@ module aln_mover_sink
   );
 
   // Write requests, one per piece
+  //
+  // A piece's request goes out only once all of its beats are in the beat queue. Otherwise the
+  // memory port would hold its write data channel for beats still on the link, and every other
+  // requester's writes would queue behind them.
   typedef struct packed {
     logic                       drop;
     logic [PacketBeatWidth-1:0] beats;
@@ -238,16 +246,28 @@ module aln_mover_sink
 
   logic gen_active_q;
   aln_maddr_t gen_addr_q;
-  logic [ChunkLenWidth-1:0] gen_left_q, gen_bytes;
+  logic [ChunkLenWidth-1:0] gen_left_q, gen_bytes_q, next_left, next_bytes;
+  logic [PacketBeatWidth-1:0] gen_beats_q, next_beats;
   logic [MemTagWidth-1:0] gen_tag_q;
   logic seg_full, seg_empty, seg_push;
   seg_t seg_in, seg_head;
-  logic gen_drop, gen_req;
+  logic gen_drop, gen_req, beat_push;
+  logic signed [AvailWidth-1:0] avail_q, need, claim;
 
-  assign gen_bytes = burst_bytes(gen_addr_q[BurstOffsetWidth-1:0], gen_left_q);
-  assign gen_drop  = !gen_active_q && !decision_empty && !decision_head.accept;
-  assign gen_req   = gen_active_q && !seg_full && (!wr_req_valid_o || wr_req_ready_i);
-  assign gen_pop   = !decision_empty && !gen_active_q && !seg_full;
+  assign gen_drop = !gen_active_q && !decision_empty && !decision_head.accept;
+  assign need = AvailWidth'(gen_beats_q);
+  assign gen_req = gen_active_q && !seg_full && (!wr_req_valid_o || wr_req_ready_i)
+                   && (avail_q >= need);
+  assign gen_pop = !decision_empty && !gen_active_q && !seg_full;
+
+  // Pieces after the first start on a 256-byte boundary
+  always_comb begin
+    next_left = gen_left_q - gen_bytes_q;
+    next_bytes = (next_left < ChunkLenWidth'(MaxBurstBytes)) ? next_left
+                                                              : ChunkLenWidth'(MaxBurstBytes);
+    next_beats = PacketBeatWidth'(next_bytes >> BeatOffsetWidth)
+                 + PacketBeatWidth'(next_bytes[BeatOffsetWidth-1:0] != '0);
+  end
 
   always_comb begin
     seg_push = 1'b0;
@@ -258,7 +278,19 @@ module aln_mover_sink
       seg_in.beats = decision_head.beats;
     end else if (gen_req) begin
       seg_push = 1'b1;
-      seg_in.beats = beats_of(gen_addr_q[BeatOffsetWidth-1:0], gen_bytes);
+      seg_in.beats = gen_beats_q;
+    end
+  end
+
+  // Beats in the queue that no piece has claimed yet. A dropped packet claims its beats before
+  // they arrive, so the count can go below zero.
+  assign claim = seg_push ? AvailWidth'(seg_in.beats) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      avail_q <= '0;
+    end else begin
+      avail_q <= avail_q + AvailWidth'(beat_push) - claim;
     end
   end
 
@@ -267,6 +299,8 @@ module aln_mover_sink
       gen_active_q   <= 1'b0;
       gen_addr_q     <= '0;
       gen_left_q     <= '0;
+      gen_bytes_q    <= '0;
+      gen_beats_q    <= '0;
       gen_tag_q      <= '0;
       wr_req_valid_o <= 1'b0;
       wr_req_o       <= '0;
@@ -278,17 +312,21 @@ module aln_mover_sink
         gen_active_q <= 1'b1;
         gen_addr_q   <= decision_head.addr;
         gen_left_q   <= decision_head.bytes;
+        gen_bytes_q  <= decision_head.first;
+        gen_beats_q  <= beats_of(decision_head.addr[BeatOffsetWidth-1:0], decision_head.first);
         gen_tag_q    <= decision_head.tag;
       end
       if (gen_req) begin
         wr_req_valid_o <= 1'b1;
         wr_req_o.write <= 1'b1;
         wr_req_o.addr  <= gen_addr_q;
-        wr_req_o.bytes <= MemLenWidth'(gen_bytes);
+        wr_req_o.bytes <= MemLenWidth'(gen_bytes_q);
         wr_req_o.tag   <= gen_tag_q;
-        gen_addr_q     <= gen_addr_q + MemAddrWidth'(gen_bytes);
-        gen_left_q     <= gen_left_q - gen_bytes;
-        if (gen_left_q == gen_bytes) begin
+        gen_addr_q     <= gen_addr_q + MemAddrWidth'(gen_bytes_q);
+        gen_left_q     <= next_left;
+        gen_bytes_q    <= next_bytes;
+        gen_beats_q    <= next_beats;
+        if (next_left == '0) begin
           gen_active_q <= 1'b0;
         end
       end
@@ -310,12 +348,13 @@ module aln_mover_sink
       .count_o()
   );
 
-  // Beats wait in a short queue while their header is checked, so a packet that follows
-  // its header at once is taken at link rate
+  // Beats wait here while their header is checked and until their piece is claimed. The queue
+  // holds a piece and most of the next, so the link keeps streaming while a piece is written.
   logic beat_full, beat_empty, beat_pop;
   logic [PacketBeatWidth-1:0] beat_count_q;
 
   assign beat_ready_o = !beat_full;
+  assign beat_push = beat_valid_i && !beat_full;
 
   aln_fifo #(
       .Width($bits(aln_data_beat_t)),
@@ -323,7 +362,7 @@ module aln_mover_sink
   ) u_beat_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (beat_valid_i && !beat_full),
+      .push_i (beat_push),
       .data_i (beat_i),
       .full_o (beat_full),
       .pop_i  (beat_pop),
@@ -558,6 +597,8 @@ module aln_mover_sink
   `ALN_ASSERT(ExpectPendKnown_A, wr_rsp_valid_i && rsp_tag.deq |-> exp_pend_q[rsp_tag.index] != '0)
   `ALN_ASSERT(RecvFree_A, recv_valid_i |-> !recv_valid_q[recv_i.entry])
   `ALN_ASSERT(SegBeats_A, !seg_empty |-> seg_head.beats != '0)
+  `ALN_ASSERT(PieceFits_A, gen_active_q |-> gen_beats_q <= PacketBeatWidth'(PieceBeats))
+  `ALN_ASSERT(AvailBound_A, avail_q <= $signed(AvailWidth'(BeatDepth)))
   `ALN_ASSERT(PieceInBurst_A, wr_req_valid_o |-> wr_req_o.bytes <= MemLenWidth'(MaxBurstBytes))
   `ALN_ASSERT_STABLE(WrReqStable_A, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `ALN_ASSERT_KNOWN(HdrReadyKnown_A, {hdr_ready_o, beat_ready_o})
