@@ -50,13 +50,18 @@ module aln_desc_forward
 aln_done_t [DoneSources-1:0] done_in;
   logic [DoneSources-1:0] done_in_valid;
   logic exec_open;
+  logic [OtEntries-1:0][ForwardEntries-1:0] ent_hit;
+  logic [ForwardEntries-1:0] fwd_free;
   logic [ForwardEntries-1:0] fwd_kill;
   logic [ForwardEntries-1:0] fwd_lock;
-  logic [ForwardEntries-1:0][FwdIdxWidth-1:0] fwd_rank_d;
-  logic [ForwardEntries-1:0][FwdIdxWidth-1:0] fwd_rank_q;
+  logic [ForwardEntries-1:0][ForwardEntries-1:0] fwd_newer_d;
+  logic [ForwardEntries-1:0][ForwardEntries-1:0] fwd_newer_q;
+  logic [ForwardEntries-1:0][FwdIdxWidth-1:0] fwd_older_free;
   logic [OpenCountWidth-1:0] open_count_q;
   logic [PendCountWidth-1:0] pend_count;
   logic [DoneSources-1:0][ForwardEntries-1:0] write_alloc;
+  logic [DoneSources-1:0][FwdIdxWidth-1:0] write_before;
+  logic [DoneSources-1:0] write_need;
   logic [DoneSources-1:0] write_close;
   logic [DoneSources-1:0] write_lost;
   logic [DoneSources-1:0][ForwardEntries-1:0] write_match;
@@ -125,31 +130,63 @@ aln_done_t [DoneSources-1:0] done_in;
   assign done_in = {queue_done_i, atomic_done_i};
   assign done_in_valid = {queue_done_valid_i, atomic_done_valid_i};
 
+  // The line of every ordering entry is compared with the forwarding entries ahead of its done,
+  // so a done only selects its row. This keeps the location lookup and the compare off the path
+  // from the execute units' done registers.
+  for (genvar e = 0; e < OtEntries; e++) begin : gen_hit
+    for (genvar i = 0; i < ForwardEntries; i++) begin : gen_fwd
+      assign ent_hit[e][i] = fwd_valid_q[i] && fwd_loc_q[i] == ent_loc_i[e];
+    end
+  end
+
   for (genvar d = 0; d < DoneSources; d++) begin : gen_write
     assign write_valid[d] = done_in_valid[d] && done_in[d].line_write;
     assign fault_valid[d] = done_in_valid[d] && done_in[d].faulted;
     assign write_loc[d]   = ent_loc_i[done_in[d].entry];
-    for (genvar i = 0; i < ForwardEntries; i++) begin : gen_match
-      assign write_match[d][i] = fwd_valid_q[i] && fwd_loc_q[i] == write_loc[d];
-    end
+    assign write_match[d] = ent_hit[done_in[d].entry];
+    assign write_need[d]  = write_valid[d] && !(|write_match[d]);
   end
 
   // Replacement takes the least recently written entry that is neither pending nor held by
-  // stage 2, so a held forward hit and every undrained write survive.
+  // stage 2, so a held forward hit and every undrained write survive. fwd_newer_q[i][j] is set
+  // when entry i was written after entry j. A write that needs a new entry takes the free entry
+  // with as many older free entries as there are earlier sources that also need one.
   assign fwd_lock = s2_valid_i ? s2_fwd_i : '0;
 
   always_comb begin
     logic [ForwardEntries-1:0] taken;
-    logic found;
-    logic [FwdIdxWidth-1:0] best;
     taken = '0;
     for (int d = 0; d < DoneSources; d++) begin
       if (write_valid[d]) begin
         taken |= write_match[d];
       end
     end
-    found       = 1'b0;
-    best        = '0;
+    for (int i = 0; i < ForwardEntries; i++) begin
+      fwd_free[i] = (!fwd_valid_q[i] || (!fwd_pend_q[i] && !fwd_lock[i])) && !taken[i];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ForwardEntries; i++) begin
+      fwd_older_free[i] = '0;
+      for (int j = 0; j < ForwardEntries; j++) begin
+        if (j != i) begin
+          fwd_older_free[i] += FwdIdxWidth'(fwd_free[j] && fwd_newer_q[i][j]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [FwdIdxWidth-1:0] count;
+    count = '0;
+    for (int d = 0; d < DoneSources; d++) begin
+      write_before[d] = count;
+      count += FwdIdxWidth'(write_need[d]);
+    end
+  end
+
+  always_comb begin
     write_alloc = '0;
     write_lost  = '0;
     for (int d = 0; d < DoneSources; d++) begin
@@ -157,22 +194,11 @@ aln_done_t [DoneSources-1:0] done_in;
         if (|write_match[d]) begin
           write_alloc[d] = write_match[d];
         end else begin
-          found = 1'b0;
-          best  = '0;
           for (int i = 0; i < ForwardEntries; i++) begin
-            if ((!fwd_valid_q[i] || (!fwd_pend_q[i] && !fwd_lock[i])) && !taken[i]
-                && (!found || fwd_rank_q[i] < fwd_rank_q[best])) begin
-              found = 1'b1;
-              best  = FwdIdxWidth'(i);
-            end
+            write_alloc[d][i] = fwd_free[i] && fwd_older_free[i] == write_before[d];
           end
-          if (found) begin
-            write_alloc[d][best] = 1'b1;
-          end else begin
-            write_lost[d] = 1'b1;
-          end
+          write_lost[d] = !(|write_alloc[d]);
         end
-        taken |= write_alloc[d];
       end
     end
   end
@@ -186,18 +212,18 @@ aln_done_t [DoneSources-1:0] done_in;
     end
   end
 
-  // Most recently written entry gets the top rank
+  // Written entries become the most recent, a later source after an earlier one
   always_comb begin
-    fwd_rank_d = fwd_rank_q;
+    fwd_newer_d = fwd_newer_q;
     for (int d = 0; d < DoneSources; d++) begin
       for (int i = 0; i < ForwardEntries; i++) begin
         if (write_alloc[d][i]) begin
           for (int j = 0; j < ForwardEntries; j++) begin
-            if (fwd_rank_d[j] > fwd_rank_d[i]) begin
-              fwd_rank_d[j] = fwd_rank_d[j] - 1'b1;
+            if (j != i) begin
+              fwd_newer_d[i][j] = 1'b1;
+              fwd_newer_d[j][i] = 1'b0;
             end
           end
-          fwd_rank_d[i] = FwdIdxWidth'(ForwardEntries - 1);
         end
       end
     end
@@ -240,10 +266,12 @@ aln_done_t [DoneSources-1:0] done_in;
       fwd_handle_q <= '0;
       fwd_loc_q    <= '0;
       for (int i = 0; i < ForwardEntries; i++) begin
-        fwd_rank_q[i] <= FwdIdxWidth'(i);
+        for (int j = 0; j < ForwardEntries; j++) begin
+          fwd_newer_q[i][j] <= i > j;
+        end
       end
     end else begin
-      fwd_rank_q <= fwd_rank_d;
+      fwd_newer_q <= fwd_newer_d;
       for (int w = 0; w < DcWays; w++) begin
         if (drain_way[w]) begin
           fwd_pend_q[drain_idx[w]] <= 1'b0;
@@ -303,5 +331,12 @@ aln_done_t [DoneSources-1:0] done_in;
   `ALN_ASSERT(NoWriteLost_A, !(|write_lost))
   `ALN_ASSERT(OpenCountMatches_A, 32'(open_count_q) == $countones(write_open_q))
   `ALN_ASSERT(NoKillPending_A, !(|(fwd_kill & fwd_pend_q)))
+  for (genvar i = 0; i < ForwardEntries; i++) begin : gen_age_check
+    for (genvar j = 0; j < ForwardEntries; j++) begin : gen_pair
+      if (i != j) begin : gen_other
+        `ALN_ASSERT(AgeOrderTotal_A, fwd_newer_q[i][j] != fwd_newer_q[j][i])
+      end
+    end
+  end
 
 endmodule
