@@ -22,6 +22,10 @@ Mesh model                  Routes each packet by the destination tile in its he
                             16-flit buffer per class and tile, returns one credit per flit, adds a
                             random hop latency, delivers classes interleaved and stalls at random.
                             It gives its initial credits only once both ends show ``link_up``.
+                            When either end of a link goes down it forgets the credits it held for
+                            the tile and drops every flit queued toward it. A packet from the tile
+                            that was already on its way is ended early with a zero flit marked
+                            ``last``, so its destination sees a malformed packet.
 Memory model                AXI4 subordinate per tile over a shared backing store. Random latency
                             or a fixed 100 cycles, responses out of order across IDs, SLVERR on
                             chosen lines. Write data may arrive before its address and is held
@@ -129,17 +133,29 @@ top_model_cases          The counterexamples of the models: ENQ_PTR pairs from t
                          DESC_INVALIDATE then a rewrite of the descriptor in memory then ENQ_PTR
                          (the slot at the rewritten tail must hold it), and graph copies from
                          tile 0 to 1 and back at once while other cores keep both tables busy.
-top_reset_first_cycle    In mid-traffic, each of these resets alone for 12 cycles: tile 0's engine,
-                         tile 1's engine, tile 0's mesh link partner and the mesh. An access is
-                         made in the first cycle after it ends (a SYNC_STATUS read of the reset
-                         tile, which must answer at once with valid=0). Because engines and mesh
-                         are specified to reset together, a full reset follows before traffic
-                         is checked again.
+top_reset_first_cycle    Four resets, each of 12 cycles, with an access in the first cycle after it
+                         ends. (1, 2) Each tile's engine alone: traffic to and from the tile is
+                         quiesced and its ring flushed while the other tile keeps its own local
+                         traffic running through the reset. A SYNC_STATUS read of the reset tile
+                         must answer valid=0, and traffic then runs both ways without a full
+                         reset. (3) The router side of tile 0's link alone, in mid-traffic, with
+                         a FETCH_ADD across the link from each tile launched as it comes back up.
+                         The local traffic and the two FETCH_ADDs are scored, the cross rings are
+                         left out because their commands may be lost, and a full reset follows.
+                         (4) Every tile and the mesh together, with a SYNC_STATUS read of each
+                         tile. Every link credit must be back at the mesh after each.
 =======================  ==============================================================================
 
 Concurrent pushes to one pool can take either order, and no result shows which. The entries of a
 pool array below top are therefore compared as a multiset, and an entry at or above top must hold a
-buffer that the pool held at some time. The top itself and every other byte are compared exactly.
+buffer that the pool held at some time. Ring slots are treated the same way, because enqueues that
+overlap in time publish in an order that no later dequeue need reveal. The live slots between head
+and tail are compared as a multiset, and every other slot must hold a value that the ring has held.
+Tops, heads, tails and every other byte are compared exactly.
+
+A dequeue with a wait budget may take its first phase before the enqueue that later wakes it, so
+the scoreboard orders an enqueue before the dequeue that received its value only when the dequeue
+could not wait.
 
 Cover points
 ------------
@@ -160,7 +176,8 @@ Bulk class used                     ``BulkFlit_C``                             r
 Classes interleaved at a tile       mesh model                                 remote_sync
 Credit stall (no credit, flit)      mesh model                                 random
 Out-of-order memory responses       memory model                               all
-Reset in mid-traffic                test                                       reset
+Reset in mid-traffic                test                                       reset,
+                                                                               reset_first_cycle
 Resets released in either order     test                                       every test start,
                                                                                link_reset
 Dirty line written back first       L2 model                                   graph

@@ -38,7 +38,10 @@ module aln_mesh_model
   int owed[NumTiles][VcCount];
   int credits[NumTiles][VcCount];
   bit initial_given[NumTiles];
-  bit partner_up[NumTiles];
+  bit was_up[NumTiles];
+  bit link_lost[NumTiles];
+  bit up_before[NumTiles];
+  bit discard[NumTiles][VcCount];
   longint unsigned now;
 
   // Counters for rate measurements
@@ -59,8 +62,55 @@ module aln_mesh_model
         packets[t][v] = 0;
       end
       initial_given[t] = 1'b0;
-      partner_up[t] = 1'b0;
+      was_up[t] = 1'b0;
+      link_lost[t] = 1'b0;
+      up_before[t] = 1'b0;
+      for (int v = 0; v < VcCount; v++) discard[t][v] = 1'b0;
     end
+  endfunction
+
+  // Zero flits of one class, the last one marked
+  function automatic aln_flit_t filler(int vc, bit last);
+    aln_flit_t flit;
+    flit = '0;
+    flit.vc = aln_vc_e'(vc);
+    flit.last = last;
+    return flit;
+  endfunction
+
+  // A link was reset at either end. The router forgets its credits and buffers for the tile and
+  // drops what was queued toward it. A packet from the tile that had already started toward its
+  // destination is ended at once with a flit count that disagrees with its header, so the
+  // destination sees a malformed packet instead of losing its framing.
+  function automatic void link_down(int t);
+    int dst;
+    for (int v = 0; v < VcCount; v++) begin
+      if (in_packet[t][v] && !discard[t][v]) begin
+        dst = packet_dst[t][v];
+        if (dst != t && !link_lost[dst]) begin
+          if (packet_flits[t][v] + 1 == packet_expected[t][v]) begin
+            out_q[dst][v].push_back(filler(v, 1'b0));
+          end
+          out_q[dst][v].push_back(filler(v, 1'b1));
+        end
+        if (owner[dst][v] == t) owner[dst][v] = -1;
+      end
+      in_packet[t][v] = 1'b0;
+      discard[t][v] = 1'b0;
+      head_timed[t][v] = 1'b0;
+      credits[t][v] = 0;
+      owed[t][v] = 0;
+      in_q[t][v].delete();
+      out_q[t][v].delete();
+
+      // Packets from other tiles toward this one lose their remaining flits
+      for (int s = 0; s < NumTiles; s++) begin
+        if (s != t && in_packet[s][v] && packet_dst[s][v] == t) discard[s][v] = 1'b1;
+      end
+      if (owner[t][v] >= 0) owner[t][v] = -1;
+    end
+    initial_given[t] = 1'b0;
+    link_lost[t] = 1'b1;
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -80,15 +130,15 @@ module aln_mesh_model
         aln_route_hdr_t hdr;
         int v;
 
-        // Accept from the tile; its credits bound the buffer
+        // Accept from the tile; its credits bound the buffer. A flit registered on the edge
+        // where link_up fell is allowed, and a router side in reset drops what arrives.
         if (tx_valid_i[t]) begin
           v = int'(tx_flit_i[t].vc);
           if (v >= VcCount) begin
             tb_error($sformatf("mesh: tile %0d sent class %0d", t, v));
-          end else begin
-            if (!router_up_i[t] || !initial_given[t]) begin
-              tb_error($sformatf("mesh: tile %0d sent before its link was up", t));
-            end
+          end else if (!up_before[t] && (!link_up_o[t] || !initial_given[t])) begin
+            tb_error($sformatf("mesh: tile %0d sent before its link was up", t));
+          end else if (router_up_i[t]) begin
             if (in_q[t][v].size() >= RxBufferFlits) begin
               tb_error($sformatf("mesh: tile %0d overran class %0d credits", t, v));
             end
@@ -98,33 +148,29 @@ module aln_mesh_model
           end
         end
 
-        // Credits the tile returns for our deliveries
-        for (int c = 0; c < VcCount; c++) if (rx_credit_i[t][c]) credits[t][c]++;
+        // Credits the tile returns for our deliveries, lost while the router side is in reset
+        if (router_up_i[t]) begin
+          for (int c = 0; c < VcCount; c++) if (rx_credit_i[t][c]) credits[t][c]++;
+        end
         for (int c = 0; c < VcCount; c++) begin
           if (credits[t][c] > RxBufferFlits) begin
             tb_error($sformatf("mesh: tile %0d returned too many class %0d credits", t, c));
             credits[t][c] = RxBufferFlits;
           end
-          g_link_credits[t * 4 + c] = credits[t][c];
         end
 
-        // A tile whose link_up falls was reset alone, so its link starts over
-        if (partner_up[t] && !link_up_i[t]) begin
-          for (int c = 0; c < VcCount; c++) begin
-            credits[t][c] = 0;
-            owed[t][c] = 0;
-            out_q[t][c].delete();
-            in_q[t][c].delete();
-          end
-          initial_given[t] = 1'b0;
-        end
-        partner_up[t] = link_up_i[t];
+        // Either end of a link that was up went down, so the link starts over
+        if (was_up[t] && !(router_up_i[t] && link_up_i[t])) link_down(t);
+        was_up[t] = router_up_i[t] && link_up_i[t];
 
         // Initial credits once both ends are up
         if (!initial_given[t] && router_up_i[t] && link_up_i[t]) begin
           initial_given[t] = 1'b1;
+          link_lost[t] = 1'b0;
           for (int c = 0; c < VcCount; c++) owed[t][c] += RxBufferFlits;
         end
+        for (int c = 0; c < VcCount; c++) g_link_credits[t * 4 + c] = credits[t][c];
+        up_before[t] = link_up_o[t];
         link_up_o[t] <= router_up_i[t];
       end
 
@@ -136,6 +182,17 @@ module aln_mesh_model
           int dst;
           if (in_q[t][v].size() == 0) continue;
           entry = in_q[t][v][0];
+
+          // Rest of a packet toward a tile whose link went down
+          if (in_packet[t][v] && discard[t][v]) begin
+            void'(in_q[t][v].pop_front());
+            owed[t][v]++;
+            if (entry.flit.last) begin
+              in_packet[t][v] = 1'b0;
+              discard[t][v] = 1'b0;
+            end
+            continue;
+          end
           if (!in_packet[t][v]) begin
             hdr = aln_route_hdr_t'(entry.flit.data[RouteHdrWidth-1:0]);
             dst = int'(hdr.dst_tile);
@@ -155,6 +212,15 @@ module aln_mesh_model
               packet_due[t][v] = entry.time_in + longint'($urandom_range(g_hop_max, 1));
             end
             if (now < packet_due[t][v]) continue;
+
+            // A tile whose link went down and is not yet back gets nothing
+            if (link_lost[dst]) begin
+              head_timed[t][v] = 1'b0;
+              in_packet[t][v] = 1'b1;
+              discard[t][v] = 1'b1;
+              packet_dst[t][v] = dst;
+              continue;
+            end
             if (owner[dst][v] >= 0 && owner[dst][v] != t) continue;
             owner[dst][v] = t;
             head_timed[t][v] = 1'b0;

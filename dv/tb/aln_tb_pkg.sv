@@ -508,6 +508,7 @@ package aln_tb_pkg;
               return OUT_COMPLETE;
             end
             wr64(slot_addr(ring, ring.tail), rec.operand0);
+            note_slot(rec.handle, rec.operand0);
             ring.tail = ring.tail + 1;
             wr_line(rec.handle, aln_line_t'(ring));
             check_results = 1'b0;
@@ -638,6 +639,7 @@ package aln_tb_pkg;
         copy_bytes(source, rec.model_buffer, rec.length);
         wr64(slot_addr(ring, ring.tail),
              (64'(rec.length) << SlotLengthLsb) | 64'(rec.model_buffer));
+        note_slot(rec.handle, (64'(rec.length) << SlotLengthLsb) | 64'(rec.model_buffer));
         ring.tail = ring.tail + 1;
         ring.pending = ring.pending - 1;
         wr_line(rec.handle, aln_line_t'(ring));
@@ -732,11 +734,80 @@ package aln_tb_pkg;
       return failures;
     endfunction
 
+    // Values each ring's slots have held, by ring handle
+    bit ring_values[aln_gaddr_t][logic [63:0]];
+
+    function void track_ring(aln_gaddr_t handle);
+      aln_ring_desc_t ring;
+      ring = aln_ring_desc_t'(rd_line(handle));
+      ring_values[handle][64'h0] = 1'b1;
+      for (int i = 0; i < (1 << ring.slots_log2); i++) begin
+        ring_values[handle][rd64(slot_addr(ring, 32'(i)))] = 1'b1;
+      end
+    endfunction
+
+    function void note_slot(aln_gaddr_t handle, logic [63:0] value);
+      if (ring_values.exists(handle)) ring_values[handle][value] = 1'b1;
+    endfunction
+
+    // Enqueues that overlap in time publish in an order that no later result need reveal, so
+    // the live slots are compared as a multiset and each stale slot must hold a value that the
+    // ring has held. Head, tail and every other byte are compared exactly.
+    function int compare_rings(string label, ref bit skip[aln_gaddr_t]);
+      int failures;
+      failures = 0;
+      foreach (ring_values[handle]) begin
+        aln_ring_desc_t ring;
+        aln_ring_desc_t mem_ring;
+        aln_line_t mem_line;
+        int count[logic [63:0]];
+        int slots;
+        if (no_compare.exists(handle)) continue;
+        ring = aln_ring_desc_t'(rd_line(handle));
+        for (int w = 0; w < WordsPerLine; w++) begin
+          mem_line[64*w+:64] = mem_read64(handle + aln_gaddr_t'(8 * w));
+        end
+        mem_ring = aln_ring_desc_t'(mem_line);
+        if (!ring_ok(ring) || mem_ring.ring_base != ring.ring_base
+            || mem_ring.slots_log2 != ring.slots_log2 || mem_ring.head != ring.head
+            || mem_ring.tail != ring.tail) begin
+          continue;
+        end
+        slots = 1 << ring.slots_log2;
+        for (int i = 0; i < slots; i++) begin
+          aln_gaddr_t addr;
+          logic [63:0] seen;
+          logic [63:0] expected;
+          addr = slot_addr(ring, 32'(i));
+          seen = mem_read64(addr);
+          expected = rd64(addr);
+          for (int b = 0; b < 8; b++) skip[addr + aln_gaddr_t'(b)] = 1'b1;
+          if (32'(i - int'(ring.head)) % 32'(slots) < ring.tail - ring.head) begin
+            count[seen] = count.exists(seen) ? count[seen] + 1 : 1;
+            count[expected] = count.exists(expected) ? count[expected] - 1 : -1;
+          end else if (seen != expected && !ring_values[handle].exists(seen)) begin
+            tb_error($sformatf("%s: ring %h stale slot %0d holds %h, never enqueued", label,
+                               handle, i, seen));
+            failures++;
+          end
+        end
+        foreach (count[value]) begin
+          if (count[value] != 0) begin
+            tb_error($sformatf("%s: ring %h holds element %h %0d times more than the model",
+                               label, handle, value, count[value]));
+            failures++;
+          end
+        end
+      end
+      return failures;
+    endfunction
+
     // Compare the model image with the backing store
     function int compare_memory(string label);
       int mismatches;
       bit skip[aln_gaddr_t];
       mismatches = compare_pools(label, skip);
+      mismatches += compare_rings(label, skip);
       foreach (image[addr]) begin
         if (addr[47]) continue;
         if (no_compare.exists(addr)) continue;
@@ -809,6 +880,13 @@ package aln_tb_pkg;
     function void flush_epoch();
       records.delete();
       epoch++;
+    endfunction
+
+    // Drop the commands on one handle, whose outcome a link reset left open
+    function void drop_handle(aln_gaddr_t handle);
+      for (int i = records.size() - 1; i >= 0; i--) begin
+        if (records[i].handle == handle) records.delete(i);
+      end
     endfunction
 
     function bit results_match(aln_cmd_rec rec, aln_status_e status, logic [63:0] result0,
@@ -977,10 +1055,12 @@ package aln_tb_pkg;
           deq_of[cmds[i].result0] = i;
         end
       end
+      // A dequeue that may have waited can take its first phase before the enqueue, so only
+      // one without a wait budget must follow it
       foreach (enq_of[value]) begin
         if (enq_count[value] == 1 && deq_count.exists(value) && deq_count[value] == 1) begin
           values.push_back(value);
-          prior[deq_of[value]].push_back(enq_of[value]);
+          if (cmds[deq_of[value]].wait_budget == 0) prior[deq_of[value]].push_back(enq_of[value]);
         end
       end
       foreach (values[a]) begin

@@ -149,6 +149,7 @@ package aln_tests_pkg;
     model.mask(handle + 56, 8);
     model.mask(handle + 48 + 1, 1);
     if (buffers > 0) model.track_pool(handle);
+    model.track_ring(handle);
     return handle;
   endfunction
 
@@ -1473,65 +1474,211 @@ package aln_tests_pkg;
     board.records.delete();
   endtask
 
-  // One reset alone in mid-traffic, an access in its first cycle, then a full restart
-  task automatic reset_alone(int which, string label);
-    aln_gaddr_t ring;
+  // Traffic of the reset tests, stopped by group
+  bit traffic_on[string];
+  int traffic_live[string];
+
+  // Payload ENQ, DEQ_PTR of whatever is at the head, and the buffer pushed back to the pool
+  task automatic payload_loop(string group, int tile, int core, aln_gaddr_t ring, int bytes);
+    traffic_live[group]++;
+    while (traffic_on[group]) begin
+      aln_gaddr_t source;
+      aln_cmd_rec deq;
+      source = alloc(tile, bytes + 64) + aln_gaddr_t'(core);
+      poke_random(source, bytes);
+      run_sync(cmd(tile, core, OP_ENQ, ring, 64'(source), '0, '0, bytes));
+      deq = cmd(tile, core, OP_DEQ_PTR, ring);
+      run_sync(deq);
+      if (deq.done && deq.status == ST_OK) begin
+        run_sync(cmd(tile, core, OP_POOL_PUSH, ring, 64'(deq.result0[47:0])));
+      end
+    end
+    traffic_live[group]--;
+  endtask
+
+  task automatic start_traffic(string group, int tile, int first_core, int cores,
+                               aln_gaddr_t ring);
+    traffic_on[group] = 1'b1;
+    if (!traffic_live.exists(group)) traffic_live[group] = 0;
+    for (int c = first_core; c < first_core + cores; c++) begin
+      automatic int core = c;
+      fork
+        payload_loop(group, tile, core, ring, 1024);
+      join_none
+    end
+  endtask
+
+  task automatic stop_traffic(string group);
+    int waited;
+    traffic_on[group] = 1'b0;
+    waited = 0;
+    while (traffic_live[group] > 0 && waited < 200000) begin
+      cycles(16);
+      waited += 16;
+    end
+    if (traffic_live[group] > 0) begin
+      tb_error($sformatf("%s: %0d traffic loops never finished", group, traffic_live[group]));
+    end
+  endtask
+
+  // Completion queues zeroed so that entries from before a reset never look new
+  task automatic clear_cq(int tile);
+    for (int c = 0; c < LocalCores; c++) begin
+      for (int i = 0; i < (1 << CqBytesLog2) * 16; i += 8) begin
+        mem_write64(drivers[tile].cq_base(c) + aln_gaddr_t'(i), 64'h0);
+      end
+    end
+  endtask
+
+  task automatic check_link_credits(string label);
+    for (int t = 0; t < g_num_tiles; t++) begin
+      for (int c = 0; c < VcCount; c++) begin
+        if (!g_link_credits.exists(t * 4 + c) || g_link_credits[t * 4 + c] != RxBufferFlits) begin
+          tb_error($sformatf("%s: tile %0d holds back %0d class %0d credits", label, t,
+                             RxBufferFlits - (g_link_credits.exists(t * 4 + c)
+                                              ? g_link_credits[t * 4 + c] : 0), c));
+        end
+      end
+    end
+  endtask
+
+  // SYNC_STATUS read on the first clock edge after the tile's reset is released. Nothing is in
+  // flight, so it must answer at once with valid=0.
+  task automatic first_cycle_status(int tile, string label);
     logic [63:0] data[$];
     logic [1:0] resp;
-    ring = make_ring(1, 3, 1'b1, 1024, 8);
+    @(posedge drivers[tile].vif.rst_ni);
+    drivers[tile].read(8'h02, drivers[tile].page_addr(0, PG_SYNC_STATUS), 1, 1'b0, data, resp);
+    if (resp != RESP_OKAY || data[0][63]) begin
+      tb_error($sformatf("%s: status read after reset answered resp %0d valid %0d", label, resp,
+                         data[0][63]));
+    end
+  endtask
+
+  task automatic reconfigure(int tile);
+    clear_cq(tile);
+    configure_tile(tile);
+    drivers[tile].running = 1'b1;
+  endtask
+
+  // One tile's engine reset alone. Traffic to and from it is quiesced and its descriptors are
+  // flushed first, while the other tile keeps its own local traffic running through the reset.
+  task automatic engine_reset_alone(int which);
+    string label;
+    string local_group[2];
+    aln_gaddr_t local_ring[2];
+    label = $sformatf("reset_first_cycle engine %0d", which);
+    for (int t = 0; t < 2; t++) begin
+      local_ring[t] = make_ring(t, 3, 1'b1, 1024, 8);
+      local_group[t] = $sformatf("local %0d", t);
+    end
+    for (int t = 0; t < 2; t++) begin
+      start_traffic(local_group[t], t, 0, 2, local_ring[t]);
+      start_traffic($sformatf("cross %0d", t), t, 2, 2, local_ring[1 - t]);
+    end
+    cycles(300 + $urandom_range(300));
+
+    // Quiesce the tile, flush its lines, then reset it alone
+    stop_traffic("cross 0");
+    stop_traffic("cross 1");
+    stop_traffic(local_group[which]);
+    run_sync(cmd(which, 0, OP_DESC_FLUSH, local_ring[which]));
+    cycles(100);
+    drivers[which].running = 1'b0;
+    tile_reset_n[which] = 1'b0;
+    cycles(1);
+    drivers[which].clear();
+    cycles(11);
+    tile_reset_n[which] = 1'b1;
+    first_cycle_status(which, label);
+    reconfigure(which);
+
+    // Traffic both ways again while the other tile's local loop still runs
+    start_traffic("cross 0", 0, 2, 2, local_ring[1]);
+    start_traffic("cross 1", 1, 2, 2, local_ring[0]);
+    start_traffic(local_group[which], which, 0, 2, local_ring[which]);
+    cycles(600);
+    stop_traffic("cross 0");
+    stop_traffic("cross 1");
+    stop_traffic(local_group[0]);
+    stop_traffic(local_group[1]);
+    $display("%s: %0d commands to score", label, board.records.size());
+    check_end(label);
+    cycles(200);
+    check_link_credits(label);
+  endtask
+
+  // The router side of tile 0's link reset alone in mid-traffic. Commands that cross the link
+  // may be lost, so only the local traffic of both tiles and commands launched after the reset
+  // are scored, and the cross rings are left out of the memory image.
+  task automatic router_reset_alone();
+    string label;
+    aln_gaddr_t local_ring[2];
+    aln_gaddr_t cross_ring[2];
+    aln_gaddr_t counter[2];
+    longint unsigned first_byte;
+    label = "reset_first_cycle router side 0";
+    for (int t = 0; t < 2; t++) begin
+      local_ring[t] = make_ring(t, 3, 1'b1, 1024, 8);
+      first_byte = next_free[t];
+      cross_ring[t] = make_ring(t, 3, 1'b1, 1024, 8);
+      model.mask(gaddr(t, first_byte), int'(next_free[t] - first_byte));
+      model.pool_values.delete(cross_ring[t]);
+      counter[t] = make_line(t, 64'd100 * (t + 1));
+    end
     fork
       begin
-        for (int c = 0; c < 4; c++) begin
-          automatic int core = c;
-          fork
-            forever begin
-              aln_gaddr_t source;
-              source = alloc(core % 2, 1024 + 64) + aln_gaddr_t'(core);
-              poke_random(source, 1024);
-              run_sync(cmd(core % 2, core, OP_ENQ, ring, 64'(source), '0, '0, 1024));
-              run_sync(cmd(core % 2, core, OP_DEQ_PTR, ring));
-            end
-          join_none
-        end
-        cycles(400 + $urandom_range(300));
+        start_traffic("cross 0", 0, 2, 2, cross_ring[1]);
+        start_traffic("cross 1", 1, 2, 2, cross_ring[0]);
+
+        // Cross loops stuck on a lost command are ended after the rest has drained
+        wait (!traffic_on["cross 0"] && !traffic_on["cross 1"]);
+        cycles(3000);
         disable fork;
       end
+      begin
+        start_traffic("local 0", 0, 0, 2, local_ring[0]);
+        start_traffic("local 1", 1, 0, 2, local_ring[1]);
+        cycles(300 + $urandom_range(300));
+        router_up[0] = 1'b0;
+        cycles(12);
+        router_up[0] = 1'b1;
+
+        // Commands across the link from its first cycle back up
+        fork
+          begin
+            aln_cmd_rec rec;
+            rec = cmd(0, 7, OP_FETCH_ADD, counter[1], 64'd1);
+            run_sync(rec);
+            expect_status(rec, ST_OK, label);
+          end
+          begin
+            aln_cmd_rec rec;
+            rec = cmd(1, 7, OP_FETCH_ADD, counter[0], 64'd1);
+            run_sync(rec);
+            expect_status(rec, ST_OK, label);
+          end
+        join
+        cycles(300);
+        traffic_on["cross 0"] = 1'b0;
+        traffic_on["cross 1"] = 1'b0;
+        stop_traffic("local 0");
+        stop_traffic("local 1");
+      end
     join
-    board.flush_epoch();
-    unique case (which)
-      0, 1: begin
-        tile_reset_n[which] = 1'b0;
-        drivers[which].running = 1'b0;
-        drivers[which].clear();
-      end
-      2: router_up[0] = 1'b0;
-      default: mesh_reset_n = 1'b0;
-    endcase
-    cycles(12);
-    unique case (which)
-      0, 1: tile_reset_n[which] = 1'b1;
-      2: router_up[0] = 1'b1;
-      default: mesh_reset_n = 1'b1;
-    endcase
-
-    // The access in the first cycle after the reset ends
-    if (which < 2) begin
-      drivers[which].read(8'h02, drivers[which].page_addr(0, PG_SYNC_STATUS), 1, 1'b0, data,
-                          resp);
-      if (resp != RESP_OKAY || data[0][63]) begin
-        tb_error($sformatf("%s: status read after reset answered resp %0d valid %0d", label,
-                           resp, data[0][63]));
-      end
-    end else begin
-      drivers[0].priv_read(PrivPage, PRIV_ERR_STATUS, data[0]);
-      drivers[1].priv_read(PrivPage, PRIV_ERR_STATUS, data[0]);
-    end
+    traffic_live["cross 0"] = 0;
+    traffic_live["cross 1"] = 0;
+    for (int t = 0; t < 2; t++) board.drop_handle(cross_ring[t]);
+    $display("%s: %0d commands to score", label, board.records.size());
+    check_end(label);
     cycles(200);
+    check_link_credits(label);
 
-    // Engines and mesh are specified to reset together, so traffic resumes after a full one
+    // Lost commands hold end-to-end credits and table entries, so the tiles are reset
     for (int t = 0; t < g_num_tiles; t++) begin
       drivers[t].running = 1'b0;
       drivers[t].clear();
+      clear_cq(t);
     end
     model = new();
     board = new(model);
@@ -1540,19 +1687,76 @@ package aln_tests_pkg;
     for (int t = 0; t < g_num_tiles; t++) begin
       automatic int tile = t;
       fork
-        configure_tile(tile);
+        reconfigure(tile);
       join_none
     end
     wait fork;
-    for (int t = 0; t < g_num_tiles; t++) drivers[t].running = 1'b1;
+    link_traffic_and_credits({label, ", after a full reset"});
+  endtask
+
+  // Every tile and the mesh reset together in mid-traffic
+  task automatic full_reset_mid_traffic();
+    string label;
+    aln_gaddr_t ring[2];
+    label = "reset_first_cycle everything";
+    for (int t = 0; t < 2; t++) ring[t] = make_ring(t, 3, 1'b1, 1024, 8);
+    fork
+      begin
+        start_traffic("local 0", 0, 0, 2, ring[0]);
+        start_traffic("local 1", 1, 0, 2, ring[1]);
+        start_traffic("cross 0", 0, 2, 2, ring[1]);
+        start_traffic("cross 1", 1, 2, 2, ring[0]);
+        cycles(300 + $urandom_range(300));
+        disable fork;
+      end
+    join
+    foreach (traffic_on[group]) begin
+      traffic_on[group] = 1'b0;
+      traffic_live[group] = 0;
+    end
+    board.flush_epoch();
+    mesh_reset_n = 1'b0;
+    for (int t = 0; t < g_num_tiles; t++) begin
+      tile_reset_n[t] = 1'b0;
+      router_up[t] = 1'b0;
+      drivers[t].running = 1'b0;
+    end
+    cycles(1);
+    for (int t = 0; t < g_num_tiles; t++) begin
+      drivers[t].clear();
+      clear_cq(t);
+    end
+    model = new();
+    board = new(model);
+    model.add_window(0, '0, 48'hffff_ffff_ffff, aln_rights_t'(AllRights));
+    cycles(11);
+    mesh_reset_n = 1'b1;
+    for (int t = 0; t < g_num_tiles; t++) begin
+      tile_reset_n[t] = 1'b1;
+      router_up[t] = 1'b1;
+    end
+    for (int t = 0; t < g_num_tiles; t++) begin
+      automatic int tile = t;
+      fork
+        first_cycle_status(tile, label);
+      join_none
+    end
+    wait fork;
+    for (int t = 0; t < g_num_tiles; t++) begin
+      automatic int tile = t;
+      fork
+        reconfigure(tile);
+      join_none
+    end
+    wait fork;
     link_traffic_and_credits(label);
   endtask
 
   task automatic test_reset_first_cycle();
-    reset_alone(0, "reset_first_cycle engine 0");
-    reset_alone(1, "reset_first_cycle engine 1");
-    reset_alone(2, "reset_first_cycle link partner 0");
-    reset_alone(3, "reset_first_cycle mesh");
+    engine_reset_alone(0);
+    engine_reset_alone(1);
+    router_reset_alone();
+    full_reset_mid_traffic();
   endtask
 
   task automatic run(string name);
