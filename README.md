@@ -69,7 +69,7 @@ register header for software `include/aln_nma_regs.h`. RTL file lists are `rtl/a
 The test command, which CI runs, is:
 
 ```
-make lint elab test
+make lint elab test formal coverage mutants
 ```
 
 | target | what it runs |
@@ -77,6 +77,7 @@ make lint elab test
 | `make lint` | Verilator and slang on both builds, and the Verible format check |
 | `make elab` | synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test in `dv/tests.list` in the simulator |
+| `make coverage` | line and branch coverage of `rtl/` in Verilator, from every test but the target tests |
 | `make formal` | the SymbiYosys proofs in `formal/` |
 | `make model` | the Murphi models in `model/` (outside CI) |
 | `make mutants` | the mutation table `dv/mutants.tsv` |
