@@ -27,21 +27,21 @@ Findings of the first review
      - high
      - One admission entry and one end-to-end request credit for every source core and home, plus
        one per tile for engine commands. A command held by its quota blocks only its own core.
-     - ``admission_weights`` (unit), ``perf_isolation`` (domains share tiles)
+     - ``admission`` (weights 1:2:4:8), ``perf_isolation_weights`` (domains share tiles)
    * - R2
      - A two-level source round-robin shares grants between groups, so producers in a crowded group
        got 1/33 of the grants and others 1/12 (Jain's index 0.78).
      - high
      - The source choice behaves exactly as one flat round-robin after the last granted source,
        built as a pipelined tree only for timing. Fairness is counted over producer cores.
-     - ``admission_fair`` (unit), ``formal/admission`` grant bound, ``perf_fair``
+     - ``admission`` (flat round-robin order), ``formal/admission`` grant bound, ``perf_fair_*``
    * - R3
      - Unpaced grants let an aggressor keep many 2 KB transfers granted, so a victim's 128-byte
        payload waited about 76 cycles at the home's ejection link against a 72-cycle allowance.
      - high
      - The home grants chunks of at most 512 bytes within a programmable budget of bytes granted
        but not arrived, chosen by weighted round-robin over domains.
-     - ``payload_mover`` (unit pacing), ``perf_isolation``, ``perf_payload``
+     - ``payload_mover`` (pacing), ``perf_isolation_aggressor``, ``perf_payload`` (both listed as missed targets)
    * - R4
      - The memory port held a write behind any older write to the same line. Eight ring slots share
        a line, so pointer enqueues ran about one per 88 cycles.
@@ -63,42 +63,42 @@ Findings of the first review
      - The engine command GRAPH_RECV pops, invalidates the buffer in the destination's L2 and
        grants. The last DATA carries the length or an error, the destination returns the buffer
        itself on error, and its RESULT follows the last write response.
-     - ``graph_copy`` (unit, error push), ``top_graph``
+     - ``graph_copy`` (error push), ``top_graph``, ``top_model_cases`` (crossed copies)
    * - R7
      - A graph copy's pool pop was charged to the copy's domain. With the domain at quota, or the
        destination's table full of graph commands waiting on the source, both copies hung.
      - high
      - One ordering table entry per home is kept for engine commands outside all quotas. Engine
        commands never wait, and graph commands are admitted only while the graph unit has room.
-     - ``model/aln_protocol.m`` (graph receives both ways), ``admission_engine`` (unit)
+     - ``model/aln_protocol.m`` (graph receives both ways), ``admission`` (engine entry), ``top_model_cases``
    * - R8
      - DESC_INVALIDATE could take the token while a payload enqueue's second phase was pending, drop
        a pinned line, and let the late publish land in a rewritten descriptor.
      - high
      - DESC_INVALIDATE takes the token only when the handle has no pending second phase.
-     - ``order_table`` (unit), ``model/aln_order_pipe.m``
+     - ``order_table``, ``model/aln_order_pipe.m``, ``top_park_flush``
    * - R9
      - A miss on a set whose four ways are pinned by busy queues never completed while new
        operations kept those chains alive. In Small two such misses stopped every miss.
      - high
      - While such a miss waits, new operations on that set are held in the ordering table, and a
        miss never blocks hits to other sets.
-     - ``desc_cache_one_set_small``, ``desc_cache_pinned_small``, ``model/aln_order_pipe.m``
+     - ``desc_cache_one_set`` (Small build), ``desc_cache_pinned_small``, ``model/aln_order_pipe.m``
    * - R10
      - A failed writeback of an evicted line lost it, so the next fill read a stale pool top. A read
        error after the token was released left the structure moved with nothing flagged.
      - high
      - A line stays pinned until every access for it returns. A failed write, or a failed read after
        the token was released, consumes the slot and faults the handle until DESC_INVALIDATE.
-     - ``desc_cache_wb_error``, ``queue_mgr_mem_error``, ``atomic_seq_mem_error``, ``top_slverr``
+     - ``desc_cache_wb_error``, ``queue_mgr_mem_error``, ``atomic_seq_mem_error``, ``top_slverr``, ``top_enq_read_error``
    * - R11
      - One wait list per handle woke a payload enqueue that still lacked a buffer, which re-parked
        behind a later enqueue of the same producer and lost the wakeup of an ENQ_PTR.
      - high
      - Wait lists are kept per awaited resource, newcomers join a non-empty list, heads whose need
        is met are woken oldest first, and a woken entry that fails returns to the head.
-     - ``order_table`` (unit wait lists), ``queue_mgr_wake``, ``formal/queue_mgr`` (per-producer
-       order)
+     - ``order_table`` (wait lists), ``queue_mgr_wake``, ``top_wait_buffer``, ``formal/queue_mgr``
+       (per-producer order)
    * - R12
      - Two parents of a shared child both missed the visited table while the first spill probe was
        out, so the child was copied twice.
@@ -125,14 +125,15 @@ Cases of the second review
      - high
      - A payload enqueue with ring room but no buffer waits on the buffer list, not the slot list,
        and a timeout of a list head retries the next head.
-     - ``queue_mgr_wake``, ``order_table`` (timeout recheck)
+     - ``top_wait_buffer``, ``queue_mgr_wake``, ``order_table`` (timeout recheck)
    * - S2
      - Pointers read from memory were not checked against the domain's windows, so a crafted
        object, ring base or pool base reached another domain's memory.
      - high
      - Every address taken from a descriptor, operand or node is checked against the command
        domain's windows before use (interface specification, queue and pool operations).
-     - ``queue_mgr_windows``, ``graph_copy`` (off-window pointer)
+     - ``queue_mgr_denied``, ``atomic_seq_denied``, ``top_window_pointer``, ``graph_copy`` (off-window
+       pointer)
    * - S3
      - Four faulted lines in one cache set pinned it for good, so every other handle of that set
        hung.
@@ -145,18 +146,20 @@ Cases of the second review
        entry.
      - high
      - Admission keeps one entry free for every domain that has no running entry, counting parked
-       entries as not running.
-     - ``admission_quota`` (unit), ``model/aln_protocol.m``
+       entries as not running, and the ordering table refuses a park once the waiting operations
+       would leave no such entry. A domain that parks up to its quota is still open (known issues).
+     - ``top_parked_full_small``, ``order_table_flood``, ``admission`` (reserve)
    * - S5
      - A payload dequeue completed when its last byte arrived, before the writes were acknowledged.
      - high
      - A dequeue completes, and an enqueue publishes, only after every payload write has been
        acknowledged OKAY, and a write error is reported in the result.
-     - ``payload_mover`` (expect done after OKAY), ``core_fe`` (expectation ordering)
+     - ``top_deq_write_ack``, ``payload_mover`` (expect done after OKAY), ``core_fe``
    * - S6
      - Link credits returned at the end of reset were lost when the two ends left reset in
        different cycles.
      - high
      - A link-up level in each direction. Each side returns its initial credits only after it sees
        the partner's level.
-     - ``mesh_adapter`` (resets released apart in both orders)
+     - ``mesh_adapter``, ``mesh_adapter_reset`` (resets released apart in both orders),
+       ``mesh_adapter_link_reset``, ``top_link_reset``, ``top_reset_first_cycle``
