@@ -588,7 +588,11 @@ L2 port
 
 The engine issues line commands to its own tile's L2: writeback (1), invalidate (2) or both (3),
 one per accepted handshake, for the line given by address bits [35:6]. The L2 acknowledges every
-command once, in order, after the line is written back or dropped. GRAPH_COPY with OPERAND2 bit 0
+command once, in order, after the line is written back or dropped. The HANDLE of a range command is the first byte
+of the range and need not be line-aligned, and a range of 0 bytes completes OK with no line command.
+GRAPH_WRITEBACK and GRAPH_INVALIDATE send the command for every line of every reachable object (none
+for the type table), and result 0 counts the commands sent, so a line shared by two objects counts
+twice. GRAPH_COPY with OPERAND2 bit 0
 set, GRAPH_WRITEBACK and RANGE_WRITEBACK write back before they complete, and a destination buffer
 of a graph copy is invalidated in the destination's L2 before data is written to it.
 

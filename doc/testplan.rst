@@ -144,6 +144,24 @@ top_reset_first_cycle    Four resets, each of 12 cycles, with an access in the f
                          left out because their commands may be lost, and a full reset follows.
                          (4) Every tile and the mesh together, with a SYNC_STATUS read of each
                          tile. Every link credit must be back at the mesh after each.
+top_range_maint          FLUSH_ALL after ring, pool and counter updates from both tiles completes OK,
+                         and the descriptors read straight from memory show every update. Then
+                         RANGE_WRITEBACK and RANGE_INVALIDATE from a core of each tile on tile 0, at
+                         1 byte (aligned and at offset 63), 2 bytes across a line, 64, 100, 4,096,
+                         5,000 (unaligned) and 200 bytes across a 4 KB boundary, and 0 bytes. Every
+                         line of the range and one line either side are dirty in the L2. Each line
+                         of the range must get exactly one command of the right kind, acknowledged
+                         before the command completes OK, and no other line may get one. A domain
+                         whose window lacks the write right, or whose window ends inside the
+                         range, gets DENIED with no line command, and the write right alone is
+                         enough.
+top_graph_maint          GRAPH_WRITEBACK and GRAPH_INVALIDATE from each tile on a graph of four
+                         objects (a cycle, a self-loop, a shared child, an object across three
+                         lines, two objects in one line) with an unreachable object beside it.
+                         Every line of every reachable object gets at least one command of the
+                         right kind, no other line gets one, and result 0 equals the commands the
+                         L2 received. A flushing GRAPH_COPY of the same graph, with every source
+                         line dirty, leaves none dirty and an isomorphic copy.
 =======================  ==============================================================================
 
 Concurrent pushes to one pool can take either order, and no result shows which. The entries of a
@@ -193,6 +211,8 @@ Every link credit returned          mesh model                                 l
 Invalidate then rewrite             test                                       model_cases
 Crossed graph copies                test                                       model_cases
 Each reset alone, first access      test                                       reset_first_cycle
+Range line commands, rights         L2 model                                   range_maint
+Graph line commands, lines issued   L2 model                                   graph_maint
 ==================================  =========================================  ===================
 
 Specification points still open
@@ -216,3 +236,8 @@ The tests assume the following where the specification is silent, and change whe
   ``l2_req_ready_i``, so the L2 model does not check it.
 * With the flush bit set, a graph copy is expected to have written back every dirty source line
   when it completes OK, and never to read a line that the L2 holds dirty.
+* A range command of 0 bytes is expected to complete OK without any line command.
+* The handle of a range command is taken as the first byte of the range, which need not be
+  line-aligned.
+* GRAPH_WRITEBACK and GRAPH_INVALIDATE may send more than one command for a line that holds
+  parts of two objects, and result 0 is expected to count every command sent, not distinct lines.

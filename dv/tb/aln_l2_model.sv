@@ -17,6 +17,7 @@ module aln_l2_model
   typedef struct {
     aln_l2_req_t req;
     longint unsigned due;
+    int id;
   } pending_t;
 
   pending_t pending[$];
@@ -39,6 +40,8 @@ module aln_l2_model
       if (req_valid_i && req_ready_o) begin
         entry.req = req_i;
         entry.due = now + longint'($urandom_range(20, 1));
+        line = gaddr(Tile, longint'(req_i.line) << LineOffsetWidth) >> LineOffsetWidth;
+        entry.id = aln_tests_pkg::l2_accept(Tile, req_i.op, line);
         pending.push_back(entry);
       end
       if (pending.size() > 0 && pending[0].due <= now) begin
@@ -57,6 +60,7 @@ module aln_l2_model
           invalidates++;
           g_l2_dirty.delete(line);
         end
+        aln_tests_pkg::l2_ack(entry.id);
         ack_valid_o <= 1'b1;
       end
       req_ready_o <= ($urandom_range(99) < g_ready_percent);

@@ -21,6 +21,37 @@ package aln_tests_pkg;
   localparam longint unsigned ScratchBase = 64'h0_e000_0000;
   localparam logic [63:0] ScratchBytes = 64'h10_0000;
 
+  // Line commands that the L2 models accepted, keyed by acceptance order
+  typedef struct {
+    int tile;
+    aln_l2_op_e op;
+    aln_gaddr_t line;
+    longint unsigned accepted;
+    longint unsigned acked;
+    bit done;
+  } l2_entry_t;
+
+  l2_entry_t l2_log[int];
+  int l2_next = 0;
+
+  function automatic int l2_accept(int tile, aln_l2_op_e op, aln_gaddr_t line);
+    l2_entry_t entry;
+    entry.tile = tile;
+    entry.op = op;
+    entry.line = line;
+    entry.accepted = g_cycle;
+    entry.acked = 0;
+    entry.done = 1'b0;
+    l2_log[l2_next] = entry;
+    return l2_next++;
+  endfunction
+
+  function automatic void l2_ack(int id);
+    if (!l2_log.exists(id)) return;
+    l2_log[id].acked = g_cycle;
+    l2_log[id].done = 1'b1;
+  endfunction
+
   // Environment
 
   task automatic cycles(int count);
@@ -1759,6 +1790,328 @@ package aln_tests_pkg;
     full_reset_mid_traffic();
   endtask
 
+  // Maintenance commands
+
+  // Sync launch checked by the test itself, because the reference model does not score it
+  task automatic run_direct(aln_cmd_rec rec);
+    logic [1:0] resp;
+    rec.async = 1'b0;
+    drivers[rec.tile].launch(rec, resp);
+    if (resp != RESP_OKAY) begin
+      tb_error($sformatf("%s: launch answered %0d", rec.describe(), resp));
+      return;
+    end
+    drivers[rec.tile].sync_wait(rec);
+  endtask
+
+  function automatic void add_lines(ref bit lines[aln_gaddr_t], input aln_gaddr_t start,
+                                    input longint unsigned bytes);
+    if (bytes == 0) return;
+    for (aln_gaddr_t line = line_of(start); line <= line_of(start + aln_gaddr_t'(bytes - 1));
+         line++) begin
+      lines[line] = 1'b1;
+    end
+  endfunction
+
+  // Commands logged since first_id: only the given lines, only op, acknowledged before the command
+  // completed, and every line at least once (exactly once when exact is set). Returns the count.
+  function automatic int check_l2_lines(string label, aln_cmd_rec rec, int first_id,
+                                        aln_l2_op_e op, bit lines[aln_gaddr_t], bit exact);
+    int seen[aln_gaddr_t];
+    int home;
+    int count;
+    home = int'(home_of(rec.handle));
+    count = 0;
+    foreach (l2_log[id]) begin
+      l2_entry_t entry;
+      if (id < first_id) continue;
+      entry = l2_log[id];
+      if (entry.tile != home) begin
+        tb_error($sformatf("%s: %s sent line %h to the L2 of tile %0d", label, rec.describe(),
+                           entry.line << LineOffsetWidth, entry.tile));
+        continue;
+      end
+      count++;
+      if (entry.op != op) begin
+        tb_error($sformatf("%s: %s sent %s for line %h, expected %s", label, rec.describe(),
+                           entry.op.name(), entry.line << LineOffsetWidth, op.name()));
+      end
+      if (!lines.exists(entry.line)) begin
+        tb_error($sformatf("%s: %s sent a command for line %h outside its lines", label,
+                           rec.describe(), entry.line << LineOffsetWidth));
+      end
+      if (!entry.done || entry.acked >= rec.complete_time) begin
+        tb_error($sformatf("%s: %s completed at %0d before the ack of line %h", label,
+                           rec.describe(), rec.complete_time, entry.line << LineOffsetWidth));
+      end
+      seen[entry.line] = seen.exists(entry.line) ? seen[entry.line] + 1 : 1;
+    end
+    foreach (lines[line]) begin
+      if (!seen.exists(line)) begin
+        tb_error($sformatf("%s: %s sent no command for line %h", label, rec.describe(),
+                           line << LineOffsetWidth));
+      end else if (exact && seen[line] != 1) begin
+        tb_error($sformatf("%s: %s sent %0d commands for line %h", label, rec.describe(),
+                           seen[line], line << LineOffsetWidth));
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic [LineBits-1:0] random_line();
+    logic [LineBits-1:0] data;
+    for (int w = 0; w < WordsPerLine; w++) data[64*w+:64] = {$urandom, $urandom};
+    return data;
+  endfunction
+
+  // Cores hold every line of the range and one line either side dirty in the L2
+  task automatic range_case(string label, int tile, int core, aln_opcode_e opcode,
+                            aln_gaddr_t start, longint unsigned bytes, aln_status_e expected);
+    bit lines[aln_gaddr_t];
+    bit held[aln_gaddr_t];
+    logic [LineBits-1:0] dirty[aln_gaddr_t];
+    logic [LineBits-1:0] old[aln_gaddr_t];
+    aln_cmd_rec rec;
+    aln_l2_op_e op;
+    aln_gaddr_t first;
+    aln_gaddr_t last;
+    int first_id;
+    string name;
+    add_lines(lines, start, bytes);
+    first = line_of(start);
+    last = (bytes == 0) ? first : line_of(start + aln_gaddr_t'(bytes - 1));
+    for (aln_gaddr_t line = first - 1; line <= last + 1; line++) held[line] = 1'b1;
+    foreach (held[line]) begin
+      dirty[line] = random_line();
+      old[line] = mem_line(line << LineOffsetWidth);
+      g_l2_dirty[line] = dirty[line];
+    end
+    op = (opcode == OP_RANGE_WRITEBACK) ? L2_WRITEBACK : L2_INVALIDATE;
+    name = $sformatf("%s %0d bytes at +%0h from t%0d.c%0d", label, bytes,
+                     start[11:0], tile, core);
+
+    first_id = l2_next;
+    rec = cmd(tile, core, opcode, start, 64'(bytes));
+    run_direct(rec);
+    expect_status(rec, expected, name);
+    if (expected != ST_OK) lines.delete();
+    void'(check_l2_lines(name, rec, first_id, op, lines, 1'b1));
+
+    // Written back, dropped or left alone
+    foreach (held[line]) begin
+      logic [LineBits-1:0] want;
+      bit still;
+      still = !lines.exists(line);
+      want = (lines.exists(line) && op == L2_WRITEBACK) ? dirty[line] : old[line];
+      if (g_l2_dirty.exists(line) != still) begin
+        tb_error($sformatf("%s: line %h %s dirty in the L2", name, line << LineOffsetWidth,
+                           still ? "no longer" : "still"));
+      end
+      if (aln_line_t'(mem_line(line << LineOffsetWidth)) != aln_line_t'(want)) begin
+        tb_error($sformatf("%s: line %h in memory is %s", name, line << LineOffsetWidth,
+                           want == old[line] ? "changed" : "not written back"));
+      end
+      g_l2_dirty.delete(line);
+    end
+  endtask
+
+  // FLUSH_ALL leaves every cached descriptor and structure line in memory
+  task automatic test_flush_all();
+    aln_gaddr_t ring;
+    aln_gaddr_t counter;
+    aln_gaddr_t pool;
+    aln_ring_desc_t ring_desc;
+    aln_pool_desc_t pool_desc;
+    aln_cmd_rec rec;
+    ring = make_ring(0, 3, 1'b0, 8, 0);
+    counter = make_line(0, 64'd5);
+    pool = make_pool(0, 4, 3, 256);
+    for (int i = 0; i < 3; i++) run_sync(cmd(0, 1, OP_ENQ_PTR, ring, 64'h100 + 64'(i)));
+    run_sync(cmd(0, 1, OP_DEQ_PTR, ring));
+    run_sync(cmd(1, 2, OP_FETCH_ADD, counter, 64'd7));
+    run_sync(cmd(0, 2, OP_FETCH_ADD, counter, 64'd3));
+    run_sync(cmd(1, 3, OP_POOL_POP, pool));
+    rec = cmd(0, 0, OP_FLUSH_ALL, counter);
+    run_sync(rec);
+    expect_status(rec, ST_OK, "flush_all");
+
+    ring_desc = aln_ring_desc_t'(mem_line(ring));
+    pool_desc = aln_pool_desc_t'(mem_line(pool));
+    if (ring_desc.head != 32'd1 || ring_desc.tail != 32'd3) begin
+      tb_error($sformatf("flush_all: ring in memory has head %0d tail %0d, expected 1 and 3",
+                         ring_desc.head, ring_desc.tail));
+    end
+    if (mem_read64(counter) != 64'd15) begin
+      tb_error($sformatf("flush_all: counter in memory is %0d, expected 15",
+                         mem_read64(counter)));
+    end
+    if (pool_desc.top != 32'd2) begin
+      tb_error($sformatf("flush_all: pool top in memory is %0d, expected 2", pool_desc.top));
+    end
+    check_end("flush_all");
+    board.records.delete();
+  endtask
+
+  // RANGE_WRITEBACK and RANGE_INVALIDATE from both tiles on tile 0, then window rights
+  task automatic test_range_maint();
+    typedef struct {
+      int offset;
+      int bytes;
+    } range_t;
+    range_t ranges[$];
+    aln_gaddr_t region;
+    aln_opcode_e opcodes[2] = '{OP_RANGE_WRITEBACK, OP_RANGE_INVALIDATE};
+    aln_rights_t no_write;
+    aln_rights_t write_only;
+
+    test_flush_all();
+
+    region = alloc(0, 5 * 4096, 4096) + 4096;
+    for (int i = 0; i < 4 * 4096; i += 8) begin
+      mem_write64(region - 4096 + aln_gaddr_t'(i), {$urandom, $urandom});
+    end
+    ranges = '{'{0, 1}, '{63, 1}, '{63, 2}, '{0, 64}, '{30, 100}, '{0, 4096}, '{17, 5000},
+               '{4000, 200}, '{128, 0}};
+    foreach (ranges[i]) begin
+      foreach (opcodes[k]) begin
+        range_case("range", 0, 0, opcodes[k], region + aln_gaddr_t'(ranges[i].offset),
+                   ranges[i].bytes, ST_OK);
+        range_case("range", 1, 1, opcodes[k], region + aln_gaddr_t'(ranges[i].offset),
+                   ranges[i].bytes, ST_OK);
+      end
+    end
+
+    // Cores 4 to 7 in domain 1, first without the write right, then with it alone
+    no_write = aln_rights_t'(AllRights);
+    no_write.write = 1'b0;
+    write_only = '0;
+    write_only.write = 1'b1;
+    set_domain_one(4, no_write, region - 4096, region + 3 * 4096 - 1);
+    foreach (opcodes[k]) begin
+      range_case("range no write", 0, 4, opcodes[k], region + 17, 5000, ST_DENIED);
+      range_case("range no write", 1, 5, opcodes[k], region + 17, 5000, ST_DENIED);
+    end
+    set_domain_one(4, write_only, region - 4096, region + 3 * 4096 - 1);
+    foreach (opcodes[k]) begin
+      range_case("range write", 0, 4, opcodes[k], region + 17, 5000, ST_OK);
+      range_case("range write", 1, 5, opcodes[k], region + 17, 5000, ST_OK);
+    end
+
+    // The window ends inside the range
+    set_domain_one(4, write_only, region, region + 2047);
+    foreach (opcodes[k]) begin
+      range_case("range past window", 0, 6, opcodes[k], region + 64, 4096, ST_DENIED);
+      range_case("range past window", 1, 7, opcodes[k], region + 64, 4096, ST_DENIED);
+    end
+    $display("range_maint: %0d line commands logged", l2_next);
+    board.records.delete();
+  endtask
+
+
+  // GRAPH_WRITEBACK and GRAPH_INVALIDATE over a graph with a cycle and a shared child, then a
+  // flushing GRAPH_COPY of the same graph with all of its lines dirty
+  task automatic test_graph_maint();
+    aln_gaddr_t types;
+    aln_gaddr_t block;
+    aln_gaddr_t objects[4];
+    aln_gaddr_t unreachable;
+    int sizes[4] = '{24, 136, 24, 24};
+    bit lines[aln_gaddr_t];
+    bit outside[aln_gaddr_t];
+    aln_opcode_e opcodes[2] = '{OP_GRAPH_WRITEBACK, OP_GRAPH_INVALIDATE};
+    aln_gaddr_t pool;
+    aln_cmd_rec rec;
+
+    // Type 0 is 24 bytes with two pointers, type 1 is 136 bytes with pointers in words 1 and 16
+    types = alloc(0, 2 * TypeEntryBytes, 128);
+    for (int w = 0; w < 32; w++) mem_write64(types + aln_gaddr_t'(8 * w), '0);
+    mem_write64(types, 64'd24);
+    mem_write64(types + 64, 64'b110);
+    mem_write64(types + TypeEntryBytes, 64'd136);
+    mem_write64(types + TypeEntryBytes + 64, (64'd1 << 16) | 64'b10);
+
+    // Root in line 0, the large object across lines 2 to 4, two objects sharing line 5
+    block = alloc(0, 8 * LineBytes, 64);
+    for (int w = 0; w < 64; w++) mem_write64(block + aln_gaddr_t'(8 * w), 64'h6a00_0000 + 64'(w));
+    objects[0] = block + 8;
+    objects[1] = block + 168;
+    objects[2] = block + 320;
+    objects[3] = block + 352;
+    unreachable = block + 64;
+    foreach (objects[i]) begin
+      mem_write64(objects[i], (i == 1) ? 64'd1 : 64'd0);
+      add_lines(lines, objects[i], sizes[i]);
+    end
+    mem_write64(objects[0] + 8, 64'(objects[1]));
+    mem_write64(objects[0] + 16, 64'(objects[2]));
+    mem_write64(objects[1] + 8, 64'(objects[2]));
+    mem_write64(objects[1] + 128, 64'(objects[0]));
+    mem_write64(objects[2] + 8, 64'(objects[3]));
+    mem_write64(objects[2] + 16, 64'h0);
+    mem_write64(objects[3] + 8, 64'(objects[3]));
+    mem_write64(objects[3] + 16, 64'(objects[1]));
+    mem_write64(unreachable, 64'd0);
+    mem_write64(unreachable + 8, 64'(objects[0]));
+    mem_write64(unreachable + 16, 64'h0);
+
+    // Lines outside the graph stay dirty throughout
+    outside[line_of(unreachable)] = 1'b1;
+    outside[line_of(block) + 6] = 1'b1;
+    foreach (outside[line]) g_l2_dirty[line] = random_line();
+
+    foreach (opcodes[k]) begin
+      for (int tile = 0; tile < 2; tile++) begin
+        aln_l2_op_e op;
+        int first_id;
+        int count;
+        string name;
+        op = (opcodes[k] == OP_GRAPH_WRITEBACK) ? L2_WRITEBACK : L2_INVALIDATE;
+        name = $sformatf("graph_maint %s from tile %0d", opcodes[k].name(), tile);
+        first_id = l2_next;
+        rec = cmd(tile, 1 + tile, opcodes[k], objects[0], '0, 64'(types));
+        run_direct(rec);
+        expect_status(rec, ST_OK, name);
+        count = check_l2_lines(name, rec, first_id, op, lines, 1'b0);
+        if (rec.status == ST_OK && rec.result0 != 64'(count)) begin
+          tb_error($sformatf("%s: result 0 is %0d, %0d lines were issued", name, rec.result0,
+                             count));
+        end
+        foreach (outside[line]) begin
+          if (!g_l2_dirty.exists(line)) begin
+            tb_error($sformatf("%s: line %h outside the graph lost its dirty data", name,
+                               line << LineOffsetWidth));
+          end
+        end
+      end
+    end
+
+    // Every graph line dirty, memory holding stale bytes
+    foreach (lines[line]) begin
+      aln_gaddr_t addr;
+      addr = line << LineOffsetWidth;
+      g_l2_dirty[line] = mem_line(addr);
+      for (int i = 0; i < LineBytes; i++) g_mem[addr + aln_gaddr_t'(i)] = 8'hcc;
+    end
+    pool = make_pool(1, 4, 2, 4096);
+    rec = cmd(0, 2, OP_GRAPH_COPY, objects[0], 64'(pool), 64'(types), 64'd1);
+    run_direct(rec);
+    expect_status(rec, ST_OK, "graph_maint copy");
+    foreach (lines[line]) begin
+      if (g_l2_dirty.exists(line)) begin
+        tb_error($sformatf("graph_maint copy: source line %h still dirty in the L2",
+                           line << LineOffsetWidth));
+        g_l2_dirty.delete(line);
+      end
+    end
+    if (rec.status == ST_OK) begin
+      check_graph(objects[0], rec.result0[47:0], int'(rec.result1), types, block,
+                  block + 8 * LineBytes);
+    end
+    foreach (outside[line]) g_l2_dirty.delete(line);
+    $display("graph_maint: %0d line commands logged", l2_next);
+    board.records.delete();
+  endtask
+
   task automatic run(string name);
     env_start();
     $display("test %s on %0d tiles", name, g_num_tiles);
@@ -1784,6 +2137,8 @@ package aln_tests_pkg;
       "link_reset": test_link_reset();
       "model_cases": test_model_cases();
       "reset_first_cycle": test_reset_first_cycle();
+      "range_maint": test_range_maint();
+      "graph_maint": test_graph_maint();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     show_error_logs();

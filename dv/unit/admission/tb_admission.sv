@@ -427,6 +427,49 @@ module tb_admission;
     wait_idle(20000);
   endtask
 
+  // Ranges and handles at the top of the address space. Domain 2 gets a window up to the last
+  // byte below bit 47, so a range that reaches bit 47 only through its length must be denied.
+  // Domain 3 gets a window in the upper half.
+  task automatic test_high_addr();
+    aln_gaddr_t high_base;
+    $display("high addresses");
+    high_base = region_base(3) | 48'h8000_0000_0000;
+    set_window(2, 2, region_base(2), 48'h7fff_ffff_ffff, 7'h7f);
+    set_window(3, 2, high_base, 48'hffff_ffff_ffff, 7'h7f);
+
+    // Fixed cases
+    send_q.push_back(make_cmd(source(0, 0), 2, OP_RANGE_WRITEBACK, region_base(2) + 64,
+                              64'h8000_0100_0000));
+    send_q.push_back(make_cmd(source(0, 1), 2, OP_RANGE_INVALIDATE, region_base(2) + 64,
+                              64'h8000_0000_0001));
+    send_q.push_back(make_cmd(source(0, 2), 2, OP_RANGE_WRITEBACK, region_base(2) + 64,
+                              64'h0000_0100_0000));
+    send_q.push_back(make_cmd(source(0, 3), 3, OP_RANGE_WRITEBACK, high_base + 64, 64'h100_0000));
+    send_q.push_back(make_cmd(source(0, 4), 3, OP_FETCH_ADD, high_base + 128, 64'd1));
+    send_q.push_back(make_cmd(source(0, 5), 2, OP_FETCH_ADD, high_base + 128, 64'd1));
+
+    // Random lengths that carry out of the low half
+    for (int i = 0; i < 300; i++) begin
+      aln_gaddr_t handle;
+      logic [63:0] op0;
+      int d;
+      d = 2 + $urandom_range(1);
+      handle = ((d == 3) ? high_base : region_base(2)) + 64 * $urandom_range(4000);
+      op0 = {$urandom, $urandom} & 64'h0000_ffff_ffff_ffff;
+      case ($urandom_range(3))
+        0: op0[47] = 1'b1;
+        1: op0 = (64'h1 << 24) * $urandom_range(64) + 64'h00ff_ffc0;
+        2: op0[47:36] = '0;
+        default: ;
+      endcase
+      if ($urandom_range(4) == 0) handle[47] = !handle[47];
+      send_q.push_back(make_cmd(source(i % 40, i % 8), aln_domain_t'(d),
+                                $urandom_range(1) ? OP_RANGE_WRITEBACK : OP_RANGE_INVALIDATE,
+                                handle, op0));
+    end
+    wait_idle(20000);
+  endtask
+
   task automatic test_fairness();
     $display("flat round robin in one domain");
     alloc_ready_pct = 100;
@@ -642,16 +685,22 @@ module tb_admission;
     credit_ready = 1'b1;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    test_rights();
-    test_fairness();
-    test_weights();
-    test_quotas();
-    test_reservation();
-    test_graph_room();
-    test_backpressure();
-    repeat (20) @(negedge clk);
-    check_events();
-    test_reset();
+    if ($test$plusargs("high_addr")) begin
+      test_high_addr();
+      repeat (20) @(negedge clk);
+      check_events();
+    end else begin
+      test_rights();
+      test_fairness();
+      test_weights();
+      test_quotas();
+      test_reservation();
+      test_graph_room();
+      test_backpressure();
+      repeat (20) @(negedge clk);
+      check_events();
+      test_reset();
+    end
     repeat (20) @(negedge clk);
     $display("grants %0d, refusals %0d", grants_total, denied_total);
     if (errors == 0) $display("TEST PASSED");

@@ -736,6 +736,87 @@ module tb_desc_cache;
     $display("forward burst: %0d ops", completed);
   endtask
 
+  // Sweep rate monitor. The sweep steps to the next line in every cycle except while the line
+  // under it is dirty and not yet taken for writeback, so a sweep lasts DcLines + 1 cycles (the
+  // spare line last) plus those stalls.
+  bit sweep_monitor = 1'b0;
+  bit in_sweep = 1'b0;
+  int unsigned sweep_cycles = 0, sweep_stalls = 0, sweep_taken = 0;
+  int unsigned sweeps_seen = 0, sweeps_taken_total = 0, spare_sweeps = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !sweep_monitor) begin
+      in_sweep = 1'b0;
+      sweep_cycles = 0;
+      sweep_stalls = 0;
+      sweep_taken = 0;
+    end else if (u_dut.u_ops.desc_state_q == aln_desc_pkg::DESC_SWEEP) begin
+      in_sweep = 1'b1;
+      sweep_cycles++;
+      if (u_dut.u_ops.sweep_line_dirty && !u_dut.u_ops.sweep_take) sweep_stalls++;
+      if (u_dut.u_ops.sweep_take) sweep_taken++;
+      if (u_dut.u_ops.sweep_take && u_dut.u_ops.sweep_at_end) spare_sweeps++;
+    end else if (in_sweep) begin
+      if (sweep_cycles != DcLines + 1 + sweep_stalls) begin
+        $error("sweep took %0d cycles with %0d stalls and %0d writebacks, expected %0d",
+               sweep_cycles, sweep_stalls, sweep_taken, DcLines + 1 + sweep_stalls);
+      end
+      sweeps_seen++;
+      sweeps_taken_total += sweep_taken;
+      in_sweep = 1'b0;
+      sweep_cycles = 0;
+      sweep_stalls = 0;
+      sweep_taken = 0;
+    end
+  end
+
+  // Dirty lines spread over every other set, then FLUSH_ALL while the same handles keep writing
+  task automatic case_sweep_rate();
+    for (int k = 0; k < DcSets / 2; k++) add_handle(set_handle(2 * k, 70));
+    for (int h = 0; h < handle_count; h++) begin
+      for (int i = 0; i < 3; i++) script[h].push_back(op_step(random_line_op()));
+    end
+    wait_drained();
+    sweep_monitor = 1'b1;
+    script[0].push_back(desc_step(OP_FLUSH_ALL, ST_OK));
+    for (int h = 1; h < handle_count; h++) begin
+      for (int i = 0; i < 6; i++) script[h].push_back(op_step(random_line_op()));
+    end
+    wait_drained();
+    for (int h = 0; h < handle_count; h++) script[h].push_back(op_step(random_line_op()));
+    wait_drained();
+    flush_all_check();
+    sweep_monitor = 1'b0;
+    $display("sweep rate: %0d sweeps, %0d writebacks", sweeps_seen, sweeps_taken_total);
+    if (sweeps_seen != 2 || sweeps_taken_total == 0) $error("sweeps were not exercised");
+  endtask
+
+  // Faulted lines fill one set, so a sticky chain lives in the spare line and keeps it pinned
+  // and dirty while FLUSH_ALL runs from a handle of another set
+  task automatic case_sweep_spare();
+    int unsigned set;
+    set = 6 % DcSets;
+    for (int k = 0; k < DcWays + 1; k++) add_handle(set_handle(set, k + 80));
+    add_handle(set_handle(set + 1, 80));
+    for (int h = 0; h < DcWays; h++) begin
+      script[h].push_back(op_step(OP_FETCH_ADD));
+      script[h].push_back(fault_step(OP_ENQ_PTR));
+      script[h].push_back(op_step(OP_FETCH_ADD, 1'b1));
+    end
+    wait_drained();
+    sweep_monitor = 1'b1;
+    sticky[DcWays] = 1'b1;
+    for (int i = 0; i < 300; i++) script[DcWays].push_back(op_step(random_line_op()));
+    for (int i = 0; i < 8; i++) begin
+      script[DcWays+1].push_back(op_step(OP_FLUSH_ALL));
+      script[DcWays+1].push_back(op_step(random_line_op()));
+    end
+    wait_drained();
+    sweep_monitor = 1'b0;
+    $display("sweep spare: %0d sweeps, %0d spare line writebacks", sweeps_seen, spare_sweeps);
+    if (sweeps_seen != 8 || spare_sweeps == 0) $error("spare line sweeps were not exercised");
+  endtask
+
   string test_case;
   initial begin
     disp_valid = 1'b0;
@@ -779,6 +860,14 @@ module tb_desc_cache;
     if (test_case == "forward_burst" || test_case == "all") begin
       handle_count = 0;
       case_forward_burst();
+    end
+    if (test_case == "sweep_rate") begin
+      handle_count = 0;
+      case_sweep_rate();
+    end
+    if (test_case == "sweep_spare") begin
+      handle_count = 0;
+      case_sweep_spare();
     end
     if (test_case == "flush" || test_case == "all") begin
       handle_count = 0;

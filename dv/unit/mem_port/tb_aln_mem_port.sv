@@ -630,6 +630,35 @@ module tb_aln_mem_port;
     wait_idle();
   endtask
 
+  // Every write slot in use: WriteMax writes to separate lines against a slow memory must all
+  // reach AW before the first write response
+  task automatic run_write_fill();
+    longint unsigned start;
+    event_t first_b;
+    int issued;
+
+    lat_min = 400;
+    lat_max = 400;
+    ready_pct = 100;
+    rsp_ready_pct = 100;
+
+    start = cycle;
+    for (int i = 0; i < WriteMax; i++) begin
+      script[i % Requesters].push_back('{1'b1, 64'h10000 + 64 * i, 8});
+    end
+    wait_idle();
+
+    first_b = find_event(b_log, start, 0);
+    issued = 0;
+    foreach (aw_log[i]) begin
+      if (aw_log[i].t >= start && aw_log[i].t < first_b.t) issued++;
+    end
+    if (issued != WriteMax) begin
+      fail($sformatf("%0d of %0d writes issued before the first write response", issued, WriteMax));
+    end
+    $display("write fill: %0d writes outstanding at once", issued);
+  endtask
+
   initial begin
     cfg = '0;
     for (int r = 0; r < Requesters; r++) begin
@@ -641,6 +670,12 @@ module tb_aln_mem_port;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
+
+    if ($test$plusargs("write_fill")) begin
+      run_write_fill();
+      if (fails == 0) $display("TEST PASSED");
+      $finish;
+    end
 
     run_directed();
 

@@ -796,6 +796,90 @@ module tb_aln_payload_mover;
     free_expects.shuffle();
   endtask
 
+  // Optional cases, chosen with +case=
+  string test_case = "";
+  int unsigned peak_busy = 0;
+  int unsigned peak_reads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic int unsigned reads = 0;
+      foreach (rsp_wait[i]) begin
+        reads += !rsp_wait[i].write;
+      end
+      if ($countones(u_dut.busy) > peak_busy) begin
+        peak_busy = $countones(u_dut.busy);
+      end
+      if (reads > peak_reads) begin
+        peak_reads = reads;
+      end
+    end
+  end
+
+  // Every context in use: slow memory, one domain, grants queued faster than reads return
+  task automatic run_full_streams();
+    lat_min = 100;
+    lat_max = 100;
+    ready_pct = 100;
+    link_pct = 100;
+    drain_tx = 1'b1;
+    for (int c = 0; c < LocalCores; c++) begin
+      cfg.core_domain[c] = '0;
+    end
+    for (int i = 0; i < 4 * StreamGrants; i++) begin
+      automatic aln_grant_t g = '0;
+      g.dst.tile = Tile;
+      g.dst.core = CoreIdxWidth'(i % LocalCores);
+      g.slot = SlotWidth'(i % 4);
+      g.src_addr = to_global(SrcBase + (i / 4) * Slot + (i % 4) * MaxChunkBytes);
+      g.dst_addr = (64'(Tile + 1) << HomeTileLsb) | (DstBase + (i / 4) * Slot
+                                                     + (i % 4) * MaxChunkBytes);
+      g.bytes = ChunkLenWidth'(MaxChunkBytes);
+      g.total = LengthWidth'(4 * MaxChunkBytes);
+      g.last = (i % 4 == 3);
+      g.xfer_id = XferIdWidth'(i / 4);
+      grant_loop.push_back(g);
+    end
+    while (grant_loop.size() != 0 || drained_bytes < 4 * StreamGrants * MaxChunkBytes) begin
+      @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    drain_tx = 1'b0;
+    $display("full streams: %0d contexts busy at most, %0d reads outstanding at most",
+             peak_busy, peak_reads);
+    if (peak_busy != MoverContexts) begin
+      fail($sformatf("only %0d of %0d contexts were busy at once with one domain",
+                     peak_busy, MoverContexts));
+    end
+    if (drained_bytes != 4 * StreamGrants * MaxChunkBytes) begin
+      fail("stream bytes lost or repeated");
+    end
+    if ($countones(u_dut.busy) != 0) begin
+      fail("contexts still busy after the streams ended");
+    end
+  endtask
+
+  // Every expectation slot of every core takes a push, so the last slot reports too
+  task automatic run_all_expects();
+    bit used[int];
+    for (int i = 0; i < LocalCores * (AsyncTags + 1) + 8; i++) begin
+      launch(T_PUSH, 4 + ($urandom % 300), 1'b0, $urandom % 64, $urandom % 64, 1'b0);
+      used[all[$].core * 16 + all[$].slot] = 1'b1;
+    end
+    wait_quiet();
+    check_images();
+    if (used.num() != LocalCores * (AsyncTags + 1)) begin
+      fail($sformatf("pushes used %0d expectation slots", used.num()));
+    end
+    foreach (all[i]) begin
+      if (!all[i].exp_done || !all[i].push_done) begin
+        fail($sformatf("push %0d to core %0d slot %0d did not finish", i, all[i].core,
+                       all[i].slot));
+      end
+    end
+    $display("all expectation slots done at cycle %0d", cycle);
+  endtask
+
   initial begin
     queue_move_valid = 1'b0;
     graph_move_valid = 1'b0;
@@ -830,6 +914,18 @@ module tb_aln_payload_mover;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
+
+    if ($value$plusargs("case=%s", test_case)) begin
+      case (test_case)
+        "full_streams": run_full_streams();
+        "all_expects":  run_all_expects();
+        default: fail($sformatf("unknown case %s", test_case));
+      endcase
+      if (fails == 0) begin
+        $display("TEST PASSED");
+      end
+      $finish;
+    end
 
     // One of each, aligned and not
     launch(T_RECV, 100, 1'b0, 0, 0, 1'b0);
