@@ -7,8 +7,10 @@ set -euo pipefail
 list=dv/tests.list
 known=dv/known_issues.list
 logdir=${TEST_LOG_DIR:-build/test}
-# A top-level simulation takes up to about 3 GB, so the job count also follows the free memory
-memory_jobs=$(awk '/MemAvailable/ { print int($2 / 3145728) }' /proc/meminfo)
+# A two-tile simulation takes up to about 4 GB, so the job count also follows the free memory.
+# Sixteen-tile simulations take about 6 GB, and at most two of them run at once.
+memory_jobs=$(awk '/MemAvailable/ { print int($2 / 4194304) }' /proc/meminfo)
+heavy_tops='^(tb_perf16|tb_hot)$'
 jobs=${JOBS:-$(nproc)}
 [[ $memory_jobs -ge 1 && $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
 timeout_s=${TEST_TIMEOUT:-1800}
@@ -28,10 +30,23 @@ run_one() {
       ;;
   esac
 
-  local status=0
+  local status=0 slot=
+  if [[ $top =~ $heavy_tops ]]; then
+    # Wait for one of the two slots of the large simulations
+    while [[ -z $slot ]]; do
+      for candidate in 0 1; do
+        if mkdir "$logdir/.heavy$candidate" 2> /dev/null; then
+          slot=$candidate
+          break
+        fi
+      done
+      [[ -n $slot ]] || sleep 5
+    done
+  fi
   # shellcheck disable=SC2086
   timeout "$timeout_s" $SIM_CMD +incdir+rtl/include "${define[@]}" -f "$filelist" --top "$top" "$@" \
     > "$logdir/$name.log" 2>&1 || status=$?
+  [[ -z $slot ]] || rmdir "$logdir/.heavy$slot"
 
   local result=fail
   if [[ $status -eq 0 ]] && grep -q 'TEST PASSED' "$logdir/$name.log"; then
@@ -87,6 +102,28 @@ fi
 while read -r name _; do
   rm -f "$logdir/$name.result"
 done < "$selected"
+rmdir "$logdir"/.heavy* 2> /dev/null || true
+
+# The large simulations are the longest: two start first and the rest are spread among the others,
+# so that a job waiting for a large slot rarely holds up the small ones
+ordered=$(mktemp)
+awk -v heavy="$heavy_tops" '
+  $3 ~ heavy { big[nbig++] = $0; next }
+  { small[nsmall++] = $0 }
+  END {
+    first = (nbig < 2) ? nbig : 2
+    for (i = 0; i < first; i++) print big[i]
+    rest = nbig - first
+    step = (rest > 0) ? int(nsmall / (2 * (rest + 1))) : nsmall + 1
+    if (step < 1) step = 1
+    next_big = first
+    for (i = 0; i < nsmall; i++) {
+      print small[i]
+      if (next_big < nbig && (i + 1) % step == 0) print big[next_big++]
+    }
+    while (next_big < nbig) print big[next_big++]
+  }' "$selected" > "$ordered"
+mv "$ordered" "$selected"
 
 xargs -P "$jobs" -L 1 bash "$0" --one < "$selected"
 
