@@ -17,27 +17,44 @@ Missed targets
      - Required
      - Best measured
      - Reason
-   * - Hot queue (``perf_hot_queue``, ``make test``)
+   * - Hot queue, Small build (``perf_hot_queue_small``, ``make test``)
      - at most 8 cycles per enqueue
-     - HOTQ_LARGE
-     - HOTQ_REASON
+     - 10.83 cycles
+     - The Large build meets it at 7.0 cycles. The Small table has 16 entries, of which 12 are
+       usable while three domains are idle and one entry is kept for engine commands, and an
+       ENQ_PTR holds its entry until its slot write is acknowledged (about 130 cycles with 100-cycle
+       memory). Completing it earlier would hide a write error that the Errors table reports, so
+       the cap stays until the table is reworked.
    * - Payload rate (``perf_payload``, ``make test``)
      - at least 85% of the link rate
-     - PAY_LARGE
-     - PAY_REASON
+     - 72.8% (Large)
+     - With 16 synchronous producers the rate is bound by the latency of one 2,048-byte enqueue
+       (about 1,400 cycles against the 1,205 needed). The time goes to the pool-pop read, the
+       spread of the four grants, the write responses, the second phase and the slot write. The
+       memory port, the bulk sink and the grant order were reworked, and the figure rose from 34%.
    * - Isolation, aggressor (``perf_isolation_aggressor``, ``make test``)
      - victim p99 at most 1.2 times solo
-     - ISO_LARGE
-     - ISO_REASON
-   * - Clock (``make synth``)
-     - 1,739 ps at the slow corner
-     - SYN_FIGURE
-     - SYN_REASON
+     - 2.54 times (Large)
+     - The grant scheduler serves one grant at a time and holds a victim's 128-byte chunk behind an
+       aggressor chunk that does not fit the byte budget, and the victim's grant then queues behind
+       aggressor chunks at its own tile's mover and behind 2 KB writes at the home's memory port.
+       Letting a chunk that does not fit step aside needs an aging rule that was not built. The
+       weighted shares (``perf_isolation_weights``) are met.
+
+The clock target is met by synthesis's estimate: ``make synth`` on the Large build gave 884,837
+cells and a worst slack of +17 ps at 1,739 ps (slow corner). That run predates the last changes to
+the ordering table and the payload mover, which were synthesized alone (the ordering table meets
+the clock with 39 ps to spare). Layout (``make pnr``) has not been built or run.
 
 Failing tests
 -------------
 
-FAILING_TESTS
+Every test in ``dv/known_issues.list`` fails by its target check: ``perf_hot_queue_small``,
+``perf_payload``, ``perf_isolation_aggressor`` and ``perf_isolation_aggressor_small`` as above.
+``perf_payload_small`` does not finish: its producers stop and a DEQ_PTR of a consumer never
+completes within the 400,000-cycle watchdog. The same happens with the memory port before its last
+rework, and the cause has not been found, so this is an open hang in the Small build under that
+load.
 
 Features not built
 ------------------
@@ -63,3 +80,8 @@ Weaknesses
   adapter to 24 cycles, the grant gap of admission to 16, the ordering table to 10 and the ring and
   pool proof to 24 cycles.
 - The flat source arbiter grants one domain at most every other cycle.
+- Two mutants are waived (``dv/mutants_waived.tsv``). One is equivalent by argument, without an
+  equivalence run. The other is a real fault in the payload mover (a finished stream context freed
+  before it reported its done) that no test catches yet, because no test makes two push contexts
+  finish in the same cycle.
+- Layout, equivalence of a routed netlist and the gate-level run of ``make pnr`` are not built.

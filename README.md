@@ -85,6 +85,25 @@ make lint elab test formal coverage mutants
 
 The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
+## Measured results
+
+Targets are the requirements' figures. Each result names the test, run by `make test`, or the make
+target that measured it.
+
+| target | required | measured | by |
+|---|---|---|---|
+| hot queue, Large | at most 8 cycles per enqueue | 7.0 cycles | `perf_hot_queue` |
+| hot queue, Small | at most 8 cycles per enqueue | 10.8 cycles (missed) | `perf_hot_queue_small` |
+| fair sharing, 1 and 4 producer tiles | Jain's index at least 0.99 | 0.9999 or more | `perf_fair_t1_*`, `perf_fair_t4_*` |
+| weighted shares 1:2:4:8 | within 5% | within 0.1% | `perf_isolation_weights` |
+| aggressor against victim p99 | at most 1.2 times solo | 2.54 times (missed) | `perf_isolation_aggressor` |
+| payload rate, Large | at least 85% of the link | 72.8% (missed) | `perf_payload` |
+| clock, slow corner | 1,739 ps | +17 ps slack, 884,837 cells | `make synth` |
+| line and branch coverage | 90% | see `doc/coverage.rst` | `make coverage` |
+
 ## Status
 
-Known issues and unmet targets are listed in `doc/known_issues.rst`.
+Every feature of the requirements has RTL in the top. The in-memory spill of the graph copy's
+visited table and worklist is not built yet, and a larger graph ends GRAPH_SPACE. Layout
+(`make pnr`) is not built. Known issues, missed targets and failing tests are listed in
+`doc/known_issues.rst`.
