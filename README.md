@@ -94,7 +94,8 @@ target that measured it.
 |---|---|---|---|
 | hot queue, Large | at most 8 cycles per enqueue | 7.0 cycles | `perf_hot_queue` |
 | hot queue, Small | at most 8 cycles per enqueue | 10.8 cycles (missed) | `perf_hot_queue_small` |
-| fair sharing, 1 and 4 producer tiles | Jain's index at least 0.99 | 0.9999 or more | `perf_fair_t1_*`, `perf_fair_t4_*` |
+| fair sharing, Large, 1 and 4 producer tiles | Jain's index at least 0.99 | 0.9999 or more | `perf_fair_t1_*`, `perf_fair_t4_*` |
+| fair sharing, 15 producer tiles | Jain's index at least 0.99 | not measured (listed issue) | `perf_fair_t15_*` |
 | weighted shares 1:2:4:8 | within 5% | within 0.1% | `perf_isolation_weights` |
 | aggressor against victim p99 | at most 1.2 times solo | 2.54 times (missed) | `perf_isolation_aggressor` |
 | payload rate, Large | at least 85% of the link | 72.8% (missed) | `perf_payload` |
