@@ -1952,13 +1952,15 @@ package aln_tests_pkg;
     board.records.delete();
   endtask
 
+  // One range of a maintenance test, relative to its region
+  typedef struct {
+    int offset;
+    int bytes;
+  } maint_range_t;
+
   // RANGE_WRITEBACK and RANGE_INVALIDATE from both tiles on tile 0, then window rights
   task automatic test_range_maint();
-    typedef struct {
-      int offset;
-      int bytes;
-    } range_t;
-    range_t ranges[$];
+    maint_range_t ranges[$];
     aln_gaddr_t region;
     aln_opcode_e opcodes[2] = '{OP_RANGE_WRITEBACK, OP_RANGE_INVALIDATE};
     aln_rights_t no_write;
