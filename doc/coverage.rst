@@ -79,37 +79,31 @@ None. Every point in ``rtl/`` counts.
 Results
 -------
 
-The figures below come from 81 of the 108 selected tests, on the large build and part of the small
-one. The small-build models of the atomic sequencer, descriptor cache, graph copy, notification,
-queue manager and register units had not been built yet, so their ``*_small`` tests are missing,
-and seven tests failed in Verilator (listed below). A "line" is one of Verilator's statement blocks.
+The last full ``make coverage`` before this document was written ran 128 tests. The two top-level
+models did not build in Verilator then, because of two testbench constructs since rewritten (a type
+declared inside a task, and a wait on an associative array indexed by a string), so its 43 top-level
+runs failed and the figures below come from the 85 unit tests alone. The top-level tests can only
+add to them, and ``make coverage`` prints the current figures on every run. A "line" is one of
+Verilator's statement blocks.
 
 ===============  =============  ========  ===============  ========
 Unit             Lines          %         Branches         %
 ===============  =============  ========  ===============  ========
-common           41/41          100.0     78/78            100.0
-mesh_adapter     63/75          84.0      139/150          92.7
-core_fe          94/99          94.9      125/132          94.7
-admission        80/80          100.0     139/140          99.3
-order_table      103/107        96.3      140/142          98.6
-desc_cache       131/133        98.5      271/282          96.1
-atomic_seq       50/63          79.4      55/56            98.2
+common           43/43          100.0     82/82            100.0
+mesh_adapter     71/83          85.5      179/194          92.3
+core_fe          98/103         95.1      135/144          93.8
+admission        80/80          100.0     138/140          98.6
+order_table      111/116        95.7      162/164          98.8
+desc_cache       139/141        98.6      270/280          96.4
+atomic_seq       50/63          79.4      56/56            100.0
 queue_mgr        79/84          94.0      107/108          99.1
-payload_mover    93/95          97.9      202/206          98.1
-graph_copy       84/93          90.3      200/226          88.5
-cache_maint      17/18          94.4      22/26            84.6
-mem_port         38/38          100.0     90/90            100.0
-notify           20/21          95.2      43/50            86.0
+payload_mover    95/97          97.9      203/208          97.6
+graph_copy       87/93          93.5      215/226          95.1
+mem_port         38/38          100.0     92/92            100.0
+notify           21/21          100.0     49/50            98.0
 regs             70/71          98.6      73/76            96.1
-top              4/6            66.7      0/0              100.0
-Total            967/1024       94.4      1684/1762        95.6
+Total            982/1033       95.1      1761/1820        96.8
 ===============  =============  ========  ===============  ========
 
-Both totals reach 90%. Of 136 cover points (counted per instance), 80 were hit. Most of the
-rest are FIFO-full points at the top level and the graph copy's visited-set and queue-full points.
-
-==============================  ===============================================================
-Test failing in Verilator       Failing check
-==============================  ===============================================================
-top_reset_first_cycle (both)    ``LinkCreditNoOverflow_A`` in the mesh transmitter fires.
-==============================  ===============================================================
+Both totals reach 90%. The maintenance unit is exercised only by top-level tests, so it is missing
+from this table. Of 81 testbench cover points, 66 were hit. No point is excluded.

@@ -1663,7 +1663,9 @@ package aln_tests_pkg;
         start_traffic("cross 1", 1, 2, 2, cross_ring[0]);
 
         // Cross loops stuck on a lost command are ended after the rest has drained
-        wait (!traffic_on["cross 0"] && !traffic_on["cross 1"]);
+        while (traffic_on["cross 0"] || traffic_on["cross 1"]) begin
+          cycles(1);
+        end
         cycles(3000);
         disable fork;
       end
