@@ -99,7 +99,7 @@ awk '{ f = $4; n = split(f, p, "/"); d = p[n - 1]; sub(/\.f$/, "", p[n]);
 while read -r key build top filelist; do
   build_one "$key" "$build" "$top" "$filelist" "$jobs"
 done < <(grep -E ' tb_(top|hot) ' "$covdir/builds.list")
-grep -vE ' tb_(top|hot) ' "$covdir/builds.list" | xargs -r -P "$jobs" -L 1 bash "$0" --build
+{ grep -vE ' tb_(top|hot) ' "$covdir/builds.list" || true; } | xargs -r -P "$jobs" -L 1 bash "$0" --build
 
 xargs -P "$jobs" -L 1 bash "$0" --run < "$selected"
 
