@@ -57,7 +57,10 @@ for a buffer than the ordering table lets wait (11 in Small, 47 in Large), so th
 EMPTY as the Waiting rules say. The test needs producers that retry, or a pool that never runs dry,
 before it measures fairness at that size. ``perf_fair_t15_4`` and ``perf_fair_t15_2048`` run the
 same workload and are listed with them, although their results were not in at the time of
-writing. ``perf_payload_small`` does not finish: its producers stop and a DEQ_PTR of a consumer never
+writing. ``top_reset_first_cycle`` passes in the simulator but fails under ``make coverage`` in Verilator:
+after the lone reset of tile 0's engine, a synchronous DESC_FLUSH launch is refused as busy
+(SLVERR). The difference between the two runs has not been found, and it may point at state that
+the lone reset leaves behind, so it is listed for both builds. ``perf_payload_small`` does not finish: its producers stop and a DEQ_PTR of a consumer never
 completes within the 400,000-cycle watchdog. The same happens with the memory port before its last
 rework, and the cause has not been found, so this is an open hang in the Small build under that
 load.
