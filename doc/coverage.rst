@@ -79,31 +79,30 @@ None. Every point in ``rtl/`` counts.
 Results
 -------
 
-The last full ``make coverage`` before this document was written ran 128 tests. The two top-level
-models did not build in Verilator then, because of two testbench constructs since rewritten (a type
-declared inside a task, and a wait on an associative array indexed by a string), so its 43 top-level
-runs failed and the figures below come from the 85 unit tests alone. The top-level tests can only
-add to them, and ``make coverage`` prints the current figures on every run. A "line" is one of
-Verilator's statement blocks.
+``make coverage`` ran 128 tests (every test but the target tests and ``top_hot_queue``) in 14
+minutes with four jobs. 126 passed and the two listed runs of ``top_reset_first_cycle`` failed in
+Verilator (see the known issues). A "line" is one of Verilator's statement blocks.
 
 ===============  =============  ========  ===============  ========
 Unit             Lines          %         Branches         %
 ===============  =============  ========  ===============  ========
 common           43/43          100.0     82/82            100.0
 mesh_adapter     71/83          85.5      179/194          92.3
-core_fe          98/103         95.1      135/144          93.8
-admission        80/80          100.0     138/140          98.6
-order_table      111/116        95.7      162/164          98.8
+core_fe          98/103         95.1      136/144          94.4
+admission        80/80          100.0     140/140          100.0
+order_table      112/116        96.6      162/164          98.8
 desc_cache       139/141        98.6      270/280          96.4
 atomic_seq       50/63          79.4      56/56            100.0
 queue_mgr        79/84          94.0      107/108          99.1
-payload_mover    95/97          97.9      203/208          97.6
+payload_mover    95/97          97.9      205/208          98.6
 graph_copy       87/93          93.5      215/226          95.1
+cache_maint      17/18          94.4      25/26            96.2
 mem_port         38/38          100.0     92/92            100.0
 notify           21/21          100.0     49/50            98.0
 regs             70/71          98.6      73/76            96.1
-Total            982/1033       95.1      1761/1820        96.8
+top              5/6            83.3      0/0              100.0
+Total            1005/1057      95.1      1791/1846        97.0
 ===============  =============  ========  ===============  ========
 
-Both totals reach 90%. The maintenance unit is exercised only by top-level tests, so it is missing
-from this table. Of 81 testbench cover points, 66 were hit. No point is excluded.
+Both totals reach 90%, and no point is excluded. The mesh adapter and the atomic sequencer are below
+90% of lines on their own. Of 161 testbench cover points, 96 were hit.

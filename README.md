@@ -100,7 +100,7 @@ target that measured it.
 | aggressor against victim p99 | at most 1.2 times solo | 2.54 times (missed) | `perf_isolation_aggressor` |
 | payload rate, Large | at least 85% of the link | 72.8% (missed) | `perf_payload` |
 | clock, slow corner | 1,739 ps | +17 ps slack, 884,837 cells | `make synth` |
-| line and branch coverage | 90% | see `doc/coverage.rst` | `make coverage` |
+| line and branch coverage | 90% | 95.1% lines, 97.0% branches | `make coverage` |
 
 ## Status
 
