@@ -75,6 +75,8 @@ package aln_pkg;
   localparam int unsigned LineOffsetWidth = 6;
   localparam int unsigned WordsPerLine = LineBytes / 8;
   localparam int unsigned LengthWidth = 13;
+  localparam int unsigned XferLenWidth = 19;
+  localparam int unsigned XferMaxBytes = 262144;
   localparam int unsigned WaitBudgetWidth = 16;
   localparam int unsigned MemTagWidth = 8;
   localparam int unsigned MemLenWidth = 9;
