@@ -44,7 +44,7 @@ A global address has 48 bits. Bits [42:36] name the home tile and bits [35:0] ar
 in that tile's memory, which the memory port puts on AXI. Bits [47:43] must be zero.
 
 A *handle* is the global address of a 64-byte-aligned line in the home tile's memory. For a queue
-or pool the line is its descriptor. For a counter, semaphore, stack or list queue the line holds the
+or pool the line is its descriptor. For a counter, semaphore, stack or atomic list the line holds the
 structure's words. The engine caches the line write-back, so software reads or changes it only
 through an engine operation, after ``DESC_FLUSH`` (read), or after ``DESC_INVALIDATE`` (write).
 
@@ -297,7 +297,7 @@ Atomic lines
 
 FETCH_ADD and CAS act on one 64-bit word of the handle's line, chosen by the word operand. A
 semaphore keeps its count in word 0 and its bound in word 1. A linked stack keeps its head in word
-0. A list queue keeps its head in word 0 and its tail in word 1. Nodes are 8-byte-aligned global
+0. An atomic list keeps its head in word 0 and its tail in word 1. Nodes are 8-byte-aligned global
 addresses on the home tile, and a node keeps its next pointer in its first word (0 ends the list).
 
 STACK_PUSH writes the old head into the node and makes the node the head. STACK_POP reads the head
@@ -382,6 +382,115 @@ through a descriptor it wrote. A ring or pool array, or an operand node, that fa
 completes DENIED with the structure unchanged. A buffer or node pointer read from memory that fails
 it completes MEM_ERROR. The structure is then unchanged if the handle was still held (STACK_POP,
 LIST_DEQ), and otherwise the slot is consumed and the handle is faulted.
+
+List queues
+~~~~~~~~~~~
+
+A list queue keeps its elements in a chain instead of a ring, so its length is not fixed by an
+array. It has a descriptor of its own (``aln_list_desc_t``, kind 2) and takes the queue opcodes
+ENQ, DEQ, ENQ_PTR and DEQ_PTR. The atomic list of LIST_ENQ and LIST_DEQ (Atomic lines) is a
+different structure without a descriptor.
+
+====  ==========  =======================================================================
+Word  Bits        Field
+====  ==========  =======================================================================
+0     [3:0]       S version (0)
+0     [7:4]       S kind, 2 for a list queue
+0     [15:8]      S owner (informational)
+0     [23:16]     S flags: bit 0 payload queue
+0     [36:24]     S element bytes (the largest payload of an element)
+1     [63:0]      E head link: the first element in the link word format below
+2     [47:0]      E tail: address of the last element
+3     [31:0]      E pending enqueues
+3     [63:32]     E published elements (the count)
+4     [47:0]      S pool base (global), array of 8-byte buffer pointers
+5     [31:0]      E pool top (entries in use)
+5     [63:32]     S pool capacity (entries)
+6     [63:0]      as in the ring descriptor: wait bound, armed bits, event core, watermarks
+7     [31:0]      S capacity in elements, 0 for no limit
+====  ==========  =======================================================================
+
+Software writes head link, tail, pending and count as 0. An element is an 8-byte-aligned address
+on the home tile. Its first word is its link word, which the engine writes when it links the next
+element behind it:
+
+=========  =============================================================
+Bits       Field of a link word
+=========  =============================================================
+[47:0]     address of the next element
+[60:48]    payload length of the next element in bytes (0 for a node)
+[63:61]    zero
+=========  =============================================================
+
+A link word therefore describes the element that follows, and the head link in word 1 describes
+the first element. The link word of the last element is not written when the element is linked
+and keeps whatever it held, because the count, not a null pointer, ends the chain. When the last
+element leaves, the engine sets the head link and the tail to 0. For example, after a payload ENQ
+of 100 bytes into buffer A and an ENQ_PTR of node B, word 1 holds ``{100, A}``, word 2 holds B, the
+count is 2 and A's link word holds ``{0, B}``.
+
+A payload element is a buffer of the list's embedded pool. Its link word is the buffer's first word
+and the payload starts at byte 8, so the pool's buffers must hold the element bytes plus 8. A
+pointer-only element (a *node*) is memory that the enqueuing core owns. Its link word is its first
+word and the engine touches nothing else in it.
+
+List queue operations
+~~~~~~~~~~~~~~~~~~~~~
+
+Elements leave a list in the order they were published. Published elements are the count. An
+enqueue counts against the capacity from its first phase, so a list with a capacity is FULL when
+``count + pending >= capacity``. A capacity of 0 never fills.
+
+============  ===============================================================================
+Opcode        Effect on a list queue
+============  ===============================================================================
+ENQ_PTR       OPERAND0 is the node. The engine links it behind the tail: on an empty list the
+              head link becomes ``{0, node}``, otherwise ``{0, node}`` is written into the tail's
+              link word. The tail becomes the node, the count grows by one, and the command
+              completes OK with no result once the link write is acknowledged (at once when
+              nothing is written).
+DEQ_PTR       EMPTY when the count is 0. Otherwise result 0 is the head element's address (bits
+              [47:0] of the head link). With one element the head link and tail become 0. With
+              more, the engine reads the head element's link word and makes it the head link.
+              The count falls by one.
+ENQ           First phase as on a ring: the length check, FULL by the rule above, a buffer
+              popped from the embedded pool (EMPTY, or wait, when the pool is empty), the count
+              of pending enqueues raised and the payload moved into the buffer from byte 8. The
+              second phase links the buffer as ENQ_PTR links a node, with the element's length
+              in the link, and completes OK with result 0 the buffer. If the payload failed,
+              the buffer goes back to the pool, nothing is linked and the command completes
+              MEM_ERROR.
+DEQ           Takes the head element as DEQ_PTR does, pushes ``min(length of the element,
+              command length)`` bytes from byte 8 of the element to the destination, then pushes
+              the element's buffer back to the pool. Result 0 is the element's buffer and
+              result 1 the bytes delivered, as on a ring.
+============  ===============================================================================
+
+ENQ and DEQ need a payload list (flag bit 0), otherwise they complete BAD_DESC. ENQ_PTR and
+DEQ_PTR work on any list. POOL_POP, POOL_PUSH and a graph receive work on a list's embedded pool as
+on a ring's. A dequeue that must read a link word keeps the handle until the read returns, so
+the next operation on that list waits for it, while operations on other handles go on.
+
+The node of an ENQ_PTR must be 8-byte aligned, on the home tile and have bits [63:48] of OPERAND0
+clear, otherwise the command completes BAD_DESC. Its 8 bytes must lie in a window of the command's
+domain with the produce right. A dequeue needs the consume right over the head element's link word
+and payload (``8 + length`` bytes from its address), and ENQ and DEQ also need the pool array as on
+a ring. A failed check completes DENIED with the list unchanged. The buffer that a payload ENQ pops
+is checked over ``8 + length`` bytes when its pointer is read, and fails as on a ring (MEM_ERROR,
+the handle faulted).
+
+A link word read by a dequeue names the next head, so its element (``8 + length`` bytes) must lie
+in a window of the command's domain with the consume right. A read error on the link word, or a
+link that fails this check, completes the dequeue MEM_ERROR with the list unchanged, because the
+handle was still held. Nothing is moved and the element stays at the head. A write error on a
+link word completes the enqueue MEM_ERROR and faults the handle. The element then counts as linked
+in the descriptor (tail and count have moved).
+
+The queue high watermark of a list follows the count as a ring's follows ``tail - head``. An
+enqueue that takes the count above the queue high watermark posts the event once, and an operation
+that leaves the count at or below it re-arms it. Dequeues of an empty
+list wait for a published element, enqueues of a full list wait for room, and an ENQ on an empty
+pool waits for a buffer, on the same lists and by the same rules as on a ring (Waiting).
 
 Graph objects
 ~~~~~~~~~~~~~
