@@ -153,11 +153,44 @@ the handle's forwarding entry.
 Execute units
 ~~~~~~~~~~~~~
 
-The atomic sequencer runs the multi-access sequences of the atomics. The queue manager runs rings
-and pools, including the two phases of payload operations. The graph copy unit walks object graphs
+The atomic sequencer runs the multi-access sequences of the atomics. The queue manager runs rings,
+list queues and pools, including the two phases of payload operations. The graph copy unit walks object graphs
 through the type table. The maintenance unit turns ranges into L2 line commands, one per cycle.
 Each unit keeps several operations in flight and answers the ordering table with what it did: a new
 line, a token release, a completion, a park or a wait for a second phase.
+
+Queue manager
+~~~~~~~~~~~~~
+
+An operation passes three stages. The first computes indices, increments and the ends of the
+ranges that the windows must hold, the second the sums, addresses and window compares, and the
+third decides the outcome, the new line and at most one 8-byte memory access. Most operations
+release the token in that third stage, so the next operation on the handle follows a few cycles
+later while the access is still out. Each access carries its ordering table entry as tag, and the
+entry's record (what the response leads to and the line as it was decided) waits in a RAM. The
+response side reads the record back, checks a pointer read from memory against the windows over
+three stages, and turns it into a completion, a payload move or, for a graph receive, an L2
+invalidate.
+
+A list queue differs from a ring in one place: a dequeue learns the new head only from the link
+word of the element it takes. When the list holds more than one element, the decision stage keeps
+the token, queues the link read and leaves the new line (count, armed bits) in the record. The
+response writes the line with the link word as head link and releases the token together with the
+completion, or for a payload dequeue together with the move and the wait for the second phase. A
+failed read completes MEM_ERROR without a line, so the list is unchanged. Dequeues of one list are
+therefore one memory round trip apart, while enqueues, dequeues of a one-element list and
+operations on other handles keep the pipelined rate.
+
+Enqueues need no read. ENQ_PTR and the second phase of a payload ENQ write the link word into the
+old tail, or set the head link without any access when the list is empty. A payload dequeue of the
+last element has nothing to read either. The decision stage then injects the element into the
+response pipeline through a one-entry register that goes ahead of memory responses, so the move
+starts from the same place as every other dequeue's.
+
+A held link read keeps its descriptor cache write window open until the response. The cache
+admits new line operations only while every open window can still find a forwarding entry, so a
+few lists dequeuing at once can slow the dispatch of other line operations for the length of a
+read.
 
 Payload mover and memory port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

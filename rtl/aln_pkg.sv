@@ -567,8 +567,8 @@ package aln_pkg;
     logic [7:0]             wait_bound;
     logic [31:0]            pool_capacity;
     logic [31:0]            pool_top;
-    aln_gaddr_t             pool_base;
     logic [15:0]            reserved_w4;
+    aln_gaddr_t             pool_base;
     logic [31:0]            reserved_w3;
     logic [31:0]            pending;
     logic [31:0]            tail;
@@ -586,6 +586,37 @@ package aln_pkg;
 
   localparam int unsigned RingFlagPayload = 0;
   localparam int unsigned RingFlagInline = 1;
+
+  // List queue descriptor, one line; words 4 to 6 and the element bytes sit as in a ring
+  typedef struct packed {
+    logic [31:0]            reserved_w7;
+    logic [31:0]            capacity;
+    logic [15:0]            queue_high;
+    logic [15:0]            pool_high;
+    logic [15:0]            pool_low;
+    logic [3:0]             event_core;
+    logic [3:0]             armed;
+    logic [7:0]             wait_bound;
+    logic [31:0]            pool_capacity;
+    logic [31:0]            pool_top;
+    logic [15:0]            reserved_w4;
+    aln_gaddr_t             pool_base;
+    logic [31:0]            count;
+    logic [31:0]            pending;
+    logic [15:0]            reserved_w2;
+    aln_gaddr_t             tail;
+    logic [63:0]            head_link;
+    logic [26:0]            reserved_w0;
+    logic [LengthWidth-1:0] elem_bytes;
+    logic [7:0]             flags;
+    logic [7:0]             owner;
+    aln_desc_kind_e         kind;
+    logic [3:0]             version;
+  } aln_list_desc_t;
+
+  // Link word of a list element: the next element and its payload length
+  localparam int unsigned LinkLengthLsb = 48;
+  localparam int unsigned LinkHeaderBytes = 8;
 
   // Standalone pool descriptor, one line
   typedef struct packed {

@@ -3,6 +3,9 @@
 // Takes the sums and window hits of the earlier stages and decides what one operation does: its
 // new line, its done (complete, park, wait for a second phase, wakes) and at most one memory access
 // with the record the response stage needs. It is combinational and sits before the done register.
+// A list dequeue that must read a link word keeps the token and leaves its new line, but for the
+// head, in the record. A payload dequeue of the last element skips memory and hands its element to
+// the response stage directly, so that the payload move starts there as for every other dequeue.
 module aln_queue_decide
   import aln_pkg::*;
   import aln_queue_pkg::*;
@@ -11,6 +14,7 @@ module aln_queue_decide
 
     output aln_done_t         done_o,
     output logic              issue_o,
+    output logic              inject_o,
     output logic              write_o,
     output aln_maddr_t        addr_o,
     output logic       [63:0] wdata_o,
@@ -22,6 +26,7 @@ module aln_queue_decide
 
   always_comb begin
     aln_ring_desc_t ring;
+    aln_list_desc_t list;
     aln_pool_desc_t pool_line;
     /* verilator lint_off UNUSEDSIGNAL */
     qm_pool_view_t pool;
@@ -37,11 +42,20 @@ module aln_queue_decide
     logic [31:0] tail_new;
     logic [31:0] head_new;
     logic [31:0] pending_new;
+    logic [31:0] count_new;
+    logic [63:0] head_link_new;
+    aln_gaddr_t list_tail_new;
+    logic list_hold;
+    logic list_op;
+    aln_gaddr_t element;
+    logic [63:0] link;
+    aln_line_t new_line;
     logic [3:0] armed;
     qm_level_e pool_move;
     qm_level_e queue_move;
 
     ring = aln_ring_desc_t'(stage_i.a.line);
+    list = aln_list_desc_t'(stage_i.a.line);
     pool_line = aln_pool_desc_t'(stage_i.a.line);
     pool = pool_view(stage_i.a.line);
     cmd = stage_i.a.op.cmd;
@@ -58,6 +72,19 @@ module aln_queue_decide
       QM_POOL_PUSH:           allowed = pool_ok && operand_ok;
       default:                allowed = 1'b1;
     endcase
+
+    // A list has no array. Its head element is checked only when there is one.
+    if (stage_i.a.list_desc) begin
+      unique case (stage_i.a.op_class)
+        QM_ENQ:       allowed = pool_ok;
+        QM_DEQ:       allowed = pool_ok && (operand_ok || stage_i.occupancy_zero);
+        QM_ENQ_PTR:   allowed = operand_ok;
+        QM_DEQ_PTR:   allowed = operand_ok || stage_i.occupancy_zero;
+        QM_POOL_PUSH: allowed = pool_ok && operand_ok;
+        QM_POOL_POP:  allowed = pool_ok;
+        default:      allowed = 1'b1;
+      endcase
+    end
     allowed = allowed || !stage_i.a.checked;
 
     change = 1'b0;
@@ -65,6 +92,10 @@ module aln_queue_decide
     tail_new = ring.tail;
     head_new = ring.head;
     pending_new = ring.pending;
+    count_new = list.count;
+    head_link_new = list.head_link;
+    list_tail_new = list.tail;
+    list_hold = 1'b0;
     pool_move = LEVEL_SAME;
     queue_move = LEVEL_SAME;
 
@@ -72,6 +103,7 @@ module aln_queue_decide
     done_o.entry = stage_i.a.op.entry;
     done_o.result1 = 64'(pool.wait_bound);
     issue_o = 1'b0;
+    inject_o = 1'b0;
     write_o = 1'b0;
     addr_o = '0;
     wdata_o = '0;
@@ -86,6 +118,20 @@ module aln_queue_decide
     ctx_o.src = cmd.src;
     ctx_o.slot = cmd.slot;
     ctx_o.domain = cmd.domain;
+    ctx_o.list = stage_i.a.list_desc
+        && stage_i.a.op_class inside {QM_ENQ, QM_DEQ, QM_ENQ_PTR, QM_DEQ_PTR};
+
+    // List operations of their own: publishing and taking elements
+    list_op = stage_i.a.list_desc && (stage_i.a.op_class inside {QM_ENQ_PTR, QM_DEQ_PTR}
+        || (stage_i.a.op_class == QM_DEQ && !stage_i.a.second)
+        || (stage_i.a.op_class == QM_ENQ && stage_i.a.second && !stage_i.a.op.xfer_error));
+    if (stage_i.a.op_class == QM_ENQ) begin
+      element = stage_i.a.buffer;
+      link = slot_word(stage_i.a.buffer, cmd.length);
+    end else begin
+      element = cmd.operand0[GlobalAddrWidth-1:0];
+      link = slot_word(cmd.operand0[GlobalAddrWidth-1:0], '0);
+    end
 
     if (stage_i.a.faulted) begin
       done_o.complete = 1'b1;
@@ -105,6 +151,76 @@ module aln_queue_decide
       done_o.status = ST_DENIED;
       err_valid_o = 1'b1;
       err_o.code = ERR_DENIED;
+    end else if (list_op) begin
+      unique case (stage_i.a.op_class)
+        QM_ENQ, QM_ENQ_PTR: begin
+          // The ENQ here is a second phase, which already counted against the capacity
+          if (stage_i.a.op_class == QM_ENQ_PTR && full) begin
+            done_o.park = 1'b1;
+            done_o.wait_list = WAIT_ENQ;
+            done_o.status = ST_FULL;
+          end else begin
+            change = 1'b1;
+            count_new = stage_i.a.count_up;
+            list_tail_new = element;
+            queue_move = LEVEL_UP;
+            done_o.wake = wake_bit(WAIT_DEQ);
+            if (stage_i.a.op_class == QM_ENQ) begin
+              pending_new = stage_i.a.pending_down;
+              ctx_o.addr  = element;
+            end
+            if (stage_i.occupancy_zero) begin
+              head_link_new   = link;
+              done_o.complete = 1'b1;
+              done_o.status   = ST_OK;
+              done_o.result0  = 64'(ctx_o.addr);
+              done_o.result1  = '0;
+            end else begin
+              issue_o = 1'b1;
+              write_o = 1'b1;
+              addr_o = stage_i.slot_addr;
+              wdata_o = link;
+              ctx_o.kind = CTX_WRITE;
+            end
+          end
+        end
+
+        default: begin
+          // DEQ first phase and DEQ_PTR take the head
+          if (stage_i.occupancy_zero) begin
+            done_o.park = 1'b1;
+            done_o.wait_list = WAIT_DEQ;
+            done_o.status = ST_EMPTY;
+          end else begin
+            count_new = stage_i.a.count_down;
+            queue_move = LEVEL_DOWN;
+            ctx_o.element = list.head_link[GlobalAddrWidth-1:0];
+            ctx_o.element_bytes = list.head_link[LinkLengthLsb+:LengthWidth];
+            ctx_o.addr = cmd.operand0[GlobalAddrWidth-1:0];
+            ctx_o.length = cmd.length;
+            if (stage_i.a.count_one) begin
+              change = 1'b1;
+              head_link_new = '0;
+              list_tail_new = '0;
+              done_o.wake = wake_bit(WAIT_ENQ);
+              if (stage_i.a.op_class == QM_DEQ) begin
+                inject_o   = 1'b1;
+                ctx_o.kind = CTX_LIST_TAKE;
+              end else begin
+                done_o.complete = 1'b1;
+                done_o.status   = ST_OK;
+                done_o.result0  = 64'(list.head_link[GlobalAddrWidth-1:0]);
+                done_o.result1  = '0;
+              end
+            end else begin
+              list_hold = 1'b1;
+              issue_o = 1'b1;
+              addr_o = stage_i.slot_addr;
+              ctx_o.kind = CTX_LIST_NEXT;
+            end
+          end
+        end
+      endcase
     end else begin
       unique case (stage_i.a.op_class)
         QM_ENQ: begin
@@ -376,15 +492,28 @@ module aln_queue_decide
     ring.armed = armed;
     pool_line.top = top_new;
     pool_line.armed = armed;
+    list = aln_list_desc_t'(ring);
+    list.head_link = head_link_new;
+    list.tail = list_tail_new;
+    list.count = count_new;
+
+    if (stage_i.a.pool_desc) begin
+      new_line = aln_line_t'(pool_line);
+    end else if (stage_i.a.list_desc) begin
+      new_line = aln_line_t'(list);
+    end else begin
+      new_line = aln_line_t'(ring);
+    end
 
     if (change) begin
       done_o.line_write = 1'b1;
       done_o.release_token = 1'b1;
-      done_o.line = stage_i.a.pool_desc ? aln_line_t'(pool_line) : aln_line_t'(ring);
+      done_o.line = new_line;
     end
 
+    // A held list dequeue takes its line, but for the head, from the record
     ctx_o.lane = addr_o[LaneLsb+:LaneWidth];
-    ctx_o.line = done_o.line;
+    ctx_o.line = (change || list_hold) ? new_line : '0;
   end
 
 endmodule

@@ -1,4 +1,5 @@
-// Queue manager: ring queues, embedded and standalone pools, and the receive side of a graph copy
+// Queue manager: ring and list queues, embedded and standalone pools, and the receive side of a
+// graph copy
 //
 // A dispatched operation runs through three stages (index arithmetic and range ends, sums and
 // window compares, decision) and leaves the last one with its new line, the token released and at
@@ -56,52 +57,59 @@ module aln_queue_mgr
   qm_stage_a_t a_d, a_q;
   qm_stage_b_t b_d, b_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                   stall;
-  logic                                   advance;
+  logic                                      stall;
+  logic                                      advance;
 
   // Buffer held by each entry between its phases
-  aln_gaddr_t  [           OtEntries-1:0] buffer_q;
-  logic                                   buffer_we;
-  aln_ot_idx_t                            buffer_entry;
-  aln_gaddr_t                             buffer_value;
+  aln_gaddr_t     [           OtEntries-1:0] buffer_q;
+  logic                                      buffer_we;
+  aln_ot_idx_t                               buffer_entry;
+  aln_gaddr_t                                buffer_value;
 
   // Decision stage outputs
-  aln_done_t                              c_done;
-  logic                                   c_issue;
-  logic                                   c_write;
-  aln_maddr_t                             c_addr;
-  logic        [                    63:0] c_wdata;
-  qm_ctx_t                                c_ctx;
-  logic                                   c_wm;
-  logic                                   c_err_valid;
-  aln_err_t                               c_err;
-  logic                                   c_fire;
+  aln_done_t                                 c_done;
+  logic                                      c_issue;
+  logic                                      c_inject;
+  logic                                      c_action;
+  // Only the head link of the list view is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  aln_list_desc_t                            c_list;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                      c_write;
+  aln_maddr_t                                c_addr;
+  logic           [                    63:0] c_wdata;
+  qm_ctx_t                                   c_ctx;
+  logic                                      c_wm;
+  logic                                      c_err_valid;
+  aln_err_t                                  c_err;
+  logic                                      c_fire;
 
   // Response side
-  logic                                   rsp_done_valid;
-  aln_done_t                              rsp_done;
-  logic                                   rsp_err_valid;
-  aln_err_t                               rsp_err;
-  logic                                   rsp_busy;
+  logic                                      rsp_done_valid;
+  aln_done_t                                 rsp_done;
+  logic                                      rsp_err_valid;
+  aln_err_t                                  rsp_err;
+  logic                                      rsp_busy;
+  logic                                      inject_busy;
 
   // Memory issue queue
-  logic                                   issue_full;
-  logic                                   issue_empty;
-  qm_issue_t                              issue_in;
-  qm_issue_t                              issue_head;
-  logic                                   issue_pop;
-  logic                                   wdata_owed_q;
+  logic                                      issue_full;
+  logic                                      issue_empty;
+  qm_issue_t                                 issue_in;
+  qm_issue_t                                 issue_head;
+  logic                                      issue_pop;
+  logic                                      wdata_owed_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [$clog2(IssueDepth+1)-1:0] issue_count;
+  logic           [$clog2(IssueDepth+1)-1:0] issue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                   done_valid_q;
-  aln_done_t                              done_q;
-  logic                                   err_valid_q;
-  aln_err_t                               err_q;
-  logic                                   wm_valid_q;
-  logic        [        CoreIdxWidth-1:0] wm_core_q;
-  aln_gaddr_t                             wm_handle_q;
+  logic                                      done_valid_q;
+  aln_done_t                                 done_q;
+  logic                                      err_valid_q;
+  aln_err_t                                  err_q;
+  logic                                      wm_valid_q;
+  logic           [        CoreIdxWidth-1:0] wm_core_q;
+  aln_gaddr_t                                wm_handle_q;
 
   // Pipeline control
   assign stall = b_valid_q && !c_fire;
@@ -130,11 +138,14 @@ module aln_queue_mgr
     // Descriptor views are read field by field
     /* verilator lint_off UNUSEDSIGNAL */
     aln_ring_desc_t ring;
+    aln_list_desc_t list;
     qm_pool_view_t pool;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [31:0] mask;
+    logic [LengthWidth-1:0] head_bytes;
 
     ring = aln_ring_desc_t'(exec_i.line);
+    list = aln_list_desc_t'(exec_i.line);
     pool = pool_view(exec_i.line);
     mask = ~(32'hffff_ffff << ring.slots_log2);
 
@@ -147,35 +158,60 @@ module aln_queue_mgr
     a_d.second = exec_i.op.phase == PHASE_SECOND;
     a_d.ring_desc = ring.kind == DESC_RING;
     a_d.pool_desc = ring.kind == DESC_POOL;
-    a_d.occupancy = ring.tail - ring.head;
+    a_d.list_desc = ring.kind == DESC_LIST;
+    a_d.occupancy = a_d.list_desc ? list.count : ring.tail - ring.head;
+    a_d.count_up = list.count + 32'd1;
+    a_d.count_down = list.count - 32'd1;
+    a_d.count_one = list.count == 32'd1;
     a_d.tail_next = ring.tail + 32'd1;
     a_d.head_next = ring.head + 32'd1;
     a_d.pending_up = ring.pending + 32'd1;
     a_d.pending_down = ring.pending - 32'd1;
     a_d.top_down = pool.top - 32'd1;
     a_d.top_up = pool.top + 32'd1;
-    a_d.capacity = 33'd1 << ring.slots_log2;
+    if (!a_d.list_desc) begin
+      a_d.capacity = 33'd1 << ring.slots_log2;
+    end else if (list.capacity == '0) begin
+      a_d.capacity = 33'h1_0000_0000;
+    end else begin
+      a_d.capacity = {1'b0, list.capacity};
+    end
     a_d.top_zero = pool.top == '0;
     a_d.top_full = pool.top >= pool.capacity;
-    a_d.buffer = buffer_q[exec_i.op.entry];
+    a_d.buffer   = buffer_q[exec_i.op.entry];
 
     unique case (a_d.op_class)
       QM_DEQ, QM_DEQ_PTR: a_d.ring_index = ring.head & mask;
       default:            a_d.ring_index = ring.tail & mask;
     endcase
 
+    // A list dequeue reads the head's link word, and a publish writes the tail's
+    unique case (a_d.op_class)
+      QM_DEQ, QM_DEQ_PTR: a_d.link_addr = list.head_link[MemAddrWidth-1:0];
+      default:            a_d.link_addr = list.tail[MemAddrWidth-1:0];
+    endcase
+
     // Every address the operation touches must be on the handle's own tile
     unique case (a_d.op_class)
       QM_ENQ, QM_DEQ: begin
-        a_d.home_ok = a_d.ring_desc && ring.flags[RingFlagPayload] &&
-            home_of(ring.ring_base) == home_of(exec_i.op.cmd.handle) &&
-            home_of(ring.pool_base) == home_of(exec_i.op.cmd.handle);
+        a_d.home_ok = (a_d.ring_desc && ring.flags[RingFlagPayload] &&
+                       home_of(ring.ring_base) == home_of(exec_i.op.cmd.handle) &&
+                       home_of(ring.pool_base) == home_of(exec_i.op.cmd.handle)) ||
+            (a_d.list_desc && list.flags[RingFlagPayload] &&
+             home_of(list.pool_base) == home_of(exec_i.op.cmd.handle));
       end
-      QM_ENQ_PTR, QM_DEQ_PTR: begin
-        a_d.home_ok = a_d.ring_desc && home_of(ring.ring_base) == home_of(exec_i.op.cmd.handle);
+      QM_ENQ_PTR: begin
+        a_d.home_ok = (a_d.ring_desc && home_of(ring.ring_base) == home_of(exec_i.op.cmd.handle)) ||
+            (a_d.list_desc && exec_i.op.cmd.operand0[63:GlobalAddrWidth] == '0 &&
+             exec_i.op.cmd.operand0[2:0] == '0 &&
+             home_of(exec_i.op.cmd.operand0[GlobalAddrWidth-1:0]) == home_of(exec_i.op.cmd.handle));
+      end
+      QM_DEQ_PTR: begin
+        a_d.home_ok = (a_d.ring_desc && home_of(ring.ring_base) == home_of(exec_i.op.cmd.handle)) ||
+            a_d.list_desc;
       end
       QM_POOL_POP, QM_POOL_PUSH, QM_RECV: begin
-        a_d.home_ok = (a_d.ring_desc || a_d.pool_desc) &&
+        a_d.home_ok = (a_d.ring_desc || a_d.pool_desc || a_d.list_desc) &&
             home_of(pool.base) == home_of(exec_i.op.cmd.handle);
       end
       default: a_d.home_ok = 1'b0;
@@ -195,7 +231,20 @@ module aln_queue_mgr
     a_d.checked = !a_d.second && exec_i.op.cmd.src.core != CoreIdxWidth'(EngineSlot);
     a_d.ring_last = {1'b0, ring.ring_base} + qm_last_t'({mask, 3'b111});
     a_d.pool_last = {1'b0, pool.base} + qm_last_t'({pool.capacity, 3'b000}) - qm_last_t'(1);
-    a_d.operand_last = buffer_last(exec_i.op.cmd.operand0[GlobalAddrWidth-1:0], pool.buffer_bytes);
+
+    // The operand range is a pushed buffer, an enqueued node, or the head element of a list
+    head_bytes = list.head_link[LinkLengthLsb+:LengthWidth];
+    if (a_d.list_desc && a_d.op_class inside {QM_DEQ, QM_DEQ_PTR}) begin
+      a_d.operand_first = list.head_link[GlobalAddrWidth-1:0];
+      a_d.operand_last  = element_last(list.head_link[GlobalAddrWidth-1:0], head_bytes);
+    end else if (a_d.list_desc && a_d.op_class == QM_ENQ_PTR) begin
+      a_d.operand_first = exec_i.op.cmd.operand0[GlobalAddrWidth-1:0];
+      a_d.operand_last  = element_last(exec_i.op.cmd.operand0[GlobalAddrWidth-1:0], '0);
+    end else begin
+      a_d.operand_first = exec_i.op.cmd.operand0[GlobalAddrWidth-1:0];
+      a_d.operand_last =
+          buffer_last(exec_i.op.cmd.operand0[GlobalAddrWidth-1:0], pool.buffer_bytes);
+    end
   end
 
   // Stage B: sums, addresses and watermark comparisons
@@ -223,7 +272,8 @@ module aln_queue_mgr
     b_d = '0;
     b_d.a = a_q;
     b_d.used = {1'b0, a_q.occupancy} + {1'b0, ring.pending};
-    b_d.slot_addr = ring.ring_base[MemAddrWidth-1:0] + MemAddrWidth'({a_q.ring_index, 3'b000});
+    b_d.slot_addr = a_q.list_desc ? a_q.link_addr :
+        ring.ring_base[MemAddrWidth-1:0] + MemAddrWidth'({a_q.ring_index, 3'b000});
     b_d.pool_addr = pool.base[MemAddrWidth-1:0] + MemAddrWidth'({pool_index, 3'b000});
     b_d.occupancy_zero = a_q.occupancy == '0;
     b_d.low_hit_pop = a_q.top_down < {16'd0, pool.low};
@@ -235,8 +285,7 @@ module aln_queue_mgr
 
     b_d.ring_hits = window_hits(windows, ring.ring_base, a_q.ring_last, needed);
     b_d.pool_hits = window_hits(windows, pool.base, a_q.pool_last, needed);
-    b_d.operand_hits =
-        window_hits(windows, a_q.op.cmd.operand0[GlobalAddrWidth-1:0], a_q.operand_last, needed);
+    b_d.operand_hits = window_hits(windows, a_q.operand_first, a_q.operand_last, needed);
   end
 
   // Stage C: decision, new line, access and record
@@ -244,6 +293,7 @@ module aln_queue_mgr
       .stage_i    (b_q),
       .done_o     (c_done),
       .issue_o    (c_issue),
+      .inject_o   (c_inject),
       .write_o    (c_write),
       .addr_o     (c_addr),
       .wdata_o    (c_wdata),
@@ -254,7 +304,14 @@ module aln_queue_mgr
   );
 
   // The decision stage waits while a response or the invalidate slot holds the done port
-  assign c_fire = b_valid_q && !rsp_busy && !(c_issue && issue_full);
+  assign c_fire = b_valid_q && !rsp_busy && !(c_issue && issue_full) && !(c_inject && inject_busy);
+
+  // A one-element list hands its head to the response side without a read
+  assign c_list = aln_list_desc_t'(b_q.a.line);
+
+  // A list dequeue that keeps its token answers only from the response side
+  assign c_action = c_done.complete || c_done.park || c_done.await_second || c_done.line_write
+      || c_done.release_token;
 
   // Entry records for the response side
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -320,10 +377,14 @@ module aln_queue_mgr
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .window_i       (cfg_i.window),
-      .ctx_we_i       (c_fire && c_issue),
+      .ctx_we_i       (c_fire && (c_issue || c_inject)),
       .ctx_entry_i    (b_q.a.op.entry),
       .ctx_i          (c_ctx),
       .busy_o         (rsp_busy),
+      .inject_i       (c_fire && c_inject),
+      .inject_entry_i (b_q.a.op.entry),
+      .inject_word_i  (c_list.head_link),
+      .inject_busy_o  (inject_busy),
       .done_valid_o   (rsp_done_valid),
       .done_o         (rsp_done),
       .err_valid_o    (rsp_err_valid),
@@ -354,7 +415,7 @@ module aln_queue_mgr
       wm_core_q    <= '0;
       wm_handle_q  <= '0;
     end else begin
-      done_valid_q <= rsp_done_valid || c_fire;
+      done_valid_q <= rsp_done_valid || (c_fire && c_action);
       err_valid_q  <= rsp_done_valid ? rsp_err_valid : c_fire && c_err_valid;
       wm_valid_q   <= c_fire && c_wm;
       if (rsp_done_valid || c_fire) begin
@@ -378,6 +439,8 @@ module aln_queue_mgr
 
   // Assertions
   `ALN_ASSERT(NoDoneCollision_A, !(rsp_done_valid && c_fire))
+  `ALN_ASSERT(OneAccessOrInject_A, c_fire |-> !(c_issue && c_inject))
+  `ALN_ASSERT(QuietDecisionHasRead_A, c_fire && !c_action |-> c_issue && !c_write)
   `ALN_ASSERT(LineWithRelease_A,
               done_valid_o && done_o.line_write && !done_o.faulted |-> done_o.release_token)
   `ALN_ASSERT(

@@ -35,11 +35,16 @@ package aln_queue_pkg;
     CTX_READ_RESULT = 3'd1,
     CTX_ENQ_BUFFER  = 3'd2,
     CTX_DEQ_SLOT    = 3'd3,
-    CTX_RECV_BUFFER = 3'd4
+    CTX_RECV_BUFFER = 3'd4,
+    CTX_LIST_NEXT   = 3'd5,
+    CTX_LIST_TAKE   = 3'd6
   } qm_ctx_kind_e;
 
   typedef struct packed {
     qm_ctx_kind_e           kind;
+    logic                   list;
+    aln_gaddr_t             element;
+    logic [LengthWidth-1:0] element_bytes;
     logic [LaneWidth-1:0]   lane;
     aln_status_e            status;
     aln_gaddr_t             addr;
@@ -137,7 +142,13 @@ package aln_queue_pkg;
     logic        second;
     logic        ring_desc;
     logic        pool_desc;
+    logic        list_desc;
     logic [31:0] occupancy;
+    logic [31:0] count_up;
+    logic [31:0] count_down;
+    logic        count_one;
+    aln_maddr_t  link_addr;
+    aln_gaddr_t  operand_first;
     logic [31:0] tail_next;
     logic [31:0] head_next;
     logic [31:0] pending_up;
@@ -191,6 +202,11 @@ package aln_queue_pkg;
     logic [LengthWidth-1:0] bytes;
     bytes = (length == '0) ? LengthWidth'(1) : length;
     return {1'b0, first} + qm_last_t'(bytes) - qm_last_t'(1);
+  endfunction
+
+  // Last byte of an element with its link word, or of a node
+  function automatic qm_last_t element_last(aln_gaddr_t first, logic [LengthWidth-1:0] length);
+    return {1'b0, first} + qm_last_t'(length) + qm_last_t'(LinkHeaderBytes) - qm_last_t'(1);
   endfunction
 
   function automatic logic [4:0] wake_bit(aln_wait_e list);

@@ -7,9 +7,12 @@
 module tb_queue_mgr;
   import aln_pkg::*;
 
-  localparam int unsigned Handles = 5;
+  localparam int unsigned Handles = 7;
   localparam int unsigned HotHandle = 1;
   localparam int unsigned BadHandle = 4;
+  localparam int unsigned ListPayloadHandle = 5;
+  localparam int unsigned ListPointerHandle = 6;
+  localparam int unsigned ListNodes = 48;
   localparam int unsigned MaxPool = 16;
   localparam aln_tile_t HomeTile = 7'd1;
   localparam longint unsigned Watchdog = 400000;
@@ -18,7 +21,9 @@ module tb_queue_mgr;
     KIND_PAYLOAD,
     KIND_POINTER,
     KIND_POOL,
-    KIND_BAD
+    KIND_BAD,
+    KIND_LIST_PAYLOAD,
+    KIND_LIST_POINTER
   } handle_kind_e;
 
   // Expected outcome of one phase of an operation
@@ -45,6 +50,11 @@ module tb_queue_mgr;
     longint        expires_at;
     logic [LengthWidth-1:0] xfer_bytes;
     longint        dispatched_at;
+    bit            link_read;
+    bit            link_failed;
+    aln_gaddr_t    element;
+    logic [63:0]   saved_head;
+    logic [3:0]    saved_armed;
   } pending_t;
 
   logic clk_i = 1'b0;
@@ -120,6 +130,8 @@ module tb_queue_mgr;
   int unsigned loop_delay = 1;
   int unsigned hot_only = 0;
   int unsigned denied_mode = 0;
+  int unsigned list_mode = 0;
+  int unsigned link_err_pct = 0;
   int unsigned wait_mode = 0;
   real hot_target = 8.0;
 
@@ -150,6 +162,13 @@ module tb_queue_mgr;
   int unsigned ref_pool_low[Handles], ref_pool_high[Handles], ref_queue_high[Handles];
   int unsigned wm_expected[Handles], wm_seen[Handles];
   aln_gaddr_t ring_base[Handles], pool_base[Handles];
+
+  // List queues: published elements as link words, the capacity, and the nodes the cores own
+  logic [63:0] ref_list[Handles][$];
+  int unsigned ref_list_cap[Handles];
+  logic [63:0] free_nodes[$];
+  int unsigned link_reads = 0, link_read_errors = 0, list_published = 0, list_taken = 0;
+  int unsigned link_write_errors = 0;
   logic [LengthWidth-1:0] elem_bytes[Handles];
 
   pending_t entries[OtEntries];
@@ -240,6 +259,14 @@ module tb_queue_mgr;
     end
   endfunction
 
+  function automatic bit is_list(int h);
+    return kind_of[h] inside {KIND_LIST_PAYLOAD, KIND_LIST_POINTER};
+  endfunction
+
+  function automatic bit list_full(int h);
+    return ref_list_cap[h] != 0 && ref_list[h].size() + ref_pending[h] >= ref_list_cap[h];
+  endfunction
+
   function automatic int unsigned ring_capacity(int h);
     return 1 << ref_slots_log2[h];
   endfunction
@@ -256,7 +283,8 @@ module tb_queue_mgr;
     if (kind == KIND_BAD) begin
       ring_base[h][HomeTileLsb+:TileWidth] = HomeTile + 7'd1;
     end
-    elem_bytes[h] = 13'd2048;
+    // A list element keeps its link word in the first 8 bytes of the buffer
+    elem_bytes[h] = (kind inside {KIND_LIST_PAYLOAD, KIND_LIST_POINTER}) ? 13'd2040 : 13'd2048;
     ref_slots_log2[h] = slots_log2;
     ref_pool_cap[h] = pool_cap;
     ref_head[h] = 32'hffff_fffe;
@@ -276,7 +304,28 @@ module tb_queue_mgr;
       ref_ring[h][i] = 64'h0;
       mem_write(ring_base[h][35:0] + 36'(i) * 8, 64'h0);
     end
-    if (kind == KIND_POOL) begin
+    ref_list[h].delete();
+    ref_list_cap[h] = 0;
+    if (kind inside {KIND_LIST_PAYLOAD, KIND_LIST_POINTER}) begin
+      aln_list_desc_t list;
+      // The capacity sits below the pool so that both FULL and an empty pool are reached
+      ref_list_cap[h] = (kind == KIND_LIST_PAYLOAD) ? 4 : 6;
+      list = '0;
+      list.kind = DESC_LIST;
+      list.flags[RingFlagPayload] = kind == KIND_LIST_PAYLOAD;
+      list.elem_bytes = elem_bytes[h];
+      list.capacity = ref_list_cap[h];
+      list.pool_base = pool_base[h];
+      list.pool_top = buffers;
+      list.pool_capacity = pool_cap;
+      list.pool_low = 16'(low);
+      list.pool_high = 16'(high);
+      list.queue_high = 16'(queue_high);
+      list.armed = ref_armed[h];
+      list.event_core = 4'(h);
+      list.wait_bound = 8'(h + 3);
+      line_of[h] = aln_line_t'(list);
+    end else if (kind == KIND_POOL) begin
       pool = '0;
       pool.kind = DESC_POOL;
       pool.base = pool_base[h];
@@ -334,7 +383,7 @@ module tb_queue_mgr;
 
   function automatic void ref_queue_level(int h, bit down);
     int unsigned level;
-    level = ref_tail[h] - ref_head[h];
+    level = is_list(h) ? ref_list[h].size() : ref_tail[h] - ref_head[h];
     if (down) begin
       if (level <= ref_queue_high[h]) ref_armed[h][2] = 1'b1;
     end else if (ref_queue_high[h] != 0 && level > ref_queue_high[h]) begin
@@ -364,6 +413,19 @@ module tb_queue_mgr;
                         longint'(ring_capacity(h)) * 8, needed);
     pool_in = window_ok(entries[e].cmd.domain, 64'(pool_base[h]), longint'(ref_pool_cap[h]) * 8,
                         needed);
+    if (is_list(h)) begin
+      bit head_in;
+      head_in = ref_list[h].size() == 0 || window_ok(entries[e].cmd.domain,
+          {16'd0, ref_list[h][0][47:0]}, 8 + longint'(ref_list[h][0][SlotLengthLsb+:LengthWidth]),
+          needed);
+      unique case (entries[e].cmd.opcode)
+        OP_ENQ: return pool_in;
+        OP_DEQ: return pool_in && head_in;
+        OP_ENQ_PTR: return window_ok(entries[e].cmd.domain, entries[e].cmd.operand0, 8, needed);
+        OP_DEQ_PTR: return head_in;
+        default: ;
+      endcase
+    end
     unique case (entries[e].cmd.opcode)
       OP_ENQ, OP_DEQ: return ring_in && pool_in;
       OP_ENQ_PTR, OP_DEQ_PTR: return ring_in;
@@ -384,6 +446,128 @@ module tb_queue_mgr;
     entries[e].status = ST_MEM_ERROR;
     entries[e].expect_fault = 1'b1;
     return 1'b0;
+  endfunction
+
+  // List queue phases by the list rules of the specification
+  function automatic void ref_execute_list(int e);
+    int h;
+    logic [63:0] head, link;
+    logic [LengthWidth-1:0] length;
+    aln_opcode_e opcode;
+    h = entries[e].handle;
+    opcode = entries[e].cmd.opcode;
+    entries[e].link_read = 1'b0;
+    entries[e].link_failed = 1'b0;
+    if (opcode == OP_ENQ && entries[e].phase == PHASE_SECOND) begin
+      ref_pending[h]--;
+      if (!entries[e].xfer_error) begin
+        link = slot_value(64'(entries[e].element), entries[e].cmd.length);
+        ref_list[h].push_back(link);
+        ref_queue_level(h, 1'b0);
+        list_published++;
+        entries[e].check_result0 = 1'b1;
+        entries[e].result0 = 64'(entries[e].element);
+      end else if (ref_top[h] >= ref_pool_cap[h]) begin
+        entries[e].status = ST_BAD_DESC;
+      end else begin
+        ref_pool[h][ref_top[h]] = 64'(entries[e].element);
+        ref_top[h]++;
+        ref_pool_level(h, 1'b0);
+        entries[e].status = ST_MEM_ERROR;
+      end
+      return;
+    end
+    if (opcode == OP_DEQ && entries[e].phase == PHASE_SECOND) begin
+      if (ref_top[h] >= ref_pool_cap[h]) begin
+        entries[e].status = ST_BAD_DESC;
+        return;
+      end
+      ref_pool[h][ref_top[h]] = 64'(entries[e].element);
+      ref_top[h]++;
+      ref_pool_level(h, 1'b0);
+      entries[e].status = entries[e].xfer_error ? ST_MEM_ERROR : ST_OK;
+      entries[e].check_result0 = 1'b1;
+      entries[e].result0 = 64'(entries[e].element);
+      entries[e].check_result1 = 1'b1;
+      entries[e].result1 = 64'(entries[e].xfer_bytes);
+      return;
+    end
+    unique case (opcode)
+      OP_ENQ: begin
+        if (list_full(h) || ref_top[h] == 0) begin
+          entries[e].status = list_full(h) ? ST_FULL : ST_EMPTY;
+          entries[e].expect_list = list_full(h) ? WAIT_ENQ : WAIT_POOL_POP;
+          entries[e].parkable = 1'b1;
+          return;
+        end
+        ref_top[h]--;
+        ref_pending[h]++;
+        ref_pool_level(h, 1'b1);
+        entries[e].element = ref_pool[h][ref_top[h]][47:0];
+        if (!pointer_allowed(e, ref_pool[h][ref_top[h]], 8 + longint'(entries[e].cmd.length))) begin
+          return;
+        end
+        entries[e].expect_move = 1'b1;
+        entries[e].move = '{kind: MOVE_RECV, entry: aln_ot_idx_t'(e),
+                            domain: entries[e].cmd.domain, initiator: entries[e].cmd.src,
+                            slot: entries[e].cmd.slot, src_addr: entries[e].cmd.operand0[47:0],
+                            dst_addr: entries[e].element + 48'd8, length: entries[e].cmd.length,
+                            xfer_kind: XFER_ENQ};
+      end
+      OP_ENQ_PTR: begin
+        if (list_full(h)) begin
+          entries[e].status = ST_FULL;
+          entries[e].expect_list = WAIT_ENQ;
+          entries[e].parkable = 1'b1;
+          return;
+        end
+        ref_list[h].push_back({16'd0, entries[e].cmd.operand0[47:0]});
+        ref_queue_level(h, 1'b0);
+        list_published++;
+      end
+      default: begin
+        // DEQ first phase and DEQ_PTR
+        if (ref_list[h].size() == 0) begin
+          entries[e].status = ST_EMPTY;
+          entries[e].expect_list = WAIT_DEQ;
+          entries[e].parkable = 1'b1;
+          return;
+        end
+        head = ref_list[h][0];
+        entries[e].saved_head = head;
+        entries[e].saved_armed = ref_armed[h];
+        if (ref_list[h].size() > 1) begin
+          entries[e].link_read = 1'b1;
+          link = ref_list[h][1];
+          link_reads++;
+          // A link outside the windows fails the dequeue and leaves the list as it was
+          if (!window_ok(entries[e].cmd.domain, {16'd0, link[47:0]},
+                         8 + longint'(link[SlotLengthLsb+:LengthWidth]),
+                         rights_needed(opcode))) begin
+            entries[e].status = ST_MEM_ERROR;
+            entries[e].link_failed = 1'b1;
+            return;
+          end
+        end
+        void'(ref_list[h].pop_front());
+        ref_queue_level(h, 1'b1);
+        list_taken++;
+        entries[e].element = head[47:0];
+        if (opcode == OP_DEQ_PTR) begin
+          entries[e].check_result0 = 1'b1;
+          entries[e].result0 = {16'd0, head[47:0]};
+          return;
+        end
+        length = head[SlotLengthLsb+:LengthWidth];
+        if (length > entries[e].cmd.length) length = entries[e].cmd.length;
+        entries[e].expect_move = 1'b1;
+        entries[e].move = '{kind: MOVE_PUSH, entry: aln_ot_idx_t'(e),
+                            domain: entries[e].cmd.domain, initiator: entries[e].cmd.src,
+                            slot: entries[e].cmd.slot, src_addr: head[47:0] + 48'd8,
+                            dst_addr: entries[e].cmd.operand0[47:0], length: length,
+                            xfer_kind: XFER_DEQ};
+      end
+    endcase
   endfunction
 
   // Apply one phase to the reference model and record what the unit must answer
@@ -423,8 +607,23 @@ module tb_queue_mgr;
       entries[e].status = ST_BAD_DESC;
       return;
     end
+    if (is_list(h) && entries[e].cmd.opcode inside {OP_ENQ, OP_DEQ}
+        && kind_of[h] != KIND_LIST_PAYLOAD) begin
+      entries[e].status = ST_BAD_DESC;
+      return;
+    end
+    if (is_list(h) && entries[e].cmd.opcode == OP_ENQ_PTR && (entries[e].cmd.operand0[63:48] != 0
+        || entries[e].cmd.operand0[2:0] != 0
+        || entries[e].cmd.operand0[HomeTileLsb+:TileWidth] != HomeTile)) begin
+      entries[e].status = ST_BAD_DESC;
+      return;
+    end
     if (!arrays_allowed(e)) begin
       entries[e].status = ST_DENIED;
+      return;
+    end
+    if (is_list(h) && entries[e].cmd.opcode inside {OP_ENQ, OP_DEQ, OP_ENQ_PTR, OP_DEQ_PTR}) begin
+      ref_execute_list(e);
       return;
     end
     unique case (entries[e].cmd.opcode)
@@ -633,6 +832,29 @@ module tb_queue_mgr;
           cmd.src.core = 4'(EngineSlot);
         end
       end
+      KIND_LIST_PAYLOAD: begin
+        cmd.length = 13'($urandom_range(1, 2100));
+        cmd.operand0 = 64'(global_addr(36'($urandom) << 3));
+        if (pick < 40) cmd.opcode = OP_ENQ;
+        else if (pick < 80) cmd.opcode = OP_DEQ;
+        else if (pick < 88) cmd.opcode = OP_DEQ_PTR;
+        else if (pick < 94) cmd.opcode = OP_POOL_POP;
+        else cmd.opcode = OP_POOL_PUSH;
+      end
+      KIND_LIST_POINTER: begin
+        // Nodes go round between the cores and the list; now and then an operand is no node
+        if (pick < 50 && free_nodes.size() > 0) begin
+          cmd.opcode = OP_ENQ_PTR;
+          cmd.operand0 = ($urandom_range(0, 19) == 0) ? cmd.operand0 | 64'(pick % 8)
+              : free_nodes.pop_front();
+        end else if (pick < 92) begin
+          cmd.opcode = OP_DEQ_PTR;
+        end else if (pick < 96) begin
+          cmd.opcode = OP_POOL_POP;
+        end else begin
+          cmd.opcode = OP_POOL_PUSH;
+        end
+      end
       default: cmd.opcode = (pick < 50) ? OP_ENQ_PTR : OP_FETCH_ADD;
     endcase
     return cmd;
@@ -644,7 +866,22 @@ module tb_queue_mgr;
     if (faulted_of[h] || poisoned[h] || kind_of[h] == KIND_BAD) return;
     ring = aln_ring_desc_t'(line_of[h]);
     pool = aln_pool_desc_t'(line_of[h]);
-    if (kind_of[h] == KIND_POOL) begin
+    if (is_list(h)) begin
+      aln_list_desc_t list;
+      logic [63:0] head;
+      aln_gaddr_t tail;
+      list = aln_list_desc_t'(line_of[h]);
+      head = (ref_list[h].size() > 0) ? ref_list[h][0] : 64'd0;
+      tail = (ref_list[h].size() > 0) ? ref_list[h][$][47:0] : '0;
+      if (list.head_link != head || list.tail != tail || list.count != ref_list[h].size()
+          || list.pending != ref_pending[h] || list.pool_top != ref_top[h]
+          || list.armed != ref_armed[h]) begin
+        $error("handle %0d list line head %h tail %h count %0d pending %0d top %0d armed %b, model %h %h %0d %0d %0d %b",
+               h, list.head_link, list.tail, list.count, list.pending, list.pool_top, list.armed,
+               head, tail, ref_list[h].size(), ref_pending[h], ref_top[h], ref_armed[h]);
+        errors++;
+      end
+    end else if (kind_of[h] == KIND_POOL) begin
       if (pool.top != ref_top[h] || pool.armed != ref_armed[h]) begin
         $error("handle %0d pool line top %0d armed %b, model %0d %b", h, pool.top, pool.armed,
                ref_top[h], ref_armed[h]);
@@ -674,6 +911,8 @@ module tb_queue_mgr;
       int h;
       h = (start + k) % Handles;
       if (hot_only != 0 && h != HotHandle) continue;
+      if (list_mode == 0 && is_list(h)) continue;
+      if (list_mode == 2 && !is_list(h)) continue;
       if (token_holder[h] >= 0 || cycle < ready_at[h]) continue;
       if (second_queue[h].size() > 0) begin
         pick_handle = h;
@@ -715,7 +954,8 @@ module tb_queue_mgr;
       entries[e].cmd = random_cmd(pick_handle);
       entries[e].phase = PHASE_FIRST;
       // Buffers of payload rings and pools are conserved, so only owned ones are pushed
-      if (entries[e].cmd.opcode == OP_POOL_PUSH && kind_of[pick_handle] != KIND_POINTER) begin
+      if (entries[e].cmd.opcode == OP_POOL_PUSH && kind_of[pick_handle] != KIND_POINTER
+          && kind_of[pick_handle] != KIND_LIST_POINTER) begin
         if (owned_buffers[pick_handle].size() > 0) begin
           entries[e].cmd.operand0 = owned_buffers[pick_handle].pop_front();
         end else begin
@@ -777,6 +1017,8 @@ module tb_queue_mgr;
   function automatic bit need_met(int h, int list);
     int unsigned used;
     used = (ref_tail[h] - ref_head[h]) + ref_pending[h];
+    if (is_list(h) && list == WAIT_ENQ) return !list_full(h);
+    if (is_list(h) && list == WAIT_DEQ) return ref_list[h].size() != 0;
     unique case (aln_wait_e'(list))
       WAIT_ENQ:       return used < ring_capacity(h);
       WAIT_DEQ:       return ref_tail[h] != ref_head[h];
@@ -886,6 +1128,21 @@ module tb_queue_mgr;
                  done.status.name(), done.faulted);
           errors++;
         end
+      end else if (injected[e] && entries[e].link_read) begin
+        // The list is left as it was, and the handle is not faulted
+        link_read_errors++;
+        if (done.status != ST_MEM_ERROR || done.faulted || done.line_write) begin
+          $error("entry %0d: failed link read completed %s faulted %0d line %0d", e,
+                 done.status.name(), done.faulted, done.line_write);
+          errors++;
+        end
+        injected[e] = 1'b0;
+        entries[e].expect_move = 1'b0;
+        if (!poisoned[h]) begin
+          ref_list[h].push_front(entries[e].saved_head);
+          ref_armed[h] = entries[e].saved_armed;
+          list_taken--;
+        end
       end else if (injected[e]) begin
         if (done.status != ST_MEM_ERROR || !done.faulted || !done.line_write) begin
           $error("entry %0d: failed access completed %s faulted %0d", e, done.status.name(),
@@ -904,8 +1161,22 @@ module tb_queue_mgr;
         errors++;
       end
       if (done.status == ST_OK && (entries[e].cmd.opcode == OP_POOL_POP
-          || entries[e].cmd.opcode == OP_DEQ_PTR) && kind_of[h] != KIND_POINTER) begin
+          || entries[e].cmd.opcode == OP_DEQ_PTR) && kind_of[h] != KIND_POINTER
+          && !(kind_of[h] == KIND_LIST_POINTER && entries[e].cmd.opcode == OP_DEQ_PTR)) begin
         owned_buffers[h].push_back({16'd0, done.result0[47:0]});
+      end
+      // A node that left the list, or that an enqueue did not take, is free again
+      if (kind_of[h] == KIND_LIST_POINTER && !poisoned[h]) begin
+        if (entries[e].cmd.opcode == OP_DEQ_PTR && done.status == ST_OK) begin
+          free_nodes.push_back({16'd0, done.result0[47:0]});
+        end else if (entries[e].cmd.opcode == OP_ENQ_PTR && done.status != ST_OK
+            && entries[e].cmd.operand0[2:0] == 0) begin
+          free_nodes.push_back(entries[e].cmd.operand0);
+        end
+      end
+      if (entries[e].link_failed && done.line_write) begin
+        $error("entry %0d: a failed link read changed the list", e);
+        errors++;
       end
       if (entries[e].phase == PHASE_WAKE && done.status == ST_OK) woken_ok++;
       if (entries[e].expect_move && entries[e].phase != PHASE_SECOND && !poisoned[h]) begin
@@ -915,6 +1186,13 @@ module tb_queue_mgr;
       finish_entry(e);
     end
   endtask
+
+  // The only write of an ENQ_PTR or a publishing ENQ on a list is its link write
+  function automatic bit link_write(int e);
+    return entries[e].valid && is_list(entries[e].handle)
+        && ((entries[e].cmd.opcode == OP_ENQ_PTR && entries[e].phase != PHASE_SECOND)
+        || (entries[e].cmd.opcode == OP_ENQ && entries[e].phase == PHASE_SECOND));
+  endfunction
 
   // Memory model
   task automatic memory_cycle();
@@ -934,7 +1212,8 @@ module tb_queue_mgr;
         rsp = '0;
         rsp.tag = mem_req.tag;
         rsp.last = 1'b1;
-        rsp.error = $urandom_range(0, 99) < mem_err_pct;
+        rsp.error = $urandom_range(0, 99) < mem_err_pct || (entries[int'(mem_req.tag)].link_read
+            && $urandom_range(0, 99) < link_err_pct);
         rsp.data = {(DataWidth / 64) {64'h0}};
         rsp.data[mem_req.addr[$clog2(DataBytes)-1:3]*64+:64] = mem_read(mem_req.addr);
         mem_queue.push_back('{rsp: rsp, due: cycle + $urandom_range(mem_min, mem_max)});
@@ -951,7 +1230,10 @@ module tb_queue_mgr;
       rsp.write = 1'b1;
       rsp.tag = wdata_req.tag;
       rsp.last = 1'b1;
-      rsp.error = $urandom_range(0, 99) < mem_err_pct;
+      // Link writes fail only late in the run, because a failed one faults its handle
+      rsp.error = $urandom_range(0, 99) < mem_err_pct || (link_write(int'(wdata_req.tag))
+          && ops_issued > ops_total * 9 / 10 && $urandom_range(0, 99) < link_err_pct);
+      if (rsp.error && link_write(int'(wdata_req.tag))) link_write_errors++;
       // A failed write leaves memory stale at once, so later reads on the handle are unpredicted
       if (rsp.error) poisoned[entries[int'(wdata_req.tag)].handle] = 1'b1;
       if (!rsp.error) mem_write(wdata_req.addr, mem_wdata.data[lane*64+:64]);
@@ -965,9 +1247,12 @@ module tb_queue_mgr;
           break;
         end
       end
+      // A failed link read leaves the list as it was, so its handle stays predicted
       if (mem_rsp.error) begin
         injected[int'(mem_rsp.tag)] = 1'b1;
-        poisoned[entries[int'(mem_rsp.tag)].handle] = 1'b1;
+        if (!entries[int'(mem_rsp.tag)].link_read || mem_rsp.write) begin
+          poisoned[entries[int'(mem_rsp.tag)].handle] = 1'b1;
+        end
       end
     end
     // Responses leave in any order once due, and a waiting response is held
@@ -1064,7 +1349,16 @@ module tb_queue_mgr;
           errors++;
         end
       end
-      if (kind_of[h] != KIND_POOL) begin
+      if (is_list(h)) begin
+        // Each link word names the element after it
+        for (int i = 0; i + 1 < ref_list[h].size(); i++) begin
+          if (mem_read(ref_list[h][i][35:0]) != ref_list[h][i+1]) begin
+            $error("handle %0d element %0d link %h, model %h", h, i,
+                   mem_read(ref_list[h][i][35:0]), ref_list[h][i+1]);
+            errors++;
+          end
+        end
+      end else if (kind_of[h] != KIND_POOL) begin
         for (int unsigned i = ref_head[h]; i != ref_tail[h]; i++) begin
           int slot;
           slot = int'(i % ring_capacity(h));
@@ -1090,6 +1384,8 @@ module tb_queue_mgr;
     void'($value$plusargs("loop_delay=%d", loop_delay));
     void'($value$plusargs("hot=%d", hot_only));
     void'($value$plusargs("denied=%d", denied_mode));
+    void'($value$plusargs("list=%d", list_mode));
+    void'($value$plusargs("link_err=%d", link_err_pct));
     void'($value$plusargs("wait=%d", wait_mode));
 
     setup_windows();
@@ -1109,6 +1405,11 @@ module tb_queue_mgr;
     setup_handle(2, KIND_POOL, 0, 4, 6, 2, 4, 0);
     setup_handle(3, KIND_PAYLOAD, 4, 12, 16, 3, 10, 6);
     setup_handle(BadHandle, KIND_BAD, 2, 2, 4, 0, 0, 0);
+    setup_handle(ListPayloadHandle, KIND_LIST_PAYLOAD, 0, 6, 8, 2, 5, 2);
+    setup_handle(ListPointerHandle, KIND_LIST_POINTER, 0, 3, 8, 1, 3, 3);
+    for (int i = 0; i < ListNodes; i++) begin
+      free_nodes.push_back(64'(global_addr(36'h1c0000 + 36'(i) * 36'h40)));
+    end
     for (int h = 0; h < Handles; h++) begin
       token_holder[h] = -1;
       ready_at[h] = 0;
@@ -1149,6 +1450,19 @@ module tb_queue_mgr;
              status_count[ST_BAD_DESC], status_count[ST_BAD_OP], status_count[ST_MEM_ERROR]);
     $display("DENIED %0d, buffers outside the windows %0d, woken %0d of which OK %0d, timed out %0d",
              status_count[ST_DENIED], pointer_faults, woken_total, woken_ok, expired);
+    if (list_mode != 0) begin
+      $display("list elements published %0d, taken %0d, link reads %0d, failed link reads %0d",
+               list_published, list_taken, link_reads, link_read_errors);
+      $display("failed link writes %0d", link_write_errors);
+      if (list_published == 0 || list_taken == 0 || link_reads == 0) begin
+        $error("list queues were not exercised");
+        errors++;
+      end
+      if (link_err_pct != 0 && (link_read_errors == 0 || link_write_errors == 0)) begin
+        $error("no link read or no link write failed");
+        errors++;
+      end
+    end
     if (wait_mode != 0 && woken_ok == 0) begin
       $error("no parked operation was woken and completed");
       errors++;
