@@ -69,8 +69,11 @@ register header for software `include/aln_nma_regs.h`. RTL file lists are `rtl/a
 The test command, which CI runs, is:
 
 ```
-make lint elab test formal coverage mutants
+make lint elab test mutants
 ```
+
+The proofs (`make formal`) and line and branch coverage (`make coverage`) run before a release
+and are left out of CI until every feature is tested at the top level.
 
 | target | what it runs |
 |---|---|
