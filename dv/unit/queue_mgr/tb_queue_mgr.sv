@@ -55,6 +55,7 @@ module tb_queue_mgr;
     aln_gaddr_t    element;
     logic [63:0]   saved_head;
     logic [3:0]    saved_armed;
+    aln_wait_e     parked_list;
   } pending_t;
 
   logic clk_i = 1'b0;
@@ -1060,8 +1061,10 @@ module tb_queue_mgr;
   // Done from the unit
   task automatic handle_done();
     int e, h;
+    bit was_holder;
     e = int'(done.entry);
     h = entries[e].handle;
+    was_holder = token_holder[h] == e;
     if (!entries[e].valid) begin
       $error("done for idle entry %0d", e);
       errors++;
@@ -1098,6 +1101,7 @@ module tb_queue_mgr;
         errors++;
       end
       apply_wakes(h);
+      entries[e].parked_list = done.wait_list;
       // A woken entry goes back to the head of its list, a new one joins the tail if it may wait
       if (entries[e].phase == PHASE_WAKE) begin
         wait_lists[h][done.wait_list].push_front(e);
@@ -1112,6 +1116,11 @@ module tb_queue_mgr;
       return;
     end
     apply_wakes(h);
+    // As in the table, a woken entry that does not park again passes the wake to its list's head
+    if (was_holder && entries[e].phase == PHASE_WAKE && !done.wake[entries[e].parked_list]
+        && wait_lists[h][entries[e].parked_list].size() > 0) begin
+      wake_queue[h].push_back(wait_lists[h][entries[e].parked_list].pop_front());
+    end
     if (done.await_second) begin
       entries[e].await_seen = 1'b1;
       if (!entries[e].expect_move && !poisoned[h]) begin
