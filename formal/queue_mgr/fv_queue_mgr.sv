@@ -1,13 +1,21 @@
-// Proof harness: one 4-slot ring with an embedded 4-buffer pool around the queue manager
+// Proof harness: one 4-slot ring, or with FV_LIST one list queue of capacity 3, with an embedded
+// 4-buffer pool around the queue manager
 //
 // The harness plays the ordering table and descriptor cache for a single handle (one operation
 // holds the token, written lines loop back) and the memory as eight words answering in order.
 // Shadow models of the ring (a FIFO) and the pool (a stack) are updated when an operation releases
 // the token, in token order, and every completion must return the shadow's value. Buffers only
-// leave the pool to the harness and come back from it, so the pool conserves them.
+// leave the pool to the harness and come back from it, so the pool conserves them. The list holds
+// four nodes that the harness owns and enqueues, and the nodes are conserved the same way.
 module fv_queue_mgr
   import aln_pkg::*;
-(
+#(
+`ifdef FV_LIST
+  parameter bit List = 1'b1
+`else
+  parameter bit List = 1'b0
+`endif
+) (
   input logic                      clk_i,
   input logic [31:0]               start_index,
   input logic [3:0][63:0]          initial_buffers,
@@ -21,6 +29,9 @@ module fv_queue_mgr
   localparam int unsigned Buffers = 4;
   localparam logic [35:0] RingOffset = 36'h100;
   localparam logic [35:0] PoolOffset = 36'h200;
+  localparam logic [35:0] NodeOffset = 36'h300;
+  localparam int unsigned Nodes = 4;
+  localparam int unsigned ListCapacity = 3;
 
   // Reset for the first cycle only
   logic [1:0] init_q = 2'd0;
@@ -117,6 +128,16 @@ module fv_queue_mgr
 
   function automatic aln_line_t initial_line(logic [31:0] index);
     aln_ring_desc_t ring;
+    aln_list_desc_t list;
+    if (List) begin
+      list = '0;
+      list.kind = DESC_LIST;
+      list.capacity = ListCapacity;
+      list.pool_base = {12'd0, PoolOffset};
+      list.pool_top = Buffers;
+      list.pool_capacity = Buffers;
+      return aln_line_t'(list);
+    end
     ring = '0;
     ring.kind = DESC_RING;
     ring.slots_log2 = 5'd2;
@@ -140,6 +161,8 @@ module fv_queue_mgr
   logic [OtEntries-1:0] expect_valid_q;
   aln_opcode_e [OtEntries-1:0] opcode_q;
   logic [2:0] in_flight_pops;
+  logic [Nodes-1:0] node_held_q;
+  logic [OtEntries-1:0] node_taken_q;
 
   // First free place for a buffer handed to the harness
   logic [1:0] held_slot;
@@ -149,6 +172,10 @@ module fv_queue_mgr
       if (!held_valid_q[i]) held_slot = 2'(i);
     end
   end
+
+  function automatic logic [63:0] node_addr(logic [1:0] index);
+    return 64'({NodeOffset[35:5], index, 3'b000});
+  endfunction
 
   aln_opcode_e next_opcode;
   always_comb begin
@@ -162,7 +189,8 @@ module fv_queue_mgr
 
   logic dispatch;
   assign dispatch = rst_ni && !exec_valid && !token_busy_q && entry_free && issue
-      && !(next_opcode == OP_POOL_PUSH && !held_valid_q[held_pick]);
+      && !(next_opcode == OP_POOL_PUSH && !held_valid_q[held_pick])
+      && !(List && next_opcode == OP_ENQ_PTR && !node_held_q[held_pick]);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -176,6 +204,7 @@ module fv_queue_mgr
       stack_count_q <= 3'(Buffers);
       held_valid_q <= '0;
       expect_valid_q <= '0;
+      node_held_q <= '1;
     end else begin
       if (exec_valid && exec_ready) begin
         exec_valid <= 1'b0;
@@ -218,6 +247,20 @@ module fv_queue_mgr
           held_q[held_slot] <= done.result0;
         end
         if (done.complete) expect_valid_q[done.entry] <= 1'b0;
+
+        // Nodes come back from a dequeue, and from an enqueue that did not take them
+        if (List && done.complete && opcode_q[done.entry] == OP_DEQ_PTR && done.status == ST_OK)
+        begin
+          node_held_q[done.result0[4:3]] <= 1'b1;
+        end
+        if (List && opcode_q[done.entry] == OP_ENQ_PTR && done.line_write && done.release_token)
+        begin
+          node_taken_q[done.entry] <= 1'b1;
+        end
+        if (List && opcode_q[done.entry] == OP_ENQ_PTR && (done.park || done.complete)
+            && !node_taken_q[done.entry] && !(done.line_write && done.release_token)) begin
+          node_held_q[exec.op.cmd.operand0[4:3]] <= 1'b1;
+        end
       end
       if (dispatch) begin
         exec_valid <= 1'b1;
@@ -226,7 +269,13 @@ module fv_queue_mgr
         exec.op.phase <= PHASE_FIRST;
         exec.op.cmd.opcode <= next_opcode;
         exec.op.cmd.handle <= 48'h1000;
-        exec.op.cmd.operand0 <= (next_opcode == OP_POOL_PUSH) ? held_q[held_pick] : value;
+        if (next_opcode == OP_POOL_PUSH) begin
+          exec.op.cmd.operand0 <= held_q[held_pick];
+        end else if (List && next_opcode == OP_ENQ_PTR) begin
+          exec.op.cmd.operand0 <= node_addr(held_pick);
+        end else begin
+          exec.op.cmd.operand0 <= value;
+        end
         exec.line_valid <= 1'b1;
         exec.line <= line_q;
         token_busy_q <= 1'b1;
@@ -234,6 +283,8 @@ module fv_queue_mgr
         entry_busy_q[free_entry] <= 1'b1;
         opcode_q[free_entry] <= next_opcode;
         if (next_opcode == OP_POOL_PUSH) held_valid_q[held_pick] <= 1'b0;
+        if (List && next_opcode == OP_ENQ_PTR) node_held_q[held_pick] <= 1'b0;
+        node_taken_q[free_entry] <= 1'b0;
       end
 
     end
@@ -242,6 +293,7 @@ module fv_queue_mgr
   // Memory: eight words, in order, one access at a time
   logic [Slots-1:0][63:0] ring_mem_q;
   logic [Buffers-1:0][63:0] pool_mem_q;
+  logic [Nodes-1:0][63:0] node_mem_q;
   logic write_owed_q;
   aln_mem_req_t write_req_q;
   logic [1:0] word_index;
@@ -267,8 +319,13 @@ module fv_queue_mgr
           mem_rsp <= '0;
           mem_rsp.tag <= mem_req.tag;
           mem_rsp.last <= 1'b1;
-          mem_rsp.data <= {(DataWidth / 64) {(mem_req.addr[35:8] == PoolOffset[35:8])
-              ? pool_mem_q[word_index] : ring_mem_q[word_index]}};
+          if (mem_req.addr[35:8] == PoolOffset[35:8]) begin
+            mem_rsp.data <= {(DataWidth / 64) {pool_mem_q[word_index]}};
+          end else if (mem_req.addr[35:8] == NodeOffset[35:8]) begin
+            mem_rsp.data <= {(DataWidth / 64) {node_mem_q[word_index]}};
+          end else begin
+            mem_rsp.data <= {(DataWidth / 64) {ring_mem_q[word_index]}};
+          end
         end
       end
       if (mem_wdata_valid && mem_wdata_ready) begin
@@ -280,6 +337,8 @@ module fv_queue_mgr
         mem_rsp.last <= 1'b1;
         if (write_req_q.addr[35:8] == PoolOffset[35:8]) begin
           pool_mem_q[write_req_q.addr[4:3]] <= mem_wdata.data[63:0];
+        end else if (write_req_q.addr[35:8] == NodeOffset[35:8]) begin
+          node_mem_q[write_req_q.addr[4:3]] <= mem_wdata.data[63:0];
         end else begin
           ring_mem_q[write_req_q.addr[4:3]] <= mem_wdata.data[63:0];
         end
@@ -318,14 +377,41 @@ module fv_queue_mgr
   logic result_check;
   assign result_check = done_valid && done.complete && expect_valid_q[done.entry];
 
+  aln_list_desc_t list_view;
+  assign list_view = aln_list_desc_t'(line_q);
+
   // No pointer lost or duplicated and FIFO order: every dequeue returns the oldest enqueued value
   DequeueOrder_A: assert property (@(posedge clk_i)
-      !(rst_ni && result_check && opcode_q[done.entry] == OP_DEQ_PTR)
+      !(rst_ni && !List && result_check && opcode_q[done.entry] == OP_DEQ_PTR)
       || (done.status == ST_OK && done.result0 == expect_q[done.entry]));
 
   // The ring holds exactly the values the shadow holds
   RingCount_A: assert property (@(posedge clk_i)
-      !rst_ni || token_busy_q || ring_view.tail - ring_view.head == 32'(fifo_count_q));
+      !rst_ni || List || token_busy_q || ring_view.tail - ring_view.head == 32'(fifo_count_q));
+
+  // A list dequeue completes with the line that takes its element off, and returns the oldest node
+  ListDequeueOrder_A: assert property (@(posedge clk_i)
+      !(rst_ni && List && done_valid && done.complete && opcode_q[done.entry] == OP_DEQ_PTR)
+      || (done.status == ST_OK && done.line_write && done.release_token && fifo_count_q != '0
+      && done.result0 == fifo_q[0]) || (done.status == ST_EMPTY && fifo_count_q == '0));
+
+  // The list holds exactly the nodes the shadow holds, and no node is lost or held twice
+  ListCount_A: assert property (@(posedge clk_i)
+      !rst_ni || !List || token_busy_q || list_view.count == 32'(fifo_count_q));
+
+  NodesConserved_A: assert property (@(posedge clk_i)
+      !rst_ni || !List || token_busy_q || 32'(fifo_count_q) + 32'($countones(node_held_q))
+      == Nodes);
+
+  ListEnds_A: assert property (@(posedge clk_i)
+      !rst_ni || !List || token_busy_q || fifo_count_q == '0
+      || (list_view.head_link == fifo_q[0]
+      && 64'(list_view.tail) == fifo_q[fifo_count_q[1:0]-2'd1]));
+
+  // Nothing refused for room below the capacity
+  ListFull_A: assert property (@(posedge clk_i)
+      !(rst_ni && List && done_valid && done.park && done.status == ST_FULL
+      && opcode_q[done.entry] == OP_ENQ_PTR) || fifo_count_q == 3'(ListCapacity));
 
   // A pool pop returns the buffer on top of the shadow stack
   PoolPopValue_A: assert property (@(posedge clk_i)
@@ -342,7 +428,7 @@ module fv_queue_mgr
 
   // Nothing refused for space that the shadow says is there
   NoSpuriousFull_A: assert property (@(posedge clk_i)
-      !(rst_ni && done_valid && done.park) || (done.status == ST_FULL ? fifo_count_q == 3'(Slots)
+      !(rst_ni && !List && done_valid && done.park) || (done.status == ST_FULL ? fifo_count_q == 3'(Slots)
       || stack_count_q == 3'(Buffers) : fifo_count_q == 3'd0 || stack_count_q == 3'd0));
 
   OneDonePerCycle_A: assert property (@(posedge clk_i)
