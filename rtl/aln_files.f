@@ -4,6 +4,7 @@ rtl/aln_desc_pkg.sv
 rtl/aln_queue_pkg.sv
 rtl/aln_mover_pkg.sv
 rtl/aln_core_fe_pkg.sv
+rtl/aln_graph_pkg.sv
 rtl/common/aln_rst_sync.sv
 rtl/common/aln_fifo.sv
 rtl/common/aln_rr_arb.sv
@@ -36,7 +37,11 @@ rtl/aln_mover_grant.sv
 rtl/aln_mover_sink.sv
 rtl/aln_mover_stream.sv
 rtl/aln_payload_mover.sv
+rtl/aln_graph_hash.sv
 rtl/aln_graph_visit.sv
+rtl/aln_graph_list.sv
+rtl/aln_graph_pack.sv
+rtl/aln_graph_port.sv
 rtl/aln_graph_walk.sv
 rtl/aln_graph_copy.sv
 rtl/aln_cache_maint.sv

@@ -4,13 +4,11 @@
 // word and the type entry, checks size and windows, and reads the body in bursts of up to 256 bytes
 // into a staging buffer, from which the words are scanned in order into the visited table. The
 // discovery pass assigns each object its output offset. The rewrite pass reads every object again
-// and packs the rewritten words into write bursts to the scratch region.
+// and packs the rewritten words into write bursts to the output area of the scratch region.
 module aln_graph_walk
   import aln_pkg::*;
-#(
-    parameter  int unsigned ObjectEntries = VisitedEntries / 4,
-    localparam int unsigned ObjIdxWidth   = $clog2(ObjectEntries)
-) (
+  import aln_graph_pkg::*;
+(
     input logic                               clk_i,
     input logic                               rst_ni,
     input aln_tile_t                          tile_id_i,
@@ -72,16 +70,10 @@ module aln_graph_walk
   localparam int unsigned BurstBeatWidth = $clog2(BurstBeats + 1);
   localparam int unsigned EntryBeats = TypeEntryBytes / DataBytes;
   localparam int unsigned MapFirstBeat = (TypeEntryBytes / 2) / DataBytes;
-  localparam int unsigned OutBeats = 2 * BurstBeats;
-  localparam int unsigned OutSlack = 16 / WordsPerBeat + 2;
-  localparam int unsigned OutCountWidth = $clog2(OutBeats + 1);
-  localparam int unsigned OutReqs = 8;
+  localparam int unsigned OutBeats = 4 * BurstBeats;
+  localparam int unsigned OutSlack = 32 / WordsPerBeat + 2;
   localparam int unsigned CountWidth = 6;
-  localparam logic [MemTagWidth-1:0] TagType = MemTagWidth'(8'h20);
-  localparam logic [MemTagWidth-1:0] TagEntry = MemTagWidth'(8'h21);
-  localparam logic [MemTagWidth-1:0] TagWrite = MemTagWidth'(8'h40);
-
-  typedef logic [ObjIdxWidth-1:0] obj_idx_t;
+  localparam int unsigned Sources = 4;
 
   typedef enum logic [4:0] {
     W_IDLE          = 5'd0,
@@ -107,21 +99,6 @@ module aln_graph_walk
     W_DONE          = 5'd20
   } walk_state_e;
 
-  typedef struct packed {
-    logic [TypeIdxWidth-1:0] type_index;
-    logic [SizeWidth-1:0]    size;
-  } shape_t;
-
-  typedef struct packed {
-    aln_maddr_t             addr;
-    logic [MemLenWidth-1:0] bytes;
-  } out_req_t;
-
-  typedef struct packed {
-    logic [DataWidth-1:0] data;
-    logic [DataBytes-1:0] strb;
-  } out_beat_t;
-
   walk_state_e state_q, state_d;
   logic rewrite_q;
   aln_gaddr_t root_q, table_q, dst_base_q;
@@ -129,7 +106,8 @@ module aln_graph_walk
   aln_l2_op_e maint_op_q;
   aln_ot_idx_t entry_q;
 
-  obj_idx_t index_q;
+  logic [31:0] index_q;
+  aln_graph_record_t record_q;
   aln_maddr_t obj_addr_q, obj_end_q;
   logic [SizeWidth-1:0] obj_size_q;
   logic [TypeIdxWidth-1:0] type_index_q;
@@ -144,71 +122,137 @@ module aln_graph_walk
   logic read_error_q;
   aln_gaddr_t fault_addr_q;
 
+  // Scratch layout: output area in the lower half, worklist and hash in the quarters above
+  aln_graph_layout_t layout_q;
+  logic [31:0] quarter_q, three_quarters_q;
+  logic [HashBitsWidth-1:0] log_kb_q;
+  logic base_aligned_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quarter_q <= '0;
+      three_quarters_q <= '0;
+      log_kb_q <= '0;
+      base_aligned_q <= 1'b0;
+      layout_q <= '0;
+    end else begin
+      quarter_q <= 32'({scratch_bytes_i[31:12], 10'b0});
+      three_quarters_q <= 32'({scratch_bytes_i[31:12], 10'b0}) + 32'({scratch_bytes_i[31:12], 11'b0});
+      log_kb_q <= '0;
+      for (int b = 12; b < 32; b++) begin
+        if (scratch_bytes_i[b]) begin
+          log_kb_q <= HashBitsWidth'(b - 12);
+        end
+      end
+      base_aligned_q <= (scratch_base_i[7:0] == '0);
+
+      layout_q.out_limit <= {quarter_q, 1'b0};
+      layout_q.list_base <= scratch_base_i[MemAddrWidth-1:0] + MemAddrWidth'({quarter_q, 1'b0});
+      layout_q.list_records <= quarter_q >> 3;
+      layout_q.hash_base <= scratch_base_i[MemAddrWidth-1:0] + MemAddrWidth'(three_quarters_q);
+      layout_q.hash_bits <= (log_kb_q + HashBitsWidth'(HashMinBits) > HashBitsWidth'(HashMaxBits))
+                            ? HashBitsWidth'(HashMaxBits) : log_kb_q + HashBitsWidth'(HashMinBits);
+      layout_q.spill_ok <= base_aligned_q && (quarter_q != '0);
+    end
+  end
+
   // Visited table
-  logic visit_start, visit_ready, visit_idle;
-  logic [ObjIdxWidth:0] visit_count;
-  logic visit_space_error, visit_addr_error, visit_miss_error;
+  logic visit_start, visit_pass, visit_ready, visit_idle;
+  logic visit_space_error, visit_addr_error, visit_miss_error, visit_mem_error;
   logic word_valid, word_ptr, word_root, word_ready;
   logic [63:0] word;
   logic out_valid;
   logic [63:0] out_word;
-  logic list_re;
-  logic [MemAddrWidth-1:3] list_addr;
-  logic offset_we;
+  logic offset_we, offset_ready;
+  logic rec_valid, rec_ready;
+  aln_graph_record_t rec;
+
+  // Memory sources: walk reads, output writes, hash, worklist
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Sources-1:0] src_req_valid, src_req_ready, src_wdata_valid, src_wdata_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  aln_mem_req_t   [Sources-1:0] src_req;
+  aln_mem_wdata_t [Sources-1:0] src_wdata;
 
   assign visit_start = (state_q == W_IDLE) && start_i && !rewrite_i;
+  assign visit_pass  = (state_q == W_IDLE) && start_i;
 
-  aln_graph_visit #(
-      .ObjectEntries(ObjectEntries),
-      .OffsetWidth  (SizeWidth)
-  ) u_visit (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tile_id_i     (tile_id_i),
-      .windows_i     (windows_i),
-      .start_i       (visit_start),
-      .ready_o       (visit_ready),
-      .rewrite_i     (rewrite_q),
-      .dst_base_i    (dst_base_q),
-      .idle_o        (visit_idle),
-      .count_o       (visit_count),
-      .space_error_o (visit_space_error),
-      .addr_error_o  (visit_addr_error),
-      .miss_error_o  (visit_miss_error),
-      .word_valid_i  (word_valid),
-      .word_i        (word),
-      .word_ptr_i    (word_ptr),
-      .word_root_i   (word_root),
-      .word_ready_o  (word_ready),
-      .out_valid_o   (out_valid),
-      .out_word_o    (out_word),
-      .list_re_i     (list_re),
-      .list_raddr_i  (index_q),
-      .list_addr_o   (list_addr),
-      .offset_we_i   (offset_we),
-      .offset_waddr_i(index_q),
-      .offset_wdata_i(bump_q[SizeWidth-1:0])
+  aln_graph_visit u_visit (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tile_id_i        (tile_id_i),
+      .windows_i        (windows_i),
+      .start_i          (visit_start),
+      .pass_i           (visit_pass),
+      .ready_o          (visit_ready),
+      .rewrite_i        (rewrite_q),
+      .abort_i          (error_q),
+      .layout_i         (layout_q),
+      .dst_base_i       (dst_base_q),
+      .idle_o           (visit_idle),
+      .space_error_o    (visit_space_error),
+      .addr_error_o     (visit_addr_error),
+      .miss_error_o     (visit_miss_error),
+      .mem_error_o      (visit_mem_error),
+      .word_valid_i     (word_valid),
+      .word_i           (word),
+      .word_ptr_i       (word_ptr),
+      .word_root_i      (word_root),
+      .word_ready_o     (word_ready),
+      .out_valid_o      (out_valid),
+      .out_word_o       (out_word),
+      .rec_valid_o      (rec_valid),
+      .rec_o            (rec),
+      .rec_ready_i      (rec_ready),
+      .offset_we_i      (offset_we),
+      .offset_record_i  (record_q),
+      .offset_wdata_i   (aln_graph_offset_t'(bump_q)),
+      .offset_ready_o   (offset_ready),
+      .mem_req_valid_o  (src_req_valid[2]),
+      .mem_req_o        (src_req[2]),
+      .mem_req_ready_i  (src_req_ready[2]),
+      .mem_wdata_valid_o(src_wdata_valid[2]),
+      .mem_wdata_o      (src_wdata[2]),
+      .mem_wdata_ready_i(src_wdata_ready[2]),
+      .mem_rsp_valid_i  (mem_rsp_valid_i),
+      .mem_rsp_i        (mem_rsp_i)
   );
 
-  // Size and type of each object, kept for the rewrite pass
-  shape_t shape_rdata, shape_wdata;
+  // Object list
+  logic list_idle, list_mem_error, list_space_error, list_get, list_get_ready;
+  logic [31:0] list_count;
+  aln_graph_record_t list_rec;
 
-  assign shape_wdata = '{type_index: type_index_q, size: obj_size_q};
-
-  aln_ram_1r1w #(
-      .Width($bits(shape_t)),
-      .Depth(ObjectEntries)
-  ) u_shape (
-      .clk_i  (clk_i),
-      .we_i   (offset_we),
-      .waddr_i(index_q),
-      .wdata_i(shape_wdata),
-      .re_i   (list_re),
-      .raddr_i(index_q),
-      .rdata_o(shape_rdata)
+  aln_graph_list u_list (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (visit_start),
+      .pass_i           (visit_pass),
+      .rewrite_i        (rewrite_q),
+      .abort_i          (error_q),
+      .layout_i         (layout_q),
+      .idle_o           (list_idle),
+      .mem_error_o      (list_mem_error),
+      .space_error_o    (list_space_error),
+      .count_o          (list_count),
+      .rec_valid_i      (rec_valid),
+      .rec_i            (rec),
+      .rec_ready_o      (rec_ready),
+      .get_i            (list_get),
+      .head_i           (index_q),
+      .get_ready_o      (list_get_ready),
+      .rec_o            (list_rec),
+      .mem_req_valid_o  (src_req_valid[3]),
+      .mem_req_o        (src_req[3]),
+      .mem_req_ready_i  (src_req_ready[3]),
+      .mem_wdata_valid_o(src_wdata_valid[3]),
+      .mem_wdata_o      (src_wdata[3]),
+      .mem_wdata_ready_i(src_wdata_ready[3]),
+      .mem_rsp_valid_i  (mem_rsp_valid_i),
+      .mem_rsp_i        (mem_rsp_i)
   );
 
-  assign list_re = (state_q == W_LIST);
+  assign list_get = (state_q == W_LIST);
 
   // Window check of the whole object
   logic [WindowsPerDomain-1:0] range_low_ok_q, range_high_ok_q, range_right_q;
@@ -277,7 +321,7 @@ module aln_graph_walk
   logic [15:0] type_word;
 
   assign mem_rsp_ready_o = 1'b1;
-  assign rsp_read = mem_rsp_valid_i && !mem_rsp_i.write;
+  assign rsp_read = mem_rsp_valid_i && !mem_rsp_i.write && (mem_rsp_i.tag < TagWrite);
   assign rsp_body = rsp_read && (mem_rsp_i.tag < MemTagWidth'(Bursts));
   assign rsp_burst = BurstIdxWidth'(mem_rsp_i.tag);
   assign rsp_index = ((rsp_burst == '0) ? BufIdxWidth'(obj_addr_q[BurstShift-1:BeatShift])
@@ -310,7 +354,7 @@ module aln_graph_walk
   logic [DataWidth-1:0] scan_beat_q;
   logic [LaneWidth-1:0] scan_lane;
   logic scan_last, scan_emit, scan_credit;
-  logic [OutCountWidth-1:0] out_count;
+  logic [7:0] out_count;
 
   assign scan_lane = (WordsPerBeat > 1) ? LaneWidth'(scan_pos_q[BeatShift-1:3]) : '0;
   assign scan_last = (scan_word_q == obj_size_q[SizeWidth-1:3] - 1'b1);
@@ -336,164 +380,57 @@ module aln_graph_walk
 
   assign scan_emit = (state_q == W_BODY) && word_valid && word_ready;
 
-  // Output packing into scratch bursts
-  aln_maddr_t pack_addr_q, burst_addr_q;
-  logic [SizeWidth:0] pack_bytes_q;
-  logic [MemLenWidth-1:0] burst_bytes_q;
-  logic [DataWidth-1:0] pack_data_q;
-  logic [DataBytes-1:0] pack_strb_q;
-  logic [LaneWidth-1:0] pack_lane;
-  logic pack_final, beat_end, burst_end;
-  out_beat_t beat_in, beat_out;
-  out_req_t req_in, req_out;
-  logic beat_push, beat_pop, beat_empty, beat_full;
-  logic req_push, req_pop, req_empty, req_full;
-  logic [DataWidth-1:0] merged_data;
-  logic [DataBytes-1:0] merged_strb;
+  // Output packing into the output area
+  logic pack_idle;
+  logic [31:0] pack_bytes;
 
-  assign pack_lane = (WordsPerBeat > 1) ? LaneWidth'(pack_addr_q[BeatShift-1:3]) : '0;
-  assign pack_final = ((SizeWidth + 1)'(pack_bytes_q) + (SizeWidth + 1)'(8))
-                      == (SizeWidth + 1)'(bump_q);
-  assign beat_end = (pack_lane == LaneWidth'(WordsPerBeat - 1)) || pack_final;
-  assign burst_end = (pack_addr_q[BurstShift-1:3] == '1) || pack_final;
-
-  always_comb begin
-    merged_data = pack_data_q;
-    merged_strb = pack_strb_q;
-    merged_data[{pack_lane, 6'b0}+:64] = out_word;
-    merged_strb[{pack_lane, 3'b0}+:8] = 8'hff;
-  end
-
-  assign beat_in = '{data: merged_data, strb: merged_strb};
-  assign beat_push = out_valid && beat_end;
-  assign req_in = '{
-          addr: (burst_bytes_q == '0) ? pack_addr_q : burst_addr_q,
-          bytes: burst_bytes_q + MemLenWidth'(8)
-      };
-  assign req_push = out_valid && burst_end;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pack_addr_q   <= '0;
-      pack_bytes_q  <= '0;
-      pack_data_q   <= '0;
-      pack_strb_q   <= '0;
-      burst_addr_q  <= '0;
-      burst_bytes_q <= '0;
-    end else if (state_q == W_IDLE) begin
-      pack_addr_q   <= scratch_base_i[MemAddrWidth-1:0];
-      pack_bytes_q  <= '0;
-      pack_data_q   <= '0;
-      pack_strb_q   <= '0;
-      burst_bytes_q <= '0;
-    end else if (out_valid) begin
-      pack_addr_q  <= pack_addr_q + MemAddrWidth'(8);
-      pack_bytes_q <= pack_bytes_q + (SizeWidth + 1)'(8);
-      pack_data_q  <= beat_end ? '0 : merged_data;
-      pack_strb_q  <= beat_end ? '0 : merged_strb;
-      if (burst_bytes_q == '0) begin
-        burst_addr_q <= pack_addr_q;
-      end
-      burst_bytes_q <= burst_end ? '0 : burst_bytes_q + MemLenWidth'(8);
-    end
-  end
-
-  aln_fifo #(
-      .Width($bits(out_beat_t)),
-      .Depth(OutBeats)
-  ) u_out_beats (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (beat_push),
-      .data_i (beat_in),
-      .full_o (beat_full),
-      .pop_i  (beat_pop),
-      .data_o (beat_out),
-      .empty_o(beat_empty),
-      .count_o(out_count)
+  aln_graph_pack u_pack (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (state_q == W_IDLE),
+      .base_i           (scratch_base_i[MemAddrWidth-1:0]),
+      .total_i          (bump_q),
+      .error_i          (error_q),
+      .word_valid_i     (out_valid),
+      .word_i           (out_word),
+      .bytes_o          (pack_bytes),
+      .beats_o          (out_count),
+      .idle_o           (pack_idle),
+      .mem_req_valid_o  (src_req_valid[1]),
+      .mem_req_o        (src_req[1]),
+      .mem_req_ready_i  (src_req_ready[1]),
+      .mem_wdata_valid_o(src_wdata_valid[1]),
+      .mem_wdata_o      (src_wdata[1]),
+      .mem_wdata_ready_i(src_wdata_ready[1]),
+      .mem_rsp_valid_i  (mem_rsp_valid_i),
+      .mem_rsp_i        (mem_rsp_i)
   );
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  aln_fifo #(
-      .Width($bits(out_req_t)),
-      .Depth(OutReqs)
-  ) u_out_reqs (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (req_push),
-      .data_i (req_in),
-      .full_o (req_full),
-      .pop_i  (req_pop),
-      .data_o (req_out),
-      .empty_o(req_empty),
-      .count_o()
+  // Walk reads never write
+  assign src_req_valid[0] = rd_valid;
+  assign src_req[0] = rd_req;
+  assign rd_ready = src_req_ready[0];
+  assign src_wdata_valid[0] = 1'b0;
+  assign src_wdata[0] = '0;
+
+  aln_graph_port #(
+      .Sources(Sources)
+  ) u_port (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_valid_i      (src_req_valid),
+      .req_i            (src_req),
+      .req_ready_o      (src_req_ready),
+      .wdata_valid_i    (src_wdata_valid),
+      .wdata_i          (src_wdata),
+      .wdata_ready_o    (src_wdata_ready),
+      .mem_req_valid_o  (mem_req_valid_o),
+      .mem_req_o        (mem_req_o),
+      .mem_req_ready_i  (mem_req_ready_i),
+      .mem_wdata_valid_o(mem_wdata_valid_o),
+      .mem_wdata_o      (mem_wdata_o),
+      .mem_wdata_ready_i(mem_wdata_ready_i)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Writes: request first, then its beats
-  logic write_active_q;
-  logic [BurstBeatWidth-1:0] write_beats_q;
-  logic [CountWidth-1:0] writes_out_q;
-  logic wr_valid, discard;
-
-  function automatic logic [BurstBeatWidth-1:0] beats_of(logic [BeatShift-1:0] lane,
-                                                         logic [MemLenWidth-1:0] bytes);
-    logic [MemLenWidth:0] span;
-    span = (MemLenWidth + 1)'(lane) + (MemLenWidth + 1)'(bytes) + (MemLenWidth + 1)'(DataBytes - 1);
-    return BurstBeatWidth'(span >> BeatShift);
-  endfunction
-
-  // A request that waits keeps its place, so the payload holds until taken
-  logic hold_q, hold_write_q, sel_write;
-
-  assign sel_write = hold_q ? hold_write_q : (!req_empty && !write_active_q && !error_q);
-  assign wr_valid = sel_write;
-  assign rd_ready = mem_req_ready_i && !sel_write;
-  assign mem_req_valid_o = sel_write || rd_valid;
-  assign mem_req_o = sel_write ?
-      '{write: 1'b1, addr: req_out.addr, bytes: req_out.bytes, tag: TagWrite}
-      : rd_req;
-  assign req_pop = (wr_valid && mem_req_ready_i) || (discard && !req_empty);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q <= 1'b0;
-      hold_write_q <= 1'b0;
-    end else begin
-      hold_q <= mem_req_valid_o && !mem_req_ready_i;
-      hold_write_q <= sel_write;
-    end
-  end
-
-  // After an error, beats already packed are dropped rather than written
-  assign discard = error_q && !write_active_q && !(hold_q && hold_write_q);
-  assign mem_wdata_valid_o = write_active_q && !beat_empty;
-  assign mem_wdata_o = '{
-          data: beat_out.data,
-          strb: beat_out.strb,
-          last: write_beats_q == BurstBeatWidth'(1)
-      };
-  assign beat_pop = (mem_wdata_valid_o && mem_wdata_ready_i) || (discard && !beat_empty);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_active_q <= 1'b0;
-      write_beats_q  <= '0;
-      writes_out_q   <= '0;
-    end else begin
-      if (wr_valid && mem_req_ready_i) begin
-        write_active_q <= 1'b1;
-        write_beats_q  <= beats_of(req_out.addr[BeatShift-1:0], req_out.bytes);
-      end else if (mem_wdata_valid_o && mem_wdata_ready_i) begin
-        write_beats_q <= write_beats_q - 1'b1;
-        if (write_beats_q == BurstBeatWidth'(1)) begin
-          write_active_q <= 1'b0;
-        end
-      end
-      writes_out_q <= writes_out_q + CountWidth'(wr_valid && mem_req_ready_i)
-                      - CountWidth'(mem_rsp_valid_i && mem_rsp_i.write);
-    end
-  end
 
   // Maintenance requests, one in flight
   logic maint_out_q;
@@ -515,11 +452,13 @@ module aln_graph_walk
   end
 
   // Walk sequencing
-  logic pass_end, walk_idle;
+  logic pass_end, walk_idle, failure;
 
-  assign pass_end = (32'(index_q) == 32'(visit_count)) && visit_idle;
-  assign walk_idle = (reads_out_q == '0) && visit_idle && !maint_out_q && (writes_out_q == '0)
-                     && !write_active_q && req_empty && beat_empty;
+  assign failure = visit_space_error || visit_addr_error || visit_miss_error || visit_mem_error
+                   || list_space_error || list_mem_error;
+
+  assign pass_end = (index_q == list_count) && visit_idle;
+  assign walk_idle = (reads_out_q == '0) && visit_idle && !maint_out_q && pack_idle && list_idle;
 
   always_comb begin
     state_d = state_q;
@@ -540,18 +479,24 @@ module aln_graph_walk
         end
       end
       W_NEXT: begin
-        if (error_q || visit_space_error || visit_addr_error || visit_miss_error) begin
+        if (error_q || failure) begin
           state_d = W_DRAIN;
-        end else if (rewrite_q ? (32'(index_q) == 32'(visit_count)) : pass_end) begin
+        end else if (rewrite_q ? (index_q == list_count) : pass_end) begin
           state_d = W_DRAIN;
-        end else if (32'(index_q) < 32'(visit_count)) begin
+        end else if (index_q < list_count) begin
           state_d = W_LIST;
         end
       end
-      W_LIST: state_d = W_LIST_WAIT;
+      W_LIST: begin
+        if (error_q || failure) begin
+          state_d = W_DRAIN;
+        end else if (list_get_ready) begin
+          state_d = W_LIST_WAIT;
+        end
+      end
       W_LIST_WAIT: begin
         if (rewrite_q) begin
-          state_d = W_ENTRY;
+          state_d = W_TYPE;
         end else if (writeback_first_q) begin
           state_d = W_WB_FIRST;
         end else begin
@@ -576,6 +521,8 @@ module aln_graph_walk
       W_TYPE_WAIT: begin
         if (rsp_read && mem_rsp_i.tag == TagType) begin
           state_d = mem_rsp_i.error ? W_DRAIN : W_ENTRY;
+        end else if (error_q) begin
+          state_d = W_DRAIN;
         end
       end
       W_ENTRY: begin
@@ -604,8 +551,10 @@ module aln_graph_walk
       end
       W_RANGE: state_d = W_RANGE_DONE;
       W_RANGE_DONE: begin
-        if (!range_ok || (bump_q + 32'(obj_size_q) > scratch_bytes_i)) begin
+        if (!range_ok || (33'(bump_q) + 33'(obj_size_q) > layout_q.out_limit)) begin
           state_d = W_DRAIN;
+        end else if (!offset_ready) begin
+          state_d = W_RANGE_DONE;
         end else if (writeback_first_q || maint_each_q) begin
           state_d = W_MAINT;
         end else begin
@@ -631,7 +580,7 @@ module aln_graph_walk
         end
       end
       W_DRAIN: begin
-        if (walk_idle && (error_q || !rewrite_q || pack_bytes_q == (SizeWidth + 1)'(bump_q))) begin
+        if (walk_idle && (error_q || !rewrite_q || pack_bytes == bump_q)) begin
           state_d = W_DONE;
         end
       end
@@ -640,7 +589,7 @@ module aln_graph_walk
     endcase
   end
 
-  assign offset_we = (state_q == W_RANGE_DONE) && (state_d != W_DRAIN);
+  assign offset_we = (state_q == W_RANGE_DONE) && (state_d != W_DRAIN) && (state_d != W_RANGE_DONE);
 
   // Walk registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -655,6 +604,7 @@ module aln_graph_walk
       maint_op_q <= L2_WRITEBACK;
       entry_q <= '0;
       index_q <= '0;
+      record_q <= '0;
       obj_addr_q <= '0;
       obj_end_q <= '0;
       obj_size_q <= '0;
@@ -685,11 +635,8 @@ module aln_graph_walk
       end
 
       if (state_q == W_LIST_WAIT) begin
-        obj_addr_q <= {list_addr, 3'b0};
-        if (rewrite_q) begin
-          obj_size_q   <= shape_rdata.size;
-          type_index_q <= shape_rdata.type_index;
-        end
+        obj_addr_q <= {list_rec.key, 3'b0};
+        record_q   <= list_rec;
       end
 
       if (state_q == W_TYPE_WAIT && rsp_read && mem_rsp_i.tag == TagType) begin
@@ -706,7 +653,7 @@ module aln_graph_walk
 
       if (state_q == W_ENTRY_WAIT && rsp_read && mem_rsp_i.tag == TagEntry) begin
         entry_beat_q <= entry_beat_q + 1'b1;
-        if (entry_beat_q == '0 && !rewrite_q) begin
+        if (entry_beat_q == '0) begin
           obj_size_q <= mem_rsp_i.data[SizeWidth-1:0];
         end
         for (int b = MapFirstBeat; b < EntryBeats; b++) begin
@@ -817,14 +764,15 @@ module aln_graph_walk
           read_error_q <= 1'b1;
           status_q <= ST_MEM_ERROR;
           fault_addr_q <= {5'b0, tile_id_i, obj_addr_q};
-        end else if (mem_rsp_valid_i && mem_rsp_i.write && mem_rsp_i.error) begin
+        end else if ((mem_rsp_valid_i && mem_rsp_i.write && mem_rsp_i.error) || visit_mem_error
+                     || list_mem_error) begin
           error_q <= 1'b1;
           status_q <= ST_MEM_ERROR;
           fault_addr_q <= scratch_base_i;
         end else if (visit_addr_error) begin
           error_q  <= 1'b1;
           status_q <= ST_GRAPH_ADDR;
-        end else if (visit_space_error || visit_miss_error) begin
+        end else if (visit_space_error || visit_miss_error || list_space_error) begin
           error_q  <= 1'b1;
           status_q <= ST_GRAPH_SPACE;
         end else if ((state_q == W_ENTRY && type_bad_q)
@@ -850,18 +798,15 @@ module aln_graph_walk
 
   // Checks
   `ALN_ASSERT(StartIdle_A, start_i |-> state_q == W_IDLE)
-  `ALN_ASSERT(BeatRoom_A, beat_push |-> !beat_full)
-  `ALN_ASSERT(ReqRoom_A, req_push |-> !req_full)
   `ALN_ASSERT(OutOnlyRewrite_A, out_valid |-> rewrite_q)
   `ALN_ASSERT(OneMaint_A, maint_valid_o && maint_ready_i |-> !maint_out_q)
   `ALN_ASSERT(ReadsBound_A, reads_out_q <= CountWidth'(Bursts))
   `ALN_ASSERT(BodyTag_A, rsp_body |-> state_q == W_BODY || state_q == W_DRAIN)
   `ALN_ASSERT(RequestNoCross_A,
               mem_req_valid_o |-> (mem_req_o.addr[11:0] + 13'(mem_req_o.bytes)) <= 13'h1000)
-  `ALN_ASSERT_STABLE(ReqStable_A, mem_req_valid_o, mem_req_ready_i, mem_req_o)
   `ALN_ASSERT_STABLE(MaintStable_A, maint_valid_o, maint_ready_i, maint_o)
   `ALN_ASSERT_KNOWN(ReqValidKnown_A, mem_req_valid_o)
   `ALN_COVER(PointerDense_C, scan_emit && word_ptr && !word_ready)
-  `ALN_COVER(WriteBurst_C, wr_valid && mem_req_ready_i && req_out.bytes == MemLenWidth'(256))
+  `ALN_COVER(ListWait_C, state_q == W_LIST && !list_get_ready)
 
 endmodule

@@ -1,8 +1,14 @@
 +incdir+rtl/include
 rtl/aln_pkg.sv
+rtl/aln_graph_pkg.sv
 rtl/common/aln_fifo.sv
 rtl/common/aln_ram_1r1w.sv
+rtl/common/aln_rr_arb.sv
+rtl/aln_graph_hash.sv
 rtl/aln_graph_visit.sv
+rtl/aln_graph_list.sv
+rtl/aln_graph_pack.sv
+rtl/aln_graph_port.sv
 rtl/aln_graph_walk.sv
 rtl/aln_graph_copy.sv
 dv/unit/graph_copy/tb_graph_copy.sv

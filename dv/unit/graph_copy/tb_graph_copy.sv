@@ -107,6 +107,7 @@ module tb_graph_copy;
   logic [63:0] mem[longint unsigned];
   logic [63:0] dst_mem[longint unsigned];
   longint unsigned error_word = '1;
+  longint unsigned error_write_word = '1;
   int unsigned mem_min = 1;
   int unsigned mem_max = 20;
 
@@ -119,10 +120,16 @@ module tb_graph_copy;
   endfunction
 
   // Memory model
+  // A read waits for every write accepted before it, as the memory port orders them
   typedef struct {
     aln_mem_req_t req;
     longint       due;
+    longint       need;
+    bit           error;
   } pending_t;
+
+  longint writes_accepted = 0;
+  longint writes_applied = 0;
 
   pending_t reads[$];
   pending_t write_rsps[$];
@@ -148,8 +155,14 @@ module tb_graph_copy;
       end
       if (mem_req.write) begin
         write_q.push_back(mem_req);
+        writes_accepted++;
       end else begin
-        reads.push_back('{req: mem_req, due: cycle + $urandom_range(mem_max, mem_min)});
+        reads.push_back('{
+            req: mem_req,
+            due: cycle + $urandom_range(mem_max, mem_min),
+            need: writes_accepted,
+            error: 1'b0
+        });
       end
     end
   end
@@ -180,8 +193,17 @@ module tb_graph_copy;
         `TB_ERROR(("write last misplaced"));
       end
       if (writes_left == 0) begin
-        write_rsps.push_back('{req: write_q[0], due: cycle + $urandom_range(mem_max, mem_min)});
+        bit error;
+        error = (error_write_word >= write_q[0].addr / 8)
+                && (error_write_word < (write_q[0].addr + write_q[0].bytes + 7) / 8);
+        write_rsps.push_back('{
+            req: write_q[0],
+            due: cycle + $urandom_range(mem_max, mem_min),
+            need: 0,
+            error: error
+        });
         void'(write_q.pop_front());
+        writes_applied++;
       end
     end
   end
@@ -197,14 +219,14 @@ module tb_graph_copy;
             tag: write_rsps[0].req.tag,
             data: '0,
             last: 1'b1,
-            error: 1'b0
+            error: write_rsps[0].error
         };
         void'(write_rsps.pop_front());
       end else begin
         if (read_pick < 0 && reads.size() != 0) begin
           int candidate;
           candidate = $urandom_range(reads.size() - 1);
-          if (reads[candidate].due <= cycle) begin
+          if (reads[candidate].due <= cycle && reads[candidate].need <= writes_applied) begin
             read_pick = candidate;
             read_beat = 0;
           end
@@ -308,7 +330,7 @@ module tb_graph_copy;
             src_addr: '0,
             dst_addr: DstBuffer,
             bytes: '0,
-            total: LengthWidth'(buffer_bytes),
+            total: buffer_bytes,
             last: 1'b1,
             xfer_id: 9'(GrantXfer)
         };
@@ -318,14 +340,14 @@ module tb_graph_copy;
         pushed = move;
         if (move.kind != MOVE_PUSH || move.xfer_kind != XFER_GRAPH
             || move.entry != aln_ot_idx_t'(GrantXfer) || move.dst_addr != DstBuffer
-            || move.src_addr != {5'b0, Tile, ScratchBase} || move.slot != recv_cmd.slot) begin
+            || move.src_addr != cfg.scratch_base || move.slot != recv_cmd.slot) begin
           `TB_ERROR(("bad graph move"));
         end
         if (move.length > buffer_bytes) begin
           `TB_ERROR(("move longer than the buffer"));
         end
         for (int unsigned b = 0; b < move.length; b += 8) begin
-          dst_mem[(DstBuffer+b)>>3] = read_word(ScratchBase + b);
+          dst_mem[(DstBuffer+b)>>3] = read_word(cfg.scratch_base[35:0] + b);
         end
         move_timer = $urandom_range(30, 2);
       end
@@ -527,6 +549,17 @@ module tb_graph_copy;
     end
   endtask
 
+  // No word of the copy that was a pointer in the source names the source tile
+  task automatic check_no_source(aln_done_t result);
+    for (longint unsigned b = 0; b < result.result1; b += 8) begin
+      logic [63:0] d;
+      d = read_dst(DstBuffer + b);
+      if (d[63:36] == {16'h0, 5'b0, Tile} && d[35:0] >= HeapBase && d[35:0] < CollideLimit) begin
+        `TB_ERROR(("copy word at %h points into the source at %h", DstBuffer + b, d));
+      end
+    end
+  endtask
+
   task automatic expect_status(aln_done_t result, aln_status_e status, string name);
     if (result.status != status) begin
       `TB_ERROR(("%s: status %s, expected %s", name, result.status.name(), status.name()));
@@ -547,6 +580,8 @@ module tb_graph_copy;
     add_type(3, 16, '{1});
     add_type(4, 264, '{1, 17, 30, 32});
     add_type(5, 32, none);
+    add_type(6, 128, '{1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15});
+    add_type(7, 40, '{1, 2, 3, 4});
     next_free = HeapBase + 8;
 
     // Tree
@@ -599,7 +634,224 @@ module tb_graph_copy;
     end
   endtask
 
-  function automatic aln_cfg_t make_cfg(int unsigned scratch_bytes);
+  // Scratch layout of the specification: output area, worklist and hash region
+  function automatic longint unsigned quarter_of(int unsigned scratch_bytes);
+    return (scratch_bytes >> 12) << 10;
+  endfunction
+
+  function automatic int unsigned hash_bits_of(int unsigned scratch_bytes);
+    int unsigned bits;
+    bits = 7;
+    for (int b = 13; b < 32; b++) if ((scratch_bytes >> b) != 0) bits = b - 5;
+    return (bits > 20) ? 20 : bits;
+  endfunction
+
+  function automatic longint unsigned hash_base_of(longint unsigned base, int unsigned bytes);
+    return base + 3 * quarter_of(bytes);
+  endfunction
+
+  function automatic longint unsigned list_base_of(longint unsigned base, int unsigned bytes);
+    return base + 2 * quarter_of(bytes);
+  endfunction
+
+  // Home slot of the specification's hash
+  function automatic int unsigned home_slot(longint unsigned addr, int unsigned bits);
+    longint unsigned key;
+    key = (addr >> 3) & 64'h1_ffff_ffff;
+    return int'(((key & 64'hf_ffff) ^ (key >> 20)) & ((64'd1 << bits) - 1));
+  endfunction
+
+  // Set of the on-chip table, used only to choose stimulus that fills one set
+  localparam int unsigned SetWidth = $clog2(VisitedEntries / 4);
+
+  function automatic int unsigned set_of(longint unsigned addr);
+    longint unsigned key;
+    int unsigned value;
+    key   = (addr >> 3) & 64'h1_ffff_ffff;
+    value = 0;
+    for (int p = 0; p < 33; p += SetWidth) value ^= int'((key >> p) & ((64'd1 << SetWidth) - 1));
+    return value;
+  endfunction
+
+  function automatic int new_object_at(int unsigned type_index, longint unsigned addr);
+    mem[addr>>3] = 64'(type_index);
+    for (int w = 1; w < type_size[type_index] / 8; w++) begin
+      mem[(addr>>3)+w] = {$urandom, $urandom};
+    end
+    foreach (type_ptrs[type_index][i]) mem[(addr>>3)+type_ptrs[type_index][i]] = 64'h0;
+    obj_addr.push_back(addr);
+    return obj_addr.size() - 1;
+  endfunction
+
+  // Keys of one on-chip set: cold ones anywhere in the hash, hot ones in its top eight slots
+  localparam longint unsigned CollideBase = 36'h0040_0000;
+  localparam longint unsigned CollideLimit = 36'h007f_0000;
+  localparam int unsigned CollideSet = 5;
+  longint unsigned hot_keys[$];
+  longint unsigned cold_keys[$];
+
+  task automatic find_keys(int unsigned bits, int unsigned hot, int unsigned cold);
+    int unsigned mask;
+    mask = (1 << bits) - 1;
+    hot_keys.delete();
+    cold_keys.delete();
+    for (longint unsigned a = CollideBase; a < CollideLimit; a += 16) begin
+      if (set_of(a) == CollideSet) begin
+        if (home_slot(a, bits) + 8 > mask) begin
+          if (hot_keys.size() < hot) hot_keys.push_back(a);
+        end else if (cold_keys.size() < cold) begin
+          cold_keys.push_back(a);
+        end
+      end
+      if (hot_keys.size() == hot && cold_keys.size() == cold) break;
+    end
+    if (hot_keys.size() != hot || cold_keys.size() != cold) begin
+      $fatal(1, "found %0d hot and %0d cold keys", hot_keys.size(), cold_keys.size());
+    end
+  endtask
+
+  // Root of 15 pointers over one set: four keys that fill it, then spilled keys, one of them
+  // twice in a row, children chained and shared, the last one back to the root
+  int collide_root;
+  int unsigned collide_spilled;
+
+  task automatic build_collide(int unsigned bits);
+    int hot_index[$];
+    int cold_index[$];
+    int order[15];
+    int unsigned none[$];
+    find_keys(bits, 9, 4);
+    while (set_of(next_free) == CollideSet) next_free += 8;
+    collide_root = new_object(6);
+    foreach (cold_keys[i]) cold_index.push_back(new_object_at(3, cold_keys[i]));
+    foreach (hot_keys[i]) hot_index.push_back(new_object_at(3, hot_keys[i]));
+    order = '{
+        cold_index[0],
+        cold_index[1],
+        cold_index[2],
+        cold_index[3],
+        hot_index[0],
+        hot_index[0],
+        hot_index[1],
+        hot_index[2],
+        hot_index[3],
+        hot_index[4],
+        hot_index[5],
+        hot_index[6],
+        hot_index[7],
+        hot_index[8],
+        hot_index[0]
+    };
+    for (int i = 0; i < 15; i++) link(collide_root, i, order[i]);
+    for (int i = 0; i < 4; i++) link(cold_index[i], 0, hot_index[i]);
+    for (int i = 0; i < 8; i++) link(hot_index[i], 0, hot_index[i+1]);
+    link(hot_index[8], 0, collide_root);
+    collide_spilled = 9;
+  endtask
+
+  // Two levels of 15 pointers to more keys of one set than a small hash holds
+  int fan_root;
+
+  task automatic build_fan(int unsigned bits, int unsigned keys);
+    int middle[15];
+    find_keys(bits, 0, keys);
+    fan_root = new_object(6);
+    for (int i = 0; i < 15; i++) begin
+      middle[i] = new_object(6);
+      link(fan_root, i, middle[i]);
+    end
+    for (int k = 0; k < keys && k < 225; k++) begin
+      int leaf;
+      leaf = new_object_at(3, cold_keys[k]);
+      link(middle[k/15], k % 15, leaf);
+    end
+  endtask
+
+  // Tree of three children a node in breadth-first numbering, each node with one more pointer to
+  // a random node or 0, which makes shared children and cycles
+  localparam longint unsigned ManyBase = 36'h0020_0000;
+  int tree_first;
+
+  task automatic build_tree(int unsigned nodes);
+    longint unsigned addr;
+    addr = ManyBase;
+    tree_first = obj_addr.size();
+    for (int unsigned i = 0; i < nodes; i++) begin
+      void'(new_object_at(7, addr));
+      addr += type_size[7] + 8 * $urandom_range(2);
+    end
+    for (int unsigned i = 0; i < nodes; i++) begin
+      for (int unsigned c = 0; c < 3; c++) begin
+        if (3 * i + c + 1 < nodes) link(tree_first + i, c, tree_first + 3 * i + c + 1);
+      end
+      if ($urandom_range(3) != 0) link(tree_first + i, 3, tree_first + $urandom_range(nodes - 1));
+    end
+  endtask
+
+  // Independent walk: objects and lines reachable from a root
+  task automatic reach(longint unsigned root, output int unsigned objects,
+                       output int unsigned lines, output int unsigned bytes);
+    bit seen[longint unsigned];
+    longint unsigned work[$];
+    objects = 0;
+    lines = 0;
+    bytes = 0;
+    seen[root] = 1;
+    work.push_back(root);
+    while (work.size() != 0) begin
+      longint unsigned src;
+      int unsigned type_index;
+      src = work.pop_front();
+      type_index = 32'(read_word(src));
+      objects++;
+      bytes += type_size[type_index];
+      lines += (src + type_size[type_index] - 1) / 64 - src / 64 + 1;
+      foreach (type_ptrs[type_index][i]) begin
+        logic [63:0] p;
+        p = read_word(src + 8 * type_ptrs[type_index][i]);
+        if (p != 0 && !seen.exists(p[35:0])) begin
+          seen[p[35:0]] = 1;
+          work.push_back(p[35:0]);
+        end
+      end
+    end
+  endtask
+
+  // Hash region after a traversal: every valid slot holds a key of the graph, reached from its
+  // home slot over valid slots only
+  task automatic check_hash(longint unsigned base, int unsigned bytes, int unsigned expect_valid,
+                            string name);
+    int unsigned bits, slots, valid_count;
+    longint unsigned hash_base;
+    bits = hash_bits_of(bytes);
+    slots = 1 << bits;
+    hash_base = hash_base_of(base, bytes);
+    valid_count = 0;
+    for (int unsigned p = 0; p < slots; p++) begin
+      logic [63:0] slot;
+      slot = read_word(hash_base + 8 * p);
+      if (slot[63]) begin
+        int unsigned home;
+        valid_count++;
+        home = home_slot(slot[35:0], bits);
+        for (int unsigned q = home; q != p; q = (q + 1) % slots) begin
+          if (!read_word(hash_base + 8 * q) [63]) begin
+            `TB_ERROR(("%s: key %h at slot %0d, but slot %0d after its home %0d is empty", name,
+                       slot[35:0], p, q, home));
+          end
+        end
+        if (read_word(slot[35:0]) == 0) begin
+          `TB_ERROR(("%s: slot %0d holds %h, not an object", name, p, slot[35:0]));
+        end
+      end
+    end
+    if (valid_count != expect_valid) begin
+      `TB_ERROR(("%s: %0d keys in the hash, expected %0d", name, valid_count, expect_valid));
+    end
+  endtask
+
+  function automatic aln_cfg_t make_cfg(int unsigned scratch_bytes,
+                                       longint unsigned base = ScratchBase);
     aln_cfg_t value;
     value = '0;
     value.window[Domain][0] = '{
@@ -612,7 +864,7 @@ module tb_graph_copy;
         limit: global_addr(ScratchBase + 36'hffff),
         rights: '{write: 1'b1, default: 1'b0}
     };
-    value.scratch_base = global_addr(ScratchBase);
+    value.scratch_base = global_addr(base);
     value.scratch_bytes = scratch_bytes;
     return value;
   endfunction
@@ -724,15 +976,147 @@ module tb_graph_copy;
         `TB_ERROR(("%0d aborted transfers, expected 4", aborts));
       end
     end else if (test_case == "space") begin
-      cfg = make_cfg(32'h10_0000);
+      // A scratch base off a 256-byte boundary leaves no room to spill the object list
+      cfg = make_cfg(32'h10_0000, ScratchBase + 8);
       launch(OP_GRAPH_COPY, obj_addr[big_root], 1'b0);
       wait_done(result);
-      expect_status(result, ST_GRAPH_SPACE, "long chain");
+      expect_status(result, ST_GRAPH_SPACE, "long chain, unaligned scratch");
+      cfg = make_cfg(32'h10_0000);
       clear_dst();
       launch(OP_GRAPH_COPY, obj_addr[shared_root], 1'b0);
       wait_done(result);
       expect_status(result, ST_OK, "copy after overflow");
       check_copy(obj_addr[shared_root], result);
+    end else if (test_case == "hash") begin
+      int unsigned objects, lines, bytes;
+      cfg = make_cfg(32'h1000);
+      build_collide(hash_bits_of(32'h1000));
+      clear_dst();
+      launch(OP_GRAPH_COPY, obj_addr[collide_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_OK, "spilled set copy");
+      check_copy(obj_addr[collide_root], result);
+      check_hash(ScratchBase, 32'h1000, collide_spilled, "spilled set copy");
+
+      maint_count = 0;
+      maint_lines = 0;
+      reach(obj_addr[collide_root], objects, lines, bytes);
+      launch(OP_GRAPH_WRITEBACK, obj_addr[collide_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_OK, "spilled set writeback");
+      if (maint_count != objects || maint_lines != lines || result.result0 != 64'(lines)) begin
+        `TB_ERROR(("spilled set writeback: %0d requests, %0d lines, result %0d, graph %0d and %0d",
+                   maint_count, maint_lines, result.result0, objects, lines));
+      end
+
+      // Same copy again, so the clear of the previous table is exercised
+      clear_dst();
+      launch(OP_GRAPH_COPY, obj_addr[collide_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_OK, "spilled set copy again");
+      check_copy(obj_addr[collide_root], result);
+    end else if (test_case == "hash_full") begin
+      // 4 KB of scratch holds a 128-slot hash, and the fan spills 146 keys of one set
+      cfg = make_cfg(32'h1000);
+      build_fan(hash_bits_of(32'h1000), 150);
+      launch(OP_GRAPH_COPY, obj_addr[fan_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_GRAPH_SPACE, "full hash");
+      check_hash(ScratchBase, 32'h1000, 1 << hash_bits_of(32'h1000), "full hash");
+
+      cfg = make_cfg(32'h1_0000, ScratchBase + 64);
+      build_collide(hash_bits_of(32'h1_0000));
+      launch(OP_GRAPH_COPY, obj_addr[collide_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_GRAPH_SPACE, "spilled set, unaligned scratch");
+
+      cfg = make_cfg(32'hfff);
+      launch(OP_GRAPH_COPY, obj_addr[collide_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_GRAPH_SPACE, "spilled set, scratch under 4 KB");
+
+      cfg = make_cfg(32'h1_0000);
+      clear_dst();
+      launch(OP_GRAPH_COPY, obj_addr[shared_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_OK, "copy after a full hash");
+      check_copy(obj_addr[shared_root], result);
+    end else if (test_case == "list" || test_case == "many_maint" || test_case == "many") begin
+      int unsigned objects, lines, bytes, nodes;
+      nodes = (test_case == "list") ? 3 * VisitedEntries / 4 : VisitedEntries + 600;
+      cfg = make_cfg(32'h10_0000);
+      build_tree(nodes);
+      reach(obj_addr[tree_first], objects, lines, bytes);
+      $display("tree of %0d nodes, %0d reachable, %0d bytes", nodes, objects, bytes);
+      if (test_case != "many") begin
+        maint_count = 0;
+        maint_lines = 0;
+        launch(OP_GRAPH_WRITEBACK, obj_addr[tree_first], 1'b0);
+        wait_done(result);
+        expect_status(result, ST_OK, "tree writeback");
+        if (maint_count != objects || maint_lines != lines || result.result0 != 64'(lines)) begin
+          `TB_ERROR(("tree writeback: %0d requests, %0d lines, result %0d, graph %0d and %0d",
+                     maint_count, maint_lines, result.result0, objects, lines));
+        end
+      end
+      if (test_case == "list") begin
+        // A chain that fits the buffer, spilled and refilled in the Small build
+        buffer_bytes = 8184;
+        clear_dst();
+        launch(OP_GRAPH_COPY, obj_addr[big_root+522], 1'b0);
+        wait_done(result);
+        expect_status(result, ST_OK, "chain copy");
+        check_copy(obj_addr[big_root+522], result);
+      end
+      if (test_case == "many") begin
+        buffer_bytes = XferMaxBytes;
+        clear_dst();
+        launch(OP_GRAPH_COPY, obj_addr[tree_first], 1'b0);
+        wait_done(result);
+        expect_status(result, ST_OK, "tree copy");
+        check_copy(obj_addr[tree_first], result);
+        check_no_source(result);
+      end
+    end else if (test_case == "errors") begin
+      longint unsigned list_base;
+      int unsigned spill_at;
+      int unsigned bits;
+
+      // SLVERR on the first probe of a spilled key
+      cfg = make_cfg(32'h1000);
+      bits = hash_bits_of(32'h1000);
+      build_collide(bits);
+      error_word = (hash_base_of(ScratchBase, 32'h1000) >> 3) + home_slot(hot_keys[0], bits);
+      launch(OP_GRAPH_COPY, obj_addr[collide_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_MEM_ERROR, "probe read error");
+      error_word = '1;
+
+      // SLVERR on the first spill write of the object list
+      cfg = make_cfg(32'h10_0000);
+      list_base = list_base_of(ScratchBase, 32'h10_0000);
+      error_write_word = list_base >> 3;
+      launch(OP_GRAPH_COPY, obj_addr[big_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_MEM_ERROR, "spill write error");
+      error_write_word = '1;
+
+      // SLVERR on a refill read, at the first record past the ring
+      build_tree(3 * VisitedEntries / 4);
+      error_word = (list_base >> 3) + VisitedEntries / 4;
+      launch(OP_GRAPH_COPY, obj_addr[tree_first], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_MEM_ERROR, "refill read error");
+      error_word = '1;
+
+      clear_dst();
+      launch(OP_GRAPH_COPY, obj_addr[shared_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_OK, "copy after the errors");
+      check_copy(obj_addr[shared_root], result);
+      if (aborts != 3) begin
+        `TB_ERROR(("%0d aborted transfers, expected 3", aborts));
+      end
     end else begin
       $fatal(1, "unknown case %s", test_case);
     end
