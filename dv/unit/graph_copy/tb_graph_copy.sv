@@ -770,6 +770,7 @@ module tb_graph_copy;
   // Tree of three children a node in breadth-first numbering, each node with one more pointer to
   // a random node or 0, which makes shared children and cycles
   localparam longint unsigned ManyBase = 36'h0020_0000;
+  localparam longint unsigned ChainBase = 36'h0018_0000;
   int tree_first;
 
   task automatic build_tree(int unsigned nodes);
@@ -1025,7 +1026,7 @@ module tb_graph_copy;
       check_hash(ScratchBase, 32'h1000, 1 << hash_bits_of(32'h1000), "full hash");
 
       cfg = make_cfg(32'h1_0000, ScratchBase + 64);
-      build_collide(hash_bits_of(32'h1_0000));
+      build_collide(hash_bits_of(32'h1000));
       launch(OP_GRAPH_COPY, obj_addr[collide_root], 1'b0);
       wait_done(result);
       expect_status(result, ST_GRAPH_SPACE, "spilled set, unaligned scratch");
@@ -1061,12 +1062,21 @@ module tb_graph_copy;
       end
       if (test_case == "list") begin
         // A chain that fits the buffer, spilled and refilled in the Small build
+        longint unsigned addr;
+        int chain_first;
+        addr = ChainBase;
+        chain_first = obj_addr.size();
+        for (int i = 0; i < 511; i++) begin
+          void'(new_object_at(3, addr));
+          if (i != 0) link(chain_first + i - 1, 0, chain_first + i);
+          addr += 16 + 8 * $urandom_range(4);
+        end
         buffer_bytes = 8184;
         clear_dst();
-        launch(OP_GRAPH_COPY, obj_addr[big_root+522], 1'b0);
+        launch(OP_GRAPH_COPY, obj_addr[chain_first], 1'b0);
         wait_done(result);
         expect_status(result, ST_OK, "chain copy");
-        check_copy(obj_addr[big_root+522], result);
+        check_copy(obj_addr[chain_first], result);
       end
       if (test_case == "many") begin
         buffer_bytes = XferMaxBytes;
