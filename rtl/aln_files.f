@@ -37,6 +37,7 @@ rtl/aln_mover_grant.sv
 rtl/aln_mover_sink.sv
 rtl/aln_mover_stream.sv
 rtl/aln_payload_mover.sv
+rtl/aln_graph_layout.sv
 rtl/aln_graph_hash.sv
 rtl/aln_graph_visit.sv
 rtl/aln_graph_list.sv

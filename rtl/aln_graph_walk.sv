@@ -122,39 +122,16 @@ module aln_graph_walk
   logic read_error_q;
   aln_gaddr_t fault_addr_q;
 
-  // Scratch layout: output area in the lower half, worklist and hash in the quarters above
+  // Scratch layout
   aln_graph_layout_t layout_q;
-  logic [31:0] quarter_q, three_quarters_q;
-  logic [HashBitsWidth-1:0] log_kb_q;
-  logic base_aligned_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      quarter_q <= '0;
-      three_quarters_q <= '0;
-      log_kb_q <= '0;
-      base_aligned_q <= 1'b0;
-      layout_q <= '0;
-    end else begin
-      quarter_q <= 32'({scratch_bytes_i[31:12], 10'b0});
-      three_quarters_q <= 32'({scratch_bytes_i[31:12], 10'b0}) + 32'({scratch_bytes_i[31:12], 11'b0});
-      log_kb_q <= '0;
-      for (int b = 12; b < 32; b++) begin
-        if (scratch_bytes_i[b]) begin
-          log_kb_q <= HashBitsWidth'(b - 12);
-        end
-      end
-      base_aligned_q <= (scratch_base_i[7:0] == '0);
-
-      layout_q.out_limit <= {quarter_q, 1'b0};
-      layout_q.list_base <= scratch_base_i[MemAddrWidth-1:0] + MemAddrWidth'({quarter_q, 1'b0});
-      layout_q.list_records <= quarter_q >> 3;
-      layout_q.hash_base <= scratch_base_i[MemAddrWidth-1:0] + MemAddrWidth'(three_quarters_q);
-      layout_q.hash_bits <= (log_kb_q + HashBitsWidth'(HashMinBits) > HashBitsWidth'(HashMaxBits))
-                            ? HashBitsWidth'(HashMaxBits) : log_kb_q + HashBitsWidth'(HashMinBits);
-      layout_q.spill_ok <= base_aligned_q && (quarter_q != '0);
-    end
-  end
+  aln_graph_layout u_layout (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .scratch_base_i (scratch_base_i),
+      .scratch_bytes_i(scratch_bytes_i),
+      .layout_o       (layout_q)
+  );
 
   // Visited table
   logic visit_start, visit_pass, visit_ready, visit_idle;
