@@ -159,6 +159,57 @@ through the type table. The maintenance unit turns ranges into L2 line commands,
 Each unit keeps several operations in flight and answers the ordering table with what it did: a new
 line, a token release, a completion, a park or a wait for a second phase.
 
+Graph copy
+~~~~~~~~~~
+
+A graph operation walks its graph twice. The discovery pass numbers the objects in breadth-first
+order and gives each one its offset in the output. The rewrite pass, run once the destination has
+granted a buffer, reads every object again, replaces each pointer by the buffer address plus the
+target's offset, and packs the words into 256-byte writes to the output area of the scratch region.
+The mover then pushes the output to the destination. Writeback and invalidate run only the first
+pass. The unit is split as follows.
+
+====================  =========================================================================
+Module                Role
+====================  =========================================================================
+``aln_graph_copy``    Operation queue, GRAPH_RECV, grant, push and completion
+``aln_graph_walk``    Type word, type entry, size and window checks, body reads and the scan
+``aln_graph_visit``   Lookup pipeline over the on-chip visited table, reorder buffer, offsets
+``aln_graph_hash``    Probe entries of the in-memory hash
+``aln_graph_list``    Object list: on-chip ring, spill and refill
+``aln_graph_pack``    Output packing and its writes
+``aln_graph_port``    Round-robin of the four memory sources onto the unit's memory requester
+``aln_graph_layout``  Scratch layout from SCRATCH_BASE and SCRATCH_SIZE
+====================  =========================================================================
+
+The lookup pipeline takes one word a cycle. It checks the address, folds the key to a set, reads
+the set's four ways and compares them. A miss allocates a way at once, and a later lookup of the
+same set waits in stage 3 until that write is done. A miss in a full set goes to the hash. Every
+word then enters a 16-entry reorder buffer, which releases words in walk order as their lookups
+finish. New objects join the object list as they leave, so the list keeps the breadth-first order
+even when a spilled key's probe returns after a later key's on-chip allocation. The front of the
+pipeline stops while the buffer could not take the words already behind stage 3.
+
+The hash folds a key in one stage and masks it and forms the slot address in a second. The key
+then takes one of eight probe entries, each of which reads one slot at a time and steps to the
+next slot on a different key. Eight probes can thus be out at once. Two rules keep the table
+consistent with several probes in flight. A key is compared with every busy entry for a cycle
+before it takes one, and it waits while an entry holds the same key, so a shared child that two
+parents reach at once is looked up a second time only after the first lookup has inserted it.
+A probe of a slot waits while another entry has a read out or an insert pending on that slot, so
+two new keys never claim the same empty slot. Inserts and the later offset writes go through the
+memory port, which keeps accesses to one word in issue order, so a probe that follows an insert
+sees the key. The first spilled key of a traversal clears the table with 256-byte writes of zeros.
+
+The object list keeps its newest 1,024 records (256 in the Small build) in an on-chip ring. When
+the ring holds 64 records short of full, its oldest 32 are read out and written to the worklist in
+one burst. A record below that spill point comes from a two-burst refill buffer, fetched ahead of
+the walk. The rewrite pass reads the list from the start again, through the same refill buffer.
+
+The offsets of on-chip objects sit in a RAM indexed by their visited entry, and a spilled object's
+offset is written into its hash slot when it is placed. Offsets and byte counts are 19 bits wide,
+which covers the largest output of 262,144 bytes.
+
 Payload mover and memory port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -103,9 +103,13 @@ Findings of the first review
      - Two parents of a shared child both missed the visited table while the first spill probe was
        out, so the child was copied twice.
      - high
-     - A first miss allocates its entry at once as pending, and later lookups of that key wait for
-       it. The in-memory spill is later work, so an overflow ends GRAPH_SPACE.
-     - ``graph_copy`` (shared children), ``graph_copy_space``, ``top_graph``
+     - A first miss allocates its on-chip entry at once, and later lookups of its set wait for the
+       write. A key that spills to the in-memory hash holds one of eight probe entries until its
+       insert is issued, and a later lookup of the same key waits at the hash until that entry is
+       gone, so it finds the inserted key. A probe of a slot also waits while another key has a read
+       or an insert pending there.
+     - ``graph_copy`` (shared children), ``graph_copy_hash`` (a spilled key twice in a row, shared
+       and cyclic spilled children), ``graph_copy_many_maint``, ``graph_copy_space``, ``top_graph``
 
 Cases of the second review
 --------------------------

@@ -283,7 +283,7 @@ Code    Status       Meaning
 0x7     CANCELLED    The handle was invalidated while the command waited
 0x8     MEM_ERROR    A memory access failed (see Errors)
 0x9     GRAPH_SIZE   The copy does not fit the destination buffer
-0xa     GRAPH_SPACE  The visited table or the worklist overflowed
+0xa     GRAPH_SPACE  The graph scratch region cannot hold the traversal
 0xb     GRAPH_TYPE   An object's type index is outside the type table or its size is 0
 0xc     GRAPH_ADDR   A pointer leaves the source tile or the domain's windows
 0xd     CAS_FAIL     CAS found another value; r0 is that value
@@ -342,7 +342,7 @@ A slot of a payload queue holds the element's buffer pointer in bits [47:0] and 
 
 A standalone pool (``aln_pool_desc_t``, kind 3) keeps base in word 1, top and capacity in word 2,
 the wait bound, watermarks and event core in word 3, and the buffer size in bytes in word 0 bits
-[36:24].
+[42:24], up to 262,144. Bits [63:43] of word 0 are reserved.
 
 Queue and pool operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -394,7 +394,81 @@ buffer popped from the destination pool, packed in the order of a breadth-first 
 every pointer to the address of the copy. The root is placed at offset 0 of the buffer. A shared
 object is copied once, and cycles are preserved. Every object, and the type table entry, must lie in
 a window of the command's domain with the copy or read right, otherwise the copy ends GRAPH_ADDR.
-The result names the buffer and the bytes used.
+The result names the buffer and the bytes used. The output of one copy is at most 262,144 bytes,
+the largest buffer a pool descriptor can name.
+
+Graph scratch region
+~~~~~~~~~~~~~~~~~~~~
+
+Each tile's graph operations work in the region set by SCRATCH_BASE and SCRATCH_SIZE, which
+software gives to the engine and leaves alone while a graph operation runs. With Q, a quarter of
+SCRATCH_SIZE rounded down to a multiple of 1 KB (``(SCRATCH_SIZE >> 12) * 1024``), the region is
+laid out as follows.
+
+========  ======  =====  ====================================================================
+Area      Offset  Bytes  Contents
+========  ======  =====  ====================================================================
+Output    0       2Q     The copy as it is sent to the destination buffer
+Worklist  2Q      Q      Object records in discovery order, record *i* at offset 8i
+Hash      3Q      8H     Visited keys that did not fit the on-chip table, one 8-byte slot each
+========  ======  =====  ====================================================================
+
+H is the number of hash slots, ``2^(7 + floor(log2(SCRATCH_SIZE >> 12)))`` and at most 2^20, which
+is the largest power of two that fits Q. For example, 1 MB of scratch gives a 512 KB output area,
+32,768 worklist records and 32,768 hash slots. An object that would end past the output area ends
+any graph operation with GRAPH_SPACE.
+
+The engine keeps the newest object records and the visited keys on chip (1,024 records and 4,096
+keys in the Large build, 256 and 1,024 in the Small build, the keys in sets of four). The worklist
+and the hash are used only when a traversal outgrows them: the oldest records are written to the
+worklist in 256-byte bursts and read back when the walk reaches them, and a key whose on-chip set
+is full is looked up in the hash. Both need SCRATCH_BASE aligned to 256 bytes and SCRATCH_SIZE of
+at least 4 KB. Otherwise a traversal that needs them ends GRAPH_SPACE, as does one with more
+records than the worklist holds.
+
+=====  ===========  =============================================================================
+Bits   Field        Worklist record
+=====  ===========  =============================================================================
+35:0   address      Local address of the object
+36     in_hash      The object's key is in the hash
+56:37  location     Hash slot of the key, or its on-chip set and way
+=====  ===========  =============================================================================
+
+=====  ===========  =============================================================================
+Bits   Field        Hash slot
+=====  ===========  =============================================================================
+35:0   address      Local address of the object
+54:36  offset       Offset of the object's copy in the output, written when the object is placed
+63     valid        The slot is taken
+=====  ===========  =============================================================================
+
+Other bits are written as 0. The home slot of an object at address A is
+``(A[22:3] XOR A[35:23]) mod H``, the low 20 bits of the key folded with its upper 13 bits. A lookup
+reads the home slot and the slots above it, wrapping from H - 1 to 0, until it finds the key or an
+empty slot, where the discovery pass inserts the key. The first key of a traversal that goes to the
+hash clears all H slots before it is looked up. A key that finds every slot taken ends the
+operation with GRAPH_SPACE.
+
+A graph operation ends with the first failure it meets, with the status below.
+
+================================================================  ==============
+Failure                                                           Status
+================================================================  ==============
+A pointer leaves the tile or the domain's windows                 GRAPH_ADDR
+A type index outside the table, or an object size of 0, over      GRAPH_TYPE
+4,096 or not a multiple of 8
+The output area, the worklist or the hash is full, or the         GRAPH_SPACE
+region is too small or unaligned for a needed spill
+The copy is larger than the destination buffer                    GRAPH_SIZE
+The destination pool is empty                                     EMPTY
+A read error on an object or the type table                       MEM_ERROR
+A read or write error in the scratch region (output write,        MEM_ERROR
+worklist spill or refill, hash clear, probe, insert or offset)
+================================================================  ==============
+
+A GRAPH_COPY that fails publishes nothing: it sends the destination an empty last packet with the
+error flag, and the destination returns the buffer to its pool. The error log records the object's
+address for a failure on an object and SCRATCH_BASE for an error in the scratch region.
 
 Ordering and concurrency
 ------------------------

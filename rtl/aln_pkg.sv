@@ -589,27 +589,26 @@ package aln_pkg;
 
   // Standalone pool descriptor, one line
   typedef struct packed {
-    logic [63:0]            reserved_w7;
-    logic [63:0]            reserved_w6;
-    logic [63:0]            reserved_w5;
-    logic [63:0]            reserved_w4;
-    logic [15:0]            pool_high;
-    logic [15:0]            pool_low;
-    logic [3:0]             event_core;
-    logic [3:0]             armed;
-    logic [7:0]             wait_bound;
-    logic [15:0]            reserved_w3;
-    logic [31:0]            capacity;
-    logic [31:0]            top;
-    logic [15:0]            reserved_w1;
-    aln_gaddr_t             base;
-    logic [21:0]            reserved_w0;
-    logic [4:0]             reserved_slots;
-    logic [LengthWidth-1:0] buffer_bytes;
-    logic [7:0]             flags;
-    logic [7:0]             owner;
-    aln_desc_kind_e         kind;
-    logic [3:0]             version;
+    logic [63:0]             reserved_w7;
+    logic [63:0]             reserved_w6;
+    logic [63:0]             reserved_w5;
+    logic [63:0]             reserved_w4;
+    logic [15:0]             pool_high;
+    logic [15:0]             pool_low;
+    logic [3:0]              event_core;
+    logic [3:0]              armed;
+    logic [7:0]              wait_bound;
+    logic [15:0]             reserved_w3;
+    logic [31:0]             capacity;
+    logic [31:0]             top;
+    logic [15:0]             reserved_w1;
+    aln_gaddr_t              base;
+    logic [20:0]             reserved_w0;
+    logic [XferLenWidth-1:0] buffer_bytes;
+    logic [7:0]              flags;
+    logic [7:0]              owner;
+    aln_desc_kind_e          kind;
+    logic [3:0]              version;
   } aln_pool_desc_t;
 
   // Graph type table entry, 128 bytes

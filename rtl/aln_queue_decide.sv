@@ -254,7 +254,7 @@ module aln_queue_decide
             issue_o = 1'b1;
             addr_o = stage_i.pool_addr;
             ctx_o.kind = CTX_READ_RESULT;
-            ctx_o.length = pool.buffer_bytes;
+            ctx_o.length = $bits(ctx_o.length)'(pool.buffer_bytes);
           end
         end
 
@@ -291,7 +291,7 @@ module aln_queue_decide
               addr_o = stage_i.pool_addr;
               ctx_o.kind = CTX_RECV_BUFFER;
               ctx_o.addr = cmd.operand0[GlobalAddrWidth-1:0];
-              ctx_o.length = pool.buffer_bytes;
+              ctx_o.length = $bits(ctx_o.length)'(pool.buffer_bytes);
             end
           end else if (!stage_i.a.op.xfer_error) begin
             done_o.complete = 1'b1;

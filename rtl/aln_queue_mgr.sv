@@ -195,7 +195,8 @@ module aln_queue_mgr
     a_d.checked = !a_d.second && exec_i.op.cmd.src.core != CoreIdxWidth'(EngineSlot);
     a_d.ring_last = {1'b0, ring.ring_base} + qm_last_t'({mask, 3'b111});
     a_d.pool_last = {1'b0, pool.base} + qm_last_t'({pool.capacity, 3'b000}) - qm_last_t'(1);
-    a_d.operand_last = buffer_last(exec_i.op.cmd.operand0[GlobalAddrWidth-1:0], pool.buffer_bytes);
+    a_d.operand_last =
+        buffer_last(exec_i.op.cmd.operand0[GlobalAddrWidth-1:0], LengthWidth'(pool.buffer_bytes));
   end
 
   // Stage B: sums, addresses and watermark comparisons

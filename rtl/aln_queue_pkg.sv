@@ -61,15 +61,15 @@ package aln_queue_pkg;
 
   // Pool fields of either descriptor kind
   typedef struct packed {
-    aln_gaddr_t             base;
-    logic [31:0]            top;
-    logic [31:0]            capacity;
-    logic [15:0]            low;
-    logic [15:0]            high;
-    logic [LengthWidth-1:0] buffer_bytes;
-    logic [3:0]             event_core;
-    logic [3:0]             armed;
-    logic [7:0]             wait_bound;
+    aln_gaddr_t              base;
+    logic [31:0]             top;
+    logic [31:0]             capacity;
+    logic [15:0]             low;
+    logic [15:0]             high;
+    logic [XferLenWidth-1:0] buffer_bytes;
+    logic [3:0]              event_core;
+    logic [3:0]              armed;
+    logic [7:0]              wait_bound;
   } qm_pool_view_t;
 
   function automatic qm_pool_view_t pool_view(aln_line_t line);
@@ -100,7 +100,7 @@ package aln_queue_pkg;
           capacity: ring.pool_capacity,
           low: ring.pool_low,
           high: ring.pool_high,
-          buffer_bytes: ring.elem_bytes,
+          buffer_bytes: XferLenWidth'(ring.elem_bytes),
           event_core: ring.event_core,
           armed: ring.armed,
           wait_bound: ring.wait_bound
