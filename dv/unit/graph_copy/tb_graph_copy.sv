@@ -459,7 +459,10 @@ module tb_graph_copy;
     end
   end
 
+  longint launch_cycle = 0;
+
   task automatic launch(aln_opcode_e opcode, longint unsigned root, logic flush);
+    launch_cycle = cycle;
     exec <= '0;
     exec.op.entry <= aln_ot_idx_t'(next_entry);
     exec.op.phase <= PHASE_FIRST;
@@ -564,7 +567,7 @@ module tb_graph_copy;
     if (result.status != status) begin
       `TB_ERROR(("%s: status %s, expected %s", name, result.status.name(), status.name()));
     end else begin
-      $display("%s: %s", name, status.name());
+      $display("%s: %s in %0d cycles", name, status.name(), cycle - launch_cycle);
     end
   endtask
 
