@@ -109,7 +109,8 @@ Findings of the first review
        gone, so it finds the inserted key. A probe of a slot also waits while another key has a read
        or an insert pending there.
      - ``graph_copy`` (shared children), ``graph_copy_hash`` (a spilled key twice in a row, shared
-       and cyclic spilled children), ``graph_copy_many_maint``, ``graph_copy_space``, ``top_graph``
+       and cyclic spilled children), ``graph_copy_hash_slow_mem`` (five probes in flight),
+       ``graph_copy_many_maint``, ``graph_copy_space``, ``top_graph``
 
 Cases of the second review
 --------------------------

@@ -265,6 +265,24 @@ module tb_graph_copy;
     end
   end
 
+  // Reads of the hash region in flight, the most seen since the last clear
+  int unsigned probes_out = 0;
+  int unsigned probes_most = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      longint unsigned hash_lo, hash_hi;
+      int unsigned issued, returned;
+      hash_lo = hash_base_of(cfg.scratch_base[35:0], cfg.scratch_bytes);
+      hash_hi = hash_lo + 8 * (64'd1 << hash_bits_of(cfg.scratch_bytes));
+      issued = (mem_req_valid && mem_req_ready && !mem_req.write && mem_req.addr >= hash_lo
+                && mem_req.addr < hash_hi) ? 1 : 0;
+      returned = (mem_rsp_valid && !mem_rsp.write && mem_rsp.tag >= 8'h80) ? 1 : 0;
+      probes_out = probes_out + issued - returned;
+      if (probes_out > probes_most) probes_most = probes_out;
+    end
+  end
+
   // Maintenance model
   int unsigned maint_count = 0;
   int unsigned maint_lines = 0;
@@ -1001,6 +1019,10 @@ module tb_graph_copy;
       expect_status(result, ST_OK, "spilled set copy");
       check_copy(obj_addr[collide_root], result);
       check_hash(ScratchBase, 32'h1000, collide_spilled, "spilled set copy");
+      $display("most probes in flight: %0d", probes_most);
+      if (mem_min >= 50 && probes_most < 2) begin
+        `TB_ERROR(("with slow memory at most %0d probe was in flight", probes_most));
+      end
 
       maint_count = 0;
       maint_lines = 0;
