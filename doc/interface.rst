@@ -423,8 +423,8 @@ keys in the Large build, 256 and 1,024 in the Small build, the keys in sets of f
 and the hash are used only when a traversal outgrows them: the oldest records are written to the
 worklist in 256-byte bursts and read back when the walk reaches them, and a key whose on-chip set
 is full is looked up in the hash. Both need SCRATCH_BASE aligned to 256 bytes and SCRATCH_SIZE of
-at least 4 KB. Otherwise a traversal that needs them ends GRAPH_SPACE, as does one with more
-records than the worklist holds.
+at least 4 KB. Otherwise a traversal that needs them ends GRAPH_SPACE. The records beyond those
+kept on chip must also fit the worklist in whole bursts of 32, or the traversal ends GRAPH_SPACE.
 
 =====  ===========  =============================================================================
 Bits   Field        Worklist record
