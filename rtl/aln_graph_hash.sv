@@ -574,6 +574,28 @@ module aln_graph_hash
                   && (writes_out_q == '0) && !rsp_valid_q;
 
   // Checks
+  logic same_key, same_slot;
+
+  always_comb begin
+    same_key  = 1'b0;
+    same_slot = 1'b0;
+    for (int p = 0; p < Probes; p++) begin
+      for (int q = p + 1; q < Probes; q++) begin
+        if (probe_q[p].state != P_FREE && probe_q[q].state != P_FREE
+            && probe_q[p].key == probe_q[q].key) begin
+          same_key = 1'b1;
+        end
+        if ((probe_q[p].state == P_WAIT || probe_q[p].state == P_INSERT)
+            && (probe_q[q].state == P_WAIT || probe_q[q].state == P_INSERT)
+            && probe_q[p].slot == probe_q[q].slot) begin
+          same_slot = 1'b1;
+        end
+      end
+    end
+  end
+
+  `ALN_ASSERT(OneEntryPerKey_A, !same_key)
+  `ALN_ASSERT(OneClaimPerSlot_A, !same_slot)
   `ALN_ASSERT(QueueRoom_A, req_valid_i |-> !u_requests.full_o)
   `ALN_ASSERT(OneProbePerKey_A, b_alloc |-> !(|key_match))
   `ALN_ASSERT(ProbeResponseExpected_A,

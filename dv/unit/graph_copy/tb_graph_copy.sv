@@ -108,6 +108,7 @@ module tb_graph_copy;
   logic [63:0] dst_mem[longint unsigned];
   longint unsigned error_word = '1;
   longint unsigned error_write_word = '1;
+  bit clear_insert_only = 0;
   int unsigned mem_min = 1;
   int unsigned mem_max = 20;
 
@@ -195,7 +196,8 @@ module tb_graph_copy;
       if (writes_left == 0) begin
         bit error;
         error = (error_write_word >= write_q[0].addr / 8)
-                && (error_write_word < (write_q[0].addr + write_q[0].bytes + 7) / 8);
+                && (error_write_word < (write_q[0].addr + write_q[0].bytes + 7) / 8)
+                && (!clear_insert_only || write_q[0].bytes == 8);
         write_rsps.push_back('{
             req: write_q[0],
             due: cycle + $urandom_range(mem_max, mem_min),
@@ -1127,6 +1129,19 @@ module tb_graph_copy;
       expect_status(result, ST_MEM_ERROR, "probe read error");
       error_word = '1;
 
+      // SLVERR on the clear of the hash, then on the insert of a spilled key
+      error_write_word = (hash_base_of(ScratchBase, 32'h1000) >> 3) + 40;
+      launch(OP_GRAPH_COPY, obj_addr[collide_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_MEM_ERROR, "hash clear write error");
+      error_write_word = (hash_base_of(ScratchBase, 32'h1000) >> 3) + home_slot(hot_keys[0], bits);
+      clear_insert_only = 1;
+      launch(OP_GRAPH_COPY, obj_addr[collide_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_MEM_ERROR, "hash insert write error");
+      clear_insert_only = 0;
+      error_write_word = '1;
+
       // SLVERR on the first spill write of the object list
       cfg = make_cfg(32'h10_0000);
       list_base = list_base_of(ScratchBase, 32'h10_0000);
@@ -1149,8 +1164,8 @@ module tb_graph_copy;
       wait_done(result);
       expect_status(result, ST_OK, "copy after the errors");
       check_copy(obj_addr[shared_root], result);
-      if (aborts != 3) begin
-        `TB_ERROR(("%0d aborted transfers, expected 3", aborts));
+      if (aborts != 5) begin
+        `TB_ERROR(("%0d aborted transfers, expected 5", aborts));
       end
     end else begin
       $fatal(1, "unknown case %s", test_case);
