@@ -468,7 +468,8 @@ worklist spill or refill, hash clear, probe, insert or offset)
 
 A GRAPH_COPY that fails publishes nothing: it sends the destination an empty last packet with the
 error flag, and the destination returns the buffer to its pool. The error log records the object's
-address for a failure on an object and SCRATCH_BASE for an error in the scratch region.
+address for a failure on an object and SCRATCH_BASE for an error in the scratch region, with the
+memory write error code for a failed write and the memory read error code for a failed read.
 
 Ordering and concurrency
 ------------------------

@@ -133,6 +133,7 @@ module aln_graph_copy
   aln_status_e walk_status;
   logic [31:0] walk_used, walk_lines;
   aln_gaddr_t walk_fault_addr;
+  logic walk_write_error, write_error_q;
   aln_window_t [WindowsPerDomain-1:0] windows;
   aln_op_t head_op;
   logic oversize;
@@ -171,6 +172,7 @@ module aln_graph_copy
       .used_o(walk_used),
       .lines_o(walk_lines),
       .fault_addr_o(walk_fault_addr),
+      .write_error_o(walk_write_error),
       .maint_valid_o(maint_valid_o),
       .maint_o(maint_o),
       .maint_ready_i(maint_ready_i),
@@ -255,6 +257,7 @@ module aln_graph_copy
       used_q <= '0;
       lines_q <= '0;
       fault_addr_q <= '0;
+      write_error_q <= 1'b0;
     end else begin
       state_q <= state_d;
 
@@ -266,6 +269,7 @@ module aln_graph_copy
         result_seen_q <= 1'b0;
         abort_q <= 1'b0;
         status_q <= ST_OK;
+        write_error_q <= 1'b0;
       end else if (cmd_pending_q && eng_cmd_ready_i) begin
         cmd_pending_q <= 1'b0;
       end
@@ -284,6 +288,7 @@ module aln_graph_copy
         used_q <= walk_used;
         lines_q <= walk_lines;
         fault_addr_q <= walk_fault_addr;
+        write_error_q <= walk_write_error;
       end
 
       // A failed walk still sends an empty last packet, so the destination returns its buffer
@@ -300,6 +305,7 @@ module aln_graph_copy
         abort_q <= 1'b1;
         status_q <= walk_status;
         fault_addr_q <= walk_fault_addr;
+        write_error_q <= walk_write_error;
       end
       if (state_q == C_MOVE_WAIT && move_done_valid_i && move_done_i.error
           && status_q == ST_OK) begin
@@ -373,7 +379,8 @@ module aln_graph_copy
       err_o <= '0;
     end else begin
       err_valid_o <= finish && status_q != ST_OK && status_q != ST_EMPTY;
-      err_o.code <= (status_q == ST_MEM_ERROR) ? ERR_MEM_READ : ERR_GRAPH;
+      err_o.code <= (status_q != ST_MEM_ERROR) ? ERR_GRAPH
+                    : write_error_q ? ERR_MEM_WRITE : ERR_MEM_READ;
       err_o.src <= op_q.cmd.src;
       err_o.opcode <= op_q.cmd.opcode;
       err_o.addr <= fault_addr_q;

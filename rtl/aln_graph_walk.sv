@@ -32,6 +32,7 @@ module aln_graph_walk
     output logic        [31:0] used_o,
     output logic        [31:0] lines_o,
     output aln_gaddr_t         fault_addr_o,
+    output logic               write_error_o,
 
     // Line maintenance
     output logic           maint_valid_o,
@@ -121,6 +122,7 @@ module aln_graph_walk
   aln_status_e status_q;
   logic read_error_q;
   aln_gaddr_t fault_addr_q;
+  logic write_error_q;
 
   // Scratch layout
   aln_graph_layout_t layout_q;
@@ -729,12 +731,14 @@ module aln_graph_walk
       status_q <= ST_OK;
       read_error_q <= 1'b0;
       fault_addr_q <= '0;
+      write_error_q <= 1'b0;
     end else begin
       if (state_q == W_IDLE && start_i) begin
         error_q <= 1'b0;
         status_q <= ST_OK;
         read_error_q <= 1'b0;
         fault_addr_q <= root_i;
+        write_error_q <= 1'b0;
       end else if (!error_q) begin
         if (rsp_read && mem_rsp_i.error) begin
           error_q <= 1'b1;
@@ -746,6 +750,7 @@ module aln_graph_walk
           error_q <= 1'b1;
           status_q <= ST_MEM_ERROR;
           fault_addr_q <= scratch_base_i;
+          write_error_q <= mem_rsp_valid_i && mem_rsp_i.write;
         end else if (visit_addr_error) begin
           error_q  <= 1'b1;
           status_q <= ST_GRAPH_ADDR;
@@ -772,6 +777,7 @@ module aln_graph_walk
   assign used_o = bump_q;
   assign lines_o = lines_q;
   assign fault_addr_o = fault_addr_q;
+  assign write_error_o = write_error_q;
 
   // Checks
   `ALN_ASSERT(StartIdle_A, start_i |-> state_q == W_IDLE)

@@ -583,6 +583,21 @@ module tb_graph_copy;
     end
   endtask
 
+  // Last error log record
+  aln_err_t last_err;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && err_valid) last_err = err;
+  end
+
+  task automatic expect_log(aln_err_code_e code, aln_gaddr_t addr, string name);
+    repeat (3) @(posedge clk_i);
+    if (last_err.code != code || last_err.addr != addr) begin
+      `TB_ERROR(("%s: logged %s at %h, expected %s at %h", name, last_err.code.name(),
+                 last_err.addr, code.name(), addr));
+    end
+  endtask
+
   task automatic expect_status(aln_done_t result, aln_status_e status, string name);
     if (result.status != status) begin
       `TB_ERROR(("%s: status %s, expected %s", name, result.status.name(), status.name()));
@@ -1127,6 +1142,7 @@ module tb_graph_copy;
       launch(OP_GRAPH_COPY, obj_addr[collide_root], 1'b0);
       wait_done(result);
       expect_status(result, ST_MEM_ERROR, "probe read error");
+      expect_log(ERR_MEM_READ, cfg.scratch_base, "probe read error");
       error_word = '1;
 
       // SLVERR on the clear of the hash, then on the insert of a spilled key
@@ -1134,6 +1150,7 @@ module tb_graph_copy;
       launch(OP_GRAPH_COPY, obj_addr[collide_root], 1'b0);
       wait_done(result);
       expect_status(result, ST_MEM_ERROR, "hash clear write error");
+      expect_log(ERR_MEM_WRITE, cfg.scratch_base, "hash clear write error");
       error_write_word = (hash_base_of(ScratchBase, 32'h1000) >> 3) + home_slot(hot_keys[0], bits);
       clear_insert_only = 1;
       launch(OP_GRAPH_COPY, obj_addr[collide_root], 1'b0);
@@ -1149,6 +1166,7 @@ module tb_graph_copy;
       launch(OP_GRAPH_COPY, obj_addr[big_root], 1'b0);
       wait_done(result);
       expect_status(result, ST_MEM_ERROR, "spill write error");
+      expect_log(ERR_MEM_WRITE, cfg.scratch_base, "spill write error");
       error_write_word = '1;
 
       // SLVERR on a refill read, at the first record past the ring
@@ -1157,6 +1175,7 @@ module tb_graph_copy;
       launch(OP_GRAPH_COPY, obj_addr[tree_first], 1'b0);
       wait_done(result);
       expect_status(result, ST_MEM_ERROR, "refill read error");
+      expect_log(ERR_MEM_READ, cfg.scratch_base, "refill read error");
       error_word = '1;
 
       clear_dst();
