@@ -75,6 +75,8 @@ module aln_graph_walk
   localparam int unsigned OutSlack = 32 / WordsPerBeat + 2;
   localparam int unsigned CountWidth = 6;
   localparam int unsigned Sources = 4;
+  localparam int unsigned TypeLines = 2;
+  localparam int unsigned TypeLineWidth = $clog2(TypeLines);
 
   typedef enum logic [4:0] {
     W_IDLE          = 5'd0,
@@ -97,7 +99,10 @@ module aln_graph_walk
     W_BODY_SETUP    = 5'd17,
     W_BODY          = 5'd18,
     W_DRAIN         = 5'd19,
-    W_DONE          = 5'd20
+    W_DONE          = 5'd20,
+    W_TABLE         = 5'd21,
+    W_TABLE_CHECK   = 5'd22,
+    W_TABLE_READ    = 5'd23
   } walk_state_e;
 
   walk_state_e state_q, state_d;
@@ -233,22 +238,76 @@ module aln_graph_walk
 
   assign list_get = (state_q == W_LIST);
 
-  // Window check of the whole object
+  // Type entries of this pass, so objects of a recent type skip the entry read
+  typedef struct packed {
+    logic                    valid;
+    logic [TypeIdxWidth-1:0] type_index;
+    logic [SizeWidth-1:0]    size;
+    logic [PtrMapBits-1:0]   map;
+  } type_line_t;
+
+  type_line_t [TypeLines-1:0] type_line_q;
+  logic [TypeLineWidth-1:0] type_victim_q, type_hit_index;
+  logic type_hit, type_fill_q;
+
+  always_comb begin
+    type_hit = 1'b0;
+    type_hit_index = '0;
+    for (int t = 0; t < TypeLines; t++) begin
+      if (type_line_q[t].valid && type_line_q[t].type_index == type_index_q) begin
+        type_hit = 1'b1;
+        type_hit_index = TypeLineWidth'(t);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      type_line_q   <= '0;
+      type_victim_q <= '0;
+      type_fill_q   <= 1'b0;
+    end else begin
+      type_fill_q <= (state_q == W_ENTRY_WAIT) && (state_d == W_SIZE || state_d == W_BODY_SETUP);
+      if (state_q == W_IDLE && start_i) begin
+        type_line_q <= '0;
+      end else if (type_fill_q) begin
+        type_line_q[type_victim_q] <= '{
+            valid: 1'b1,
+            type_index: type_index_q,
+            size: obj_size_q,
+            map: map_q
+        };
+        type_victim_q <= type_victim_q + 1'b1;
+      end
+    end
+  end
+
+  // Window check of the whole object, or of its type entry
   logic [WindowsPerDomain-1:0] range_low_ok_q, range_high_ok_q, range_right_q;
   logic range_ok;
+  aln_maddr_t range_first, range_last, entry_addr_q;
 
   assign range_ok = |(range_low_ok_q & range_high_ok_q & range_right_q);
+  assign range_first = (state_q == W_TABLE_CHECK) ? entry_addr_q : obj_addr_q;
+  assign range_last = (state_q == W_TABLE_CHECK) ? {entry_addr_q[MemAddrWidth-1:7], 7'h7f}
+                                                 : obj_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       range_low_ok_q  <= '0;
       range_high_ok_q <= '0;
       range_right_q   <= '0;
-    end else if (state_q == W_RANGE) begin
-      for (int w = 0; w < WindowsPerDomain; w++) begin
-        range_low_ok_q[w]  <= windows_i[w].base <= {5'b0, tile_id_i, obj_addr_q};
-        range_high_ok_q[w] <= {5'b0, tile_id_i, obj_end_q} <= windows_i[w].limit;
-        range_right_q[w]   <= windows_i[w].rights.copy || windows_i[w].rights.read;
+      entry_addr_q    <= '0;
+    end else begin
+      if (state_q == W_TABLE) begin
+        entry_addr_q <= table_q[MemAddrWidth-1:0] + MemAddrWidth'({type_index_q, 7'b0});
+      end
+      if (state_q == W_RANGE || state_q == W_TABLE_CHECK) begin
+        for (int w = 0; w < WindowsPerDomain; w++) begin
+          range_low_ok_q[w]  <= windows_i[w].base <= {5'b0, tile_id_i, range_first};
+          range_high_ok_q[w] <= {5'b0, tile_id_i, range_last} <= windows_i[w].limit;
+          range_right_q[w]   <= windows_i[w].rights.copy || windows_i[w].rights.read;
+        end
       end
     end
   end
@@ -277,9 +336,9 @@ module aln_graph_walk
     rd_req   = '{write: 1'b0, addr: obj_addr_q, bytes: MemLenWidth'(8), tag: TagType};
     unique case (state_q)
       W_TYPE:  rd_valid = 1'b1;
-      W_ENTRY: begin
-        rd_valid = !type_bad_q;
-        rd_req.addr = table_q[MemAddrWidth-1:0] + MemAddrWidth'({type_index_q, 7'b0});
+      W_TABLE_READ: begin
+        rd_valid = range_ok;
+        rd_req.addr = entry_addr_q;
         rd_req.bytes = MemLenWidth'(TypeEntryBytes);
         rd_req.tag = TagEntry;
       end
@@ -507,6 +566,17 @@ module aln_graph_walk
       W_ENTRY: begin
         if (type_bad_q) begin
           state_d = W_DRAIN;
+        end else if (type_hit) begin
+          state_d = rewrite_q ? W_BODY_SETUP : W_SIZE;
+        end else begin
+          state_d = W_TABLE;
+        end
+      end
+      W_TABLE: state_d = W_TABLE_CHECK;
+      W_TABLE_CHECK: state_d = W_TABLE_READ;
+      W_TABLE_READ: begin
+        if (!range_ok) begin
+          state_d = W_DRAIN;
         end else if (rd_ready) begin
           state_d = W_ENTRY_WAIT;
         end
@@ -628,6 +698,11 @@ module aln_graph_walk
       if (state_q == W_LIST_WAIT) begin
         type_bad_q   <= 1'b0;
         entry_beat_q <= '0;
+      end
+
+      if (state_q == W_ENTRY && !type_bad_q && type_hit) begin
+        obj_size_q <= type_line_q[type_hit_index].size;
+        map_q <= type_line_q[type_hit_index].map;
       end
 
       if (state_q == W_ENTRY_WAIT && rsp_read && mem_rsp_i.tag == TagEntry) begin
@@ -757,6 +832,10 @@ module aln_graph_walk
         end else if (visit_space_error || visit_miss_error || list_space_error) begin
           error_q  <= 1'b1;
           status_q <= ST_GRAPH_SPACE;
+        end else if (state_q == W_TABLE_READ && !range_ok) begin
+          error_q <= 1'b1;
+          status_q <= ST_GRAPH_ADDR;
+          fault_addr_q <= {5'b0, tile_id_i, entry_addr_q};
         end else if ((state_q == W_ENTRY && type_bad_q)
                      || (state_q == W_SIZE && state_d == W_DRAIN)) begin
           error_q <= 1'b1;

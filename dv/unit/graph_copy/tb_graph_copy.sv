@@ -1021,6 +1021,13 @@ module tb_graph_copy;
       wait_done(result);
       expect_status(result, ST_GRAPH_SPACE, "long chain, unaligned scratch");
       cfg = make_cfg(32'h10_0000);
+
+      // A type table outside the domain's windows
+      cfg.window[Domain][0].base = global_addr(HeapBase);
+      launch(OP_GRAPH_COPY, obj_addr[shared_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_GRAPH_ADDR, "type table outside the windows");
+      cfg = make_cfg(32'h10_0000);
       clear_dst();
       launch(OP_GRAPH_COPY, obj_addr[shared_root], 1'b0);
       wait_done(result);
