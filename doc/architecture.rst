@@ -182,6 +182,10 @@ Module                Role
 ``aln_graph_layout``  Scratch layout from SCRATCH_BASE and SCRATCH_SIZE
 ====================  =========================================================================
 
+For each object the walk reads the type word, then the 128-byte type entry, unless the entry is one
+of the two it read last in this pass, and then the body in bursts of up to 256 bytes. The type entry
+is checked against the windows when it is read.
+
 The lookup pipeline takes one word a cycle. It checks the address, folds the key to a set, reads
 the set's four ways and compares them. A miss allocates a way at once, and a later lookup of the
 same set waits in stage 3 until that write is done. A miss in a full set goes to the hash. Every
