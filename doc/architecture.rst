@@ -173,7 +173,8 @@ pass. The unit is split as follows.
 Module                Role
 ====================  =========================================================================
 ``aln_graph_copy``    Operation queue, GRAPH_RECV, grant, push and completion
-``aln_graph_walk``    Type word, type entry, size and window checks, body reads and the scan
+``aln_graph_walk``    Type word, type entry, size and window checks, maintenance, sequencing
+``aln_graph_body``    Body reads into a staging buffer and the word scan
 ``aln_graph_visit``   Lookup pipeline over the on-chip visited table, reorder buffer, offsets
 ``aln_graph_hash``    Probe entries of the in-memory hash
 ``aln_graph_list``    Object list: on-chip ring, spill and refill

@@ -60,15 +60,8 @@ module aln_graph_walk
   localparam int unsigned SizeWidth = LengthWidth;
   localparam int unsigned WordsPerBeat = DataBytes / 8;
   localparam int unsigned BeatShift = $clog2(DataBytes);
-  localparam int unsigned LaneWidth = (WordsPerBeat > 1) ? $clog2(WordsPerBeat) : 1;
-  localparam int unsigned BurstShift = $clog2(MaxBurstBytes);
-  localparam int unsigned PosWidth = SizeWidth;
   localparam int unsigned Bursts = MaxObjectBytes / MaxBurstBytes + 1;
-  localparam int unsigned BurstIdxWidth = $clog2(Bursts);
-  localparam int unsigned BufBeats = 2 ** (PosWidth - BeatShift);
-  localparam int unsigned BufIdxWidth = PosWidth - BeatShift;
   localparam int unsigned BurstBeats = MaxBurstBytes / DataBytes;
-  localparam int unsigned BurstBeatWidth = $clog2(BurstBeats + 1);
   localparam int unsigned EntryBeats = TypeEntryBytes / DataBytes;
   localparam int unsigned MapFirstBeat = (TypeEntryBytes / 2) / DataBytes;
   localparam int unsigned OutBeats = 4 * BurstBeats;
@@ -312,23 +305,39 @@ module aln_graph_walk
     end
   end
 
-  // Body reads
-  aln_maddr_t body_addr_q;
-  logic [SizeWidth-1:0] body_left_q;
-  logic [BurstIdxWidth-1:0] body_burst_q;
-  logic [MemLenWidth-1:0] body_bytes;
-  logic [Bursts-1:0] burst_done_q;
-  logic [Bursts-1:0][BurstBeatWidth-1:0] burst_beat_q;
+  // Body reads and scan
+  logic rd_valid, rd_ready;
   logic [CountWidth-1:0] reads_out_q;
+  logic body_rd_valid, body_word_valid, body_word_ptr, body_last, body_drained, scan_credit;
+  aln_mem_req_t body_rd_req;
+  logic [63:0] body_word;
+  logic [7:0] out_count;
 
-  always_comb begin
-    logic [MemLenWidth-1:0] room;
-    room = MemLenWidth'(MaxBurstBytes) - MemLenWidth'(body_addr_q[BurstShift-1:0]);
-    body_bytes = (body_left_q < SizeWidth'(room)) ? MemLenWidth'(body_left_q) : room;
-  end
+  assign scan_credit = !rewrite_q || (32'(out_count) + 32'(OutSlack) <= 32'(OutBeats));
+
+  aln_graph_body u_body (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .setup_i        (state_q == W_BODY_SETUP),
+      .active_i       (state_q == W_BODY),
+      .obj_addr_i     (obj_addr_q),
+      .obj_size_i     (obj_size_q),
+      .map_i          (map_q),
+      .credit_i       (scan_credit && !read_error_q),
+      .rd_valid_o     (body_rd_valid),
+      .rd_req_o       (body_rd_req),
+      .rd_ready_i     (rd_ready),
+      .mem_rsp_valid_i(mem_rsp_valid_i),
+      .mem_rsp_i      (mem_rsp_i),
+      .word_valid_o   (body_word_valid),
+      .word_o         (body_word),
+      .word_ptr_o     (body_word_ptr),
+      .word_ready_i   (word_ready),
+      .last_o         (body_last),
+      .drained_o      (body_drained)
+  );
 
   // Read requests
-  logic rd_valid, rd_ready;
   aln_mem_req_t rd_req;
 
   always_comb begin
@@ -343,68 +352,26 @@ module aln_graph_walk
         rd_req.tag = TagEntry;
       end
       W_BODY: begin
-        rd_valid = (body_left_q != '0);
-        rd_req.addr = body_addr_q;
-        rd_req.bytes = body_bytes;
-        rd_req.tag = MemTagWidth'(body_burst_q);
+        rd_valid = body_rd_valid;
+        rd_req   = body_rd_req;
       end
       default: rd_valid = 1'b0;
     endcase
   end
 
   // Response routing
-  logic rsp_body, rsp_read;
-  logic [BurstIdxWidth-1:0] rsp_burst;
-  logic [BufIdxWidth-1:0] rsp_index;
+  logic rsp_read;
   logic [15:0] type_word;
 
   assign mem_rsp_ready_o = 1'b1;
   assign rsp_read = mem_rsp_valid_i && !mem_rsp_i.write && (mem_rsp_i.tag < TagWrite);
-  assign rsp_body = rsp_read && (mem_rsp_i.tag < MemTagWidth'(Bursts));
-  assign rsp_burst = BurstIdxWidth'(mem_rsp_i.tag);
-  assign rsp_index = ((rsp_burst == '0) ? BufIdxWidth'(obj_addr_q[BurstShift-1:BeatShift])
-                                         : BufIdxWidth'({rsp_burst, {(BurstShift - BeatShift){1'b0}}}))
-                     + BufIdxWidth'(burst_beat_q[rsp_burst]);
   assign type_word = mem_rsp_i.data[{obj_addr_q[BeatShift-1:3], 6'b0}+:16];
 
-  // Staging buffer of one object body
-  logic buf_re;
-  logic [BufIdxWidth-1:0] buf_raddr;
-  logic [DataWidth-1:0] buf_rdata;
-
-  aln_ram_1r1w #(
-      .Width(DataWidth),
-      .Depth(BufBeats)
-  ) u_body (
-      .clk_i  (clk_i),
-      .we_i   (rsp_body),
-      .waddr_i(rsp_index),
-      .wdata_i(mem_rsp_i.data),
-      .re_i   (buf_re),
-      .raddr_i(buf_raddr),
-      .rdata_o(buf_rdata)
-  );
-
-  // Scanner: object words in order, one a cycle
-  logic [ PosWidth-1:0] scan_pos_q;
-  logic [SizeWidth-4:0] scan_word_q;
-  logic scan_pending_q, scan_have_q, scan_done_q;
-  logic [DataWidth-1:0] scan_beat_q;
-  logic [LaneWidth-1:0] scan_lane;
-  logic scan_last, scan_emit, scan_credit;
-  logic [7:0] out_count;
-
-  assign scan_lane = (WordsPerBeat > 1) ? LaneWidth'(scan_pos_q[BeatShift-1:3]) : '0;
-  assign scan_last = (scan_word_q == obj_size_q[SizeWidth-1:3] - 1'b1);
-  assign buf_raddr = BufIdxWidth'(scan_pos_q >> BeatShift);
-  assign buf_re = (state_q == W_BODY) && !scan_done_q && !scan_have_q && !scan_pending_q
-                  && burst_done_q[BurstIdxWidth'(scan_pos_q >> BurstShift)];
-  assign scan_credit = !rewrite_q || (32'(out_count) + 32'(OutSlack) <= 32'(OutBeats));
-
+  // Words to the visited table: the root, then the scanned bodies
   always_comb begin
     word_valid = 1'b0;
-    word = scan_beat_q[{scan_lane, 6'b0}+:64];
-    word_ptr = map_q[scan_word_q[SizeWidth-5:0]];
+    word = body_word;
+    word_ptr = body_word_ptr;
     word_root = 1'b0;
     if (state_q == W_ROOT) begin
       word_valid = 1'b1;
@@ -412,11 +379,9 @@ module aln_graph_walk
       word_ptr = 1'b1;
       word_root = 1'b1;
     end else if (state_q == W_BODY) begin
-      word_valid = scan_have_q && !scan_done_q && scan_credit && !read_error_q;
+      word_valid = body_word_valid;
     end
   end
-
-  assign scan_emit = (state_q == W_BODY) && word_valid && word_ready;
 
   // Output packing into the output area
   logic pack_idle;
@@ -622,9 +587,9 @@ module aln_graph_walk
       end
       W_BODY_SETUP: state_d = W_BODY;
       W_BODY: begin
-        if (read_error_q && body_left_q == '0) begin
+        if (read_error_q && body_drained) begin
           state_d = W_DRAIN;
-        end else if (scan_emit && scan_last) begin
+        end else if (body_last) begin
           state_d = W_NEXT;
         end
       end
@@ -727,7 +692,7 @@ module aln_graph_walk
       if (state_q == W_MAINT && maint_valid_o && maint_ready_i && maint_each_q) begin
         lines_q <= lines_q + obj_lines;
       end
-      if (scan_emit && scan_last) begin
+      if (body_last) begin
         index_q <= index_q + 1'b1;
       end
 
@@ -736,64 +701,11 @@ module aln_graph_walk
     end
   end
 
-  // Body reader and scanner registers
+  // Reads in flight
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      body_addr_q <= '0;
-      body_left_q <= '0;
-      body_burst_q <= '0;
-      burst_done_q <= '0;
-      burst_beat_q <= '0;
       reads_out_q <= '0;
-      scan_pos_q <= '0;
-      scan_word_q <= '0;
-      scan_pending_q <= 1'b0;
-      scan_have_q <= 1'b0;
-      scan_done_q <= 1'b0;
-      scan_beat_q <= '0;
     end else begin
-      if (state_q == W_BODY_SETUP) begin
-        body_addr_q <= obj_addr_q;
-        body_left_q <= obj_size_q;
-        body_burst_q <= '0;
-        burst_done_q <= '0;
-        burst_beat_q <= '0;
-        scan_pos_q <= PosWidth'(obj_addr_q[BurstShift-1:0]);
-        scan_word_q <= '0;
-        scan_pending_q <= 1'b0;
-        scan_have_q <= 1'b0;
-        scan_done_q <= 1'b0;
-      end else begin
-        if (state_q == W_BODY && rd_valid && rd_ready) begin
-          body_addr_q  <= body_addr_q + MemAddrWidth'(body_bytes);
-          body_left_q  <= body_left_q - SizeWidth'(body_bytes);
-          body_burst_q <= body_burst_q + 1'b1;
-        end
-        if (rsp_body) begin
-          burst_beat_q[rsp_burst] <= burst_beat_q[rsp_burst] + 1'b1;
-          if (mem_rsp_i.last) begin
-            burst_done_q[rsp_burst] <= 1'b1;
-          end
-        end
-
-        scan_pending_q <= buf_re;
-        if (scan_pending_q) begin
-          scan_beat_q <= buf_rdata;
-          scan_have_q <= 1'b1;
-        end
-        if (scan_emit) begin
-          scan_pos_q  <= scan_pos_q + PosWidth'(8);
-          scan_word_q <= scan_word_q + 1'b1;
-          if (scan_lane == LaneWidth'(WordsPerBeat - 1)) begin
-            scan_have_q <= 1'b0;
-          end
-          if (scan_last) begin
-            scan_done_q <= 1'b1;
-            scan_have_q <= 1'b0;
-          end
-        end
-      end
-
       reads_out_q <= reads_out_q + CountWidth'(rd_valid && rd_ready)
                      - CountWidth'(rsp_read && mem_rsp_i.last);
     end
@@ -825,7 +737,7 @@ module aln_graph_walk
           error_q <= 1'b1;
           status_q <= ST_MEM_ERROR;
           fault_addr_q <= scratch_base_i;
-          write_error_q <= mem_rsp_valid_i && mem_rsp_i.write;
+          write_error_q <= mem_rsp_valid_i && mem_rsp_i.write && mem_rsp_i.error;
         end else if (visit_addr_error) begin
           error_q  <= 1'b1;
           status_q <= ST_GRAPH_ADDR;
@@ -863,12 +775,13 @@ module aln_graph_walk
   `ALN_ASSERT(OutOnlyRewrite_A, out_valid |-> rewrite_q)
   `ALN_ASSERT(OneMaint_A, maint_valid_o && maint_ready_i |-> !maint_out_q)
   `ALN_ASSERT(ReadsBound_A, reads_out_q <= CountWidth'(Bursts))
-  `ALN_ASSERT(BodyTag_A, rsp_body |-> state_q == W_BODY || state_q == W_DRAIN)
+  `ALN_ASSERT(BodyTag_A,
+              rsp_read && mem_rsp_i.tag < TagType |-> state_q == W_BODY || state_q == W_DRAIN)
   `ALN_ASSERT(RequestNoCross_A,
               mem_req_valid_o |-> (mem_req_o.addr[11:0] + 13'(mem_req_o.bytes)) <= 13'h1000)
   `ALN_ASSERT_STABLE(MaintStable_A, maint_valid_o, maint_ready_i, maint_o)
   `ALN_ASSERT_KNOWN(ReqValidKnown_A, mem_req_valid_o)
-  `ALN_COVER(PointerDense_C, scan_emit && word_ptr && !word_ready)
+  `ALN_COVER(PointerDense_C, state_q == W_BODY && word_valid && word_ptr && !word_ready)
   `ALN_COVER(ListWait_C, state_q == W_LIST && !list_get_ready)
 
 endmodule

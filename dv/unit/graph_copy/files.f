@@ -10,6 +10,7 @@ rtl/aln_graph_visit.sv
 rtl/aln_graph_list.sv
 rtl/aln_graph_pack.sv
 rtl/aln_graph_port.sv
+rtl/aln_graph_body.sv
 rtl/aln_graph_walk.sv
 rtl/aln_graph_copy.sv
 dv/unit/graph_copy/tb_graph_copy.sv
