@@ -285,6 +285,17 @@ module tb_graph_copy;
     end
   end
 
+  // Cycles in which a spilled key waited for an entry holding the same key, read from inside the
+  // design because the wait is not visible at its ports
+  int unsigned key_waits = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && dut.u_walk.u_visit.u_hash.b_valid_q && dut.u_walk.u_visit.u_hash.b_fresh_q
+        && dut.u_walk.u_visit.u_hash.b_match_q) begin
+      key_waits++;
+    end
+  end
+
   // Maintenance model
   int unsigned maint_count = 0;
   int unsigned maint_lines = 0;
@@ -1044,6 +1055,9 @@ module tb_graph_copy;
       check_copy(obj_addr[collide_root], result);
       check_hash(ScratchBase, 32'h1000, collide_spilled, "spilled set copy");
       $display("most probes in flight: %0d", probes_most);
+      if (key_waits == 0) begin
+        `TB_ERROR(("the second lookup of a spilled key never waited for the first"));
+      end
       if (mem_min >= 50 && probes_most < 2) begin
         `TB_ERROR(("with slow memory at most %0d probe was in flight", probes_most));
       end
