@@ -197,7 +197,7 @@ module aln_queue_decide
             ctx_o.element = list.head_link[GlobalAddrWidth-1:0];
             ctx_o.element_bytes = list.head_link[LinkLengthLsb+:LengthWidth];
             ctx_o.addr = cmd.operand0[GlobalAddrWidth-1:0];
-            ctx_o.length = cmd.length;
+            ctx_o.length = XferLenWidth'(cmd.length);
             if (stage_i.a.count_one) begin
               change = 1'b1;
               head_link_new = '0;
@@ -249,7 +249,7 @@ module aln_queue_decide
               addr_o = stage_i.pool_addr;
               ctx_o.kind = CTX_ENQ_BUFFER;
               ctx_o.addr = cmd.operand0[GlobalAddrWidth-1:0];
-              ctx_o.length = cmd.length;
+              ctx_o.length = XferLenWidth'(cmd.length);
             end
           end else if (!stage_i.a.op.xfer_error) begin
             change = 1'b1;
@@ -300,7 +300,7 @@ module aln_queue_decide
               addr_o = stage_i.slot_addr;
               ctx_o.kind = CTX_DEQ_SLOT;
               ctx_o.addr = cmd.operand0[GlobalAddrWidth-1:0];
-              ctx_o.length = cmd.length;
+              ctx_o.length = XferLenWidth'(cmd.length);
             end
           end else if (stage_i.a.top_full) begin
             // A pool that is full cannot take its buffer back, so the descriptor is inconsistent
@@ -319,7 +319,7 @@ module aln_queue_decide
             ctx_o.kind = CTX_WRITE;
             ctx_o.status = stage_i.a.op.xfer_error ? ST_MEM_ERROR : ST_OK;
             ctx_o.addr = stage_i.a.buffer;
-            ctx_o.length = LengthWidth'(stage_i.a.op.xfer_bytes);
+            ctx_o.length = XferLenWidth'(stage_i.a.op.xfer_bytes);
           end
         end
 
@@ -370,7 +370,7 @@ module aln_queue_decide
             issue_o = 1'b1;
             addr_o = stage_i.pool_addr;
             ctx_o.kind = CTX_READ_RESULT;
-            ctx_o.length = pool.buffer_bytes;
+            ctx_o.length = $bits(ctx_o.length)'(pool.buffer_bytes);
           end
         end
 
@@ -407,7 +407,7 @@ module aln_queue_decide
               addr_o = stage_i.pool_addr;
               ctx_o.kind = CTX_RECV_BUFFER;
               ctx_o.addr = cmd.operand0[GlobalAddrWidth-1:0];
-              ctx_o.length = pool.buffer_bytes;
+              ctx_o.length = $bits(ctx_o.length)'(pool.buffer_bytes);
             end
           end else if (!stage_i.a.op.xfer_error) begin
             done_o.complete = 1'b1;

@@ -41,20 +41,20 @@ package aln_queue_pkg;
   } qm_ctx_kind_e;
 
   typedef struct packed {
-    qm_ctx_kind_e           kind;
-    logic                   list;
-    aln_gaddr_t             element;
-    logic [LengthWidth-1:0] element_bytes;
-    logic [LaneWidth-1:0]   lane;
-    aln_status_e            status;
-    aln_gaddr_t             addr;
-    logic [LengthWidth-1:0] length;
-    aln_opcode_e            opcode;
-    aln_gaddr_t             handle;
-    aln_core_id_t           src;
-    logic [SlotWidth-1:0]   slot;
-    aln_domain_t            domain;
-    aln_line_t              line;
+    qm_ctx_kind_e            kind;
+    logic                    list;
+    aln_gaddr_t              element;
+    logic [LengthWidth-1:0]  element_bytes;
+    logic [LaneWidth-1:0]    lane;
+    aln_status_e             status;
+    aln_gaddr_t              addr;
+    logic [XferLenWidth-1:0] length;
+    aln_opcode_e             opcode;
+    aln_gaddr_t              handle;
+    aln_core_id_t            src;
+    logic [SlotWidth-1:0]    slot;
+    aln_domain_t             domain;
+    aln_line_t               line;
   } qm_ctx_t;
 
   typedef struct packed {
@@ -66,15 +66,15 @@ package aln_queue_pkg;
 
   // Pool fields of either descriptor kind
   typedef struct packed {
-    aln_gaddr_t             base;
-    logic [31:0]            top;
-    logic [31:0]            capacity;
-    logic [15:0]            low;
-    logic [15:0]            high;
-    logic [LengthWidth-1:0] buffer_bytes;
-    logic [3:0]             event_core;
-    logic [3:0]             armed;
-    logic [7:0]             wait_bound;
+    aln_gaddr_t              base;
+    logic [31:0]             top;
+    logic [31:0]             capacity;
+    logic [15:0]             low;
+    logic [15:0]             high;
+    logic [XferLenWidth-1:0] buffer_bytes;
+    logic [3:0]              event_core;
+    logic [3:0]              armed;
+    logic [7:0]              wait_bound;
   } qm_pool_view_t;
 
   function automatic qm_pool_view_t pool_view(aln_line_t line);
@@ -105,7 +105,7 @@ package aln_queue_pkg;
           capacity: ring.pool_capacity,
           low: ring.pool_low,
           high: ring.pool_high,
-          buffer_bytes: ring.elem_bytes,
+          buffer_bytes: XferLenWidth'(ring.elem_bytes),
           event_core: ring.event_core,
           armed: ring.armed,
           wait_bound: ring.wait_bound
@@ -198,9 +198,9 @@ package aln_queue_pkg;
   endfunction
 
   // Last byte of a buffer of the given length, taking a length of 0 as one byte
-  function automatic qm_last_t buffer_last(aln_gaddr_t first, logic [LengthWidth-1:0] length);
-    logic [LengthWidth-1:0] bytes;
-    bytes = (length == '0) ? LengthWidth'(1) : length;
+  function automatic qm_last_t buffer_last(aln_gaddr_t first, logic [XferLenWidth-1:0] length);
+    logic [XferLenWidth-1:0] bytes;
+    bytes = (length == '0) ? XferLenWidth'(1) : length;
     return {1'b0, first} + qm_last_t'(bytes) - qm_last_t'(1);
   endfunction
 

@@ -67,54 +67,54 @@ module aln_queue_rsp
     aln_gaddr_t  payload;
   } rsp_stage_t;
 
-  logic           [  OtEntries-1:0] outstanding_q;
-  logic                             rsp_accept;
-  logic                             r_free;
-  logic                             r_take;
-  logic                             inject_valid_q;
-  aln_ot_idx_t                      inject_entry_q;
-  logic           [           63:0] inject_word_q;
-  logic                             ram_re;
-  aln_ot_idx_t                      ram_raddr;
-  qm_ctx_t                          r_ctx;
+  logic           [   OtEntries-1:0] outstanding_q;
+  logic                              rsp_accept;
+  logic                              r_free;
+  logic                              r_take;
+  logic                              inject_valid_q;
+  aln_ot_idx_t                       inject_entry_q;
+  logic           [            63:0] inject_word_q;
+  logic                              ram_re;
+  aln_ot_idx_t                       ram_raddr;
+  qm_ctx_t                           r_ctx;
 
   // Only the entry bits of the tag and the one beat of an 8-byte read are used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                             r_valid_q;
-  aln_mem_rsp_t                     r_rsp_q;
-  rsp_stage_t                       r_stage;
-  logic                             v_valid_q;
-  rsp_stage_t                       v_q;
-  logic                             s_valid_q;
-  rsp_stage_t                       s_q;
+  logic                              r_valid_q;
+  aln_mem_rsp_t                      r_rsp_q;
+  rsp_stage_t                        r_stage;
+  logic                              v_valid_q;
+  rsp_stage_t                        v_q;
+  logic                              s_valid_q;
+  rsp_stage_t                        s_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             v_ready;
-  logic                             s_ready;
-  qm_hits_t                         s_hits_q;
+  logic                              v_ready;
+  logic                              s_ready;
+  qm_hits_t                          s_hits_q;
   // The lane of the record was used when the word was picked
   /* verilator lint_off UNUSEDSIGNAL */
-  qm_ctx_t                          s_ctx;
+  qm_ctx_t                           s_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  aln_ot_idx_t                      s_entry;
-  logic           [           63:0] s_word;
-  logic                             s_denied;
-  logic                             s_failed;
-  logic                             need_move;
-  logic                             need_maint;
-  logic                             s_go;
-  aln_move_t                        s_move;
-  logic           [LengthWidth-1:0] s_element_bytes;
-  logic                             s_list_take;
-  aln_list_desc_t                   s_list_line;
+  aln_ot_idx_t                       s_entry;
+  logic           [            63:0] s_word;
+  logic                              s_denied;
+  logic                              s_failed;
+  logic                              need_move;
+  logic                              need_maint;
+  logic                              s_go;
+  aln_move_t                         s_move;
+  logic           [XferLenWidth-1:0] s_element_bytes;
+  logic                              s_list_take;
+  aln_list_desc_t                    s_list_line;
 
-  maint_state_e                     maint_state_q;
-  aln_maint_req_t                   maint_q;
-  aln_move_t                        maint_move_q;
-  logic                             maint_move_fire;
+  maint_state_e                      maint_state_q;
+  aln_maint_req_t                    maint_q;
+  aln_move_t                         maint_move_q;
+  logic                              maint_move_fire;
 
-  logic                             move_valid_q;
-  aln_move_t                        move_q;
+  logic                              move_valid_q;
+  aln_move_t                         move_q;
 
   // Entry records
   assign rsp_accept = mem_rsp_valid_i && mem_rsp_ready_o;
@@ -227,11 +227,11 @@ module aln_queue_rsp
   // elements are checked, and engine commands are not.
   always_comb begin
     logic [63:0] word;
-    logic [LengthWidth-1:0] bytes;
+    logic [XferLenWidth-1:0] bytes;
     aln_gaddr_t base;
     word = r_rsp_q.data[r_ctx.lane*64+:64];
     unique case (r_ctx.kind)
-      CTX_DEQ_SLOT, CTX_LIST_NEXT: bytes = word[SlotLengthLsb+:LengthWidth];
+      CTX_DEQ_SLOT, CTX_LIST_NEXT: bytes = XferLenWidth'(word[SlotLengthLsb+:LengthWidth]);
       default:                     bytes = r_ctx.length;
     endcase
     r_stage.error = r_rsp_q.error;
@@ -244,7 +244,7 @@ module aln_queue_rsp
         || (r_ctx.kind == CTX_READ_RESULT && r_ctx.opcode == OP_POOL_POP));
     r_stage.needed = rights_needed(r_ctx.opcode);
     if (r_ctx.list && r_ctx.kind inside {CTX_ENQ_BUFFER, CTX_LIST_NEXT}) begin
-      r_stage.last = element_last(word[GlobalAddrWidth-1:0], bytes);
+      r_stage.last = element_last(word[GlobalAddrWidth-1:0], LengthWidth'(bytes));
     end else begin
       r_stage.last = buffer_last(word[GlobalAddrWidth-1:0], bytes);
     end
@@ -258,7 +258,8 @@ module aln_queue_rsp
   assign s_entry = s_q.entry;
   assign s_ctx = s_q.ctx;
   assign s_word = s_q.word;
-  assign s_element_bytes = s_ctx.list ? s_ctx.element_bytes : s_word[SlotLengthLsb+:LengthWidth];
+  assign s_element_bytes = XferLenWidth'(s_ctx.list ? s_ctx.element_bytes
+      : s_word[SlotLengthLsb+:LengthWidth]);
   assign s_list_take = s_ctx.kind == CTX_LIST_TAKE
       || (s_ctx.kind == CTX_LIST_NEXT && s_ctx.opcode == OP_DEQ);
   // Slot and link words carry the element length above the pointer
@@ -284,7 +285,7 @@ module aln_queue_rsp
       s_move.kind = MOVE_PUSH;
       s_move.src_addr = s_ctx.list ? s_q.payload : s_word[GlobalAddrWidth-1:0];
       s_move.dst_addr = s_ctx.addr;
-      s_move.length = XferLenWidth'((s_element_bytes < s_ctx.length) ? s_element_bytes : s_ctx.length);
+      s_move.length = (s_element_bytes < s_ctx.length) ? s_element_bytes : s_ctx.length;
       s_move.xfer_kind = XFER_DEQ;
     end else begin
       s_move.kind = MOVE_RECV;
