@@ -192,6 +192,40 @@ admits new line operations only while every open window can still find a forward
 few lists dequeuing at once can slow the dispatch of other line operations for the length of a
 read.
 
+Pool top cache
+^^^^^^^^^^^^^^
+
+A payload enqueue needs a buffer before its payload can move, and reading ``pool_base[top - 1]``
+costs it a memory round trip on its critical path. A ring therefore keeps the buffer on top of its
+embedded pool in its own descriptor (word 7, bit 63 valid). Every operation that changes the pool
+top holds the token and writes the line, so the cache is kept exact there:
+
+==============================================  ============================================
+Operation on the ring's pool                    Cache afterwards
+==============================================  ============================================
+Push (POOL_PUSH, DEQ second phase, a failed     valid, the pushed buffer
+ENQ or graph receive giving its buffer back)
+ENQ first phase with the cache valid            taken: the buffer goes to the response side
+                                                without a read, and the cache is cleared
+Any other pop (ENQ with the cache clear,        cleared
+POOL_POP, GRAPH_RECV)
+==============================================  ============================================
+
+A valid cache always equals ``pool_base[top - 1]``, because a push writes that word and sets the
+cache in one decision, and every pop clears it. The word written by the push may still be in
+flight when a later pop reads it, which the memory port orders, and a hit does not read it at all.
+The cache never needs to be dropped. An evicted line carries it to memory and back, and nothing
+changes the pool array while the line is out, because every change goes through the line. After
+DESC_INVALIDATE, software writes the descriptor with word 7 zero. A faulted handle completes every
+operation MEM_ERROR, so its cache is never used.
+
+The ENQ that hits hands the buffer to the response side through the same one-entry injection
+register as a list dequeue of its last element, and the buffer is checked against the windows
+there like a buffer read from memory. The cache pays off when pushes and enqueues alternate, as
+when consumers return buffers while producers enqueue. A run of enqueues without pushes between
+them reads the pool as before, from the second enqueue on. Lists and standalone pools have no
+cache.
+
 Graph copy
 ~~~~~~~~~~
 

@@ -333,12 +333,16 @@ Word  Bits        Field
 6     [31:16]     S pool low watermark
 6     [47:32]     S pool high watermark
 6     [63:48]     S queue high watermark
-7     [63:0]      E engine word
+7     [63:0]      E pool top cache: bit 63 valid, [47:0] the buffer at ``pool_base[top - 1]``
 ====  ==========  =======================================================================
 
 Head and tail are free-running 32-bit indices. Slot *i* lives at ``ring_base + (i mod 2^log2) * 8``.
 A slot of a payload queue holds the element's buffer pointer in bits [47:0] and its length in bits
 [60:48]. A pointer-only queue stores the whole 8-byte value.
+
+Software writes every E field as 0 whenever it writes a descriptor, including the pool top cache
+in word 7. The engine uses the cache only while it is valid and never needs it, so a flushed
+descriptor may show it either way.
 
 A standalone pool (``aln_pool_desc_t``, kind 3) keeps base in word 1, top and capacity in word 2,
 the wait bound, watermarks and event core in word 3, and the buffer size in bytes in word 0 bits
