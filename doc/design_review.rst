@@ -168,3 +168,46 @@ Cases of the second review
        the partner's level.
      - ``mesh_adapter``, ``mesh_adapter_reset`` (resets released apart in both orders),
        ``mesh_adapter_link_reset``, ``top_link_reset``, ``top_reset_first_cycle``
+
+Cases for the pool top cache
+----------------------------
+
+A ring keeps the buffer on top of its embedded pool in its descriptor (``doc/architecture.rst``,
+Pool top cache). The cases below were checked against that design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Case
+     - Severity
+     - Answer of the design
+     - Covered by
+   * - P1
+     - A cached pointer is ``pool_base[top - 1]``. A POOL_PUSH writes ``pool_base[top]`` and raises
+       top, so a cached value would no longer be the top, and a POOL_POP takes the top.
+     - high
+     - A push sets the cache to the pushed buffer in the decision that writes the line, and every
+       pop clears it or, for an enqueue, takes it. A valid cache therefore always names the top.
+     - ``queue_mgr``, ``queue_mgr_small``, ``queue_mgr_wake`` (ENQ, DEQ, POOL_PUSH, POOL_POP and
+       GRAPH_RECV mixed on payload rings, the cache compared with the pool model at every
+       dispatch)
+   * - P2
+     - DESC_INVALIDATE, eviction and a faulted line must not leave a stale pointer, and a failed
+       read of a prefetch must not fault a handle before an enqueue uses it.
+     - high
+     - The cache is filled only by pushes, never by a read, so no prefetch read can fail. It lives
+       in the line, so an eviction writes it to memory and a fill brings it back unchanged, and
+       nothing else changes the pool array meanwhile. Software writes word 7 as 0 with a new
+       descriptor after DESC_INVALIDATE. A faulted handle completes every operation MEM_ERROR and
+       uses no cache.
+     - ``queue_mgr_mem_error`` (faulted handles). Eviction and DESC_INVALIDATE of a ring with a
+       valid cache have no directed test.
+   * - P3
+     - A prefetch read still out when the token passes would let the next enqueue use an older
+       value.
+     - high
+     - There is no prefetch read. The cache changes only in the decision of an operation that
+       holds the token, and the next operation on the handle gets the line that decision wrote.
+     - ``queue_mgr_hot``, ``queue_mgr`` (lines loop back as from the descriptor cache)

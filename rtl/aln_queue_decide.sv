@@ -15,6 +15,7 @@ module aln_queue_decide
     output aln_done_t         done_o,
     output logic              issue_o,
     output logic              inject_o,
+    output logic       [63:0] inject_word_o,
     output logic              write_o,
     output aln_maddr_t        addr_o,
     output logic       [63:0] wdata_o,
@@ -46,6 +47,7 @@ module aln_queue_decide
     logic [63:0] head_link_new;
     aln_gaddr_t list_tail_new;
     logic list_hold;
+    logic cache_valid;
     logic list_op;
     aln_gaddr_t element;
     logic [63:0] link;
@@ -56,6 +58,7 @@ module aln_queue_decide
 
     ring = aln_ring_desc_t'(stage_i.a.line);
     list = aln_list_desc_t'(stage_i.a.line);
+    cache_valid = stage_i.a.ring_desc && ring.engine_word[PoolCacheValid];
     pool_line = aln_pool_desc_t'(stage_i.a.line);
     pool = pool_view(stage_i.a.line);
     cmd = stage_i.a.op.cmd;
@@ -245,10 +248,15 @@ module aln_queue_decide
               pending_new = stage_i.a.pending_up;
               pool_move = LEVEL_DOWN;
               done_o.wake = wake_bit(WAIT_POOL_PUSH);
-              issue_o = 1'b1;
-              addr_o = stage_i.pool_addr;
-              ctx_o.kind = CTX_ENQ_BUFFER;
-              ctx_o.addr = cmd.operand0[GlobalAddrWidth-1:0];
+              // A valid pool top cache saves the read of the buffer
+              if (cache_valid) begin
+                inject_o = 1'b1;
+              end else begin
+                issue_o = 1'b1;
+                addr_o  = stage_i.pool_addr;
+              end
+              ctx_o.kind   = CTX_ENQ_BUFFER;
+              ctx_o.addr   = cmd.operand0[GlobalAddrWidth-1:0];
               ctx_o.length = XferLenWidth'(cmd.length);
             end
           end else if (!stage_i.a.op.xfer_error) begin
@@ -483,6 +491,22 @@ module aln_queue_decide
       end
       default: ;
     endcase
+
+    // Element or cached buffer handed to the response side
+    inject_word_o = stage_i.a.list_desc ? list.head_link
+        : 64'(ring.engine_word[GlobalAddrWidth-1:0]);
+
+    // A ring's pool top cache follows every push and is cleared by every pop
+    if (stage_i.a.ring_desc) begin
+      unique case (pool_move)
+        LEVEL_DOWN: ring.engine_word = '0;
+        LEVEL_UP: begin
+          ring.engine_word = 64'(wdata_o[GlobalAddrWidth-1:0]);
+          ring.engine_word[PoolCacheValid] = 1'b1;
+        end
+        default: ;
+      endcase
+    end
 
     // New line in the layout of its descriptor
     ring.tail = tail_new;

@@ -57,59 +57,56 @@ module aln_queue_mgr
   qm_stage_a_t a_d, a_q;
   qm_stage_b_t b_d, b_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      stall;
-  logic                                      advance;
+  logic                                   stall;
+  logic                                   advance;
 
   // Buffer held by each entry between its phases
-  aln_gaddr_t     [           OtEntries-1:0] buffer_q;
-  logic                                      buffer_we;
-  aln_ot_idx_t                               buffer_entry;
-  aln_gaddr_t                                buffer_value;
+  aln_gaddr_t  [           OtEntries-1:0] buffer_q;
+  logic                                   buffer_we;
+  aln_ot_idx_t                            buffer_entry;
+  aln_gaddr_t                             buffer_value;
 
   // Decision stage outputs
-  aln_done_t                                 c_done;
-  logic                                      c_issue;
-  logic                                      c_inject;
-  logic                                      c_action;
-  // Only the head link of the list view is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  aln_list_desc_t                            c_list;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      c_write;
-  aln_maddr_t                                c_addr;
-  logic           [                    63:0] c_wdata;
-  qm_ctx_t                                   c_ctx;
-  logic                                      c_wm;
-  logic                                      c_err_valid;
-  aln_err_t                                  c_err;
-  logic                                      c_fire;
+  aln_done_t                              c_done;
+  logic                                   c_issue;
+  logic                                   c_inject;
+  logic                                   c_action;
+  logic        [                    63:0] c_inject_word;
+  logic                                   c_write;
+  aln_maddr_t                             c_addr;
+  logic        [                    63:0] c_wdata;
+  qm_ctx_t                                c_ctx;
+  logic                                   c_wm;
+  logic                                   c_err_valid;
+  aln_err_t                               c_err;
+  logic                                   c_fire;
 
   // Response side
-  logic                                      rsp_done_valid;
-  aln_done_t                                 rsp_done;
-  logic                                      rsp_err_valid;
-  aln_err_t                                  rsp_err;
-  logic                                      rsp_busy;
-  logic                                      inject_busy;
+  logic                                   rsp_done_valid;
+  aln_done_t                              rsp_done;
+  logic                                   rsp_err_valid;
+  aln_err_t                               rsp_err;
+  logic                                   rsp_busy;
+  logic                                   inject_busy;
 
   // Memory issue queue
-  logic                                      issue_full;
-  logic                                      issue_empty;
-  qm_issue_t                                 issue_in;
-  qm_issue_t                                 issue_head;
-  logic                                      issue_pop;
-  logic                                      wdata_owed_q;
+  logic                                   issue_full;
+  logic                                   issue_empty;
+  qm_issue_t                              issue_in;
+  qm_issue_t                              issue_head;
+  logic                                   issue_pop;
+  logic                                   wdata_owed_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [$clog2(IssueDepth+1)-1:0] issue_count;
+  logic        [$clog2(IssueDepth+1)-1:0] issue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                      done_valid_q;
-  aln_done_t                                 done_q;
-  logic                                      err_valid_q;
-  aln_err_t                                  err_q;
-  logic                                      wm_valid_q;
-  logic           [        CoreIdxWidth-1:0] wm_core_q;
-  aln_gaddr_t                                wm_handle_q;
+  logic                                   done_valid_q;
+  aln_done_t                              done_q;
+  logic                                   err_valid_q;
+  aln_err_t                               err_q;
+  logic                                   wm_valid_q;
+  logic        [        CoreIdxWidth-1:0] wm_core_q;
+  aln_gaddr_t                             wm_handle_q;
 
   // Pipeline control
   assign stall = b_valid_q && !c_fire;
@@ -290,24 +287,22 @@ module aln_queue_mgr
 
   // Stage C: decision, new line, access and record
   aln_queue_decide u_decide (
-      .stage_i    (b_q),
-      .done_o     (c_done),
-      .issue_o    (c_issue),
-      .inject_o   (c_inject),
-      .write_o    (c_write),
-      .addr_o     (c_addr),
-      .wdata_o    (c_wdata),
-      .ctx_o      (c_ctx),
-      .wm_o       (c_wm),
-      .err_valid_o(c_err_valid),
-      .err_o      (c_err)
+      .stage_i      (b_q),
+      .done_o       (c_done),
+      .issue_o      (c_issue),
+      .inject_o     (c_inject),
+      .inject_word_o(c_inject_word),
+      .write_o      (c_write),
+      .addr_o       (c_addr),
+      .wdata_o      (c_wdata),
+      .ctx_o        (c_ctx),
+      .wm_o         (c_wm),
+      .err_valid_o  (c_err_valid),
+      .err_o        (c_err)
   );
 
   // The decision stage waits while a response or the invalidate slot holds the done port
   assign c_fire = b_valid_q && !rsp_busy && !(c_issue && issue_full) && !(c_inject && inject_busy);
-
-  // A one-element list hands its head to the response side without a read
-  assign c_list = aln_list_desc_t'(b_q.a.line);
 
   // A list dequeue that keeps its token answers only from the response side
   assign c_action = c_done.complete || c_done.park || c_done.await_second || c_done.line_write
@@ -383,7 +378,7 @@ module aln_queue_mgr
       .busy_o         (rsp_busy),
       .inject_i       (c_fire && c_inject),
       .inject_entry_i (b_q.a.op.entry),
-      .inject_word_i  (c_list.head_link),
+      .inject_word_i  (c_inject_word),
       .inject_busy_o  (inject_busy),
       .done_valid_o   (rsp_done_valid),
       .done_o         (rsp_done),

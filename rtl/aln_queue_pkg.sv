@@ -7,6 +7,9 @@ package aln_queue_pkg;
   localparam int unsigned IssueDepth = 4;
   localparam int unsigned MinElementBytes = 4;
 
+  // Valid bit of a ring's pool top cache in its engine word
+  localparam int unsigned PoolCacheValid = 63;
+
   // Armed bits in the descriptor
   localparam int unsigned ArmPoolLow = 0;
   localparam int unsigned ArmPoolHigh = 1;

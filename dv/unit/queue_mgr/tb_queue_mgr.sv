@@ -170,6 +170,7 @@ module tb_queue_mgr;
   logic [63:0] free_nodes[$];
   int unsigned link_reads = 0, link_read_errors = 0, list_published = 0, list_taken = 0;
   int unsigned link_write_errors = 0;
+  int unsigned cache_hits = 0;
   logic [LengthWidth-1:0] elem_bytes[Handles];
 
   pending_t entries[OtEntries];
@@ -815,8 +816,12 @@ module tb_queue_mgr;
           cmd.operand0 = 64'(global_addr(36'($urandom) << 3));
         end else if (pick < 80) begin
           cmd.opcode = OP_DEQ_PTR;
-        end else begin
+        end else if (pick < 94) begin
           cmd.opcode = OP_POOL_PUSH;
+        end else begin
+          // A graph receive pops the queue's own pool too
+          cmd.opcode = OP_GRAPH_RECV;
+          cmd.src.core = 4'(EngineSlot);
         end
       end
       KIND_POINTER: begin
@@ -888,6 +893,11 @@ module tb_queue_mgr;
                ref_top[h], ref_armed[h]);
         errors++;
       end
+    end else if (ring.engine_word[63] && (ref_top[h] == 0
+        || ring.engine_word != {1'b1, 15'd0, ref_pool[h][ref_top[h]-1][47:0]})) begin
+      // A valid pool top cache must name the buffer on top of the pool
+      $error("handle %0d pool top cache %h, model top %0d", h, ring.engine_word, ref_top[h]);
+      errors++;
     end else if (ring.head != ref_head[h] || ring.tail != ref_tail[h]
         || ring.pending != ref_pending[h] || ring.pool_top != ref_top[h]
         || ring.armed != ref_armed[h]) begin
@@ -988,6 +998,10 @@ module tb_queue_mgr;
     h = entries[e].handle;
     check_line(h);
     entries[e].dispatched_at = cycle;
+    if (kind_of[h] == KIND_PAYLOAD && entries[e].cmd.opcode == OP_ENQ
+        && entries[e].phase != PHASE_SECOND && aln_ring_desc_t'(line_of[h]).engine_word[63]) begin
+      cache_hits++;
+    end
     if (h == HotHandle && entries[e].cmd.opcode == OP_ENQ_PTR) begin
       if (last_hot_dispatch >= 0) begin
         hot_gap_sum += cycle - last_hot_dispatch;
@@ -1459,6 +1473,7 @@ module tb_queue_mgr;
              status_count[ST_BAD_DESC], status_count[ST_BAD_OP], status_count[ST_MEM_ERROR]);
     $display("DENIED %0d, buffers outside the windows %0d, woken %0d of which OK %0d, timed out %0d",
              status_count[ST_DENIED], pointer_faults, woken_total, woken_ok, expired);
+    $display("enqueues that found the pool top cache valid %0d", cache_hits);
     if (list_mode != 0) begin
       $display("list elements published %0d, taken %0d, link reads %0d, failed link reads %0d",
                list_published, list_taken, link_reads, link_read_errors);
