@@ -226,6 +226,10 @@ when consumers return buffers while producers enqueue. A run of enqueues without
 them reads the pool as before, from the second enqueue on. Lists and standalone pools have no
 cache.
 
+In the payload measurement (``make test TESTS=perf_payload``, 16 producers on four tiles enqueueing
+2,048 bytes into one ring while local consumers dequeue), the cache brought the mean enqueue
+latency from 1,398 to 1,177 cycles and the home link rate from 0.728 to 0.864.
+
 Graph copy
 ~~~~~~~~~~
 
