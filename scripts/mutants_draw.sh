@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # Draws one-line faults in the unit RTL and appends them to dv/mutants.tsv
-# Usage: scripts/mutants_draw.sh [COUNT]; half of the lines come from control logic
+# Usage: scripts/mutants_draw.sh [COUNT [BASE]]; half of the lines come from control logic, and with
+# BASE only lines added since that revision are drawn
 set -euo pipefail
 
 count=${1:-30}
+base=${2:-}
 table=dv/mutants.tsv
 units="mesh_adapter core_fe admission order_table desc_cache atomic_seq queue_mgr payload_mover
 graph_copy cache_maint mem_port notify regs"
@@ -23,6 +25,23 @@ trap 'rm -f "$candidates" "$control"' EXIT
 grep -nHE '(==|!=|&&|\|\||\bif \(|[^0-9A-Za-z_][0-9]+[^0-9A-Za-z_]|[^&|]&[^&]|\|)' "${files[@]}" \
   | grep -vE ':[0-9]+:[[:space:]]*(//|`|localparam|parameter|input|output|logic|typedef|import)' \
   | grep -vE ':[0-9]+:.*(\$error|\$display|ALN_ASSERT|ALN_COVER)' > "$candidates" || true
+
+# Lines added since BASE, as file:line keys
+if [[ -n $base ]]; then
+  added=$(mktemp)
+  git diff -U0 "$base" -- "${files[@]}" | awk '
+    /^\+\+\+ b\// { file = substr($0, 7); next }
+    /^@@/ {
+      split($3, range, ",")
+      start = substr(range[1], 2)
+      lines = (range[2] == "") ? 1 : range[2]
+      for (i = 0; i < lines; i++) print file ":" start + i
+    }' > "$added"
+  awk -F: 'NR == FNR { keep[$1 ":" $2] = 1; next } ($1 ":" $2) in keep' "$added" "$candidates" \
+    > "$candidates.new"
+  mv "$candidates.new" "$candidates"
+  rm -f "$added"
+fi
 grep -E ':[0-9]+:[[:space:]]*(if \(|end else if|case \(|unique case|assign .*(state|valid|ready))' \
   "$candidates" | grep -E '(state|valid|ready|==|!=|&&|\|\|)' > "$control" || true
 
