@@ -171,9 +171,33 @@ order while accesses to other words of a line pass freely.
 Notification and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The notification unit writes async completions into per-core completion queues and drives the
-interrupt levels with count and timeout coalescing. The register block holds the configuration,
-the error log and the per-domain counters.
+The notification unit writes async completions and watermark events into per-core completion
+queues and drives the interrupt levels with count and timeout coalescing. It is built so that one
+core's queue never holds up another's.
+
+* Completions wait per core. The core front end hands a completion over as soon as its result is
+  in, and keeps the tag busy until the notification unit reports the entry written or dropped. A
+  core therefore has at most eight completions in the unit, and the unit keeps them in a 64-entry
+  store, one FIFO of eight per core, so the handover never stalls. Watermark events wait in a
+  two-entry queue per core.
+* A three-stage pipeline writes the entries. The first stage picks, by round-robin, a core that
+  has something waiting and room in its queue, reserves the slot and reads the store. The second
+  forms the entry and adds the slot offset to the queue base. The third hands request and data beat
+  to the memory port. A core's room is computed from registered pointers, so a core picked in one
+  cycle sits out the next, while other cores fill the cycle.
+* Up to eight writes are in flight, tagged by the index of a small table that keeps each entry for
+  its retries. A failed write goes back to the third stage ahead of new entries, at most three
+  times. Each core keeps a done bit for each of its eight slots in flight, and its tail moves in
+  slot order past written and given-up entries. A core may not have more than eight slots between
+  its tail and its next slot, so these done bits never alias.
+* A core whose queue is disabled has its waiting completions read out and dropped, one a cycle, with
+  a log record and a tag release each. Given-up writes and these drops share one error port, with
+  the given-up write first. Dropped events have a second port and a pulse for EVENT_DROPS.
+
+The register block holds the configuration, the error log and the per-domain counters. Error
+reports from each unit wait in a holding register per source and enter the log one a cycle. The log
+keeps the oldest 16 records and counts the rest. The counters add the admission and ordering table
+events of the previous cycle, so their adders are not on the admission path.
 
 Deadlock freedom
 ----------------

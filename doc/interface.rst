@@ -119,8 +119,10 @@ Bits      Field
 ========  ========================================================
 
 A launch is refused with SLVERR, and an error is logged, when the sync slot (for a sync command) or
-the named tag (for an async one) is in use (``ERR_LAUNCH_BUSY``), or when a buffer named by the
-command fails the core's windows (``ERR_LAUNCH_RIGHTS``). ENQ's source buffer (OPERAND0, length
+the named tag (for an async one) is in use (``ERR_LAUNCH_BUSY``), when an async command is launched
+while the core's completion queue is disabled (``ERR_CQ_OFF``, code 11), or when a buffer named by
+the command fails the core's windows (``ERR_LAUNCH_RIGHTS``). The checks are made in that order,
+and the record names the first that fails. ENQ's source buffer (OPERAND0, length
 bytes) needs a window of the core's domain with the read right, and DEQ's destination buffer needs
 the write right. A refused launch changes nothing else.
 
@@ -137,7 +139,8 @@ it, is held as a whole before its first beat until the synchronous command compl
 then returns ``valid=1`` and completes the command.
 
 An asynchronous launch completes its AXI write at once. Its completion is later written to the
-core's completion queue, and the tag stays in use until that entry is written.
+core's completion queue, and the tag stays in use until that entry is written or the completion is
+dropped (below).
 
 Commands of one core leave in launch order. A core's commands to one home are admitted there one at
 a time in launch order.
@@ -147,8 +150,32 @@ Completion queue
 
 Each local core has a completion queue in memory with 2^size_log2 entries of 16 bytes, at CQ_BASE.
 The engine writes entry ``tail mod size`` and then advances CQ_TAIL. The core consumes entries and
-moves CQ_HEAD. A completion that finds the queue full (``tail - head == size``) waits in its tag and
-is never dropped.
+moves CQ_HEAD. A core's entries are written in the order its completions arrive, and CQ_TAIL
+advances in slot order, so the core sees every entry below CQ_TAIL in place.
+
+A completion that finds its queue full (``tail - head == size``) waits in its tag and is never
+dropped for that reason. The cores' queues are independent: a completion waits only for room in its
+own core's queue, and the completions and events of the other cores keep being written meanwhile.
+At most eight entry writes are in flight at a time.
+
+Two cases drop a completion instead of writing it. Each frees the tag and logs one record with the
+core and the command's opcode, which raises the error interrupt (below).
+
+==========================================  =====  ============================================
+Case                                        Code   Record address and slot
+==========================================  =====  ============================================
+The queue is disabled when the completion   12     0, and no slot is used
+arrives or while it waits for room
+The entry write gets SLVERR or DECERR on    6      The entry's global address, and the slot
+its first attempt and on all three retries         is skipped (below)
+==========================================  =====  ============================================
+
+A failed entry write is retried three times, so it is attempted at most four times, and entries of
+the same core behind it are written meanwhile. When the last attempt fails, CQ_TAIL still advances
+past the slot, which keeps the contents and phase bit of its previous pass. Software that finds an
+entry below CQ_TAIL whose phase bit is not the one it expects skips it as lost. An async launch
+while the queue is disabled is refused at launch (``ERR_CQ_OFF`` above), and disabling a queue
+while commands are in flight is allowed.
 
 ==========  ==========================================================
 Bits        Field of ``aln_cq_entry_t``
@@ -165,6 +192,13 @@ Bits        Field of ``aln_cq_entry_t``
 A watermark event is posted as an entry with opcode 0x3f, tag 0, status OK, result 0 set to the
 handle and result 1 zero. Software reads the descriptor (after DESC_FLUSH) to see which level moved.
 No command uses opcode 0x3f, so software tells events from completions by it.
+
+Events are not coalesced. Up to two events wait per core for room in its queue, and a waiting event
+and a waiting completion of one core take turns. An event is dropped when its core already has two
+waiting, when the core's queue is disabled, or when the event core of the descriptor is above 7.
+Every dropped event increments EVENT_DROPS and logs one record (code 13) with the handle as the
+address and the event core, so no crossing is lost without trace. Software that sees a drop reads
+the descriptors it watches.
 
 The interrupt of core *c* is a level. It is high while the queue is not empty (``tail != head``) and
 either ``tail - head`` has reached the coalescing count or the oldest unacknowledged entry has waited
@@ -190,6 +224,8 @@ ERR_STATUS     0x040      RO    ``{overflow[47:16], count[4:0]}``
 ERR_CLEAR      0x048      WO    Any write empties the log and clears the overflow count
 CTRL           0x050      RW    ``[7:0]`` cores that receive the error interrupt,
                                 ``[8]`` write 1 to clear the counters
+EVENT_DROPS    0x058      RO    Watermark events dropped, ``[31:0]``, saturating,
+                                cleared by ERR_CLEAR
 CQ_BASE        0x100+8c   RW    Completion queue base of core *c* (local byte address)
 CQ_CFG         0x140+8c   RW    ``{enable[32], timeout[31:16], count[15:8],
                                 size_log2[4:0]}``
@@ -205,8 +241,33 @@ cache, 1 queue manager, 2 atomic sequencer, 3 payload mover, 4 graph copy, 5 not
 Every register resets to zero.
 
 Error codes in the log: 1 launch busy, 2 launch rights, 3 denied, 4 bad packet, 5 memory read
-error, 6 memory write error, 7 bad descriptor, 8 bad opcode, 9 graph error, 10 data out of range.
-The log keeps the 16 oldest records not yet cleared, and counts the ones it could not keep.
+error, 6 memory write error (a completion entry write given up included), 7 bad descriptor, 8 bad
+opcode, 9 graph error, 10 data out of range, 11 async launch with the completion queue disabled, 12
+completion dropped because its queue was disabled, 13 watermark event dropped. The log keeps the 16
+oldest records not yet cleared, and counts the ones it could not keep in the overflow count, which
+saturates at 2^32 - 1. The error interrupt is high while the log holds at least one record, and
+goes to the cores selected in CTRL. ERR_CLEAR lowers it.
+
+The per-domain counters are cleared together by a write of CTRL with bit 8 set, and count from the
+next cycle.
+
+==========================  ===============================================================
+Counter                     Counts
+==========================  ===============================================================
+grants                      Commands of the domain granted by the admission arbiter
+parked waits                Operations of the domain that parked on a wait list
+admission wait cycles       Cycles in which the domain had a checked command waiting for
+                            its grant
+occupancy sum               Ordering table entries held by the domain, added once a cycle
+current                     Ordering table entries the domain holds now, parked ones
+                            included
+peak                        The largest ``current`` since the last clear or reset
+==========================  ===============================================================
+
+Grants, parked waits, admission wait cycles and the occupancy sum are 48-bit counters that wrap to
+zero, so software takes differences modulo 2^48 between two reads. At full occupancy of a Large
+table the sum wraps after about two hours (2^42 cycles), and the other counters after more than
+five days. Current and peak cannot overflow their 8-bit fields.
 
 Window page (page 9)
 ~~~~~~~~~~~~~~~~~~~~

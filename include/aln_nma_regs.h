@@ -65,6 +65,7 @@
 #define ALN_PRIV_ERR_STATUS       0x040u
 #define ALN_PRIV_ERR_CLEAR        0x048u
 #define ALN_PRIV_CTRL             0x050u
+#define ALN_PRIV_EVENT_DROPS      0x058u
 #define ALN_PRIV_CQ_BASE(core)    (0x100u + 8u * (uint32_t)(core))
 #define ALN_PRIV_CQ_CFG(core)     (0x140u + 8u * (uint32_t)(core))
 #define ALN_PRIV_ERR_LOG(i)       (0x200u + 16u * (uint32_t)(i))
@@ -92,6 +93,9 @@
 #define ALN_ERR_OVERFLOW_MASK     0xffffffffull
 #define ALN_ERR_LOG_DEPTH         16u
 
+/* Watermark events dropped, saturating, cleared by ERR_CLEAR */
+#define ALN_EVENT_DROPS_MASK      0xffffffffull
+
 /* Control */
 #define ALN_CTRL_ERROR_IRQ_MASK   0xffull
 #define ALN_CTRL_CLEAR_COUNTERS   (1ull << 8)
@@ -116,7 +120,7 @@
 #define ALN_ERR_REC_OPCODE_SHIFT  40u
 #define ALN_ERR_REC_OPCODE_MASK   0x3full
 
-/* Per-domain counters, offsets inside a domain's block */
+/* Per-domain counters, offsets inside a domain's block. The first four wrap at 2^48. */
 #define ALN_CNT_GRANTS            0x00u
 #define ALN_CNT_PARKED            0x08u
 #define ALN_CNT_ADMISSION_WAIT    0x10u
@@ -125,6 +129,7 @@
 #define ALN_CNT_CURRENT_MASK      0xffull
 #define ALN_CNT_PEAK_SHIFT        8u
 #define ALN_CNT_PEAK_MASK         0xffull
+#define ALN_CNT_WRAP_MASK         0xffffffffffffull
 
 /* Window page: window w of domain d */
 #define ALN_WINDOW_STRIDE         32u
@@ -195,6 +200,12 @@
 #define ALN_ERR_BAD_OP            0x8u
 #define ALN_ERR_GRAPH             0x9u
 #define ALN_ERR_DATA_RANGE        0xau
+#define ALN_ERR_CQ_OFF            0xbu
+#define ALN_ERR_CPL_DROP          0xcu
+#define ALN_ERR_EVENT_DROP        0xdu
+
+/* A completion entry write is attempted once and retried this many times before it is dropped */
+#define ALN_CQ_WRITE_RETRIES      3u
 
 /*
  * Completion queue entry, 16 bytes at base + (index mod size) * 16. The phase bit is 1 on the

@@ -68,9 +68,10 @@ module aln_core_fe
     input  aln_expect_done_t expect_done_i,
 
     // Async completions
-    output logic        cpl_valid_o,
-    output aln_result_t cpl_o,
-    input  logic        cpl_ready_i,
+    output logic                                        cpl_valid_o,
+    output aln_result_t                                 cpl_o,
+    input  logic                                        cpl_ready_i,
+    input  logic        [LocalCores-1:0][AsyncTags-1:0] cpl_free_i,
 
     // Register block
     output logic        reg_req_valid_o,
@@ -188,6 +189,7 @@ module aln_core_fe
       .cpl_valid_o        (cpl_valid_o),
       .cpl_o              (cpl_o),
       .cpl_ready_i        (cpl_ready_i),
+      .cpl_free_i         (cpl_free_i),
       .reg_req_valid_o    (rd_reg_valid),
       .reg_req_addr_o     (rd_reg_addr),
       .reg_req_ready_i    (rd_reg_ready),

@@ -49,9 +49,10 @@ module aln_core_fe_read
     input aln_expect_done_t expect_done_i,
 
     // Async completions
-    output logic        cpl_valid_o,
-    output aln_result_t cpl_o,
-    input  logic        cpl_ready_i,
+    output logic                                        cpl_valid_o,
+    output aln_result_t                                 cpl_o,
+    input  logic                                        cpl_ready_i,
+    input  logic        [LocalCores-1:0][AsyncTags-1:0] cpl_free_i,
 
     // Register block
     output logic        reg_req_valid_o,
@@ -108,7 +109,7 @@ module aln_core_fe_read
   endfunction
 
   // Slot state
-  fe_slot_vec_t busy_q, res_got_q, exp_wait_q, exp_err_q, cancel_q;
+  fe_slot_vec_t busy_q, res_got_q, exp_wait_q, exp_err_q, cancel_q, handed_q;
   fe_slot_vec_t busy_clr, res_set, exp_done_set, complete;
   logic result_local, result_wanted, expect_local, expect_wanted;
   logic [FeCoreWidth-1:0] result_core, expect_core;
@@ -235,6 +236,7 @@ module aln_core_fe_read
       exp_wait_q <= '0;
       exp_err_q  <= '0;
       cancel_q   <= '0;
+      handed_q   <= '0;
     end else begin
       for (int c = 0; c < LocalCores; c++) begin
         for (int s = 0; s < CoreSlots; s++) begin
@@ -244,6 +246,7 @@ module aln_core_fe_read
             exp_wait_q[c][s] <= launch_deq_i[c][s];
             exp_err_q[c][s]  <= 1'b0;
             cancel_q[c][s]   <= 1'b0;
+            handed_q[c][s]   <= 1'b0;
           end else if (busy_clr[c][s]) begin
             busy_q[c][s] <= 1'b0;
           end
@@ -256,6 +259,12 @@ module aln_core_fe_read
           if (exp_done_set[c][s]) begin
             exp_wait_q[c][s] <= 1'b0;
             exp_err_q[c][s]  <= expect_done_i.error;
+          end
+          // An async tag stays busy after its completion is handed over, until the entry is
+          // written or dropped
+          if (cpl_state_q == CplOut && cpl_ready_i && c == int'(cpl_core_q)
+              && s == int'(cpl_slot_q)) begin
+            handed_q[c][s] <= 1'b1;
           end
           if (cancel_done_i[c][s]) begin
             cancel_q[c][s]   <= 1'b0;
@@ -339,8 +348,10 @@ module aln_core_fe_read
     if (rd_state_q == RdOut && s_axi_rready_i && rlast_q && rd_free_sync_q) begin
       busy_clr[FeCoreWidth'(rd_req_q.addr[OffsetWidth+:PageWidth])][SyncSlot] = 1'b1;
     end
-    if (cpl_state_q == CplOut && cpl_ready_i) begin
-      busy_clr[cpl_core_q][cpl_slot_q] = 1'b1;
+    for (int c = 0; c < LocalCores; c++) begin
+      for (int s = 0; s < AsyncTags; s++) begin
+        if (cpl_free_i[c][s]) busy_clr[c][s] = 1'b1;
+      end
     end
   end
 
@@ -491,10 +502,21 @@ module aln_core_fe_read
   assign reg_req_addr_o  = {rd_page, rd_offset};
 
   // Async completions
+  logic free_unhanded;
+
+  always_comb begin
+    free_unhanded = 1'b0;
+    for (int c = 0; c < LocalCores; c++) begin
+      for (int s = 0; s < AsyncTags; s++) begin
+        if (cpl_free_i[c][s] && !(busy_q[c][s] && handed_q[c][s])) free_unhanded = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < LocalCores; c++) begin
       for (int s = 0; s < CoreSlots; s++) begin
-        cpl_ready_vec[c*CoreSlots+s] = (s < AsyncTags) && complete[c][s];
+        cpl_ready_vec[c*CoreSlots+s] = (s < AsyncTags) && complete[c][s] && !handed_q[c][s];
       end
     end
   end
@@ -580,6 +602,7 @@ module aln_core_fe_read
   `ALN_ASSERT_STABLE(RStable_A, s_axi_rvalid_o, s_axi_rready_i, {s_axi_rid_o, s_axi_rdata_o,
                                                                  s_axi_rresp_o, s_axi_rlast_o})
   `ALN_ASSERT_STABLE(CplStable_A, cpl_valid_o, cpl_ready_i, cpl_o)
+  `ALN_ASSERT(CplFreeHanded_A, !free_unhanded)
   `ALN_ASSERT_KNOWN(RValidKnown_A, s_axi_rvalid_o)
   `ALN_COVER(HeldReadWithOthers_C, (rd_held & rd_valid_q) != '0 && s_axi_rvalid_o)
   `ALN_COVER(

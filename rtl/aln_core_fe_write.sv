@@ -100,6 +100,7 @@ module aln_core_fe_write
   logic [GlobalAddrWidth-1:0] launch_end_q;
   aln_window_t [WindowsPerDomain-1:0] launch_windows_q;
   logic launch_busy_q, launch_rights_ok_q, launch_needs_check_q, launch_needs_write_q;
+  logic launch_no_queue_q;
 
   logic [LocalCores-1:0] fifo_push, fifo_full, fifo_empty;
 
@@ -144,7 +145,7 @@ module aln_core_fe_write
     end
   end
 
-  // Launch decision: busy first, then the buffer rights
+  // Launch decision: busy first, then the completion queue, then the buffer rights
   always_comb begin
     busy_set_o   = '0;
     fifo_push    = '0;
@@ -154,6 +155,9 @@ module aln_core_fe_write
     if (wr_state_q == WrDecide) begin
       if (launch_busy_q) begin
         err_launch = 1'b1;
+      end else if (launch_no_queue_q) begin
+        err_launch = 1'b1;
+        err_code   = ERR_CQ_OFF;
       end else if (launch_needs_check_q && !launch_rights_ok_q) begin
         err_launch = 1'b1;
         err_code   = ERR_LAUNCH_RIGHTS;
@@ -301,6 +305,7 @@ module aln_core_fe_write
                       + GlobalAddrWidth'(launch_cmd_q.length) - 1'b1;
       launch_windows_q <= cfg_i.window[launch_cmd_q.domain];
       launch_busy_q <= busy_i[wr_core][launch_cmd_q.slot];
+      launch_no_queue_q <= launch_cmd_q.slot != SlotWidth'(SyncSlot) && !cfg_i.cq[wr_core].enable;
       launch_needs_check_q <= launch_cmd_q.opcode == OP_ENQ || launch_cmd_q.opcode == OP_DEQ;
       launch_needs_write_q <= launch_cmd_q.opcode == OP_DEQ;
     end

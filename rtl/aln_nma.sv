@@ -131,6 +131,8 @@ module aln_nma
   logic                                                 cpl_valid;
   aln_result_t                                          cpl;
   logic                                                 cpl_ready;
+  logic             [   LocalCores-1:0][ AsyncTags-1:0] cpl_free;
+  logic                                                 wm_drop;
 
   // Home side of admission
   logic                                                 adm_cmd_valid;
@@ -325,6 +327,7 @@ module aln_nma
       .cpl_valid_o        (cpl_valid),
       .cpl_o              (cpl),
       .cpl_ready_i        (cpl_ready),
+      .cpl_free_i         (cpl_free),
       .reg_req_valid_o    (reg_req_valid),
       .reg_req_write_o    (reg_req_write),
       .reg_req_addr_o     (reg_req_addr),
@@ -728,16 +731,23 @@ module aln_nma
   aln_notify u_notify (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
+      .tile_id_i        (tile_id_i),
       .cfg_i            (cfg),
       .cpl_valid_i      (cpl_valid),
       .cpl_i            (cpl),
       .cpl_ready_o      (cpl_ready),
+      .cpl_free_o       (cpl_free),
       .wm_valid_i       (wm_event_valid),
       .wm_core_i        (wm_event_core),
       .wm_handle_i      (wm_event_handle),
+      .wm_drop_o        (wm_drop),
       .cq_head_i        (cq_head),
       .cq_tail_o        (cq_tail),
       .err_pending_i    (err_pending),
+      .err_valid_o      (err_valid[8]),
+      .err_o            (err[8]),
+      .evt_err_valid_o  (err_valid[9]),
+      .evt_err_o        (err[9]),
       .mem_req_valid_o  (mem_req_valid[MEMREQ_NOTIFY]),
       .mem_req_o        (mem_req[MEMREQ_NOTIFY]),
       .mem_req_ready_i  (mem_req_ready[MEMREQ_NOTIFY]),
@@ -768,6 +778,7 @@ module aln_nma
       .err_valid_i  (err_valid),
       .err_i        (err),
       .err_pending_o(err_pending),
+      .wm_drop_i    (wm_drop),
       .dom_evt_i    (adm_dom_evt),
       .occupancy_i  (ot_occupancy)
   );

@@ -1,59 +1,83 @@
 // Completion queues and interrupt coalescing for the local cores
 //
-// Async completions and watermark events are written as 16-byte entries into each core's queue in
-// memory, several writes in flight at once. A reorder buffer keeps the writes in issue order, so a
-// core's tail moves only past entries whose write came back OKAY, and a failed write is sent again
-// from the copy kept in the buffer. A core's interrupt rises on a count or a timeout and falls
-// when the core moves its head.
+// Async completions and watermark events wait per core, completions in a shared store with eight
+// entries a core (one per async tag) and events in a two-entry queue a core. Every cycle we pick a
+// core that has something waiting and room in its queue, reserve its slot and write the 16-byte
+// entry, with up to eight writes in flight. A core's tail moves in slot order past entries whose
+// write came back or was given up, so one core's full, disabled or failing queue holds up only its
+// own entries. A core's interrupt rises on a count or a timeout and falls when the core moves its
+// head.
 module aln_notify
   import aln_pkg::*;
 (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  aln_tile_t                                        tile_id_i,
     // Only the completion queue and interrupt settings are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  aln_cfg_t                                cfg_i,
+    input  aln_cfg_t                                         cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                    cpl_valid_i,
-    input  aln_result_t                             cpl_i,
-    output logic                                    cpl_ready_o,
-    input  logic                                    wm_valid_i,
-    input  logic           [CoreIdxWidth-1:0]       wm_core_i,
-    input  aln_gaddr_t                              wm_handle_i,
-    input  logic           [  LocalCores-1:0][31:0] cq_head_i,
-    output logic           [  LocalCores-1:0][31:0] cq_tail_o,
-    input  logic                                    err_pending_i,
-    output logic                                    mem_req_valid_o,
-    output aln_mem_req_t                            mem_req_o,
-    input  logic                                    mem_req_ready_i,
-    output logic                                    mem_wdata_valid_o,
-    output aln_mem_wdata_t                          mem_wdata_o,
-    input  logic                                    mem_wdata_ready_i,
-    input  logic                                    mem_rsp_valid_i,
+    input  logic                                             cpl_valid_i,
+    input  aln_result_t                                      cpl_i,
+    output logic                                             cpl_ready_o,
+    output logic           [  LocalCores-1:0][AsyncTags-1:0] cpl_free_o,
+    input  logic                                             wm_valid_i,
+    input  logic           [CoreIdxWidth-1:0]                wm_core_i,
+    input  aln_gaddr_t                                       wm_handle_i,
+    output logic                                             wm_drop_o,
+    input  logic           [  LocalCores-1:0][         31:0] cq_head_i,
+    output logic           [  LocalCores-1:0][         31:0] cq_tail_o,
+    input  logic                                             err_pending_i,
+    output logic                                             err_valid_o,
+    output aln_err_t                                         err_o,
+    output logic                                             evt_err_valid_o,
+    output aln_err_t                                         evt_err_o,
+    output logic                                             mem_req_valid_o,
+    output aln_mem_req_t                                     mem_req_o,
+    input  logic                                             mem_req_ready_i,
+    output logic                                             mem_wdata_valid_o,
+    output aln_mem_wdata_t                                   mem_wdata_o,
+    input  logic                                             mem_wdata_ready_i,
+    input  logic                                             mem_rsp_valid_i,
     // Only write responses come back, so the data bits are not read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  aln_mem_rsp_t                            mem_rsp_i,
+    input  aln_mem_rsp_t                                     mem_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                    mem_rsp_ready_o,
-    output logic           [  LocalCores-1:0]       irq_o
+    output logic                                             mem_rsp_ready_o,
+    output logic           [  LocalCores-1:0]                irq_o
 );
 
   `include "aln_assert.svh"
 
-  localparam int unsigned RobDepth = 8;
-  localparam int unsigned RobIdxWidth = $clog2(RobDepth);
   localparam int unsigned CoreWidth = $clog2(LocalCores);
+  localparam int unsigned TagWidth = $clog2(AsyncTags);
+  localparam int unsigned StoreDepth = LocalCores * AsyncTags;
+  localparam int unsigned EventDepth = 2;
+  localparam int unsigned InFlight = 8;
+  localparam int unsigned FlightIdxWidth = $clog2(InFlight);
+  localparam int unsigned SeqWidth = $clog2(InFlight);
+  localparam int unsigned WriteRetries = 3;
+  localparam int unsigned TriesWidth = $clog2(WriteRetries + 1);
   localparam int unsigned EntryBytes = 16;
   localparam int unsigned LaneWidth = $clog2(DataBytes);
-  localparam int unsigned WmDepth = 4;
   localparam int unsigned TimerWidth = 16;
 
   typedef logic [CoreWidth-1:0] core_t;
+  typedef logic [TagWidth-1:0] tag_t;
 
   typedef struct packed {
-    core_t      core;
-    aln_gaddr_t handle;
-  } wm_t;
+    tag_t        tag;
+    aln_opcode_e opcode;
+    aln_status_e status;
+    logic [39:0] result1;
+    logic [63:0] result0;
+  } stored_cpl_t;
+
+  typedef enum logic [1:0] {
+    KIND_CPL,
+    KIND_EVENT,
+    KIND_DROP
+  } kind_e;
 
   // Ports open the cycle after reset ends
   logic active_q;
@@ -66,140 +90,305 @@ module aln_notify
     end
   end
 
-  // Watermark events wait in a small queue and are dropped when it is full
-  logic wm_push, wm_full, wm_empty, wm_pop;
-  wm_t wm_in, wm_head;
-  logic [$clog2(WmDepth+1)-1:0] wm_count;
-
-  assign wm_in.core = wm_core_i[CoreWidth-1:0];
-  assign wm_in.handle = wm_handle_i;
-  assign wm_push = active_q && wm_valid_i && wm_core_i < CoreIdxWidth'(LocalCores) && !wm_full;
-
-  aln_fifo #(
-      .Width($bits(wm_t)),
-      .Depth(WmDepth)
-  ) u_wm_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (wm_push),
-      .data_i (wm_in),
-      .full_o (wm_full),
-      .pop_i  (wm_pop),
-      .data_o (wm_head),
-      .empty_o(wm_empty),
-      .count_o(wm_count)
-  );
-
-  // Queue pointers
+  // Queue pointers and per-core state
   logic [LocalCores-1:0][31:0] issued_q, tail_q;
+  logic [LocalCores-1:0][InFlight-1:0] done_q;
+  logic [LocalCores-1:0] room_q, off_q, picked_q;
 
-  // Stage A: choose a completion or a watermark event and reserve its slot
-  logic prefer_wm_q;
-  logic use_wm, candidate_valid, issue;
-  core_t cand_core;
-  logic [31:0] cand_used, cand_size;
-  logic room;
-  logic rob_free;
-  logic b_valid_q, b_free;
-  aln_cq_entry_t cand_entry;
+  // Completion store, one FIFO of eight a core
+  logic [LocalCores-1:0][TagWidth-1:0] cpl_rd_q, cpl_wr_q;
+  logic [LocalCores-1:0][TagWidth:0] cpl_count_q;
+  logic [LocalCores-1:0] cpl_push, cpl_pop;
+  logic store_re;
+  logic [$clog2(StoreDepth)-1:0] store_raddr;
+  stored_cpl_t store_wdata, store_rdata;
+  core_t arrive_core;
+
+  assign arrive_core = cpl_i.dst.core[CoreWidth-1:0];
+  assign cpl_ready_o = active_q && cpl_count_q[arrive_core] != (TagWidth + 1)'(AsyncTags);
+  assign store_wdata = '{
+          tag: cpl_i.slot[TagWidth-1:0],
+          opcode: cpl_i.opcode,
+          status: cpl_i.status,
+          result1: cpl_i.result1[39:0],
+          result0: cpl_i.result0
+      };
 
   always_comb begin
-    use_wm = !wm_empty && (prefer_wm_q || !cpl_valid_i);
-    candidate_valid = !wm_empty || cpl_valid_i;
-    cand_core = use_wm ? wm_head.core : cpl_i.dst.core[CoreWidth-1:0];
-    cand_used = issued_q[cand_core] - cq_head_i[cand_core];
-    cand_size = 32'h1 << cfg_i.cq[cand_core].size_log2;
-    room = cfg_i.cq[cand_core].enable && (cand_used < cand_size);
-    issue = active_q && candidate_valid && room && rob_free && b_free;
-
-    cand_entry = '0;
-    cand_entry.phase = !issued_q[cand_core][cfg_i.cq[cand_core].size_log2];
-    if (use_wm) begin
-      cand_entry.opcode  = aln_opcode_e'(WatermarkEventOpcode);
-      cand_entry.status  = ST_OK;
-      cand_entry.result0 = 64'(wm_head.handle);
-    end else begin
-      cand_entry.tag = cpl_i.slot[2:0];
-      cand_entry.opcode = cpl_i.opcode;
-      cand_entry.status = cpl_i.status;
-      cand_entry.result1 = cpl_i.result1[39:0];
-      cand_entry.result0 = cpl_i.result0;
-    end
+    cpl_push = '0;
+    if (cpl_valid_i && cpl_ready_o) cpl_push[arrive_core] = 1'b1;
   end
 
-  assign cpl_ready_o = issue && !use_wm;
-  assign wm_pop = issue && use_wm;
-
-  // Stage B: entry address
-  core_t b_core_q;
-  logic [31:0] b_slot_q;
-  logic [MemAddrWidth-1:4] b_base_q;
-  aln_cq_entry_t b_entry_q;
-  aln_maddr_t b_addr;
+  aln_ram_1r1w #(
+      .Width($bits(stored_cpl_t)),
+      .Depth(StoreDepth)
+  ) u_store (
+      .clk_i  (clk_i),
+      .we_i   (cpl_valid_i && cpl_ready_o),
+      .waddr_i({arrive_core, cpl_wr_q[arrive_core]}),
+      .wdata_i(store_wdata),
+      .re_i   (store_re),
+      .raddr_i(store_raddr),
+      .rdata_o(store_rdata)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prefer_wm_q <= 1'b0;
-      b_valid_q   <= 1'b0;
-      b_core_q    <= '0;
-      b_slot_q    <= '0;
-      b_base_q    <= '0;
-      b_entry_q   <= '0;
+      cpl_rd_q    <= '0;
+      cpl_wr_q    <= '0;
+      cpl_count_q <= '0;
     end else begin
-      if (issue) prefer_wm_q <= !use_wm;
-      if (b_free) b_valid_q <= issue;
-      if (issue) begin
-        b_core_q  <= cand_core;
-        b_slot_q  <= issued_q[cand_core] & (cand_size - 1'b1);
-        b_base_q  <= cfg_i.cq[cand_core].base[MemAddrWidth-1:4];
-        b_entry_q <= cand_entry;
+      for (int unsigned c = 0; c < LocalCores; c++) begin
+        if (cpl_push[c]) cpl_wr_q[c] <= cpl_wr_q[c] + 1'b1;
+        if (cpl_pop[c]) cpl_rd_q[c] <= cpl_rd_q[c] + 1'b1;
+        cpl_count_q[c] <= cpl_count_q[c] + (TagWidth + 1)'(cpl_push[c])
+                          - (TagWidth + 1)'(cpl_pop[c]);
       end
     end
   end
 
-  assign b_addr = {b_base_q + b_slot_q[MemAddrWidth-5:0], 4'b0000};
+  // Watermark events, two a core. An event that finds no place is dropped, counted and logged.
+  logic [LocalCores-1:0][EventDepth-1:0] evt_valid_q;
+  aln_gaddr_t [LocalCores-1:0][EventDepth-1:0] evt_handle_q;
+  logic [LocalCores-1:0] evt_pop;
+  logic wm_in_range, wm_accept, wm_drop;
+  core_t wm_core;
 
-  // Reorder buffer, one slot per write in flight
-  logic [RobDepth-1:0] rob_busy_q, rob_done_q, rob_retry_q;
-  core_t [RobDepth-1:0] rob_core_q;
-  aln_maddr_t [RobDepth-1:0] rob_addr_q;
-  aln_cq_entry_t [RobDepth-1:0] rob_entry_q;
-  logic [RobIdxWidth-1:0] rob_alloc_q, rob_retire_q;
-  logic [RobIdxWidth:0] rob_count_q;
-  logic retire;
-  core_t retire_core;
+  assign wm_core = wm_core_i[CoreWidth-1:0];
+  assign wm_in_range = wm_core_i < CoreIdxWidth'(LocalCores);
+  assign wm_accept = active_q && wm_valid_i && wm_in_range && cfg_i.cq[wm_core].enable
+                     && !(evt_valid_q[wm_core][EventDepth-1] && !evt_pop[wm_core]);
+  assign wm_drop = active_q && wm_valid_i && !wm_accept;
 
-  // Stage C: request and data beat towards the memory port
-  logic c_valid_q, c_req_sent_q, c_data_sent_q, c_done, c_free;
-  logic [RobIdxWidth-1:0] c_tag_q;
-  aln_maddr_t c_addr_q;
-  aln_cq_entry_t c_entry_q;
-  logic retry_any;
-  logic [RobIdxWidth-1:0] retry_idx;
-  logic c_load_new, c_load_retry;
+  logic [LocalCores-1:0][EventDepth-1:0] evt_valid_d;
+  aln_gaddr_t [LocalCores-1:0][EventDepth-1:0] evt_handle_d;
 
   always_comb begin
-    retry_any = |rob_retry_q;
-    retry_idx = '0;
-    for (int i = RobDepth - 1; i >= 0; i--) begin
-      if (rob_retry_q[i]) retry_idx = RobIdxWidth'(i);
+    evt_valid_d  = evt_valid_q;
+    evt_handle_d = evt_handle_q;
+    for (int unsigned c = 0; c < LocalCores; c++) begin
+      if (evt_pop[c]) begin
+        evt_valid_d[c][0]  = evt_valid_q[c][1];
+        evt_handle_d[c][0] = evt_handle_q[c][1];
+        evt_valid_d[c][1]  = 1'b0;
+      end
+      if (wm_accept && wm_core == core_t'(c)) begin
+        if (!evt_valid_d[c][0]) begin
+          evt_valid_d[c][0]  = 1'b1;
+          evt_handle_d[c][0] = wm_handle_i;
+        end else begin
+          evt_valid_d[c][1]  = 1'b1;
+          evt_handle_d[c][1] = wm_handle_i;
+        end
+      end
     end
-    c_done = c_valid_q && (c_req_sent_q || mem_req_ready_i) && (c_data_sent_q || mem_wdata_ready_i);
-    c_free = !c_valid_q || c_done;
-    c_load_retry = c_free && retry_any;
-    c_load_new = c_free && !retry_any && b_valid_q;
-    b_free = !b_valid_q || c_load_new;
   end
 
-  // One slot stays free for every entry in stages B and C
-  assign rob_free = (32'(rob_count_q) + 32'(b_valid_q) < RobDepth);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_valid_q  <= '0;
+      evt_handle_q <= '0;
+    end else begin
+      evt_valid_q  <= evt_valid_d;
+      evt_handle_q <= evt_handle_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_err_valid_o <= 1'b0;
+    end else begin
+      evt_err_valid_o <= wm_drop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    evt_err_o <= '{
+        code: ERR_EVENT_DROP,
+        src: '{tile: tile_id_i, core: wm_core_i},
+        opcode: aln_opcode_e'(WatermarkEventOpcode),
+        addr: wm_handle_i
+    };
+  end
+
+  assign wm_drop_o = evt_err_valid_o;
+
+  // Room, from pointers a cycle old. A core picked last cycle waits a cycle for its new count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= '0;
+      off_q  <= '0;
+    end else begin
+      for (int unsigned c = 0; c < LocalCores; c++) begin
+        room_q[c] <= cfg_i.cq[c].enable
+                     && (issued_q[c] - cq_head_i[c]) < (32'h1 << cfg_i.cq[c].size_log2)
+                     && (issued_q[c] - tail_q[c]) < 32'(InFlight);
+        off_q[c] <= !cfg_i.cq[c].enable;
+      end
+    end
+  end
+
+  // Stage A: pick a core, reserve its slot and read its entry
+  logic [LocalCores-1:0] want_write, want_drop, want, grant;
+  logic [  LocalCores-1:0] prefer_evt_q;
+  logic [FlightIdxWidth:0] reserved_q;
+  logic room_in_flight, a_fire, a_write, a_event;
+  logic  b_free;
+  core_t a_core;
+  logic [31:0] a_issued, a_size;
+
+  assign room_in_flight = reserved_q != (FlightIdxWidth + 1)'(InFlight);
+
+  always_comb begin
+    for (int unsigned c = 0; c < LocalCores; c++) begin
+      want_write[c] = room_q[c] && !picked_q[c] && room_in_flight
+                      && (cpl_count_q[c] != '0 || evt_valid_q[c][0]);
+      want_drop[c] = off_q[c] && cpl_count_q[c] != '0;
+      want[c] = want_write[c] || want_drop[c];
+    end
+  end
+
+  aln_rr_arb #(
+      .Width(LocalCores)
+  ) u_core_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (want),
+      .grant_o  (grant),
+      .advance_i(b_free)
+  );
+
+  always_comb begin
+    a_core = '0;
+    for (int unsigned c = 0; c < LocalCores; c++) begin
+      if (grant[c]) a_core = core_t'(c);
+    end
+    a_fire = active_q && b_free && want != '0;
+    a_write = want_write[a_core];
+    a_event = a_write && evt_valid_q[a_core][0]
+              && (prefer_evt_q[a_core] || cpl_count_q[a_core] == '0);
+    a_issued = issued_q[a_core];
+    a_size = 32'h1 << cfg_i.cq[a_core].size_log2;
+
+    cpl_pop = '0;
+    evt_pop = '0;
+    if (a_fire && a_event) evt_pop[a_core] = 1'b1;
+    if (a_fire && !a_event) cpl_pop[a_core] = 1'b1;
+    store_re = a_fire && !a_event;
+    store_raddr = {a_core, cpl_rd_q[a_core]};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q     <= '0;
+      picked_q     <= '0;
+      prefer_evt_q <= '0;
+    end else begin
+      picked_q <= '0;
+      if (a_fire && a_write) begin
+        issued_q[a_core] <= a_issued + 1'b1;
+        picked_q[a_core] <= 1'b1;
+        prefer_evt_q[a_core] <= !a_event;
+      end
+    end
+  end
+
+  // Stage B: entry and address
+  logic b_valid_q, b_advance, b_to_write, drop_blocked;
+  kind_e b_kind_q;
+  core_t b_core_q;
+  logic [31:0] b_slot_q;
+  logic [SeqWidth-1:0] b_seq_q;
+  logic b_phase_q;
+  logic [MemAddrWidth-1:4] b_base_q;
+  aln_gaddr_t b_handle_q;
+  aln_cq_entry_t b_entry;
+  aln_maddr_t b_addr;
+  logic c_load_new;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q  <= 1'b0;
+      b_kind_q   <= KIND_CPL;
+      b_core_q   <= '0;
+      b_slot_q   <= '0;
+      b_seq_q    <= '0;
+      b_phase_q  <= 1'b0;
+      b_base_q   <= '0;
+      b_handle_q <= '0;
+    end else begin
+      if (b_free) b_valid_q <= a_fire;
+      if (a_fire) begin
+        b_kind_q   <= !a_write ? KIND_DROP : (a_event ? KIND_EVENT : KIND_CPL);
+        b_core_q   <= a_core;
+        b_slot_q   <= a_issued & (a_size - 1'b1);
+        b_seq_q    <= a_issued[SeqWidth-1:0];
+        b_phase_q  <= !a_issued[cfg_i.cq[a_core].size_log2];
+        b_base_q   <= cfg_i.cq[a_core].base[MemAddrWidth-1:4];
+        b_handle_q <= evt_handle_q[a_core][0];
+      end
+    end
+  end
+
+  always_comb begin
+    b_entry = '0;
+    b_entry.phase = b_phase_q;
+    if (b_kind_q == KIND_EVENT) begin
+      b_entry.opcode  = aln_opcode_e'(WatermarkEventOpcode);
+      b_entry.status  = ST_OK;
+      b_entry.result0 = 64'(b_handle_q);
+    end else begin
+      b_entry.tag     = store_rdata.tag;
+      b_entry.opcode  = store_rdata.opcode;
+      b_entry.status  = store_rdata.status;
+      b_entry.result1 = store_rdata.result1;
+      b_entry.result0 = store_rdata.result0;
+    end
+  end
+
+  assign b_addr = {b_base_q + b_slot_q[MemAddrWidth-5:0], 4'b0000};
+  assign b_to_write = b_valid_q && b_kind_q != KIND_DROP;
+  assign b_advance = b_valid_q && (b_kind_q == KIND_DROP ? !drop_blocked : c_load_new);
+  assign b_free = !b_valid_q || b_advance;
+
+  // Writes in flight, tagged by their table index
+  logic [InFlight-1:0] fl_busy_q, fl_retry_q;
+  core_t [InFlight-1:0] fl_core_q;
+  logic [InFlight-1:0] fl_event_q;
+  logic [InFlight-1:0][SeqWidth-1:0] fl_seq_q;
+  logic [InFlight-1:0][TriesWidth-1:0] fl_tries_q;
+  aln_maddr_t [InFlight-1:0] fl_addr_q;
+  aln_cq_entry_t [InFlight-1:0] fl_entry_q;
+  logic [FlightIdxWidth-1:0] fl_alloc, retry_idx;
+
+  always_comb begin
+    fl_alloc  = '0;
+    retry_idx = '0;
+    for (int i = InFlight - 1; i >= 0; i--) begin
+      if (!fl_busy_q[i]) fl_alloc = FlightIdxWidth'(i);
+      if (fl_retry_q[i]) retry_idx = FlightIdxWidth'(i);
+    end
+  end
+
+  // Stage C: request and data beat towards the memory port, retries first
+  logic c_valid_q, c_req_sent_q, c_data_sent_q, c_done, c_free, c_load_retry;
+  logic [FlightIdxWidth-1:0] c_idx_q;
+  aln_maddr_t c_addr_q;
+  aln_cq_entry_t c_entry_q;
+
+  always_comb begin
+    c_done = c_valid_q && (c_req_sent_q || mem_req_ready_i) && (c_data_sent_q || mem_wdata_ready_i);
+    c_free = !c_valid_q || c_done;
+    c_load_retry = c_free && fl_retry_q != '0;
+    c_load_new = c_free && fl_retry_q == '0 && b_to_write;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c_valid_q     <= 1'b0;
       c_req_sent_q  <= 1'b0;
       c_data_sent_q <= 1'b0;
-      c_tag_q       <= '0;
+      c_idx_q       <= '0;
       c_addr_q      <= '0;
       c_entry_q     <= '0;
     end else begin
@@ -207,16 +396,16 @@ module aln_notify
         c_valid_q     <= 1'b1;
         c_req_sent_q  <= 1'b0;
         c_data_sent_q <= 1'b0;
-        c_tag_q       <= retry_idx;
-        c_addr_q      <= rob_addr_q[retry_idx];
-        c_entry_q     <= rob_entry_q[retry_idx];
+        c_idx_q       <= retry_idx;
+        c_addr_q      <= fl_addr_q[retry_idx];
+        c_entry_q     <= fl_entry_q[retry_idx];
       end else if (c_load_new) begin
         c_valid_q     <= 1'b1;
         c_req_sent_q  <= 1'b0;
         c_data_sent_q <= 1'b0;
-        c_tag_q       <= rob_alloc_q;
+        c_idx_q       <= fl_alloc;
         c_addr_q      <= b_addr;
-        c_entry_q     <= b_entry_q;
+        c_entry_q     <= b_entry;
       end else if (c_done) begin
         c_valid_q <= 1'b0;
       end else if (c_valid_q) begin
@@ -231,70 +420,133 @@ module aln_notify
     mem_req_o.write = 1'b1;
     mem_req_o.addr = c_addr_q;
     mem_req_o.bytes = MemLenWidth'(EntryBytes);
-    mem_req_o.tag = MemTagWidth'(c_tag_q);
+    mem_req_o.tag = MemTagWidth'(c_idx_q);
     mem_wdata_valid_o = c_valid_q && !c_data_sent_q;
     mem_wdata_o.data = DataWidth'(c_entry_q) << (8 * c_addr_q[LaneWidth-1:0]);
     mem_wdata_o.strb = DataBytes'({EntryBytes{1'b1}}) << c_addr_q[LaneWidth-1:0];
     mem_wdata_o.last = 1'b1;
   end
 
+  // Responses are registered before they act
+  logic rsp_valid_q, rsp_error_q, rsp_final, rsp_give_up;
+  logic [FlightIdxWidth-1:0] rsp_idx_q;
+
   assign mem_rsp_ready_o = active_q;
-
-  // Reorder buffer bookkeeping
-  logic [RobIdxWidth-1:0] rsp_tag;
-
-  assign rsp_tag = mem_rsp_i.tag[RobIdxWidth-1:0];
-  assign retire = rob_busy_q[rob_retire_q] && rob_done_q[rob_retire_q];
-  assign retire_core = rob_core_q[rob_retire_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rob_busy_q   <= '0;
-      rob_done_q   <= '0;
-      rob_retry_q  <= '0;
-      rob_core_q   <= '0;
-      rob_alloc_q  <= '0;
-      rob_retire_q <= '0;
-      rob_count_q  <= '0;
+      rsp_valid_q <= 1'b0;
+      rsp_error_q <= 1'b0;
+      rsp_idx_q   <= '0;
+    end else begin
+      rsp_valid_q <= mem_rsp_valid_i && mem_rsp_ready_o && mem_rsp_i.write;
+      rsp_error_q <= mem_rsp_i.error;
+      rsp_idx_q   <= mem_rsp_i.tag[FlightIdxWidth-1:0];
+    end
+  end
+
+  assign rsp_give_up = rsp_valid_q && rsp_error_q
+                       && fl_tries_q[rsp_idx_q] == TriesWidth'(WriteRetries);
+  assign rsp_final = rsp_valid_q && (!rsp_error_q || rsp_give_up);
+  assign drop_blocked = rsp_give_up;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fl_busy_q  <= '0;
+      fl_retry_q <= '0;
+      fl_core_q  <= '0;
+      fl_event_q <= '0;
+      fl_seq_q   <= '0;
+      fl_tries_q <= '0;
+      reserved_q <= '0;
     end else begin
       if (c_load_new) begin
-        rob_busy_q[rob_alloc_q] <= 1'b1;
-        rob_done_q[rob_alloc_q] <= 1'b0;
-        rob_core_q[rob_alloc_q] <= b_core_q;
-        rob_alloc_q <= rob_alloc_q + 1'b1;
+        fl_busy_q[fl_alloc]  <= 1'b1;
+        fl_core_q[fl_alloc]  <= b_core_q;
+        fl_event_q[fl_alloc] <= b_kind_q == KIND_EVENT;
+        fl_seq_q[fl_alloc]   <= b_seq_q;
+        fl_tries_q[fl_alloc] <= '0;
       end
-      if (c_load_retry) rob_retry_q[retry_idx] <= 1'b0;
-      if (mem_rsp_valid_i && mem_rsp_i.write) begin
-        if (mem_rsp_i.error) rob_retry_q[rsp_tag] <= 1'b1;
-        else rob_done_q[rsp_tag] <= 1'b1;
+      if (c_load_retry) begin
+        fl_retry_q[retry_idx] <= 1'b0;
+        fl_tries_q[retry_idx] <= fl_tries_q[retry_idx] + 1'b1;
       end
-      if (retire) begin
-        rob_busy_q[rob_retire_q] <= 1'b0;
-        rob_retire_q <= rob_retire_q + 1'b1;
+      if (rsp_final) begin
+        fl_busy_q[rsp_idx_q] <= 1'b0;
+      end else if (rsp_valid_q) begin
+        fl_retry_q[rsp_idx_q] <= 1'b1;
       end
-      rob_count_q <= rob_count_q + (RobIdxWidth + 1)'(c_load_new) - (RobIdxWidth + 1)'(retire);
+      reserved_q <= reserved_q + (FlightIdxWidth + 1)'(a_fire && a_write)
+                    - (FlightIdxWidth + 1)'(rsp_final);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (c_load_new) begin
-      rob_addr_q[rob_alloc_q]  <= b_addr;
-      rob_entry_q[rob_alloc_q] <= b_entry_q;
+      fl_addr_q[fl_alloc]  <= b_addr;
+      fl_entry_q[fl_alloc] <= b_entry;
     end
   end
 
-  // Issued and tail pointers
+  // Tails move in slot order past entries written or given up
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issued_q <= '0;
-      tail_q   <= '0;
+      tail_q <= '0;
+      done_q <= '0;
     end else begin
-      if (issue) issued_q[cand_core] <= issued_q[cand_core] + 1'b1;
-      if (retire) tail_q[retire_core] <= tail_q[retire_core] + 1'b1;
+      for (int unsigned c = 0; c < LocalCores; c++) begin
+        if (done_q[c][tail_q[c][SeqWidth-1:0]]) begin
+          done_q[c][tail_q[c][SeqWidth-1:0]] <= 1'b0;
+          tail_q[c] <= tail_q[c] + 1'b1;
+        end
+      end
+      if (rsp_final) done_q[fl_core_q[rsp_idx_q]][fl_seq_q[rsp_idx_q]] <= 1'b1;
     end
   end
 
   assign cq_tail_o = tail_q;
+
+  // Tags are freed once their entry is written, given up or dropped
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_free_o <= '0;
+    end else begin
+      cpl_free_o <= '0;
+      if (rsp_final && !fl_event_q[rsp_idx_q]) begin
+        cpl_free_o[fl_core_q[rsp_idx_q]][fl_entry_q[rsp_idx_q].tag] <= 1'b1;
+      end
+      if (b_valid_q && b_kind_q == KIND_DROP && !drop_blocked) begin
+        cpl_free_o[b_core_q][store_rdata.tag] <= 1'b1;
+      end
+    end
+  end
+
+  // Error records of given-up writes and of completions for a disabled queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_o <= 1'b0;
+    end else begin
+      err_valid_o <= rsp_give_up || (b_valid_q && b_kind_q == KIND_DROP);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_give_up) begin
+      err_o <= '{
+          code: ERR_MEM_WRITE,
+          src: '{tile: tile_id_i, core: CoreIdxWidth'(fl_core_q[rsp_idx_q])},
+          opcode: fl_entry_q[rsp_idx_q].opcode,
+          addr: GlobalAddrWidth'({tile_id_i, fl_addr_q[rsp_idx_q]})
+      };
+    end else begin
+      err_o <= '{
+          code: ERR_CPL_DROP,
+          src: '{tile: tile_id_i, core: CoreIdxWidth'(b_core_q)},
+          opcode: store_rdata.opcode,
+          addr: '0
+      };
+    end
+  end
 
   // Interrupt coalescing
   logic [LocalCores-1:0][31:0] head_q, pending_q;
@@ -346,16 +598,21 @@ module aln_notify
     end
   end
 
-  `ALN_ASSERT(WmCount, wm_count <= ($bits(wm_count))'(WmDepth))
-  `ALN_ASSERT(RobCount, rob_count_q <= (RobIdxWidth + 1)'(RobDepth))
-  `ALN_ASSERT(RspOwned,
-              mem_rsp_valid_i |-> mem_rsp_i.write && rob_busy_q[rsp_tag] && !rob_done_q[rsp_tag])
   `ALN_ASSERT(CplCore, cpl_valid_i |-> cpl_i.dst.core < CoreIdxWidth'(LocalCores))
+  `ALN_ASSERT(CplSlot, cpl_valid_i |-> 32'(cpl_i.slot) < AsyncTags)
+  `ALN_ASSERT(CplStoreRoom, cpl_valid_i && active_q |-> cpl_ready_o)
+  `ALN_ASSERT(Reserved, reserved_q <= (FlightIdxWidth + 1)'(InFlight))
+  `ALN_ASSERT(AllocFree, c_load_new |-> !fl_busy_q[fl_alloc])
+  `ALN_ASSERT(RspOwned, rsp_valid_q |-> fl_busy_q[rsp_idx_q] && !fl_retry_q[rsp_idx_q])
+  `ALN_ASSERT(DoneOnce, rsp_final |-> !done_q[fl_core_q[rsp_idx_q]][fl_seq_q[rsp_idx_q]])
+  `ALN_ASSERT(TailBehindIssue, (issued_q[0] - tail_q[0]) <= 32'(InFlight))
   `ALN_ASSERT_STABLE(ReqStable, mem_req_valid_o, mem_req_ready_i, mem_req_o)
   `ALN_ASSERT_STABLE(WdataStable, mem_wdata_valid_o, mem_wdata_ready_i, mem_wdata_o)
-  `ALN_ASSERT(TailBehindIssue, (issued_q[0] - tail_q[0]) <= 32'(RobDepth))
   `ALN_ASSERT_KNOWN(IrqKnown, irq_o)
-  `ALN_COVER(WatermarkDropped, wm_valid_i && wm_full)
+  `ALN_COVER(WatermarkDropped, wm_drop)
   `ALN_COVER(WriteRetried, c_load_retry)
+  `ALN_COVER(WriteGivenUp, rsp_give_up)
+  `ALN_COVER(CompletionDropped, b_valid_q && b_kind_q == KIND_DROP && !drop_blocked)
+  `ALN_COVER(OtherCoreServed, a_fire && cpl_count_q != '0 && room_q != '1)
 
 endmodule

@@ -488,6 +488,7 @@ package aln_pkg;
   localparam logic [11:0] PRIV_ERR_STATUS = 12'h040;
   localparam logic [11:0] PRIV_ERR_CLEAR = 12'h048;
   localparam logic [11:0] PRIV_CTRL = 12'h050;
+  localparam logic [11:0] PRIV_EVENT_DROPS = 12'h058;
   localparam logic [11:0] PRIV_CQ_BASE = 12'h100;
   localparam logic [11:0] PRIV_CQ_CFG = 12'h140;
   localparam logic [11:0] PRIV_ERR_LOG = 12'h200;
@@ -528,7 +529,10 @@ package aln_pkg;
     ERR_BAD_DESC      = 4'h7,
     ERR_BAD_OP        = 4'h8,
     ERR_GRAPH         = 4'h9,
-    ERR_DATA_RANGE    = 4'ha
+    ERR_DATA_RANGE    = 4'ha,
+    ERR_CQ_OFF        = 4'hb,
+    ERR_CPL_DROP      = 4'hc,
+    ERR_EVENT_DROP    = 4'hd
   } aln_err_code_e;
 
   typedef struct packed {
@@ -538,7 +542,7 @@ package aln_pkg;
     aln_gaddr_t    addr;
   } aln_err_t;
 
-  localparam int unsigned ErrSources = 8;
+  localparam int unsigned ErrSources = 10;
 
   // Per-domain counter events
   typedef struct packed {

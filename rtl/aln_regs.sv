@@ -7,7 +7,10 @@
 // all kept. A pulse that finds its holding register still full is counted as an overflow.
 module aln_regs
   import aln_pkg::*;
-(
+#(
+    // Narrower counters only let a testbench reach the wrap
+    parameter int unsigned CounterBits = CounterWidth
+) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  logic                                req_valid_i,
@@ -24,6 +27,7 @@ module aln_regs
     input  logic         [ErrSources-1:0]       err_valid_i,
     input  aln_err_t     [ErrSources-1:0]       err_i,
     output logic                                err_pending_o,
+    input  logic                                wm_drop_i,
     input  aln_dom_evt_t                        dom_evt_i,
     input  aln_dom_occ_t                        occupancy_i
 );
@@ -35,6 +39,7 @@ module aln_regs
   localparam int unsigned LogIdxWidth = $clog2(ErrorLogDepth);
   localparam int unsigned SourceIdxWidth = $clog2(ErrSources);
   localparam int unsigned OverflowWidth = 32;
+  localparam int unsigned DropCountWidth = 32;
   localparam int unsigned OccWidth = OtIdxWidth + 1;
   localparam int unsigned QuotaRegWidth = 8;
   localparam int unsigned SumLowWidth = 8;
@@ -264,13 +269,13 @@ module aln_regs
     end
   end
 
-  // Error log, the newest records kept
+  // Error log, the oldest records kept
   aln_err_t [ErrorLogDepth-1:0] log_q;
-  logic [LogIdxWidth-1:0] log_head_q;
   logic [LogIdxWidth:0] log_count_q;
   logic [OverflowWidth-1:0] overflow_q;
   logic log_full;
   logic [OverflowWidth:0] overflow_next;
+  logic [DropCountWidth-1:0] event_drops_q;
 
   assign log_full = (log_count_q == (LogIdxWidth + 1)'(ErrorLogDepth));
   assign overflow_next = (OverflowWidth + 1)'(overflow_q) + (OverflowWidth + 1)'(dropped)
@@ -279,34 +284,37 @@ module aln_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       log_q       <= '0;
-      log_head_q  <= '0;
       log_count_q <= '0;
       overflow_q  <= '0;
     end else if (clear_log) begin
-      log_head_q  <= '0;
       log_count_q <= '0;
       overflow_q  <= '0;
     end else begin
-      if (hold_take) begin
-        if (log_full) begin
-          log_q[log_head_q] <= hold_q[hold_pick];
-          log_head_q <= log_head_q + 1'b1;
-        end else begin
-          log_q[log_head_q+LogIdxWidth'(log_count_q)] <= hold_q[hold_pick];
-          log_count_q <= log_count_q + 1'b1;
-        end
+      if (hold_take && !log_full) begin
+        log_q[LogIdxWidth'(log_count_q)] <= hold_q[hold_pick];
+        log_count_q <= log_count_q + 1'b1;
       end
-      // The overflow count saturates
+      // The overflow and event drop counts saturate
       overflow_q <= overflow_next[OverflowWidth] ? '1 : overflow_next[OverflowWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_drops_q <= '0;
+    end else if (clear_log) begin
+      event_drops_q <= '0;
+    end else if (wm_drop_i && event_drops_q != '1) begin
+      event_drops_q <= event_drops_q + 1'b1;
     end
   end
 
   assign err_pending_o = (log_count_q != '0);
 
-  // Per-domain counters
+  // Per-domain counters, which wrap
   aln_dom_evt_t evt_q;
   aln_dom_occ_t occ_q;
-  logic [Domains-1:0][CounterWidth-1:0] grants_q, parked_q, waits_q, occ_sum_q;
+  logic [Domains-1:0][CounterBits-1:0] grants_q, parked_q, waits_q, occ_sum_q;
   logic [Domains-1:0][ OccWidth-1:0] peak_q;
   logic [Domains-1:0][SumLowWidth:0] sum_low;
 
@@ -336,12 +344,12 @@ module aln_regs
           occ_sum_q[d] <= '0;
           peak_q[d]    <= '0;
         end else begin
-          grants_q[d] <= grants_q[d] + CounterWidth'(evt_q.grant[d]);
-          parked_q[d] <= parked_q[d] + CounterWidth'(evt_q.park[d]);
-          waits_q[d] <= waits_q[d] + CounterWidth'(evt_q.waiting[d]);
+          grants_q[d] <= grants_q[d] + CounterBits'(evt_q.grant[d]);
+          parked_q[d] <= parked_q[d] + CounterBits'(evt_q.park[d]);
+          waits_q[d] <= waits_q[d] + CounterBits'(evt_q.waiting[d]);
           occ_sum_q[d] <= {
-            occ_sum_q[d][CounterWidth-1:SumLowWidth]
-                           + (CounterWidth - SumLowWidth)'(sum_low[d][SumLowWidth]),
+            occ_sum_q[d][CounterBits-1:SumLowWidth]
+                           + (CounterBits - SumLowWidth)'(sum_low[d][SumLowWidth]),
             sum_low[d][SumLowWidth-1:0]
           };
           if (occ_q[d] > peak_q[d]) peak_q[d] <= occ_q[d];
@@ -390,6 +398,7 @@ module aln_regs
         PRIV_SCRATCH_SIZE: misc_d = 64'(scratch_bytes_q);
         PRIV_ERR_STATUS: misc_d = {16'h0000, overflow_q, 11'h000, 5'(log_count_q)};
         PRIV_CTRL: misc_d = 64'(error_irq_core_q);
+        PRIV_EVENT_DROPS: misc_d = 64'(event_drops_q);
         default: ;
       endcase
       if (in_cq_base) misc_d = 64'(cq_q[offset_q[5:3]].base);
@@ -410,7 +419,7 @@ module aln_regs
       end
     end
 
-    rec_d = log_q[log_head_q+record_sel];
+    rec_d = log_q[record_sel];
 
     ctr_d[0] = 64'(grants_q[counter_domain[$clog2(Domains)-1:0]]);
     ctr_d[1] = 64'(parked_q[counter_domain[$clog2(Domains)-1:0]]);
@@ -486,6 +495,6 @@ module aln_regs
   `ALN_ASSERT(LogCountRange, log_count_q <= (LogIdxWidth + 1)'(ErrorLogDepth))
   `ALN_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
   `ALN_COVER(ErrorsSameCycle, $countones(err_valid_i) > 1)
-  `ALN_COVER(LogWraps, hold_take && log_full)
+  `ALN_COVER(LogFull, hold_take && log_full)
 
 endmodule

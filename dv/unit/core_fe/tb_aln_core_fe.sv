@@ -31,6 +31,8 @@ module tb_aln_core_fe;
   aln_expect_done_t expect_done;
   logic cpl_valid, cpl_ready;
   aln_result_t cpl;
+  logic [LocalCores-1:0][AsyncTags-1:0] cpl_free;
+  bit hold_free;
   logic reg_req_valid, reg_req_write, reg_req_ready, reg_rsp_valid, reg_rsp_error;
   logic [15:0] reg_req_addr;
   logic [63:0] reg_req_wdata, reg_rsp_rdata;
@@ -97,6 +99,7 @@ module tb_aln_core_fe;
       .cpl_valid_o        (cpl_valid),
       .cpl_o              (cpl),
       .cpl_ready_i        (cpl_ready),
+      .cpl_free_i         (cpl_free),
       .reg_req_valid_o    (reg_req_valid),
       .reg_req_write_o    (reg_req_write),
       .reg_req_addr_o     (reg_req_addr),
@@ -120,6 +123,15 @@ module tb_aln_core_fe;
   aln_expect_t expect_log[$];
   int unsigned expect_cycle[$];
   aln_result_t cpl_log[$];
+
+  // Completion queue model: the entry of a handed-over completion is written a few cycles later,
+  // which frees its tag
+  typedef struct {
+    int core;
+    int tag;
+    int unsigned due;
+  } free_t;
+  free_t free_due[$];
   aln_result_t eng_result_log[$];
   aln_err_t err_log[$];
   int unsigned reg_reads, reg_writes;
@@ -146,7 +158,26 @@ module tb_aln_core_fe;
       expect_log.push_back(expect_req);
       expect_cycle.push_back(cycle);
     end
-    if (cpl_valid && cpl_ready) cpl_log.push_back(cpl);
+    if (cpl_valid && cpl_ready) begin
+      cpl_log.push_back(cpl);
+      foreach (free_due[i]) begin
+        if (free_due[i].core == int'(cpl.dst.core) && free_due[i].tag == int'(cpl.slot)) begin
+          fail("completion handed over twice");
+        end
+      end
+      free_due.push_back('{int'(cpl.dst.core), int'(cpl.slot), cycle + $urandom_range(12, 1)});
+    end
+    cpl_free <= '0;
+    if (!rst_n) begin
+      free_due.delete();
+    end else if (!hold_free) begin
+      for (int i = free_due.size() - 1; i >= 0; i--) begin
+        if (free_due[i].due <= cycle) begin
+          cpl_free[free_due[i].core][free_due[i].tag] <= 1'b1;
+          free_due.delete(i);
+        end
+      end
+    end
     if (eng_result_valid) eng_result_log.push_back(eng_result);
     if (err_valid) err_log.push_back(err);
     if (rvalid && rready) begin
@@ -287,7 +318,10 @@ module tb_aln_core_fe;
     hold_ready = 1'b0;
     tile_id = 7'd1;
     cfg = '0;
-    for (int c = 0; c < LocalCores; c++) cfg.core_domain[c] = aln_domain_t'(c % Domains);
+    for (int c = 0; c < LocalCores; c++) begin
+      cfg.core_domain[c] = aln_domain_t'(c % Domains);
+      cfg.cq[c].enable = 1'b1;
+    end
     for (int d = 0; d < Domains; d++) begin
       cfg.window[d][0].base = WindowBase;
       cfg.window[d][0].limit = WindowLimit;
@@ -338,14 +372,41 @@ module tb_aln_core_fe;
     repeat (2) @(posedge clk);
     if (err_log.size() != errs + 2 || err_log[$].code != ERR_LAUNCH_BUSY) fail("busy not logged");
 
-    // Async completion frees its tag
+    // An async tag stays in use after its completion is handed over, until its entry is written
+    hold_free = 1'b1;
     send_result(1, 3, OP_CAS, ST_CAS_FAIL, 64'h99, 64'h0);
     while (cpl_log.size() == 0) @(posedge clk);
     if (cpl_log[0].dst.core != 1 || cpl_log[0].slot != 3 || cpl_log[0].status != ST_CAS_FAIL
         || cpl_log[0].result0 != 64'h99)
       fail("async completion");
+    repeat (20) @(posedge clk);
+    if (cpl_log.size() != 1) fail("completion handed over again while its entry is written");
+    launch(1, OP_CAS, 1'b1, 3, 0, resp);
+    if (resp != RESP_SLVERR) fail("tag reused before its entry was written");
+    hold_free = 1'b0;
+    repeat (20) @(posedge clk);
     launch(1, OP_CAS, 1'b1, 3, 0, resp);
     if (resp != RESP_OKAY) fail("freed tag refused");
+
+    // An async launch is refused while the core's completion queue is disabled, a sync one is not
+    cfg.cq[4].enable = 1'b0;
+    errs = err_log.size();
+    stage(4, 48'h0001_0000_0240, 64'h1);
+    launch(4, OP_FETCH_ADD, 1'b1, 2, 0, resp);
+    if (resp != RESP_SLVERR) fail("async launch with the queue disabled accepted");
+    repeat (2) @(posedge clk);
+    if (err_log.size() != errs + 1 || err_log[$].code != ERR_CQ_OFF
+        || err_log[$].addr != 48'h0001_0000_0240 || err_log[$].src.core != 4) begin
+      fail("launch with the queue disabled not logged");
+    end
+    launch(4, OP_FETCH_ADD, 1'b0, 0, 0, resp);
+    if (resp != RESP_OKAY) fail("sync launch with the queue disabled refused");
+    wait_cmd(4, 1);
+    send_result(4, SyncSlot, OP_FETCH_ADD, ST_OK, 64'h1, 64'h0);
+    axi_read_issue(8'h11, page_addr(4, PG_SYNC_STATUS), 1, 1'b0);
+    axi_read_wait(8'h11, 1);
+    check_status(17, 1'b1, OP_FETCH_ADD, ST_OK, "sync with the queue disabled");
+    cfg.cq[4].enable = 1'b1;
     send_result(2, SyncSlot, OP_FETCH_ADD, ST_OK, 0, 0);
     send_result(1, 3, OP_CAS, ST_OK, 0, 0);
 

@@ -1,6 +1,9 @@
 // Register map testbench: reset values, read back, unknown offsets, error log and counters
-module tb_regs;
+module tb_regs
   import aln_pkg::*;
+#(
+    parameter int unsigned CounterBits = CounterWidth
+);
 
   localparam int unsigned Watchdog = 200000;
 
@@ -21,8 +24,11 @@ module tb_regs;
   logic err_pending;
   aln_dom_evt_t dom_evt;
   aln_dom_occ_t occupancy;
+  logic wm_drop;
 
-  aln_regs u_dut (
+  aln_regs #(
+      .CounterBits(CounterBits)
+  ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .req_valid_i  (req_valid),
@@ -39,6 +45,7 @@ module tb_regs;
       .err_valid_i  (err_valid),
       .err_i        (err),
       .err_pending_o(err_pending),
+      .wm_drop_i    (wm_drop),
       .dom_evt_i    (dom_evt),
       .occupancy_i  (occupancy)
   );
@@ -223,7 +230,7 @@ module tb_regs;
       errors++;
     end
 
-    // One pulse per cycle keeps its order, and the newest 16 are kept
+    // One pulse per cycle keeps its order, and the oldest 16 are kept
     for (int i = 0; i < 20; i++) begin
       aln_err_t e;
       e = rand_err();
@@ -241,7 +248,7 @@ module tb_regs;
       errors++;
     end
     check(priv(PRIV_ERR_STATUS), {16'h0, 32'd4, 11'h0, 5'd16}, "status after 20 errors");
-    for (int i = 0; i < 16; i++) check_record(i, sent[i+4]);
+    for (int i = 0; i < 16; i++) check_record(i, sent[i]);
 
     // Pulses from every source in one cycle are all kept or counted
     write(priv(PRIV_ERR_CLEAR), '0);
@@ -287,22 +294,19 @@ module tb_regs;
   endtask
 
   // Counters
-  task automatic test_counters();
-    longint grants[Domains], parks[Domains], waits[Domains], sums[Domains];
-    int peak[Domains];
-    $display("per-domain counters");
-    for (int d = 0; d < Domains; d++) begin
-      grants[d] = 0;
-      parks[d]  = 0;
-      waits[d]  = 0;
-      sums[d]   = 0;
-      peak[d]   = 0;
-    end
-    for (int i = 0; i < 3000; i++) begin
+  longint grants[Domains], parks[Domains], waits[Domains], sums[Domains];
+  int peak[Domains];
+
+  function automatic logic [63:0] wrapped(longint value);
+    return (CounterBits >= 64) ? 64'(value) : 64'(value) & ((64'h1 << CounterBits) - 1);
+  endfunction
+
+  task automatic count_events(int cycles, int park_pct);
+    for (int i = 0; i < cycles; i++) begin
       @(negedge clk);
       for (int d = 0; d < Domains; d++) begin
         dom_evt.grant[d] = $urandom_range(1);
-        dom_evt.park[d] = ($urandom_range(7) == 0);
+        dom_evt.park[d] = ($urandom_range(99) < park_pct);
         dom_evt.waiting[d] = $urandom_range(1);
         occupancy[d] = (OtIdxWidth + 1)'($urandom_range(OtEntries));
         grants[d] += dom_evt.grant[d];
@@ -316,14 +320,37 @@ module tb_regs;
     dom_evt   = '0;
     occupancy = '0;
     repeat (4) @(negedge clk);
+  endtask
+
+  task automatic check_counters(string what);
     for (int d = 0; d < Domains; d++) begin
       logic [11:0] base;
       base = PRIV_COUNTERS + 12'(CounterStride * d);
-      check(priv(base), 64'(grants[d]), "grant counter");
-      check(priv(base + 12'd8), 64'(parks[d]), "park counter");
-      check(priv(base + 12'd16), 64'(waits[d]), "wait counter");
-      check(priv(base + 12'd24), 64'(sums[d]), "occupancy sum");
+      check(priv(base), wrapped(grants[d]), {what, ": grants"});
+      check(priv(base + 12'd8), wrapped(parks[d]), {what, ": parked waits"});
+      check(priv(base + 12'd16), wrapped(waits[d]), {what, ": admission wait cycles"});
+      check(priv(base + 12'd24), wrapped(sums[d]), {what, ": occupancy sum"});
+      check(priv(base + 12'd32), {48'h0, 8'(peak[d]), 8'h00}, {what, ": peak and current"});
     end
+  endtask
+
+  task automatic clear_model();
+    for (int d = 0; d < Domains; d++) begin
+      grants[d] = 0;
+      parks[d]  = 0;
+      waits[d]  = 0;
+      sums[d]   = 0;
+      peak[d]   = 0;
+    end
+  endtask
+
+  task automatic test_counters();
+    bit wrapped_any;
+    $display("per-domain counters, %0d bits", CounterBits);
+    clear_model();
+    count_events(3000, 12);
+    check_counters("after traffic");
+
     for (int d = 0; d < Domains; d++) occupancy[d] = (OtIdxWidth + 1)'(d % (OtEntries + 1));
     repeat (3) @(negedge clk);
     for (int d = 0; d < Domains; d++) begin
@@ -332,13 +359,55 @@ module tb_regs;
     end
     occupancy = '0;
     repeat (3) @(negedge clk);
+
+    // Clear, then count again from zero
     write(priv(PRIV_CTRL), 64'h100);
     repeat (4) @(negedge clk);
-    for (int d = 0; d < Domains; d++) begin
-      check(priv(PRIV_COUNTERS + 12'(CounterStride * d)), '0, "cleared grant counter");
-      check(priv(PRIV_COUNTERS + 12'(CounterStride * d + 32)), '0, "cleared peak");
-    end
+    clear_model();
+    check_counters("after clear");
     check(priv(PRIV_CTRL), '0, "control after clear");
+    count_events(200, 50);
+    check_counters("counting after clear");
+
+    // Wrap, reached only with narrow counters
+    write(priv(PRIV_CTRL), 64'h100);
+    repeat (4) @(negedge clk);
+    clear_model();
+    count_events((CounterBits < 16) ? (4 << CounterBits) : 500, 60);
+    check_counters("long run");
+    wrapped_any = 1'b0;
+    for (int d = 0; d < Domains; d++) begin
+      if (CounterBits < 64 && (parks[d] >> CounterBits) != 0 && (grants[d] >> CounterBits) != 0
+          && (waits[d] >> CounterBits) != 0 && (sums[d] >> CounterBits) != 0) begin
+        wrapped_any = 1'b1;
+      end
+    end
+    if (CounterBits < 16 && !wrapped_any) begin
+      $error("no domain wrapped every counter");
+      errors++;
+    end
+    write(priv(PRIV_CTRL), 64'h100);
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Watermark event drops
+  task automatic test_event_drops();
+    int drops;
+    $display("watermark event drop count");
+    check(priv(PRIV_EVENT_DROPS), '0, "event drops at start");
+    drops = 0;
+    for (int i = 0; i < 40; i++) begin
+      @(negedge clk);
+      wm_drop = ($urandom_range(2) == 0);
+      drops += wm_drop;
+    end
+    @(negedge clk);
+    wm_drop = 1'b0;
+    repeat (2) @(negedge clk);
+    check(priv(PRIV_EVENT_DROPS), 64'(drops), "event drops counted");
+    write(priv(PRIV_ERR_CLEAR), '0);
+    repeat (2) @(negedge clk);
+    check(priv(PRIV_EVENT_DROPS), '0, "event drops after ERR_CLEAR");
   endtask
 
   task automatic test_reset();
@@ -377,6 +446,7 @@ module tb_regs;
     err = '0;
     dom_evt = '0;
     occupancy = '0;
+    wm_drop = 1'b0;
     #1 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -384,6 +454,7 @@ module tb_regs;
     test_map();
     test_log();
     test_counters();
+    test_event_drops();
     test_reset();
     if (errors == 0) $display("TEST PASSED");
     $finish;
