@@ -1,13 +1,14 @@
 // Atomic sequencer: counters, semaphores, linked stacks and linked-list queues held in a line
 //
-// Operations run through three stages (word select, low half, high half and decision). Counter
-// and semaphore operations finish there with the new line. Pushes and list enqueues release the
-// token with the new line and complete when their node writes are acknowledged, while pops keep
-// the token until the next pointer has been read, so the line they write back is still current.
+// Operations run through three decision stages (word select, low half, high half and decision).
+// Counter and semaphore operations finish there with the new line. Pushes and list enqueues
+// release the token with the new line and complete when their node writes are acknowledged, while
+// pops keep the token until the next pointer has been read, so the line they write back is still
+// current. Here we issue the node accesses and finish operations from their responses.
 module aln_atomic_seq
   import aln_pkg::*;
+  import aln_atomic_pkg::*;
   import aln_queue_pkg::qm_hits_t;
-  import aln_queue_pkg::qm_last_t;
   import aln_queue_pkg::window_hits;
 (
     input logic     clk_i,
@@ -38,84 +39,11 @@ module aln_atomic_seq
 
   `include "aln_assert.svh"
 
-  localparam int unsigned LaneLsb = 3;
-  localparam int unsigned LaneWidth = (DataBytes / 8 > 1) ? $clog2(DataBytes / 8) : 1;
   localparam int unsigned IssueDepth = 4;
-  // Semaphores carry no wait bound of their own, so parking is limited by the budget alone
-  localparam logic [7:0] SemWaitBound = 8'hff;
-
-  typedef enum logic [3:0] {
-    AT_FETCH_ADD  = 4'd0,
-    AT_CAS        = 4'd1,
-    AT_SEM_WAIT   = 4'd2,
-    AT_SEM_POST   = 4'd3,
-    AT_STACK_PUSH = 4'd4,
-    AT_STACK_POP  = 4'd5,
-    AT_LIST_ENQ   = 4'd6,
-    AT_LIST_DEQ   = 4'd7,
-    AT_BAD        = 4'd8
-  } at_class_e;
-
-  typedef enum logic [1:0] {
-    CTX_WRITES   = 2'd0,
-    CTX_POP_NEXT = 2'd1,
-    CTX_DEQ_NEXT = 2'd2
-  } at_ctx_kind_e;
-
-  typedef struct packed {
-    at_ctx_kind_e         kind;
-    logic [LaneWidth-1:0] lane;
-    aln_gaddr_t           node;
-    aln_opcode_e          opcode;
-    aln_gaddr_t           handle;
-    aln_core_id_t         src;
-    aln_domain_t          domain;
-    aln_line_t            line;
-  } at_ctx_t;
-
-  typedef struct packed {
-    logic                   write;
-    logic                   pair;
-    aln_maddr_t             addr0;
-    logic [63:0]            data0;
-    aln_maddr_t             addr1;
-    logic [63:0]            data1;
-    logic [MemTagWidth-1:0] tag;
-  } at_issue_t;
-
-  typedef struct packed {
-    aln_op_t     op;
-    logic        line_valid;
-    logic        faulted;
-    aln_line_t   line;
-    at_class_e   op_class;
-    logic [2:0]  index;
-    logic [63:0] word;
-    logic [63:0] addend;
-  } stage_a_t;
-
-  typedef struct packed {
-    stage_a_t    a;
-    logic [31:0] sum_low;
-    logic        carry;
-    logic        equal;
-    logic        first_zero;
-    logic        second_zero;
-    logic        at_bound;
-    logic        node_ok;
-    logic        head_ok;
-    qm_hits_t    node_hits;
-  } stage_b_t;
-
-  // Stage registers carry whole records and synthesis trims the fields a stage does not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic a_valid_q, b_valid_q;
-  stage_a_t a_d, a_q;
-  stage_b_t b_d, b_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         advance;
 
   // Decision stage outputs
+  logic                                         c_valid;
+  aln_ot_idx_t                                  c_entry;
   aln_done_t                                    c_done;
   logic                                         c_issue;
   at_issue_t                                    c_access;
@@ -176,299 +104,28 @@ module aln_atomic_seq
   logic                                         err_valid_q;
   aln_err_t                                     err_q;
 
-  function automatic at_class_e class_of(aln_opcode_e opcode);
-    unique case (opcode)
-      OP_FETCH_ADD:  return AT_FETCH_ADD;
-      OP_CAS:        return AT_CAS;
-      OP_SEM_WAIT:   return AT_SEM_WAIT;
-      OP_SEM_POST:   return AT_SEM_POST;
-      OP_STACK_PUSH: return AT_STACK_PUSH;
-      OP_STACK_POP:  return AT_STACK_POP;
-      OP_LIST_ENQ:   return AT_LIST_ENQ;
-      OP_LIST_DEQ:   return AT_LIST_DEQ;
-      default:       return AT_BAD;
-    endcase
-  endfunction
-
-  function automatic logic [63:0] line_word(aln_line_t line, logic [2:0] index);
-    return line[index*64+:64];
-  endfunction
-
-  // A node must be an aligned, non-null address on the handle's own tile
-  function automatic logic node_valid(logic [63:0] node, aln_gaddr_t handle);
-    return node[GlobalAddrWidth-1:0] != '0 && node[2:0] == 3'd0
-        && node[63:GlobalAddrWidth] == '0 && home_of(node[GlobalAddrWidth-1:0]) == home_of(handle);
-  endfunction
-
-  // Nodes are 8-byte aligned where they are checked, so the last byte needs no adder
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic qm_last_t node_last(logic [63:0] node);
-    return {1'b0, node[GlobalAddrWidth-1:3], 3'b111};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Pipeline control
-  assign advance = !(b_valid_q && !c_fire);
-  assign exec_ready_o = advance;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a_valid_q <= 1'b0;
-      b_valid_q <= 1'b0;
-    end else if (advance) begin
-      a_valid_q <= exec_valid_i;
-      b_valid_q <= a_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      a_q <= a_d;
-      b_q <= b_d;
-    end
-  end
-
-  // Stage A: word select
-  always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    aln_cmd_t cmd;
-    /* verilator lint_on UNUSEDSIGNAL */
-    cmd = exec_i.op.cmd;
-    a_d = '0;
-    a_d.op = exec_i.op;
-    a_d.line_valid = exec_i.line_valid;
-    a_d.faulted = exec_i.faulted;
-    a_d.line = exec_i.line;
-    a_d.op_class = class_of(cmd.opcode);
-    unique case (a_d.op_class)
-      AT_FETCH_ADD: a_d.index = cmd.operand1[2:0];
-      AT_CAS:       a_d.index = cmd.operand2[2:0];
-      default:      a_d.index = 3'd0;
-    endcase
-    a_d.word = line_word(exec_i.line, a_d.index);
-    unique case (a_d.op_class)
-      AT_FETCH_ADD: a_d.addend = cmd.operand0;
-      AT_SEM_WAIT:  a_d.addend = '1;
-      AT_SEM_POST:  a_d.addend = 64'd1;
-      default:      a_d.addend = '0;
-    endcase
-  end
-
-  // Stage B: low half and comparisons
-  always_comb begin
-    logic [63:0] first;
-    logic [63:0] second;
-    first = line_word(a_q.line, 3'd0);
-    second = line_word(a_q.line, 3'd1);
-    b_d = '0;
-    b_d.a = a_q;
-    {b_d.carry, b_d.sum_low} = {1'b0, a_q.word[31:0]} + {1'b0, a_q.addend[31:0]};
-    b_d.equal = a_q.word == a_q.op.cmd.operand0;
-    b_d.first_zero = first == '0;
-    b_d.second_zero = second == '0;
-    b_d.at_bound = first == second;
-    b_d.node_ok = node_valid(a_q.op.cmd.operand0, a_q.op.cmd.handle);
-    b_d.node_hits = window_hits(
-      cfg_i.window[a_q.op.cmd.domain],
-      a_q.op.cmd.operand0[GlobalAddrWidth-1:0],
-      node_last(
-        a_q.op.cmd.operand0
-      ),
-      rights_needed(
-        a_q.op.cmd.opcode)
-    );
-    b_d.head_ok = node_valid(first, a_q.op.cmd.handle);
-  end
-
-  // Stage C: high half and decision
-  always_comb begin
-    logic [63:0] sum;
-    logic [63:0] first;
-    // Only the local part of the tail pointer is used
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [63:0] second;
-    /* verilator lint_on UNUSEDSIGNAL */
-    aln_line_t line;
-    /* verilator lint_off UNUSEDSIGNAL */
-    aln_cmd_t cmd;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic change;
-    logic engine;
-
-    cmd = b_q.a.op.cmd;
-    engine = cmd.src.core == CoreIdxWidth'(EngineSlot);
-    sum = {b_q.a.word[63:32] + b_q.a.addend[63:32] + 32'(b_q.carry), b_q.sum_low};
-    first = line_word(b_q.a.line, 3'd0);
-    second = line_word(b_q.a.line, 3'd1);
-    line = b_q.a.line;
-    change = 1'b0;
-
-    c_done = '0;
-    c_done.entry = b_q.a.op.entry;
-    c_issue = 1'b0;
-    c_access = '0;
-    c_access.tag = MemTagWidth'(b_q.a.op.entry);
-    c_accesses = 2'd0;
-    c_err_valid = 1'b0;
-    c_err = '{code: ERR_BAD_DESC, src: cmd.src, opcode: cmd.opcode, addr: cmd.handle};
-
-    c_ctx = '0;
-    c_ctx.opcode = cmd.opcode;
-    c_ctx.handle = cmd.handle;
-    c_ctx.src = cmd.src;
-    c_ctx.domain = cmd.domain;
-
-    if (b_q.a.faulted) begin
-      c_done.complete = 1'b1;
-      c_done.status   = ST_MEM_ERROR;
-    end else if (b_q.a.op_class == AT_BAD) begin
-      c_done.complete = 1'b1;
-      c_done.status = ST_BAD_OP;
-      c_err_valid = 1'b1;
-      c_err.code = ERR_BAD_OP;
-    end else if (!b_q.a.line_valid) begin
-      c_done.complete = 1'b1;
-      c_done.status = ST_BAD_DESC;
-      c_err_valid = 1'b1;
-    end else begin
-      unique case (b_q.a.op_class)
-        AT_FETCH_ADD: begin
-          change = 1'b1;
-          line[b_q.a.index*64+:64] = sum;
-          c_done.complete = 1'b1;
-          c_done.status = ST_OK;
-          c_done.result0 = b_q.a.word;
-        end
-
-        AT_CAS: begin
-          c_done.complete = 1'b1;
-          c_done.result0  = b_q.a.word;
-          if (b_q.equal) begin
-            change = 1'b1;
-            line[b_q.a.index*64+:64] = cmd.operand1;
-            c_done.status = ST_OK;
-          end else begin
-            c_done.status = ST_CAS_FAIL;
-          end
-        end
-
-        AT_SEM_WAIT: begin
-          if (b_q.first_zero) begin
-            c_done.park = 1'b1;
-            c_done.wait_list = WAIT_SEM;
-            c_done.status = ST_EMPTY;
-            c_done.result1 = 64'(SemWaitBound);
-          end else begin
-            change = 1'b1;
-            line[63:0] = sum;
-            c_done.complete = 1'b1;
-            c_done.status = ST_OK;
-            c_done.result0 = sum;
-          end
-        end
-
-        AT_SEM_POST: begin
-          c_done.complete = 1'b1;
-          if (b_q.at_bound) begin
-            c_done.status  = ST_FULL;
-            c_done.result0 = first;
-          end else begin
-            change = 1'b1;
-            line[63:0] = sum;
-            c_done.status = ST_OK;
-            c_done.result0 = sum;
-            c_done.wake = 5'd1 << WAIT_SEM;
-          end
-        end
-
-        AT_STACK_PUSH: begin
-          if (!b_q.node_ok) begin
-            c_done.complete = 1'b1;
-            c_done.status = ST_BAD_DESC;
-            c_err_valid = 1'b1;
-          end else if (!engine && b_q.node_hits == '0) begin
-            c_done.complete = 1'b1;
-            c_done.status = ST_DENIED;
-            c_err_valid = 1'b1;
-            c_err.code = ERR_DENIED;
-          end else begin
-            change = 1'b1;
-            line[63:0] = cmd.operand0;
-            c_issue = 1'b1;
-            c_accesses = 2'd1;
-            c_access.write = 1'b1;
-            c_access.addr0 = cmd.operand0[MemAddrWidth-1:0];
-            c_access.data0 = first;
-            c_ctx.kind = CTX_WRITES;
-          end
-        end
-
-        AT_LIST_ENQ: begin
-          if (!b_q.node_ok) begin
-            c_done.complete = 1'b1;
-            c_done.status = ST_BAD_DESC;
-            c_err_valid = 1'b1;
-          end else if (!engine && b_q.node_hits == '0) begin
-            c_done.complete = 1'b1;
-            c_done.status = ST_DENIED;
-            c_err_valid = 1'b1;
-            c_err.code = ERR_DENIED;
-          end else begin
-            change = 1'b1;
-            line[127:64] = cmd.operand0;
-            if (b_q.second_zero) begin
-              line[63:0] = cmd.operand0;
-            end
-            c_issue = 1'b1;
-            c_accesses = b_q.second_zero ? 2'd1 : 2'd2;
-            c_access.write = 1'b1;
-            c_access.pair = !b_q.second_zero;
-            c_access.addr0 = cmd.operand0[MemAddrWidth-1:0];
-            c_access.data0 = '0;
-            c_access.addr1 = second[MemAddrWidth-1:0];
-            c_access.data1 = cmd.operand0;
-            c_ctx.kind = CTX_WRITES;
-          end
-        end
-
-        AT_STACK_POP, AT_LIST_DEQ: begin
-          if (b_q.first_zero) begin
-            c_done.complete = 1'b1;
-            c_done.status   = ST_EMPTY;
-          end else if (!b_q.head_ok) begin
-            c_done.complete = 1'b1;
-            c_done.status = ST_BAD_DESC;
-            c_err_valid = 1'b1;
-          end else begin
-            // The token stays with the operation until the next pointer is back
-            c_issue = 1'b1;
-            c_accesses = 2'd1;
-            c_access.addr0 = first[MemAddrWidth-1:0];
-            c_ctx.kind = (b_q.a.op_class == AT_STACK_POP) ? CTX_POP_NEXT : CTX_DEQ_NEXT;
-          end
-        end
-
-        default: begin
-          c_done.complete = 1'b1;
-          c_done.status   = ST_BAD_OP;
-        end
-      endcase
-    end
-
-    if (change) begin
-      c_done.line_write = 1'b1;
-      c_done.release_token = 1'b1;
-      c_done.line = line;
-    end
-
-    c_ctx.lane = c_access.addr0[LaneLsb+:LaneWidth];
-    c_ctx.node = (b_q.a.op_class == AT_STACK_POP || b_q.a.op_class == AT_LIST_DEQ)
-        ? first[GlobalAddrWidth-1:0] : cmd.operand0[GlobalAddrWidth-1:0];
-    c_ctx.line = line;
-  end
+  // Decision stages
+  aln_atomic_decide u_decide (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .exec_valid_i   (exec_valid_i),
+      .exec_i         (exec_i),
+      .exec_ready_o   (exec_ready_o),
+      .dec_valid_o    (c_valid),
+      .dec_fire_i     (c_fire),
+      .dec_entry_o    (c_entry),
+      .dec_done_o     (c_done),
+      .dec_issue_o    (c_issue),
+      .dec_access_o   (c_access),
+      .dec_accesses_o (c_accesses),
+      .dec_ctx_o      (c_ctx),
+      .dec_err_valid_o(c_err_valid),
+      .dec_err_o      (c_err)
+  );
 
   // Responses take the done port first
-  assign c_fire = b_valid_q && !t_valid_q && !(c_issue && issue_full);
+  assign c_fire = c_valid && !t_valid_q && !(c_issue && issue_full);
 
   // Memory issue queue
   aln_fifo #(
@@ -536,7 +193,7 @@ module aln_atomic_seq
   ) u_ctx_ram (
       .clk_i  (clk_i),
       .we_i   (c_fire && c_issue),
-      .waddr_i(b_q.a.op.entry),
+      .waddr_i(c_entry),
       .wdata_i(c_ctx),
       .re_i   (ram_re),
       .raddr_i(ram_raddr),
@@ -609,8 +266,8 @@ module aln_atomic_seq
         failed_q[r_entry] <= r_failed && !r_last;
       end
       if (c_fire && c_issue) begin
-        remaining_q[b_q.a.op.entry] <= c_accesses;
-        failed_q[b_q.a.op.entry] <= 1'b0;
+        remaining_q[c_entry] <= c_accesses;
+        failed_q[c_entry] <= 1'b0;
       end
     end
   end
@@ -688,14 +345,12 @@ module aln_atomic_seq
   // Assertions
   `ALN_ASSERT(NoDoneCollision_A, !(r_done_valid && c_fire))
   `ALN_ASSERT(RspForOutstanding_A, rsp_accept |-> remaining_q[aln_ot_idx_t'(mem_rsp_i.tag)] != '0)
-  `ALN_ASSERT(OneSequencePerEntry_A, c_fire && c_issue |-> remaining_q[b_q.a.op.entry] == '0)
+  `ALN_ASSERT(OneSequencePerEntry_A, c_fire && c_issue |-> remaining_q[c_entry] == '0)
   `ALN_ASSERT(SingleBeatRsp_A, rsp_accept |-> mem_rsp_i.last)
   `ALN_ASSERT(LineWithRelease_A,
               done_valid_o && done_o.line_write && !done_o.faulted |-> done_o.release_token)
   `ALN_ASSERT_STABLE(MemReqStable_A, mem_req_valid_o, mem_req_ready_i, mem_req_o)
   `ALN_ASSERT_STABLE(MemWdataStable_A, mem_wdata_valid_o, mem_wdata_ready_i, mem_wdata_o)
-  `ALN_ASSERT(ExecStableWhileStalled_A, exec_valid_i && !exec_ready_o |=> exec_valid_i)
-  `ALN_ASSERT_KNOWN(ExecValidKnown_A, exec_valid_i)
   `ALN_ASSERT_KNOWN(DoneValidKnown_A, done_valid_o)
   `ALN_ASSERT_KNOWN(MemValidKnown_A, {mem_req_valid_o, mem_wdata_valid_o, mem_rsp_valid_i})
   `ALN_COVER(PairedWrites_C, req_fire && issue_head.pair)

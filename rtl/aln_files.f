@@ -4,6 +4,7 @@ rtl/aln_desc_pkg.sv
 rtl/aln_queue_pkg.sv
 rtl/aln_mover_pkg.sv
 rtl/aln_core_fe_pkg.sv
+rtl/aln_atomic_pkg.sv
 rtl/common/aln_rst_sync.sv
 rtl/common/aln_fifo.sv
 rtl/common/aln_rr_arb.sv
@@ -28,6 +29,7 @@ rtl/aln_desc_tags.sv
 rtl/aln_desc_forward.sv
 rtl/aln_desc_ops.sv
 rtl/aln_desc_cache.sv
+rtl/aln_atomic_decide.sv
 rtl/aln_atomic_seq.sv
 rtl/aln_queue_rsp.sv
 rtl/aln_queue_decide.sv
