@@ -222,7 +222,8 @@ module aln_notify
       for (int unsigned c = 0; c < LocalCores; c++) begin
         room_q[c] <= cfg_i.cq[c].enable
                      && (issued_q[c] - cq_head_i[c]) < (32'h1 << cfg_i.cq[c].size_log2)
-                     && (issued_q[c] - tail_q[c]) < 32'(InFlight);
+                     && (SeqWidth + 1)'(issued_q[c][SeqWidth:0] - tail_q[c][SeqWidth:0])
+                        < (SeqWidth + 1)'(InFlight);
         off_q[c] <= !cfg_i.cq[c].enable;
       end
     end
