@@ -88,12 +88,6 @@ module aln_core_fe_read
     RdOut
   } rd_state_e;
 
-  typedef enum logic [1:0] {
-    CplIdle,
-    CplRead,
-    CplOut
-  } cpl_state_e;
-
   function automatic logic [FeSlotIdxWidth-1:0] slot_index(logic [FeCoreWidth-1:0] core,
                                                            logic [SlotWidth-1:0] slot);
     return FeSlotIdxWidth'({core, 3'b000}) + FeSlotIdxWidth'(core) + FeSlotIdxWidth'(slot);
@@ -145,12 +139,17 @@ module aln_core_fe_read
   logic rd_ram_conflict;
 
   // Completions
-  cpl_state_e cpl_state_q;
+  localparam int unsigned CplDepth = 2;
+  logic cpl_issue, cpl_read_q, cpl_room, cpl_empty, cpl_pop;
+  logic [$clog2(CplDepth+1)-1:0] cpl_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic cpl_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [FeSlots-1:0] cpl_ready_vec, cpl_grant;
   logic [FeSlotIdxWidth-1:0] cpl_idx;
   logic [FeCoreWidth-1:0] cpl_core, cpl_core_q;
   logic [SlotWidth-1:0] cpl_slot, cpl_slot_q;
-  aln_result_t cpl_q;
+  aln_result_t cpl_entry;
   logic cpl_ram_free;
 
   // Slot completion
@@ -262,8 +261,7 @@ module aln_core_fe_read
           end
           // An async tag stays busy after its completion is handed over, until the entry is
           // written or dropped
-          if (cpl_state_q == CplOut && cpl_ready_i && c == int'(cpl_core_q)
-              && s == int'(cpl_slot_q)) begin
+          if (cpl_issue && c == int'(cpl_core) && s == int'(cpl_slot)) begin
             handed_q[c][s] <= 1'b1;
           end
           if (cancel_done_i[c][s]) begin
@@ -337,8 +335,8 @@ module aln_core_fe_read
     ram_raddr = slot_index(rd_core, SlotWidth'(SyncSlot));
     if (!cpl_ram_free) begin
       ram_re = !rd_ram_conflict;
-    end else if (cpl_state_q == CplIdle && cpl_ready_vec != '0) begin
-      ram_re    = !(ram_we && ram_waddr == cpl_idx);
+    end else if (cpl_issue) begin
+      ram_re    = 1'b1;
       ram_raddr = cpl_idx;
     end
   end
@@ -528,7 +526,7 @@ module aln_core_fe_read
       .rst_ni   (rst_ni),
       .req_i    (cpl_ready_vec),
       .grant_o  (cpl_grant),
-      .advance_i(cpl_state_q == CplIdle && cpl_ram_free && ram_re)
+      .advance_i(cpl_issue)
   );
 
   always_comb begin
@@ -546,44 +544,54 @@ module aln_core_fe_read
 
   assign cpl_idx = slot_index(cpl_core, cpl_slot);
 
+  // One RAM read a cycle while the queue towards the notification unit has room, counting the
+  // read in flight and the entry leaving in this cycle
+  assign cpl_pop = !cpl_empty && cpl_ready_i;
+  assign cpl_room = 32'(cpl_count) + 32'(cpl_read_q) - 32'(cpl_pop) < CplDepth;
+  assign cpl_issue = cpl_ram_free && cpl_ready_vec != '0 && cpl_room
+                     && !(ram_we && ram_waddr == cpl_idx);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cpl_state_q <= CplIdle;
-      cpl_core_q  <= '0;
-      cpl_slot_q  <= '0;
+      cpl_read_q <= 1'b0;
+      cpl_core_q <= '0;
+      cpl_slot_q <= '0;
     end else begin
-      unique case (cpl_state_q)
-        CplIdle: begin
-          if (cpl_ram_free && ram_re) begin
-            cpl_state_q <= CplRead;
-            cpl_core_q  <= cpl_core;
-            cpl_slot_q  <= cpl_slot;
-          end
-        end
-        CplRead: cpl_state_q <= CplOut;
-        default: begin
-          if (cpl_ready_i) begin
-            cpl_state_q <= CplIdle;
-          end
-        end
-      endcase
+      cpl_read_q <= cpl_issue;
+      if (cpl_issue) begin
+        cpl_core_q <= cpl_core;
+        cpl_slot_q <= cpl_slot;
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (cpl_state_q == CplRead) begin
-      cpl_q.dst <= '{tile: tile_id_i, core: CoreIdxWidth'(cpl_core_q)};
-      cpl_q.slot <= cpl_slot_q;
-      cpl_q.opcode <= ram_rdata.opcode;
-      cpl_q.status <= (exp_err_q[cpl_core_q][cpl_slot_q]
-                       && ram_rdata.status == ST_OK) ? ST_MEM_ERROR : ram_rdata.status;
-      cpl_q.result0 <= ram_rdata.result0;
-      cpl_q.result1 <= ram_rdata.result1;
-    end
+  always_comb begin
+    cpl_entry = '0;
+    cpl_entry.dst = '{tile: tile_id_i, core: CoreIdxWidth'(cpl_core_q)};
+    cpl_entry.slot = cpl_slot_q;
+    cpl_entry.opcode = ram_rdata.opcode;
+    cpl_entry.status = (exp_err_q[cpl_core_q][cpl_slot_q] && ram_rdata.status == ST_OK)
+                       ? ST_MEM_ERROR : ram_rdata.status;
+    cpl_entry.result0 = ram_rdata.result0;
+    cpl_entry.result1 = ram_rdata.result1;
   end
 
-  assign cpl_valid_o = cpl_state_q == CplOut;
-  assign cpl_o       = cpl_q;
+  aln_fifo #(
+      .Width($bits(aln_result_t)),
+      .Depth(CplDepth)
+  ) u_cpl_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (cpl_read_q),
+      .data_i (cpl_entry),
+      .full_o (cpl_full),
+      .pop_i  (cpl_pop),
+      .data_o (cpl_o),
+      .empty_o(cpl_empty),
+      .count_o(cpl_count)
+  );
+
+  assign cpl_valid_o = !cpl_empty;
 
   // Payload byte counts are checked by the mover, not here
   logic unused_inputs;
@@ -603,6 +611,7 @@ module aln_core_fe_read
                                                                  s_axi_rresp_o, s_axi_rlast_o})
   `ALN_ASSERT_STABLE(CplStable_A, cpl_valid_o, cpl_ready_i, cpl_o)
   `ALN_ASSERT(CplFreeHanded_A, !free_unhanded)
+  `ALN_ASSERT(CplQueueRoom_A, cpl_read_q |-> !cpl_full || cpl_pop)
   `ALN_ASSERT_KNOWN(RValidKnown_A, s_axi_rvalid_o)
   `ALN_COVER(HeldReadWithOthers_C, (rd_held & rd_valid_q) != '0 && s_axi_rvalid_o)
   `ALN_COVER(

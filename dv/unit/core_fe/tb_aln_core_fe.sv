@@ -33,6 +33,8 @@ module tb_aln_core_fe;
   aln_result_t cpl;
   logic [LocalCores-1:0][AsyncTags-1:0] cpl_free;
   bit hold_free;
+  bit cpl_fast;
+  int unsigned cpl_cycle[$];
   logic reg_req_valid, reg_req_write, reg_req_ready, reg_rsp_valid, reg_rsp_error;
   logic [15:0] reg_req_addr;
   logic [63:0] reg_req_wdata, reg_rsp_rdata;
@@ -145,7 +147,7 @@ module tb_aln_core_fe;
     end
     cmd_ready    <= hold_ready ? '0 : CoreSlots'($urandom);
     expect_ready <= !hold_ready && $urandom_range(2) != 0;
-    cpl_ready    <= !hold_ready && $urandom_range(2) != 0;
+    cpl_ready    <= !hold_ready && (cpl_fast || $urandom_range(2) != 0);
     rready       <= !hold_ready && $urandom_range(3) != 0;
     bready       <= $urandom_range(3) != 0;
     for (int c = 0; c < CoreSlots; c++) begin
@@ -160,6 +162,7 @@ module tb_aln_core_fe;
     end
     if (cpl_valid && cpl_ready) begin
       cpl_log.push_back(cpl);
+      cpl_cycle.push_back(cycle);
       foreach (free_due[i]) begin
         if (free_due[i].core == int'(cpl.dst.core) && free_due[i].tag == int'(cpl.slot)) begin
           fail("completion handed over twice");
@@ -407,6 +410,7 @@ module tb_aln_core_fe;
     axi_read_wait(8'h11, 1);
     check_status(17, 1'b1, OP_FETCH_ADD, ST_OK, "sync with the queue disabled");
     cfg.cq[4].enable = 1'b1;
+
     send_result(2, SyncSlot, OP_FETCH_ADD, ST_OK, 0, 0);
     send_result(1, 3, OP_CAS, ST_OK, 0, 0);
 
@@ -511,6 +515,41 @@ module tb_aln_core_fe;
     rresps[9].delete();
     launch(5, OP_FETCH_ADD, 1'b0, 0, 0, resp);
     if (resp != RESP_OKAY) fail("sync slot not freed by the burst");
+
+    // Async completions of back-to-back results leave one a cycle
+    cpl_fast = 1'b1;
+    for (int c = 2; c <= 3; c++) begin
+      stage(c, 48'(48'h0001_0000_0300 + 64 * c), 64'h1);
+      for (int t = 0; t < AsyncTags; t++) begin
+        launch(c, OP_FETCH_ADD, 1'b1, t, 0, resp);
+        if (resp != RESP_OKAY) fail("async launch for the completion rate refused");
+      end
+    end
+    repeat (5) @(posedge clk);
+    cpls = cpl_log.size();
+    for (int c = 2; c <= 3; c++) begin
+      for (int t = 0; t < AsyncTags; t++) begin
+        send_result(c, t, OP_FETCH_ADD, ST_OK, 64'(c * 16 + t), 64'h0);
+      end
+    end
+    repeat (12) @(posedge clk);
+    if (cpl_log.size() != cpls + 2 * AsyncTags) begin
+      fail($sformatf("%0d of 16 back-to-back completions handed over", cpl_log.size() - cpls));
+    end else begin
+      $display("16 back-to-back completions handed over in %0d cycles",
+               cpl_cycle[$] - cpl_cycle[cpls] + 1);
+    end
+    if (cpl_log.size() == cpls + 2 * AsyncTags
+        && cpl_cycle[$] - cpl_cycle[cpls] > 2 * AsyncTags + 1) begin
+      fail($sformatf("16 completions took %0d cycles", cpl_cycle[$] - cpl_cycle[cpls] + 1));
+    end
+    for (int i = cpls; i < cpl_log.size(); i++) begin
+      if (cpl_log[i].result0 != 64'(cpl_log[i].dst.core * 16 + cpl_log[i].slot)) begin
+        fail("completion carries another slot's result");
+      end
+    end
+    cpl_fast = 1'b0;
+    repeat (20) @(posedge clk);
 
     // Engine slot
     eng_cmd_valid <= 1'b1;
