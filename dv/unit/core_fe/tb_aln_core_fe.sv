@@ -527,11 +527,22 @@ module tb_aln_core_fe;
     end
     repeat (5) @(posedge clk);
     cpls = cpl_log.size();
+    // Driven here rather than by send_result, whose valid drops between calls in Verilator
     for (int c = 2; c <= 3; c++) begin
       for (int t = 0; t < AsyncTags; t++) begin
-        send_result(c, t, OP_FETCH_ADD, ST_OK, 64'(c * 16 + t), 64'h0);
+        result_valid <= 1'b1;
+        result <= '{
+            dst: '{tile: tile_id, core: CoreIdxWidth'(c)},
+            slot: SlotWidth'(t),
+            opcode: OP_FETCH_ADD,
+            status: ST_OK,
+            result0: 64'(c * 16 + t),
+            result1: 64'h0
+        };
+        @(posedge clk);
       end
     end
+    result_valid <= 1'b0;
     repeat (12) @(posedge clk);
     if (cpl_log.size() != cpls + 2 * AsyncTags) begin
       fail($sformatf("%0d of 16 back-to-back completions handed over", cpl_log.size() - cpls));
