@@ -240,11 +240,27 @@ A quota of 0 lets the domain use the whole table. Memory port requesters are num
 cache, 1 queue manager, 2 atomic sequencer, 3 payload mover, 4 graph copy, 5 notification.
 Every register resets to zero.
 
-Error codes in the log: 1 launch busy, 2 launch rights, 3 denied, 4 bad packet, 5 memory read
-error, 6 memory write error (a completion entry write given up included), 7 bad descriptor, 8 bad
-opcode, 9 graph error, 10 data out of range, 11 async launch with the completion queue disabled, 12
-completion dropped because its queue was disabled, 13 watermark event dropped. The log keeps the 16
-oldest records not yet cleared, and counts the ones it could not keep in the overflow count, which
+Each record carries one of these codes.
+
+====  ===============================================================
+Code  Error
+====  ===============================================================
+1     Launch refused, slot or tag busy
+2     Launch refused, buffer outside the core's windows
+3     Denied
+4     Bad packet
+5     Memory read error
+6     Memory write error, a completion entry write given up included
+7     Bad descriptor
+8     Bad opcode
+9     Graph error
+10    Data out of range
+11    Async launch refused, the core's completion queue disabled
+12    Completion dropped, its queue disabled
+13    Watermark event dropped
+====  ===============================================================
+
+The log keeps the 16 oldest records not yet cleared, and counts the ones it could not keep in the overflow count, which
 saturates at 2^32 - 1. The error interrupt is high while the log holds at least one record, and
 goes to the cores selected in CTRL. ERR_CLEAR lowers it.
 
