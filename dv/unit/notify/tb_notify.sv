@@ -473,11 +473,12 @@ module tb_notify;
   endtask
 
   task automatic test_full_queue();
-    int prior, others_prior, others;
+    int prior, others_prior, others, dropped_prior;
     $display("a full queue holds only its own completions");
     configure(5, 2, 1, 0);
     consume_en[5] = 1'b0;
     prior = consumed[5];
+    dropped_prior = events_dropped;
     others_prior = 0;
     for (int c = 0; c < LocalCores; c++) if (c != 5) others_prior += consumed[c];
     for (int i = 0; i < AsyncTags; i++) send_q.push_back(5);
@@ -506,7 +507,7 @@ module tb_notify;
       $error("full queue: %0d tags free, expected the four written", free_tags(5));
       errors++;
     end
-    if (others - others_prior < 400 + 60 - events_dropped) begin
+    if (others - others_prior != 400 + 60 - (events_dropped - dropped_prior)) begin
       $error("other cores read %0d entries while one queue was full", others - others_prior);
       errors++;
     end
