@@ -140,7 +140,9 @@ then returns ``valid=1`` and completes the command.
 
 An asynchronous launch completes its AXI write at once. Its completion is later written to the
 core's completion queue, and the tag stays in use until that entry is written or the completion is
-dropped (below).
+dropped (below). Once CQ_TAIL has passed the entry, the tag is free. An entry can reach memory a
+few tens of cycles before that, so software that reuses a tag as soon as it sees the entry's phase
+bit can get ERR_LAUNCH_BUSY.
 
 Commands of one core leave in launch order. A core's commands to one home are admitted there one at
 a time in launch order.
@@ -150,8 +152,9 @@ Completion queue
 
 Each local core has a completion queue in memory with 2^size_log2 entries of 16 bytes, at CQ_BASE.
 The engine writes entry ``tail mod size`` and then advances CQ_TAIL. The core consumes entries and
-moves CQ_HEAD. A core's entries are written in the order its completions arrive, and CQ_TAIL
-advances in slot order, so the core sees every entry below CQ_TAIL in place.
+moves CQ_HEAD, which must never pass CQ_TAIL. A core's entries are written in the order its
+completions arrive, and CQ_TAIL advances in slot order, so the core sees every entry below CQ_TAIL
+in place.
 
 A completion that finds its queue full (``tail - head == size``) waits in its tag and is never
 dropped for that reason. The cores' queues are independent: a completion waits only for room in its
@@ -173,7 +176,9 @@ its first attempt and on all three retries         is skipped (below)
 A failed entry write is retried three times, so it is attempted at most four times, and entries of
 the same core behind it are written meanwhile. When the last attempt fails, CQ_TAIL still advances
 past the slot, which keeps the contents and phase bit of its previous pass. Software that finds an
-entry below CQ_TAIL whose phase bit is not the one it expects skips it as lost. An async launch
+entry below CQ_TAIL whose phase bit is not the one it expects skips it as lost. Such a slot never
+shows the current phase, so a core that polls phase bits reads CQ_TAIL whenever the next slot
+shows an old phase. An async launch
 while the queue is disabled is refused at launch (``ERR_CQ_OFF`` above), and disabling a queue
 while commands are in flight is allowed.
 
@@ -259,6 +264,30 @@ Code  Error
 12    Completion dropped, its queue disabled
 13    Watermark event dropped
 ====  ===============================================================
+
+Word 1 of a record names the core that launched the failing command (index 8 for the engine's own
+commands) and the command's opcode. A descriptor writeback names the command that caused it (the
+flush or invalidate, or the command whose miss evicted the line). A bad packet names the tile it
+came from and, for a CMD, the core and opcode it carries. A RESULT or payload completion that finds
+its slot idle names the local core and the opcode it was for. Word 0 is a global address, which
+depends on the code.
+
+===========  ================================================================================
+Code         Address in word 0
+===========  ================================================================================
+1, 11        HANDLE of the refused launch
+2            OPERAND0, the buffer that failed the windows
+3, 7, 8      The command's handle
+4            The handle of a bad CMD, otherwise 0
+5, 6         The command's handle for a descriptor or structure access. The address of the
+             packet's first byte for payload data, read at the source or written at the
+             destination. The entry's address for a completion queue write. The object, type
+             entry or scratch address for a graph copy
+9            The object or type entry address that failed
+10           The destination address of the dropped DATA packet
+12           0
+13           The handle whose watermark event was dropped
+===========  ================================================================================
 
 The log keeps the 16 oldest records not yet cleared, and counts the ones it could not keep in the overflow count, which
 saturates at 2^32 - 1. The error interrupt is high while the log holds at least one record, and
