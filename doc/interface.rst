@@ -446,9 +446,8 @@ Head and tail are free-running 32-bit indices. Slot *i* lives at ``ring_base + (
 A slot of a payload queue holds the element's buffer pointer in bits [47:0] and its length in bits
 [60:48]. A pointer-only queue stores the whole 8-byte value.
 
-Software writes every E field as 0 whenever it writes a descriptor, including the pool top cache
-in word 7. The engine uses the cache only while it is valid and never needs it, so a flushed
-descriptor may show it either way.
+Software writes word 7 as 0 whenever it writes a descriptor. The engine uses the pool top cache
+only while it is valid and never needs it, so a flushed descriptor may show it either way.
 
 A standalone pool (``aln_pool_desc_t``, kind 3) keeps base in word 1, top and capacity in word 2,
 the wait bound, watermarks and event core in word 3, and the buffer size in bytes in word 0 bits
@@ -596,11 +595,40 @@ handle was still held. Nothing is moved and the element stays at the head. A wri
 link word completes the enqueue MEM_ERROR and faults the handle. The element then counts as linked
 in the descriptor (tail and count have moved).
 
-The queue high watermark of a list follows the count as a ring's follows ``tail - head``. An
-enqueue that takes the count above the queue high watermark posts the event once, and an operation
-that leaves the count at or below it re-arms it. Dequeues of an empty
-list wait for a published element, enqueues of a full list wait for room, and an ENQ on an empty
-pool waits for a buffer, on the same lists and by the same rules as on a ring (Waiting).
+The queue high watermark of a list follows the count as a ring's follows ``tail - head``
+(Watermarks). Dequeues of an empty list wait for a published element, enqueues of a full list wait
+for room, and an ENQ on an empty pool waits for a buffer, on the same lists and by the same rules
+as on a ring (Waiting).
+
+Watermarks
+~~~~~~~~~~
+
+Rings, list queues and standalone pools watch the level of their pool (the pool top, in buffers)
+against a low and a high watermark, and rings and list queues also watch their queue level (``tail
+- head`` for a ring, the count for a list) against a queue high watermark. Each watermark has an
+armed bit in word 6 [11:8] of a ring or list descriptor, or word 3 [11:8] of a standalone pool:
+bit 0 pool low, bit 1 pool high, bit 2 queue high. A watermark posts one event when an operation
+takes the level past it while its bit is set, and clears the bit. The bit is set again by an
+operation that leaves the level inside the band. The level is compared after the operation.
+
+==============  ======================================  ===================================
+Watermark       Posts when (armed, level after)         Re-arms when (level after)
+==============  ======================================  ===================================
+Pool low *L*    a pop leaves ``top < L``                a pop or push leaves ``top >= L``
+Pool high *H*   a push leaves ``top > H``               a pop or push leaves ``top <= H``
+Queue high *Q*  a publish leaves ``level > Q``          a publish or take leaves
+                                                        ``level <= Q``
+==============  ======================================  ===================================
+
+Pops are POOL_POP, the first phase of ENQ and GRAPH_RECV. Pushes are POOL_PUSH, the second phase
+of DEQ, and the return of a buffer by a failed ENQ or graph receive. A publish is ENQ_PTR or the
+second phase of a successful ENQ, and a take is DEQ_PTR or the first phase of DEQ. Other
+operations neither post nor re-arm. A low watermark of 0 never posts. A high watermark of 0 is off
+and never posts, and a high watermark of 0xffff posts only above 65,535. Software writes the armed
+bits as ``0b111`` to arm all three from the start, or as 0, and then each one arms at the first
+operation that leaves its level inside the band. For example, with *L* = 2 and four buffers in
+the pool, the pop that leaves one buffer posts, the next pop (none left) does not, and the event
+is posted again only after the pool has held two or more buffers once more.
 
 Graph objects
 ~~~~~~~~~~~~~
