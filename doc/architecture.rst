@@ -108,7 +108,10 @@ Every operation in flight holds an entry. A same-handle relation recorded at all
 order give the per-handle chains. Only the head of a chain (the token holder) is dispatched, and
 distinct handles dispatch one per cycle. Second phases of payload operations take the token in
 arrival order ahead of waiting first phases. Parked operations leave their chain and wait in
-per-handle lists kept by the resource they need.
+per-handle lists kept by the resource they need. The wait engine decides one park request at a time
+and keeps a count of parked entries per domain, so it can refuse a park that would use the last
+quota entry of the domain. Without that rule a domain could park its whole quota on an empty ring,
+and its own producer would then wait at admission until a waiter timed out.
 
 The rate of a hot queue is set by the loop that its token runs through the table, the descriptor
 cache and an execute unit. To keep that loop short, the table reads the command of a busy handle's

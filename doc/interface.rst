@@ -449,7 +449,13 @@ An operation that finds its queue or pool empty or full, or a semaphore at zero,
 budget is not zero, the descriptor's wait bound is not zero and not yet reached on that list, and the
 home's wait table has room for the handle, and fewer than ``entries - domains - 1`` operations are
 already waiting at the home (11 in Small, 47 in Large), so that the table always keeps one entry for
-every domain and one for engine commands. Otherwise it completes EMPTY or FULL at once. Waiters are
+every domain and one for engine commands. A domain with a quota *Q* other than 0 also keeps room for
+one running operation: an operation waits only if fewer than ``Q - 1`` operations of its domain are
+already waiting, so a domain's own producer can always be admitted to wake its waiters. Otherwise
+the operation completes EMPTY or FULL at once. For example, a domain with quota 4 can have three
+DEQ_PTRs waiting on an empty ring. Its fourth DEQ_PTR completes EMPTY, and its next ENQ_PTR is
+admitted, runs at once and wakes the oldest waiter. A woken operation that must wait again is
+counted as a new waiter. Waiters are
 kept per handle in separate lists by what they wait for (a ring slot, a published element, a pool
 buffer, pool room, a semaphore count), each in arrival order. A newcomer joins the end of a
 non-empty list instead of overtaking it. After every operation on the handle, the heads of the

@@ -425,6 +425,7 @@ module aln_nma
   aln_order_table u_order_table (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
+      .quota_i            (cfg.quota),
       .alloc_valid_i      (adm_alloc_valid),
       .alloc_i            (adm_alloc),
       .alloc_ready_o      (adm_alloc_ready),

@@ -10,6 +10,7 @@ module aln_order_table
 (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
+    input  logic           [ Domains-1:0][QuotaWidth-1:0] quota_i,
     input  logic                                          alloc_valid_i,
     input  aln_cmd_t                                      alloc_i,
     output logic                                          alloc_ready_o,
@@ -376,6 +377,8 @@ module aln_order_table
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .handle_i       (handle_q),
+      .domain_i       (domain_q),
+      .quota_i        (quota_i),
       .same_i         (same_q),
       .older_col_i    (older_col),
       .parked_i       (is_parked),

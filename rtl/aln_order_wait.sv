@@ -10,31 +10,33 @@ module aln_order_wait
     parameter int unsigned Entries = OtEntries,
     parameter int unsigned Sources = 5
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  aln_gaddr_t  [        Entries-1:0]              handle_i,
-    input  logic        [        Entries-1:0][Entries-1:0] same_i,
-    input  logic        [        Entries-1:0][Entries-1:0] older_col_i,
-    input  logic        [        Entries-1:0]              parked_i,
-    input  logic        [        Entries-1:0]              park_req_i,
-    input  logic        [        Entries-1:0]              woken_i,
-    input  logic        [        Entries-1:0]              alloc_i,
-    input  logic        [WaitBudgetWidth-1:0]              alloc_budget_i,
-    input  aln_wait_e   [        Entries-1:0]              list_i,
-    input  logic        [        Entries-1:0][        7:0] bound_i,
-    input  logic        [        Sources-1:0]              done_valid_i,
-    input  aln_done_t   [        Sources-1:0]              done_i,
-    input  logic        [        Sources-1:0]              recheck_i,
-    input  logic        [        Entries-1:0]              cancel_i,
-    output logic                                           park_commit_o,
-    output logic                                           park_accept_o,
-    output logic                                           park_cancel_o,
-    output aln_ot_idx_t                                    park_idx_o,
-    output logic                                           engine_valid_o,
-    output aln_ot_idx_t                                    engine_idx_o,
-    output logic                                           engine_wake_o,
-    output aln_status_e                                    engine_status_o,
-    output logic        [        Entries-1:0]              wake_flag_o
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  aln_gaddr_t  [        Entries-1:0]                 handle_i,
+    input  aln_domain_t [        Entries-1:0]                 domain_i,
+    input  logic        [        Domains-1:0][QuotaWidth-1:0] quota_i,
+    input  logic        [        Entries-1:0][   Entries-1:0] same_i,
+    input  logic        [        Entries-1:0][   Entries-1:0] older_col_i,
+    input  logic        [        Entries-1:0]                 parked_i,
+    input  logic        [        Entries-1:0]                 park_req_i,
+    input  logic        [        Entries-1:0]                 woken_i,
+    input  logic        [        Entries-1:0]                 alloc_i,
+    input  logic        [WaitBudgetWidth-1:0]                 alloc_budget_i,
+    input  aln_wait_e   [        Entries-1:0]                 list_i,
+    input  logic        [        Entries-1:0][           7:0] bound_i,
+    input  logic        [        Sources-1:0]                 done_valid_i,
+    input  aln_done_t   [        Sources-1:0]                 done_i,
+    input  logic        [        Sources-1:0]                 recheck_i,
+    input  logic        [        Entries-1:0]                 cancel_i,
+    output logic                                              park_commit_o,
+    output logic                                              park_accept_o,
+    output logic                                              park_cancel_o,
+    output aln_ot_idx_t                                       park_idx_o,
+    output logic                                              engine_valid_o,
+    output aln_ot_idx_t                                       engine_idx_o,
+    output logic                                              engine_wake_o,
+    output aln_status_e                                       engine_status_o,
+    output logic        [        Entries-1:0]                 wake_flag_o
 );
 
   `include "aln_assert.svh"
@@ -229,7 +231,8 @@ module aln_order_wait
   logic [SlotIdxWidth-1:0] match_slot_q;
   logic [CountWidth-1:0] list_count, list_count_q;
   logic [CountWidth-1:0] parked_count_q;
-  logic park_ok, park_room;
+  logic [Domains-1:0][CountWidth-1:0] dom_parked_q;
+  logic park_ok, park_room, dom_room, dom_room_q;
 
   assign park_sel = oldest_of(park_req_i, older_col_i);
 
@@ -269,10 +272,32 @@ module aln_order_wait
 
   assign park_room = (parked_count_q < CountWidth'(ParkLimit));
 
+  // A domain keeps quota for one running entry, so its own producer can still be admitted to wake
+  // its waiters. A quota of 0 leaves only the table limit.
+  always_comb begin
+    aln_domain_t domain;
+    domain = domain_i[park_idx_q];
+    dom_room = (quota_i[domain] == '0)
+        || ((CountWidth + 1)'(dom_parked_q[domain]) + (CountWidth + 1)'(1)
+            < (CountWidth + 1)'(quota_i[domain]));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dom_parked_q <= '0;
+    end else begin
+      for (int d = 0; d < Domains; d++) begin
+        dom_parked_q[d] <= dom_parked_q[d]
+            + CountWidth'(park_commit_o && park_accept_o && domain_i[park_idx_q] == aln_domain_t'(d))
+            - CountWidth'(engine_valid_o && domain_i[engine_idx_o] == aln_domain_t'(d));
+      end
+    end
+  end
+
   assign park_ok = (armed_q[park_idx_q] || deadline_q[park_idx_q] != '0)
                    && (match_hit_q || match_free_q)
                    && (list_count_q < CountWidth'(bound_i[park_idx_q]))
-                   && park_room;
+                   && park_room && dom_room_q;
 
   assign park_commit_o = (park_state_q == ParkCommit) && park_req_i[park_idx_q];
   assign park_cancel_o = cancel_q[park_idx_q];
@@ -287,6 +312,7 @@ module aln_order_wait
       match_free_q <= 1'b0;
       match_slot_q <= '0;
       list_count_q <= '0;
+      dom_room_q   <= 1'b0;
     end else begin
       unique case (park_state_q)
         ParkIdle: begin
@@ -300,6 +326,7 @@ module aln_order_wait
           match_free_q <= slot_free_any;
           match_slot_q <= slot_hit_any ? slot_hit_idx : slot_free_idx;
           list_count_q <= list_count;
+          dom_room_q   <= dom_room;
           park_state_q <= ParkCommit;
         end
         default: begin
@@ -361,8 +388,22 @@ module aln_order_wait
   `ALN_ASSERT(ParkedHasSlot_A, (parked_i != '0) |-> (slot_valid_q != '0))
   `ALN_ASSERT(CommitOnRequest_A, park_commit_o |-> park_req_i[park_idx_o])
   `ALN_ASSERT(ParkedCount_A, 32'(parked_count_q) == 32'($countones(parked_i)))
+
+`ifndef SYNTHESIS
+  int unsigned dom_parked_sum;
+
+  always_comb begin
+    dom_parked_sum = 0;
+    for (int d = 0; d < Domains; d++) begin
+      dom_parked_sum += 32'(dom_parked_q[d]);
+    end
+  end
+
+  `ALN_ASSERT(DomainParkedCount_A, dom_parked_sum == 32'(parked_count_q))
+`endif
   `ALN_ASSERT(ParkLimit_A, 32'(parked_count_q) <= ParkLimit)
   `ALN_COVER(ParkRefusedFull_C, park_commit_o && !park_room)
+  `ALN_COVER(ParkRefusedQuota_C, park_commit_o && park_room && !dom_room_q)
   `ALN_ASSERT_KNOWN(EngineKnown_A, {engine_valid_o, park_commit_o})
 
 endmodule

@@ -78,6 +78,7 @@ module aln_order_table_fv
   aln_order_table u_dut (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
+      .quota_i            ('0),
       .alloc_valid_i      (alloc_valid_i),
       .alloc_i            (alloc_cmd),
       .alloc_ready_o      (alloc_ready),

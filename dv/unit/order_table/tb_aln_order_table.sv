@@ -42,6 +42,7 @@ module tb_aln_order_table;
   always #5 clk = !clk;
 
   // DUT
+  logic [Domains-1:0][QuotaWidth-1:0] quota;
   logic alloc_valid, alloc_ready;
   aln_cmd_t alloc_cmd;
   logic free_valid, free_engine, park_valid, unpark_valid;
@@ -63,6 +64,7 @@ module tb_aln_order_table;
   aln_order_table u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
+      .quota_i            (quota),
       .alloc_valid_i      (alloc_valid),
       .alloc_i            (alloc_cmd),
       .alloc_ready_o      (alloc_ready),
@@ -147,6 +149,9 @@ module tb_aln_order_table;
   int parked_now = 0;
   int parked_peak = 0;
   int dequeued = 0;
+  int first_dequeue = -1;
+  int park_quota = 0;
+  int flood_limit;
   int hot_dispatches = 0;
   longint hot_first, hot_last;
   int full_cycles = 0;
@@ -446,6 +451,9 @@ module tb_aln_order_table;
       errors++;
     end
     if (op_state[id] == OpFinished && r.opcode == OP_DEQ_PTR && r.status == ST_OK) begin
+      if (dequeued == 0) begin
+        first_dequeue = id;
+      end
       dequeued++;
     end
     op_state[id] = OpNone;
@@ -516,6 +524,15 @@ module tb_aln_order_table;
     hot   = $test$plusargs("HOT");
     flood = $test$plusargs("FLOOD");
     void'($value$plusargs("RESET_AT=%d", reset_at));
+    void'($value$plusargs("PARK_QUOTA=%d", park_quota));
+    // With a quota the flood runs in domain 0 on one handle, and a domain keeps quota for one
+    // running entry, so at most quota - 1 of its dequeues wait
+    quota = '0;
+    quota[0] = QuotaWidth'(park_quota);
+    flood_limit = int'(ParkLimit);
+    if (park_quota > 0 && park_quota - 1 < flood_limit) begin
+      flood_limit = park_quota - 1;
+    end
     if (flood) begin
       total_ops = 2 * FloodDeqs;
     end
@@ -606,13 +623,13 @@ module tb_aln_order_table;
         // Dequeues on empty queues first. The first enqueue waits until every dequeue has parked
         // or been refused, so the refusals are exactly the dequeues past the limit.
         if (allocated != int'(FloodDeqs) || refusals + parked_now == int'(FloodDeqs)) begin
-          h = 2 + allocated % 4;
+          h = (park_quota > 0) ? 2 : 2 + allocated % 4;
           cmd = '0;
           cmd.opcode = (allocated < int'(FloodDeqs)) ? OP_DEQ_PTR : OP_ENQ_PTR;
           cmd.handle = handle_addr(h);
           cmd.operand0 = 64'(allocated);
           cmd.wait_budget = WaitBudgetWidth'(FloodBudget);
-          cmd.domain = aln_domain_t'(allocated % Domains);
+          cmd.domain = (park_quota > 0) ? '0 : aln_domain_t'(allocated % Domains);
           cmd.src.tile = 7'(allocated >> 8);
           cmd.src.core = 4'(allocated >> 4);
           cmd.slot = 4'(allocated);
@@ -750,11 +767,16 @@ module tb_aln_order_table;
       end
     end else if (flood) begin
       // The table holds exactly the limit of waiters, refuses the rest and wakes every waiter
-      $display("flood: peak %0d parked, limit %0d", parked_peak, ParkLimit);
-      if (parked_peak != int'(ParkLimit) || refusals != int'(FloodDeqs - ParkLimit)
-          || dequeued != int'(ParkLimit) || timeouts != 0) begin
+      $display("flood: peak %0d parked, limit %0d, quota %0d", parked_peak, flood_limit,
+               park_quota);
+      if (parked_peak != flood_limit || refusals != int'(FloodDeqs) - flood_limit
+          || dequeued != flood_limit || timeouts != 0) begin
         $error("flood: peak %0d refusals %0d dequeued %0d timeouts %0d", parked_peak, refusals,
                dequeued, timeouts);
+        errors++;
+      end
+      if (park_quota > 1 && first_dequeue != 0) begin
+        $error("flood: the first enqueue woke op %0d, not the oldest waiter", first_dequeue);
         errors++;
       end
     end else if (parks == 0 || wakes == 0 || timeouts == 0 || seconds == 0) begin
