@@ -67,8 +67,9 @@ payload. The mover sends GRANTs of at most 512 bytes to I, paced by the byte bud
 weighted round-robin over domains. For each GRANT, I's payload mover reads the chunk of the source
 buffer, realigns it and streams DATA back. H's bulk sink writes the beats through the memory port.
 When the last write has been acknowledged, the ordering table dispatches the enqueue's second phase,
-which writes the ring slot, advances the tail and completes. The RESULT travels back to I, where the
-core front end releases the held read of SYNC_STATUS.
+which queues the ring slot write and advances the tail. The enqueue then leaves the ordering table
+for the completion tracker, which sends the RESULT once the slot write is acknowledged. The RESULT
+travels back to I, where the core front end releases the held read of SYNC_STATUS.
 
 A local command takes the same path, except that the mesh adapter loops it back instead of sending
 flits.
@@ -139,6 +140,38 @@ compare stage of allocation also matches the operation in the encode stage, whic
 tail. An append checks that its tail is still in the chain after the token release of the same
 cycle, and otherwise starts a new chain. A second phase whose data has arrived waits for an older
 second phase of the handle that is still waiting for data, while first phases go on.
+
+Completion tracker
+~~~~~~~~~~~~~~~~~~
+
+Many operations end with one memory write and nothing else to do (ENQ_PTR, POOL_PUSH, the second
+phase of a payload ENQ or DEQ). Waiting for the write response in the ordering table would hold an
+entry for the whole memory latency, and a 16-entry table cannot cover 100 cycles at one enqueue per
+8 cycles. Such an operation therefore leaves the table as soon as its write is queued and waits in
+the completion tracker, which has one slot per outstanding memory write (32 in Large, 16 in Small).
+
+The queue manager hands an operation over by a done that carries its finished result and the track
+flag, and only while the tracker shows room (three free slots, because two such dones can be on
+their way when the flag is sampled). Without room the operation stays in the table and completes as
+before, so a full tracker costs speed and nothing else. At the handover the table frees the entry,
+which admission can reuse at once, but the operation still counts against its domain's quota until
+its result leaves. Admission therefore sees two events: a vacated entry at the handover and the
+quota release with the result.
+
+The queue manager's write carries tag bit 7. When the memory port takes it, the tracker replaces the
+low tag bits by the slot number, taken from a FIFO of slots in handover order, which is the order in
+which the queue manager issues its accesses. Responses with bit 7 set end in the tracker. A slot
+whose response has arrived joins a ready FIFO, so tracked results leave in the order of their write
+responses, alternating with the table's own completions for the result queue.
+
+A write error turns the result into MEM_ERROR with zero result words, logs a memory write error and
+faults the handle. The tracker sends the handle to the descriptor cache, which marks the line by a
+tag compare in the way it unpins idle handles. The line is still cached at that point, because the
+table treats a handle as busy while a tracker slot holds it: the idle check compares the handle
+with every live entry and every busy slot, and a tracked result leaving runs the check again. Note
+that a DESC_INVALIDATE does not wait for tracked writes of its handle, in the same way as it never
+waited for operations that had released the token. A write error that returns after such an
+invalidate has dropped the line still completes MEM_ERROR but faults nothing.
 
 Descriptor cache
 ~~~~~~~~~~~~~~~~

@@ -434,6 +434,12 @@ Invalidate then rewrite
   forwarding entries. Software may then rewrite the descriptor, and the next operation on the handle
   reads the rewritten line.
 
+Results
+  A RESULT is sent only after every memory write of the operation has been acknowledged. Results of
+  different operations may leave the home in any order, also on one handle, while the operations
+  still take effect in admission order. For example, two ENQ_PTRs of one ring publish in admission
+  order, but the second may complete first when its slot write is acknowledged first.
+
 Graph receive on an empty pool
   GRAPH_RECV on an empty destination pool answers EMPTY and sends no GRANT, so the graph copy ends
   EMPTY and no data moves.
@@ -473,7 +479,9 @@ when the handle's line is cached for another domain. The home arbitrates by weig
 over domains that have a checked command waiting and room in their quota, and then picks among
 that domain's waiting sources in one round-robin order over all sources. A domain never holds more
 ordering table entries than its quota. One entry is kept free for each domain that has no running
-(unparked) entry, and one for engine commands.
+(unparked) entry, and one for engine commands. An operation counts against its domain's quota from
+admission until its RESULT leaves the home, also after it has left the ordering table to wait only
+for its write responses.
 
 A waiting source is granted within a bounded number of grants. Let *A* be the number of arbitration
 classes (the domains plus one class for engine commands), *W* the sum of the weights of all classes

@@ -42,6 +42,8 @@ module aln_admission_arb
     input  logic                                          free_valid_i,
     input  aln_domain_t                                   free_domain_i,
     input  logic                                          free_engine_i,
+    input  logic                                          free_tracked_i,
+    input  logic                                          vacate_i,
     input  logic                                          park_valid_i,
     input  aln_domain_t                                   park_domain_i,
     input  logic                                          unpark_valid_i,
@@ -295,7 +297,9 @@ module aln_admission_arb
     engine_occ_d = engine_occ_q;
     used_d = used_q;
     if (commit) used_d = used_d + 1'b1;
-    if (free_valid_i) used_d = used_d - 1'b1;
+    // A tracked result gave its table entry back when it left the table
+    if (free_valid_i && !free_tracked_i) used_d = used_d - 1'b1;
+    if (vacate_i) used_d = used_d - 1'b1;
     if (commit && s2_class_q == class_t'(EngineClass)) engine_occ_d = engine_occ_d + 1'b1;
     if (free_valid_i && free_engine_i) engine_occ_d = engine_occ_d - 1'b1;
     for (int unsigned d = 0; d < NumDomains; d++) begin
@@ -386,6 +390,8 @@ module aln_admission_arb
   `ALN_ASSERT(SetClassInRange, set_valid_i |-> set_class_i <= class_t'(EngineClass))
   `ALN_ASSERT(FreeOwned,
               free_valid_i |-> (free_engine_i ? engine_occ_q != '0 : occ_q[free_domain_i] != '0))
+  `ALN_ASSERT(TrackedNotEngine, free_valid_i && free_tracked_i |-> !free_engine_i)
+  `ALN_ASSERT(VacateOwned, vacate_i |-> used_q != '0)
   `ALN_ASSERT(ParkOwned, park_valid_i |-> parked_q[park_domain_i] < occ_q[park_domain_i])
   `ALN_ASSERT(UnparkOwned, unpark_valid_i |-> parked_q[unpark_domain_i] != '0)
 

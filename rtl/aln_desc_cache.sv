@@ -19,6 +19,8 @@ module aln_desc_cache
 
     input logic       idle_valid_i,
     input aln_gaddr_t idle_handle_i,
+    input logic       track_fault_valid_i,
+    input aln_gaddr_t track_fault_handle_i,
 
     output logic [MissRegs-1:0]                 hold_valid_o,
     output logic [MissRegs-1:0][DcSetWidth-1:0] hold_set_o,
@@ -663,6 +665,8 @@ module aln_desc_cache
       .fwd_valid_i(fwd_valid_q),
       .idle_handle_i(idle_handle_i),
       .idle_valid_i(idle_valid_i),
+      .track_fault_handle_i(track_fault_handle_i),
+      .track_fault_valid_i(track_fault_valid_i),
       .install_go_i(install_go),
       .install_idx_i(install_idx),
       .install_loc_i(install_loc),

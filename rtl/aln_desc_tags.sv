@@ -18,6 +18,8 @@ module aln_desc_tags
     input logic [ForwardEntries-1:0] fwd_valid_i,
     input aln_gaddr_t idle_handle_i,
     input logic idle_valid_i,
+    input aln_gaddr_t track_fault_handle_i,
+    input logic track_fault_valid_i,
     input logic install_go_i,
     input logic [MissIdxWidth-1:0] install_idx_i,
     input loc_t install_loc_i,
@@ -70,6 +72,9 @@ module aln_desc_tags
   tag_t idle_handle_q;
   logic [DcSetWidth-1:0] idle_set_q;
   logic idle_valid_q;
+  tag_t track_fault_handle_q;
+  logic [DcSetWidth-1:0] track_fault_set_q;
+  logic track_fault_valid_q;
   logic [DcSets-1:0][DcWays-1:0] tag_pinned_q;
   logic [DcSets-1:0][DcWays-1:0] tag_resv_q;
   logic victim_active;
@@ -113,6 +118,20 @@ module aln_desc_tags
       idle_valid_q  <= idle_valid_i;
       idle_handle_q <= tag_of(idle_handle_i);
       idle_set_q    <= dc_set_of(idle_handle_i);
+    end
+  end
+
+  // Write errors of operations that have left the ordering table find their line by handle. The
+  // line is still pinned, because the ordering table keeps the handle busy until their result leaves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_fault_valid_q  <= 1'b0;
+      track_fault_handle_q <= '0;
+      track_fault_set_q    <= '0;
+    end else begin
+      track_fault_valid_q  <= track_fault_valid_i;
+      track_fault_handle_q <= tag_of(track_fault_handle_i);
+      track_fault_set_q    <= dc_set_of(track_fault_handle_i);
     end
   end
 
@@ -316,6 +335,18 @@ module aln_desc_tags
           end else begin
             tag_faulted_q[write_loc_i[d].set][write_loc_i[d].way] <= 1'b1;
           end
+        end
+      end
+
+      if (track_fault_valid_q) begin
+        for (int w = 0; w < DcWays; w++) begin
+          if (tag_valid_q[track_fault_set_q][w]
+              && tag_handle_q[track_fault_set_q][w] == track_fault_handle_q) begin
+            tag_faulted_q[track_fault_set_q][w] <= 1'b1;
+          end
+        end
+        if (ex_valid_q && ex_handle_q == track_fault_handle_q) begin
+          ex_faulted_q <= 1'b1;
         end
       end
 

@@ -22,6 +22,7 @@ rtl/aln_admission_arb.sv
 rtl/aln_admission.sv
 rtl/aln_order_sched.sv
 rtl/aln_order_wait.sv
+rtl/aln_order_track.sv
 rtl/aln_order_table.sv
 rtl/aln_desc_miss.sv
 rtl/aln_desc_tags.sv

@@ -150,6 +150,17 @@ module aln_nma
   logic                                                 ot_free_valid;
   aln_domain_t                                          ot_free_domain;
   logic                                                 ot_free_engine;
+  logic                                                 ot_free_tracked;
+  logic                                                 ot_vacate;
+  logic                                                 ot_track_room;
+  logic                                                 ot_fault_valid;
+  aln_gaddr_t                                           ot_fault_handle;
+  logic                                                 qm_req_valid;
+  aln_mem_req_t                                         qm_req;
+  logic                                                 qm_req_ready;
+  logic                                                 qm_rsp_valid;
+  aln_mem_rsp_t                                         qm_rsp;
+  logic                                                 qm_rsp_ready;
   logic                                                 ot_park_valid;
   aln_domain_t                                          ot_park_domain;
   logic                                                 ot_unpark_valid;
@@ -411,6 +422,8 @@ module aln_nma
       .free_valid_i   (ot_free_valid),
       .free_domain_i  (ot_free_domain),
       .free_engine_i  (ot_free_engine),
+      .free_tracked_i (ot_free_tracked),
+      .vacate_i       (ot_vacate),
       .park_valid_i   (ot_park_valid),
       .park_domain_i  (ot_park_domain),
       .unpark_valid_i (ot_unpark_valid),
@@ -432,6 +445,8 @@ module aln_nma
       .free_valid_o       (ot_free_valid),
       .free_domain_o      (ot_free_domain),
       .free_engine_o      (ot_free_engine),
+      .free_tracked_o     (ot_free_tracked),
+      .vacate_o           (ot_vacate),
       .park_valid_o       (ot_park_valid),
       .park_domain_o      (ot_park_domain),
       .unpark_valid_o     (ot_unpark_valid),
@@ -458,40 +473,59 @@ module aln_nma
       .move_done_i        (move_done),
       .result_valid_o     (ot_result_valid),
       .result_o           (ot_result),
-      .result_ready_i     (ot_result_ready)
+      .result_ready_i     (ot_result_ready),
+      .track_room_o       (ot_track_room),
+      .queue_req_valid_i  (qm_req_valid),
+      .queue_req_i        (qm_req),
+      .queue_req_ready_o  (qm_req_ready),
+      .mem_req_valid_o    (mem_req_valid[MEMREQ_QUEUE]),
+      .mem_req_o          (mem_req[MEMREQ_QUEUE]),
+      .mem_req_ready_i    (mem_req_ready[MEMREQ_QUEUE]),
+      .mem_rsp_valid_i    (mem_rsp_valid[MEMREQ_QUEUE]),
+      .mem_rsp_i          (mem_rsp[MEMREQ_QUEUE]),
+      .mem_rsp_ready_o    (mem_rsp_ready[MEMREQ_QUEUE]),
+      .queue_rsp_valid_o  (qm_rsp_valid),
+      .queue_rsp_o        (qm_rsp),
+      .queue_rsp_ready_i  (qm_rsp_ready),
+      .fault_valid_o      (ot_fault_valid),
+      .fault_handle_o     (ot_fault_handle),
+      .err_valid_o        (err_valid[8]),
+      .err_o              (err[8])
   );
 
   // Descriptor cache
   aln_desc_cache u_desc_cache (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_n),
-      .disp_valid_i       (ot_disp_valid),
-      .disp_i             (ot_disp),
-      .disp_ready_o       (ot_disp_ready),
-      .idle_valid_i       (ot_idle_valid),
-      .idle_handle_i      (ot_idle_handle),
-      .hold_valid_o       (dc_hold_valid),
-      .hold_set_o         (dc_hold_set),
-      .exec_valid_o       (dc_exec_valid),
-      .exec_o             (dc_exec),
-      .exec_ready_i       (dc_exec_ready),
-      .atomic_done_valid_i(atomic_done_valid),
-      .atomic_done_i      (atomic_done),
-      .queue_done_valid_i (queue_done_valid),
-      .queue_done_i       (queue_done),
-      .done_valid_o       (desc_done_valid),
-      .done_o             (desc_done),
-      .mem_req_valid_o    (mem_req_valid[MEMREQ_DESC]),
-      .mem_req_o          (mem_req[MEMREQ_DESC]),
-      .mem_req_ready_i    (mem_req_ready[MEMREQ_DESC]),
-      .mem_wdata_valid_o  (mem_wdata_valid[MEMREQ_DESC]),
-      .mem_wdata_o        (mem_wdata[MEMREQ_DESC]),
-      .mem_wdata_ready_i  (mem_wdata_ready[MEMREQ_DESC]),
-      .mem_rsp_valid_i    (mem_rsp_valid[MEMREQ_DESC]),
-      .mem_rsp_i          (mem_rsp[MEMREQ_DESC]),
-      .mem_rsp_ready_o    (mem_rsp_ready[MEMREQ_DESC]),
-      .err_valid_o        (err_valid[3]),
-      .err_o              (err[3])
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .disp_valid_i        (ot_disp_valid),
+      .disp_i              (ot_disp),
+      .disp_ready_o        (ot_disp_ready),
+      .idle_valid_i        (ot_idle_valid),
+      .idle_handle_i       (ot_idle_handle),
+      .track_fault_valid_i (ot_fault_valid),
+      .track_fault_handle_i(ot_fault_handle),
+      .hold_valid_o        (dc_hold_valid),
+      .hold_set_o          (dc_hold_set),
+      .exec_valid_o        (dc_exec_valid),
+      .exec_o              (dc_exec),
+      .exec_ready_i        (dc_exec_ready),
+      .atomic_done_valid_i (atomic_done_valid),
+      .atomic_done_i       (atomic_done),
+      .queue_done_valid_i  (queue_done_valid),
+      .queue_done_i        (queue_done),
+      .done_valid_o        (desc_done_valid),
+      .done_o              (desc_done),
+      .mem_req_valid_o     (mem_req_valid[MEMREQ_DESC]),
+      .mem_req_o           (mem_req[MEMREQ_DESC]),
+      .mem_req_ready_i     (mem_req_ready[MEMREQ_DESC]),
+      .mem_wdata_valid_o   (mem_wdata_valid[MEMREQ_DESC]),
+      .mem_wdata_o         (mem_wdata[MEMREQ_DESC]),
+      .mem_wdata_ready_i   (mem_wdata_ready[MEMREQ_DESC]),
+      .mem_rsp_valid_i     (mem_rsp_valid[MEMREQ_DESC]),
+      .mem_rsp_i           (mem_rsp[MEMREQ_DESC]),
+      .mem_rsp_ready_o     (mem_rsp_ready[MEMREQ_DESC]),
+      .err_valid_o         (err_valid[3]),
+      .err_o               (err[3])
   );
 
   // Execute unit select
@@ -540,6 +574,7 @@ module aln_nma
       .exec_ready_o     (queue_exec_ready),
       .done_valid_o     (queue_done_valid),
       .done_o           (queue_done),
+      .track_room_i     (ot_track_room),
       .move_valid_o     (queue_move_valid),
       .move_o           (queue_move),
       .move_ready_i     (queue_move_ready),
@@ -550,15 +585,15 @@ module aln_nma
       .wm_valid_o       (wm_event_valid),
       .wm_core_o        (wm_event_core),
       .wm_handle_o      (wm_event_handle),
-      .mem_req_valid_o  (mem_req_valid[MEMREQ_QUEUE]),
-      .mem_req_o        (mem_req[MEMREQ_QUEUE]),
-      .mem_req_ready_i  (mem_req_ready[MEMREQ_QUEUE]),
+      .mem_req_valid_o  (qm_req_valid),
+      .mem_req_o        (qm_req),
+      .mem_req_ready_i  (qm_req_ready),
       .mem_wdata_valid_o(mem_wdata_valid[MEMREQ_QUEUE]),
       .mem_wdata_o      (mem_wdata[MEMREQ_QUEUE]),
       .mem_wdata_ready_i(mem_wdata_ready[MEMREQ_QUEUE]),
-      .mem_rsp_valid_i  (mem_rsp_valid[MEMREQ_QUEUE]),
-      .mem_rsp_i        (mem_rsp[MEMREQ_QUEUE]),
-      .mem_rsp_ready_o  (mem_rsp_ready[MEMREQ_QUEUE]),
+      .mem_rsp_valid_i  (qm_rsp_valid),
+      .mem_rsp_i        (qm_rsp),
+      .mem_rsp_ready_o  (qm_rsp_ready),
       .err_valid_o      (err_valid[5]),
       .err_o            (err[5])
   );

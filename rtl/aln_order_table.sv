@@ -17,6 +17,8 @@ module aln_order_table
     output logic                                          free_valid_o,
     output aln_domain_t                                   free_domain_o,
     output logic                                          free_engine_o,
+    output logic                                          free_tracked_o,
+    output logic                                          vacate_o,
     output logic                                          park_valid_o,
     output aln_domain_t                                   park_domain_o,
     output logic                                          unpark_valid_o,
@@ -43,7 +45,24 @@ module aln_order_table
     input  aln_move_done_t                                move_done_i,
     output logic                                          result_valid_o,
     output aln_result_t                                   result_o,
-    input  logic                                          result_ready_i
+    input  logic                                          result_ready_i,
+    output logic                                          track_room_o,
+    input  logic                                          queue_req_valid_i,
+    input  aln_mem_req_t                                  queue_req_i,
+    output logic                                          queue_req_ready_o,
+    output logic                                          mem_req_valid_o,
+    output aln_mem_req_t                                  mem_req_o,
+    input  logic                                          mem_req_ready_i,
+    input  logic                                          mem_rsp_valid_i,
+    input  aln_mem_rsp_t                                  mem_rsp_i,
+    output logic                                          mem_rsp_ready_o,
+    output logic                                          queue_rsp_valid_o,
+    output aln_mem_rsp_t                                  queue_rsp_o,
+    input  logic                                          queue_rsp_ready_i,
+    output logic                                          fault_valid_o,
+    output aln_gaddr_t                                    fault_handle_o,
+    output logic                                          err_valid_o,
+    output aln_err_t                                      err_o
 );
 
   `include "aln_assert.svh"
@@ -110,13 +129,12 @@ module aln_order_table
   end
 
   // State classes
-  vec_t is_free, is_join, is_held, is_chain, is_exec, is_flight, is_await, is_second;
+  vec_t is_free, is_held, is_chain, is_exec, is_flight, is_await, is_second;
   vec_t is_park_req, is_parked, is_woken, is_complete;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       is_free[i]     = (state_q[i] == EntFree);
-      is_join[i]     = (state_q[i] == EntJoin);
       is_held[i]     = (state_q[i] == EntHeld);
       is_chain[i]    = (state_q[i] == EntChain);
       is_exec[i]     = (state_q[i] == EntExec);
@@ -316,8 +334,26 @@ module aln_order_table
 
   always_comb begin
     for (int r = 0; r < ResultRams; r++) begin
-      done_complete[r] = done_ok[r] && done[r].complete;
+      done_complete[r] = done_ok[r] && done[r].complete && !done[r].track;
     end
+  end
+
+  // Operations that leave for the completion tracker. Only the queue manager hands them over.
+  logic track_take;
+  aln_ot_idx_t track_entry;
+  aln_result_t track_result;
+
+  assign track_take  = done_ok[1] && done[1].complete && done[1].track;
+  assign track_entry = done[1].entry;
+
+  always_comb begin
+    track_result         = '0;
+    track_result.dst     = src_q[track_entry];
+    track_result.slot    = slot_q[track_entry];
+    track_result.opcode  = opcode_q[track_entry];
+    track_result.status  = done[1].status;
+    track_result.result0 = done[1].result0;
+    track_result.result1 = done[1].result1;
   end
 
   // Token holders that pass the token on in this cycle and stay out of the second phase and wait
@@ -403,17 +439,72 @@ module aln_order_table
       .wake_flag_o    (wake_flag)
   );
 
-  // Completion pick
+  // Completion tracker
+  logic track_ready, track_pick, track_probe_hit;
+  aln_domain_t track_ready_domain;
+  aln_gaddr_t track_ready_handle, idle_handle_q;
+  aln_result_t track_out;
+  logic [TrackIdxWidth:0] track_busy_count;
+
+  aln_order_track u_track (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .take_valid_i  (track_take),
+      .take_result_i (track_result),
+      .take_domain_i (domain_q[track_entry]),
+      .take_handle_i (handle_q[track_entry]),
+      .room_o        (track_room_o),
+      .req_valid_i   (queue_req_valid_i),
+      .req_i         (queue_req_i),
+      .req_ready_o   (queue_req_ready_o),
+      .req_valid_o   (mem_req_valid_o),
+      .req_o         (mem_req_o),
+      .req_ready_i   (mem_req_ready_i),
+      .rsp_valid_i   (mem_rsp_valid_i),
+      .rsp_i         (mem_rsp_i),
+      .rsp_ready_o   (mem_rsp_ready_o),
+      .rsp_valid_o   (queue_rsp_valid_o),
+      .rsp_o         (queue_rsp_o),
+      .rsp_ready_i   (queue_rsp_ready_i),
+      .ready_o       (track_ready),
+      .ready_domain_o(track_ready_domain),
+      .ready_handle_o(track_ready_handle),
+      .pick_i        (track_pick),
+      .result_o      (track_out),
+      .probe_handle_i(idle_handle_q),
+      .probe_hit_o   (track_probe_hit),
+      .fault_valid_o (fault_valid_o),
+      .fault_handle_o(fault_handle_o),
+      .err_valid_o   (err_valid_o),
+      .err_o         (err_o),
+      .busy_count_o  (track_busy_count)
+  );
+
+  // Completion pick, alternating between the table and the tracker when both have a result
   vec_t complete_grant;
-  logic complete_pick, result_full, result_empty;
+  logic complete_want, track_want, prefer_track_q;
+  logic complete_pick, result_full, result_empty, result_room;
   logic [$clog2(ResultDepth+1)-1:0] result_count;
   aln_ot_idx_t complete_idx;
-  logic stage_valid_q;
+  logic stage_valid_q, stage_track_q;
   aln_result_t stage_result_q, result_push;
   res_source_e stage_source_q;
 
-  assign complete_pick = (is_complete != '0) && !park_commit
-                         && (32'(result_count) + 32'(stage_valid_q) < ResultDepth);
+  assign result_room = (32'(result_count) + 32'(stage_valid_q) < ResultDepth);
+  assign complete_want = (is_complete != '0) && !park_commit && result_room;
+  assign track_want = track_ready && !park_commit && result_room;
+  assign complete_pick = complete_want && !(track_want && prefer_track_q);
+  assign track_pick = track_want && !complete_pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_track_q <= 1'b0;
+    end else if (complete_pick) begin
+      prefer_track_q <= 1'b1;
+    end else if (track_pick) begin
+      prefer_track_q <= 1'b0;
+    end
+  end
 
   aln_rr_arb #(
       .Width(Entries)
@@ -440,10 +531,12 @@ module aln_order_table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q  <= 1'b0;
+      stage_track_q  <= 1'b0;
       stage_result_q <= '0;
       stage_source_q <= ResNone;
     end else begin
-      stage_valid_q <= complete_pick;
+      stage_valid_q <= complete_pick || track_pick;
+      stage_track_q <= track_pick;
       if (complete_pick) begin
         stage_result_q.dst    <= src_q[complete_idx];
         stage_result_q.slot   <= slot_q[complete_idx];
@@ -464,6 +557,9 @@ module aln_order_table
       ResGraph:  {result_push.result0, result_push.result1} = res_rdata[2];
       default:   ;
     endcase
+    if (stage_track_q) begin
+      result_push = track_out;
+    end
   end
 
   aln_fifo #(
@@ -483,37 +579,36 @@ module aln_order_table
 
   assign result_valid_o = !result_empty;
 
-  // Idle check when an entry leaves the chain for good. It runs a cycle after the entry left, from
-  // registered index, and any entry of the handle still joining counts as busy.
-  logic idle_check, idle_check_q, idle_d;
-  aln_ot_idx_t idle_idx, idle_idx_q;
+  // Idle check when an entry leaves the chain for good or a tracked result leaves. It runs a cycle
+  // later on the registered handle, against every live entry and every busy tracker slot, so the
+  // line stays pinned until a tracked write can no longer fault it.
+  logic idle_check, idle_check_q, idle_d, idle_table_hit;
   aln_gaddr_t idle_handle;
-  vec_t busy;
+  vec_t live;
 
-  assign busy = ~(is_free | is_parked | is_join);
-  assign idle_check = (complete_pick && !from_park_q[complete_idx]) || (park_commit && park_accept);
-  assign idle_idx = park_commit ? park_idx : complete_idx;
-  assign idle_handle = handle_q[idle_idx_q];
+  assign live = ~(is_free | is_parked);
+  assign idle_check = (complete_pick && !from_park_q[complete_idx]) || (park_commit && park_accept)
+                      || track_pick;
+  assign idle_handle = track_pick ? track_ready_handle :
+                       park_commit ? handle_q[park_idx] : handle_q[complete_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      idle_check_q <= 1'b0;
-      idle_idx_q   <= '0;
+      idle_check_q  <= 1'b0;
+      idle_handle_q <= '0;
     end else begin
-      idle_check_q <= idle_check;
-      idle_idx_q   <= idle_idx;
+      idle_check_q  <= idle_check;
+      idle_handle_q <= idle_handle;
     end
   end
 
   always_comb begin
-    idle_d = idle_check_q && ((same_q[idle_idx_q] & busy) == '0);
-    if (compare_valid_q && (handle_q[compare_idx_q] == idle_handle)) begin
-      idle_d = 1'b0;
+    idle_table_hit = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      idle_table_hit |= live[i] && (handle_q[i] == idle_handle_q);
     end
-    if (write_valid_q && (handle_q[write_idx_q] == idle_handle)) begin
-      idle_d = 1'b0;
-    end
-    if (alloc && (alloc_i.handle == idle_handle)) begin
+    idle_d = idle_check_q && !idle_table_hit && !track_probe_hit;
+    if (alloc && (alloc_i.handle == idle_handle_q)) begin
       idle_d = 1'b0;
     end
   end
@@ -524,6 +619,8 @@ module aln_order_table
       free_valid_o    <= 1'b0;
       free_domain_o   <= '0;
       free_engine_o   <= 1'b0;
+      free_tracked_o  <= 1'b0;
+      vacate_o        <= 1'b0;
       park_valid_o    <= 1'b0;
       park_domain_o   <= '0;
       unpark_valid_o  <= 1'b0;
@@ -531,15 +628,17 @@ module aln_order_table
       idle_valid_o    <= 1'b0;
       idle_handle_o   <= '0;
     end else begin
-      free_valid_o    <= complete_pick;
-      free_domain_o   <= domain_q[complete_idx];
-      free_engine_o   <= (32'(src_q[complete_idx].core) == EngineSlot);
+      free_valid_o    <= complete_pick || track_pick;
+      free_domain_o   <= track_pick ? track_ready_domain : domain_q[complete_idx];
+      free_engine_o   <= complete_pick && (32'(src_q[complete_idx].core) == EngineSlot);
+      free_tracked_o  <= track_pick;
+      vacate_o        <= track_take;
       park_valid_o    <= park_commit && park_accept;
       park_domain_o   <= domain_q[park_idx];
       unpark_valid_o  <= engine_valid;
       unpark_domain_o <= domain_q[engine_idx];
       idle_valid_o    <= idle_d;
-      idle_handle_o   <= idle_handle;
+      idle_handle_o   <= idle_handle_q;
     end
   end
 
@@ -553,6 +652,9 @@ module aln_order_table
         occupancy_d[d] = occupancy_d[d] + 1'b1;
       end
       if (complete_pick && domain_q[complete_idx] == aln_domain_t'(d)) begin
+        occupancy_d[d] = occupancy_d[d] - 1'b1;
+      end
+      if (track_pick && track_ready_domain == aln_domain_t'(d)) begin
         occupancy_d[d] = occupancy_d[d] - 1'b1;
       end
     end
@@ -604,7 +706,10 @@ module aln_order_table
     // dones, the lowest source first when two name one entry
     for (int s = DoneSources - 1; s >= 0; s--) begin
       if (done_ok[s]) begin
-        if (done[s].complete) begin
+        if (done[s].complete && done[s].track) begin
+          state_d[done[s].entry]     = EntFree;
+          from_park_d[done[s].entry] = 1'b0;
+        end else if (done[s].complete) begin
           state_d[done[s].entry]     = EntComplete;
           status_d[done[s].entry]    = done[s].status;
           res_src_d[done[s].entry]   = res_source_of(s);
@@ -762,7 +867,12 @@ module aln_order_table
 
   `ALN_ASSERT(OneTokenPerHandle_A, !token_clash)
   `ALN_ASSERT(FirstPhaseInArrivalOrder_A, !order_break)
-  `ALN_ASSERT(FreeCountMatches_A, 32'($countones(is_free)) + occupancy_sum == Entries)
+  `ALN_ASSERT(FreeCountMatches_A, 32'($countones(is_free)
+              ) + occupancy_sum == Entries + 32'(track_busy_count))
+  `ALN_ASSERT(
+      TrackOnlyFromQueue_A,
+      !(done_valid[0] && done[0].track) && !(done_valid[2] && done[2].track) && !(done_valid[3] && done[3].track) && !(done_valid[4] && done[4].track))
+  `ALN_ASSERT(TrackTakesExec_A, track_take |-> is_exec[track_entry])
   `ALN_ASSERT(ResultNeverDropped_A, stage_valid_q |-> !result_full)
   `ALN_ASSERT(AllocOnlyWhenFree_A, alloc |-> is_free[free_idx_q])
   `ALN_ASSERT(DoneForLiveEntry_A, (done_valid & ~done_ok) == '0)

@@ -79,6 +79,10 @@ package aln_pkg;
   localparam int unsigned XferMaxBytes = 262144;
   localparam int unsigned WaitBudgetWidth = 16;
   localparam int unsigned MemTagWidth = 8;
+  // Completion tracker: one slot per outstanding memory write, and the tag bit of its writes
+  localparam int unsigned TrackEntries = WriteMax;
+  localparam int unsigned TrackIdxWidth = (TrackEntries > 1) ? $clog2(TrackEntries) : 1;
+  localparam int unsigned TrackTagBit = MemTagWidth - 1;
   localparam int unsigned MemLenWidth = 9;
   localparam int unsigned MaxBurstBytes = 256;
   localparam int unsigned MaxChunkBytes = 512;
@@ -320,6 +324,7 @@ package aln_pkg;
     aln_line_t   line;
     logic        release_token;
     logic        complete;
+    logic        track;
     logic        await_second;
     logic        park;
     aln_wait_e   wait_list;
@@ -538,7 +543,7 @@ package aln_pkg;
     aln_gaddr_t    addr;
   } aln_err_t;
 
-  localparam int unsigned ErrSources = 8;
+  localparam int unsigned ErrSources = 9;
 
   // Per-domain counter events
   typedef struct packed {

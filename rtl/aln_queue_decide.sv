@@ -8,6 +8,7 @@ module aln_queue_decide
   import aln_queue_pkg::*;
 (
     input qm_stage_b_t stage_i,
+    input logic        track_room_i,
 
     output aln_done_t         done_o,
     output logic              issue_o,
@@ -381,6 +382,17 @@ module aln_queue_decide
       done_o.line_write = 1'b1;
       done_o.release_token = 1'b1;
       done_o.line = stage_i.a.pool_desc ? aln_line_t'(pool_line) : aln_line_t'(ring);
+    end
+
+    // A write that is the last work of a core's operation completes through the tracker, and the
+    // operation leaves the ordering table now
+    if (issue_o && write_o && ctx_o.kind == CTX_WRITE && track_room_i
+        && cmd.src.core != CoreIdxWidth'(EngineSlot)) begin
+      done_o.complete = 1'b1;
+      done_o.track    = 1'b1;
+      done_o.status   = ctx_o.status;
+      done_o.result0  = 64'(ctx_o.addr);
+      done_o.result1  = 64'(ctx_o.length);
     end
 
     ctx_o.lane = addr_o[LaneLsb+:LaneWidth];

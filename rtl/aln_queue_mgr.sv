@@ -22,6 +22,7 @@ module aln_queue_mgr
     output logic      exec_ready_o,
     output logic      done_valid_o,
     output aln_done_t done_o,
+    input  logic      track_room_i,
 
     output logic           move_valid_o,
     output aln_move_t      move_o,
@@ -241,16 +242,17 @@ module aln_queue_mgr
 
   // Stage C: decision, new line, access and record
   aln_queue_decide u_decide (
-      .stage_i    (b_q),
-      .done_o     (c_done),
-      .issue_o    (c_issue),
-      .write_o    (c_write),
-      .addr_o     (c_addr),
-      .wdata_o    (c_wdata),
-      .ctx_o      (c_ctx),
-      .wm_o       (c_wm),
-      .err_valid_o(c_err_valid),
-      .err_o      (c_err)
+      .stage_i     (b_q),
+      .track_room_i(track_room_i),
+      .done_o      (c_done),
+      .issue_o     (c_issue),
+      .write_o     (c_write),
+      .addr_o      (c_addr),
+      .wdata_o     (c_wdata),
+      .ctx_o       (c_ctx),
+      .wm_o        (c_wm),
+      .err_valid_o (c_err_valid),
+      .err_o       (c_err)
   );
 
   // The decision stage waits while a response or the invalidate slot holds the done port
@@ -269,7 +271,7 @@ module aln_queue_mgr
   assign issue_in = '{
           write: c_write,
           addr: c_addr,
-          tag: MemTagWidth'(b_q.a.op.entry),
+          tag: MemTagWidth'(b_q.a.op.entry) | (MemTagWidth'(c_done.track) << TrackTagBit),
           data: c_wdata
       };
 
@@ -320,7 +322,7 @@ module aln_queue_mgr
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .window_i       (cfg_i.window),
-      .ctx_we_i       (c_fire && c_issue),
+      .ctx_we_i       (c_fire && c_issue && !c_done.track),
       .ctx_entry_i    (b_q.a.op.entry),
       .ctx_i          (c_ctx),
       .busy_o         (rsp_busy),

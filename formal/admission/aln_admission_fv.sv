@@ -55,6 +55,8 @@ module aln_admission_fv
       .free_valid_i   (free_valid_i),
       .free_domain_i  (free_domain_i),
       .free_engine_i  (free_engine_i),
+      .free_tracked_i (1'b0),
+      .vacate_i       (1'b0),
       .park_valid_i   (park_valid_i),
       .park_domain_i  (park_domain_i),
       .unpark_valid_i (unpark_valid_i),

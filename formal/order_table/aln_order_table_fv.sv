@@ -85,6 +85,8 @@ module aln_order_table_fv
       .free_valid_o       (),
       .free_domain_o      (),
       .free_engine_o      (),
+      .free_tracked_o     (),
+      .vacate_o           (),
       .park_valid_o       (),
       .park_domain_o      (),
       .unpark_valid_o     (),
@@ -111,7 +113,24 @@ module aln_order_table_fv
       .move_done_i        (move_done),
       .result_valid_o     (result_valid),
       .result_o           (result),
-      .result_ready_i     (result_ready_i)
+      .result_ready_i     (result_ready_i),
+      .track_room_o       (),
+      .queue_req_valid_i  (1'b0),
+      .queue_req_i        ('0),
+      .queue_req_ready_o  (),
+      .mem_req_valid_o    (),
+      .mem_req_o          (),
+      .mem_req_ready_i    (1'b0),
+      .mem_rsp_valid_i    (1'b0),
+      .mem_rsp_i          ('0),
+      .mem_rsp_ready_o    (),
+      .queue_rsp_valid_o  (),
+      .queue_rsp_o        (),
+      .queue_rsp_ready_i  (1'b0),
+      .fault_valid_o      (),
+      .fault_handle_o     (),
+      .err_valid_o        (),
+      .err_o              ()
   );
 
   // What the execute side has seen

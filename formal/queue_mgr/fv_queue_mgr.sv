@@ -73,6 +73,7 @@ module fv_queue_mgr
     .exec_ready_o      (exec_ready),
     .done_valid_o      (done_valid),
     .done_o            (done),
+    .track_room_i      (1'b0),
     .move_valid_o      (move_valid),
     .move_o            (move),
     .move_ready_i      (1'b1),

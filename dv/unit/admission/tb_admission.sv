@@ -50,6 +50,8 @@ module tb_admission;
       .free_valid_i   (free_valid),
       .free_domain_i  (free_domain),
       .free_engine_i  (free_engine),
+      .free_tracked_i (1'b0),
+      .vacate_i       (1'b0),
       .park_valid_i   (park_valid),
       .park_domain_i  (park_domain),
       .unpark_valid_i (unpark_valid),

@@ -38,6 +38,8 @@ module tb_desc_cache;
       .disp_ready_o       (disp_ready),
       .idle_valid_i       (idle_valid),
       .idle_handle_i      (idle_handle),
+      .track_fault_valid_i(1'b0),
+      .track_fault_handle_i('0),
       .hold_valid_o       (hold_valid),
       .hold_set_o         (hold_set),
       .exec_valid_o       (exec_valid),

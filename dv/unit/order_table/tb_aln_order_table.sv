@@ -22,6 +22,7 @@ module tb_aln_order_table;
     OpAwait,
     OpMoved,
     OpParkSent,
+    OpTracked,
     OpFinished
   } op_state_e;
 
@@ -60,6 +61,14 @@ module tb_aln_order_table;
   aln_move_done_t move_done;
   logic result_valid, result_ready;
   aln_result_t result;
+  logic free_tracked, vacate, track_room;
+  logic queue_req_valid, queue_req_ready, mem_req_valid, mem_req_ready;
+  aln_mem_req_t queue_req, mem_req;
+  logic mem_rsp_valid, mem_rsp_ready, queue_rsp_valid;
+  aln_mem_rsp_t mem_rsp, queue_rsp;
+  logic fault_valid, err_valid;
+  aln_gaddr_t fault_handle;
+  aln_err_t err;
 
   aln_order_table u_dut (
       .clk_i              (clk),
@@ -71,6 +80,8 @@ module tb_aln_order_table;
       .free_valid_o       (free_valid),
       .free_domain_o      (free_domain),
       .free_engine_o      (free_engine),
+      .free_tracked_o     (free_tracked),
+      .vacate_o           (vacate),
       .park_valid_o       (park_valid),
       .park_domain_o      (park_domain),
       .unpark_valid_o     (unpark_valid),
@@ -97,7 +108,24 @@ module tb_aln_order_table;
       .move_done_i        (move_done),
       .result_valid_o     (result_valid),
       .result_o           (result),
-      .result_ready_i     (result_ready)
+      .result_ready_i     (result_ready),
+      .track_room_o       (track_room),
+      .queue_req_valid_i  (queue_req_valid),
+      .queue_req_i        (queue_req),
+      .queue_req_ready_o  (queue_req_ready),
+      .mem_req_valid_o    (mem_req_valid),
+      .mem_req_o          (mem_req),
+      .mem_req_ready_i    (mem_req_ready),
+      .mem_rsp_valid_i    (mem_rsp_valid),
+      .mem_rsp_i          (mem_rsp),
+      .mem_rsp_ready_o    (mem_rsp_ready),
+      .queue_rsp_valid_o  (queue_rsp_valid),
+      .queue_rsp_o        (queue_rsp),
+      .queue_rsp_ready_i  (1'b1),
+      .fault_valid_o      (fault_valid),
+      .fault_handle_o     (fault_handle),
+      .err_valid_o        (err_valid),
+      .err_o              (err)
   );
 
   initial begin
@@ -150,6 +178,23 @@ module tb_aln_order_table;
   int parked_peak = 0;
   int dequeued = 0;
   int first_dequeue = -1;
+
+  // Completion tracker: tracked writes queued at the unit, out at the memory, and the order in
+  // which their responses came back
+  bit track;
+  int track_error_pct = 0;
+  int tracked = 0;
+  int track_errors = 0;
+  int vacates = 0;
+  int tracked_frees[Domains];
+  int responded[Domains];
+  int track_req_q[$];
+  int mem_id[$];
+  logic [MemTagWidth-1:0] mem_tag[$];
+  longint mem_due[$];
+  bit mem_error[$];
+  int response_order[$];
+  aln_gaddr_t fault_expect[$];
   int park_quota = 0;
   int flood_limit;
   int hot_dispatches = 0;
@@ -352,6 +397,12 @@ module tb_aln_order_table;
       end
       OP_SEM_POST, OP_ENQ_PTR: begin
         finish(d, id, ST_OK, 64'(id), '0);
+        if (track && op_opcode[id] == OP_ENQ_PTR && track_room && $urandom_range(3) != 0) begin
+          d.track = 1'b1;
+          op_state[id] = OpTracked;
+          track_req_q.push_back(id);
+          tracked++;
+        end
         resource[h]++;
         d.wake[(h<2)?WAIT_SEM : WAIT_DEQ] = 1'b1;
         holder[h] = -1;
@@ -408,6 +459,19 @@ module tb_aln_order_table;
     if (r.opcode != op_opcode[id]) begin
       $error("op %0d result opcode %s", id, r.opcode.name());
       errors++;
+    end
+    if (op_state[id] == OpTracked) begin
+      $error("tracked op %0d completed before its write response", id);
+      errors++;
+    end
+    if (track && op_opcode[id] == OP_ENQ_PTR && response_order.size() != 0
+        && response_order.find_first_index(x) with (x == id) .size() != 0) begin
+      if (response_order[0] != id) begin
+        $error("tracked op %0d completed ahead of op %0d, whose response came first", id,
+               response_order[0]);
+        errors++;
+      end
+      void'(response_order.pop_front());
     end
     if (op_state[id] == OpParkSent) begin
       unique case (r.status)
@@ -525,6 +589,12 @@ module tb_aln_order_table;
     flood = $test$plusargs("FLOOD");
     void'($value$plusargs("RESET_AT=%d", reset_at));
     void'($value$plusargs("PARK_QUOTA=%d", park_quota));
+    track = $test$plusargs("TRACK");
+    void'($value$plusargs("TRACK_ERRORS=%d", track_error_pct));
+    for (int k = 0; k < Domains; k++) begin
+      tracked_frees[k] = 0;
+      responded[k] = 0;
+    end
     // With a quota the flood runs in domain 0 on one handle, and a domain keeps quota for one
     // running entry, so at most quota - 1 of its dequeues wait
     quota = '0;
@@ -554,6 +624,11 @@ module tb_aln_order_table;
     move_done_valid = 1'b0;
     move_done = '0;
     result_ready = 1'b0;
+    queue_req_valid = 1'b0;
+    queue_req = '0;
+    mem_req_ready = 1'b0;
+    mem_rsp_valid = 1'b0;
+    mem_rsp = '0;
     hold_start = 0;
     alloc_taken = 1'b0;
     #1 rst_n = 1'b0;
@@ -602,7 +677,8 @@ module tb_aln_order_table;
           errors++;
         end else begin
           for (int k = 0; k < arrivals[h].size(); k++) begin
-            if (op_state[arrivals[h][k]] inside {OpQueued, OpHolding, OpFlight, OpAwait, OpMoved}) begin
+            if (op_state[arrivals[h][k]] inside {OpQueued, OpHolding, OpFlight, OpAwait, OpMoved,
+                                                 OpTracked}) begin
               $error("handle %0d idle while op %0d is in state %0d", h, arrivals[h][k],
                      op_state[arrivals[h][k]]);
               errors++;
@@ -612,8 +688,74 @@ module tb_aln_order_table;
         end
       end
 
+      if (vacate) begin
+        vacates++;
+      end
+      if (free_valid && free_tracked) begin
+        tracked_frees[free_domain]++;
+        if (tracked_frees[free_domain] > responded[free_domain]) begin
+          $error("domain %0d quota of a tracked op released before its write response",
+                 free_domain);
+          errors++;
+        end
+      end
+      if (fault_valid) begin
+        if (fault_expect.size() == 0 || fault_expect[0] != fault_handle) begin
+          $error("unexpected fault of handle %h", fault_handle);
+          errors++;
+        end else begin
+          void'(fault_expect.pop_front());
+        end
+      end
+      if (err_valid && (err.code != ERR_MEM_WRITE || handle_index(err.addr) < 0)) begin
+        $error("tracker error record %p", err);
+        errors++;
+      end
+      if (queue_rsp_valid) begin
+        $error("a tracked write response reached the unit");
+        errors++;
+      end
+
       done_valid = '0;
       move_done_valid = 1'b0;
+      mem_rsp_valid = 1'b0;
+
+      // Tracked writes leave the unit in order, the memory answers them in any order
+      queue_req_valid = (track_req_q.size() != 0);
+      if (queue_req_valid) begin
+        queue_req = '0;
+        queue_req.write = 1'b1;
+        queue_req.addr = aln_maddr_t'(handle_addr(op_handle[track_req_q[0]])) + 36'h800;
+        queue_req.bytes = MemLenWidth'(8);
+        queue_req.tag = MemTagWidth'(op_entry[track_req_q[0]]);
+        queue_req.tag[TrackTagBit] = 1'b1;
+      end
+      mem_req_ready = ($urandom_range(99) < 70);
+      for (int k = 0; k < mem_due.size(); k++) begin
+        if (mem_due[k] <= cycle && $urandom_range(2) == 0) begin
+          mem_rsp_valid = 1'b1;
+          mem_rsp = '0;
+          mem_rsp.write = 1'b1;
+          mem_rsp.tag = mem_tag[k];
+          mem_rsp.last = 1'b1;
+          mem_rsp.error = mem_error[k];
+          response_order.push_back(mem_id[k]);
+          responded[op_domain[mem_id[k]]]++;
+          if (mem_error[k]) begin
+            exp_status[mem_id[k]] = ST_MEM_ERROR;
+            exp_result0[mem_id[k]] = '0;
+            exp_result1[mem_id[k]] = '0;
+            fault_expect.push_back(handle_addr(op_handle[mem_id[k]]));
+            track_errors++;
+          end
+          op_state[mem_id[k]] = OpFinished;
+          mem_id.delete(k);
+          mem_tag.delete(k);
+          mem_due.delete(k);
+          mem_error.delete(k);
+          break;
+        end
+      end
 
 
       // new command, held while it waits
@@ -715,6 +857,20 @@ module tb_aln_order_table;
       // handshakes at the coming edge
       #1;
       alloc_taken = alloc_valid && alloc_ready;
+      if (mem_rsp_valid && !mem_rsp_ready) begin
+        $error("tracked write response not taken");
+        errors++;
+      end
+      if (queue_req_valid && queue_req_ready) begin
+        if (!mem_req_valid || !mem_req_ready || !mem_req.tag[TrackTagBit]) begin
+          $error("tracked write accepted but not passed on");
+          errors++;
+        end
+        mem_id.push_back(track_req_q.pop_front());
+        mem_tag.push_back(mem_req.tag);
+        mem_due.push_back(later(5, 120));
+        mem_error.push_back($urandom_range(99) < track_error_pct);
+      end
       if (result_valid && result_ready) begin
         check_result(result);
       end
@@ -779,7 +935,23 @@ module tb_aln_order_table;
         $error("flood: the first enqueue woke op %0d, not the oldest waiter", first_dequeue);
         errors++;
       end
-    end else if (parks == 0 || wakes == 0 || timeouts == 0 || seconds == 0) begin
+    end else if (track) begin
+      $display("tracker: %0d tracked, %0d write errors, %0d vacated", tracked, track_errors,
+               vacates);
+      for (int k = 0; k < Domains; k++) begin
+        if (tracked_frees[k] != responded[k]) begin
+          $error("domain %0d: %0d tracked results released, %0d responses", k, tracked_frees[k],
+                 responded[k]);
+          errors++;
+        end
+      end
+      if (tracked == 0 || vacates != tracked || fault_expect.size() != 0
+          || (track_error_pct > 0 && track_errors == 0)) begin
+        $error("tracker: %0d vacated, %0d faults missing", vacates, fault_expect.size());
+        errors++;
+      end
+    end
+    if (!hot && !flood && (parks == 0 || wakes == 0 || timeouts == 0 || seconds == 0)) begin
       $error("a feature was not exercised");
       errors++;
     end
