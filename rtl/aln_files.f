@@ -20,9 +20,11 @@ rtl/aln_core_fe.sv
 rtl/aln_admission_check.sv
 rtl/aln_admission_arb.sv
 rtl/aln_admission.sv
+rtl/aln_order_join.sv
 rtl/aln_order_sched.sv
 rtl/aln_order_wait.sv
 rtl/aln_order_track.sv
+rtl/aln_order_result.sv
 rtl/aln_order_table.sv
 rtl/aln_desc_miss.sv
 rtl/aln_desc_tags.sv

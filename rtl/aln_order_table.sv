@@ -3,8 +3,8 @@
 // Every admitted command takes an entry. A same-handle matrix and an age matrix, written as the
 // entry joins, decide which entry of a handle may take its token (a ready second phase, then a woken
 // waiter, then the oldest first phase), and the scheduler dispatches one of them per cycle. Wait
-// lists live in aln_order_wait. Completed entries stay allocated until their result is queued, so
-// the result queue never overflows.
+// lists live in aln_order_wait. Completed entries stay allocated until aln_order_result queues their
+// result, so the result queue never overflows.
 module aln_order_table
   import aln_pkg::*;
 (
@@ -70,8 +70,6 @@ module aln_order_table
   localparam int unsigned Entries = OtEntries;
   localparam int unsigned DoneSources = 5;
   localparam int unsigned ResultRams = 3;
-  localparam int unsigned ResultDepth = 4;
-  localparam int unsigned ResultWords = 128;
 
   typedef enum logic [3:0] {
     EntFree     = 4'd0,
@@ -88,13 +86,6 @@ module aln_order_table
     EntComplete = 4'd11
   } ent_state_e;
 
-  // Where a completion's result words are kept
-  typedef enum logic [1:0] {
-    ResNone   = 2'd0,
-    ResAtomic = 2'd1,
-    ResQueue  = 2'd2,
-    ResGraph  = 2'd3
-  } res_source_e;
 
   typedef logic [Entries-1:0] vec_t;
 
@@ -111,22 +102,10 @@ module aln_order_table
   logic [Entries-1:0] xfer_error_d, xfer_error_q;
   logic [Entries-1:0][XferLenWidth-1:0] xfer_bytes_d, xfer_bytes_q;
   aln_status_e [Entries-1:0] status_d, status_q;
-  res_source_e [Entries-1:0] res_src_d, res_src_q;
+  aln_res_source_e [Entries-1:0] res_src_d, res_src_q;
   logic [Entries-1:0] from_park_d, from_park_q;
   aln_wait_e [Entries-1:0] list_d, list_q;
   logic [Entries-1:0][7:0] bound_d, bound_q;
-
-  // same_q[i][j]: i and j hold one handle; older_q[i][j]: i arrived before j
-  vec_t [Entries-1:0] same_q, older_q;
-  vec_t [Entries-1:0] older_col;
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      for (int j = 0; j < Entries; j++) begin
-        older_col[i][j] = older_q[j][i];
-      end
-    end
-  end
 
   // State classes
   vec_t is_free, is_held, is_chain, is_exec, is_flight, is_await, is_second;
@@ -148,95 +127,38 @@ module aln_order_table
     end
   end
 
-  // Allocation
-
-  logic free_any_q;
-  aln_ot_idx_t free_idx_q;
-  logic alloc;
+  // Allocation and join
+  logic alloc, write_valid;
+  aln_ot_idx_t free_idx, write_idx;
   vec_t alloc_onehot;
-  vec_t free_after_alloc;
+  vec_t [Entries-1:0] same_q, older_col;
 
-  assign alloc_ready_o = free_any_q;
-  assign alloc = alloc_valid_i && alloc_ready_o;
-
-  always_comb begin
-    alloc_onehot = '0;
-    alloc_onehot[free_idx_q] = alloc;
-  end
-
-  assign free_after_alloc = is_free & ~alloc_onehot;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_any_q <= 1'b0;
-      free_idx_q <= '0;
-    end else begin
-      free_any_q <= (free_after_alloc != '0);
-      free_idx_q <= '0;
-      for (int i = Entries - 1; i >= 0; i--) begin
-        if (free_after_alloc[i]) begin
-          free_idx_q <= aln_ot_idx_t'(i);
-        end
-      end
-    end
-  end
+  aln_order_join #(
+      .Entries(Entries)
+  ) u_join (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_valid_i (alloc_valid_i),
+      .alloc_ready_o (alloc_ready_o),
+      .free_i        (is_free),
+      .handle_i      (handle_q),
+      .alloc_o       (alloc),
+      .alloc_idx_o   (free_idx),
+      .alloc_onehot_o(alloc_onehot),
+      .write_valid_o (write_valid),
+      .write_idx_o   (write_idx),
+      .same_o        (same_q),
+      .older_col_o   (older_col)
+  );
 
   always_ff @(posedge clk_i) begin
     if (alloc) begin
-      handle_q[free_idx_q] <= alloc_i.handle;
-      set_q[free_idx_q]    <= dc_set_of(alloc_i.handle);
-      domain_q[free_idx_q] <= alloc_i.domain;
-      src_q[free_idx_q]    <= alloc_i.src;
-      slot_q[free_idx_q]   <= alloc_i.slot;
-      opcode_q[free_idx_q] <= alloc_i.opcode;
-    end
-  end
-
-  // Join: compare the new handle in one stage, write the matrices in the next
-  logic compare_valid_q, write_valid_q;
-  aln_ot_idx_t compare_idx_q, write_idx_q;
-  vec_t match_d, match_q;
-
-  always_comb begin
-    for (int j = 0; j < Entries; j++) begin
-      match_d[j] = !is_free[j] && (aln_ot_idx_t'(j) != compare_idx_q)
-                   && (handle_q[j] == handle_q[compare_idx_q]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      compare_valid_q <= 1'b0;
-      compare_idx_q   <= '0;
-      write_valid_q   <= 1'b0;
-      write_idx_q     <= '0;
-      match_q         <= '0;
-    end else begin
-      compare_valid_q <= alloc;
-      compare_idx_q   <= free_idx_q;
-      write_valid_q   <= compare_valid_q;
-      write_idx_q     <= compare_idx_q;
-      match_q         <= match_d;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      same_q  <= '0;
-      older_q <= '0;
-    end else begin
-      if (write_valid_q) begin
-        same_q[write_idx_q] <= match_q;
-        for (int j = 0; j < Entries; j++) begin
-          same_q[j][write_idx_q] <= match_q[j];
-        end
-      end
-      if (alloc) begin
-        older_q[free_idx_q] <= '0;
-        for (int j = 0; j < Entries; j++) begin
-          older_q[j][free_idx_q] <= !is_free[j];
-        end
-      end
+      handle_q[free_idx] <= alloc_i.handle;
+      set_q[free_idx]    <= dc_set_of(alloc_i.handle);
+      domain_q[free_idx] <= alloc_i.domain;
+      src_q[free_idx]    <= alloc_i.src;
+      slot_q[free_idx]   <= alloc_i.slot;
+      opcode_q[free_idx] <= alloc_i.opcode;
     end
   end
 
@@ -284,7 +206,7 @@ module aln_order_table
       .xfer_error_i  (xfer_error_q),
       .xfer_bytes_i  (xfer_bytes_q),
       .alloc_i       (alloc),
-      .alloc_idx_i   (free_idx_q),
+      .alloc_idx_i   (free_idx),
       .alloc_cmd_i   (alloc_i),
       .pick_o        (pick),
       .pick_idx_o    (pick_idx),
@@ -309,12 +231,12 @@ module aln_order_table
   };
   assign done = {desc_done_i, maint_done_i, graph_done_i, queue_done_i, atomic_done_i};
 
-  function automatic res_source_e res_source_of(int source);
+  function automatic aln_res_source_e res_source_of(int source);
     unique case (source)
-      0: return ResAtomic;
-      1: return ResQueue;
-      2: return ResGraph;
-      default: return ResNone;
+      0: return RES_ATOMIC;
+      1: return RES_QUEUE;
+      2: return RES_GRAPH;
+      default: return RES_NONE;
     endcase
   endfunction
 
@@ -370,26 +292,6 @@ module aln_order_table
     end
   end
 
-  // Result words, one RAM per source that returns them
-  logic [ResultRams-1:0][ResultWords-1:0] res_rdata;
-  logic res_read;
-  aln_ot_idx_t res_read_idx;
-
-  for (genvar r = 0; r < ResultRams; r++) begin : gen_result_ram
-    aln_ram_1r1w #(
-        .Width(ResultWords),
-        .Depth(Entries)
-    ) u_result_ram (
-        .clk_i  (clk_i),
-        .we_i   (done_complete[r]),
-        .waddr_i(done[r].entry),
-        .wdata_i({done[r].result0, done[r].result1}),
-        .re_i   (res_read),
-        .raddr_i(res_read_idx),
-        .rdata_o(res_rdata[r])
-    );
-  end
-
   // Wait lists, wakes and timeouts
   logic park_commit, park_accept, park_cancel;
   aln_ot_idx_t park_idx;
@@ -439,145 +341,60 @@ module aln_order_table
       .wake_flag_o    (wake_flag)
   );
 
-  // Completion tracker
-  logic track_ready, track_pick, track_probe_hit;
+  // Completions, the tracker and the result queue
+  logic complete_pick, track_pick, track_probe_hit;
+  aln_ot_idx_t complete_idx;
   aln_domain_t track_ready_domain;
   aln_gaddr_t track_ready_handle, idle_handle_q;
-  aln_result_t track_out;
   logic [TrackIdxWidth:0] track_busy_count;
-
-  aln_order_track u_track (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .take_valid_i  (track_take),
-      .take_result_i (track_result),
-      .take_domain_i (domain_q[track_entry]),
-      .take_handle_i (handle_q[track_entry]),
-      .room_o        (track_room_o),
-      .req_valid_i   (queue_req_valid_i),
-      .req_i         (queue_req_i),
-      .req_ready_o   (queue_req_ready_o),
-      .req_valid_o   (mem_req_valid_o),
-      .req_o         (mem_req_o),
-      .req_ready_i   (mem_req_ready_i),
-      .rsp_valid_i   (mem_rsp_valid_i),
-      .rsp_i         (mem_rsp_i),
-      .rsp_ready_o   (mem_rsp_ready_o),
-      .rsp_valid_o   (queue_rsp_valid_o),
-      .rsp_o         (queue_rsp_o),
-      .rsp_ready_i   (queue_rsp_ready_i),
-      .ready_o       (track_ready),
-      .ready_domain_o(track_ready_domain),
-      .ready_handle_o(track_ready_handle),
-      .pick_i        (track_pick),
-      .result_o      (track_out),
-      .probe_handle_i(idle_handle_q),
-      .probe_hit_o   (track_probe_hit),
-      .fault_valid_o (fault_valid_o),
-      .fault_handle_o(fault_handle_o),
-      .err_valid_o   (err_valid_o),
-      .err_o         (err_o),
-      .busy_count_o  (track_busy_count)
+  aln_order_result #(
+      .Entries   (Entries),
+      .ResultRams(ResultRams)
+  ) u_result (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .complete_i        (is_complete),
+      .hold_i            (park_commit),
+      .src_i             (src_q),
+      .slot_i            (slot_q),
+      .opcode_i          (opcode_q),
+      .status_i          (status_q),
+      .res_src_i         (res_src_q),
+      .done_write_i      (done_complete),
+      .done_i            (done[ResultRams-1:0]),
+      .complete_pick_o   (complete_pick),
+      .complete_idx_o    (complete_idx),
+      .take_valid_i      (track_take),
+      .take_result_i     (track_result),
+      .take_domain_i     (domain_q[track_entry]),
+      .take_handle_i     (handle_q[track_entry]),
+      .track_room_o      (track_room_o),
+      .track_pick_o      (track_pick),
+      .track_domain_o    (track_ready_domain),
+      .track_handle_o    (track_ready_handle),
+      .track_busy_count_o(track_busy_count),
+      .probe_handle_i    (idle_handle_q),
+      .probe_hit_o       (track_probe_hit),
+      .queue_req_valid_i (queue_req_valid_i),
+      .queue_req_i       (queue_req_i),
+      .queue_req_ready_o (queue_req_ready_o),
+      .mem_req_valid_o   (mem_req_valid_o),
+      .mem_req_o         (mem_req_o),
+      .mem_req_ready_i   (mem_req_ready_i),
+      .mem_rsp_valid_i   (mem_rsp_valid_i),
+      .mem_rsp_i         (mem_rsp_i),
+      .mem_rsp_ready_o   (mem_rsp_ready_o),
+      .queue_rsp_valid_o (queue_rsp_valid_o),
+      .queue_rsp_o       (queue_rsp_o),
+      .queue_rsp_ready_i (queue_rsp_ready_i),
+      .fault_valid_o     (fault_valid_o),
+      .fault_handle_o    (fault_handle_o),
+      .err_valid_o       (err_valid_o),
+      .err_o             (err_o),
+      .result_valid_o    (result_valid_o),
+      .result_o          (result_o),
+      .result_ready_i    (result_ready_i)
   );
-
-  // Completion pick, alternating between the table and the tracker when both have a result
-  vec_t complete_grant;
-  logic complete_want, track_want, prefer_track_q;
-  logic complete_pick, result_full, result_empty, result_room;
-  logic [$clog2(ResultDepth+1)-1:0] result_count;
-  aln_ot_idx_t complete_idx;
-  logic stage_valid_q, stage_track_q;
-  aln_result_t stage_result_q, result_push;
-  res_source_e stage_source_q;
-
-  assign result_room = (32'(result_count) + 32'(stage_valid_q) < ResultDepth);
-  assign complete_want = (is_complete != '0) && !park_commit && result_room;
-  assign track_want = track_ready && !park_commit && result_room;
-  assign complete_pick = complete_want && !(track_want && prefer_track_q);
-  assign track_pick = track_want && !complete_pick;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prefer_track_q <= 1'b0;
-    end else if (complete_pick) begin
-      prefer_track_q <= 1'b1;
-    end else if (track_pick) begin
-      prefer_track_q <= 1'b0;
-    end
-  end
-
-  aln_rr_arb #(
-      .Width(Entries)
-  ) u_complete_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (complete_pick ? is_complete : '0),
-      .grant_o  (complete_grant),
-      .advance_i(complete_pick)
-  );
-
-  always_comb begin
-    complete_idx = '0;
-    for (int i = 0; i < Entries; i++) begin
-      if (complete_grant[i]) begin
-        complete_idx |= aln_ot_idx_t'(i);
-      end
-    end
-  end
-
-  assign res_read = complete_pick;
-  assign res_read_idx = complete_idx;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q  <= 1'b0;
-      stage_track_q  <= 1'b0;
-      stage_result_q <= '0;
-      stage_source_q <= ResNone;
-    end else begin
-      stage_valid_q <= complete_pick || track_pick;
-      stage_track_q <= track_pick;
-      if (complete_pick) begin
-        stage_result_q.dst    <= src_q[complete_idx];
-        stage_result_q.slot   <= slot_q[complete_idx];
-        stage_result_q.opcode <= opcode_q[complete_idx];
-        stage_result_q.status <= status_q[complete_idx];
-        stage_source_q        <= res_src_q[complete_idx];
-      end
-    end
-  end
-
-  always_comb begin
-    result_push = stage_result_q;
-    result_push.result0 = '0;
-    result_push.result1 = '0;
-    unique case (stage_source_q)
-      ResAtomic: {result_push.result0, result_push.result1} = res_rdata[0];
-      ResQueue:  {result_push.result0, result_push.result1} = res_rdata[1];
-      ResGraph:  {result_push.result0, result_push.result1} = res_rdata[2];
-      default:   ;
-    endcase
-    if (stage_track_q) begin
-      result_push = track_out;
-    end
-  end
-
-  aln_fifo #(
-      .Width($bits(aln_result_t)),
-      .Depth(ResultDepth)
-  ) u_result_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (stage_valid_q),
-      .data_i (result_push),
-      .full_o (result_full),
-      .pop_i  (result_valid_o && result_ready_i),
-      .data_o (result_o),
-      .empty_o(result_empty),
-      .count_o(result_count)
-  );
-
-  assign result_valid_o = !result_empty;
 
   // Idle check when an entry leaves the chain for good or a tracked result leaves. It runs a cycle
   // later on the registered handle, against every live entry and every busy tracker slot, so the
@@ -689,8 +506,8 @@ module aln_order_table
         state_d[i] = EntChain;
       end
     end
-    if (write_valid_q) begin
-      state_d[write_idx_q] = held_by_cache[write_idx_q] ? EntHeld : EntChain;
+    if (write_valid) begin
+      state_d[write_idx] = held_by_cache[write_idx] ? EntHeld : EntChain;
     end
 
     // transfers finishing
@@ -735,7 +552,7 @@ module aln_order_table
         state_d[park_idx] = EntParked;
       end else begin
         state_d[park_idx]   = EntComplete;
-        res_src_d[park_idx] = ResNone;
+        res_src_d[park_idx] = RES_NONE;
         if (park_cancel) begin
           status_d[park_idx] = ST_CANCELLED;
         end
@@ -748,7 +565,7 @@ module aln_order_table
       end else begin
         state_d[engine_idx]     = EntComplete;
         status_d[engine_idx]    = engine_status;
-        res_src_d[engine_idx]   = ResNone;
+        res_src_d[engine_idx]   = RES_NONE;
         from_park_d[engine_idx] = 1'b1;
       end
     end
@@ -768,8 +585,8 @@ module aln_order_table
       state_d[complete_idx] = EntFree;
     end
     if (alloc) begin
-      state_d[free_idx_q]     = EntJoin;
-      xfer_seen_d[free_idx_q] = 1'b0;
+      state_d[free_idx]     = EntJoin;
+      xfer_seen_d[free_idx] = 1'b0;
     end
   end
 
@@ -839,9 +656,9 @@ module aln_order_table
         first_sent_q[fire_idx] <= 1'b1;
       end
       if (alloc) begin
-        arrivals_q               <= arrivals_q + 1'b1;
-        arrival_q[free_idx_q]    <= arrivals_q;
-        first_sent_q[free_idx_q] <= 1'b0;
+        arrivals_q             <= arrivals_q + 1'b1;
+        arrival_q[free_idx]    <= arrivals_q;
+        first_sent_q[free_idx] <= 1'b0;
       end
     end
   end
@@ -873,12 +690,9 @@ module aln_order_table
       TrackOnlyFromQueue_A,
       !(done_valid[0] && done[0].track) && !(done_valid[2] && done[2].track) && !(done_valid[3] && done[3].track) && !(done_valid[4] && done[4].track))
   `ALN_ASSERT(TrackTakesExec_A, track_take |-> is_exec[track_entry])
-  `ALN_ASSERT(ResultNeverDropped_A, stage_valid_q |-> !result_full)
-  `ALN_ASSERT(AllocOnlyWhenFree_A, alloc |-> is_free[free_idx_q])
   `ALN_ASSERT(DoneForLiveEntry_A, (done_valid & ~done_ok) == '0)
   `ALN_ASSERT(MoveDoneForLiveEntry_A, move_done_valid_i |-> move_target_live)
   `ALN_ASSERT_STABLE(DispStable_A, disp_valid_o, disp_ready_i, disp_o)
-  `ALN_ASSERT_STABLE(ResultStable_A, result_valid_o, result_ready_i, result_o)
   `ALN_ASSERT_KNOWN(ControlKnown_A, {alloc_ready_o, disp_valid_o, result_valid_o, free_valid_o,
                                      park_valid_o, unpark_valid_o, idle_valid_o})
   `ALN_COVER(SecondPhase_C, pick && pick_phase == PHASE_SECOND)

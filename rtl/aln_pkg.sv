@@ -333,6 +333,14 @@ package aln_pkg;
     logic [63:0] result1;
   } aln_done_t;
 
+  // Where the ordering table keeps the result words of a completion
+  typedef enum logic [1:0] {
+    RES_NONE   = 2'd0,
+    RES_ATOMIC = 2'd1,
+    RES_QUEUE  = 2'd2,
+    RES_GRAPH  = 2'd3
+  } aln_res_source_e;
+
   // Payload mover transfer request from the home pipeline
   typedef enum logic [1:0] {
     MOVE_RECV = 2'd0,
