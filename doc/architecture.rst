@@ -199,10 +199,22 @@ Payload mover and memory port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The mover holds the home's grant scheduler, 16 stream contexts for outgoing data, and the bulk sink
-for incoming data. A byte rotator realigns source beats to destination lanes. The memory port
-arbitrates the six requesters by programmable shares, allocates read IDs, and keeps a table of
-outstanding accesses with their line and 8-byte word mask, so that overlapping accesses stay in
-order while accesses to other words of a line pass freely.
+for incoming data. A byte rotator realigns source beats to destination lanes.
+
+The memory port arbitrates the six requesters by their shares (MEM_SHARE) one burst at a time, so
+a long transfer of one requester is interleaved with the others burst by burst. A granted access
+is compared in the next cycle with every outstanding read and write (by page and 8-byte word span)
+and with every access that still waits, and then takes one of the slots of its requester: three for
+reads and three for writes. A slot issues when the accesses it overlaps have finished (a read after
+a write, a write after a read) or, for a write over older writes of one AWID, at once on that AWID.
+Writes of one requester also issue in their order, because their data follows in that order. One
+slot issues per cycle, and its requester is chosen by the shares again, so the shares hold also
+when every slot is full. A waiting access thus holds up only the accesses that overlap it and the
+later writes of its requester. A read never waits for an unrelated write, even one that waits for a
+free write ID, and no number of waiting accesses stalls the other requesters. Three slots of a kind
+are what one requester needs to issue an access every cycle, because a slot is counted busy from the
+grant until the cycle after it issues. The tables of outstanding accesses (``aln_mem_tables``) keep
+the reads by ARID and the writes in one list per AWID.
 
 Notification and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -4,6 +4,7 @@ rtl/aln_desc_pkg.sv
 rtl/aln_queue_pkg.sv
 rtl/aln_mover_pkg.sv
 rtl/aln_core_fe_pkg.sv
+rtl/aln_mem_pkg.sv
 rtl/common/aln_rst_sync.sv
 rtl/common/aln_fifo.sv
 rtl/common/aln_rr_arb.sv
@@ -43,6 +44,7 @@ rtl/aln_graph_visit.sv
 rtl/aln_graph_walk.sv
 rtl/aln_graph_copy.sv
 rtl/aln_cache_maint.sv
+rtl/aln_mem_tables.sv
 rtl/aln_mem_port.sv
 rtl/aln_notify.sv
 rtl/aln_regs.sv

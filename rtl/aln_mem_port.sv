@@ -1,15 +1,15 @@
 // Memory port: requester arbitration, AXI4 manager and access ordering
 //
-// Requests are picked by weighted round-robin over the requesters (cfg.mem_share) and pass an
-// in-order pipeline: arbitration, a compare stage that matches the request against every
-// outstanding access, and an issue stage that decides from the registered match. A read waits
-// behind an overlapping older write, a write behind an overlapping older read, and a write that
-// overlaps older writes of one AWID is issued on that AWID, because AXI keeps writes of one ID in
-// order. An access that waits for an older one is set aside in one of a few park slots so that
-// later accesses keep flowing. Read data and write responses are routed back by ID through a small
-// buffer per requester.
+// Requests are picked by weighted round-robin over the requesters (cfg.mem_share), one burst per
+// grant, and compared with every outstanding access in the next cycle. The access then waits in
+// one of three slots that its requester has for each kind until it may issue: a read waits for
+// overlapping older writes, a write for overlapping older reads and for the older writes of its
+// requester, and a write over older writes of one AWID goes out on that AWID. A waiting access holds
+// up only the accesses that overlap it and its requester's later writes, never an unrelated read or
+// write. One ready slot issues per cycle, its requester again chosen by weighted round-robin.
 module aln_mem_port
   import aln_pkg::*;
+  import aln_mem_pkg::*;
 (
     input logic     clk_i,
     input logic     rst_ni,
@@ -56,52 +56,30 @@ module aln_mem_port
     output logic                        m_axi_rready_o
 );
 
+
   `include "aln_assert.svh"
 
-  // Only the shares are read from cfg, and only resp[1] tells OKAY from an error
+  // Only the shares are read from cfg
   /* verilator lint_off UNUSEDSIGNAL */
   aln_cfg_t unused_cfg;
-  logic [1:0] unused_resp;
-  assign unused_cfg  = cfg_i;
-  assign unused_resp = {m_axi_bresp_i[0], m_axi_rresp_i[0]};
+  assign unused_cfg = cfg_i;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // No FIFO fill level is needed here
   /* verilator lint_off PINCONNECTEMPTY */
 
-  localparam int unsigned ReqIdxWidth = $clog2(MemRequesters);
-  localparam int unsigned PageLsb = 12;
-  localparam int unsigned PageWidth = MemAddrWidth - PageLsb;
-  localparam int unsigned WordIdxWidth = PageLsb - 3;
   localparam int unsigned BeatOffsetWidth = $clog2(DataBytes);
-  localparam int unsigned RdIdxWidth = (ReadIds > 1) ? $clog2(ReadIds) : 1;
-  localparam int unsigned WrIdxWidth = (WriteMax > 1) ? $clog2(WriteMax) : 1;
-  localparam int unsigned WriteIds = WriteMax;
+  // Three slots of a kind let one requester stream an access per cycle, because a slot is counted
+  // busy from the grant until the cycle after its access issues
+  localparam int unsigned KindSlots = 3;
+  localparam int unsigned Slots = 2 * MemRequesters * KindSlots;
+  localparam int unsigned SlotIdxWidth = $clog2(Slots);
   localparam int unsigned RspDepth = 2;
   localparam logic [2:0] AxiSize = 3'($clog2(DataBytes));
   localparam logic [1:0] AxiIncr = 2'b01;
 
-  typedef logic [ReqIdxWidth-1:0] req_idx_t;
-  typedef logic [RdIdxWidth-1:0] rd_idx_t;
-  typedef logic [WrIdxWidth-1:0] wr_idx_t;
-
-  // Words touched by an access. Requests stay inside one 4 KB page, so the 8-byte words form
-  // one interval of the page and two accesses overlap exactly when their intervals intersect.
-  // This is the line range with partial word masks at both ends, kept as two word indices.
-  typedef struct packed {
-    logic [PageWidth-1:0]    page;
-    logic [WordIdxWidth-1:0] first;
-    logic [WordIdxWidth-1:0] last;
-  } span_t;
-
-  typedef struct packed {
-    logic                   write;
-    req_idx_t               requester;
-    logic [MemTagWidth-1:0] tag;
-    aln_maddr_t             addr;
-    logic [7:0]             len;
-    span_t                  span;
-  } access_t;
+  typedef logic [SlotIdxWidth-1:0] slot_idx_t;
+  typedef logic [Slots-1:0] slot_vec_t;
 
   typedef struct packed {
     logic [ManIdWidth-1:0] id;
@@ -109,20 +87,8 @@ module aln_mem_port
     logic [7:0]            len;
   } axi_addr_t;
 
-  typedef struct packed {
-    logic [MemTagWidth-1:0] tag;
-    logic [DataWidth-1:0]   data;
-    logic                   last;
-    logic                   error;
-  } rbeat_t;
-
-  typedef struct packed {
-    logic [MemTagWidth-1:0] tag;
-    logic                   error;
-  } bresp_t;
-
-  function automatic logic spans_overlap(span_t a, span_t b);
-    return (a.page == b.page) && (a.first <= b.last) && (b.first <= a.last);
+  function automatic int unsigned slot_base(req_idx_t requester, logic write);
+    return (2 * 32'(requester) + 32'(write)) * KindSlots;
   endfunction
 
   // Nothing is taken in the first cycle after reset, so no port accepts while in reset
@@ -162,21 +128,70 @@ module aln_mem_port
     end
   end
 
-  // Arbitration
-  logic [MemRequesters-1:0] grant;
-  logic cmp_valid_q, cmp_advance;
+  // Slots and the outstanding tables
+  slot_vec_t slot_valid_q;
+  access_t [Slots-1:0] slot_q;
+  logic [Slots-1:0][ReadIds-1:0] slot_rd_hit_q;
+  logic [Slots-1:0][WriteMax-1:0] slot_wr_hit_q;
+  slot_vec_t [Slots-1:0] slot_after_q;
+
+  logic [ReadIds-1:0] rd_busy;
+  span_t [ReadIds-1:0] rd_span;
+  logic [WriteMax-1:0] wr_busy;
+  span_t [WriteMax-1:0] wr_span;
+  logic [WriteMax-1:0][ManIdWidth-1:0] wr_id;
+  logic rd_id_ready, wr_entry_ready, wr_id_ready;
+  rd_idx_t rd_free_id;
+  wr_idx_t wr_free_entry;
+  logic [ManIdWidth-1:0] wr_free_id;
+
+  // Arbitration among requesters whose slot for the kind of their next access is free
+  logic [MemRequesters-1:0] grant, slot_open;
+  logic cmp_valid_q;
   access_t cmp_q;
   access_t granted;
+
+  // Room per requester and kind, registered to keep the request ports off the slot logic. A slot
+  // counts from the grant, and frees in the cycle after its access issues.
+  logic [MemRequesters-1:0][1:0] open_d, open_q;
+  slot_vec_t slot_valid_d;
+
+  always_comb begin
+    for (int r = 0; r < MemRequesters; r++) begin
+      slot_open[r] = open_q[r][req_i[r].write];
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < MemRequesters; r++) begin
+      for (int k = 0; k < 2; k++) begin
+        logic [1:0] used;
+        used = 2'(grant[r] && (32'(req_i[r].write) == k));
+        for (int i = 0; i < KindSlots; i++) begin
+          used += 2'(slot_valid_d[slot_base(req_idx_t'(r), k[0])+i]);
+        end
+        open_d[r][k] = (32'(used) < KindSlots);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      open_q <= open_d;
+    end
+  end
 
   aln_wrr_arb #(
       .Width(MemRequesters)
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (req_valid),
+      .req_i    (req_valid & slot_open),
       .weight_i (cfg_i.mem_share),
       .grant_o  (grant),
-      .advance_i(cmp_advance)
+      .advance_i(1'b1)
   );
 
   always_comb begin
@@ -188,243 +203,242 @@ module aln_mem_port
     end
   end
 
-  assign req_ready_o = cmp_advance ? grant : '0;
+  assign req_ready_o = grant;
 
-  // Outstanding reads, indexed by ARID
-  logic    [ReadIds-1:0]  rd_busy_q;
-  span_t   [ReadIds-1:0]  rd_span_q;
-  req_idx_t [ReadIds-1:0] rd_requester_q;
-  logic [ReadIds-1:0][MemTagWidth-1:0] rd_tag_q;
+  // Issue choice: one ready slot per cycle. Whether a slot's hazards are clear, and the AWID it
+  // chains on, are registered a cycle ahead to keep the table compares off the issue path. The
+  // lag only errs on the safe side, because outstanding accesses only retire, and a slot whose
+  // hazards were just added is held back for the cycle in which they are evaluated.
+  slot_vec_t slot_ready, fire_grant;
+  logic fire;
+  slot_idx_t fire_idx;
+  access_t sel;
+  slot_vec_t slot_clear_d, slot_clear_q, slot_chain_d, slot_chain_q, slot_fresh_d;
+  logic [Slots-1:0][ManIdWidth-1:0] slot_chain_id_d, slot_chain_id_q;
+  logic ar_full, aw_full, worder_full;
 
-  // Outstanding writes, by table entry, with their AWID and the next write on that AWID
-  logic    [WriteMax-1:0]  wr_busy_q;
-  span_t   [WriteMax-1:0]  wr_span_q;
-  req_idx_t [WriteMax-1:0] wr_requester_q;
-  logic [WriteMax-1:0][MemTagWidth-1:0] wr_tag_q;
-  logic [WriteMax-1:0][ManIdWidth-1:0]  wr_id_q;
-  wr_idx_t [WriteMax-1:0]  wr_next_q;
+  always_comb begin
+    for (int k = 0; k < Slots; k++) begin
+      logic [ManIdWidth-1:0] id_or, id_and;
+      logic [ ReadIds-1:0] live_rd;
+      logic [WriteMax-1:0] live_wr;
+      live_rd = slot_rd_hit_q[k] & rd_busy;
+      live_wr = slot_wr_hit_q[k] & wr_busy;
+      id_or   = '0;
+      id_and  = '1;
+      for (int w = 0; w < WriteMax; w++) begin
+        if (live_wr[w]) begin
+          id_or  = id_or | wr_id[w];
+          id_and = id_and & wr_id[w];
+        end
+      end
+      slot_chain_d[k] = (live_wr != '0);
+      slot_chain_id_d[k] = id_or;
+      if (slot_q[k].write) begin
+        slot_clear_d[k] = (live_rd == '0) && ((live_wr == '0) || (id_or == id_and));
+      end else begin
+        slot_clear_d[k] = (live_wr == '0);
+      end
+      if (slot_q[k].write) begin
+        slot_ready[k] = slot_valid_q[k] && (slot_after_q[k] == '0) && slot_clear_q[k]
+                        && wr_entry_ready && wr_id_ready && !aw_full && !worder_full;
+      end else begin
+        slot_ready[k] = slot_valid_q[k] && (slot_after_q[k] == '0) && slot_clear_q[k]
+                        && rd_id_ready && !ar_full;
+      end
+    end
+  end
 
-  // Order of writes on each AWID
-  logic    [WriteIds-1:0]  id_busy_q;
-  wr_idx_t [WriteIds-1:0]  id_head_q;
-  wr_idx_t [WriteIds-1:0]  id_tail_q;
+  // The requester is chosen by its share again, so the shares hold also when every slot is full,
+  // and within the requester its reads go first
+  logic [MemRequesters-1:0] req_ready_any, fire_req;
 
-  // Compare stage
-  logic iss_valid_q, iss_fire;
-  access_t iss_q;
+  always_comb begin
+    for (int r = 0; r < MemRequesters; r++) begin
+      req_ready_any[r] = 1'b0;
+      for (int i = 0; i < 2 * KindSlots; i++) begin
+        req_ready_any[r] |= slot_ready[slot_base(req_idx_t'(r), 1'b0)+i];
+      end
+    end
+  end
+
+  aln_wrr_arb #(
+      .Width(MemRequesters)
+  ) u_fire_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (req_ready_any),
+      .weight_i (cfg_i.mem_share),
+      .grant_o  (fire_req),
+      .advance_i(1'b1)
+  );
+
+  always_comb begin
+    fire_grant = '0;
+    fire_idx   = '0;
+    for (int r = 0; r < MemRequesters; r++) begin
+      if (fire_req[r]) begin
+        for (int i = 2 * KindSlots - 1; i >= 0; i--) begin
+          if (slot_ready[slot_base(req_idx_t'(r), 1'b0)+i]) begin
+            fire_idx = slot_idx_t'(slot_base(req_idx_t'(r), 1'b0) + i);
+          end
+        end
+      end
+    end
+    fire_grant[fire_idx] = fire;
+  end
+
+  assign fire = (slot_ready != '0);
+  assign sel  = slot_q[fire_idx];
+
+  logic iss_read, iss_write, iss_chain;
+  logic [ManIdWidth-1:0] iss_awid;
+  assign iss_read  = fire && !sel.write;
+  assign iss_write = fire && sel.write;
+  assign iss_awid  = slot_chain_q[fire_idx] ? slot_chain_id_q[fire_idx] : wr_free_id;
+  assign iss_chain = iss_write && slot_chain_q[fire_idx];
+
+  // Compare stage: overlaps with the outstanding accesses, the access issuing now and the older
+  // accesses still in their slots, which must issue first
   logic [ReadIds-1:0] cmp_rd_hit;
   logic [WriteMax-1:0] cmp_wr_hit;
+  slot_vec_t cmp_after;
+  logic cmp_meets_fire;
 
   always_comb begin
     for (int i = 0; i < ReadIds; i++) begin
-      cmp_rd_hit[i] = rd_busy_q[i] && spans_overlap(rd_span_q[i], cmp_q.span);
+      cmp_rd_hit[i] = rd_busy[i] && spans_overlap(rd_span[i], cmp_q.span);
     end
     for (int i = 0; i < WriteMax; i++) begin
-      cmp_wr_hit[i] = wr_busy_q[i] && spans_overlap(wr_span_q[i], cmp_q.span);
+      cmp_wr_hit[i] = wr_busy[i] && spans_overlap(wr_span[i], cmp_q.span);
+    end
+    cmp_meets_fire = fire && spans_overlap(sel.span, cmp_q.span);
+    if (cmp_meets_fire) begin
+      if (sel.write) begin
+        cmp_wr_hit[wr_free_entry] = 1'b1;
+      end else begin
+        cmp_rd_hit[rd_free_id] = 1'b1;
+      end
+    end
+    for (int k = 0; k < Slots; k++) begin
+      cmp_after[k] = slot_valid_q[k] && !(fire && fire_idx == slot_idx_t'(k))
+          && (((slot_q[k].write || cmp_q.write) && spans_overlap(slot_q[k].span, cmp_q.span)) ||
+          (slot_q[k].write && cmp_q.write && slot_q[k].requester == cmp_q.requester));
     end
   end
 
-  logic cmp_move, iss_leave;
-  assign cmp_move = cmp_valid_q && (!iss_valid_q || iss_leave);
-  assign cmp_advance = !cmp_valid_q || cmp_move;
-
-  // Issue stage state
-  logic [ReadIds-1:0] iss_rd_hit_q, iss_rd_hit_d;
-  logic [WriteMax-1:0] iss_wr_hit_q, iss_wr_hit_d;
-  rd_idx_t iss_rd_id;
-  wr_idx_t iss_wr_entry;
-  logic [ManIdWidth-1:0] iss_awid;
-
-  // Parked accesses
-  localparam int unsigned ParkSlots = 4;
-  localparam int unsigned ParkIdxWidth = $clog2(ParkSlots);
-
-  typedef logic [ParkIdxWidth-1:0] park_idx_t;
-
-  logic [ParkSlots-1:0] park_valid_q;
-  access_t [ParkSlots-1:0] park_q;
-  logic [ParkSlots-1:0][ReadIds-1:0] park_rd_hit_q;
-  logic [ParkSlots-1:0][WriteMax-1:0] park_wr_hit_q;
-  logic park_fire, park_take, iss_behind_park;
-  park_idx_t park_fire_idx, park_take_idx;
-
-  // The access that issues this cycle, from a park slot or the issue stage. Its overlap with the
-  // younger accesses is compared per source and then selected, to keep the compare off the mux.
-  logic sel_fire;
-  access_t sel_q;
-  logic [WriteMax-1:0] sel_live_wr_hit;
-  logic [ParkSlots-1:0] park_cmp_overlap, park_iss_overlap;
-  logic sel_cmp_overlap, sel_iss_overlap;
+  // Hazards of the compared access as it takes its slot. One that meets the access issuing now is
+  // evaluated again in the next cycle, when that access is in the tables.
+  logic cmp_clear, cmp_chain;
+  logic [ManIdWidth-1:0] cmp_chain_id;
 
   always_comb begin
-    iss_rd_hit_d = cmp_rd_hit;
-    iss_wr_hit_d = cmp_wr_hit;
-    if (sel_fire && sel_cmp_overlap) begin
-      if (sel_q.write) begin
-        iss_wr_hit_d[iss_wr_entry] = 1'b1;
-      end else begin
-        iss_rd_hit_d[iss_rd_id] = 1'b1;
+    logic [ManIdWidth-1:0] id_and;
+    cmp_chain_id = '0;
+    id_and = '1;
+    for (int w = 0; w < WriteMax; w++) begin
+      if (cmp_wr_hit[w]) begin
+        cmp_chain_id = cmp_chain_id | wr_id[w];
+        id_and = id_and & wr_id[w];
+      end
+    end
+    cmp_chain = (cmp_wr_hit != '0);
+    if (cmp_q.write) begin
+      cmp_clear = !cmp_meets_fire && (cmp_rd_hit == '0) && (!cmp_chain || cmp_chain_id == id_and);
+    end else begin
+      cmp_clear = !cmp_meets_fire && !cmp_chain;
+    end
+  end
+
+  // Free slot of the compared access's requester and kind
+  slot_idx_t load_idx;
+  logic load_found;
+
+  always_comb begin
+    load_idx   = '0;
+    load_found = 1'b0;
+    for (int i = KindSlots - 1; i >= 0; i--) begin
+      if (!slot_valid_q[slot_base(cmp_q.requester, cmp_q.write)+i]) begin
+        load_idx   = slot_idx_t'(slot_base(cmp_q.requester, cmp_q.write) + i);
+        load_found = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmp_valid_q  <= 1'b0;
-      cmp_q        <= '0;
-      iss_valid_q  <= 1'b0;
-      iss_q        <= '0;
-      iss_rd_hit_q <= '0;
-      iss_wr_hit_q <= '0;
+      cmp_valid_q <= 1'b0;
+      cmp_q       <= '0;
     end else begin
-      if (cmp_advance) begin
-        cmp_valid_q <= (req_valid != '0);
-        cmp_q       <= granted;
-      end
-      if (cmp_move) begin
-        iss_valid_q  <= 1'b1;
-        iss_q        <= cmp_q;
-        iss_rd_hit_q <= iss_rd_hit_d;
-        iss_wr_hit_q <= iss_wr_hit_d;
-      end else if (iss_leave) begin
-        iss_valid_q <= 1'b0;
-      end else if (park_fire && sel_iss_overlap) begin
-        if (sel_q.write) begin
-          iss_wr_hit_q[iss_wr_entry] <= 1'b1;
-        end else begin
-          iss_rd_hit_q[iss_rd_id] <= 1'b1;
-        end
-      end
+      cmp_valid_q <= (grant != '0);
+      cmp_q       <= granted;
     end
   end
-
-  // Issue decision
-  logic [ ReadIds-1:0] live_rd_hit;
-  logic [WriteMax-1:0] live_wr_hit;
-  logic [ManIdWidth-1:0] hit_id_or, hit_id_and;
-  logic wr_hits_one_id;
-  logic rd_id_ready_q, wr_entry_ready_q, wr_id_ready_q;
-  rd_idx_t rd_free_id_q;
-  wr_idx_t wr_free_entry_q;
-  logic [ManIdWidth-1:0] wr_free_id_q;
-  logic ar_full, aw_full, worder_full;
-  logic iss_blocked;
-
-  assign live_rd_hit = iss_rd_hit_q & rd_busy_q;
-  assign live_wr_hit = iss_wr_hit_q & wr_busy_q;
 
   always_comb begin
-    hit_id_or  = '0;
-    hit_id_and = '1;
-    for (int i = 0; i < WriteMax; i++) begin
-      if (live_wr_hit[i]) begin
-        hit_id_or  = hit_id_or | wr_id_q[i];
-        hit_id_and = hit_id_and & wr_id_q[i];
-      end
+    slot_valid_d = slot_valid_q;
+    if (fire) begin
+      slot_valid_d[fire_idx] = 1'b0;
+    end
+    if (cmp_valid_q) begin
+      slot_valid_d[load_idx] = 1'b1;
     end
   end
 
-  assign wr_hits_one_id = (live_wr_hit == '0) || (hit_id_or == hit_id_and);
-
+  // Slots that gain hazards from the access issuing now are evaluated again first
   always_comb begin
-    if (iss_q.write) begin
-      iss_blocked = (live_rd_hit != '0) || !wr_hits_one_id || !wr_entry_ready_q
-                    || !wr_id_ready_q || aw_full || worder_full;
-    end else begin
-      iss_blocked = (live_wr_hit != '0) || !rd_id_ready_q || ar_full;
+    for (int k = 0; k < Slots; k++) begin
+      slot_fresh_d[k] = fire && slot_after_q[k][fire_idx];
     end
   end
-
-  // An access that waits for an older one moves to a free park slot, and the next access goes
-  // ahead unless it conflicts with a parked one (overlap with a write on either side). A write
-  // also waits behind a parked write of its own requester, because write data follows each
-  // requester's request order. Parked accesses never conflict with each other, and they have
-  // priority for the one issue slot.
-  logic iss_hazard;
-  logic [ParkSlots-1:0] park_ready, park_conflict;
-  logic [ParkSlots-1:0][WriteMax-1:0] park_live_wr_hit;
-  logic [ParkSlots-1:0][ManIdWidth-1:0] park_awid;
-  logic [ManIdWidth-1:0] iss_own_awid;
-
-  always_comb begin
-    park_fire_idx = '0;
-    park_take_idx = '0;
-    for (int i = ParkSlots - 1; i >= 0; i--) begin
-      logic [ManIdWidth-1:0] id_or, id_and;
-      logic one_id;
-      park_live_wr_hit[i] = park_wr_hit_q[i] & wr_busy_q;
-      id_or = '0;
-      id_and = '1;
-      for (int w = 0; w < WriteMax; w++) begin
-        if (park_live_wr_hit[i][w]) begin
-          id_or  = id_or | wr_id_q[w];
-          id_and = id_and & wr_id_q[w];
-        end
-      end
-      one_id = (park_live_wr_hit[i] == '0) || (id_or == id_and);
-      park_awid[i] = (park_live_wr_hit[i] != '0) ? id_or : wr_free_id_q;
-      if (park_q[i].write) begin
-        park_ready[i] = park_valid_q[i] && ((park_rd_hit_q[i] & rd_busy_q) == '0) && one_id
-                        && wr_entry_ready_q && wr_id_ready_q && !aw_full && !worder_full;
-      end else begin
-        park_ready[i] = park_valid_q[i] && (park_live_wr_hit[i] == '0) && rd_id_ready_q && !ar_full;
-      end
-      park_cmp_overlap[i] = spans_overlap(park_q[i].span, cmp_q.span);
-      park_iss_overlap[i] = spans_overlap(park_q[i].span, iss_q.span);
-      park_conflict[i] = park_valid_q[i] && (park_q[i].write || iss_q.write) &&
-          (park_iss_overlap[i] || (park_q[i].write && park_q[i].requester == iss_q.requester));
-      if (park_ready[i]) begin
-        park_fire_idx = park_idx_t'(i);
-      end
-      if (!park_valid_q[i]) begin
-        park_take_idx = park_idx_t'(i);
-      end
-    end
-  end
-
-  assign iss_hazard = iss_q.write ? ((live_rd_hit != '0) || !wr_hits_one_id) : (live_wr_hit != '0);
-  assign park_fire = (park_ready != '0);
-  assign iss_behind_park = (park_conflict != '0);
-  assign park_take = iss_valid_q && iss_hazard && !iss_behind_park && !(&park_valid_q);
-  assign iss_fire = iss_valid_q && !iss_blocked && !park_fire && !iss_behind_park;
-  assign iss_leave = iss_fire || park_take;
-  assign iss_own_awid = (live_wr_hit != '0) ? hit_id_or : wr_free_id_q;
-
-  assign sel_fire = park_fire || iss_fire;
-  assign sel_q = park_fire ? park_q[park_fire_idx] : iss_q;
-  assign sel_live_wr_hit = park_fire ? park_live_wr_hit[park_fire_idx] : live_wr_hit;
-  assign sel_cmp_overlap = park_fire ? park_cmp_overlap[park_fire_idx] : spans_overlap(
-      iss_q.span, cmp_q.span
-  );
-  assign sel_iss_overlap = park_iss_overlap[park_fire_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      park_valid_q  <= '0;
-      park_q        <= '0;
-      park_rd_hit_q <= '0;
-      park_wr_hit_q <= '0;
+      slot_clear_q    <= '0;
+      slot_chain_q    <= '0;
+      slot_chain_id_q <= '0;
     end else begin
-      if (park_take) begin
-        park_valid_q[park_take_idx]  <= 1'b1;
-        park_q[park_take_idx]        <= iss_q;
-        park_rd_hit_q[park_take_idx] <= live_rd_hit;
-        park_wr_hit_q[park_take_idx] <= live_wr_hit;
-      end
-      if (park_fire) begin
-        park_valid_q[park_fire_idx] <= 1'b0;
+      slot_clear_q    <= slot_clear_d & ~slot_fresh_d;
+      slot_chain_q    <= slot_chain_d;
+      slot_chain_id_q <= slot_chain_id_d;
+      if (cmp_valid_q) begin
+        slot_clear_q[load_idx]    <= cmp_clear;
+        slot_chain_q[load_idx]    <= cmp_chain;
+        slot_chain_id_q[load_idx] <= cmp_chain_id;
       end
     end
   end
 
-  assign iss_rd_id = rd_free_id_q;
-  assign iss_wr_entry = wr_free_entry_q;
-  assign iss_awid = park_fire ? park_awid[park_fire_idx] : iss_own_awid;
-
-  logic iss_read, iss_write, iss_chain;
-  assign iss_read  = sel_fire && !sel_q.write;
-  assign iss_write = sel_fire && sel_q.write;
-  assign iss_chain = iss_write && (sel_live_wr_hit != '0);
+  // Slot update. The issuing access becomes a hazard of every slot that waited for it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q  <= '0;
+      slot_q        <= '0;
+      slot_rd_hit_q <= '0;
+      slot_wr_hit_q <= '0;
+      slot_after_q  <= '0;
+    end else begin
+      slot_valid_q <= slot_valid_d;
+      if (fire) begin
+        for (int k = 0; k < Slots; k++) begin
+          if (slot_after_q[k][fire_idx]) begin
+            slot_after_q[k][fire_idx] <= 1'b0;
+            if (sel.write) begin
+              slot_wr_hit_q[k][wr_free_entry] <= 1'b1;
+            end else begin
+              slot_rd_hit_q[k][rd_free_id] <= 1'b1;
+            end
+          end
+        end
+      end
+      if (cmp_valid_q) begin
+        slot_q[load_idx]        <= cmp_q;
+        slot_rd_hit_q[load_idx] <= cmp_rd_hit;
+        slot_wr_hit_q[load_idx] <= cmp_wr_hit;
+        slot_after_q[load_idx]  <= cmp_after;
+      end
+    end
+  end
 
   // Address channels
   logic ar_empty, aw_empty;
@@ -437,7 +451,7 @@ module aln_mem_port
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (iss_read),
-      .data_i ({ManIdWidth'(iss_rd_id), sel_q.addr, sel_q.len}),
+      .data_i ({ManIdWidth'(rd_free_id), sel.addr, sel.len}),
       .full_o (ar_full),
       .pop_i  (m_axi_arvalid_o && m_axi_arready_i),
       .data_o (ar_head),
@@ -452,7 +466,7 @@ module aln_mem_port
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (iss_write),
-      .data_i ({iss_awid, sel_q.addr, sel_q.len}),
+      .data_i ({iss_awid, sel.addr, sel.len}),
       .full_o (aw_full),
       .pop_i  (m_axi_awvalid_o && m_axi_awready_i),
       .data_o (aw_head),
@@ -487,7 +501,7 @@ module aln_mem_port
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (iss_write),
-      .data_i (sel_q.requester),
+      .data_i (sel.requester),
       .full_o (worder_full),
       .pop_i  (wsel_take && wsel.last),
       .data_o (worder_head),
@@ -529,208 +543,51 @@ module aln_mem_port
   assign m_axi_wstrb_o  = wout_head.strb;
   assign m_axi_wlast_o  = wout_head.last;
 
-  // Read data stage
-  logic r_valid_q;
-  logic [ManIdWidth-1:0] r_id_q;
-  logic [DataWidth-1:0] r_data_q;
-  logic r_error_q, r_last_q;
-  req_idx_t r_requester;
-  logic [MemRequesters-1:0] rbuf_full, rbuf_empty;
-  logic r_push, r_retire;
-  rd_idx_t r_entry;
+  // Outstanding tables and the response stages
+  logic [MemRequesters-1:0] rbuf_full, rbuf_empty, bbuf_full, bbuf_empty;
+  logic r_push, b_push;
+  req_idx_t r_requester, b_requester;
+  rbeat_t r_beat;
+  bresp_t b_resp;
 
-  assign r_entry = rd_idx_t'(r_id_q);
-  assign r_requester = rd_requester_q[r_entry];
-  assign r_push = r_valid_q && !rbuf_full[r_requester];
-  assign r_retire = r_push && r_last_q;
-  assign m_axi_rready_o = active_q && (!r_valid_q || r_push);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-      r_id_q    <= '0;
-      r_data_q  <= '0;
-      r_error_q <= 1'b0;
-      r_last_q  <= 1'b0;
-    end else if (m_axi_rready_o) begin
-      r_valid_q <= m_axi_rvalid_i && active_q;
-      if (m_axi_rvalid_i) begin
-        r_id_q    <= m_axi_rid_i;
-        r_data_q  <= m_axi_rdata_i;
-        r_error_q <= m_axi_rresp_i[1];
-        r_last_q  <= m_axi_rlast_i;
-      end
-    end
-  end
-
-  // Write response stage
-  logic b_valid_q;
-  logic [ManIdWidth-1:0] b_id_q;
-  logic b_error_q;
-  wr_idx_t b_entry;
-  req_idx_t b_requester;
-  logic [MemRequesters-1:0] bbuf_full, bbuf_empty;
-  logic b_push;
-
-  assign b_entry = id_head_q[b_id_q[WrIdxWidth-1:0]];
-  assign b_requester = wr_requester_q[b_entry];
-  assign b_push = b_valid_q && !bbuf_full[b_requester];
-  assign m_axi_bready_o = active_q && (!b_valid_q || b_push);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-      b_id_q    <= '0;
-      b_error_q <= 1'b0;
-    end else if (m_axi_bready_o) begin
-      b_valid_q <= m_axi_bvalid_i && active_q;
-      if (m_axi_bvalid_i) begin
-        b_id_q    <= m_axi_bid_i;
-        b_error_q <= m_axi_bresp_i[1];
-      end
-    end
-  end
-
-  // Read table
-  logic [ReadIds-1:0] rd_busy_d;
-  logic rd_id_ready_d;
-  rd_idx_t rd_free_id_d;
-
-  always_comb begin
-    rd_busy_d = rd_busy_q;
-    if (iss_read) begin
-      rd_busy_d[iss_rd_id] = 1'b1;
-    end
-    if (r_retire) begin
-      rd_busy_d[r_entry] = 1'b0;
-    end
-    rd_id_ready_d = 1'b0;
-    rd_free_id_d  = '0;
-    for (int i = ReadIds - 1; i >= 0; i--) begin
-      if (!rd_busy_d[i]) begin
-        rd_id_ready_d = 1'b1;
-        rd_free_id_d  = rd_idx_t'(i);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_busy_q     <= '0;
-      rd_id_ready_q <= 1'b0;
-      rd_free_id_q  <= '0;
-    end else begin
-      rd_busy_q     <= rd_busy_d;
-      rd_id_ready_q <= rd_id_ready_d;
-      rd_free_id_q  <= rd_free_id_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (iss_read) begin
-      rd_span_q[iss_rd_id]      <= sel_q.span;
-      rd_requester_q[iss_rd_id] <= sel_q.requester;
-      rd_tag_q[iss_rd_id]       <= sel_q.tag;
-    end
-  end
-
-  // Write table and AWID order
-  logic b_retire;
-  wr_idx_t b_id_idx, iss_id_idx;
-  logic [WriteMax-1:0] wr_busy_d;
-  logic [WriteIds-1:0] id_busy_d;
-  wr_idx_t [WriteIds-1:0] id_head_d, id_tail_d;
-  logic wr_entry_ready_d, wr_id_ready_d;
-  wr_idx_t wr_free_entry_d;
-  logic [ManIdWidth-1:0] wr_free_id_d;
-  logic link_write;
-  wr_idx_t link_entry;
-
-  assign b_retire   = b_push;
-  assign b_id_idx   = wr_idx_t'(b_id_q);
-  assign iss_id_idx = wr_idx_t'(iss_awid);
-
-  always_comb begin
-    wr_busy_d  = wr_busy_q;
-    id_busy_d  = id_busy_q;
-    id_head_d  = id_head_q;
-    id_tail_d  = id_tail_q;
-    link_write = 1'b0;
-    link_entry = '0;
-
-    if (b_retire) begin
-      wr_busy_d[b_entry] = 1'b0;
-      if (id_tail_q[b_id_idx] == b_entry) begin
-        id_busy_d[b_id_idx] = 1'b0;
-      end else begin
-        id_head_d[b_id_idx] = wr_next_q[b_entry];
-      end
-    end
-
-    if (iss_write) begin
-      wr_busy_d[iss_wr_entry] = 1'b1;
-      id_tail_d[iss_id_idx]   = iss_wr_entry;
-      id_busy_d[iss_id_idx]   = 1'b1;
-      if (!id_busy_q[iss_id_idx] || (b_retire && b_id_idx == iss_id_idx
-                                     && id_tail_q[iss_id_idx] == b_entry)) begin
-        id_head_d[iss_id_idx] = iss_wr_entry;
-      end else begin
-        link_write = 1'b1;
-        link_entry = id_tail_q[iss_id_idx];
-      end
-    end
-
-    wr_entry_ready_d = 1'b0;
-    wr_free_entry_d  = '0;
-    for (int i = WriteMax - 1; i >= 0; i--) begin
-      if (!wr_busy_d[i]) begin
-        wr_entry_ready_d = 1'b1;
-        wr_free_entry_d  = wr_idx_t'(i);
-      end
-    end
-    wr_id_ready_d = 1'b0;
-    wr_free_id_d  = '0;
-    for (int i = WriteIds - 1; i >= 0; i--) begin
-      if (!id_busy_d[i]) begin
-        wr_id_ready_d = 1'b1;
-        wr_free_id_d  = ManIdWidth'(i);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_busy_q        <= '0;
-      id_busy_q        <= '0;
-      id_head_q        <= '0;
-      id_tail_q        <= '0;
-      wr_entry_ready_q <= 1'b0;
-      wr_free_entry_q  <= '0;
-      wr_id_ready_q    <= 1'b0;
-      wr_free_id_q     <= '0;
-    end else begin
-      wr_busy_q        <= wr_busy_d;
-      id_busy_q        <= id_busy_d;
-      id_head_q        <= id_head_d;
-      id_tail_q        <= id_tail_d;
-      wr_entry_ready_q <= wr_entry_ready_d;
-      wr_free_entry_q  <= wr_free_entry_d;
-      wr_id_ready_q    <= wr_id_ready_d;
-      wr_free_id_q     <= wr_free_id_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (iss_write) begin
-      wr_span_q[iss_wr_entry]      <= sel_q.span;
-      wr_requester_q[iss_wr_entry] <= sel_q.requester;
-      wr_tag_q[iss_wr_entry]       <= sel_q.tag;
-      wr_id_q[iss_wr_entry]        <= iss_awid;
-    end
-    if (link_write) begin
-      wr_next_q[link_entry] <= iss_wr_entry;
-    end
-  end
+  aln_mem_tables u_tables (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .active_i        (active_q),
+      .issue_read_i    (iss_read),
+      .issue_write_i   (iss_write),
+      .issue_i         (sel),
+      .issue_awid_i    (iss_awid),
+      .rd_busy_o       (rd_busy),
+      .rd_span_o       (rd_span),
+      .wr_busy_o       (wr_busy),
+      .wr_span_o       (wr_span),
+      .wr_id_o         (wr_id),
+      .rd_id_ready_o   (rd_id_ready),
+      .rd_free_id_o    (rd_free_id),
+      .wr_entry_ready_o(wr_entry_ready),
+      .wr_free_entry_o (wr_free_entry),
+      .wr_id_ready_o   (wr_id_ready),
+      .wr_free_id_o    (wr_free_id),
+      .m_axi_bid_i     (m_axi_bid_i),
+      .m_axi_bresp_i   (m_axi_bresp_i),
+      .m_axi_bvalid_i  (m_axi_bvalid_i),
+      .m_axi_bready_o  (m_axi_bready_o),
+      .m_axi_rid_i     (m_axi_rid_i),
+      .m_axi_rdata_i   (m_axi_rdata_i),
+      .m_axi_rresp_i   (m_axi_rresp_i),
+      .m_axi_rlast_i   (m_axi_rlast_i),
+      .m_axi_rvalid_i  (m_axi_rvalid_i),
+      .m_axi_rready_o  (m_axi_rready_o),
+      .rbuf_full_i     (rbuf_full),
+      .bbuf_full_i     (bbuf_full),
+      .r_push_o        (r_push),
+      .r_requester_o   (r_requester),
+      .r_beat_o        (r_beat),
+      .b_push_o        (b_push),
+      .b_requester_o   (b_requester),
+      .b_resp_o        (b_resp)
+  );
 
   // Response buffers, one per requester
   for (genvar r = 0; r < MemRequesters; r++) begin : gen_rsp
@@ -745,7 +602,7 @@ module aln_mem_port
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .push_i (r_push && r_requester == req_idx_t'(r)),
-        .data_i ({rd_tag_q[r_entry], r_data_q, r_last_q, r_error_q}),
+        .data_i (r_beat),
         .full_o (rbuf_full[r]),
         .pop_i  (take_r),
         .data_o (rbuf_head),
@@ -760,7 +617,7 @@ module aln_mem_port
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .push_i (b_push && b_requester == req_idx_t'(r)),
-        .data_i ({wr_tag_q[b_entry], b_error_q}),
+        .data_i (b_resp),
         .full_o (bbuf_full[r]),
         .pop_i  (take_b),
         .data_o (bbuf_head),
@@ -810,20 +667,30 @@ module aln_mem_port
                           ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o}))
   `ALN_ASSERT(WStable_A, m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable
                          ({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}))
-  `ALN_ASSERT(RidKnown_A, r_valid_q |-> (r_id_q < ManIdWidth'(ReadIds)) && rd_busy_q[r_entry])
-  `ALN_ASSERT(
-      BidKnown_A,
-      b_valid_q |-> (b_id_q < ManIdWidth'(WriteIds)) && id_busy_q[b_id_idx] && wr_busy_q[b_entry] && wr_id_q[b_entry] == b_id_q)
-  `ALN_ASSERT(ReadNeverAfterWrite_A, iss_read |-> sel_live_wr_hit == '0)
-  `ALN_ASSERT(OneIssuePerCycle_A, !(park_fire && iss_fire))
-  `ALN_ASSERT(NothingPassesParkedOverlap_A, iss_fire |-> !iss_behind_park)
-  `ALN_ASSERT(WriteNeverAfterRead_A, iss_fire && iss_q.write |-> live_rd_hit == '0)
-  `ALN_ASSERT(ParkedWriteNeverAfterRead_A,
-              park_fire && sel_q.write |-> (park_rd_hit_q[park_fire_idx] & rd_busy_q) == '0)
-  `ALN_ASSERT(ChainOnBusyId_A, iss_chain |-> id_busy_q[iss_id_idx])
-  `ALN_ASSERT(FreeIdIsFree_A, rd_id_ready_q |-> !rd_busy_q[rd_free_id_q])
-  `ALN_ASSERT(FreeEntryIsFree_A, wr_entry_ready_q |-> !wr_busy_q[wr_free_entry_q])
-  `ALN_ASSERT(WriteIdsCover_A, $countones(id_busy_q) <= $countones(wr_busy_q))
+`ifndef SYNTHESIS
+  // Outstanding accesses that were outstanding in the cycle before too, so an ID that retired and
+  // was given to a new access since does not count
+  logic [ ReadIds-1:0] rd_busy_prev_q;
+  logic [WriteMax-1:0] wr_busy_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_busy_prev_q <= '0;
+      wr_busy_prev_q <= '0;
+    end else begin
+      rd_busy_prev_q <= rd_busy;
+      wr_busy_prev_q <= wr_busy;
+    end
+  end
+
+  `ALN_ASSERT(ReadNeverAfterWrite_A,
+              iss_read |-> (slot_wr_hit_q[fire_idx] & wr_busy & wr_busy_prev_q) == '0)
+  `ALN_ASSERT(WriteNeverAfterRead_A,
+              iss_write |-> (slot_rd_hit_q[fire_idx] & rd_busy & rd_busy_prev_q) == '0)
+`endif
+  `ALN_ASSERT(FireAfterOlder_A, fire |-> slot_after_q[fire_idx] == '0)
+  `ALN_ASSERT(SlotLoadWhenFree_A, cmp_valid_q |-> load_found)
+  `ALN_ASSERT(FireOneHot_A, $onehot0(fire_grant))
   `ALN_ASSERT_KNOWN(AxiValidKnown_A, {m_axi_arvalid_o, m_axi_awvalid_o, m_axi_wvalid_o,
                                       m_axi_rready_o, m_axi_bready_o})
   `ALN_ASSERT_KNOWN(ReqReadyKnown_A, req_ready_o)
@@ -832,10 +699,9 @@ module aln_mem_port
       !rst_ni |-> req_ready_o == '0 && !m_axi_rready_o && !m_axi_bready_o && wdata_ready_o == '0,
       clk_i, 1'b1)
   `ALN_COVER(ChainedWrite_C, iss_chain)
-  `ALN_COVER(ReadWaitsForWrite_C, iss_valid_q && !iss_q.write && live_wr_hit != '0)
-  `ALN_COVER(AccessPassesParked_C, park_valid_q != '0 && iss_fire)
-  `ALN_COVER(WriteParked_C, park_take && iss_q.write)
-  `ALN_COVER(ParkFull_C, &park_valid_q)
-  `ALN_COVER(WriteWaitsForRead_C, iss_valid_q && iss_q.write && live_rd_hit != '0)
+  `ALN_COVER(ReadPassesWaitingWrite_C, iss_read && (slot_valid_q & ~slot_ready) != '0)
+  `ALN_COVER(ReadWaitsForWrite_C, cmp_valid_q && !cmp_q.write && cmp_wr_hit != '0)
+  `ALN_COVER(SixSlotsWaiting_C, $countones(slot_valid_q & ~slot_ready) >= 6)
+  `ALN_COVER(WaitsForOlderSlot_C, cmp_valid_q && cmp_after != '0)
 
 endmodule

@@ -4,5 +4,7 @@ rtl/common/aln_fifo.sv
 rtl/common/aln_ram_1r1w.sv
 rtl/common/aln_rr_arb.sv
 rtl/common/aln_wrr_arb.sv
+rtl/aln_mem_pkg.sv
+rtl/aln_mem_tables.sv
 rtl/aln_mem_port.sv
 dv/unit/mem_port/tb_aln_mem_port.sv

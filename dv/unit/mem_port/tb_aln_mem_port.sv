@@ -659,6 +659,128 @@ module tb_aln_mem_port;
     $display("write fill: %0d writes outstanding at once", issued);
   endtask
 
+  // A read never waits for an unrelated write: not for writes that wait for a write entry, not
+  // for a waiting write of its own requester, and not while more than four accesses of other
+  // requesters wait for an overlapping write
+  task automatic run_read_past_write();
+    longint unsigned start;
+    event_t first_b, read_ar;
+
+    lat_min = 400;
+    lat_max = 400;
+    ready_pct = 100;
+    rsp_ready_pct = 100;
+
+    // Every write entry taken, then more writes that must wait for one
+    start = cycle;
+    for (int i = 0; i < WriteMax + 4; i++) begin
+      script[i % Requesters].push_back('{1'b1, 64'h10000 + 64 * i, 8});
+    end
+    // Reads of the same word as the first write, from five requesters
+    for (int r = 1; r < Requesters; r++) begin
+      script[r].push_back('{1'b0, 64'h10000, 8});
+    end
+    // Unrelated reads, one from a requester whose own write still waits for an entry
+    script[(WriteMax + 1) % Requesters].push_back('{1'b0, 64'h20000, 64});
+    script[2].push_back('{1'b0, 64'h20100, 8});
+    wait_idle();
+
+    first_b = find_event(b_log, start, 0);
+    for (int n = 0; n < 2; n++) begin
+      read_ar = find_event(ar_log, start, n);
+      if (read_ar.addr < 64'h20000) begin
+        fail($sformatf("read %0h issued before the unrelated reads", read_ar.addr));
+      end
+      if (read_ar.t >= first_b.t) begin
+        fail($sformatf("unrelated read %0h issued at %0d, after the first write response at %0d",
+                       read_ar.addr, read_ar.t, first_b.t));
+      end
+    end
+    read_ar = find_event(ar_log, start, 2);
+    if (read_ar.t <= first_b.t) begin
+      fail($sformatf("read of a written word issued at %0d before its write response at %0d",
+                     read_ar.t, first_b.t));
+    end
+    $display("read past write: unrelated reads at %0d and %0d, first write response at %0d",
+             find_event(ar_log, start, 0).t, find_event(ar_log, start, 1).t, first_b.t);
+  endtask
+
+  // Shares per burst: with equal shares a waiting access sees at most one burst of every other
+  // requester before its own, and with shares 1 to 6 the bursts follow the shares
+  task automatic run_shares();
+    int unsigned count[Requesters];
+    int unsigned total;
+    longint unsigned start;
+    int n;
+
+    lat_min = 40;
+    lat_max = 40;
+    ready_pct = 100;
+    rsp_ready_pct = 100;
+
+    for (int phase = 0; phase < 2; phase++) begin
+      for (int r = 0; r < Requesters; r++) begin
+        cfg.mem_share[r] = (phase == 0) ? WeightWidth'(1) : WeightWidth'(r + 1);
+        count[r] = 0;
+      end
+      start = cycle;
+      for (int k = 0; k < 200; k++) begin
+        for (int r = 0; r < Requesters; r++) begin
+          script[r].push_back('{1'b0, 64'h40000 + 64'h1000 * r + 64'(k % 16) * 256, 256});
+        end
+      end
+      wait_idle();
+
+      // Bursts in issue order, while every requester still had work
+      total = 0;
+      n = 0;
+      foreach (ar_log[i]) begin
+        if (ar_log[i].t >= start) begin
+          automatic int r = int'((ar_log[i].addr - 64'h40000) / 64'h1000);
+          n++;
+          if (n > 40 && n <= 600) begin
+            count[r]++;
+            total++;
+          end
+        end
+      end
+      if (phase == 0) begin
+        // Between two bursts of one requester every other requester has at most one
+        automatic int since[Requesters][Requesters];
+        n = 0;
+        foreach (since[a, b]) since[a][b] = 0;
+        foreach (ar_log[i]) begin
+          if (ar_log[i].t >= start) begin
+            automatic int r = int'((ar_log[i].addr - 64'h40000) / 64'h1000);
+            n++;
+            if (n > 40 && n <= 600) begin
+              for (int q = 0; q < Requesters; q++) begin
+                if (q != r) begin
+                  since[q][r]++;
+                  if (since[q][r] > 1) begin
+                    fail($sformatf("requester %0d waited for two bursts of requester %0d", q, r));
+                  end
+                end
+              end
+              for (int q = 0; q < Requesters; q++) begin
+                since[r][q] = 0;
+              end
+            end
+          end
+        end
+      end else begin
+        for (int r = 0; r < Requesters; r++) begin
+          automatic real share = real'(count[r]) / real'(total);
+          automatic real expect_share = real'(r + 1) / 21.0;
+          $display("share of requester %0d: %0.3f, expected %0.3f", r, share, expect_share);
+          if (share < expect_share * 0.95 || share > expect_share * 1.05) begin
+            fail($sformatf("requester %0d share %0.3f, expected %0.3f", r, share, expect_share));
+          end
+        end
+      end
+    end
+  endtask
+
   initial begin
     cfg = '0;
     for (int r = 0; r < Requesters; r++) begin
@@ -673,6 +795,16 @@ module tb_aln_mem_port;
 
     if ($test$plusargs("write_fill")) begin
       run_write_fill();
+      if (fails == 0) $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("read_past_write")) begin
+      run_read_past_write();
+      if (fails == 0) $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("shares")) begin
+      run_shares();
       if (fails == 0) $display("TEST PASSED");
       $finish;
     end
@@ -696,7 +828,7 @@ module tb_aln_mem_port;
         fail("requester state survived reset");
       end
     end
-    if (u_dut.rd_busy_q != '0 || u_dut.wr_busy_q != '0) begin
+    if (u_dut.u_tables.rd_busy_q != '0 || u_dut.u_tables.wr_busy_q != '0) begin
       fail("outstanding accesses survived reset");
     end
     rst_n <= 1'b1;
