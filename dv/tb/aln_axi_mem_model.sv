@@ -190,7 +190,10 @@ module aln_axi_mem_model
         beat = write_beats.pop_front();
         burst = writes_open[0];
         base = beat_base(burst.addr, write_beat);
-        if (range_hits(g_write_err, base, DataBytes)) write_error = 1'b1;
+        if (range_hits(g_write_err, base, DataBytes)) begin
+          write_error = 1'b1;
+          g_write_err_hits[line_of(base)]++;
+        end
         for (int i = 0; i < DataBytes; i++) begin
           if (beat.strb[i] && !range_hits(g_write_err, base, DataBytes)) begin
             g_mem[base + aln_gaddr_t'(i)] = beat.data[8*i+:8];

@@ -8,6 +8,8 @@ package aln_tb_pkg;
   // Injected memory errors, keyed by global line address (address >> 6)
   bit g_read_err[aln_gaddr_t];
   bit g_write_err[aln_gaddr_t];
+  // Write beats that met an injected error, per line, so a test can count attempts
+  int g_write_err_hits[aln_gaddr_t];
 
   // Lines that cores hold dirty in their L2, keyed by global line address
   logic [LineBits-1:0] g_l2_dirty[aln_gaddr_t];

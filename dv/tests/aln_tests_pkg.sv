@@ -2116,6 +2116,14 @@ package aln_tests_pkg;
     board.records.delete();
   endtask
 
+  // Tests kept in other packages, which register here before the dispatch
+  virtual class aln_test_group;
+    pure virtual function bit owns(string name);
+    pure virtual task run_test(string name);
+  endclass
+
+  aln_test_group test_groups[$];
+
   task automatic run(string name);
     env_start();
     $display("test %s on %0d tiles", name, g_num_tiles);
@@ -2143,7 +2151,17 @@ package aln_tests_pkg;
       "reset_first_cycle": test_reset_first_cycle();
       "range_maint": test_range_maint();
       "graph_maint": test_graph_maint();
-      default: tb_error($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        found = 1'b0;
+        foreach (test_groups[i]) begin
+          if (!found && test_groups[i].owns(name)) begin
+            test_groups[i].run_test(name);
+            found = 1'b1;
+          end
+        end
+        if (!found) tb_error($sformatf("unknown test %s", name));
+      end
     endcase
     show_error_logs();
   endtask
