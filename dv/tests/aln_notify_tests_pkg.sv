@@ -412,8 +412,11 @@ package aln_notify_tests_pkg;
           launch_async(rec);
           // CQ_TAIL is polled, so its advance is known within one read
           tail_value = 64'(k);
+          earliest = g_cycle;
+          latest = g_cycle;
           while (tail_value == 64'(k)) begin
-            earliest = g_cycle;
+            earliest = latest;
+            latest = g_cycle;
             page_rd(0, 2, PG_CQ_TAIL, tail_value);
           end
           latest = g_cycle;
