@@ -1153,12 +1153,156 @@ package aln_notify_tests_pkg;
     check_end("notify_counters");
   endtask
 
+  // Rows of the Errors table that no other top-level test reaches
+
+  // With records set, the log record of each error is checked too
+  task automatic test_error_table(bit records);
+    aln_gaddr_t ring;
+    aln_gaddr_t payload_ring;
+    aln_gaddr_t pool;
+    aln_gaddr_t raw;
+    aln_gaddr_t source;
+    aln_gaddr_t buffer;
+    aln_gaddr_t root;
+    aln_gaddr_t types;
+    aln_gaddr_t high;
+    aln_gaddr_t graph_pool;
+    aln_gaddr_t cq_slot_address;
+    aln_ring_desc_t desc;
+    aln_pool_desc_t pool_desc;
+    aln_cmd_rec rec;
+    logic [1:0] resp;
+
+    log_count[0] = 0;
+    log_count[1] = 0;
+
+    // Wait budget spent
+    ring = make_ring(1, 2, 1'b0, 8, 0, 4);
+    rec = cmd(0, 0, OP_DEQ_PTR, ring, '0, '0, '0, 0, 2);
+    run_sync(rec);
+    expect_status(rec, ST_TIMEOUT, "error_table timeout");
+
+    // Payload write error at the home: nothing published, the buffer back in the pool
+    payload_ring = make_ring(1, 2, 1'b1, 2048, 2);
+    desc = aln_ring_desc_t'(model.rd_line(payload_ring));
+    buffer = model.rd64(desc.pool_base + 8);
+    source = alloc(0, 2048 + 64) + 5;
+    poke_random(source, 2048);
+    g_write_err[line_of(buffer + 1024)] = 1'b1;
+    rec = cmd(0, 1, OP_ENQ, payload_ring, 64'(source), '0, '0, 2048);
+    run_sync(rec);
+    g_write_err.delete();
+    expect_status(rec, ST_MEM_ERROR, "error_table payload write");
+    if (records) expect_record(1, "error_table payload write", ERR_MEM_WRITE, '0, 2, 0, 1, OP_ENQ);
+    rec = cmd(0, 2, OP_DEQ_PTR, payload_ring);
+    run_sync(rec);
+    expect_status(rec, ST_EMPTY, "error_table payload write");
+    for (int i = 0; i < 2; i++) begin
+      rec = cmd(0, 1, OP_ENQ, payload_ring, 64'(source), '0, '0, 2048);
+      run_sync(rec);
+      expect_status(rec, ST_OK, "error_table payload write");
+    end
+
+    // Read error on a ring slot after the head moved on: the slot is consumed, the handle faulted
+    ring = make_ring(1, 2, 1'b0, 8, 0);
+    run_sync(cmd(0, 3, OP_ENQ_PTR, ring, 64'h11));
+    run_sync(cmd(0, 3, OP_ENQ_PTR, ring, 64'h22));
+    desc = aln_ring_desc_t'(model.rd_line(ring));
+    g_read_err[line_of(desc.ring_base)] = 1'b1;
+    rec = cmd(0, 4, OP_DEQ_PTR, ring);
+    run_sync(rec);
+    g_read_err.delete();
+    expect_status(rec, ST_MEM_ERROR, "error_table slot read");
+    if (records) expect_record(1, "error_table slot read", ERR_MEM_READ, 64'(ring), 2, 0, 4,
+                  OP_DEQ_PTR);
+    rec = cmd(0, 4, OP_DEQ_PTR, ring);
+    run_sync(rec);
+    expect_status(rec, ST_MEM_ERROR, "error_table faulted ring");
+    rec = cmd(0, 4, OP_DESC_INVALIDATE, ring);
+    run_sync(rec);
+    expect_status(rec, ST_MEM_ERROR, "error_table faulted ring invalidate");
+    rec = cmd(0, 4, OP_DEQ_PTR, ring);
+    run_sync(rec);
+    expect_status(rec, ST_OK, "error_table ring after invalidate");
+
+    // Read error on a pool entry after the top moved
+    pool = make_pool(1, 4, 3, 64);
+    pool_desc = aln_pool_desc_t'(model.rd_line(pool));
+    g_read_err[line_of(pool_desc.base)] = 1'b1;
+    rec = cmd(1, 5, OP_POOL_POP, pool);
+    run_sync(rec);
+    g_read_err.delete();
+    expect_status(rec, ST_MEM_ERROR, "error_table pool read");
+    if (records) expect_record(1, "error_table pool read", ERR_MEM_READ, 64'(pool), 2, 1, 5,
+                  OP_POOL_POP);
+    rec = cmd(1, 5, OP_POOL_POP, pool);
+    run_sync(rec);
+    expect_status(rec, ST_MEM_ERROR, "error_table faulted pool");
+    rec = cmd(1, 5, OP_DESC_INVALIDATE, pool);
+    run_sync(rec);
+    expect_status(rec, ST_MEM_ERROR, "error_table faulted pool invalidate");
+    rec = cmd(1, 5, OP_POOL_POP, pool);
+    run_sync(rec);
+    expect_status(rec, ST_OK, "error_table pool after invalidate");
+
+    // Descriptor writeback error, which the reference model does not cover
+    raw = raw_ring(1, 2, 0);
+    rec = cmd(0, 6, OP_ENQ_PTR, raw, 64'h33);
+    run_direct(rec);
+    expect_status(rec, ST_OK, "error_table writeback");
+    g_write_err[line_of(raw)] = 1'b1;
+    rec = cmd(0, 6, OP_DESC_FLUSH, raw);
+    run_direct(rec);
+    expect_status(rec, ST_MEM_ERROR, "error_table writeback flush");
+    if (records) expect_record(1, "error_table writeback flush", ERR_MEM_WRITE, 64'(raw), 2, 0, 6,
+                  OP_DESC_FLUSH);
+    rec = cmd(0, 6, OP_ENQ_PTR, raw, 64'h44);
+    run_direct(rec);
+    expect_status(rec, ST_MEM_ERROR, "error_table faulted descriptor");
+    rec = cmd(0, 6, OP_DESC_INVALIDATE, raw);
+    run_direct(rec);
+    expect_status(rec, ST_MEM_ERROR, "error_table invalidate with a failing writeback");
+    if (records) expect_record(1, "error_table invalidate writeback", ERR_MEM_WRITE, 64'(raw), 2, 0, 6,
+                  OP_DESC_INVALIDATE);
+    g_write_err.delete();
+    rec = cmd(0, 6, OP_ENQ_PTR, raw, 64'h55);
+    run_direct(rec);
+    expect_status(rec, ST_OK, "error_table descriptor after invalidate");
+
+    // Graph error: a type of size 0, the output buffer back in the destination pool
+    root = make_small_graph(0, types, high);
+    mem_write64(types, 64'd0);
+    graph_pool = make_pool(1, 4, 2, 4096);
+    rec = cmd(0, 7, OP_GRAPH_COPY, root, 64'(graph_pool), 64'(types), 64'd0);
+    run_direct(rec);
+    expect_status(rec, ST_GRAPH_TYPE, "error_table graph");
+    if (records) expect_record(0, "error_table graph", ERR_GRAPH, '0, 2, 0, 7, OP_GRAPH_COPY);
+    run_direct(cmd(1, 0, OP_DESC_FLUSH, graph_pool));
+    pool_desc = aln_pool_desc_t'(mem_line(graph_pool));
+    if (pool_desc.top != 32'd2) begin
+      tb_error($sformatf("error_table graph: destination pool top %0d, expected 2", pool_desc.top));
+    end
+
+    // A completion entry of tile 1 names its global address
+    if (records) begin
+      cq_slot_address = drivers[1].cq_base(3);
+      g_write_err[line_of(cq_slot_address)] = 1'b1;
+      rec = cmd(1, 3, OP_FETCH_ADD, raw_line(1), 64'd1);
+      launch_raw(rec, 1'b1, 7, resp);
+      expect_record(1, "error_table entry write", ERR_MEM_WRITE, 64'(cq_slot_address), 0, 1, 3,
+                    OP_FETCH_ADD);
+      g_write_err.delete();
+      forget_tag(1, 3, 7);
+    end
+    check_end("error_table");
+  endtask
+
   // Registration with the dispatch of the top-level tests
 
   class aln_notify_group extends aln_test_group;
     virtual function bit owns(string name);
       return name inside {"notify_coalesce", "notify_cq_slverr", "notify_error_log",
-                          "notify_watermarks", "notify_counters"};
+                          "notify_watermarks", "notify_counters", "error_table", "error_records"};
     endfunction
 
     virtual task run_test(string name);
@@ -1168,6 +1312,8 @@ package aln_notify_tests_pkg;
         "notify_error_log": test_error_log();
         "notify_watermarks": test_watermarks();
         "notify_counters": test_counters();
+        "error_table": test_error_table(1'b0);
+        "error_records": test_error_table(1'b1);
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask
