@@ -5,6 +5,7 @@ rtl/aln_queue_pkg.sv
 rtl/aln_mover_pkg.sv
 rtl/aln_core_fe_pkg.sv
 rtl/aln_atomic_pkg.sv
+rtl/aln_graph_pkg.sv
 rtl/common/aln_rst_sync.sv
 rtl/common/aln_fifo.sv
 rtl/common/aln_rr_arb.sv
@@ -38,7 +39,13 @@ rtl/aln_mover_grant.sv
 rtl/aln_mover_sink.sv
 rtl/aln_mover_stream.sv
 rtl/aln_payload_mover.sv
+rtl/aln_graph_layout.sv
+rtl/aln_graph_hash.sv
 rtl/aln_graph_visit.sv
+rtl/aln_graph_list.sv
+rtl/aln_graph_pack.sv
+rtl/aln_graph_port.sv
+rtl/aln_graph_body.sv
 rtl/aln_graph_walk.sv
 rtl/aln_graph_copy.sv
 rtl/aln_cache_maint.sv
