@@ -35,6 +35,16 @@ L2 model                    Acknowledges line commands in order after a random d
                             engine reads such a line before it was written back.
 Interrupt check             A completion found in memory must raise the core's level within the
                             coalescing timeout.
+Interrupt controller model  Watches the eight levels of a tile whose completion queues the test
+                            serves itself (``dv/tb/aln_irq_model.sv``). It finds each new entry in
+                            memory by its phase bit and predicts the level from the queue settings,
+                            the head that software wrote and the error interrupt. A level that is
+                            high when the prediction is low fails at once. A level that stays low
+                            more than 128 cycles after the prediction rose fails too, because the
+                            entry reaches memory before its write is answered and CQ_TAIL moves.
+                            It counts rising and falling edges per core. The software of each
+                            core takes entries below CQ_TAIL when its level rises, or only when
+                            the test says so.
 Reference model             Executes every command on a copy of memory (atomics, rings, pools,
                             payload moves, waiting, faulted handles, rights). Each command keeps
                             the injected errors that stood at its launch, so scoring after the
@@ -155,6 +165,63 @@ top_range_maint          FLUSH_ALL after ring, pool and counter updates from bot
                          whose window lacks the write right, or whose window ends inside the
                          range, gets DENIED with no line command, and the write right alone is
                          enough.
+top_notify_counters      Every core of both tiles, cores 4 to 7 in domain 1, runs FETCH_ADD, ENQ_PTR
+                         and DEQ_PTR on both tiles after a clear through CTRL. Grants per tile and
+                         domain must equal the commands the test launched there, parked waits and
+                         current must be 0, wait cycles at most the cycles since the clear, the
+                         occupancy sum between the grants and the cycles times the table size, and
+                         every idle domain must read 0. Three DEQ_PTR of domain 1 then park on
+                         tile 0: grants, parked waits, current and peak must read 3, and over
+                         1,000 quiet cycles the occupancy sum must grow by 3 per cycle (within 16
+                         cycles) while grants and wait cycles stand still. A clear while they wait
+                         zeroes the counts and keeps current and peak at 3. With a quota of 1, a
+                         FETCH_ADD behind a parked DEQ_PTR of its domain must add one wait cycle
+                         per cycle (within 16) until the waiter is woken.
+top_notify_coalesce      The eight cores of tile 0 at once with count 1, count 0, count 3 with
+                         timeout 400, count 5 with timeout 200 and count 1 with timeout 100, each
+                         served on its interrupt, while held queues check a count of 4 (no edge at
+                         3 entries, one rise at 4, a fall when the head moves by one) and a lone
+                         entry under a count of 8 (the level must rise 300 cycles after CQ_TAIL
+                         moved, bounded by the two CQ_TAIL reads around the move, plus 8). Core 4
+                         never drains its queue of 4: the other cores finish every command while
+                         four of its completions wait in their tags, and a drain then delivers all
+                         eight. The interrupt controller model checks every level throughout.
+top_notify_watermarks    A standalone pool of 16 with marks 4 and 12 is popped from 8 to 1 and
+                         pushed back to 8 twice, then pushed to 15 and popped to 8 twice. A ring of
+                         16 with a queue mark of 8 is filled to 12 and drained to 2 twice from both
+                         tiles. Each crossing must post exactly one event (opcode 0x3f, tag 0,
+                         status OK, result 0 the handle) and none while the level returns inside
+                         the band. Three pools then cross their low mark for a core whose queue of
+                         2 is full: two events wait and are written after the drain, the third is
+                         dropped, counted in EVENT_DROPS and logged with code 13.
+top_notify_error_log     One record for each class the log keeps, checked for code, tile, core,
+                         opcode and address: launch busy, launch rights, DENIED from a local and a
+                         remote core, BAD_DESC, BAD_OP, a read error, a write error, an async
+                         launch with the queue disabled (also ahead of a rights failure), a parked
+                         completion whose queue is disabled, a completion entry that fails every
+                         attempt, and watermark events for core 9 and for a disabled queue. The
+                         error interrupt must be high on the CTRL cores only. Past 16 records the
+                         first 16 must stay unchanged and the overflow count must grow by one per
+                         error. ERR_CLEAR empties the log, the overflow count and EVENT_DROPS and
+                         lowers the interrupt, and a new CTRL moves it to other cores.
+top_notify_cq_slverr     A completion entry write fails once (exactly one failed attempt, the entry
+                         arrives, nothing logged), then on every attempt at 100-cycle memory:
+                         exactly four attempts, a record with the entry's global address, the tag
+                         free, CQ_TAIL past the slot, the slot unchanged, and the next entry of the
+                         core written while the failing one is retried. The error interrupt rises
+                         on the CTRL core and falls with ERR_CLEAR, and the queue keeps working
+                         past the skipped slot. A completion waiting for room is dropped when its
+                         queue is disabled (code 12, address 0, tag free).
+top_error_table          The rows of the Errors table that no other test reaches: TIMEOUT, a write
+                         error on the payload buffer at the home (MEM_ERROR, nothing published,
+                         both buffers usable again), a read error on a ring slot and on a pool
+                         entry after the handle moved (faulted until DESC_INVALIDATE), a failed
+                         descriptor writeback on DESC_FLUSH and again on DESC_INVALIDATE, and a
+                         graph copy with a type of size 0 (GRAPH_TYPE, destination pool top
+                         unchanged). Statuses only.
+top_error_records        The same, also checking the log record of each error for code, tile,
+                         core and opcode, and a completion entry write error on tile 1 for its
+                         global address.
 top_graph_maint          GRAPH_WRITEBACK and GRAPH_INVALIDATE from each tile on a graph of four
                          objects (a cycle, a self-loop, a shared child, an object across three
                          lines, two objects in one line) with an unreachable object beside it.
@@ -174,6 +241,58 @@ Tops, heads, tails and every other byte are compared exactly.
 A dequeue with a wait budget may take its first phase before the enqueue that later wakes it, so
 the scoreboard orders an enqueue before the dequeue that received its value only when the dequeue
 could not wait.
+
+Error coverage
+--------------
+
+Every row of the Errors table of the specification, and every code of the error log, is reached by
+the top-level tests below. The scoreboard checks the status and the memory of each case, and the
+tests named for a code also read the record back.
+
+==================================================  ============================================
+Errors table row                                    Tests
+==================================================  ============================================
+Rights violation, DENIED                            top_denied, top_denied_cached,
+                                                    top_window_pointer, top_notify_error_log
+Bad descriptor or opcode, BAD_DESC and BAD_OP       top_notify_error_log
+Empty or full without waiting, EMPTY and FULL       top_local_ptr, top_atomics
+Wait budget spent, TIMEOUT                          top_error_table
+Invalidated while waiting, CANCELLED                top_park_flush
+Read error before the structure changed             top_slverr, top_notify_error_log
+Source read error during a payload enqueue          top_slverr, top_enq_read_error
+Write error during a payload enqueue                top_error_table
+Read error after the handle moved on (ring          top_error_table
+dequeue, pool pop)
+Write error on a structure word                     top_slverr, top_notify_error_log
+Write error on a descriptor writeback               top_error_table
+Graph errors, output buffer back in its pool        top_error_table (GRAPH_TYPE only)
+Invalidate of a faulted handle, MEM_ERROR           top_slverr, top_error_table
+Write error on an ENQ_PTR slot consumes the slot    top_slverr
+Write error at a DEQ destination                    top_deq_write_ack
+==================================================  ============================================
+
+======  ===================================  ==================================================
+Code    Record                               Tests that read it back
+======  ===================================  ==================================================
+1       launch busy                          top_notify_error_log
+2       launch rights                        top_notify_error_log
+3       denied                               top_notify_error_log
+4       bad packet                           none (top_link_reset and top_reset_first_cycle
+                                             print the log only)
+5       memory read error                    top_notify_error_log, top_error_records
+6       memory write error                   top_notify_error_log, top_notify_cq_slverr,
+                                             top_error_records
+7       bad descriptor                       top_notify_error_log
+8       bad opcode                           top_notify_error_log
+9       graph error                          top_error_records
+10      data out of range                    none
+11      async launch, queue disabled         top_notify_error_log
+12      completion dropped                   top_notify_error_log, top_notify_cq_slverr
+13      watermark event dropped              top_notify_error_log, top_notify_watermarks
+======  ===================================  ==================================================
+
+Of the graph outcomes only GRAPH_TYPE is reached at the top level. GRAPH_SIZE, GRAPH_SPACE,
+GRAPH_ADDR and a graph copy that ends EMPTY are not, and codes 4 and 10 are not read back.
 
 Cover points
 ------------
@@ -213,6 +332,15 @@ Crossed graph copies                test                                       m
 Each reset alone, first access      test                                       reset_first_cycle
 Range line commands, rights         L2 model                                   range_maint
 Graph line commands, lines issued   L2 model                                   graph_maint
+Level by count, by timeout, falls   interrupt controller model                 notify_coalesce
+Completions wait for a full queue   test                                       notify_coalesce
+Watermark crossing, re-armed        test                                       notify_watermarks
+Watermark event dropped             test                                       notify_watermarks,
+                                                                               notify_error_log
+Completion write retried, given up  memory model attempt count                 notify_cq_slverr
+Error log past 16 records           test                                       notify_error_log
+Error interrupt on the CTRL cores   interrupt controller model                 notify_error_log
+Counter clear, occupancy per cycle  test                                       notify_counters
 ==================================  =========================================  ===================
 
 Specification points still open
@@ -241,3 +369,20 @@ The tests assume the following where the specification is silent, and change whe
   line-aligned.
 * GRAPH_WRITEBACK and GRAPH_INVALIDATE may send more than one command for a line that holds
   parts of two objects, and result 0 is expected to count every command sent, not distinct lines.
+* The record address is stated only for codes 6 (completion entry), 11, 12 and 13. The tests expect
+  the handle for codes 1, 3, 7 and 8, and do not check it for codes 2, 5, 9 and the other code 6
+  records. The core and opcode of every record are expected to be those of the failing command.
+* The watermark crossing rule (at or past a mark, and where a mark is re-armed) is not stated. The
+  tests move each level well past its mark and back to the middle of the band, and give unused
+  marks 0 (low) and 0xffff (high).
+* No latency is stated from an entry write to the level. The interrupt controller model allows 128
+  cycles after the entry reaches memory. The timeout is checked exactly against CQ_TAIL instead.
+* A tag is expected to be free once CQ_TAIL has passed its entry. The core software of the
+  notification tests takes entries only below CQ_TAIL and never writes CQ_HEAD past it.
+* After a clear through CTRL, current keeps the entries held at that time and peak restarts from
+  current.
+* The 48-bit counters wrap only after 2^42 cycles or more, and software cannot preload them, so no
+  top-level test reaches a wrap. The register unit test regs_wrap is built with narrow counters so
+  that every counter wraps.
+* Watermarks on a list queue are not tested yet. The watermark test uses a ring and a standalone
+  pool.
