@@ -162,7 +162,7 @@ package aln_irq_pkg;
           due_last[c] = due;
           if (!error_free && err_state == ERR_IRQ_UNKNOWN) continue;
           if (level && !due) begin
-            complain($sformatf("core %0d level high with %0d entries pending (head %0d), count %0d", c,
+            complain($sformatf("core %0d level high with %0d pending (head %0d), count %0d", c,
                                pending(c), head[c], count[c]));
           end
           if (!level && due && !head_writing[c] && g_cycle - due_since[c] > longint'(lag)) begin

@@ -77,7 +77,9 @@ package aln_notify_tests_pkg;
                            aln_drain_e mode = DRAIN_ON_IRQ);
     aln_core_driver drv;
     drv = drivers[tile];
-    for (int i = 0; i < (1 << log2) * 16; i += 8) mem_write64(drv.cq_base(core) + aln_gaddr_t'(i), '0);
+    for (int i = 0; i < (1 << log2) * 16; i += 8) begin
+      mem_write64(drv.cq_base(core) + aln_gaddr_t'(i), '0);
+    end
     priv_wr(tile, PRIV_CQ_CFG + 12'(8 * core), cq_cfg(1'b1, timeout, count, log2));
     drain_mode[tile][core] = mode;
     irq_models[tile].configure(core, drv.cq_base(core), log2, count, timeout);
@@ -220,7 +222,7 @@ package aln_notify_tests_pkg;
              rec.tile, rec.core, rec.opcode, rec.address);
     if (rec.code != code || rec.tile != rec_tile || rec.core != rec_core
         || (check_opcode && rec.opcode != opcode)) begin
-      tb_error($sformatf("%s: record code %0d t%0d.c%0d opcode %h, expected code %0d t%0d.c%0d opcode %h",
+      tb_error($sformatf("%s: record code %0d t%0d.c%0d opcode %h, expected %0d t%0d.c%0d %h",
                          label, rec.code, rec.tile, rec.core, rec.opcode, code, rec_tile,
                          rec_core, opcode));
     end
@@ -258,8 +260,12 @@ package aln_notify_tests_pkg;
     desc.wait_bound = 8'(wait_bound);
     desc.pool_high = 16'hffff;
     desc.queue_high = 16'hffff;
-    for (int i = 0; i < (1 << slots_log2); i++) mem_write64(desc.ring_base + aln_gaddr_t'(8 * i), '0);
-    for (int w = 0; w < WordsPerLine; w++) mem_write64(handle + aln_gaddr_t'(8 * w), desc[64*w+:64]);
+    for (int i = 0; i < (1 << slots_log2); i++) begin
+      mem_write64(desc.ring_base + aln_gaddr_t'(8 * i), '0);
+    end
+    for (int w = 0; w < WordsPerLine; w++) begin
+      mem_write64(handle + aln_gaddr_t'(8 * w), desc[64*w+:64]);
+    end
     return handle;
   endfunction
 
@@ -423,10 +429,11 @@ package aln_notify_tests_pkg;
           arrived = m.arrival[2][m.head[2]];
           while (!drivers[0].vif.irq[2]) cycles(1);
           rose = g_cycle;
-          $display("coalesce: core 2 lone entry %0d: level up %0d cycles after it reached memory, %0d to %0d after CQ_TAIL moved",
-                   k, rose - arrived, rose - latest, rose - earliest);
+          $display({"coalesce: core 2 lone entry %0d: level up %0d cycles after it reached ",
+                    "memory, %0d to %0d after CQ_TAIL moved"}, k, rose - arrived, rose - latest,
+                   rose - earliest);
           if (rose < earliest + 300 || rose > latest + 300 + TimeoutSlack) begin
-            tb_error($sformatf("coalesce: core 2 level rose %0d to %0d cycles after CQ_TAIL moved, timeout 300",
+            tb_error($sformatf("coalesce: core 2 level up %0d to %0d cycles after CQ_TAIL, not 300",
                                rose - latest, rose - earliest));
           end
           cycles(50);
@@ -440,8 +447,8 @@ package aln_notify_tests_pkg;
     cycles(200);
     page_rd(0, 4, PG_SLOT_BUSY, busy);
     if (m.pending(4) != 4 || $countones(busy[7:0]) != 4 || !drivers[0].vif.irq[4]) begin
-      tb_error($sformatf("coalesce: core 4 shows %0d entries, %0d tags busy, level %0d", m.pending(4),
-                         $countones(busy[7:0]), drivers[0].vif.irq[4]));
+      tb_error($sformatf("coalesce: core 4 shows %0d entries, %0d tags busy, level %0d",
+                         m.pending(4), $countones(busy[7:0]), drivers[0].vif.irq[4]));
     end
     drain_to(0, 4, 8);
     wait_records_done(held_recs);
@@ -521,7 +528,7 @@ package aln_notify_tests_pkg;
     $display("cq_slverr persistent: entry behind written after %0d failed attempts",
              g_write_err_hits[line]);
     if (g_write_err_hits[line] >= CqWriteAttempts) begin
-      tb_error("cq_slverr persistent: the entry behind waited for every attempt of the failing one");
+      tb_error("cq_slverr persistent: the entry behind waited for every failed attempt");
     end
     expect_record(0, "cq_slverr persistent", ERR_MEM_WRITE, 64'(slot), 0, 0, 5, OP_FETCH_ADD);
     cycles(400);
@@ -540,7 +547,7 @@ package aln_notify_tests_pkg;
     forget_tag(0, 5, 6);
     expect_slot_busy(0, 5, 9'h0, "cq_slverr persistent");
     run_direct(cmd(1, 0, OP_DESC_FLUSH, lost_counter));
-    if (mem_read64(lost_counter) != 64'd7) tb_error("cq_slverr persistent: the command did not run");
+    if (mem_read64(lost_counter) != 64'd7) tb_error("cq_slverr persistent: the command never ran");
 
     // The error interrupt reaches core 5 and ERR_CLEAR lowers it
     if (!drivers[0].vif.irq[5]) tb_error("cq_slverr persistent: no error interrupt on core 5");
@@ -1032,7 +1039,8 @@ package aln_notify_tests_pkg;
                   home = (core + i) % 2;
                   case (i % 3)
                     0: mine = cmd(tile, core, OP_FETCH_ADD, counters_at[home], 64'(i + 1));
-                    1: mine = cmd(tile, core, OP_ENQ_PTR, rings[home], 64'(tile * 1000 + core * 16 + i));
+                    1: mine = cmd(tile, core, OP_ENQ_PTR, rings[home],
+                                  64'(tile * 1000 + core * 16 + i));
                     default: mine = cmd(tile, core, OP_DEQ_PTR, rings[home]);
                   endcase
                   recs.push_back(mine);
@@ -1213,8 +1221,9 @@ package aln_notify_tests_pkg;
     run_sync(rec);
     g_read_err.delete();
     expect_status(rec, ST_MEM_ERROR, "error_table slot read");
-    if (records) expect_record(1, "error_table slot read", ERR_MEM_READ, 64'(ring), 2, 0, 4,
-                  OP_DEQ_PTR);
+    if (records) begin
+      expect_record(1, "error_table slot read", ERR_MEM_READ, 64'(ring), 2, 0, 4, OP_DEQ_PTR);
+    end
     rec = cmd(0, 4, OP_DEQ_PTR, ring);
     run_sync(rec);
     expect_status(rec, ST_MEM_ERROR, "error_table faulted ring");
@@ -1233,8 +1242,9 @@ package aln_notify_tests_pkg;
     run_sync(rec);
     g_read_err.delete();
     expect_status(rec, ST_MEM_ERROR, "error_table pool read");
-    if (records) expect_record(1, "error_table pool read", ERR_MEM_READ, 64'(pool), 2, 1, 5,
-                  OP_POOL_POP);
+    if (records) begin
+      expect_record(1, "error_table pool read", ERR_MEM_READ, 64'(pool), 2, 1, 5, OP_POOL_POP);
+    end
     rec = cmd(1, 5, OP_POOL_POP, pool);
     run_sync(rec);
     expect_status(rec, ST_MEM_ERROR, "error_table faulted pool");
@@ -1254,16 +1264,20 @@ package aln_notify_tests_pkg;
     rec = cmd(0, 6, OP_DESC_FLUSH, raw);
     run_direct(rec);
     expect_status(rec, ST_MEM_ERROR, "error_table writeback flush");
-    if (records) expect_record(1, "error_table writeback flush", ERR_MEM_WRITE, 64'(raw), 2, 0, 6,
-                  OP_DESC_FLUSH);
+    if (records) begin
+      expect_record(1, "error_table writeback flush", ERR_MEM_WRITE, 64'(raw), 2, 0, 6,
+                    OP_DESC_FLUSH);
+    end
     rec = cmd(0, 6, OP_ENQ_PTR, raw, 64'h44);
     run_direct(rec);
     expect_status(rec, ST_MEM_ERROR, "error_table faulted descriptor");
     rec = cmd(0, 6, OP_DESC_INVALIDATE, raw);
     run_direct(rec);
     expect_status(rec, ST_MEM_ERROR, "error_table invalidate with a failing writeback");
-    if (records) expect_record(1, "error_table invalidate writeback", ERR_MEM_WRITE, 64'(raw), 2, 0, 6,
-                  OP_DESC_INVALIDATE);
+    if (records) begin
+      expect_record(1, "error_table invalidate writeback", ERR_MEM_WRITE, 64'(raw), 2, 0, 6,
+                    OP_DESC_INVALIDATE);
+    end
     g_write_err.delete();
     rec = cmd(0, 6, OP_ENQ_PTR, raw, 64'h55);
     run_direct(rec);
