@@ -189,7 +189,9 @@ top_notify_coalesce      The eight cores of tile 0 at once with count 1, count 0
 top_notify_watermarks    A standalone pool of 16 with marks 4 and 12 is popped from 8 to 1 and
                          pushed back to 8 twice, then pushed to 15 and popped to 8 twice. A ring of
                          16 with a queue mark of 8 is filled to 12 and drained to 2 twice from both
-                         tiles. Each crossing must post exactly one event (opcode 0x3f, tag 0,
+                         tiles, and the embedded pool of 8 of a payload ring with a low mark of 3
+                         is taken to 2 by remote ENQ and back to 8 by remote DEQ twice. Each
+                         crossing must post exactly one event (opcode 0x3f, tag 0,
                          status OK, result 0 the handle) and none while the level returns inside
                          the band. Three pools then cross their low mark for a core whose queue of
                          2 is full: two events wait and are written after the drain, the third is
@@ -384,5 +386,5 @@ The tests assume the following where the specification is silent, and change whe
 * The 48-bit counters wrap only after 2^42 cycles or more, and software cannot preload them, so no
   top-level test reaches a wrap. The register unit test regs_wrap is built with narrow counters so
   that every counter wraps.
-* Watermarks on a list queue are not tested yet. The watermark test uses a ring and a standalone
-  pool.
+* Watermarks on a list queue are not tested yet. The watermark test uses a ring, the embedded pool
+  of a payload ring and a standalone pool.

@@ -857,6 +857,9 @@ package aln_notify_tests_pkg;
     aln_gaddr_t pool;
     aln_gaddr_t ring;
     aln_gaddr_t extra[3];
+    aln_gaddr_t payload_ring;
+    aln_gaddr_t source;
+    aln_gaddr_t destination;
     aln_pool_desc_t pool_desc;
     aln_ring_desc_t ring_desc;
     aln_cmd_rec rec;
@@ -911,6 +914,26 @@ package aln_notify_tests_pkg;
       expect_events(ring, 1 + pass, $sformatf("queue back inside, pass %0d", pass));
     end
     for (int i = 0; i < 2; i++) run_sync(cmd(0, 2, OP_DEQ_PTR, ring));
+
+    // Embedded pool of a payload ring, moved by ENQ and DEQ from the other tile
+    payload_ring = make_ring(0, 4, 1'b1, 64, 8);
+    ring_desc = aln_ring_desc_t'(model.rd_line(payload_ring));
+    ring_desc.event_core = 4'd6;
+    ring_desc.pool_low = 16'd3;
+    poke_line(payload_ring, aln_line_t'(ring_desc));
+    source = alloc(1, 128);
+    poke_random(source, 64);
+    destination = alloc(1, 128);
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int i = 0; i < 6; i++) begin
+        run_sync(cmd(1, 3, OP_ENQ, payload_ring, 64'(source), '0, '0, 64));
+      end
+      expect_events(payload_ring, 1 + pass, $sformatf("embedded pool low, pass %0d", pass));
+      for (int i = 0; i < 6; i++) begin
+        run_sync(cmd(1, 4, OP_DEQ, payload_ring, 64'(destination), '0, '0, 64));
+      end
+      expect_events(payload_ring, 1 + pass, $sformatf("embedded pool back inside, pass %0d", pass));
+    end
 
     // Two events wait for a full queue, a third is dropped and logged
     set_queue(0, 7, 1, 1, 100, DRAIN_HELD);
