@@ -194,8 +194,10 @@ top_notify_watermarks    A standalone pool of 16 with marks 4 and 12 is popped f
                          crossing must post exactly one event (opcode 0x3f, tag 0,
                          status OK, result 0 the handle) and none while the level returns inside
                          the band. Three pools then cross their low mark for a core whose queue of
-                         2 is full: two events wait and are written after the drain, the third is
-                         dropped, counted in EVENT_DROPS and logged with code 13.
+                         2 is full and which has a completion waiting: two events wait, the third
+                         is dropped, counted in EVENT_DROPS and logged with code 13. Of the two
+                         entries written when two slots are freed, one must be the completion and
+                         one an event.
 top_notify_error_log     One record for each class the log keeps, checked for code, tile, core,
                          opcode and address: launch busy, launch rights, DENIED from a local and a
                          remote core, BAD_DESC, BAD_OP, a read error, a write error, an async

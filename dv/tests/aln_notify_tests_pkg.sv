@@ -866,7 +866,9 @@ package aln_notify_tests_pkg;
     aln_cmd_rec held[$];
     logic [63:0] buffers[$];
     logic [63:0] value;
+    logic [63:0] tail_value;
     int events;
+    int turns;
     take_over(0);
 
     // Standalone pool of 16 at 8, low 4, high 12, events to core 6
@@ -935,14 +937,15 @@ package aln_notify_tests_pkg;
       expect_events(payload_ring, 1 + pass, $sformatf("embedded pool back inside, pass %0d", pass));
     end
 
-    // Two events wait for a full queue, a third is dropped and logged
+    // Two events and a completion wait for a full queue, a third event is dropped and logged
     set_queue(0, 7, 1, 1, 100, DRAIN_HELD);
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < 3; i++) begin
       rec = cmd(0, 7, OP_FETCH_ADD, make_line(1), 64'd1);
       held.push_back(rec);
       launch_async(rec);
     end
     while (irq_models[0].pending(7) < 2) cycles(1);
+    cycles(400);
     foreach (extra[k]) begin
       extra[k] = make_pool(0, 8, 6, 64);
       pool_desc = aln_pool_desc_t'(model.rd_line(extra[k]));
@@ -955,7 +958,23 @@ package aln_notify_tests_pkg;
     expect_record(0, "watermarks third event", ERR_EVENT_DROP, 64'(extra[2]), 0, 0, 7, '0, 1'b0);
     priv_rd(0, PRIV_EVENT_DROPS, value);
     if (value != 64'd1) tb_error($sformatf("watermarks: EVENT_DROPS %0d, expected 1", value));
-    drain_to(0, 7, 4);
+
+    // The waiting completion and the events take turns for the two slots freed
+    drain_to(0, 7, 2);
+    tail_value = 64'd2;
+    while (tail_value < 64'd4) begin
+      cycles(16);
+      page_rd(0, 7, PG_CQ_TAIL, tail_value);
+    end
+    turns = 0;
+    for (int i = 2; i < 4; i++) begin
+      if (irq_models[0].entry(7, i).opcode == aln_opcode_e'(WatermarkEventOpcode)) turns++;
+    end
+    if (turns != 1) begin
+      tb_error($sformatf("watermarks: %0d of the two entries after the drain are events, not 1",
+                         turns));
+    end
+    drain_to(0, 7, 5);
     wait_records_done(held);
     events = count_events(extra[0]) + count_events(extra[1]) + count_events(extra[2]);
     if (count_events(extra[0]) != 1 || count_events(extra[1]) != 1 || count_events(extra[2]) != 0)
