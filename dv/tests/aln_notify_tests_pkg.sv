@@ -196,10 +196,11 @@ package aln_notify_tests_pkg;
     overflow = longint'(status[47:16]);
   endtask
 
-  // Waits for the next record and checks it; address_mode 0 exact, 1 same line, 2 not checked
+  // Waits for the next record and checks it. Address modes: 0 exact (or the alternative), 1 the
+  // same line, 2 not checked, 3 the first byte of a DATA packet that covers part of the line.
   task automatic expect_record(int tile, string label, logic [3:0] code, logic [63:0] address,
                                int address_mode, int rec_tile, int rec_core, logic [5:0] opcode,
-                               bit check_opcode = 1'b1);
+                               bit check_opcode = 1'b1, logic [63:0] alternative = '1);
     int count;
     longint unsigned overflow;
     int waited;
@@ -226,8 +227,10 @@ package aln_notify_tests_pkg;
                          label, rec.code, rec.tile, rec.core, rec.opcode, code, rec_tile,
                          rec_core, opcode));
     end
-    if ((address_mode == 0 && rec.address != address)
-        || (address_mode == 1 && rec.address[47:6] != address[47:6])) begin
+    if ((address_mode == 0 && rec.address != address && rec.address != alternative)
+        || (address_mode == 1 && rec.address[47:6] != address[47:6])
+        || (address_mode == 3 && (rec.address > address + 63 || rec.address + 512 <= address)))
+    begin
       tb_error($sformatf("%s: record address %h, expected %h", label, rec.address, address));
     end
   endtask
@@ -663,7 +666,7 @@ package aln_notify_tests_pkg;
     source = alloc(0, 256);
     rec = cmd(0, 6, OP_ENQ, counter, 64'(source), '0, '0, 64);
     run_sync(rec);
-    expect_record(0, "error_log rights", ERR_LAUNCH_RIGHTS, 64'(counter), 2, 0, 6, OP_ENQ);
+    expect_record(0, "error_log rights", ERR_LAUNCH_RIGHTS, 64'(source), 0, 0, 6, OP_ENQ);
 
     // 3: DENIED from a local core and from a core of the other tile
     rec = cmd(0, 6, OP_FETCH_ADD, foreign, 64'd1);
@@ -695,7 +698,7 @@ package aln_notify_tests_pkg;
     run_sync(rec);
     g_read_err.delete();
     expect_status(rec, ST_MEM_ERROR, "error_log read");
-    expect_record(0, "error_log read", ERR_MEM_READ, 64'(read_ring), 2, 1, 2, OP_ENQ_PTR);
+    expect_record(0, "error_log read", ERR_MEM_READ, 64'(read_ring), 0, 1, 2, OP_ENQ_PTR);
 
     // 6: a write error on a ring slot
     write_ring = make_ring(0, 2, 1'b0, 8, 0);
@@ -705,7 +708,7 @@ package aln_notify_tests_pkg;
     run_sync(rec);
     g_write_err.delete();
     expect_status(rec, ST_MEM_ERROR, "error_log write");
-    expect_record(0, "error_log write", ERR_MEM_WRITE, 64'(write_ring), 2, 0, 3, OP_ENQ_PTR);
+    expect_record(0, "error_log write", ERR_MEM_WRITE, 64'(write_ring), 0, 0, 3, OP_ENQ_PTR);
     rec = cmd(0, 3, OP_DESC_INVALIDATE, write_ring);
     run_sync(rec);
     cycles(200);
@@ -1243,7 +1246,10 @@ package aln_notify_tests_pkg;
     run_sync(rec);
     g_write_err.delete();
     expect_status(rec, ST_MEM_ERROR, "error_table payload write");
-    if (records) expect_record(1, "error_table payload write", ERR_MEM_WRITE, '0, 2, 0, 1, OP_ENQ);
+    if (records) begin
+      expect_record(1, "error_table payload write", ERR_MEM_WRITE, 64'(line_of(buffer + 1024) << 6),
+                    3, 0, 1, OP_ENQ);
+    end
     rec = cmd(0, 2, OP_DEQ_PTR, payload_ring);
     run_sync(rec);
     expect_status(rec, ST_EMPTY, "error_table payload write");
@@ -1264,7 +1270,7 @@ package aln_notify_tests_pkg;
     g_read_err.delete();
     expect_status(rec, ST_MEM_ERROR, "error_table slot read");
     if (records) begin
-      expect_record(1, "error_table slot read", ERR_MEM_READ, 64'(ring), 2, 0, 4, OP_DEQ_PTR);
+      expect_record(1, "error_table slot read", ERR_MEM_READ, 64'(ring), 0, 0, 4, OP_DEQ_PTR);
     end
     rec = cmd(0, 4, OP_DEQ_PTR, ring);
     run_sync(rec);
@@ -1285,7 +1291,7 @@ package aln_notify_tests_pkg;
     g_read_err.delete();
     expect_status(rec, ST_MEM_ERROR, "error_table pool read");
     if (records) begin
-      expect_record(1, "error_table pool read", ERR_MEM_READ, 64'(pool), 2, 1, 5, OP_POOL_POP);
+      expect_record(1, "error_table pool read", ERR_MEM_READ, 64'(pool), 0, 1, 5, OP_POOL_POP);
     end
     rec = cmd(1, 5, OP_POOL_POP, pool);
     run_sync(rec);
@@ -1307,7 +1313,7 @@ package aln_notify_tests_pkg;
     run_direct(rec);
     expect_status(rec, ST_MEM_ERROR, "error_table writeback flush");
     if (records) begin
-      expect_record(1, "error_table writeback flush", ERR_MEM_WRITE, 64'(raw), 2, 0, 6,
+      expect_record(1, "error_table writeback flush", ERR_MEM_WRITE, 64'(raw), 0, 0, 6,
                     OP_DESC_FLUSH);
     end
     rec = cmd(0, 6, OP_ENQ_PTR, raw, 64'h44);
@@ -1317,7 +1323,7 @@ package aln_notify_tests_pkg;
     run_direct(rec);
     expect_status(rec, ST_MEM_ERROR, "error_table invalidate with a failing writeback");
     if (records) begin
-      expect_record(1, "error_table invalidate writeback", ERR_MEM_WRITE, 64'(raw), 2, 0, 6,
+      expect_record(1, "error_table invalidate writeback", ERR_MEM_WRITE, 64'(raw), 0, 0, 6,
                     OP_DESC_INVALIDATE);
     end
     g_write_err.delete();
@@ -1332,7 +1338,10 @@ package aln_notify_tests_pkg;
     rec = cmd(0, 7, OP_GRAPH_COPY, root, 64'(graph_pool), 64'(types), 64'd0);
     run_direct(rec);
     expect_status(rec, ST_GRAPH_TYPE, "error_table graph");
-    if (records) expect_record(0, "error_table graph", ERR_GRAPH, '0, 2, 0, 7, OP_GRAPH_COPY);
+    if (records) begin
+      expect_record(0, "error_table graph", ERR_GRAPH, 64'(types), 0, 0, 7, OP_GRAPH_COPY, 1'b1,
+                    64'(root));
+    end
     run_direct(cmd(1, 0, OP_DESC_FLUSH, graph_pool));
     pool_desc = aln_pool_desc_t'(mem_line(graph_pool));
     if (pool_desc.top != 32'd2) begin
