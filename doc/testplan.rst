@@ -224,8 +224,9 @@ top_error_table          The rows of the Errors table that no other test reaches
                          graph copy with a type of size 0 (GRAPH_TYPE, destination pool top
                          unchanged). Statuses only.
 top_error_records        The same, also checking the log record of each error for code, tile,
-                         core and opcode, and a completion entry write error on tile 1 for its
-                         global address.
+                         core, opcode and address as the record table of the specification gives
+                         them, and a completion entry write error on tile 1 for its global
+                         address.
 top_graph_maint          GRAPH_WRITEBACK and GRAPH_INVALIDATE from each tile on a graph of four
                          objects (a cycle, a self-loop, a shared child, an object across three
                          lines, two objects in one line) with an unreachable object beside it.
@@ -352,16 +353,12 @@ Specification points still open
 
 The tests assume the following where the specification is silent, and change when it is settled:
 
-* A watermark event and an async FETCH_ADD both carry opcode 0 in a completion entry. The core model
-  tells them apart by the pending tag only.
 * A DESC_INVALIDATE of a faulted handle is expected to complete MEM_ERROR whether or not its
   writeback fails again.
 * A write error on an ENQ_PTR slot is expected to consume the slot (tail advances).
 * The DENIED check is taken over the whole 64-byte line of the handle.
 * The bit positions of a standalone pool's word 3 (wait bound, armed bits, event core, watermarks)
   are taken from ``aln_pool_desc_t``. The armed bits are engine state and are not compared.
-* A watermark event's async tag field is not stated, which is why the core model needs the
-  pending tag above.
 * Whether a graph copy needs the scratch region, and the outcome when SCRATCH_SIZE is 0, are not
   stated. The tests always program one.
 * The L2 port does not state that ``l2_req_valid_o`` and ``l2_req_o`` hold until
@@ -373,16 +370,11 @@ The tests assume the following where the specification is silent, and change whe
   line-aligned.
 * GRAPH_WRITEBACK and GRAPH_INVALIDATE may send more than one command for a line that holds
   parts of two objects, and result 0 is expected to count every command sent, not distinct lines.
-* The record address is stated only for codes 6 (completion entry), 11, 12 and 13. The tests expect
-  the handle for codes 1, 3, 7 and 8, and do not check it for codes 2, 5, 9 and the other code 6
-  records. The core and opcode of every record are expected to be those of the failing command.
 * The watermark crossing rule (at or past a mark, and where a mark is re-armed) is not stated. The
   tests move each level well past its mark and back to the middle of the band, and give unused
   marks 0 (low) and 0xffff (high).
 * No latency is stated from an entry write to the level. The interrupt controller model allows 128
   cycles after the entry reaches memory. The timeout is checked exactly against CQ_TAIL instead.
-* A tag is expected to be free once CQ_TAIL has passed its entry. The core software of the
-  notification tests takes entries only below CQ_TAIL and never writes CQ_HEAD past it.
 * After a clear through CTRL, current keeps the entries held at that time and peak restarts from
   current.
 * The 48-bit counters wrap only after 2^42 cycles or more, and software cannot preload them, so no
