@@ -271,7 +271,10 @@ module aln_admission
     deny_result.dst = ram_rdata.src;
     deny_result.slot = ram_rdata.slot;
     deny_result.opcode = ram_rdata.opcode;
-    deny_result.status = (unit_of(ram_rdata.opcode) == UNIT_NONE) ? ST_BAD_OP : ST_DENIED;
+    // An unknown opcode, and a graph receive that a core launched, are bad opcodes
+    deny_result.status = (unit_of(ram_rdata.opcode) == UNIT_NONE ||
+                          (ram_rdata.opcode == OP_GRAPH_RECV && ram_rdata.src.core !=
+                           CoreIdxWidth'(EngineSlot))) ? ST_BAD_OP : ST_DENIED;
   end
 
   aln_fifo #(

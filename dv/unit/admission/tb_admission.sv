@@ -235,7 +235,11 @@ module tb_admission;
           errors++;
         end else begin
           aln_status_e expect_status;
-          expect_status = (unit_of(outstanding[k].cmd.opcode) == UNIT_NONE) ? ST_BAD_OP : ST_DENIED;
+          // Status codes: an unknown opcode and a GRAPH_RECV from a core are BAD_OP
+          expect_status = (unit_of(outstanding[k].cmd.opcode) == UNIT_NONE
+                           || (outstanding[k].cmd.opcode == OP_GRAPH_RECV
+                               && 32'(outstanding[k].cmd.src.core) != EngineSlot))
+                          ? ST_BAD_OP : ST_DENIED;
           if (outstanding[k].allowed) begin
             $error("source %0d refused although its command is allowed", k);
             errors++;
