@@ -79,6 +79,10 @@ package aln_pkg;
   localparam int unsigned XferMaxBytes = 262144;
   localparam int unsigned WaitBudgetWidth = 16;
   localparam int unsigned MemTagWidth = 8;
+  // Completion tracker: one slot per outstanding memory write, and the tag bit of its writes
+  localparam int unsigned TrackEntries = WriteMax;
+  localparam int unsigned TrackIdxWidth = (TrackEntries > 1) ? $clog2(TrackEntries) : 1;
+  localparam int unsigned TrackTagBit = MemTagWidth - 1;
   localparam int unsigned MemLenWidth = 9;
   localparam int unsigned MaxBurstBytes = 256;
   localparam int unsigned MaxChunkBytes = 512;
@@ -319,6 +323,7 @@ package aln_pkg;
     aln_line_t   line;
     logic        release_token;
     logic        complete;
+    logic        track;
     logic        await_second;
     logic        park;
     aln_wait_e   wait_list;
@@ -327,6 +332,14 @@ package aln_pkg;
     logic [63:0] result0;
     logic [63:0] result1;
   } aln_done_t;
+
+  // Where the ordering table keeps the result words of a completion
+  typedef enum logic [1:0] {
+    RES_NONE   = 2'd0,
+    RES_ATOMIC = 2'd1,
+    RES_QUEUE  = 2'd2,
+    RES_GRAPH  = 2'd3
+  } aln_res_source_e;
 
   // Payload mover transfer request from the home pipeline
   typedef enum logic [1:0] {
@@ -541,7 +554,7 @@ package aln_pkg;
     aln_gaddr_t    addr;
   } aln_err_t;
 
-  localparam int unsigned ErrSources = 10;
+  localparam int unsigned ErrSources = 11;
 
   // Per-domain counter events
   typedef struct packed {

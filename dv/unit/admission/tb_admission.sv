@@ -50,6 +50,8 @@ module tb_admission;
       .free_valid_i   (free_valid),
       .free_domain_i  (free_domain),
       .free_engine_i  (free_engine),
+      .free_tracked_i (1'b0),
+      .vacate_i       (1'b0),
       .park_valid_i   (park_valid),
       .park_domain_i  (park_domain),
       .unpark_valid_i (unpark_valid),
@@ -233,7 +235,11 @@ module tb_admission;
           errors++;
         end else begin
           aln_status_e expect_status;
-          expect_status = (unit_of(outstanding[k].cmd.opcode) == UNIT_NONE) ? ST_BAD_OP : ST_DENIED;
+          // Status codes: an unknown opcode and a GRAPH_RECV from a core are BAD_OP
+          expect_status = (unit_of(outstanding[k].cmd.opcode) == UNIT_NONE
+                           || (outstanding[k].cmd.opcode == OP_GRAPH_RECV
+                               && 32'(outstanding[k].cmd.src.core) != EngineSlot))
+                          ? ST_BAD_OP : ST_DENIED;
           if (outstanding[k].allowed) begin
             $error("source %0d refused although its command is allowed", k);
             errors++;
