@@ -756,6 +756,12 @@ Invalidate then rewrite
   forwarding entries. Software may then rewrite the descriptor, and the next operation on the handle
   reads the rewritten line.
 
+Results
+  A RESULT is sent only after every memory write of the operation has been acknowledged. Results of
+  different operations may leave the home in any order, also on one handle, while the operations
+  still take effect in admission order. For example, two ENQ_PTRs of one ring publish in admission
+  order, but the second may complete first when its slot write is acknowledged first.
+
 Graph receive on an empty pool
   GRAPH_RECV on an empty destination pool answers EMPTY and sends no GRANT, so the graph copy ends
   EMPTY and no data moves.
@@ -771,7 +777,13 @@ An operation that finds its queue or pool empty or full, or a semaphore at zero,
 budget is not zero, the descriptor's wait bound is not zero and not yet reached on that list, and the
 home's wait table has room for the handle, and fewer than ``entries - domains - 1`` operations are
 already waiting at the home (11 in Small, 47 in Large), so that the table always keeps one entry for
-every domain and one for engine commands. Otherwise it completes EMPTY or FULL at once. Waiters are
+every domain and one for engine commands. A domain with a quota *Q* other than 0 also keeps room for
+one running operation: an operation waits only if fewer than ``Q - 1`` operations of its domain are
+already waiting, so a domain's own producer can always be admitted to wake its waiters. Otherwise
+the operation completes EMPTY or FULL at once. For example, a domain with quota 4 can have three
+DEQ_PTRs waiting on an empty ring. Its fourth DEQ_PTR completes EMPTY, and its next ENQ_PTR is
+admitted, runs at once and wakes the oldest waiter. A woken operation that must wait again is
+counted as a new waiter. Waiters are
 kept per handle in separate lists by what they wait for (a ring slot, a published element, a pool
 buffer, pool room, a semaphore count), each in arrival order. A newcomer joins the end of a
 non-empty list instead of overtaking it. After every operation on the handle, the heads of the
@@ -789,7 +801,9 @@ when the handle's line is cached for another domain. The home arbitrates by weig
 over domains that have a checked command waiting and room in their quota, and then picks among
 that domain's waiting sources in one round-robin order over all sources. A domain never holds more
 ordering table entries than its quota. One entry is kept free for each domain that has no running
-(unparked) entry, and one for engine commands.
+(unparked) entry, and one for engine commands. An operation counts against its domain's quota from
+admission until its RESULT leaves the home, also after it has left the ordering table to wait only
+for its write responses.
 
 A waiting source is granted within a bounded number of grants. Let *A* be the number of arbitration
 classes (the domains plus one class for engine commands), *W* the sum of the weights of all classes
@@ -905,6 +919,10 @@ Memory port
 The engine is an AXI4 manager with INCR bursts of the full bus width, at most 256 bytes, never
 crossing a 4 KB boundary. Reads use up to 32 (Large) or 8 (Small) IDs at once and may complete out
 of order. Writes that overlap an outstanding write in an 8-byte word are issued on that write's ID.
+The requesters share the port by MEM_SHARE one burst at a time: with equal shares, an access that
+waits sees at most one burst of every other requester issued before it. A read waits only for
+writes that overlap it, and a write only for accesses that overlap it and for earlier writes of the
+same requester.
 SLVERR and DECERR are errors as stated in the Errors table.
 
 L2 port

@@ -23,6 +23,7 @@ module aln_queue_mgr
     output logic      exec_ready_o,
     output logic      done_valid_o,
     output aln_done_t done_o,
+    input  logic      track_room_i,
 
     output logic           move_valid_o,
     output aln_move_t      move_o,
@@ -288,6 +289,7 @@ module aln_queue_mgr
   // Stage C: decision, new line, access and record
   aln_queue_decide u_decide (
       .stage_i      (b_q),
+      .track_room_i (track_room_i),
       .done_o       (c_done),
       .issue_o      (c_issue),
       .inject_o     (c_inject),
@@ -321,7 +323,7 @@ module aln_queue_mgr
   assign issue_in = '{
           write: c_write,
           addr: c_addr,
-          tag: MemTagWidth'(b_q.a.op.entry),
+          tag: MemTagWidth'(b_q.a.op.entry) | (MemTagWidth'(c_done.track) << TrackTagBit),
           data: c_wdata
       };
 
@@ -372,7 +374,7 @@ module aln_queue_mgr
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .window_i       (cfg_i.window),
-      .ctx_we_i       (c_fire && (c_issue || c_inject)),
+      .ctx_we_i       (c_fire && ((c_issue && !c_done.track) || c_inject)),
       .ctx_entry_i    (b_q.a.op.entry),
       .ctx_i          (c_ctx),
       .busy_o         (rsp_busy),
