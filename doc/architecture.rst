@@ -159,14 +159,98 @@ through the type table. The maintenance unit turns ranges into L2 line commands,
 Each unit keeps several operations in flight and answers the ordering table with what it did: a new
 line, a token release, a completion, a park or a wait for a second phase.
 
-Payload mover and memory port
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Payload mover
+~~~~~~~~~~~~~
 
 The mover holds the home's grant scheduler, 16 stream contexts for outgoing data, and the bulk sink
-for incoming data. A byte rotator realigns source beats to destination lanes. The memory port
-arbitrates the six requesters by programmable shares, allocates read IDs, and keeps a table of
-outstanding accesses with their line and 8-byte word mask, so that overlapping accesses stay in
-order while accesses to other words of a line pass freely.
+for incoming data. A byte rotator realigns source beats to destination lanes. Every receive the
+queue manager asks for (the payload of an ENQ, or the buffer of a GRAPH_RECV) is listed in its
+domain's FIFO of transfers at the home, and the home asks the initiator for the data one chunk of at
+most 512 bytes at a time with GRANT messages. The initiator answers each GRANT with one DATA packet.
+
+**Domain shares.** GRANT_BUDGET is split among the domains that are active at the home, in
+proportion to their weights. A domain is active while it has a listed transfer or granted bytes
+that have not arrived. With *B* the budget, *w* a domain's weight and *W* the sum of the weights of
+the active domains (a weight of 0 counts as 1), the domain's share is ``max(512, floor(B * w / W))``
+bytes. We avoid a divider: a constant table holds ``floor(2^16 / W)`` for every possible *W*, and
+the share is ``(B * table(W)) >> 16`` times *w*, in four pipeline stages. The shares are recomputed
+whenever the active set, a weight or the budget changes, and are current four cycles later. With
+every domain at weight 1 and the default budget of 4,096 bytes, a lone domain may have 4,096 bytes
+out, and two active domains 2,048 each. Because every share is at least one chunk, the sum of the
+shares can exceed the budget when many domains are active, by at most 511 bytes per domain.
+
+**Fitting and picking.** A domain's head chunk fits when the domain has no bytes out, or when its
+bytes out plus the chunk are within its own share. The bytes out of other domains never matter, so
+a domain whose head does not fit holds up nobody else. Among the domains whose head fits, the
+scheduler picks by a byte-deficit weighted round-robin. Each domain has a signed deficit. A pick
+is allowed only while the deficit is positive, and the chunk's bytes are subtracted from it. When
+no fitting domain has a positive deficit, every domain with a listed transfer gets ``512 * w`` more,
+capped at ``512 * w``, and a domain with nothing listed is held at 0. The cap keeps a domain that is
+blocked by its share from saving up credit. Since deficits are counted in bytes, the long-run shares
+follow the weights for any mix of chunk sizes (a 128-byte ENQ of one domain against 2,048-byte ENQs
+of another counts as 128 against 512 per grant).
+
+**Pipeline.** The pick uses only registered state, and its result updates the picked domain's head,
+bytes out and deficit in the same cycle, so the same domain or another can be picked in the next
+cycle. A transfer's chunks are therefore granted back to back while its share allows. When a
+transfer's last chunk is picked, its domain takes one cycle to load the next transfer of its FIFO.
+
+=====  ===========================================================================
+Stage  Step
+=====  ===========================================================================
+0      Fit test and deficit-weighted pick among the domains, update of the picked
+       domain's head offset, bytes out and deficit
+1      Read of the transfer's addresses, initiator and slot
+2      Low halves of source and destination address plus the offset
+3      High halves with the carries, GRANT into a 4-entry output FIFO
+=====  ===========================================================================
+
+A pick is made only while the output FIFO has room for every grant in stages 1 to 3, so a stalled
+response link stops the scheduler without losing a grant.
+
+**Bytes out.** The scheduler counts granted bytes twice: per domain, for the fit test, and per
+transfer. When a DATA packet of a receive arrives, the sink reports its transfer and bytes, and the
+scheduler subtracts them from both counts, limited to what the transfer still has out. When the
+sink ends a receive, whatever the transfer still has out (a packet that was dropped, or grants past
+the end of a graph copy's data) goes back to its domain. A byte is thus returned exactly once, by
+its arrival or by the end of its transfer. A new budget or weight changes only the shares, never
+the counts, so a change at run time takes effect at the next pick and loses or counts twice no byte
+in flight. A domain that is over its new share simply waits until arrivals bring it back within it.
+
+**Graph receives.** A GRAPH_RECV is listed like an ENQ receive of the engine slot's domain. Its
+first grant carries the buffer address and the buffer size in ``total`` and goes to the graph unit
+of the sending tile, which needs them to lay out the copy. The following grants pace the data in
+chunks of at most 512 bytes, exactly as for an ENQ. The sending tile's mover keeps a graph push
+waiting in a register of its own, not in a stream context, and turns each grant for it into one
+stream job. When the copy is shorter than the buffer, its last packet ends the receive at the sink,
+the scheduler drops the rest of the transfer when it reaches the head of the FIFO, and the bytes
+of grants sent past the end return with the end of the receive.
+
+**Streams at the initiator.** A GRANT becomes a job on a free stream context, as do the pushes of
+a dequeue's payload and of a graph copy. A context reads its packet's source bytes into its region
+of a shared beat buffer and then waits for the emitter. No context is taken before its data may be
+sent, so no context is held while a home is being waited on (the deadlock rule below). Two pickers
+serve the contexts, one for source reads and one for the emitter that sends DATA. Each first picks
+a domain by round-robin among the domains with a ready context, and then a context of that domain.
+A victim's packet therefore waits at the emitter for at most one packet of each other domain, and
+its reads wait for at most one read of each other domain. A domain may hold up to half of the
+contexts while another domain waits for one, and a domain that already holds half may take another
+only while more than two contexts are free. One domain can thus never hold every context while
+another has granted data to send.
+
+For example, take one tile whose core 0 (domain 1) sends a 128-byte ENQ to a home where cores 1 to
+3 (domain 2) flood 2,048-byte ENQs, both at weight 1 with a budget of 5,120. Domain 2 is limited to
+2,560 bytes out, and domain 1's single chunk fits at once because domain 1 has nothing out. The
+grant leaves in the next free cycle of the scheduler. At the initiator the chunk waits for at most
+one 512-byte packet of domain 2 before its header leaves, and at the home it queues behind at most
+the 2,560 bytes of domain 2 that are in flight.
+
+Memory port
+~~~~~~~~~~~
+
+The memory port arbitrates the six requesters by programmable shares, allocates read IDs, and keeps
+a table of outstanding accesses with their line and 8-byte word mask, so that overlapping accesses
+stay in order while accesses to other words of a line pass freely.
 
 Notification and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

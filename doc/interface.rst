@@ -183,7 +183,8 @@ DOM_WEIGHT     0x008      RW    Weight of domain *d* in bits [4d+3:4d] (0 acts a
 DOM_QUOTA      0x010      RW    Quota of domains 0 to 7, 8 bits each
 DOM_QUOTA_HI   0x018      RW    Quota of domains 8 to 15
 MEM_SHARE      0x020      RW    Memory port share of requester *r* in [4r+3:4r]
-GRANT_BUDGET   0x028      RW    Bytes granted but not arrived, [15:0] (0 means 4,096)
+GRANT_BUDGET   0x028      RW    Bytes granted but not arrived, [15:0] (0 means 4,096),
+                                split among the active domains by weight
 SCRATCH_BASE   0x030      RW    Global address of the graph scratch region
 SCRATCH_SIZE   0x038      RW    Bytes in the scratch region, [31:0]
 ERR_STATUS     0x040      RO    ``{overflow[47:16], count[4:0]}``
@@ -571,9 +572,19 @@ malformed or unexpected packet is dropped whole and logged.
 
 A CMD is sent only with the issuing core's end-to-end request credit for that home (one for every
 local core and home tile, plus one for the engine slot). The home returns the credit when the
-command leaves its admission entry, in a CREDIT message. GRANTs carry at most 512 bytes each, and a
-home keeps the bytes granted but not yet arrived within GRANT_BUDGET. DATA moves only where the
-receiver asked for it, so it always sinks into memory writes.
+command leaves its admission entry, in a CREDIT message. DATA moves only where the receiver asked
+for it, so it always sinks into memory writes.
+
+GRANTs carry at most 512 bytes each, including those of a GRAPH_RECV, whose first GRANT also names
+the whole buffer in ``total``. A home splits GRANT_BUDGET among the domains that have a transfer
+listed or bytes granted but not yet arrived. A domain of weight *w* gets ``max(512, floor(B * w /
+W))`` bytes, with *B* the budget and *W* the sum of the active domains' weights (a weight of 0
+counts as 1), and its bytes granted but not arrived stay within that share, except that a domain
+with nothing out may always be granted one chunk. The shares may therefore add up to more than
+the budget by at most 511 bytes per active domain. Among the domains whose next chunk fits, grants
+follow the weights in bytes. Granted bytes of a transfer that never arrive count against the share
+until the transfer ends at the home. A change of the budget or of a weight applies to the next
+grant and does not change the bytes already counted.
 
 Memory port
 -----------
