@@ -553,13 +553,15 @@ CMD      slot [3:0], src.core [7:4], src.tile [14:8], domain [18:15], wait_budge
          handle [287:240], opcode [293:288]
 RESULT   result1 [63:0], result0 [127:64], status [131:128], opcode [137:132], slot [141:138],
          dst.core [145:142], dst.tile [152:146]
-GRANT    xfer_id [8:0], last [9], total [22:10], bytes [32:23], dst_addr [80:33],
-         src_addr [128:81], slot [132:129], dst.core [136:133], dst.tile [143:137]
+GRANT    xfer_id [8:0], last [9], total [28:10], bytes [38:29], dst_addr [86:39],
+         src_addr [134:87], slot [138:135], dst.core [142:139], dst.tile [149:143]
 CREDIT   cores [8:0] (one bit per core slot), tile [15:9] (the home that returns them)
-DATA     total [12:0], error [13], last [14], bytes [24:15], dst_addr [72:25], xfer_id [81:73],
-         kind [83:82], dst_tile [90:84]
+DATA     total [18:0], error [19], last [20], bytes [30:21], dst_addr [78:31], xfer_id [87:79],
+         kind [89:88]
 =======  ===================================================================================
 
+DATA names no tile in its body, because its destination is always the home tile of ``dst_addr``
+(bits [42:36]), and ``total`` carries the length of the whole transfer, up to 262,144 bytes.
 A DATA head is followed by ``ceil((dst_addr mod W/8 + bytes) / (W/8))`` data flits. Strobes are not
 sent, because the receiver derives them from ``dst_addr`` and ``bytes``. The last flit of every
 packet has ``last`` set, and bits above a body are zero.

@@ -336,7 +336,7 @@ module aln_graph_copy
     move_o.slot = SlotWidth'(read_idx_q);
     move_o.src_addr = cfg_i.scratch_base;
     move_o.dst_addr = grant_q.dst_addr;
-    move_o.length = abort_q ? '0 : used_q[LengthWidth-1:0];
+    move_o.length = abort_q ? '0 : used_q[XferLenWidth-1:0];
     move_o.xfer_kind = XFER_GRAPH;
   end
 

@@ -424,9 +424,10 @@ module aln_mesh_rx
       bulk_pop   = 1'b1;
       bulk_src_d = head_route[VC_BULK].src_tile;
       if (head_route[VC_BULK].msg != MSG_DATA || head_route[VC_BULK].dst_tile != tile_id_i
-          || head_hdr.dst_tile != tile_id_i
-          || head_route[VC_BULK].flits != 9'(head_beats) + 9'd1
-          || head_last[VC_BULK] != (head_beats == '0)) begin
+          || home_of(
+              head_hdr.dst_addr
+          ) != tile_id_i || head_route[VC_BULK].flits != 9'(head_beats) + 9'd1 ||
+              head_last[VC_BULK] != (head_beats == '0)) begin
         bulk_bad    = 1'b1;
         bulk_drop_d = !head_last[VC_BULK];
       end else begin

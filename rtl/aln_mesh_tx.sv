@@ -23,11 +23,11 @@
 //           handle [287:240], opcode [293:288]
 //   RESULT  result1 [63:0], result0 [127:64], status [131:128], opcode [137:132], slot [141:138],
 //           dst.core [145:142], dst.tile [152:146]
-//   GRANT   xfer_id [8:0], last [9], total [22:10], bytes [32:23], dst_addr [80:33],
-//           src_addr [128:81], slot [132:129], dst.core [136:133], dst.tile [143:137]
+//   GRANT   xfer_id [8:0], last [9], total [28:10], bytes [38:29], dst_addr [86:39],
+//           src_addr [134:87], slot [138:135], dst.core [142:139], dst.tile [149:143]
 //   CREDIT  cores [8:0] (one bit per core slot), tile [15:9] (the home returning them)
-//   DATA    total [12:0], error [13], last [14], bytes [24:15], dst_addr [72:25],
-//           xfer_id [81:73], kind [83:82], dst_tile [90:84]
+//   DATA    total [18:0], error [19], last [20], bytes [30:21], dst_addr [78:31],
+//           xfer_id [87:79], kind [89:88], sent to home_of(dst_addr)
 //
 // A DATA head is followed by beats = ceil((dst_addr mod DataBytes + bytes) / DataBytes) flits,
 // each the beat's data with lanes at the destination offset. Strobes are not sent, because the
@@ -422,7 +422,7 @@ module aln_mesh_tx
   end
 
   // Data: one packet at a time, to the link or looped back
-  assign data_local = data_tx_hdr_i.dst_tile == tile_id_i;
+  assign data_local = home_of(data_tx_hdr_i.dst_addr) == tile_id_i;
   assign tx_beats = beat_count(data_tx_hdr_i.dst_addr[LaneWidth-1:0], data_tx_hdr_i.bytes);
   assign bulk_free  = (bulk_state_q == BulkIdle)
                       || (send_bulk && bulk_state_q == BulkHead && bulk_left_q == '0)
@@ -491,7 +491,7 @@ module aln_mesh_tx
         bulk_head_d = FlitWidth'({
           data_tx_hdr_i,
           6'b0,
-          route(tile_id_i, data_tx_hdr_i.dst_tile, MSG_DATA, 9'(tx_beats) + 9'd1)
+          route(tile_id_i, home_of(data_tx_hdr_i.dst_addr), MSG_DATA, 9'(tx_beats) + 9'd1)
         });
       end
     end

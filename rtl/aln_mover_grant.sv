@@ -58,11 +58,11 @@ module aln_mover_grant
   grant_state_e state_q;
   aln_ot_idx_t cur_q;
   dom_idx_t cur_domain_q;
-  logic [LengthWidth-1:0] chunk_q;
+  logic [XferLenWidth-1:0] chunk_q;
   recv_info_t info_q;
   logic src_carry_q, dst_carry_q;
 
-  logic [Recvs-1:0][LengthWidth-1:0] length_q, offset_q;
+  logic [Recvs-1:0][XferLenWidth-1:0] length_q, offset_q;
   logic [Recvs-1:0] graph_q;
   aln_ot_idx_t [Recvs-1:0] next_q;
   logic [Domains-1:0] listed_q;
@@ -116,8 +116,8 @@ module aln_mover_grant
   end
 
   // Budget
-  logic [BudgetWidth-1:0] budget;
-  logic [LengthWidth-1:0] remaining;
+  logic [ BudgetWidth-1:0] budget;
+  logic [XferLenWidth-1:0] remaining;
   logic fits, send, finish;
 
   assign budget = (cfg_i.grant_budget == '0) ? BudgetWidth'(DefaultGrantBudget)
@@ -155,7 +155,7 @@ module aln_mover_grant
           if (graph_q[cur_q]) begin
             chunk_q <= length_q[cur_q];
           end else begin
-            chunk_q <= (remaining > LengthWidth'(MaxChunkBytes)) ? LengthWidth'(MaxChunkBytes)
+            chunk_q <= (remaining > XferLenWidth'(MaxChunkBytes)) ? XferLenWidth'(MaxChunkBytes)
                                                                  : remaining;
           end
           state_q <= G_ADD_LO;
@@ -177,7 +177,7 @@ module aln_mover_grant
               info_q.dst_addr[GlobalAddrWidth-1:HalfWidth] + HalfWidth'(dst_carry_q);
           grant_o.dst <= info_q.initiator;
           grant_o.slot <= info_q.slot;
-          grant_o.bytes   <= (chunk_q > LengthWidth'(MaxChunkBytes)) ? ChunkLenWidth'(MaxChunkBytes)
+          grant_o.bytes   <= (chunk_q > XferLenWidth'(MaxChunkBytes)) ? ChunkLenWidth'(MaxChunkBytes)
                                                                      : ChunkLenWidth'(chunk_q);
           grant_o.total <= length_q[cur_q];
           grant_o.last <= graph_q[cur_q] || (offset_q[cur_q] + chunk_q == length_q[cur_q]);
@@ -284,7 +284,7 @@ module aln_mover_grant
   `ALN_ASSERT(RecvKind_A, recv_valid_i |-> recv_i.kind == MOVE_RECV)
   `ALN_ASSERT(
       ChunkBound_A,
-      state_q == G_ADD_LO && !graph_q[cur_q] |-> chunk_q <= LengthWidth'(MaxChunkBytes) && chunk_q != '0)
+      state_q == G_ADD_LO && !graph_q[cur_q] |-> chunk_q <= XferLenWidth'(MaxChunkBytes) && chunk_q != '0)
   `ALN_ASSERT(BudgetKept_A, outstanding_q <= budget + BudgetWidth'(MaxChunkBytes))
   `ALN_ASSERT_STABLE(GrantStable_A, grant_valid_o, grant_ready_i, grant_o)
   `ALN_ASSERT(HeadInService_A,

@@ -26,23 +26,23 @@ package aln_mover_pkg;
 
   // One outgoing stream: local source, remote destination
   typedef struct packed {
-    mv_origin_e             origin;
-    aln_domain_t            domain;
-    aln_ot_idx_t            entry;
-    aln_maddr_t             src;
-    aln_gaddr_t             dst;
-    logic [LengthWidth-1:0] bytes;
-    aln_xfer_kind_e         kind;
-    logic [XferIdWidth-1:0] xfer_id;
-    logic [LengthWidth-1:0] total;
-    logic                   last;
+    mv_origin_e              origin;
+    aln_domain_t             domain;
+    aln_ot_idx_t             entry;
+    aln_maddr_t              src;
+    aln_gaddr_t              dst;
+    logic [XferLenWidth-1:0] bytes;
+    aln_xfer_kind_e          kind;
+    logic [XferIdWidth-1:0]  xfer_id;
+    logic [XferLenWidth-1:0] total;
+    logic                    last;
   } mv_job_t;
 
   typedef struct packed {
-    mv_origin_e             origin;
-    aln_ot_idx_t            entry;
-    logic                   error;
-    logic [LengthWidth-1:0] bytes;
+    mv_origin_e              origin;
+    aln_ot_idx_t             entry;
+    logic                    error;
+    logic [XferLenWidth-1:0] bytes;
   } mv_done_t;
 
   // Read tags carry the context and the read's place within its packet

@@ -61,7 +61,7 @@ module aln_mover_sink
   localparam int unsigned Recvs = OtEntries;
   localparam int unsigned Expects = ExpectEntries;
   localparam int unsigned IndexWidth = MemTagWidth - 1;
-  localparam int unsigned OffsetWidth = LengthWidth;
+  localparam int unsigned OffsetWidth = XferLenWidth;
   localparam int unsigned DecisionDepth = 4;
   localparam int unsigned SegDepth = 4;
   localparam int unsigned BeatDepth = 32;
@@ -73,7 +73,7 @@ module aln_mover_sink
   // Receive and expectation tables
   logic [Recvs-1:0] recv_valid_q, recv_graph_q, recv_error_q, recv_last_q;
   aln_maddr_t [Recvs-1:0] recv_base_q;
-  logic [Recvs-1:0][LengthWidth-1:0] recv_length_q, recv_count_q, recv_seen_q, recv_total_q;
+  logic [Recvs-1:0][XferLenWidth-1:0] recv_length_q, recv_count_q, recv_seen_q, recv_total_q;
   logic [Recvs-1:0][SegCountWidth-1:0] recv_pend_q;
 
   logic [Expects-1:0] exp_valid_q, exp_error_q, exp_last_q;
@@ -118,16 +118,16 @@ module aln_mover_sink
   logic h1_deq_q, h1_known_q, h1_tile_ok_q;
   index_t h1_index_q;
   logic [MemAddrWidth:0] h1_diff_q;
-  logic [LengthWidth-1:0] h1_length_q;
+  logic [XferLenWidth-1:0] h1_length_q;
   logic lookup_known;
   aln_maddr_t lookup_base;
-  logic [LengthWidth-1:0] lookup_length;
+  logic [XferLenWidth-1:0] lookup_length;
 
   always_comb begin
     if (h0_deq_q) begin
       lookup_known  = h0_named_q && exp_valid_q[h0_index_q];
       lookup_base   = exp_base_q[h0_index_q];
-      lookup_length = exp_length_q[h0_index_q];
+      lookup_length = XferLenWidth'(exp_length_q[h0_index_q]);
     end else begin
       lookup_known = h0_named_q && recv_valid_q[h0_index_q[OtIdxWidth-1:0]]
                      && (recv_graph_q[h0_index_q[OtIdxWidth-1:0]] == (h0_hdr_q.kind == XFER_GRAPH));
@@ -441,9 +441,9 @@ module aln_mover_sink
                           - SegCountWidth'(recv_rsp_hit[e]);
         // Dropped bytes count only as seen, never toward the receive
         if (recv_hit[e]) begin
-          recv_seen_q[e] <= recv_seen_q[e] + LengthWidth'(h1_hdr_q.bytes);
+          recv_seen_q[e] <= recv_seen_q[e] + XferLenWidth'(h1_hdr_q.bytes);
           if (in_range) begin
-            recv_count_q[e] <= recv_count_q[e] + LengthWidth'(h1_hdr_q.bytes);
+            recv_count_q[e] <= recv_count_q[e] + XferLenWidth'(h1_hdr_q.bytes);
           end
           if (!in_range || h1_hdr_q.error) begin
             recv_error_q[e] <= 1'b1;
@@ -481,7 +481,7 @@ module aln_mover_sink
           end
           if (h1_hdr_q.last) begin
             exp_last_q[e]  <= 1'b1;
-            exp_total_q[e] <= h1_hdr_q.total;
+            exp_total_q[e] <= LengthWidth'(h1_hdr_q.total);
           end
         end
         if (exp_rsp_hit[e] && wr_rsp_i.error) begin

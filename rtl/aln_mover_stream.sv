@@ -66,7 +66,7 @@ module aln_mover_stream
   mv_job_t [Contexts-1:0] job_q;
   aln_maddr_t [Contexts-1:0] src_q;
   aln_gaddr_t [Contexts-1:0] dst_q;
-  logic [Contexts-1:0][LengthWidth-1:0] left_q;
+  logic [Contexts-1:0][XferLenWidth-1:0] left_q;
   logic [Contexts-1:0][ChunkLenWidth-1:0] pkt_bytes_q;
   logic [Contexts-1:0][PacketBeatWidth-1:0] src_beats_q;
   logic [Contexts-1:0][PacketBeatWidth-1:0] rcv_q;
@@ -89,7 +89,7 @@ module aln_mover_stream
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      chunk[c] = (left_q[c] > LengthWidth'(MaxChunkBytes)) ? ChunkLenWidth'(MaxChunkBytes)
+      chunk[c] = (left_q[c] > XferLenWidth'(MaxChunkBytes)) ? ChunkLenWidth'(MaxChunkBytes)
                                                            : ChunkLenWidth'(left_q[c]);
       rd_want[c] = (state_q[c] == CTX_READ);
       rd_bytes[c] = burst_bytes(rd_addr_q[c][BurstOffsetWidth-1:0], rd_left_q[c]);
@@ -246,7 +246,7 @@ module aln_mover_stream
         end
         CTX_EMIT: begin
           if (eng_last_read && eng_ctx_q == ctx_idx_t'(c)) begin
-            state_d[c] = (left_q[c] == LengthWidth'(pkt_bytes_q[c])) ? CTX_DONE : CTX_SETUP;
+            state_d[c] = (left_q[c] == XferLenWidth'(pkt_bytes_q[c])) ? CTX_DONE : CTX_SETUP;
           end
         end
         CTX_DONE: begin
@@ -340,7 +340,7 @@ module aln_mover_stream
               src_q[c] <= src_q[c] + MemAddrWidth'(pkt_bytes_q[c]);
               dst_q[c][MemAddrWidth-1:0] <= dst_q[c][MemAddrWidth-1:0]
                                             + MemAddrWidth'(pkt_bytes_q[c]);
-              left_q[c] <= left_q[c] - LengthWidth'(pkt_bytes_q[c]);
+              left_q[c] <= left_q[c] - XferLenWidth'(pkt_bytes_q[c]);
             end
           end
           default: ;
@@ -416,8 +416,7 @@ module aln_mover_stream
     pick_bytes = pkt_bytes_q[emit_ctx];
     pick_dst_beats = beats_of(pick_dst_lane, pick_bytes);
     pick_end = (ChunkLenWidth + 1)'(pick_dst_lane) + (ChunkLenWidth + 1)'(pick_bytes) - 1'b1;
-    pick_final = (left_q[emit_ctx] == LengthWidth'(pick_bytes));
-    pick_hdr.dst_tile = home_of(dst_q[emit_ctx]);
+    pick_final = (left_q[emit_ctx] == XferLenWidth'(pick_bytes));
     pick_hdr.kind = job_q[emit_ctx].kind;
     pick_hdr.xfer_id = job_q[emit_ctx].xfer_id;
     pick_hdr.dst_addr = dst_q[emit_ctx];

@@ -89,7 +89,7 @@ module aln_order_table
   aln_phase_e [Entries-1:0] phase_d, phase_q;
   logic [Entries-1:0] xfer_seen_d, xfer_seen_q;
   logic [Entries-1:0] xfer_error_d, xfer_error_q;
-  logic [Entries-1:0][LengthWidth-1:0] xfer_bytes_d, xfer_bytes_q;
+  logic [Entries-1:0][XferLenWidth-1:0] xfer_bytes_d, xfer_bytes_q;
   aln_status_e [Entries-1:0] status_d, status_q;
   res_source_e [Entries-1:0] res_src_d, res_src_q;
   logic [Entries-1:0] from_park_d, from_park_q;

@@ -143,7 +143,7 @@ module aln_payload_mover
     job[SrcGrant].entry = '0;
     job[SrcGrant].src = grant_rx_i.src_addr[MemAddrWidth-1:0];
     job[SrcGrant].dst = grant_rx_i.dst_addr;
-    job[SrcGrant].bytes = LengthWidth'(grant_rx_i.bytes);
+    job[SrcGrant].bytes = XferLenWidth'(grant_rx_i.bytes);
     job[SrcGrant].kind = XFER_ENQ;
     job[SrcGrant].xfer_id = grant_rx_i.xfer_id;
     job[SrcGrant].total = grant_rx_i.total;

@@ -208,7 +208,7 @@ package aln_pkg;
     aln_gaddr_t               src_addr;
     aln_gaddr_t               dst_addr;
     logic [ChunkLenWidth-1:0] bytes;
-    logic [LengthWidth-1:0]   total;
+    logic [XferLenWidth-1:0]  total;
     logic                     last;
     logic [XferIdWidth-1:0]   xfer_id;
   } aln_grant_t;
@@ -222,14 +222,13 @@ package aln_pkg;
 
   // DATA header; beats follow, each lane placed at its destination byte offset
   typedef struct packed {
-    aln_tile_t                dst_tile;
     aln_xfer_kind_e           kind;
     logic [XferIdWidth-1:0]   xfer_id;
     aln_gaddr_t               dst_addr;
     logic [ChunkLenWidth-1:0] bytes;
     logic                     last;
     logic                     error;
-    logic [LengthWidth-1:0]   total;
+    logic [XferLenWidth-1:0]  total;
   } aln_data_hdr_t;
 
   typedef struct packed {
@@ -288,11 +287,11 @@ package aln_pkg;
   } aln_phase_e;
 
   typedef struct packed {
-    aln_ot_idx_t            entry;
-    aln_phase_e             phase;
-    logic                   xfer_error;
-    logic [LengthWidth-1:0] xfer_bytes;
-    aln_cmd_t               cmd;
+    aln_ot_idx_t             entry;
+    aln_phase_e              phase;
+    logic                    xfer_error;
+    logic [XferLenWidth-1:0] xfer_bytes;
+    aln_cmd_t                cmd;
   } aln_op_t;
 
   // Dispatch with the handle's line, from the descriptor cache
@@ -337,21 +336,21 @@ package aln_pkg;
   } aln_move_e;
 
   typedef struct packed {
-    aln_move_e              kind;
-    aln_ot_idx_t            entry;
-    aln_domain_t            domain;
-    aln_core_id_t           initiator;
-    logic [SlotWidth-1:0]   slot;
-    aln_gaddr_t             src_addr;
-    aln_gaddr_t             dst_addr;
-    logic [LengthWidth-1:0] length;
-    aln_xfer_kind_e         xfer_kind;
+    aln_move_e               kind;
+    aln_ot_idx_t             entry;
+    aln_domain_t             domain;
+    aln_core_id_t            initiator;
+    logic [SlotWidth-1:0]    slot;
+    aln_gaddr_t              src_addr;
+    aln_gaddr_t              dst_addr;
+    logic [XferLenWidth-1:0] length;
+    aln_xfer_kind_e          xfer_kind;
   } aln_move_t;
 
   typedef struct packed {
-    aln_ot_idx_t            entry;
-    logic                   error;
-    logic [LengthWidth-1:0] bytes;
+    aln_ot_idx_t             entry;
+    logic                    error;
+    logic [XferLenWidth-1:0] bytes;
   } aln_move_done_t;
 
   // Initiator registers where a dequeue's payload will land

@@ -203,7 +203,7 @@ module aln_queue_decide
             ctx_o.kind = CTX_WRITE;
             ctx_o.status = stage_i.a.op.xfer_error ? ST_MEM_ERROR : ST_OK;
             ctx_o.addr = stage_i.a.buffer;
-            ctx_o.length = stage_i.a.op.xfer_bytes;
+            ctx_o.length = LengthWidth'(stage_i.a.op.xfer_bytes);
           end
         end
 

@@ -236,13 +236,13 @@ module aln_queue_rsp
       s_move.kind = MOVE_PUSH;
       s_move.src_addr = s_word[GlobalAddrWidth-1:0];
       s_move.dst_addr = s_ctx.addr;
-      s_move.length = (s_element_bytes < s_ctx.length) ? s_element_bytes : s_ctx.length;
+      s_move.length = XferLenWidth'((s_element_bytes < s_ctx.length) ? s_element_bytes : s_ctx.length);
       s_move.xfer_kind = XFER_DEQ;
     end else begin
       s_move.kind = MOVE_RECV;
       s_move.src_addr = s_ctx.addr;
       s_move.dst_addr = s_word[GlobalAddrWidth-1:0];
-      s_move.length = s_ctx.length;
+      s_move.length = XferLenWidth'(s_ctx.length);
       s_move.xfer_kind = (s_ctx.kind == CTX_RECV_BUFFER) ? XFER_GRAPH : XFER_ENQ;
     end
   end

@@ -531,14 +531,23 @@ module tb_aln_mesh_adapter;
             beat.last = tx_beats_left[i] == 1;
             dtx_beat_valid[i] <= 1'b1;
             dtx_beat[i]       <= beat;
-            data_beat_expect[i][side_of(tx_hdr_cur[i].dst_tile)].push_back(beat);
+            data_beat_expect[i][side_of(home_of(tx_hdr_cur[i].dst_addr))].push_back(beat);
             tx_beats_left[i]--;
             tx_beat_idx[i]++;
           end else if (data_sent[i] < DataPerSide && !dtx_hdr_valid[i]) begin
             aln_data_hdr_t hdr;
+            logic [95:0]   noise;
             int unsigned   beats;
-            hdr = {$urandom, $urandom, $urandom};
-            hdr.dst_tile = tile_id[$urandom_range(1)];
+            noise = {$urandom, $urandom, $urandom};
+            hdr = '0;
+            hdr.total = XferLenWidth'(noise[12:0]);
+            hdr.error = noise[13];
+            hdr.last = noise[14];
+            hdr.dst_addr = noise[72:25];
+            hdr.xfer_id = noise[81:73];
+            hdr.kind = aln_xfer_kind_e'(noise[83:82]);
+            hdr.dst_addr[GlobalAddrWidth-1:HomeTileLsb] = '0;
+            hdr.dst_addr[HomeTileLsb+:TileWidth] = tile_id[$urandom_range(1)];
             hdr.bytes = ($urandom_range(7) == 0) ? 10'd0 : 10'($urandom_range(1, MaxChunkBytes));
             hdr.xfer_id[8] = 1'(i);
             beats = (32'(hdr.dst_addr[LaneWidth-1:0]) + 32'(hdr.bytes) + DataBytes - 1) / DataBytes;
@@ -547,7 +556,7 @@ module tb_aln_mesh_adapter;
             tx_hdr_cur[i]    <= hdr;
             tx_beats_left[i] <= beats;
             tx_beat_idx[i]   <= 0;
-            data_hdr_expect[i][side_of(hdr.dst_tile)].push_back(hdr);
+            data_hdr_expect[i][side_of(home_of(hdr.dst_addr))].push_back(hdr);
             data_sent[i]++;
           end
         end

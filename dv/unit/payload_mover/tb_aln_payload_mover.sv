@@ -348,7 +348,7 @@ module tb_aln_payload_mover;
         automatic transfer t = by_entry[int'(grant_tx.xfer_id)];
         if (grant_tx.dst.core == CoreIdxWidth'(EngineSlot)) begin
           automatic aln_move_t m = '0;
-          if (!grant_tx.last || grant_tx.total != LengthWidth'(t.length)) begin
+          if (!grant_tx.last || grant_tx.total != XferLenWidth'(t.length)) begin
             fail("graph grant must name the whole buffer");
           end
           m.kind = MOVE_PUSH;
@@ -358,7 +358,7 @@ module tb_aln_payload_mover;
           m.slot = grant_tx.slot;
           m.src_addr = to_global(t.src);
           m.dst_addr = grant_tx.dst_addr;
-          m.length = t.abort ? '0 : LengthWidth'(t.used);
+          m.length = t.abort ? '0 : XferLenWidth'(t.used);
           m.xfer_kind = XFER_GRAPH;
           graph_script.push_back(m);
         end else if (t.hold) begin
@@ -416,7 +416,7 @@ module tb_aln_payload_mover;
     end else begin
       if (tx_hdr_valid && tx_hdr_ready) begin
         tx_cur_hdr.push_back(tx_hdr);
-        if (tx_hdr.dst_tile != Tile && !drain_tx) begin
+        if (home_of(tx_hdr.dst_addr) != Tile && !drain_tx) begin
           fail("DATA sent to another tile");
         end
       end
@@ -556,7 +556,7 @@ module tb_aln_payload_mover;
           automatic bit is_push = (t.kind == T_PUSH && int'(move_done.entry) == t.push_entry);
           if (is_push) begin
             t.push_done = 1'b1;
-            if (move_done.bytes != LengthWidth'(t.length) || move_done.error != t.error) begin
+            if (move_done.bytes != XferLenWidth'(t.length) || move_done.error != t.error) begin
               fail($sformatf(
                    "push done entry %0d: bytes %0d error %0b",
                    move_done.entry,
@@ -567,7 +567,7 @@ module tb_aln_payload_mover;
           end else begin
             automatic int unsigned want = (t.kind == T_GRAPH) ? t.used : t.length;
             t.recv_done = 1'b1;
-            if (move_done.bytes != LengthWidth'(want)
+            if (move_done.bytes != XferLenWidth'(want)
                 || move_done.error != (t.error || t.range_fault)) begin
               fail($sformatf(
                    "receive done entry %0d: bytes %0d error %0b, expected %0d %0b",
@@ -589,7 +589,7 @@ module tb_aln_payload_mover;
         end else begin
           automatic transfer t = by_entry[int'(graph_done.entry)];
           t.push_done = 1'b1;
-          if (graph_done.bytes != LengthWidth'(t.used) || graph_done.error != t.error) begin
+          if (graph_done.bytes != XferLenWidth'(t.used) || graph_done.error != t.error) begin
             fail("graph push done fields");
           end
         end
@@ -666,7 +666,7 @@ module tb_aln_payload_mover;
                                              : CoreIdxWidth'($urandom % LocalCores);
         m.src_addr = to_global(t.src);
         m.dst_addr = to_global(t.dst);
-        m.length = LengthWidth'(t.length);
+        m.length = XferLenWidth'(t.length);
         m.xfer_kind = (kind == T_GRAPH) ? XFER_GRAPH : XFER_ENQ;
       end
       default: begin
@@ -689,7 +689,7 @@ module tb_aln_payload_mover;
         m.slot = SlotWidth'(t.slot);
         m.src_addr = to_global(t.src);
         m.dst_addr = to_global(t.dst);
-        m.length = LengthWidth'(t.length);
+        m.length = XferLenWidth'(t.length);
         m.xfer_kind = XFER_DEQ;
       end
     endcase
@@ -835,7 +835,7 @@ module tb_aln_payload_mover;
       g.dst_addr = (64'(Tile + 1) << HomeTileLsb) | (DstBase + (i / 4) * Slot
                                                      + (i % 4) * MaxChunkBytes);
       g.bytes = ChunkLenWidth'(MaxChunkBytes);
-      g.total = LengthWidth'(4 * MaxChunkBytes);
+      g.total = XferLenWidth'(4 * MaxChunkBytes);
       g.last = (i % 4 == 3);
       g.xfer_id = XferIdWidth'(i / 4);
       grant_loop.push_back(g);
@@ -954,7 +954,6 @@ module tb_aln_payload_mover;
       automatic aln_data_hdr_t h = '0;
       automatic transfer t;
       automatic int unsigned range_before = range_logged;
-      h.dst_tile = Tile;
       h.kind = XFER_DEQ;
       h.xfer_id = XferIdWidth'(8'h7f);
       h.dst_addr = to_global(DstBase + 64'h40);
@@ -1030,7 +1029,6 @@ module tb_aln_payload_mover;
       while (held.size() != 1) begin
         @(posedge clk);
       end
-      h.dst_tile = Tile;
       h.kind = XFER_ENQ;
       h.xfer_id = XferIdWidth'(t.entry);
       h.dst_addr = to_global(t.dst + 1024);
@@ -1097,7 +1095,6 @@ module tb_aln_payload_mover;
         @(posedge clk);
       end
       repeat (5) @(posedge clk);
-      h.dst_tile = Tile;
       h.kind = XFER_DEQ;
       h.xfer_id = XferIdWidth'({e.core, e.slot});
       h.dst_addr = to_global(base);
@@ -1190,7 +1187,7 @@ module tb_aln_payload_mover;
         g.dst_addr = (64'(Tile + 1) << HomeTileLsb) | (DstBase + (i / 4) * Slot
                                                        + (i % 4) * MaxChunkBytes);
         g.bytes = ChunkLenWidth'(MaxChunkBytes);
-        g.total = LengthWidth'(4 * MaxChunkBytes);
+        g.total = XferLenWidth'(4 * MaxChunkBytes);
         g.last = (i % 4 == 3);
         g.xfer_id = XferIdWidth'(i / 4);
         grant_loop.push_back(g);
@@ -1228,7 +1225,6 @@ module tb_aln_payload_mover;
       for (int c = 0; c < 4; c++) begin
         foreach (recvs[i]) begin
           automatic aln_data_hdr_t h = '0;
-          h.dst_tile = Tile;
           h.kind = XFER_ENQ;
           h.xfer_id = XferIdWidth'(recvs[i].entry);
           h.dst_addr = to_global(recvs[i].dst + c * MaxChunkBytes);
