@@ -32,8 +32,10 @@ rtl/aln_atomic_seq.sv
 rtl/aln_queue_rsp.sv
 rtl/aln_queue_decide.sv
 rtl/aln_queue_mgr.sv
+rtl/aln_mover_share.sv
 rtl/aln_mover_grant.sv
 rtl/aln_mover_sink.sv
+rtl/aln_mover_pick.sv
 rtl/aln_mover_stream.sv
 rtl/aln_payload_mover.sv
 rtl/aln_graph_visit.sv

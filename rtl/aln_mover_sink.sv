@@ -40,12 +40,15 @@ module aln_mover_sink
 
     output logic             recv_done_valid_o,
     output aln_move_done_t   recv_done_o,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic             recv_done_ready_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic             expect_done_valid_o,
     output aln_expect_done_t expect_done_o,
 
-    output logic                     arrival_valid_o,
-    output logic [ChunkLenWidth-1:0] arrival_bytes_o,
+    output logic                            arrival_valid_o,
+    output aln_ot_idx_t                     arrival_entry_o,
+    output logic        [ChunkLenWidth-1:0] arrival_bytes_o,
 
     output logic     err_valid_o,
     output aln_err_t err_o
@@ -552,23 +555,35 @@ module aln_mover_sink
     end
   end
 
-  assign recv_done_valid_o = (recv_ready_q != '0);
-  assign recv_report = recv_done_valid_o && recv_done_ready_i;
-  assign recv_done_o.entry = recv_report_index;
-  assign recv_done_o.error = recv_error_q[recv_report_index];
-  assign recv_done_o.bytes = recv_graph_q[recv_report_index] ? recv_total_q[recv_report_index]
-                                                             : recv_length_q[recv_report_index];
+  // Reports leave through registers, because the pick over every entry fills a cycle. The done
+  // consumer always takes a report.
+  assign recv_report   = (recv_ready_q != '0);
+  assign expect_report = (exp_ready_q != '0);
 
-  assign expect_done_valid_o = (exp_ready_q != '0);
-  assign expect_report = expect_done_valid_o;
-  assign expect_done_o.core = exp_core_q[expect_report_index];
-  assign expect_done_o.slot = exp_slot_q[expect_report_index];
-  assign expect_done_o.error = exp_error_q[expect_report_index];
-  assign expect_done_o.bytes = exp_total_q[expect_report_index];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recv_done_valid_o   <= 1'b0;
+      recv_done_o         <= '0;
+      expect_done_valid_o <= 1'b0;
+      expect_done_o       <= '0;
+    end else begin
+      recv_done_valid_o <= recv_report;
+      recv_done_o.entry <= recv_report_index;
+      recv_done_o.error <= recv_error_q[recv_report_index];
+      recv_done_o.bytes <= recv_graph_q[recv_report_index] ? recv_total_q[recv_report_index]
+                                                           : recv_length_q[recv_report_index];
+      expect_done_valid_o <= expect_report;
+      expect_done_o.core <= exp_core_q[expect_report_index];
+      expect_done_o.slot <= exp_slot_q[expect_report_index];
+      expect_done_o.error <= exp_error_q[expect_report_index];
+      expect_done_o.bytes <= exp_total_q[expect_report_index];
+    end
+  end
 
-  // Arrivals release grant budget
-  // Every ENQ packet releases its bytes, named or not, so a stray packet cannot leak budget
-  assign arrival_valid_o = h1_move && (h1_hdr_q.kind == XFER_ENQ);
+  // Arrivals release grant budget. A packet that names no live receive releases nothing, because
+  // the grant scheduler takes back whatever a transfer still has out when the receive ends.
+  assign arrival_valid_o = h1_move && !h1_deq_q && h1_known_q;
+  assign arrival_entry_o = h1_index_q[OtIdxWidth-1:0];
   assign arrival_bytes_o = h1_hdr_q.bytes;
 
   // Error log
@@ -591,6 +606,7 @@ module aln_mover_sink
   end
 
   // Assertions
+  `ALN_ASSERT(DoneTaken_A, recv_done_valid_o |-> recv_done_ready_i)
   `ALN_ASSERT(RspIsWrite_A, wr_rsp_valid_i |-> wr_rsp_i.write)
   `ALN_ASSERT(RecvPendKnown_A,
               wr_rsp_valid_i && !rsp_tag.deq |-> recv_pend_q[rsp_tag.index[OtIdxWidth-1:0]] != '0)

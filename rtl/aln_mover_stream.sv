@@ -2,7 +2,7 @@
 //
 // Each of the 16 contexts cuts its stream into packets of at most 512 bytes, reads a packet's
 // source bytes into its own region of a shared beat buffer and, once every beat is back, hands
-// the packet to one emitter. The emitter sends the header, reads the region back and turns source
+// the packet to one emitter. Reads and packets are picked by domain first, then by context. The emitter sends the header, reads the region back and turns source
 // lanes into destination lanes with a two-stage byte rotator. Contexts read while others emit,
 // so several packets are in flight at once.
 module aln_mover_stream
@@ -78,6 +78,15 @@ module aln_mover_stream
   logic [Contexts-1:0] err_q;
   logic [Contexts-1:0] err_logged_q;
 
+  // Reads and packets are picked by domain first
+  aln_domain_t [Contexts-1:0] ctx_domain;
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      ctx_domain[c] = job_q[c].domain;
+    end
+  end
+
   // Read request per context
   logic [Contexts-1:0] rd_want;
   logic [Contexts-1:0][ChunkLenWidth-1:0] rd_bytes;
@@ -98,12 +107,13 @@ module aln_mover_stream
 
   assign rd_load = (rd_want != '0) && (!rd_req_valid_o || rd_req_ready_i);
 
-  aln_rr_arb #(
+  aln_mover_pick #(
       .Width(Contexts)
-  ) u_rd_arb (
+  ) u_rd_pick (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (rd_want),
+      .domain_i (ctx_domain),
       .grant_o  (rd_grant),
       .advance_i(rd_load)
   );
@@ -165,12 +175,13 @@ module aln_mover_stream
 
   assign emit_pick = (emit_want != '0) && (!eng_busy_q || eng_last_read) && !hdr_full;
 
-  aln_rr_arb #(
+  aln_mover_pick #(
       .Width(Contexts)
-  ) u_emit_arb (
+  ) u_emit_pick (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (emit_want),
+      .domain_i (ctx_domain),
       .grant_o  (emit_grant),
       .advance_i(emit_pick)
   );
@@ -256,7 +267,10 @@ module aln_mover_stream
         end
         default:   state_d[c] = CTX_IDLE;
       endcase
-      busy_d[c] = (state_d[c] != CTX_IDLE);
+      // Written out so that the free context does not wait for the emitter's pick
+      busy_d[c] = (state_q[c] == CTX_IDLE) ? (job_valid_i && job_ctx_i == ctx_idx_t'(c))
+                : !((state_q[c] == CTX_DONE)
+                    && (job_q[c].origin == ORIGIN_GRANT || (done_ready_i && done_grant[c])));
     end
   end
 
@@ -281,6 +295,14 @@ module aln_mover_stream
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
       busy_o[c] = (state_q[c] != CTX_IDLE);
+    end
+  end
+
+  logic [Contexts-1:0] busy_by_state;
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      busy_by_state[c] = (state_d[c] != CTX_IDLE);
     end
   end
 
@@ -585,6 +607,7 @@ module aln_mover_stream
 
   // Assertions
   `ALN_ASSERT(OutNoOverflow_A, p2_valid_q |-> !out_full)
+  `ALN_ASSERT(BusyIsState_A, busy_d == busy_by_state)
   `ALN_ASSERT(JobToIdle_A, job_valid_i |-> state_q[job_ctx_i] == CTX_IDLE)
   `ALN_ASSERT(JobBytes_A, job_valid_i |-> job_i.bytes != '0 || job_i.origin == ORIGIN_GRAPH)
   `ALN_ASSERT(EmptyJobNoRead_A, rd_load |-> rd_bytes[rd_ctx] != '0)

@@ -169,16 +169,15 @@ module aln_payload_mover
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
       logic other_waiting;
+      logic below_share;
       other_waiting = 1'b0;
       for (int o = 0; o < Sources; o++) begin
         if (o != s && job_valid[o] && job[o].domain != job[s].domain) begin
           other_waiting = 1'b1;
         end
       end
-      eligible[s] = job_valid[s] && free_valid && !alloc_gap_q
-                    && (!other_waiting
-                        || domain_count_q[DomIdxWidth'(job[s].domain)]
-                           < CountWidth'(DomainShare));
+      below_share = domain_count_q[DomIdxWidth'(job[s].domain)] < CountWidth'(DomainShare);
+      eligible[s] = job_valid[s] && free_valid && !alloc_gap_q && (!other_waiting || below_share);
     end
   end
 
@@ -279,6 +278,7 @@ module aln_payload_mover
 
   // Parts
   logic arrival_valid;
+  aln_ot_idx_t arrival_entry;
   logic [ChunkLenWidth-1:0] arrival_bytes;
   logic sink_err_valid, stream_err_valid;
   aln_err_t sink_err, stream_err;
@@ -291,7 +291,10 @@ module aln_payload_mover
       .recv_i         (queue_move_i),
       .recv_ready_o   (grant_recv_ready),
       .arrival_valid_i(arrival_valid),
+      .arrival_entry_i(arrival_entry),
       .arrival_bytes_i(arrival_bytes),
+      .end_valid_i    (recv_done_valid),
+      .end_entry_i    (recv_done.entry),
       .grant_valid_o  (grant_tx_valid_o),
       .grant_o        (grant_tx_o),
       .grant_ready_i  (grant_tx_ready_i)
@@ -325,6 +328,7 @@ module aln_payload_mover
       .expect_done_valid_o(expect_done_valid_o),
       .expect_done_o      (expect_done_o),
       .arrival_valid_o    (arrival_valid),
+      .arrival_entry_o    (arrival_entry),
       .arrival_bytes_o    (arrival_bytes),
       .err_valid_o        (sink_err_valid),
       .err_o              (sink_err)

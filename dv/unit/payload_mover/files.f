@@ -5,8 +5,10 @@ rtl/common/aln_fifo.sv
 rtl/common/aln_ram_1r1w.sv
 rtl/common/aln_rr_arb.sv
 rtl/common/aln_wrr_arb.sv
+rtl/aln_mover_share.sv
 rtl/aln_mover_grant.sv
 rtl/aln_mover_sink.sv
+rtl/aln_mover_pick.sv
 rtl/aln_mover_stream.sv
 rtl/aln_payload_mover.sv
 dv/unit/payload_mover/tb_aln_payload_mover.sv

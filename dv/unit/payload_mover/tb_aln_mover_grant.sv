@@ -1,0 +1,445 @@
+// Grant scheduler testbench: receives of four domains, grants checked and answered by arrivals
+module tb_aln_mover_grant;
+  import aln_pkg::*;
+  import aln_mover_pkg::*;
+
+  localparam int unsigned TestDomains = 4;
+  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned PerDomain = OtEntries / TestDomains;
+  localparam longint unsigned SrcBase = 64'h0000_0100_0000;
+  localparam longint unsigned DstBase = 64'h0000_0200_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = !clk;
+
+  initial #2 rst_n = 1'b0;
+
+  aln_cfg_t cfg;
+  logic recv_valid, recv_ready;
+  aln_move_t recv;
+  logic arrival_valid, end_valid;
+  aln_ot_idx_t arrival_entry, end_entry;
+  logic [ChunkLenWidth-1:0] arrival_bytes;
+  logic grant_valid, grant_ready;
+  aln_grant_t grant;
+
+  aln_mover_grant u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .recv_valid_i   (recv_valid),
+      .recv_i         (recv),
+      .recv_ready_o   (recv_ready),
+      .arrival_valid_i(arrival_valid),
+      .arrival_entry_i(arrival_entry),
+      .arrival_bytes_i(arrival_bytes),
+      .end_valid_i    (end_valid),
+      .end_entry_i    (end_entry),
+      .grant_valid_o  (grant_valid),
+      .grant_o        (grant),
+      .grant_ready_i  (grant_ready)
+  );
+
+  // Scoreboard of the transfers
+  typedef struct {
+    bit          live;
+    int unsigned domain;
+    int unsigned length;
+    int unsigned granted;
+    int unsigned arrived;
+    bit          ended;
+  } xfer_t;
+
+  xfer_t xfer[OtEntries];
+  longint unsigned out_bytes[TestDomains];
+  longint unsigned granted_bytes[TestDomains];
+  longint unsigned peak_out[TestDomains];
+  longint unsigned cycle = 0;
+  longint unsigned grants_seen = 0;
+  int unsigned fails = 0;
+  int unsigned arrival_latency = 1;
+  int unsigned ready_percent = 100;
+  int unsigned lengths[TestDomains] = '{2048, 2048, 2048, 2048};
+  bit backlog = 1'b0;
+  bit check_shares = 1'b1;
+  bit checking = 1'b0;
+
+  typedef struct {
+    longint unsigned due;
+    int unsigned     entry;
+    int unsigned     bytes;
+  } arrival_t;
+
+  arrival_t arrivals[$];
+  int unsigned end_queue[$];
+  int unsigned free_entries[TestDomains][$];
+
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic fail(string msg);
+    fails++;
+    $error("%s", msg);
+  endtask
+
+  function automatic int unsigned weight_of(int unsigned d);
+    return (cfg.weight[d] == '0) ? 1 : int'(cfg.weight[d]);
+  endfunction
+
+  function automatic int unsigned budget_of();
+    return (cfg.grant_budget == '0) ? 4096 : int'(cfg.grant_budget);
+  endfunction
+
+  function automatic bit active_of(int unsigned d);
+    if (out_bytes[d] != 0) return 1'b1;
+    for (int unsigned e = 0; e < OtEntries; e++) if (xfer[e].live && xfer[e].domain == d) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Share of a domain among the active domains, from the specification's formula
+  function automatic longint unsigned share_of(int unsigned d);
+    longint unsigned sum;
+    longint unsigned share;
+    sum = 0;
+    for (int unsigned o = 0; o < TestDomains; o++) if (active_of(o) || o == d) sum += weight_of(o);
+    share = longint'(budget_of()) * weight_of(d) / sum;
+    return (share < MaxChunkBytes) ? MaxChunkBytes : share;
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Grants: checked against the transfer, counted, and answered by an arrival later
+  always @(posedge clk) begin
+    if (rst_n && grant_valid && grant_ready) begin
+      automatic int unsigned e = int'(grant.xfer_id);
+      automatic int unsigned d = xfer[e].domain;
+      automatic int unsigned left = xfer[e].length - xfer[e].granted;
+      automatic int unsigned want = (left > MaxChunkBytes) ? MaxChunkBytes : left;
+      grants_seen++;
+      if (e >= OtEntries || !xfer[e].live) begin
+        fail($sformatf("grant for idle entry %0d", e));
+      end else begin
+        if (int'(grant.bytes) != want || grant.last != (want == left)
+            || int'(grant.total) != xfer[e].length
+            || grant.src_addr != aln_gaddr_t'(SrcBase + 64'(e) * 64'h10000 + 64'(xfer[e].granted))
+            || grant.dst_addr != aln_gaddr_t'(DstBase + 64'(e) * 64'h10000 + 64'(xfer[e].granted))
+            || grant.slot != SlotWidth'(e % 16)) begin
+          fail($sformatf("grant entry %0d: %0d bytes last %0b total %0d, expected %0d of %0d at %0d",
+                         e, grant.bytes, grant.last, grant.total, want, xfer[e].length,
+                         xfer[e].granted));
+        end
+        if (checking && check_shares && out_bytes[d] != 0
+            && out_bytes[d] + grant.bytes > share_of(d)) begin
+          fail($sformatf("domain %0d granted %0d bytes with %0d out, share %0d", d, grant.bytes,
+                         out_bytes[d], share_of(d)));
+        end
+        xfer[e].granted += grant.bytes;
+        out_bytes[d] += grant.bytes;
+        if (out_bytes[d] > peak_out[d]) peak_out[d] = out_bytes[d];
+        granted_bytes[d] += grant.bytes;
+        arrivals.push_back('{due: cycle + arrival_latency, entry: e, bytes: grant.bytes});
+      end
+    end
+  end
+
+  // Arrivals in grant order, one a cycle, then the end of every finished transfer
+  always @(posedge clk) begin
+    arrival_valid <= 1'b0;
+    end_valid     <= 1'b0;
+    if (rst_n && arrivals.size() != 0 && arrivals[0].due <= cycle) begin
+      automatic arrival_t a = arrivals.pop_front();
+      arrival_valid <= 1'b1;
+      arrival_entry <= aln_ot_idx_t'(a.entry);
+      arrival_bytes <= ChunkLenWidth'(a.bytes);
+      xfer[a.entry].arrived += a.bytes;
+      out_bytes[xfer[a.entry].domain] -= a.bytes;
+      if (xfer[a.entry].arrived == xfer[a.entry].length) end_queue.push_back(a.entry);
+    end
+    if (rst_n && end_queue.size() != 0) begin
+      automatic int unsigned e = end_queue.pop_front();
+      end_valid <= 1'b1;
+      end_entry <= aln_ot_idx_t'(e);
+      xfer[e].live = 1'b0;
+      xfer[e].ended = 1'b1;
+      // The ordering table takes some cycles to hand a finished entry to a new receive
+      fork
+        begin
+          wait_cycles(4);
+          free_entries[xfer[e].domain].push_back(e);
+        end
+      join_none
+    end
+    grant_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // Receives: every domain keeps its entries listed while backlog is set, one receive a cycle
+  int unsigned next_domain = 0;
+
+  function automatic aln_move_t recv_of(int unsigned e, int unsigned d, int unsigned length);
+    aln_move_t m;
+    xfer[e] = '{live: 1'b1, domain: d, length: length, granted: 0, arrived: 0, ended: 1'b0};
+    m = '0;
+    m.kind = MOVE_RECV;
+    m.entry = aln_ot_idx_t'(e);
+    m.domain = aln_domain_t'(d);
+    m.initiator.tile = 7'd3;
+    m.initiator.core = 4'(e % 8);
+    m.slot = SlotWidth'(e % 16);
+    m.src_addr = aln_gaddr_t'(SrcBase + 64'(e) * 64'h10000);
+    m.dst_addr = aln_gaddr_t'(DstBase + 64'(e) * 64'h10000);
+    m.length = XferLenWidth'(length);
+    m.xfer_kind = XFER_ENQ;
+    return m;
+  endfunction
+
+  int unsigned direct_entry[$];
+  int unsigned direct_domain[$];
+  int unsigned direct_length[$];
+
+  always @(posedge clk) begin
+    recv_valid <= 1'b0;
+    if (rst_n && direct_entry.size() != 0) begin
+      recv_valid <= 1'b1;
+      recv <= recv_of(direct_entry.pop_front(), direct_domain.pop_front(),
+                      direct_length.pop_front());
+    end else if (rst_n && backlog) begin
+      for (int unsigned k = 0; k < TestDomains; k++) begin
+        automatic int unsigned d = (next_domain + k) % TestDomains;
+        if (free_entries[d].size() != 0) begin
+          automatic int unsigned length = lengths[d];
+          if (length == 0) length = $urandom_range(1, 2100);
+          next_domain = d + 1;
+          recv_valid <= 1'b1;
+          recv <= recv_of(free_entries[d].pop_front(), d, length);
+          break;
+        end
+      end
+    end
+  end
+
+  task automatic post(int unsigned d, int unsigned length);
+    direct_entry.push_back(free_entries[d].pop_front());
+    direct_domain.push_back(d);
+    direct_length.push_back(length);
+    @(posedge clk);
+  endtask
+
+
+  function automatic bit any_live();
+    for (int unsigned e = 0; e < OtEntries; e++) if (xfer[e].live) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic drain();
+    longint unsigned start;
+    backlog = 1'b0;
+    arrival_latency = 1;
+    foreach (arrivals[i]) arrivals[i].due = cycle;
+    start = cycle;
+    while (any_live() && cycle < start + 20000) @(posedge clk);
+    wait_cycles(20);
+    for (int unsigned e = 0; e < OtEntries; e++) begin
+      if (xfer[e].live) fail($sformatf("entry %0d still live: %0d of %0d granted", e,
+                                       xfer[e].granted, xfer[e].length));
+    end
+    for (int unsigned d = 0; d < Domains; d++) begin
+      if (u_dut.out_domain_q[d] != '0) begin
+        fail($sformatf("domain %0d still counts %0d bytes out", d, u_dut.out_domain_q[d]));
+      end
+    end
+  endtask
+
+  task automatic reset_counts();
+    for (int unsigned d = 0; d < TestDomains; d++) begin
+      granted_bytes[d] = 0;
+      peak_out[d] = 0;
+    end
+  endtask
+
+  // Long-run shares of the granted bytes against the weights
+  task automatic check_weights(string label);
+    longint unsigned total;
+    int unsigned wsum;
+    total = 0;
+    wsum  = 0;
+    for (int unsigned d = 0; d < TestDomains; d++) begin
+      total += granted_bytes[d];
+      wsum  += weight_of(d);
+    end
+    for (int unsigned d = 0; d < TestDomains; d++) begin
+      real share, expected, deviation;
+      share = real'(granted_bytes[d]) / real'(total);
+      expected = real'(weight_of(d)) / real'(wsum);
+      deviation = (share - expected) / expected;
+      if (deviation < 0.0) deviation = -deviation;
+      $display("%s: domain %0d weight %0d got %0d bytes, %0.4f of %0.4f (deviation %0.3f)", label,
+               d, weight_of(d), granted_bytes[d], share, expected, deviation);
+      if (deviation > 0.05) begin
+        fail($sformatf("%s: domain %0d share %0.4f against %0.4f", label, d, share, expected));
+      end
+    end
+  endtask
+
+  // Cases
+  task automatic case_shares();
+    // No arrivals come back, so every domain fills its share and stops. The domains listed
+    // first fill a larger share while alone, so their bytes are returned once and refilled.
+    cfg.grant_budget = 16'd8000;
+    arrival_latency = 1000000;
+    backlog = 1'b1;
+    wait_cycles(400);
+    checking = 1'b1;
+    foreach (arrivals[i]) arrivals[i].due = cycle;
+    wait_cycles(600);
+    for (int unsigned d = 0; d < TestDomains; d++) begin
+      automatic longint unsigned chunks = share_of(d) / MaxChunkBytes;
+      $display("shares: domain %0d weight %0d has %0d bytes out, share %0d", d, weight_of(d),
+               out_bytes[d], share_of(d));
+      if (out_bytes[d] != chunks * MaxChunkBytes) begin
+        fail($sformatf("domain %0d stopped at %0d bytes out, share %0d fits %0d chunks", d,
+                       out_bytes[d], share_of(d), chunks));
+      end
+    end
+    drain();
+  endtask
+
+  task automatic case_fit_past_waiting();
+    longint unsigned start;
+    // Domain 0 alone fills the whole budget of 1,024 bytes. Once domain 1 is active, domain 0 is
+    // over its share of 512 and waits, and domain 1 must still be granted at once.
+    for (int unsigned d = 0; d < TestDomains; d++) cfg.weight[d] = 4'd1;
+    cfg.grant_budget = 16'd1024;
+    arrival_latency = 1000000;
+    checking = 1'b1;
+    post(0, 2048);
+    wait_cycles(30);
+    if (out_bytes[0] != 1024) fail($sformatf("domain 0 has %0d bytes out, not 1024", out_bytes[0]));
+    start = cycle;
+    post(1, 128);
+    while (out_bytes[1] == 0 && cycle < start + 50) @(posedge clk);
+    $display("fit past waiting: domain 1 granted %0d cycles after its receive, domain 0 waits with %0d out",
+             cycle - start, out_bytes[0]);
+    if (out_bytes[1] != 128) fail("domain 1 was not granted while domain 0 waited");
+    wait_cycles(30);
+    if (out_bytes[0] != 1024) fail("domain 0 was granted past its share");
+    // Arrivals return the budget: domain 0 is granted again once its bytes out fit
+    start = cycle;
+    foreach (arrivals[i]) arrivals[i].due = cycle;
+    while (granted_bytes[0] <= 1024 && cycle < start + 50) @(posedge clk);
+    $display("arrival return: domain 0 granted again %0d cycles after its arrivals were sent",
+             cycle - start);
+    if (granted_bytes[0] <= 1024) fail("the arrivals did not return domain 0's budget");
+    drain();
+  endtask
+
+  task automatic case_weights();
+    longint unsigned start;
+    // Grants are the bottleneck and chunk sizes differ between the domains. The link takes a
+    // grant in one cycle of four, so that every domain keeps a transfer listed.
+    cfg.grant_budget = 16'hffff;
+    arrival_latency = 2;
+    ready_percent = 25;
+    lengths = '{128, 2048, 700, 0};
+    backlog = 1'b1;
+    wait_cycles(500);
+    reset_counts();
+    wait_cycles(20000);
+    check_weights("weights 1:2:4:8");
+    // Weights change at run time, and the new ones hold
+    cfg.weight[0] = 4'd2;
+    cfg.weight[1] = 4'd1;
+    cfg.weight[2] = 4'd8;
+    cfg.weight[3] = 4'd4;
+    wait_cycles(500);
+    reset_counts();
+    wait_cycles(20000);
+    check_weights("weights 2:1:8:4");
+    // A budget change with bytes out: shares apply from then on, nothing is lost
+    check_shares = 1'b1;
+    ready_percent = 100;
+    arrival_latency = 300;
+    cfg.grant_budget = 16'd3000;
+    wait_cycles(400);
+    reset_counts();
+    checking = 1'b1;
+    start = cycle;
+    wait_cycles(5000);
+    for (int unsigned d = 0; d < TestDomains; d++) begin
+      $display("budget 3000: domain %0d peak %0d bytes out, share %0d", d, peak_out[d],
+               share_of(d));
+    end
+    drain();
+  endtask
+
+  task automatic case_rate();
+    longint unsigned start, grants;
+    // Every cycle can carry a grant when the link takes them
+    cfg.grant_budget = 16'hffff;
+    arrival_latency = 2;
+    ready_percent = 100;
+    check_shares = 1'b0;
+    lengths = '{2048, 2048, 2048, 2048};
+    backlog = 1'b1;
+    wait_cycles(300);
+    start  = cycle;
+    grants = grants_seen;
+    wait_cycles(4000);
+    $display("rate: %0d grants in %0d cycles, four domains", grants_seen - grants, cycle - start);
+    if (real'(grants_seen - grants) < 0.95 * real'(cycle - start)) begin
+      fail("fewer than 0.95 grants per cycle under load");
+    end
+    drain();
+    // One domain alone: its chunks go back to back, with a cycle to load the next transfer
+    backlog = 1'b1;
+    lengths = '{2048, 0, 0, 0};
+    for (int unsigned d = 1; d < TestDomains; d++) free_entries[d].delete();
+    wait_cycles(300);
+    start  = cycle;
+    grants = grants_seen;
+    wait_cycles(4000);
+    $display("rate: %0d grants in %0d cycles, one domain", grants_seen - grants, cycle - start);
+    if (real'(grants_seen - grants) < 0.75 * real'(cycle - start)) begin
+      fail("fewer than 0.75 grants per cycle for one domain");
+    end
+    drain();
+  endtask
+
+  initial begin
+    string test_case;
+    cfg = '0;
+    recv_valid = 1'b0;
+    recv = '0;
+    grant_ready = 1'b0;
+    cfg.weight[0] = 4'd1;
+    cfg.weight[1] = 4'd2;
+    cfg.weight[2] = 4'd4;
+    cfg.weight[3] = 4'd8;
+    for (int unsigned d = 0; d < TestDomains; d++) begin
+      for (int unsigned k = 0; k < PerDomain; k++) free_entries[d].push_back(d * PerDomain + k);
+      out_bytes[d] = 0;
+    end
+    if (!$value$plusargs("case=%s", test_case)) test_case = "shares";
+    wait_cycles(3);
+    #1 rst_n = 1'b1;
+    wait_cycles(5);
+    case (test_case)
+      "shares": case_shares();
+      "fit": case_fit_past_waiting();
+      "weights": case_weights();
+      "rate": case_rate();
+      default: fail($sformatf("unknown case %s", test_case));
+    endcase
+    if (fails == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", fails);
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "watchdog");
+  end
+
+endmodule
