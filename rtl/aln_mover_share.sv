@@ -1,9 +1,10 @@
 // Grant budget shares of the active domains at a home
 //
 // Each active domain gets max(512, floor(B * w / W)) bytes of the grant budget B, where W sums
-// the weights of the active domains. We avoid a divider with a constant table of 2^16 / W, so a
-// share is (B * table(W)) >> 16 times w. The four stages follow any change of the active set, a
-// weight or the budget, and the shares are current four cycles after it.
+// the weights of the domains active within the last 2,048 cycles. We avoid a divider with a
+// constant table of 2^16 / W, so a share is (B * table(W)) >> 16 times w. The four stages follow
+// any change of the active set, a weight or the budget, and the shares are current four cycles
+// after it.
 module aln_mover_share
   import aln_pkg::*;
   import aln_mover_pkg::*;
@@ -27,6 +28,7 @@ module aln_mover_share
   localparam int unsigned FracBits = 16;
   localparam int unsigned UnitWidth = 16;
   localparam int unsigned ScaledWidth = UnitWidth + WeightWidth;
+  localparam int unsigned HoldWidth = 11;
 
   typedef logic [MaxSum:0][RecipWidth-1:0] recip_table_t;
 
@@ -47,6 +49,31 @@ module aln_mover_share
     return (weight == '0) ? WeightWidth'(1) : weight;
   endfunction
 
+  // A domain counts as active for a while after its last transfer, so that a domain with short
+  // gaps between transfers keeps its share instead of leaving the whole budget to the others.
+  logic [Domains-1:0][HoldWidth-1:0] hold_q;
+  logic [Domains-1:0] counted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else begin
+      for (int d = 0; d < Domains; d++) begin
+        if (active_i[d]) begin
+          hold_q[d] <= {HoldWidth{1'b1}};
+        end else if (hold_q[d] != '0) begin
+          hold_q[d] <= hold_q[d] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < Domains; d++) begin
+      counted[d] = active_i[d] || (hold_q[d] != '0);
+    end
+  end
+
   // Stage 1: weight sum and budget
   logic [SumWidth-1:0] sum_d, sum_q;
   logic [UnitWidth-1:0] budget_d, budget_q;
@@ -55,7 +82,7 @@ module aln_mover_share
   always_comb begin
     sum_d = '0;
     for (int d = 0; d < Domains; d++) begin
-      if (active_i[d]) begin
+      if (counted[d]) begin
         sum_d = sum_d + SumWidth'(weight_of(weight_i[d]));
       end
     end
