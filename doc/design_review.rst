@@ -163,3 +163,64 @@ Cases of the second review
        the partner's level.
      - ``mesh_adapter``, ``mesh_adapter_reset`` (resets released apart in both orders),
        ``mesh_adapter_link_reset``, ``top_link_reset``, ``top_reset_first_cycle``
+
+Cases of the grant path review
+------------------------------
+
+The reworked grant path (domain shares, deficit pick, domain-first stream picks) was reviewed from
+its design text and the requirements alone, before its RTL was finished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - An SLVERR answers chunk 2 of 4 while chunks 3 and 4 are granted. If the receive ended at the
+       error packet, the buffer would return to the pool and the late chunks could land in the next
+       owner's buffer under the same transfer number.
+     - high
+     - None needed in the RTL, now stated: every GRANT gets exactly one DATA packet, error or not,
+       and an ENQ receive ends only when every byte has arrived or been dropped.
+     - ``top_enq_read_error`` (SLVERR at byte 1,024 of a remote 2,048-byte ENQ, buffer reused at
+       once), ``top_enq_read_error_small``
+   * - G2
+     - Per-grant stream jobs of a graph push could leave out of order, so the packet with the last
+       flag could end the receive before an earlier chunk arrived.
+     - high
+     - Graph pushes stay one stream on one context, whose packets leave in order. Pacing graph data
+       by grants is not built yet and is listed as a known issue.
+     - ``top_graph``, ``top_graph_small``, ``payload_mover`` (graph pushes)
+   * - G3
+     - With all 16 contexts busy, grants wait at the initiator in the response class, which must
+       always sink.
+     - high
+     - Stated with its bound: a busy context needs nothing from the response class (local reads,
+       DATA on the bulk class that always sinks), so a grant waits for at most one packet time.
+     - ``payload_mover_full_streams``, ``perf_payload`` (16 contexts per tile in use)
+   * - G4
+     - A victim that is idle between its enqueues left the whole budget to the aggressor in every
+       gap, so its next chunk queued behind up to 4,096 bytes at the home's ejection link.
+     - medium
+     - A domain stays counted in the share split for 2,048 cycles after its last transfer, so a
+       recurring victim keeps its share. The bound is stated in the architecture.
+     - ``perf_isolation_aggressor``, ``perf_isolation_aggressor_small`` (victims run synchronous
+       ENQs with gaps)
+   * - G5
+     - A lone reset of an initiator with grants out leaves the home's transfer unended, and its
+       bytes stay charged to its domain at the home.
+     - low
+     - Stated in the Reset section of the interface specification, next to the rule that software
+       quiesces a tile before it resets it alone.
+     - Specification only
+   * - G6
+     - A budget change while grants are out.
+     - low
+     - Stated: shares follow within four cycles, counts never change, and a share below a domain's
+       bytes out only stops its new grants.
+     - ``mover_grant_weights`` (weights and budget changed with grants out, bytes out back to zero
+       at the end), ``mover_grant_weights_small``

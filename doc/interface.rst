@@ -577,16 +577,19 @@ local core and home tile, plus one for the engine slot). The home returns the cr
 command leaves its admission entry, in a CREDIT message. DATA moves only where the receiver asked
 for it, so it always sinks into memory writes.
 
-GRANTs carry at most 512 bytes each, including those of a GRAPH_RECV, whose first GRANT also names
-the whole buffer in ``total``. A home splits GRANT_BUDGET among the domains that have a transfer
-listed or bytes granted but not yet arrived. A domain of weight *w* gets ``max(512, floor(B * w /
-W))`` bytes, with *B* the budget and *W* the sum of the active domains' weights (a weight of 0
-counts as 1), and its bytes granted but not arrived stay within that share, except that a domain
-with nothing out may always be granted one chunk. The shares may therefore add up to more than
-the budget by at most 511 bytes per active domain. Among the domains whose next chunk fits, grants
-follow the weights in bytes. Granted bytes of a transfer that never arrive count against the share
-until the transfer ends at the home. A change of the budget or of a weight applies to the next
-grant and does not change the bytes already counted.
+GRANTs of an ENQ carry at most 512 bytes each. A GRAPH_RECV gets a single GRANT that names the
+whole buffer in ``total`` and is not counted against the budget. A home splits GRANT_BUDGET among
+the domains that have had a transfer listed or bytes granted but not yet arrived within the last
+2,048 cycles. A domain of weight *w* gets ``max(512, floor(B * w / W))`` bytes, with *B* the budget
+and *W* the sum of those domains' weights (a weight of 0 counts as 1), and its bytes granted but not
+arrived stay within that share, except that a domain with nothing out may always be granted one
+chunk. The shares may therefore add up to more than the budget by at most 511 bytes per active
+domain. Among the domains whose next chunk fits, grants follow the weights in bytes. Every GRANT is
+answered by exactly one DATA packet, with the error flag set after a failed source read, and
+granted bytes that never arrive count against the share until the transfer ends at the home. A
+change of the budget or of a weight applies within four cycles and does not change the bytes
+already counted, so a domain whose new share is below its bytes out only gets no new grant until
+they arrive.
 
 Memory port
 -----------
@@ -627,7 +630,9 @@ run, is also allowed:
   tile, and may drop flits that were queued toward it.
 - Every command that was in flight at the tile, as initiator or as home, is lost. The other tiles'
   commands to it do not complete, so software quiesces traffic to and from a tile before it resets
-  the tile alone, or resets every tile.
+  the tile alone, or resets every tile. A payload transfer whose initiator resets while its grants
+  are out never ends at its home, and its granted bytes stay counted against its domain's share
+  there until the home is reset too.
 - When the tile leaves reset it raises ``mesh_link_up_o`` and returns its initial credits once it
   sees the router's ``link_up``, as after a full reset.
 

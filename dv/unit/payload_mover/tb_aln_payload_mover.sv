@@ -859,6 +859,138 @@ module tb_aln_payload_mover;
     end
   endtask
 
+  // Emitter interleave: while a context waits with its packet ready, no other domain gets two
+  // packets picked. The monitor runs in every case.
+  int unsigned picks_while_waiting[MoverContexts][Domains];
+  int unsigned worst_wait_picks = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < MoverContexts; c++) begin
+        for (int d = 0; d < Domains; d++) picks_while_waiting[c][d] = 0;
+      end
+    end else if (u_dut.u_stream.emit_pick) begin
+      automatic int unsigned picked = int'(u_dut.u_stream.emit_ctx);
+      automatic int unsigned picked_domain = int'(u_dut.u_stream.job_q[picked].domain);
+      for (int c = 0; c < MoverContexts; c++) begin
+        if (c == picked) begin
+          for (int d = 0; d < Domains; d++) picks_while_waiting[c][d] = 0;
+        end else if (u_dut.u_stream.emit_want[c]
+                     && int'(u_dut.u_stream.job_q[c].domain) != picked_domain) begin
+          picks_while_waiting[c][picked_domain]++;
+          if (picks_while_waiting[c][picked_domain] > worst_wait_picks) begin
+            worst_wait_picks = picks_while_waiting[c][picked_domain];
+          end
+          if (picks_while_waiting[c][picked_domain] > 1) begin
+            fail($sformatf("context %0d waited for two packets of domain %0d", c,
+                           picked_domain));
+          end
+        end
+      end
+    end
+  end
+
+  // A victim domain's single grant among many grants of another domain
+  task automatic run_interleave();
+    automatic longint unsigned victim_grant = 0;
+    automatic longint unsigned victim_sent = 0;
+    lat_min = 100;
+    lat_max = 100;
+    ready_pct = 100;
+    link_pct = 100;
+    drain_tx = 1'b1;
+    for (int c = 0; c < LocalCores; c++) begin
+      cfg.core_domain[c] = aln_domain_t'((c == LocalCores - 1) ? 2 : 1);
+    end
+    for (int round = 0; round < 8; round++) begin
+      for (int i = 0; i < 24; i++) begin
+        automatic aln_grant_t g = '0;
+        g.dst.tile = Tile;
+        g.dst.core = CoreIdxWidth'(i % (LocalCores - 1));
+        g.slot = SlotWidth'(i % 4);
+        g.src_addr = to_global(SrcBase + i * MaxChunkBytes);
+        g.dst_addr = (64'(Tile + 1) << HomeTileLsb) | (DstBase + i * MaxChunkBytes);
+        g.bytes = ChunkLenWidth'(MaxChunkBytes);
+        g.total = XferLenWidth'(MaxChunkBytes);
+        g.last = 1'b1;
+        g.xfer_id = XferIdWidth'(i);
+        grant_loop.push_back(g);
+      end
+      repeat (40 + 13 * round) @(posedge clk);
+      begin
+        automatic aln_grant_t g = '0;
+        g.dst.tile = Tile;
+        g.dst.core = CoreIdxWidth'(LocalCores - 1);
+        g.src_addr = to_global(SrcBase + 64'h8000 + round * 256 + round);
+        g.dst_addr = (64'(Tile + 1) << HomeTileLsb) | (DstBase + 64'h8000 + round * 256);
+        g.bytes = ChunkLenWidth'(128);
+        g.total = XferLenWidth'(128);
+        g.last = 1'b1;
+        g.xfer_id = XferIdWidth'(100 + round);
+        grant_loop.push_back(g);
+      end
+      while (grant_loop.size() != 0) @(posedge clk);
+      repeat (400) @(posedge clk);
+    end
+    drain_tx = 1'b0;
+    $display("interleave: a waiting packet saw at most %0d packets of another domain",
+             worst_wait_picks);
+    if (worst_wait_picks == 0) begin
+      fail("no packet waited behind another domain");
+    end
+  endtask
+
+  // Short pushes, empty graph pushes and short receives in a burst, so that push contexts finish
+  // in the same cycle and wait together for their done reports
+  int unsigned done_pairs = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic int unsigned waiting = 0;
+      for (int c = 0; c < MoverContexts; c++) begin
+        if (u_dut.u_stream.state_q[c] == 3'd5 && u_dut.u_stream.job_q[c].origin != 2'd0) begin
+          waiting++;
+        end
+      end
+      if (waiting > 1) done_pairs++;
+    end
+  end
+
+  task automatic run_done_pairs();
+    for (int i = 0; i < 400; i++) begin
+      automatic int unsigned pick = $urandom % 10;
+      if (pick < 5) begin
+        launch(T_PUSH, 4 + ($urandom % 40), 1'b0, $urandom % 64, $urandom % 64, 1'b0);
+      end else if (pick < 8) begin
+        launch(T_RECV, 4 + ($urandom % 64), 1'b0, $urandom % 64, $urandom % 64, 1'b0);
+      end else begin
+        automatic transfer t;
+        launch(T_GRAPH, 64, 1'b0, $urandom % 64, 0, 1'b0);
+        t = all[$];
+        if (($urandom % 2) == 0) begin
+          t.abort = 1'b1;
+          t.used  = 0;
+          t.error = 1'b1;
+        end
+      end
+    end
+    wait_quiet();
+    foreach (all[i]) begin
+      automatic transfer t = all[i];
+      if ((t.kind == T_PUSH && (!t.push_done || !t.exp_done))
+          || (t.kind == T_RECV && !t.recv_done)
+          || (t.kind == T_GRAPH && (!t.recv_done || !t.push_done))) begin
+        fail($sformatf("transfer %0d (%s, %0d bytes) did not finish", i, t.kind.name(),
+                       t.length));
+      end
+    end
+    $display("done pairs: %0d cycles with two or more push contexts waiting to report",
+             done_pairs);
+    if (done_pairs == 0) begin
+      fail("no two push contexts waited to report at once");
+    end
+  endtask
+
   // Every expectation slot of every core takes a push, so the last slot reports too
   task automatic run_all_expects();
     bit used[int];
@@ -919,6 +1051,8 @@ module tb_aln_payload_mover;
       case (test_case)
         "full_streams": run_full_streams();
         "all_expects":  run_all_expects();
+        "done_pairs":   run_done_pairs();
+        "interleave":   run_interleave();
         default: fail($sformatf("unknown case %s", test_case));
       endcase
       if (fails == 0) begin
