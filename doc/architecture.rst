@@ -185,8 +185,10 @@ bytes of other domains ahead of its chunk at the home, and only when it has been
 shares can exceed the budget when many domains are active, by at most 511 bytes per domain.
 
 **Fitting and picking.** A domain's head chunk fits when the domain has no bytes out, or when its
-bytes out plus the chunk are within its own share. The bytes out of other domains never matter, so
-a domain whose head does not fit holds up nobody else. Among the domains whose head fits, the
+bytes out plus the chunk are within its own share. When only part of the chunk fits, the chunk
+shrinks to the space left in the share, down to 256 bytes, so that a share that is no multiple of
+512 is still filled. The bytes out of other domains never matter, so a domain whose head does not
+fit holds up nobody else. Among the domains whose head fits, the
 scheduler picks by a byte-deficit weighted round-robin. Each domain has a signed deficit. A pick
 is allowed only while the deficit is positive, and the chunk's bytes are subtracted from it. When
 no fitting domain has a positive deficit, every domain with a listed transfer gets ``512 * w`` more,

@@ -577,7 +577,7 @@ local core and home tile, plus one for the engine slot). The home returns the cr
 command leaves its admission entry, in a CREDIT message. DATA moves only where the receiver asked
 for it, so it always sinks into memory writes.
 
-GRANTs of an ENQ carry at most 512 bytes each. A GRAPH_RECV gets a single GRANT that names the
+GRANTs of an ENQ carry at most 512 bytes each, and at least 256 bytes unless fewer are left. A GRAPH_RECV gets a single GRANT that names the
 whole buffer in ``total`` and is not counted against the budget. A home splits GRANT_BUDGET among
 the domains that have had a transfer listed or bytes granted but not yet arrived within the last
 2,048 cycles. A domain of weight *w* gets ``max(512, floor(B * w / W))`` bytes, with *B* the budget

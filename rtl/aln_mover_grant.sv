@@ -41,6 +41,7 @@ module aln_mover_grant
   localparam int unsigned DomIdxWidth = (Domains > 1) ? $clog2(Domains) : 1;
   localparam int unsigned DeficitWidth = 15;
   localparam int unsigned ChunkShift = $clog2(MaxChunkBytes);
+  localparam int unsigned MinChunkBytes = 256;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
 
@@ -109,13 +110,21 @@ module aln_mover_grant
   logic room, pick, refill;
   dom_idx_t pick_domain;
 
+  // A chunk shrinks to the space left in the share, down to 256 bytes, so that a domain's bytes
+  // out stay close to its share and not up to 511 bytes below it.
+  logic [Domains-1:0][ChunkLenWidth-1:0] whole;
+  logic [Domains-1:0][BudgetWidth-1:0] space;
+  logic [Domains-1:0] whole_fits;
+
   always_comb begin
     for (int d = 0; d < Domains; d++) begin
-      chunk[d] = (head_left_q[d] > xfer_len_t'(MaxChunkBytes)) ? ChunkLenWidth'(MaxChunkBytes)
+      whole[d] = (head_left_q[d] > xfer_len_t'(MaxChunkBytes)) ? ChunkLenWidth'(MaxChunkBytes)
                                                                : ChunkLenWidth'(head_left_q[d]);
-      fits[d] = head_valid_q[d]
-                && (head_graph_q[d] || (out_domain_q[d] == '0)
-                    || ((out_domain_q[d] + BudgetWidth'(chunk[d])) <= share[d]));
+      space[d] = (share[d] > out_domain_q[d]) ? share[d] - out_domain_q[d] : '0;
+      whole_fits[d] = head_graph_q[d] || (out_domain_q[d] == '0)
+                      || (space[d] >= BudgetWidth'(whole[d]));
+      chunk[d] = whole_fits[d] ? whole[d] : ChunkLenWidth'(space[d]);
+      fits[d] = head_valid_q[d] && (whole_fits[d] || (space[d] >= BudgetWidth'(MinChunkBytes)));
       candidate[d] = fits[d] && (deficit_q[d] > 0);
       loading[d] = listed_q[d] && !head_valid_q[d] && (deficit_q[d] > 0);
     end

@@ -122,7 +122,8 @@ module tb_aln_mover_grant;
       if (e >= OtEntries || !xfer[e].live) begin
         fail($sformatf("grant for idle entry %0d", e));
       end else begin
-        if (int'(grant.bytes) != want || grant.last != (want == left)
+        if (int'(grant.bytes) > want || (int'(grant.bytes) < want && grant.bytes < 256)
+            || grant.last != (int'(grant.bytes) == left)
             || int'(grant.total) != xfer[e].length
             || grant.src_addr != aln_gaddr_t'(SrcBase + 64'(e) * 64'h10000 + 64'(xfer[e].granted))
             || grant.dst_addr != aln_gaddr_t'(DstBase + 64'(e) * 64'h10000 + 64'(xfer[e].granted))
@@ -294,13 +295,27 @@ module tb_aln_mover_grant;
     checking = 1'b1;
     foreach (arrivals[i]) arrivals[i].due = cycle;
     wait_cycles(600);
+    // A domain stops once less than 256 bytes of its share are left, because a chunk shrinks to
+    // the space left but not below 256 bytes. The hardware's share may be up to 16 bytes below
+    // the exact one.
     for (int unsigned d = 0; d < TestDomains; d++) begin
-      automatic longint unsigned chunks = share_of(d) / MaxChunkBytes;
       $display("shares: domain %0d weight %0d has %0d bytes out, share %0d", d, weight_of(d),
                out_bytes[d], share_of(d));
-      if (out_bytes[d] != chunks * MaxChunkBytes) begin
-        fail($sformatf("domain %0d stopped at %0d bytes out, share %0d fits %0d chunks", d,
-                       out_bytes[d], share_of(d), chunks));
+      if (out_bytes[d] > share_of(d) || share_of(d) - out_bytes[d] >= 256 + 16) begin
+        fail($sformatf("domain %0d stopped at %0d bytes out, share %0d", d, out_bytes[d],
+                       share_of(d)));
+      end
+    end
+    // A budget whose shares leave more than 256 bytes past the whole chunks
+    cfg.grant_budget = 16'd12500;
+    foreach (arrivals[i]) arrivals[i].due = cycle;
+    wait_cycles(600);
+    for (int unsigned d = 0; d < TestDomains; d++) begin
+      $display("shares: domain %0d weight %0d has %0d bytes out, share %0d", d, weight_of(d),
+               out_bytes[d], share_of(d));
+      if (out_bytes[d] > share_of(d) || share_of(d) - out_bytes[d] >= 256 + 16) begin
+        fail($sformatf("domain %0d stopped at %0d bytes out, share %0d", d, out_bytes[d],
+                       share_of(d)));
       end
     end
     drain();

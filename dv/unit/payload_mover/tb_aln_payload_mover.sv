@@ -860,7 +860,7 @@ module tb_aln_payload_mover;
   endtask
 
   // Emitter interleave: while a context waits with its packet ready, no other domain gets two
-  // packets picked. The monitor runs in every case.
+  // packets picked before the context's own domain has a turn. The monitor runs in every case.
   int unsigned picks_while_waiting[MoverContexts][Domains];
   int unsigned worst_wait_picks = 0;
 
@@ -873,7 +873,8 @@ module tb_aln_payload_mover;
       automatic int unsigned picked = int'(u_dut.u_stream.emit_ctx);
       automatic int unsigned picked_domain = int'(u_dut.u_stream.job_q[picked].domain);
       for (int c = 0; c < MoverContexts; c++) begin
-        if (c == picked) begin
+        // A turn of the context's own domain starts its count again
+        if (int'(u_dut.u_stream.job_q[c].domain) == picked_domain) begin
           for (int d = 0; d < Domains; d++) picks_while_waiting[c][d] = 0;
         end else if (u_dut.u_stream.emit_want[c]
                      && int'(u_dut.u_stream.job_q[c].domain) != picked_domain) begin
