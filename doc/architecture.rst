@@ -165,39 +165,41 @@ Payload mover
 The mover holds the home's grant scheduler, 16 stream contexts for outgoing data, and the bulk sink
 for incoming data. A byte rotator realigns source beats to destination lanes. Every receive the
 queue manager asks for (the payload of an ENQ, or the buffer of a GRAPH_RECV) is listed in its
-domain's FIFO of transfers at the home, and the home asks the initiator for the data one chunk of at
-most 512 bytes at a time with GRANT messages. The initiator answers each GRANT with one DATA packet.
+domain's FIFO of transfers at the home. For an ENQ the home asks the initiator for the data one
+chunk of at most 512 bytes at a time with GRANT messages, and the initiator answers each GRANT
+with one DATA packet.
 
 **Domain shares.** GRANT_BUDGET is split among the domains that are active at the home, in
-proportion to their weights. A domain is active while it has a listed transfer or granted bytes
-that have not arrived, and for 2,048 cycles after that. The hold matters for a domain with gaps
-between its transfers, such as a core that runs synchronous 128-byte ENQs: without it the other
-domains would take the whole budget in every gap, and the next small transfer would queue behind
-all of their bytes at the home's ejection link. With *B* the budget, *w* a domain's weight and *W*
-the sum of the weights of the active domains (a weight of 0 counts as 1), the domain's share is
-``max(512, floor(B * w / W))`` bytes. We avoid a divider: a constant table holds ``floor(2^16 / W)`` for every possible *W*, and
-the share is ``(B * table(W)) >> 16`` times *w*, in four pipeline stages. The shares are recomputed
-every cycle and follow a change of the active set, a weight or the budget four cycles later. With
-every domain at weight 1 and the default budget of 4,096 bytes, a lone domain may have 4,096 bytes
-out, and two active domains 2,048 each. A victim domain therefore finds at most ``B - 512``
-bytes of other domains ahead of its chunk at the home, and only when it has been idle for more than
-2,048 cycles. Because every share is at least one chunk, the sum of the
-shares can exceed the budget when many domains are active, by at most 511 bytes per domain.
+proportion to their weights. A domain is active while it has a listed transfer or granted bytes that
+have not arrived, and for 2,048 cycles after that. The hold matters for a domain with gaps between
+its transfers, such as a core that runs synchronous 128-byte ENQs: without it the other domains
+would take the whole budget in every gap, and the next small transfer would queue behind all of
+their bytes at the home's ejection link. With *B* the budget, *w* a domain's weight and *W* the sum
+of the weights of the active domains (a weight of 0 counts as 1), the domain's share is ``max(512,
+floor(B * w / W))`` bytes. We avoid a divider: a constant table holds ``floor(2^16 / W)`` for every
+possible *W*, and the share is ``(B * table(W)) >> 16`` times *w*, in four pipeline stages. The
+shares are recomputed every cycle and follow a change of the active set, a weight or the budget four
+cycles later. With every domain at weight 1 and the default budget of 4,096 bytes, a lone domain may
+have 4,096 bytes out, and two active domains 2,048 each. A domain that had a transfer within the
+last 2,048 cycles therefore finds at most the other active domains' shares ahead of its chunk at the
+home, while after a longer idle spell the others may hold the whole budget. Because every share is
+at least one chunk, the sum of the shares can exceed the budget when many domains are active, by at
+most 511 bytes per domain.
 
 **Fitting and picking.** A domain's head chunk fits when the domain has no bytes out, or when its
 bytes out plus the chunk are within its own share. When only part of the chunk fits, the chunk
 shrinks to the space left in the share, down to 256 bytes, so that a share that is no multiple of
 512 is still filled. The bytes out of other domains never matter, so a domain whose head does not
-fit holds up nobody else. Among the domains whose head fits, the
-scheduler picks by a byte-deficit weighted round-robin. Each domain has a signed deficit. A pick
-is allowed only while the deficit is positive, and the chunk's bytes are subtracted from it. When
-no fitting domain has a positive deficit, every domain with a listed transfer gets ``512 * w`` more,
-capped at ``512 * w``, and the pick of that cycle already uses the new credit. The cap keeps a
-domain that is blocked by its share from saving up credit. A domain with nothing listed keeps its
-deficit and gets no refill, so a domain that comes and goes gains nothing by it. The refill waits
-while a domain with credit is only loading its next transfer, because it would lose that credit. Since deficits are counted in bytes, the long-run shares
-follow the weights for any mix of chunk sizes (a 128-byte ENQ of one domain against 2,048-byte ENQs
-of another counts as 128 against 512 per grant).
+fit holds up nobody else. Among the domains whose head fits, the scheduler picks by a byte-deficit
+weighted round-robin. Each domain has a signed deficit. A pick is allowed only while the deficit is
+positive, and the chunk's bytes are subtracted from it. When no fitting domain has a positive
+deficit, every domain with a listed transfer gets ``512 * w`` more, capped at ``512 * w``, and the
+pick of that cycle already uses the new credit. The cap keeps a domain that is blocked by its share
+from saving up credit. A domain with nothing listed keeps its deficit and gets no refill, so a
+domain that comes and goes gains nothing by it. The refill waits while a domain with credit is only
+loading its next transfer, because it would lose that credit. Since deficits are counted in bytes,
+the long-run shares follow the weights for any mix of chunk sizes (a 128-byte ENQ of one domain
+against 2,048-byte ENQs of another counts as 128 against 512 per grant).
 
 **Pipeline.** The pick uses only registered state, and its result updates the picked domain's head,
 bytes out and deficit in the same cycle, so the same domain or another can be picked in the next
@@ -219,13 +221,13 @@ A pick is made only while the output FIFO has room for every grant in stages 1 t
 response link stops the scheduler without losing a grant.
 
 **Bytes out.** The scheduler counts granted bytes twice: per domain, for the fit test, and per
-transfer. When a DATA packet of a live receive arrives, the sink reports its transfer and bytes,
-and the scheduler subtracts them from both counts, limited to what the transfer still has out. When
-the sink ends a receive, whatever the transfer still has out (a packet that was dropped) goes back
-to its domain. A byte is thus returned exactly once, by its arrival or by the end of its transfer.
-A new budget or weight changes only the shares, never the counts, so a change at run time takes
-effect within four cycles and loses or counts twice no byte in flight. A domain that is over its
-new share simply gets no new grant until arrivals bring it back within it.
+transfer. When a DATA packet of a live receive arrives, the sink reports its transfer and bytes, and
+the scheduler subtracts them from both counts, limited to what the transfer still has out. When the
+sink ends a receive, whatever the transfer still has out (a packet that was dropped) goes back to
+its domain. A byte is thus returned exactly once, by its arrival or by the end of its transfer. A
+new budget or weight changes only the shares, never the counts, so a change at run time takes effect
+within four cycles and loses or counts twice no byte in flight. A domain that is over its new share
+simply gets no new grant until arrivals bring it back within it.
 
 Every GRANT is answered by exactly one DATA packet, with the error flag set when the source read
 failed. An ENQ receive ends only when every byte of the transfer has arrived or been dropped, so
@@ -238,32 +240,32 @@ the entry to a new receive.
 single grant carries the buffer address and the buffer size in ``total``. The grant goes to the
 graph unit of the sending tile, which needs both to lay out the copy, and it is not counted in the
 domain's bytes out. The copy's output then leaves as one stream, whose packets follow one another
-from one context, so the receive can end with its last packet. Pacing this stream in chunks
-under the home's shares is not built yet (see the known issues).
+from one context, so the receive can end with its last packet. Pacing this stream in chunks under
+the home's shares is not built yet (see the known issues).
 
-**Streams at the initiator.** A GRANT becomes a job on a free stream context, as do the pushes of
-a dequeue's payload and of a graph copy. A context reads its packet's source bytes into its region
-of a shared beat buffer and then waits for the emitter. No context is taken before its data may be
+**Streams at the initiator.** A GRANT becomes a job on a free stream context, as do the pushes of a
+dequeue's payload and of a graph copy. A context reads its packet's source bytes into its region of
+a shared beat buffer and then waits for the emitter. No context is taken before its data may be
 sent, so no context is held while a home is being waited on (the deadlock rule below). Two pickers
-serve the contexts, one for source reads and one for the emitter that sends DATA. Each first picks
-a domain by round-robin among the domains with a ready context, and then a context of that domain.
-A victim's packet therefore waits at the emitter for at most one packet of each other domain, and
-its reads wait for at most one read of each other domain. A domain alone may fill all 16 contexts,
-but while another domain waits for a context it can take no more than half. A context holds one
-chunk of a grant, so one of them frees within one packet time and the waiting domain gets it.
+serve the contexts, one for source reads and one for the emitter that sends DATA. Each first picks a
+domain by round-robin among the domains with a ready context, and then a context of that domain. A
+victim's packet therefore waits at the emitter for at most one packet of each other domain, and its
+reads wait for at most one read of each other domain. A domain alone may fill all 16 contexts, but
+while another domain waits for a context it can take no more than half. A context holds one chunk of
+a grant, so one of them frees within one packet time and the waiting domain gets it.
 
 A GRANT that finds no free context waits in the response class at the initiator. This wait is
-bounded and cannot deadlock, because a busy context needs nothing from the response class: it
-reads local memory and sends DATA on the bulk class, which always sinks at the home. The grant
-therefore waits for at most one context to finish its packet.
+bounded and cannot deadlock, because a busy context needs nothing from the response class: it reads
+local memory and sends DATA on the bulk class, which always sinks at the home. The grant therefore
+waits for at most one context to finish its packet.
 
-For example, take one tile whose core 0 (domain 1) sends a 128-byte ENQ to a home where cores 1 to
-3 (domain 2) flood 2,048-byte ENQs, both at weight 1 with a budget of 5,120. While domain 1 has
-sent a transfer within the last 2,048 cycles, domain 2 is limited to 2,560 bytes out, and domain
-1's single chunk fits at once because domain 1 has nothing out. The
-grant leaves in the next free cycle of the scheduler. At the initiator the chunk waits for at most
-one 512-byte packet of domain 2 before its header leaves, and at the home it queues behind at most
-the 2,560 bytes of domain 2 that are in flight.
+For example, take one tile whose core 0 (domain 1) sends a 128-byte ENQ to a home where cores 1 to 3
+(domain 2) flood 2,048-byte ENQs, both at weight 1 with a budget of 5,120. While domain 1 has sent a
+transfer within the last 2,048 cycles, domain 2 is limited to 2,560 bytes out, and domain 1's single
+chunk fits at once because domain 1 has nothing out. The grant leaves in the next free cycle of the
+scheduler. At the initiator the chunk waits for at most one 512-byte packet of domain 2 before its
+header leaves, and at the home it queues behind at most the 2,560 bytes of domain 2 that are in
+flight.
 
 Memory port
 ~~~~~~~~~~~
