@@ -222,7 +222,8 @@ DOM_WEIGHT     0x008      RW    Weight of domain *d* in bits [4d+3:4d] (0 acts a
 DOM_QUOTA      0x010      RW    Quota of domains 0 to 7, 8 bits each
 DOM_QUOTA_HI   0x018      RW    Quota of domains 8 to 15
 MEM_SHARE      0x020      RW    Memory port share of requester *r* in [4r+3:4r]
-GRANT_BUDGET   0x028      RW    Bytes granted but not arrived, [15:0] (0 means 4,096)
+GRANT_BUDGET   0x028      RW    Bytes granted but not arrived, [15:0] (0 means 4,096),
+                                split among the active domains by weight
 SCRATCH_BASE   0x030      RW    Global address of the graph scratch region
 SCRATCH_SIZE   0x038      RW    Bytes in the scratch region, [31:0]
 ERR_STATUS     0x040      RO    ``{overflow[47:16], count[4:0]}``
@@ -768,9 +769,22 @@ malformed or unexpected packet is dropped whole and logged.
 
 A CMD is sent only with the issuing core's end-to-end request credit for that home (one for every
 local core and home tile, plus one for the engine slot). The home returns the credit when the
-command leaves its admission entry, in a CREDIT message. GRANTs carry at most 512 bytes each, and a
-home keeps the bytes granted but not yet arrived within GRANT_BUDGET. DATA moves only where the
-receiver asked for it, so it always sinks into memory writes.
+command leaves its admission entry, in a CREDIT message. DATA moves only where the receiver asked
+for it, so it always sinks into memory writes.
+
+GRANTs of an ENQ carry at most 512 bytes each, and at least 256 bytes unless fewer are left. A GRAPH_RECV gets a single GRANT that names the
+whole buffer in ``total`` and is not counted against the budget. A home splits GRANT_BUDGET among
+the domains that have had a transfer listed or bytes granted but not yet arrived within the last
+2,048 cycles. A domain of weight *w* gets ``max(512, floor(B * w / W))`` bytes, with *B* the budget
+and *W* the sum of those domains' weights (a weight of 0 counts as 1), and its bytes granted but not
+arrived stay within that share, except that a domain with nothing out may always be granted one
+chunk. The shares may therefore add up to more than the budget by at most 511 bytes per active
+domain. Among the domains whose next chunk fits, grants follow the weights in bytes. Every GRANT is
+answered by exactly one DATA packet, with the error flag set after a failed source read, and
+granted bytes that never arrive count against the share until the transfer ends at the home. A
+change of the budget or of a weight applies within four cycles and does not change the bytes
+already counted, so a domain whose new share is below its bytes out only gets no new grant until
+they arrive.
 
 Memory port
 -----------
@@ -815,7 +829,9 @@ run, is also allowed:
   tile, and may drop flits that were queued toward it.
 - Every command that was in flight at the tile, as initiator or as home, is lost. The other tiles'
   commands to it do not complete, so software quiesces traffic to and from a tile before it resets
-  the tile alone, or resets every tile.
+  the tile alone, or resets every tile. A payload transfer whose initiator resets while its grants
+  are out never ends at its home, and its granted bytes stay counted against its domain's share
+  there until the home is reset too.
 - When the tile leaves reset it raises ``mesh_link_up_o`` and returns its initial credits once it
   sees the router's ``link_up``, as after a full reset.
 
