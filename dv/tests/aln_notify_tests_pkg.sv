@@ -1171,11 +1171,13 @@ package aln_notify_tests_pkg;
     expect_count("woken", "domain 0 grants", seen.grants, 3, 3);
     expect_count("woken", "domain 0 parked waits", seen.parked, 0, 0);
 
-    // Quota of one: a command behind a parked one of its domain waits at admission every cycle
+    // Quota of one: a command behind a long range writeback of its domain waits at admission
+    // every cycle. A parked operation cannot hold the last quota entry, so a range of 16,384 lines
+    // holds it instead.
     priv_wr(0, PRIV_DOM_QUOTA, 64'h0100);
     clear_counters(0);
     waiters.delete();
-    rec = cmd(0, 4, OP_DEQ_PTR, park_ring, '0, '0, '0, 0, 8000);
+    rec = cmd(0, 4, OP_RANGE_WRITEBACK, gaddr(0, 64'h4000_0000), 64'h10_0000);
     waiters.push_back(rec);
     launch_async(rec);
     cycles(300);
@@ -1193,13 +1195,12 @@ package aln_notify_tests_pkg;
     expect_count("quota", "current", second.current, 1, 1);
     expect_count("quota", "wait cycles while blocked", second.wait_cycles - first.wait_cycles,
                  window - 16, window + 16);
-    run_sync(cmd(0, 0, OP_ENQ_PTR, park_ring, 64'h600));
     wait_records_done(waiters);
     foreach (waiters[i]) expect_status(waiters[i], ST_OK, "counters quota");
     cycles(50);
     read_counters(0, 1, seen);
     expect_count("quota released", "grants", seen.grants, 2, 2);
-    expect_count("quota released", "parked waits", seen.parked, 1, 1);
+    expect_count("quota released", "parked waits", seen.parked, 0, 0);
     expect_count("quota released", "current", seen.current, 0, 0);
     expect_count("quota released", "peak", seen.peak, 1, 1);
     priv_wr(0, PRIV_DOM_QUOTA, 64'h0);
