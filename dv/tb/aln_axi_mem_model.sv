@@ -63,6 +63,7 @@ module aln_axi_mem_model
   burst_t read_burst;
   int read_beat;
   longint unsigned now;
+  bit reseeded;
 
   int reads_seen;
   int writes_seen;
@@ -135,6 +136,10 @@ module aln_axi_mem_model
       logic [DataWidth-1:0] data;
       logic [1:0] resp;
       aln_gaddr_t base;
+      if (!reseeded && g_seed != 0) begin
+        process::self().srandom(g_seed * 31 + Tile);
+        reseeded = 1'b1;
+      end
       now = now + 1;
 
       // Address channels
@@ -214,7 +219,8 @@ module aln_axi_mem_model
 
       // Write responses, any ID order
       if (bvalid_o && bready_i) bvalid_o <= 1'b0;
-      if (!bvalid_o || bready_i) begin
+      if ((!bvalid_o || bready_i)
+          && (g_bresp_percent >= 100 || $urandom_range(99) < g_bresp_percent)) begin
         index = pick(writes_done);
         if (index >= 0) begin
           bid_o <= ManIdWidth'(writes_done[index].id);

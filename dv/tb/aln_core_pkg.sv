@@ -27,6 +27,7 @@ package aln_core_pkg;
     int cq_log2 = CqBytesLog2;
     int coal_timeout = 64;
     bit irq_seen[LocalCores];
+    int events[LocalCores];
     bit running;
 
     function new(virtual aln_core_if core_vif, int tile_index);
@@ -67,8 +68,14 @@ package aln_core_pkg;
 
     // Response collectors with random ready
     task automatic collect();
+      bit reseeded;
+      reseeded = 1'b0;
       forever begin
         @(posedge vif.clk_i);
+        if (!reseeded && g_seed != 0) begin
+          process::self().srandom(g_seed * 31 + 200 + tile);
+          reseeded = 1'b1;
+        end
         if (vif.rst_ni && vif.rvalid && vif.rready) begin
           aln_rbeat_t beat;
           beat.data = vif.rdata;
@@ -85,6 +92,7 @@ package aln_core_pkg;
     task automatic read(int id, logic [SubAddrWidth-1:0] addr, int beats, bit privileged,
                         output logic [63:0] data[$], output logic [1:0] resp);
       ar_lock.get(1);
+      if (g_valid_delay_max > 0) cycles($urandom_range(g_valid_delay_max));
       vif.arid <= SubIdWidth'(id);
       vif.araddr <= addr;
       vif.arlen <= 8'(beats - 1);
@@ -118,6 +126,7 @@ package aln_core_pkg;
       bit aw_done;
       bit w_done;
       aw_lock.get(1);
+      if (g_valid_delay_max > 0) cycles($urandom_range(g_valid_delay_max));
       vif.awid <= SubIdWidth'(id);
       vif.awaddr <= addr;
       vif.awlen <= 8'd0;
@@ -273,7 +282,11 @@ package aln_core_pkg;
       aln_cmd_rec rec;
       rec = async_recs[core][entry.tag];
 
-      // Watermark events share opcode 0 with FETCH_ADD
+      // Watermark events carry their own opcode and tag 0
+      if (entry.opcode == aln_opcode_e'(WatermarkEventOpcode)) begin
+        events[core]++;
+        return;
+      end
       if (entry.opcode == aln_opcode_e'(6'h0) && (rec == null || rec.opcode != OP_FETCH_ADD)) begin
         return;
       end

@@ -22,6 +22,7 @@ module aln_l2_model
 
   pending_t pending[$];
   longint unsigned now;
+  bit reseeded;
   int writebacks;
   int invalidates;
 
@@ -35,6 +36,10 @@ module aln_l2_model
     end else begin
       pending_t entry;
       aln_gaddr_t line;
+      if (!reseeded && g_seed != 0) begin
+        process::self().srandom(g_seed * 31 + 500 + Tile);
+        reseeded = 1'b1;
+      end
       now = now + 1;
       ack_valid_o <= 1'b0;
       if (req_valid_i && req_ready_o) begin

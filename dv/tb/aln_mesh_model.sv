@@ -43,6 +43,7 @@ module aln_mesh_model
   bit up_before[NumTiles];
   bit discard[NumTiles][VcCount];
   longint unsigned now;
+  bit reseeded;
 
   // Counters for rate measurements
   longint unsigned delivered[NumTiles][VcCount];
@@ -124,6 +125,10 @@ module aln_mesh_model
         link_up_o[t] <= 1'b0;
       end
     end else begin
+      if (!reseeded && g_seed != 0) begin
+        process::self().srandom(g_seed * 31 + 1000);
+        reseeded = 1'b1;
+      end
       now = now + 1;
       for (int t = 0; t < NumTiles; t++) begin
         entry_t entry;
@@ -270,7 +275,8 @@ module aln_mesh_model
         logic [VcCount-1:0] pulse;
         pulse = '0;
         for (int c = 0; c < VcCount; c++) begin
-          if (owed[t][c] > 0) begin
+          if (owed[t][c] > 0
+              && (g_credit_percent >= 100 || $urandom_range(99) < g_credit_percent)) begin
             pulse[c] = 1'b1;
             owed[t][c]--;
           end

@@ -17,6 +17,13 @@ package aln_tb_pkg;
   int g_mem_max_latency = 40;
   int g_ready_percent = 80;
   int g_hop_max = 12;
+  // Percent of cycles in which the mesh returns a waiting credit and the memory offers a write
+  // response, and the most idle cycles a core waits before it raises a valid
+  int g_credit_percent = 100;
+  int g_bresp_percent = 100;
+  int g_valid_delay_max = 0;
+  // Seed of the port models' random streams from +seed, 0 keeps the simulator's own
+  int g_seed = 0;
   longint unsigned g_cycle;
   int g_errors = 0;
   int g_num_tiles = 2;
@@ -339,8 +346,12 @@ package aln_tb_pkg;
       return (ring.kind == DESC_RING) ? ring.wait_bound : pool.wait_bound;
     endfunction
 
+    // Bytes that the model cannot predict stay unpredictable where they are copied
     function void copy_bytes(aln_gaddr_t src, aln_gaddr_t dst, int bytes);
-      for (int i = 0; i < bytes; i++) wr8(dst + aln_gaddr_t'(i), rd8(src + aln_gaddr_t'(i)));
+      for (int i = 0; i < bytes; i++) begin
+        wr8(dst + aln_gaddr_t'(i), rd8(src + aln_gaddr_t'(i)));
+        if (no_compare.exists(src + aln_gaddr_t'(i))) no_compare[dst + aln_gaddr_t'(i)] = 1'b1;
+      end
     endfunction
 
     // First phase (or a retry of a waiter). allow_park chooses the waiting branch where the
@@ -370,10 +381,12 @@ package aln_tb_pkg;
         return OUT_COMPLETE;
       end
 
-      // Maintenance commands leave the model's state alone
+      // Maintenance commands leave the model's state alone. A faulted handle answers every
+      // operation but DESC_INVALIDATE with MEM_ERROR, its own flush included.
       if (rec.opcode inside {OP_DESC_FLUSH, OP_FLUSH_ALL, OP_RANGE_WRITEBACK,
                              OP_RANGE_INVALIDATE}) begin
         check_results = 1'b0;
+        if (rec.opcode == OP_DESC_FLUSH && faulted(rec.handle)) status = ST_MEM_ERROR;
         return OUT_COMPLETE;
       end
       if (rec.opcode == OP_DESC_INVALIDATE) begin
@@ -486,7 +499,8 @@ package aln_tb_pkg;
           return OUT_COMPLETE;
         end
         OP_ENQ_PTR, OP_ENQ: begin
-          if (!ring_ok(ring)) begin
+          if (!ring_ok(ring) || (rec.opcode == OP_ENQ && (!ring.flags[RingFlagPayload]
+              || rec.length < 4 || rec.length > int'(ring.elem_bytes)))) begin
             status = ST_BAD_DESC;
             check_results = 1'b0;
             return OUT_COMPLETE;
@@ -527,7 +541,7 @@ package aln_tb_pkg;
           return OUT_SECOND;
         end
         OP_DEQ_PTR, OP_DEQ: begin
-          if (!ring_ok(ring)) begin
+          if (!ring_ok(ring) || (rec.opcode == OP_DEQ && !ring.flags[RingFlagPayload])) begin
             status = ST_BAD_DESC;
             check_results = 1'b0;
             return OUT_COMPLETE;
@@ -683,10 +697,14 @@ package aln_tb_pkg;
     // Concurrent pushes to one pool take either order and nothing in their results shows
     // which, so the entries below top are compared as a multiset. Entries at or above top are
     // stale and must hold a value the pool has held.
-    function int compare_pools(string label, ref bit skip[aln_gaddr_t]);
+    // With adopt set, a pool whose entries match as a multiset takes the order seen in memory,
+    // so that a later check starts from the order that the engine chose
+    function int compare_pools(string label, ref bit skip[aln_gaddr_t], input bit adopt = 1'b0);
       int failures;
       failures = 0;
       foreach (pool_values[handle]) begin
+        int earlier;
+        earlier = failures;
         aln_gaddr_t base;
         aln_gaddr_t mem_base;
         logic [31:0] top;
@@ -730,6 +748,11 @@ package aln_tb_pkg;
             failures++;
           end
         end
+        if (adopt && failures == earlier) begin
+          for (int i = 0; i < int'(top); i++) begin
+            wr64(base + aln_gaddr_t'(8 * i), mem_read64(base + aln_gaddr_t'(8 * i)));
+          end
+        end
       end
       return failures;
     endfunction
@@ -753,10 +776,12 @@ package aln_tb_pkg;
     // Enqueues that overlap in time publish in an order that no later result need reveal, so
     // the live slots are compared as a multiset and each stale slot must hold a value that the
     // ring has held. Head, tail and every other byte are compared exactly.
-    function int compare_rings(string label, ref bit skip[aln_gaddr_t]);
+    function int compare_rings(string label, ref bit skip[aln_gaddr_t], input bit adopt = 1'b0);
       int failures;
       failures = 0;
       foreach (ring_values[handle]) begin
+        int earlier;
+        earlier = failures;
         aln_ring_desc_t ring;
         aln_ring_desc_t mem_ring;
         aln_line_t mem_line;
@@ -798,8 +823,57 @@ package aln_tb_pkg;
             failures++;
           end
         end
+        if (adopt && failures == earlier) begin
+          for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
+            wr64(slot_addr(ring, i), mem_read64(slot_addr(ring, i)));
+          end
+        end
       end
       return failures;
+    endfunction
+
+    // A handle that was faulted and then invalidated holds what the engine wrote back, and
+    // operations already under way when the fault was marked may have moved it further. Its
+    // line, live slots and pool entries are taken from memory, and the line is compared again
+    // from here on except for the fields that the engine keeps for itself. The handle must be
+    // out of the engine's cache.
+    function void adopt_handle(aln_gaddr_t handle);
+      aln_line_t line;
+      aln_ring_desc_t ring;
+      aln_gaddr_t base;
+      logic [31:0] top;
+      logic [31:0] capacity;
+      bit ok;
+      for (int w = 0; w < WordsPerLine; w++) begin
+        line[64*w+:64] = mem_read64(handle + aln_gaddr_t'(8 * w));
+      end
+      wr_line(handle, line);
+      ring = aln_ring_desc_t'(line);
+      if (ring_ok(ring)) begin
+        for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
+          wr64(slot_addr(ring, i), mem_read64(slot_addr(ring, i)));
+        end
+      end
+      pool_fields(line, base, top, capacity, ok);
+      if (ok && capacity != 0) begin
+        for (int i = 0; i < int'(top); i++) begin
+          wr64(base + aln_gaddr_t'(8 * i), mem_read64(base + aln_gaddr_t'(8 * i)));
+        end
+      end
+      for (int i = 0; i < LineBytes; i++) no_compare.delete(handle + aln_gaddr_t'(i));
+      if (ring.kind == DESC_RING) begin
+        mask(handle + 56, 8);
+        mask(handle + 49, 1);
+      end else if (ring.kind == DESC_POOL) begin
+        mask(handle + 27, 1);
+      end
+    endfunction
+
+    // Between rounds of a random test: the orders that the results left open are taken from
+    // memory. Every structure must be flushed first.
+    function int adopt_orders(string label);
+      bit skip[aln_gaddr_t];
+      return compare_pools(label, skip, 1'b1) + compare_rings(label, skip, 1'b1);
     endfunction
 
     // Compare the model image with the backing store
@@ -843,11 +917,12 @@ package aln_tb_pkg;
     int second_queue[$];
     int parked[$];
     bit resolved[$];
+    string key;
   endclass
 
   // Checks the completions of each handle against some legal order of its operations. The
   // order per core follows launch order, a command launched after another completed comes after
-  // it, and second phases follow arrival order.
+  // it, and enqueues publish in arrival order.
   class aln_scoreboard;
     aln_ref_model model;
     aln_cmd_rec records[$];
@@ -943,6 +1018,7 @@ package aln_tb_pkg;
       int key;
       int found;
       bit progress;
+      bit dead[string];
 
       foreach (records[i]) begin
         if (records[i].launched && records[i].done && records[i].handle == handle) begin
@@ -990,6 +1066,15 @@ package aln_tb_pkg;
       while (frames.size() > 0) begin
         top = frames[$];
         if (all_resolved(top)) begin
+          if ($test$plusargs("show_handles")) begin
+            model.undo_to(frames[0].mark);
+            show_handle(handle, cmds);
+            for (int i = 1; i < frames.size(); i++) begin
+              void'(try_move(frames[i - 1], frames[i - 1].choice - 1, cmds, source_cmds, prior));
+              $display("    %s %s", frames[i - 1].move_kind[frames[i - 1].choice - 1].name(),
+                       cmds[frames[i - 1].move_arg[frames[i - 1].choice - 1]].describe());
+            end
+          end
           checked += total;
           foreach (cmds[i]) begin
             string name;
@@ -1007,6 +1092,7 @@ package aln_tb_pkg;
           tb_error($sformatf("%s: no decision on handle %h after %0d steps (%0d commands)", label,
                              handle, steps, total));
           model.undo_to(frames[0].mark);
+          show_handle(handle, cmds);
           return 1;
         end
         progress = 1'b0;
@@ -1014,6 +1100,12 @@ package aln_tb_pkg;
           frame = try_move(top, top.choice, cmds, source_cmds, prior);
           top.choice++;
           if (frame != null) begin
+            // A state reached before by another order, which led nowhere, is not searched again
+            frame.key = state_key(handle, frame, cmds);
+            if (dead.exists(frame.key)) begin
+              model.undo_to(frame.mark);
+              continue;
+            end
             frames.push_back(frame);
             progress = 1'b1;
             break;
@@ -1022,16 +1114,98 @@ package aln_tb_pkg;
         if (!progress) begin
           void'(frames.pop_back());
           model.undo_to(top.mark);
+          dead[top.key] = 1'b1;
         end
       end
       tb_error($sformatf("%s: no legal order explains the completions on handle %h", label,
                          handle));
-      if (!g_quiet) foreach (cmds[i]) begin
+      show_handle(handle, cmds);
+      return 1;
+    endfunction
+
+    // Everything that decides the rest of a search: the commands still open, the handle's
+    // line, its live slots, pool entries or node chain, and the buffers of open second phases
+    function string state_key(aln_gaddr_t handle, aln_search_frame frame, ref aln_cmd_rec cmds[$]);
+      string key;
+      aln_line_t line;
+      aln_ring_desc_t ring;
+      aln_gaddr_t base;
+      aln_gaddr_t node;
+      logic [31:0] top;
+      logic [31:0] capacity;
+      bit ok;
+      line = model.rd_line(handle);
+      key = $sformatf("%h %0d ", line, model.faulted(handle));
+      foreach (frame.resolved[i]) key = {key, frame.resolved[i] ? "1" : "0"};
+      foreach (frame.next_index[i]) key = {key, $sformatf(",%0d", frame.next_index[i])};
+      key = {key, " s"};
+      foreach (frame.second_queue[i]) begin
+        key = {key, $sformatf(",%0d:%h:%0d", frame.second_queue[i],
+                              cmds[frame.second_queue[i]].model_buffer,
+                              cmds[frame.second_queue[i]].model_bytes)};
+      end
+      key = {key, " p"};
+      foreach (frame.parked[i]) key = {key, $sformatf(",%0d", frame.parked[i])};
+      key = {key, " m"};
+      ring = aln_ring_desc_t'(line);
+      model.pool_fields(line, base, top, capacity, ok);
+      if (model.ring_ok(ring)) begin
+        for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
+          key = {key, $sformatf(",%h", model.rd64(model.slot_addr(ring, i)))};
+        end
+      end
+      if (ok && capacity != 0) begin
+        for (int i = 0; i < int'(top) && i < 1024; i++) begin
+          key = {key, $sformatf(",%h", model.rd64(base + aln_gaddr_t'(8 * i)))};
+        end
+      end else if (!model.ring_ok(ring)) begin
+        node = line[47:0];
+        for (int i = 0; i < 64 && node != 0; i++) begin
+          node = model.rd64(node);
+          key = {key, $sformatf(",%h", node)};
+        end
+      end
+      return key;
+    endfunction
+
+    // The model's view of the handle before these commands, and the commands
+    function void show_handle(aln_gaddr_t handle, ref aln_cmd_rec cmds[$]);
+      aln_line_t line;
+      aln_ring_desc_t ring;
+      aln_gaddr_t base;
+      logic [31:0] top;
+      logic [31:0] capacity;
+      bit ok;
+      if (g_quiet) return;
+      line = model.rd_line(handle);
+      ring = aln_ring_desc_t'(line);
+      $display("  model: words %h %h, faulted %0d", line[63:0], line[127:64],
+               model.faulted(handle));
+      if (model.ring_ok(ring)) begin
+        $display("  ring: head %0d tail %0d pending %0d", ring.head, ring.tail, ring.pending);
+        for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
+          $display("    slot %0d: %h", i, model.rd64(model.slot_addr(ring, i)));
+        end
+      end
+      if (!model.ring_ok(ring) && line[3:0] == 4'h0 && line[7:4] == 4'h0) begin
+        aln_gaddr_t node;
+        node = line[47:0];
+        for (int i = 0; i < 16 && node != 0; i++) begin
+          $display("    node %h -> %h", node, model.rd64(node));
+          node = model.rd64(node);
+        end
+      end
+      model.pool_fields(line, base, top, capacity, ok);
+      if (ok && capacity != 0) begin
+        $display("  pool: top %0d of %0d", top, capacity);
+        for (int i = 0; i < int'(top); i++) $display("    %0d: %h", i,
+                                                    model.rd64(base + aln_gaddr_t'(8 * i)));
+      end
+      foreach (cmds[i]) begin
         $display("  %s -> %s r0=%h r1=%h launch=%0d done=%0d", cmds[i].describe(),
                  cmds[i].status.name(), cmds[i].result0, cmds[i].result1, cmds[i].launch_time,
                  cmds[i].complete_time);
       end
-      return 1;
     endfunction
 
     // Ring FIFO order as extra precedence. A value enqueued and dequeued exactly once links its
@@ -1056,8 +1230,11 @@ package aln_tb_pkg;
         end
       end
       // A dequeue that may have waited can take its first phase before the enqueue, so only
-      // one without a wait budget must follow it
+      // one without a wait budget must follow it. A value that the ring held before these
+      // commands may be dequeued from its earlier enqueue, so it links nothing.
       foreach (enq_of[value]) begin
+        if (model.ring_values.exists(cmds[0].handle)
+            && model.ring_values[cmds[0].handle].exists(value)) continue;
         if (enq_count[value] == 1 && deq_count.exists(value) && deq_count[value] == 1) begin
           values.push_back(value);
           if (cmds[deq_of[value]].wait_budget == 0) prior[deq_of[value]].push_back(enq_of[value]);
@@ -1093,12 +1270,20 @@ package aln_tb_pkg;
       int order[$];
       int index;
       bit pending_publish;
+      bit first_enq;
       pending_publish = 1'b0;
       foreach (frame.second_queue[i]) begin
         if (cmds[frame.second_queue[i]].opcode == OP_ENQ) pending_publish = 1'b1;
       end
-      if (frame.second_queue.size() > 0) begin
-        index = frame.second_queue[0];
+      // Enqueues publish in admission order, while a dequeue's delivery and buffer return may
+      // finish before or after any other second phase
+      first_enq = 1'b1;
+      foreach (frame.second_queue[i]) begin
+        index = frame.second_queue[i];
+        if (cmds[index].opcode == OP_ENQ) begin
+          if (!first_enq) continue;
+          first_enq = 1'b0;
+        end
         kinds.push_back(MV_SECOND);
         args.push_back(index);
         keys.push_back(cmds[index].complete_time);
@@ -1197,7 +1382,12 @@ package aln_tb_pkg;
           end
         end
         MV_SECOND: begin
-          void'(next.second_queue.pop_front());
+          foreach (next.second_queue[i]) begin
+            if (next.second_queue[i] == index) begin
+              next.second_queue.delete(i);
+              break;
+            end
+          end
           model.second_phase(rec, status, result0, result1, check_results);
           if (!results_match(rec, status, result0, result1, check_results)) begin
             model.undo_to(mark);

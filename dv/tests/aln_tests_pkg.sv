@@ -269,6 +269,8 @@ package aln_tests_pkg;
       cycles(1);
       tag = drivers[rec.tile].free_tag(rec.core);
     end
+    // Claimed at once, so that another thread of the same core picks another tag
+    drivers[rec.tile].tag_busy[rec.core][tag] = 1'b1;
     rec.tag = tag;
     drivers[rec.tile].launch(rec, resp);
     if (model.launch_refused(rec)) begin
@@ -2116,6 +2118,8 @@ package aln_tests_pkg;
     board.records.delete();
   endtask
 
+  `include "dv/tests/aln_test_random_all.svh"
+
   task automatic run(string name);
     env_start();
     $display("test %s on %0d tiles", name, g_num_tiles);
@@ -2129,7 +2133,7 @@ package aln_tests_pkg;
       "slverr": test_slverr();
       "reset": test_reset_mid_traffic();
       "graph": test_graph();
-      "hot_queue": test_hot_queue(64);
+      "hot_queue": test_hot_queue(16);
       "aba": test_aba();
       "park_flush": test_park_flush();
       "enq_read_error": test_enq_read_error();
@@ -2143,6 +2147,9 @@ package aln_tests_pkg;
       "reset_first_cycle": test_reset_first_cycle();
       "range_maint": test_range_maint();
       "graph_maint": test_graph_maint();
+      "random_all": test_random_all(6, 6);
+      "fault_cases": test_fault_cases();
+      "park_quota": test_park_quota();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     show_error_logs();

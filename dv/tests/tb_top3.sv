@@ -1,0 +1,7 @@
+// Three tiles for the random test over every command
+module tb_top3;
+  tb_top #(
+    .NumTiles(3),
+    .WatchdogCycles(3000000)
+  ) u_top ();
+endmodule
