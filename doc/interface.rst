@@ -119,8 +119,10 @@ Bits      Field
 ========  ========================================================
 
 A launch is refused with SLVERR, and an error is logged, when the sync slot (for a sync command) or
-the named tag (for an async one) is in use (``ERR_LAUNCH_BUSY``), or when a buffer named by the
-command fails the core's windows (``ERR_LAUNCH_RIGHTS``). ENQ's source buffer (OPERAND0, length
+the named tag (for an async one) is in use (``ERR_LAUNCH_BUSY``), when an async command is launched
+while the core's completion queue is disabled (``ERR_CQ_OFF``, code 11), or when a buffer named by
+the command fails the core's windows (``ERR_LAUNCH_RIGHTS``). The checks are made in that order,
+and the record names the first that fails. ENQ's source buffer (OPERAND0, length
 bytes) needs a window of the core's domain with the read right, and DEQ's destination buffer needs
 the write right. A refused launch changes nothing else.
 
@@ -137,7 +139,10 @@ it, is held as a whole before its first beat until the synchronous command compl
 then returns ``valid=1`` and completes the command.
 
 An asynchronous launch completes its AXI write at once. Its completion is later written to the
-core's completion queue, and the tag stays in use until that entry is written.
+core's completion queue, and the tag stays in use until that entry is written or the completion is
+dropped (below). Once CQ_TAIL has passed the entry, the tag is free. An entry can reach memory a
+few tens of cycles before that, so software that reuses a tag as soon as it sees the entry's phase
+bit can get ERR_LAUNCH_BUSY.
 
 Commands of one core leave in launch order. A core's commands to one home are admitted there one at
 a time in launch order.
@@ -147,8 +152,35 @@ Completion queue
 
 Each local core has a completion queue in memory with 2^size_log2 entries of 16 bytes, at CQ_BASE.
 The engine writes entry ``tail mod size`` and then advances CQ_TAIL. The core consumes entries and
-moves CQ_HEAD. A completion that finds the queue full (``tail - head == size``) waits in its tag and
-is never dropped.
+moves CQ_HEAD, which must never pass CQ_TAIL. A core's entries are written in the order its
+completions arrive, and CQ_TAIL advances in slot order, so the core sees every entry below CQ_TAIL
+in place.
+
+A completion that finds its queue full (``tail - head == size``) waits in its tag and is never
+dropped for that reason. The cores' queues are independent: a completion waits only for room in its
+own core's queue, and the completions and events of the other cores keep being written meanwhile.
+At most eight entry writes are in flight at a time.
+
+Two cases drop a completion instead of writing it. Each frees the tag and logs one record with the
+core and the command's opcode, which raises the error interrupt (below).
+
+==========================================  =====  ============================================
+Case                                        Code   Record address and slot
+==========================================  =====  ============================================
+The queue is disabled when the completion   12     0, and no slot is used
+arrives or while it waits for room
+The entry write gets SLVERR or DECERR on    6      The entry's global address, and the slot
+its first attempt and on all three retries         is skipped (below)
+==========================================  =====  ============================================
+
+A failed entry write is retried three times, so it is attempted at most four times, and entries of
+the same core behind it are written meanwhile. When the last attempt fails, CQ_TAIL still advances
+past the slot, which keeps the contents and phase bit of its previous pass. Software that finds an
+entry below CQ_TAIL whose phase bit is not the one it expects skips it as lost. Such a slot never
+shows the current phase, so a core that polls phase bits reads CQ_TAIL whenever the next slot
+shows an old phase. An async launch
+while the queue is disabled is refused at launch (``ERR_CQ_OFF`` above), and disabling a queue
+while commands are in flight is allowed.
 
 ==========  ==========================================================
 Bits        Field of ``aln_cq_entry_t``
@@ -165,6 +197,13 @@ Bits        Field of ``aln_cq_entry_t``
 A watermark event is posted as an entry with opcode 0x3f, tag 0, status OK, result 0 set to the
 handle and result 1 zero. Software reads the descriptor (after DESC_FLUSH) to see which level moved.
 No command uses opcode 0x3f, so software tells events from completions by it.
+
+Events are not coalesced. Up to two events wait per core for room in its queue, and a waiting event
+and a waiting completion of one core take turns. An event is dropped when its core already has two
+waiting, when the core's queue is disabled, or when the event core of the descriptor is above 7.
+Every dropped event increments EVENT_DROPS and logs one record (code 13) with the handle as the
+address and the event core, so no crossing is lost without trace. Software that sees a drop reads
+the descriptors it watches.
 
 The interrupt of core *c* is a level. It is high while the queue is not empty (``tail != head``) and
 either ``tail - head`` has reached the coalescing count or the oldest unacknowledged entry has waited
@@ -190,6 +229,8 @@ ERR_STATUS     0x040      RO    ``{overflow[47:16], count[4:0]}``
 ERR_CLEAR      0x048      WO    Any write empties the log and clears the overflow count
 CTRL           0x050      RW    ``[7:0]`` cores that receive the error interrupt,
                                 ``[8]`` write 1 to clear the counters
+EVENT_DROPS    0x058      RO    Watermark events dropped, ``[31:0]``, saturating,
+                                cleared by ERR_CLEAR
 CQ_BASE        0x100+8c   RW    Completion queue base of core *c* (local byte address)
 CQ_CFG         0x140+8c   RW    ``{enable[32], timeout[31:16], count[15:8],
                                 size_log2[4:0]}``
@@ -204,9 +245,74 @@ A quota of 0 lets the domain use the whole table. Memory port requesters are num
 cache, 1 queue manager, 2 atomic sequencer, 3 payload mover, 4 graph copy, 5 notification.
 Every register resets to zero.
 
-Error codes in the log: 1 launch busy, 2 launch rights, 3 denied, 4 bad packet, 5 memory read
-error, 6 memory write error, 7 bad descriptor, 8 bad opcode, 9 graph error, 10 data out of range.
-The log keeps the 16 oldest records not yet cleared, and counts the ones it could not keep.
+Each record carries one of these codes.
+
+====  ===============================================================
+Code  Error
+====  ===============================================================
+1     Launch refused, slot or tag busy
+2     Launch refused, buffer outside the core's windows
+3     Denied
+4     Bad packet
+5     Memory read error
+6     Memory write error, a completion entry write given up included
+7     Bad descriptor
+8     Bad opcode
+9     Graph error
+10    Data out of range
+11    Async launch refused, the core's completion queue disabled
+12    Completion dropped, its queue disabled
+13    Watermark event dropped
+====  ===============================================================
+
+Word 1 of a record names the core that launched the failing command (index 8 for the engine's own
+commands) and the command's opcode. A descriptor writeback names the command that caused it (the
+flush or invalidate, or the command whose miss evicted the line). A bad packet names the tile it
+came from and, for a CMD, the core and opcode it carries. A RESULT or payload completion that finds
+its slot idle names the local core and the opcode it was for. Word 0 is a global address, which
+depends on the code.
+
+===========  ================================================================================
+Code         Address in word 0
+===========  ================================================================================
+1, 11        HANDLE of the refused launch
+2            OPERAND0, the buffer that failed the windows
+3, 7, 8      The command's handle
+4            The handle of a bad CMD, otherwise 0
+5, 6         The command's handle for a descriptor or structure access. The address of the
+             packet's first byte for payload data, read at the source or written at the
+             destination. The entry's address for a completion queue write. The object, type
+             entry or scratch address for a graph copy
+9            The object or type entry address that failed
+10           The destination address of the dropped DATA packet
+12           0
+13           The handle whose watermark event was dropped
+===========  ================================================================================
+
+The log keeps the 16 oldest records not yet cleared, and counts the ones it could not keep in the overflow count, which
+saturates at 2^32 - 1. The error interrupt is high while the log holds at least one record, and
+goes to the cores selected in CTRL. ERR_CLEAR lowers it.
+
+The per-domain counters are cleared together by a write of CTRL with bit 8 set, and count from the
+next cycle.
+
+==========================  ===============================================================
+Counter                     Counts
+==========================  ===============================================================
+grants                      Commands of the domain granted by the admission arbiter
+parked waits                Operations of the domain that parked on a wait list
+admission wait cycles       Cycles in which the domain had a checked command waiting for
+                            its grant
+occupancy sum               Ordering table entries held by the domain, added once a cycle
+current                     Ordering table entries the domain holds now, parked ones
+                            included
+peak                        The largest ``current`` since the last clear or reset
+==========================  ===============================================================
+
+Grants, parked waits, admission wait cycles and the occupancy sum are 48-bit counters that wrap to
+zero, so software takes differences modulo 2^48 between two reads. At full occupancy of a Large
+table the sum wraps after about two hours (2^42 cycles), and the other counters after more than
+five days. Current and peak cannot overflow their 8-bit fields.
 
 Window page (page 9)
 ~~~~~~~~~~~~~~~~~~~~
@@ -283,7 +389,7 @@ Code    Status       Meaning
 0x7     CANCELLED    The handle was invalidated while the command waited
 0x8     MEM_ERROR    A memory access failed (see Errors)
 0x9     GRAPH_SIZE   The copy does not fit the destination buffer
-0xa     GRAPH_SPACE  The visited table or the worklist overflowed
+0xa     GRAPH_SPACE  The graph scratch region cannot hold the traversal
 0xb     GRAPH_TYPE   An object's type index is outside the type table or its size is 0
 0xc     GRAPH_ADDR   A pointer leaves the source tile or the domain's windows
 0xd     CAS_FAIL     CAS found another value; r0 is that value
@@ -342,7 +448,7 @@ A slot of a payload queue holds the element's buffer pointer in bits [47:0] and 
 
 A standalone pool (``aln_pool_desc_t``, kind 3) keeps base in word 1, top and capacity in word 2,
 the wait bound, watermarks and event core in word 3, and the buffer size in bytes in word 0 bits
-[36:24].
+[42:24], up to 262,144. Bits [63:43] of word 0 are reserved.
 
 Queue and pool operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -394,7 +500,82 @@ buffer popped from the destination pool, packed in the order of a breadth-first 
 every pointer to the address of the copy. The root is placed at offset 0 of the buffer. A shared
 object is copied once, and cycles are preserved. Every object, and the type table entry, must lie in
 a window of the command's domain with the copy or read right, otherwise the copy ends GRAPH_ADDR.
-The result names the buffer and the bytes used.
+The result names the buffer and the bytes used. The output of one copy is at most 262,144 bytes,
+the largest buffer a pool descriptor can name.
+
+Graph scratch region
+~~~~~~~~~~~~~~~~~~~~
+
+Each tile's graph operations work in the region set by SCRATCH_BASE and SCRATCH_SIZE, which
+software gives to the engine and leaves alone while a graph operation runs. With Q, a quarter of
+SCRATCH_SIZE rounded down to a multiple of 1 KB (``(SCRATCH_SIZE >> 12) * 1024``), the region is
+laid out as follows.
+
+========  ======  =====  ====================================================================
+Area      Offset  Bytes  Contents
+========  ======  =====  ====================================================================
+Output    0       2Q     The copy as it is sent to the destination buffer
+Worklist  2Q      Q      Object records in discovery order, record *i* at offset 8i
+Hash      3Q      8H     Visited keys that did not fit the on-chip table, one 8-byte slot each
+========  ======  =====  ====================================================================
+
+H is the number of hash slots, ``2^(7 + floor(log2(SCRATCH_SIZE >> 12)))`` and at most 2^20, which
+is the largest power of two that fits Q. For example, 1 MB of scratch gives a 512 KB output area,
+32,768 worklist records and 32,768 hash slots. An object that would end past the output area ends
+any graph operation with GRAPH_SPACE.
+
+The engine keeps the newest object records and the visited keys on chip (1,024 records and 4,096
+keys in the Large build, 256 and 1,024 in the Small build, the keys in sets of four). The worklist
+and the hash are used only when a traversal outgrows them: the oldest records are written to the
+worklist in 256-byte bursts and read back when the walk reaches them, and a key whose on-chip set
+is full is looked up in the hash. Both need SCRATCH_BASE aligned to 256 bytes and SCRATCH_SIZE of
+at least 4 KB. Otherwise a traversal that needs them ends GRAPH_SPACE. The records beyond those
+kept on chip must also fit the worklist in whole bursts of 32, or the traversal ends GRAPH_SPACE.
+
+=====  ===========  =============================================================================
+Bits   Field        Worklist record
+=====  ===========  =============================================================================
+35:0   address      Local address of the object
+36     in_hash      The object's key is in the hash
+56:37  location     Hash slot of the key, or its on-chip set and way
+=====  ===========  =============================================================================
+
+=====  ===========  =============================================================================
+Bits   Field        Hash slot
+=====  ===========  =============================================================================
+35:0   address      Local address of the object
+54:36  offset       Offset of the object's copy in the output, written when the object is placed
+63     valid        The slot is taken
+=====  ===========  =============================================================================
+
+Other bits are written as 0. The home slot of an object at address A is
+``(A[22:3] XOR A[35:23]) mod H``, the low 20 bits of the key folded with its upper 13 bits. A lookup
+reads the home slot and the slots above it, wrapping from H - 1 to 0, until it finds the key or an
+empty slot, where the discovery pass inserts the key. The first key of a traversal that goes to the
+hash clears all H slots before it is looked up. A key that finds every slot taken ends the
+operation with GRAPH_SPACE.
+
+A graph operation ends with the first failure it meets, with the status below.
+
+================================================================  ==============
+Failure                                                           Status
+================================================================  ==============
+A pointer leaves the tile or the domain's windows                 GRAPH_ADDR
+A type index outside the table, or an object size of 0, over      GRAPH_TYPE
+4,096 or not a multiple of 8
+The output area, the worklist or the hash is full, or the         GRAPH_SPACE
+region is too small or unaligned for a needed spill
+The copy is larger than the destination buffer                    GRAPH_SIZE
+The destination pool is empty                                     EMPTY
+A read error on an object or the type table                       MEM_ERROR
+A read or write error in the scratch region (output write,        MEM_ERROR
+worklist spill or refill, hash clear, probe, insert or offset)
+================================================================  ==============
+
+A GRAPH_COPY that fails publishes nothing: it sends the destination an empty last packet with the
+error flag, and the destination returns the buffer to its pool. The error log records the object's
+address for a failure on an object and SCRATCH_BASE for an error in the scratch region, with the
+memory write error code for a failed write and the memory read error code for a failed read.
 
 Ordering and concurrency
 ------------------------
@@ -552,13 +733,15 @@ CMD      slot [3:0], src.core [7:4], src.tile [14:8], domain [18:15], wait_budge
          handle [287:240], opcode [293:288]
 RESULT   result1 [63:0], result0 [127:64], status [131:128], opcode [137:132], slot [141:138],
          dst.core [145:142], dst.tile [152:146]
-GRANT    xfer_id [8:0], last [9], total [22:10], bytes [32:23], dst_addr [80:33],
-         src_addr [128:81], slot [132:129], dst.core [136:133], dst.tile [143:137]
+GRANT    xfer_id [8:0], last [9], total [28:10], bytes [38:29], dst_addr [86:39],
+         src_addr [134:87], slot [138:135], dst.core [142:139], dst.tile [149:143]
 CREDIT   cores [8:0] (one bit per core slot), tile [15:9] (the home that returns them)
-DATA     total [12:0], error [13], last [14], bytes [24:15], dst_addr [72:25], xfer_id [81:73],
-         kind [83:82], dst_tile [90:84]
+DATA     total [18:0], error [19], last [20], bytes [30:21], dst_addr [78:31], xfer_id [87:79],
+         kind [89:88]
 =======  ===================================================================================
 
+DATA names no tile in its body, because its destination is always the home tile of ``dst_addr``
+(bits [42:36]), and ``total`` carries the length of the whole transfer, up to 262,144 bytes.
 A DATA head is followed by ``ceil((dst_addr mod W/8 + bytes) / (W/8))`` data flits. Strobes are not
 sent, because the receiver derives them from ``dst_addr`` and ``bytes``. The last flit of every
 packet has ``last`` set, and bits above a body are zero.

@@ -208,7 +208,7 @@ package aln_pkg;
     aln_gaddr_t               src_addr;
     aln_gaddr_t               dst_addr;
     logic [ChunkLenWidth-1:0] bytes;
-    logic [LengthWidth-1:0]   total;
+    logic [XferLenWidth-1:0]  total;
     logic                     last;
     logic [XferIdWidth-1:0]   xfer_id;
   } aln_grant_t;
@@ -222,14 +222,13 @@ package aln_pkg;
 
   // DATA header; beats follow, each lane placed at its destination byte offset
   typedef struct packed {
-    aln_tile_t                dst_tile;
     aln_xfer_kind_e           kind;
     logic [XferIdWidth-1:0]   xfer_id;
     aln_gaddr_t               dst_addr;
     logic [ChunkLenWidth-1:0] bytes;
     logic                     last;
     logic                     error;
-    logic [LengthWidth-1:0]   total;
+    logic [XferLenWidth-1:0]  total;
   } aln_data_hdr_t;
 
   typedef struct packed {
@@ -288,11 +287,11 @@ package aln_pkg;
   } aln_phase_e;
 
   typedef struct packed {
-    aln_ot_idx_t            entry;
-    aln_phase_e             phase;
-    logic                   xfer_error;
-    logic [LengthWidth-1:0] xfer_bytes;
-    aln_cmd_t               cmd;
+    aln_ot_idx_t             entry;
+    aln_phase_e              phase;
+    logic                    xfer_error;
+    logic [XferLenWidth-1:0] xfer_bytes;
+    aln_cmd_t                cmd;
   } aln_op_t;
 
   // Dispatch with the handle's line, from the descriptor cache
@@ -337,21 +336,21 @@ package aln_pkg;
   } aln_move_e;
 
   typedef struct packed {
-    aln_move_e              kind;
-    aln_ot_idx_t            entry;
-    aln_domain_t            domain;
-    aln_core_id_t           initiator;
-    logic [SlotWidth-1:0]   slot;
-    aln_gaddr_t             src_addr;
-    aln_gaddr_t             dst_addr;
-    logic [LengthWidth-1:0] length;
-    aln_xfer_kind_e         xfer_kind;
+    aln_move_e               kind;
+    aln_ot_idx_t             entry;
+    aln_domain_t             domain;
+    aln_core_id_t            initiator;
+    logic [SlotWidth-1:0]    slot;
+    aln_gaddr_t              src_addr;
+    aln_gaddr_t              dst_addr;
+    logic [XferLenWidth-1:0] length;
+    aln_xfer_kind_e          xfer_kind;
   } aln_move_t;
 
   typedef struct packed {
-    aln_ot_idx_t            entry;
-    logic                   error;
-    logic [LengthWidth-1:0] bytes;
+    aln_ot_idx_t             entry;
+    logic                    error;
+    logic [XferLenWidth-1:0] bytes;
   } aln_move_done_t;
 
   // Initiator registers where a dequeue's payload will land
@@ -488,6 +487,7 @@ package aln_pkg;
   localparam logic [11:0] PRIV_ERR_STATUS = 12'h040;
   localparam logic [11:0] PRIV_ERR_CLEAR = 12'h048;
   localparam logic [11:0] PRIV_CTRL = 12'h050;
+  localparam logic [11:0] PRIV_EVENT_DROPS = 12'h058;
   localparam logic [11:0] PRIV_CQ_BASE = 12'h100;
   localparam logic [11:0] PRIV_CQ_CFG = 12'h140;
   localparam logic [11:0] PRIV_ERR_LOG = 12'h200;
@@ -528,7 +528,10 @@ package aln_pkg;
     ERR_BAD_DESC      = 4'h7,
     ERR_BAD_OP        = 4'h8,
     ERR_GRAPH         = 4'h9,
-    ERR_DATA_RANGE    = 4'ha
+    ERR_DATA_RANGE    = 4'ha,
+    ERR_CQ_OFF        = 4'hb,
+    ERR_CPL_DROP      = 4'hc,
+    ERR_EVENT_DROP    = 4'hd
   } aln_err_code_e;
 
   typedef struct packed {
@@ -538,7 +541,7 @@ package aln_pkg;
     aln_gaddr_t    addr;
   } aln_err_t;
 
-  localparam int unsigned ErrSources = 8;
+  localparam int unsigned ErrSources = 10;
 
   // Per-domain counter events
   typedef struct packed {
@@ -589,27 +592,26 @@ package aln_pkg;
 
   // Standalone pool descriptor, one line
   typedef struct packed {
-    logic [63:0]            reserved_w7;
-    logic [63:0]            reserved_w6;
-    logic [63:0]            reserved_w5;
-    logic [63:0]            reserved_w4;
-    logic [15:0]            pool_high;
-    logic [15:0]            pool_low;
-    logic [3:0]             event_core;
-    logic [3:0]             armed;
-    logic [7:0]             wait_bound;
-    logic [15:0]            reserved_w3;
-    logic [31:0]            capacity;
-    logic [31:0]            top;
-    logic [15:0]            reserved_w1;
-    aln_gaddr_t             base;
-    logic [21:0]            reserved_w0;
-    logic [4:0]             reserved_slots;
-    logic [LengthWidth-1:0] buffer_bytes;
-    logic [7:0]             flags;
-    logic [7:0]             owner;
-    aln_desc_kind_e         kind;
-    logic [3:0]             version;
+    logic [63:0]             reserved_w7;
+    logic [63:0]             reserved_w6;
+    logic [63:0]             reserved_w5;
+    logic [63:0]             reserved_w4;
+    logic [15:0]             pool_high;
+    logic [15:0]             pool_low;
+    logic [3:0]              event_core;
+    logic [3:0]              armed;
+    logic [7:0]              wait_bound;
+    logic [15:0]             reserved_w3;
+    logic [31:0]             capacity;
+    logic [31:0]             top;
+    logic [15:0]             reserved_w1;
+    aln_gaddr_t              base;
+    logic [20:0]             reserved_w0;
+    logic [XferLenWidth-1:0] buffer_bytes;
+    logic [7:0]              flags;
+    logic [7:0]              owner;
+    aln_desc_kind_e          kind;
+    logic [3:0]              version;
   } aln_pool_desc_t;
 
   // Graph type table entry, 128 bytes

@@ -31,6 +31,10 @@ module tb_aln_core_fe;
   aln_expect_done_t expect_done;
   logic cpl_valid, cpl_ready;
   aln_result_t cpl;
+  logic [LocalCores-1:0][AsyncTags-1:0] cpl_free;
+  bit hold_free;
+  bit cpl_fast;
+  int unsigned cpl_cycle[$];
   logic reg_req_valid, reg_req_write, reg_req_ready, reg_rsp_valid, reg_rsp_error;
   logic [15:0] reg_req_addr;
   logic [63:0] reg_req_wdata, reg_rsp_rdata;
@@ -97,6 +101,7 @@ module tb_aln_core_fe;
       .cpl_valid_o        (cpl_valid),
       .cpl_o              (cpl),
       .cpl_ready_i        (cpl_ready),
+      .cpl_free_i         (cpl_free),
       .reg_req_valid_o    (reg_req_valid),
       .reg_req_write_o    (reg_req_write),
       .reg_req_addr_o     (reg_req_addr),
@@ -120,6 +125,15 @@ module tb_aln_core_fe;
   aln_expect_t expect_log[$];
   int unsigned expect_cycle[$];
   aln_result_t cpl_log[$];
+
+  // Completion queue model: the entry of a handed-over completion is written a few cycles later,
+  // which frees its tag
+  typedef struct {
+    int core;
+    int tag;
+    int unsigned due;
+  } free_t;
+  free_t free_due[$];
   aln_result_t eng_result_log[$];
   aln_err_t err_log[$];
   int unsigned reg_reads, reg_writes;
@@ -133,7 +147,7 @@ module tb_aln_core_fe;
     end
     cmd_ready    <= hold_ready ? '0 : CoreSlots'($urandom);
     expect_ready <= !hold_ready && $urandom_range(2) != 0;
-    cpl_ready    <= !hold_ready && $urandom_range(2) != 0;
+    cpl_ready    <= !hold_ready && (cpl_fast || $urandom_range(2) != 0);
     rready       <= !hold_ready && $urandom_range(3) != 0;
     bready       <= $urandom_range(3) != 0;
     for (int c = 0; c < CoreSlots; c++) begin
@@ -146,7 +160,27 @@ module tb_aln_core_fe;
       expect_log.push_back(expect_req);
       expect_cycle.push_back(cycle);
     end
-    if (cpl_valid && cpl_ready) cpl_log.push_back(cpl);
+    if (cpl_valid && cpl_ready) begin
+      cpl_log.push_back(cpl);
+      cpl_cycle.push_back(cycle);
+      foreach (free_due[i]) begin
+        if (free_due[i].core == int'(cpl.dst.core) && free_due[i].tag == int'(cpl.slot)) begin
+          fail("completion handed over twice");
+        end
+      end
+      free_due.push_back('{int'(cpl.dst.core), int'(cpl.slot), cycle + $urandom_range(12, 1)});
+    end
+    cpl_free <= '0;
+    if (!rst_n) begin
+      free_due.delete();
+    end else if (!hold_free) begin
+      for (int i = free_due.size() - 1; i >= 0; i--) begin
+        if (free_due[i].due <= cycle) begin
+          cpl_free[free_due[i].core][free_due[i].tag] <= 1'b1;
+          free_due.delete(i);
+        end
+      end
+    end
     if (eng_result_valid) eng_result_log.push_back(eng_result);
     if (err_valid) err_log.push_back(err);
     if (rvalid && rready) begin
@@ -287,7 +321,10 @@ module tb_aln_core_fe;
     hold_ready = 1'b0;
     tile_id = 7'd1;
     cfg = '0;
-    for (int c = 0; c < LocalCores; c++) cfg.core_domain[c] = aln_domain_t'(c % Domains);
+    for (int c = 0; c < LocalCores; c++) begin
+      cfg.core_domain[c] = aln_domain_t'(c % Domains);
+      cfg.cq[c].enable = 1'b1;
+    end
     for (int d = 0; d < Domains; d++) begin
       cfg.window[d][0].base = WindowBase;
       cfg.window[d][0].limit = WindowLimit;
@@ -338,14 +375,42 @@ module tb_aln_core_fe;
     repeat (2) @(posedge clk);
     if (err_log.size() != errs + 2 || err_log[$].code != ERR_LAUNCH_BUSY) fail("busy not logged");
 
-    // Async completion frees its tag
+    // An async tag stays in use after its completion is handed over, until its entry is written
+    hold_free = 1'b1;
     send_result(1, 3, OP_CAS, ST_CAS_FAIL, 64'h99, 64'h0);
     while (cpl_log.size() == 0) @(posedge clk);
     if (cpl_log[0].dst.core != 1 || cpl_log[0].slot != 3 || cpl_log[0].status != ST_CAS_FAIL
         || cpl_log[0].result0 != 64'h99)
       fail("async completion");
+    repeat (20) @(posedge clk);
+    if (cpl_log.size() != 1) fail("completion handed over again while its entry is written");
+    launch(1, OP_CAS, 1'b1, 3, 0, resp);
+    if (resp != RESP_SLVERR) fail("tag reused before its entry was written");
+    hold_free = 1'b0;
+    repeat (20) @(posedge clk);
     launch(1, OP_CAS, 1'b1, 3, 0, resp);
     if (resp != RESP_OKAY) fail("freed tag refused");
+
+    // An async launch is refused while the core's completion queue is disabled, a sync one is not
+    cfg.cq[4].enable = 1'b0;
+    errs = err_log.size();
+    stage(4, 48'h0001_0000_0240, 64'h1);
+    launch(4, OP_FETCH_ADD, 1'b1, 2, 0, resp);
+    if (resp != RESP_SLVERR) fail("async launch with the queue disabled accepted");
+    repeat (2) @(posedge clk);
+    if (err_log.size() != errs + 1 || err_log[$].code != ERR_CQ_OFF
+        || err_log[$].addr != 48'h0001_0000_0240 || err_log[$].src.core != 4) begin
+      fail("launch with the queue disabled not logged");
+    end
+    launch(4, OP_FETCH_ADD, 1'b0, 0, 0, resp);
+    if (resp != RESP_OKAY) fail("sync launch with the queue disabled refused");
+    wait_cmd(4, 1);
+    send_result(4, SyncSlot, OP_FETCH_ADD, ST_OK, 64'h1, 64'h0);
+    axi_read_issue(8'h11, page_addr(4, PG_SYNC_STATUS), 1, 1'b0);
+    axi_read_wait(8'h11, 1);
+    check_status(17, 1'b1, OP_FETCH_ADD, ST_OK, "sync with the queue disabled");
+    cfg.cq[4].enable = 1'b1;
+
     send_result(2, SyncSlot, OP_FETCH_ADD, ST_OK, 0, 0);
     send_result(1, 3, OP_CAS, ST_OK, 0, 0);
 
@@ -450,6 +515,52 @@ module tb_aln_core_fe;
     rresps[9].delete();
     launch(5, OP_FETCH_ADD, 1'b0, 0, 0, resp);
     if (resp != RESP_OKAY) fail("sync slot not freed by the burst");
+
+    // Async completions of back-to-back results leave one a cycle
+    cpl_fast = 1'b1;
+    for (int c = 2; c <= 3; c++) begin
+      stage(c, 48'(48'h0001_0000_0300 + 64 * c), 64'h1);
+      for (int t = 0; t < AsyncTags; t++) begin
+        launch(c, OP_FETCH_ADD, 1'b1, t, 0, resp);
+        if (resp != RESP_OKAY) fail("async launch for the completion rate refused");
+      end
+    end
+    repeat (5) @(posedge clk);
+    cpls = cpl_log.size();
+    // Driven here rather than by send_result, whose valid drops between calls in Verilator
+    for (int c = 2; c <= 3; c++) begin
+      for (int t = 0; t < AsyncTags; t++) begin
+        result_valid <= 1'b1;
+        result <= '{
+            dst: '{tile: tile_id, core: CoreIdxWidth'(c)},
+            slot: SlotWidth'(t),
+            opcode: OP_FETCH_ADD,
+            status: ST_OK,
+            result0: 64'(c * 16 + t),
+            result1: 64'h0
+        };
+        @(posedge clk);
+      end
+    end
+    result_valid <= 1'b0;
+    repeat (12) @(posedge clk);
+    if (cpl_log.size() != cpls + 2 * AsyncTags) begin
+      fail($sformatf("%0d of 16 back-to-back completions handed over", cpl_log.size() - cpls));
+    end else begin
+      $display("16 back-to-back completions handed over in %0d cycles",
+               cpl_cycle[$] - cpl_cycle[cpls] + 1);
+    end
+    if (cpl_log.size() == cpls + 2 * AsyncTags
+        && cpl_cycle[$] - cpl_cycle[cpls] > 2 * AsyncTags + 1) begin
+      fail($sformatf("16 completions took %0d cycles", cpl_cycle[$] - cpl_cycle[cpls] + 1));
+    end
+    for (int i = cpls; i < cpl_log.size(); i++) begin
+      if (cpl_log[i].result0 != 64'(cpl_log[i].dst.core * 16 + cpl_log[i].slot)) begin
+        fail("completion carries another slot's result");
+      end
+    end
+    cpl_fast = 1'b0;
+    repeat (20) @(posedge clk);
 
     // Engine slot
     eng_cmd_valid <= 1'b1;
