@@ -308,7 +308,7 @@ package aln_tb_pkg;
       ring = aln_ring_desc_t'(line);
       pool = aln_pool_desc_t'(line);
       ok = 1'b1;
-      if (ring.kind == DESC_RING) begin
+      if (ring.kind inside {DESC_RING, DESC_LIST}) begin
         base = ring.pool_base;
         top = ring.pool_top;
         capacity = ring.pool_capacity;
@@ -330,7 +330,7 @@ package aln_tb_pkg;
       aln_pool_desc_t pool;
       ring = aln_ring_desc_t'(line);
       pool = aln_pool_desc_t'(line);
-      if (ring.kind == DESC_RING) begin
+      if (ring.kind inside {DESC_RING, DESC_LIST}) begin
         ring.pool_top = top;
         return aln_line_t'(ring);
       end
@@ -343,7 +343,7 @@ package aln_tb_pkg;
       aln_pool_desc_t pool;
       ring = aln_ring_desc_t'(line);
       pool = aln_pool_desc_t'(line);
-      return (ring.kind == DESC_RING) ? ring.wait_bound : pool.wait_bound;
+      return (ring.kind inside {DESC_RING, DESC_LIST}) ? ring.wait_bound : pool.wait_bound;
     endfunction
 
     // Bytes that the model cannot predict stay unpredictable where they are copied
@@ -499,6 +499,9 @@ package aln_tb_pkg;
           return OUT_COMPLETE;
         end
         OP_ENQ_PTR, OP_ENQ: begin
+          if (line[7:4] == DESC_LIST && line[3:0] == 4'h0) begin
+            return list_first(rec, line, can_wait, status, result0, check_results);
+          end
           if (!ring_ok(ring) || (rec.opcode == OP_ENQ && (!ring.flags[RingFlagPayload]
               || rec.length < 4 || rec.length > int'(ring.elem_bytes)))) begin
             status = ST_BAD_DESC;
@@ -541,6 +544,9 @@ package aln_tb_pkg;
           return OUT_SECOND;
         end
         OP_DEQ_PTR, OP_DEQ: begin
+          if (line[7:4] == DESC_LIST && line[3:0] == 4'h0) begin
+            return list_first(rec, line, can_wait, status, result0, check_results);
+          end
           if (!ring_ok(ring) || (rec.opcode == OP_DEQ && !ring.flags[RingFlagPayload])) begin
             status = ST_BAD_DESC;
             check_results = 1'b0;
@@ -624,6 +630,204 @@ package aln_tb_pkg;
       endcase
     endfunction
 
+    // List queue descriptor words
+    function void list_words(aln_line_t line, output logic [63:0] head_link,
+                             output aln_gaddr_t tail, output logic [31:0] pending,
+                             output logic [31:0] count, output logic [31:0] capacity);
+      head_link = line[127:64];
+      tail = line[128+:48];
+      pending = line[192+:32];
+      count = line[224+:32];
+      capacity = line[448+:32];
+    endfunction
+
+    function void list_store(aln_gaddr_t handle, logic [63:0] head_link, aln_gaddr_t tail,
+                             logic [31:0] pending, logic [31:0] count);
+      wr64(handle + 8, head_link);
+      wr64(handle + 16, 64'(tail));
+      wr64(handle + 24, {count, pending});
+    endfunction
+
+    // Links an element behind the tail; 1 when the link write failed
+    function bit list_link(aln_cmd_rec rec, aln_gaddr_t element, int length);
+      logic [63:0] head_link;
+      aln_gaddr_t tail;
+      logic [31:0] pending;
+      logic [31:0] count;
+      logic [31:0] capacity;
+      logic [63:0] link;
+      bit failed;
+      list_words(rd_line(rec.handle), head_link, tail, pending, count, capacity);
+      link = (64'(length) << SlotLengthLsb) | 64'(element);
+      note_slot(rec.handle, 64'(element));
+      failed = 1'b0;
+      if (count == 0) begin
+        head_link = link;
+      end else if (range_hits(rec.write_err, tail, 8)) begin
+        failed = 1'b1;
+      end else begin
+        wr64(tail, link);
+      end
+      list_store(rec.handle, head_link, element, pending, count + 1);
+      if (failed) begin
+        set_fault(rec.handle, 1'b1);
+        mask(rec.handle, LineBytes);
+      end
+      return failed;
+    endfunction
+
+    // First phase of ENQ_PTR, DEQ_PTR, ENQ and DEQ on a list queue
+    function aln_outcome_e list_first(aln_cmd_rec rec, aln_line_t line, bit can_wait,
+                                      output aln_status_e status, output logic [63:0] result0,
+                                      output bit check_results);
+      logic [63:0] head_link;
+      logic [63:0] next_link;
+      aln_gaddr_t tail;
+      aln_gaddr_t element;
+      aln_gaddr_t base;
+      logic [31:0] pending;
+      logic [31:0] count;
+      logic [31:0] capacity;
+      logic [31:0] top;
+      logic [31:0] pool_capacity;
+      aln_rights_t need;
+      bit payload;
+      bit ok;
+      int domain;
+      status = ST_OK;
+      result0 = '0;
+      check_results = 1'b0;
+      domain = domain_of(rec.tile, rec.core);
+      payload = line[16];
+      list_words(line, head_link, tail, pending, count, capacity);
+      if (rec.opcode inside {OP_ENQ, OP_DEQ} && !payload
+          || rec.opcode == OP_ENQ && (rec.length < 4 || rec.length > int'(line[24+:LengthWidth]))) begin
+        status = ST_BAD_DESC;
+        return OUT_COMPLETE;
+      end
+
+      // Enqueues
+      if (rec.opcode inside {OP_ENQ_PTR, OP_ENQ}) begin
+        if (rec.opcode == OP_ENQ_PTR) begin
+          element = rec.operand0[47:0];
+          if (rec.operand0[63:48] != 0 || rec.operand0[2:0] != 0
+              || home_of(element) != home_of(rec.handle)) begin
+            status = ST_BAD_DESC;
+            return OUT_COMPLETE;
+          end
+          need = '0;
+          need.produce = 1'b1;
+          if (!allowed(domain, element, 8, need)) begin
+            status = ST_DENIED;
+            return OUT_COMPLETE;
+          end
+        end
+        if (capacity != 0 && count + pending >= capacity) begin
+          if (can_wait && line[384+:8] != 0) return OUT_PARK;
+          status = ST_FULL;
+          return OUT_COMPLETE;
+        end
+        if (rec.opcode == OP_ENQ_PTR) begin
+          if (list_link(rec, element, 0)) status = ST_MEM_ERROR;
+          return OUT_COMPLETE;
+        end
+        pool_fields(line, base, top, pool_capacity, ok);
+        if (top == 0) begin
+          if (can_wait && line[384+:8] != 0) return OUT_PARK;
+          status = ST_EMPTY;
+          return OUT_COMPLETE;
+        end
+        top = top - 1;
+        rec.model_buffer = aln_gaddr_t'(rd64(base + aln_gaddr_t'(top * 8)));
+        wr_line(rec.handle, pool_set_top(line, top));
+        list_store(rec.handle, head_link, tail, pending + 1, count);
+        check_results = 1'b1;
+        return OUT_SECOND;
+      end
+
+      // Dequeues
+      if (count == 0) begin
+        if (can_wait && line[384+:8] != 0) return OUT_PARK;
+        status = ST_EMPTY;
+        return OUT_COMPLETE;
+      end
+      element = head_link[47:0];
+      if (count == 1) begin
+        list_store(rec.handle, 64'h0, '0, pending, 0);
+      end else begin
+        if (range_hits(rec.read_err, element, 8)) begin
+          status = ST_MEM_ERROR;
+          return OUT_COMPLETE;
+        end
+        next_link = rd64(element);
+        list_store(rec.handle, next_link, tail, pending, count - 1);
+      end
+      if (rec.opcode == OP_DEQ_PTR) begin
+        result0 = 64'(element);
+        check_results = 1'b1;
+        return OUT_COMPLETE;
+      end
+      rec.model_buffer = element;
+      rec.model_bytes = int'(head_link[SlotLengthLsb+:LengthWidth]);
+      if (rec.model_bytes > rec.length) rec.model_bytes = rec.length;
+      check_results = 1'b1;
+      return OUT_SECOND;
+    endfunction
+
+    function void list_second(aln_cmd_rec rec, output aln_status_e status,
+                              output logic [63:0] result0, output logic [63:0] result1,
+                              output bit check_results);
+      aln_line_t line;
+      aln_gaddr_t base;
+      logic [31:0] top;
+      logic [31:0] capacity;
+      logic [63:0] head_link;
+      aln_gaddr_t tail;
+      logic [31:0] pending;
+      logic [31:0] count;
+      logic [31:0] limit;
+      bit ok;
+      line = rd_line(rec.handle);
+      pool_fields(line, base, top, capacity, ok);
+      status = ST_OK;
+      result0 = '0;
+      result1 = '0;
+      check_results = 1'b1;
+      if (rec.opcode == OP_ENQ) begin
+        list_words(line, head_link, tail, pending, count, limit);
+        if (range_hits(rec.read_err, rec.operand0[47:0], rec.length)
+            || range_hits(rec.write_err, rec.model_buffer + 8, rec.length)) begin
+          wr64(base + aln_gaddr_t'(top * 8), 64'(rec.model_buffer));
+          wr_line(rec.handle, pool_set_top(line, top + 1));
+          list_store(rec.handle, head_link, tail, pending - 1, count);
+          mask(rec.model_buffer + 8, rec.length);
+          status = ST_MEM_ERROR;
+          check_results = 1'b0;
+          return;
+        end
+        copy_bytes(rec.operand0[47:0], rec.model_buffer + 8, rec.length);
+        list_store(rec.handle, head_link, tail, pending - 1, count);
+        if (list_link(rec, rec.model_buffer, rec.length)) begin
+          status = ST_MEM_ERROR;
+          check_results = 1'b0;
+          return;
+        end
+        result0 = 64'(rec.model_buffer);
+        return;
+      end
+      if (range_hits(rec.write_err, rec.operand0[47:0], rec.model_bytes)) begin
+        mask(rec.operand0[47:0], rec.model_bytes);
+        status = ST_MEM_ERROR;
+        check_results = 1'b0;
+      end else begin
+        copy_bytes(rec.model_buffer + 8, rec.operand0[47:0], rec.model_bytes);
+        result0 = 64'(rec.model_buffer);
+        result1 = 64'(rec.model_bytes);
+      end
+      wr64(base + aln_gaddr_t'(top * 8), 64'(rec.model_buffer));
+      wr_line(rec.handle, pool_set_top(rd_line(rec.handle), top + 1));
+    endfunction
+
     // Second phase of a payload ENQ (publish or abort) or DEQ (deliver and return the buffer)
     function void second_phase(aln_cmd_rec rec, output aln_status_e status,
                                output logic [63:0] result0, output logic [63:0] result1,
@@ -632,6 +836,10 @@ package aln_tb_pkg;
       aln_gaddr_t source;
       aln_gaddr_t destination;
       ring = aln_ring_desc_t'(rd_line(rec.handle));
+      if (ring.kind == DESC_LIST) begin
+        list_second(rec, status, result0, result1, check_results);
+        return;
+      end
       status = ST_OK;
       result0 = '0;
       result1 = '0;
@@ -1158,7 +1366,14 @@ package aln_tb_pkg;
         for (int i = 0; i < int'(top) && i < 1024; i++) begin
           key = {key, $sformatf(",%h", model.rd64(base + aln_gaddr_t'(8 * i)))};
         end
-      end else if (!model.ring_ok(ring)) begin
+      end
+      if (line[7:4] == DESC_LIST) begin
+        node = line[111:64];
+        for (int i = 0; i < int'(line[224+:32]) && i < 64; i++) begin
+          key = {key, $sformatf(",%h", model.rd64(node))};
+          node = model.rd64(node);
+        end
+      end else if (!model.ring_ok(ring) && !(ok && capacity != 0)) begin
         node = line[47:0];
         for (int i = 0; i < 64 && node != 0; i++) begin
           node = model.rd64(node);

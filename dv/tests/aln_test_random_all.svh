@@ -9,6 +9,11 @@
   aln_gaddr_t ra_pay_ring[int];
   aln_gaddr_t ra_pool[int];
   aln_gaddr_t ra_handles[int][$];
+  // List queues of the queue manager join the mix with +lists
+  bit ra_lists;
+  aln_gaddr_t ra_pay_list[int];
+  aln_gaddr_t ra_node_list[int];
+  aln_gaddr_t ra_node_free[int][$];
   aln_gaddr_t ra_stack_free[int][$];
   aln_gaddr_t ra_list_free[int][$];
   logic [63:0] ra_last_word[aln_gaddr_t];
@@ -202,6 +207,13 @@
     ra_set_watermarks(ra_pool[home], 1'b0, 2, 6, 0, $urandom_range(LocalCores - 1));
     ra_handles[home] = '{ra_counter[home], ra_sem[home], ra_stack[home], ra_list[home],
                          ra_ptr_ring[home], ra_pay_ring[home], ra_pool[home]};
+    if (ra_lists) begin
+      ra_pay_list[home] = make_list(home, 1'b1, 2048, 8, 0, 4);
+      ra_node_list[home] = make_list(home, 1'b0, 8, 0, 8, 4);
+      for (int i = 0; i < 12; i++) ra_node_free[home].push_back(make_node(home));
+      ra_handles[home].push_back(ra_pay_list[home]);
+      ra_handles[home].push_back(ra_node_list[home]);
+    end
     ra_copy_pool[home] = ra_make_copy_pool(home);
     ra_make_graph(home, 12, ra_graph[home][0]);
     ra_make_graph(home, 8, ra_graph[home][1]);
@@ -425,7 +437,8 @@
   // throughout.
   task automatic ra_operation(int tile, int core, int home, bit concurrent);
     int lengths[7] = '{4, 5, 64, 100, 512, 1000, 2048};
-    int weights[24] = '{5, 4, 3, 3, 3, 3, 3, 3, 6, 5, 5, 5, 3, 3, 3, 3, 2, 2, 1, 2, 2, 1, 1, 1};
+    int weights[28] = '{5, 4, 3, 3, 3, 3, 3, 3, 6, 5, 5, 5, 3, 3, 3, 3, 2, 2, 1, 2, 2, 1, 1, 1,
+                        4, 4, 3, 3};
     int total;
     int pick;
     bit async;
@@ -433,6 +446,7 @@
     aln_gaddr_t node;
     aln_gaddr_t buffer;
     int length;
+    if (!ra_lists) for (int i = 24; i < 28; i++) weights[i] = 0;
     total = 0;
     foreach (weights[i]) total += weights[i];
     pick = $urandom_range(total - 1);
@@ -524,13 +538,40 @@
       end
       20: begin
         if (ra_error_round) return;
-        rec = cmd(tile, core, OP_DESC_FLUSH, ra_handles[home][$urandom_range(6)]);
+        rec = cmd(tile, core, OP_DESC_FLUSH, ra_handles[home][$urandom_range(ra_handles[home].size() - 1)]);
       end
       21: begin
         if (ra_error_round) return;
-        rec = cmd(tile, core, OP_DESC_INVALIDATE, ra_handles[home][$urandom_range(6)]);
+        rec = cmd(tile, core, OP_DESC_INVALIDATE, ra_handles[home][$urandom_range(ra_handles[home].size() - 1)]);
       end
-      22: rec = cmd(tile, core, OP_FLUSH_ALL, ra_handles[home][$urandom_range(6)]);
+      22: rec = cmd(tile, core, OP_FLUSH_ALL, ra_handles[home][$urandom_range(ra_handles[home].size() - 1)]);
+      24: begin
+        aln_gaddr_t source;
+        length = lengths[$urandom_range(6)];
+        source = alloc(tile, length + 64) + aln_gaddr_t'($urandom_range(31));
+        poke_random(source, length);
+        if ($urandom_range(9) == 0) begin
+          g_read_err[line_of(source + aln_gaddr_t'($urandom_range(length - 1)))] = 1'b1;
+        end
+        rec = cmd(tile, core, OP_ENQ, ra_pay_list[home], 64'(source), '0, '0, length,
+                  ra_wait_budget());
+      end
+      25: begin
+        aln_gaddr_t destination;
+        length = lengths[$urandom_range(6)];
+        destination = alloc(tile, length + 64) + aln_gaddr_t'($urandom_range(31));
+        poke_random(destination, length);
+        rec = cmd(tile, core, OP_DEQ, ra_pay_list[home], 64'(destination), '0, '0, length,
+                  ra_wait_budget());
+      end
+      26: begin
+        if (ra_node_free[home].size() == 0) return;
+        ra_node_free[home].shuffle();
+        node = ra_node_free[home].pop_front();
+        rec = cmd(tile, core, OP_ENQ_PTR, ra_node_list[home], 64'(node), '0, '0, 0,
+                  ra_wait_budget());
+      end
+      27: rec = cmd(tile, core, OP_DEQ_PTR, ra_node_list[home], '0, '0, '0, 0, ra_wait_budget());
       default: begin
         unique case ($urandom_range(2))
           0: begin
@@ -559,6 +600,8 @@
         else if (rec.status == ST_OK) ra_last_word[word] = rec.operand1;
         else if (rec.status == ST_CAS_FAIL) ra_last_word[word] = rec.result0;
       end
+      26: if (rec.status != ST_OK) ra_node_free[home].push_back(node);
+      27: if (rec.status == ST_OK) ra_node_free[home].push_back(rec.result0[47:0]);
       4: if (rec.status != ST_OK) ra_stack_free[home].push_back(node);
       5: if (rec.status == ST_OK) ra_stack_free[home].push_back(rec.result0[47:0]);
       6: if (rec.status != ST_OK) ra_list_free[home].push_back(node);
@@ -706,6 +749,7 @@
     end
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("ops=%d", operations));
+    ra_lists = $test$plusargs("lists");
     $display("random_all: seed %0d, %0d rounds of %0d operations per core", g_seed, rounds,
              operations);
     if (g_num_tiles < 3) tb_error("random_all needs at least three tiles");

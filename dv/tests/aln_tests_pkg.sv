@@ -191,7 +191,7 @@ package aln_tests_pkg;
     handle = alloc(tile, LineBytes);
     desc = '0;
     desc.kind = DESC_POOL;
-    desc.buffer_bytes = LengthWidth'(buffer_bytes);
+    desc.buffer_bytes = XferLenWidth'(buffer_bytes);
     desc.base = alloc(tile, 8 * capacity);
     desc.capacity = 32'(capacity);
     desc.top = 32'(filled);
@@ -2118,7 +2118,9 @@ package aln_tests_pkg;
     board.records.delete();
   endtask
 
+  `include "dv/tests/aln_test_list_queue.svh"
   `include "dv/tests/aln_test_random_all.svh"
+  `include "dv/tests/aln_test_graph_large.svh"
 
   task automatic run(string name);
     env_start();
@@ -2150,6 +2152,8 @@ package aln_tests_pkg;
       "random_all": test_random_all(6, 6);
       "fault_cases": test_fault_cases();
       "park_quota": test_park_quota();
+      "list_queue": test_list_queue();
+      "graph_large": test_graph_large();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     show_error_logs();
