@@ -912,7 +912,6 @@ package aln_tb_pkg;
       failures = 0;
       foreach (pool_values[handle]) begin
         int earlier;
-        earlier = failures;
         aln_gaddr_t base;
         aln_gaddr_t mem_base;
         logic [31:0] top;
@@ -923,6 +922,7 @@ package aln_tb_pkg;
         bit ok;
         bit mem_ok;
         int count[logic [63:0]];
+        earlier = failures;
         pool_fields(rd_line(handle), base, top, capacity, ok);
         for (int w = 0; w < WordsPerLine; w++) begin
           mem_line[64*w+:64] = mem_read64(handle + aln_gaddr_t'(8 * w));
@@ -989,12 +989,12 @@ package aln_tb_pkg;
       failures = 0;
       foreach (ring_values[handle]) begin
         int earlier;
-        earlier = failures;
         aln_ring_desc_t ring;
         aln_ring_desc_t mem_ring;
         aln_line_t mem_line;
         int count[logic [63:0]];
         int slots;
+        earlier = failures;
         if (no_compare.exists(handle)) continue;
         ring = aln_ring_desc_t'(rd_line(handle));
         for (int w = 0; w < WordsPerLine; w++) begin
@@ -1075,6 +1075,41 @@ package aln_tb_pkg;
       end else if (ring.kind == DESC_POOL) begin
         mask(handle + 27, 1);
       end
+    endfunction
+
+    // A linked stack or atomic list whose pushes overlapped holds its nodes in an order that no
+    // result shows. The chain in memory must hold the model's nodes, and its order is adopted.
+    function int adopt_chain(string label, aln_gaddr_t handle);
+      int count[aln_gaddr_t];
+      aln_gaddr_t node;
+      int failures;
+      failures = 0;
+      node = rd64(handle);
+      for (int i = 0; i < 256 && node != 0; i++) begin
+        count[node] = count.exists(node) ? count[node] + 1 : 1;
+        node = rd64(node);
+      end
+      node = mem_read64(handle);
+      for (int i = 0; i < 256 && node != 0; i++) begin
+        count[node] = count.exists(node) ? count[node] - 1 : -1;
+        node = mem_read64(node);
+      end
+      foreach (count[value]) begin
+        if (count[value] != 0) begin
+          tb_error($sformatf("%s: chain of %h holds node %h %0d times less than the model", label,
+                             handle, value, count[value]));
+          failures++;
+        end
+      end
+      if (failures != 0) return failures;
+      node = mem_read64(handle);
+      wr64(handle, 64'(node));
+      wr64(handle + 8, mem_read64(handle + 8));
+      for (int i = 0; i < 256 && node != 0; i++) begin
+        wr64(node, mem_read64(node));
+        node = mem_read64(node);
+      end
+      return 0;
     endfunction
 
     // Between rounds of a random test: the orders that the results left open are taken from

@@ -736,6 +736,10 @@
     void'(board.check_all(label));
     void'(model.adopt_orders(label));
     for (int home = 0; home < g_num_tiles; home++) begin
+      void'(model.adopt_chain(label, ra_stack[home]));
+      void'(model.adopt_chain(label, ra_list[home]));
+    end
+    for (int home = 0; home < g_num_tiles; home++) begin
       for (int i = 0; i < ra_handles[home].size(); i++) model.adopt_handle(ra_handles[home][i]);
     end
   endtask
