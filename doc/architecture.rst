@@ -67,8 +67,9 @@ payload. The mover sends GRANTs of at most 512 bytes to I, paced by the byte bud
 weighted round-robin over domains. For each GRANT, I's payload mover reads the chunk of the source
 buffer, realigns it and streams DATA back. H's bulk sink writes the beats through the memory port.
 When the last write has been acknowledged, the ordering table dispatches the enqueue's second phase,
-which writes the ring slot, advances the tail and completes. The RESULT travels back to I, where the
-core front end releases the held read of SYNC_STATUS.
+which queues the ring slot write and advances the tail. The enqueue then leaves the ordering table
+for the completion tracker, which sends the RESULT once the slot write is acknowledged. The RESULT
+travels back to I, where the core front end releases the held read of SYNC_STATUS.
 
 A local command takes the same path, except that the mesh adapter loops it back instead of sending
 flits.
@@ -108,7 +109,10 @@ Every operation in flight holds an entry. A same-handle relation recorded at all
 order give the per-handle chains. Only the head of a chain (the token holder) is dispatched, and
 distinct handles dispatch one per cycle. Second phases of payload operations take the token in
 arrival order ahead of waiting first phases. Parked operations leave their chain and wait in
-per-handle lists kept by the resource they need.
+per-handle lists kept by the resource they need. The wait engine decides one park request at a time
+and keeps a count of parked entries per domain, so it can refuse a park that would use the last
+quota entry of the domain. Without that rule a domain could park its whole quota on an empty ring,
+and its own producer would then wait at admission until a waiter timed out.
 
 The rate of a hot queue is set by the loop that its token runs through the table, the descriptor
 cache and an execute unit. To keep that loop short, the table reads the command of a busy handle's
@@ -136,6 +140,38 @@ compare stage of allocation also matches the operation in the encode stage, whic
 tail. An append checks that its tail is still in the chain after the token release of the same
 cycle, and otherwise starts a new chain. A second phase whose data has arrived waits for an older
 second phase of the handle that is still waiting for data, while first phases go on.
+
+Completion tracker
+~~~~~~~~~~~~~~~~~~
+
+Many operations end with one memory write and nothing else to do (ENQ_PTR, POOL_PUSH, the second
+phase of a payload ENQ or DEQ). Waiting for the write response in the ordering table would hold an
+entry for the whole memory latency, and a 16-entry table cannot cover 100 cycles at one enqueue per
+8 cycles. Such an operation therefore leaves the table as soon as its write is queued and waits in
+the completion tracker, which has one slot per outstanding memory write (32 in Large, 16 in Small).
+
+The queue manager hands an operation over by a done that carries its finished result and the track
+flag, and only while the tracker shows room (three free slots, because two such dones can be on
+their way when the flag is sampled). Without room the operation stays in the table and completes as
+before, so a full tracker costs speed and nothing else. At the handover the table frees the entry,
+which admission can reuse at once, but the operation still counts against its domain's quota until
+its result leaves. Admission therefore sees two events: a vacated entry at the handover and the
+quota release with the result.
+
+The queue manager's write carries tag bit 7. When the memory port takes it, the tracker replaces the
+low tag bits by the slot number, taken from a FIFO of slots in handover order, which is the order in
+which the queue manager issues its accesses. Responses with bit 7 set end in the tracker. A slot
+whose response has arrived joins a ready FIFO, so tracked results leave in the order of their write
+responses, alternating with the table's own completions for the result queue.
+
+A write error turns the result into MEM_ERROR with zero result words, logs a memory write error and
+faults the handle. The tracker sends the handle to the descriptor cache, which marks the line by a
+tag compare in the way it unpins idle handles. The line is still cached at that point, because the
+table treats a handle as busy while a tracker slot holds it: the idle check compares the handle
+with every live entry and every busy slot, and a tracked result leaving runs the check again. Note
+that a DESC_INVALIDATE does not wait for tracked writes of its handle, in the same way as it never
+waited for operations that had released the token. A write error that returns after such an
+invalidate has dropped the line still completes MEM_ERROR but faults nothing.
 
 Descriptor cache
 ~~~~~~~~~~~~~~~~
@@ -215,14 +251,131 @@ The offsets of on-chip objects sit in a RAM indexed by their visited entry, and 
 offset is written into its hash slot when it is placed. Offsets and byte counts are 19 bits wide,
 which covers the largest output of 262,144 bytes.
 
-Payload mover and memory port
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Payload mover
+~~~~~~~~~~~~~
 
 The mover holds the home's grant scheduler, 16 stream contexts for outgoing data, and the bulk sink
-for incoming data. A byte rotator realigns source beats to destination lanes. The memory port
-arbitrates the six requesters by programmable shares, allocates read IDs, and keeps a table of
-outstanding accesses with their line and 8-byte word mask, so that overlapping accesses stay in
-order while accesses to other words of a line pass freely.
+for incoming data. A byte rotator realigns source beats to destination lanes. Every receive the
+queue manager asks for (the payload of an ENQ, or the buffer of a GRAPH_RECV) is listed in its
+domain's FIFO of transfers at the home. For an ENQ the home asks the initiator for the data one
+chunk of at most 512 bytes at a time with GRANT messages, and the initiator answers each GRANT
+with one DATA packet.
+
+**Domain shares.** GRANT_BUDGET is split among the domains that are active at the home, in
+proportion to their weights. A domain is active while it has a listed transfer or granted bytes that
+have not arrived, and for 2,048 cycles after that. The hold matters for a domain with gaps between
+its transfers, such as a core that runs synchronous 128-byte ENQs: without it the other domains
+would take the whole budget in every gap, and the next small transfer would queue behind all of
+their bytes at the home's ejection link. With *B* the budget, *w* a domain's weight and *W* the sum
+of the weights of the active domains (a weight of 0 counts as 1), the domain's share is ``max(512,
+floor(B * w / W))`` bytes. We avoid a divider: a constant table holds ``floor(2^16 / W)`` for every
+possible *W*, and the share is ``(B * table(W)) >> 16`` times *w*, in four pipeline stages. The
+shares are recomputed every cycle and follow a change of the active set, a weight or the budget four
+cycles later. With every domain at weight 1 and the default budget of 4,096 bytes, a lone domain may
+have 4,096 bytes out, and two active domains 2,048 each. A domain that had a transfer within the
+last 2,048 cycles therefore finds at most the other active domains' shares ahead of its chunk at the
+home, while after a longer idle spell the others may hold the whole budget. Because every share is
+at least one chunk, the sum of the shares can exceed the budget when many domains are active, by at
+most 511 bytes per domain.
+
+**Fitting and picking.** A domain's head chunk fits when the domain has no bytes out, or when its
+bytes out plus the chunk are within its own share. When only part of the chunk fits, the chunk
+shrinks to the space left in the share, down to 256 bytes, so that a share that is no multiple of
+512 is still filled. The bytes out of other domains never matter, so a domain whose head does not
+fit holds up nobody else. Among the domains whose head fits, the scheduler picks by a byte-deficit
+weighted round-robin. Each domain has a signed deficit. A pick is allowed only while the deficit is
+positive, and the chunk's bytes are subtracted from it. When no fitting domain has a positive
+deficit, every domain with a listed transfer gets ``512 * w`` more, capped at ``512 * w``, and the
+pick of that cycle already uses the new credit. The cap keeps a domain that is blocked by its share
+from saving up credit. A domain with nothing listed keeps its deficit and gets no refill, so a
+domain that comes and goes gains nothing by it. The refill waits while a domain with credit is only
+loading its next transfer, because it would lose that credit. Since deficits are counted in bytes,
+the long-run shares follow the weights for any mix of chunk sizes (a 128-byte ENQ of one domain
+against 2,048-byte ENQs of another counts as 128 against 512 per grant).
+
+**Pipeline.** The pick uses only registered state, and its result updates the picked domain's head,
+bytes out and deficit in the same cycle, so the same domain or another can be picked in the next
+cycle. A transfer's chunks are therefore granted back to back while its share allows. Each domain
+also holds its second transfer in a register, which becomes the head in the cycle after the last
+chunk of the first is picked. A loader fills one head or second register per cycle from the FIFO.
+
+=====  ===========================================================================
+Stage  Step
+=====  ===========================================================================
+0      Fit test and deficit-weighted pick among the domains, update of the picked
+       domain's head offset, bytes out and deficit
+1      Read of the transfer's addresses, initiator and slot
+2      Low halves of source and destination address plus the offset
+3      High halves with the carries, GRANT into a 4-entry output FIFO
+=====  ===========================================================================
+
+A pick is made only while the output FIFO has room for every grant in stages 1 to 3, so a stalled
+response link stops the scheduler without losing a grant.
+
+**Bytes out.** The scheduler counts granted bytes twice: per domain, for the fit test, and per
+transfer. When a DATA packet of a live receive arrives, the sink reports its transfer and bytes, and
+the scheduler subtracts them from both counts, limited to what the transfer still has out. When the
+sink ends a receive, whatever the transfer still has out (a packet that was dropped) goes back to
+its domain. A byte is thus returned exactly once, by its arrival or by the end of its transfer. A
+new budget or weight changes only the shares, never the counts, so a change at run time takes effect
+within four cycles and loses or counts twice no byte in flight. A domain that is over its new share
+simply gets no new grant until arrivals bring it back within it.
+
+Every GRANT is answered by exactly one DATA packet, with the error flag set when the source read
+failed. An ENQ receive ends only when every byte of the transfer has arrived or been dropped, so
+after an SLVERR in the middle of a transfer the home still grants the remaining chunks, and no DATA
+of the failed transfer can arrive after its buffer has gone back to the pool. The end of a receive
+returns its bytes three cycles after the sink reports it, well before the ordering table can give
+the entry to a new receive.
+
+**Graph receives.** A GRAPH_RECV is listed like an ENQ receive of its command's domain, and its
+single grant carries the buffer address and the buffer size in ``total``. The grant goes to the
+graph unit of the sending tile, which needs both to lay out the copy, and it is not counted in the
+domain's bytes out. The copy's output then leaves as one stream, whose packets follow one another
+from one context, so the receive can end with its last packet. Pacing this stream in chunks under
+the home's shares is not built yet (see the known issues).
+
+**Streams at the initiator.** A GRANT becomes a job on a free stream context, as do the pushes of a
+dequeue's payload and of a graph copy. A context reads its packet's source bytes into its region of
+a shared beat buffer and then waits for the emitter. No context is taken before its data may be
+sent, so no context is held while a home is being waited on (the deadlock rule below). Two pickers
+serve the contexts, one for source reads and one for the emitter that sends DATA. Each first picks a
+domain by round-robin among the domains with a ready context, and then a context of that domain. A
+victim's packet therefore waits at the emitter for at most one packet of each other domain, and its
+reads wait for at most one read of each other domain. A domain alone may fill all 16 contexts, but
+while another domain waits for a context it can take no more than half. A context holds one chunk of
+a grant, so one of them frees within one packet time and the waiting domain gets it.
+
+A GRANT that finds no free context waits in the response class at the initiator. This wait is
+bounded and cannot deadlock, because a busy context needs nothing from the response class: it reads
+local memory and sends DATA on the bulk class, which always sinks at the home. The grant therefore
+waits for at most one context to finish its packet.
+
+For example, take one tile whose core 0 (domain 1) sends a 128-byte ENQ to a home where cores 1 to 3
+(domain 2) flood 2,048-byte ENQs, both at weight 1 with a budget of 5,120. While domain 1 has sent a
+transfer within the last 2,048 cycles, domain 2 is limited to 2,560 bytes out, and domain 1's single
+chunk fits at once because domain 1 has nothing out. The grant leaves in the next free cycle of the
+scheduler. At the initiator the chunk waits for at most one 512-byte packet of domain 2 before its
+header leaves, and at the home it queues behind at most the 2,560 bytes of domain 2 that are in
+flight.
+
+Memory port
+~~~~~~~~~~~
+
+The memory port arbitrates the six requesters by their shares (MEM_SHARE) one burst at a time, so
+a long transfer of one requester is interleaved with the others burst by burst. A granted access
+is compared in the next cycle with every outstanding read and write (by page and 8-byte word span)
+and with every access that still waits, and then takes one of the slots of its requester: three for
+reads and three for writes. A slot issues when the accesses it overlaps have finished (a read after
+a write, a write after a read) or, for a write over older writes of one AWID, at once on that AWID.
+Writes of one requester also issue in their order, because their data follows in that order. One
+slot issues per cycle, and its requester is chosen by the shares again, so the shares hold also
+when every slot is full. A waiting access thus holds up only the accesses that overlap it and the
+later writes of its requester. A read never waits for an unrelated write, even one that waits for a
+free write ID, and no number of waiting accesses stalls the other requesters. Three slots of a kind
+are what one requester needs to issue an access every cycle, because a slot is counted busy from the
+grant until the cycle after it issues. The tables of outstanding accesses (``aln_mem_tables``) keep
+the reads by ARID and the writes in one list per AWID.
 
 Notification and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -33,6 +33,8 @@ module aln_admission
     input  logic         free_valid_i,
     input  aln_domain_t  free_domain_i,
     input  logic         free_engine_i,
+    input  logic         free_tracked_i,
+    input  logic         vacate_i,
     input  logic         park_valid_i,
     input  aln_domain_t  park_domain_i,
     input  logic         unpark_valid_i,
@@ -137,6 +139,8 @@ module aln_admission
       .free_valid_i   (free_valid_i),
       .free_domain_i  (free_domain_i),
       .free_engine_i  (free_engine_i),
+      .free_tracked_i (free_tracked_i),
+      .vacate_i       (vacate_i),
       .park_valid_i   (park_valid_i),
       .park_domain_i  (park_domain_i),
       .unpark_valid_i (unpark_valid_i),
@@ -267,7 +271,10 @@ module aln_admission
     deny_result.dst = ram_rdata.src;
     deny_result.slot = ram_rdata.slot;
     deny_result.opcode = ram_rdata.opcode;
-    deny_result.status = (unit_of(ram_rdata.opcode) == UNIT_NONE) ? ST_BAD_OP : ST_DENIED;
+    // An unknown opcode, and a graph receive that a core launched, are bad opcodes
+    deny_result.status = (unit_of(ram_rdata.opcode) == UNIT_NONE ||
+                          (ram_rdata.opcode == OP_GRAPH_RECV && ram_rdata.src.core !=
+                           CoreIdxWidth'(EngineSlot))) ? ST_BAD_OP : ST_DENIED;
   end
 
   aln_fifo #(

@@ -4,6 +4,7 @@ rtl/aln_desc_pkg.sv
 rtl/aln_queue_pkg.sv
 rtl/aln_mover_pkg.sv
 rtl/aln_core_fe_pkg.sv
+rtl/aln_mem_pkg.sv
 rtl/aln_atomic_pkg.sv
 rtl/aln_graph_pkg.sv
 rtl/common/aln_rst_sync.sv
@@ -22,8 +23,11 @@ rtl/aln_core_fe.sv
 rtl/aln_admission_check.sv
 rtl/aln_admission_arb.sv
 rtl/aln_admission.sv
+rtl/aln_order_join.sv
 rtl/aln_order_sched.sv
 rtl/aln_order_wait.sv
+rtl/aln_order_track.sv
+rtl/aln_order_result.sv
 rtl/aln_order_table.sv
 rtl/aln_desc_miss.sv
 rtl/aln_desc_tags.sv
@@ -35,8 +39,10 @@ rtl/aln_atomic_seq.sv
 rtl/aln_queue_rsp.sv
 rtl/aln_queue_decide.sv
 rtl/aln_queue_mgr.sv
+rtl/aln_mover_share.sv
 rtl/aln_mover_grant.sv
 rtl/aln_mover_sink.sv
+rtl/aln_mover_pick.sv
 rtl/aln_mover_stream.sv
 rtl/aln_payload_mover.sv
 rtl/aln_graph_layout.sv
@@ -49,6 +55,7 @@ rtl/aln_graph_body.sv
 rtl/aln_graph_walk.sv
 rtl/aln_graph_copy.sv
 rtl/aln_cache_maint.sv
+rtl/aln_mem_tables.sv
 rtl/aln_mem_port.sv
 rtl/aln_notify.sv
 rtl/aln_regs.sv
