@@ -74,10 +74,22 @@ module tb_atomic_seq;
     .err_o             (err)
   );
 
+  aln_unit_mem_model #(
+    .Fill     (64'h0bad_0000_0000_0000),
+    .WordBeats(1'b0)
+  ) u_mem (
+    .req_valid_i  (mem_req_valid),
+    .req_i        (mem_req),
+    .req_ready_o  (mem_req_ready),
+    .wdata_valid_i(mem_wdata_valid),
+    .wdata_i      (mem_wdata),
+    .wdata_ready_o(mem_wdata_ready),
+    .rsp_valid_o  (mem_rsp_valid),
+    .rsp_o        (mem_rsp),
+    .rsp_ready_i  (mem_rsp_ready)
+  );
+
   int unsigned ops_total = 3000;
-  int unsigned mem_min = 1;
-  int unsigned mem_max = 40;
-  int unsigned mem_err_pct = 0;
 
   longint cycle = 0;
   int errors = 0;
@@ -98,15 +110,6 @@ module tb_atomic_seq;
   int unsigned ops_issued = 0, ops_done = 0;
   int unsigned status_count[16];
 
-  typedef struct {
-    aln_mem_rsp_t rsp;
-    longint due;
-  } mem_pending_t;
-
-  logic [63:0] memory[longint];
-  mem_pending_t mem_queue[$];
-  bit wdata_wait = 0;
-  aln_mem_req_t wdata_req;
   bit injected[OtEntries];
 
   // Every domain reaches the whole home tile with every right. In the denied mode domain 1 lacks
@@ -127,13 +130,7 @@ module tb_atomic_seq;
   endfunction
 
   function automatic logic [63:0] mem_read(aln_maddr_t addr);
-    longint key;
-    key = longint'(addr >> 3);
-    return memory.exists(key) ? memory[key] : 64'h0bad_0000_0000_0000 | 64'(addr);
-  endfunction
-
-  function automatic void mem_write(aln_maddr_t addr, logic [63:0] value);
-    memory[longint'(addr >> 3)] = value;
+    return u_mem.read(addr);
   endfunction
 
   function automatic aln_line_t words_line(int h);
@@ -369,62 +366,15 @@ module tb_atomic_seq;
     ops_done++;
   endtask
 
+  // Memory step, then the handles of dropped writes and the tags of failed responses
   task automatic memory_cycle();
-    aln_mem_rsp_t rsp;
-    mem_req_ready <= ($urandom_range(0, 3) != 0) && !wdata_wait;
-    mem_wdata_ready <= $urandom_range(0, 3) != 0;
-    if (mem_req_valid && mem_req_ready) begin
-      if (mem_req.write) begin
-        wdata_wait = 1'b1;
-        wdata_req = mem_req;
-        mem_req_ready <= 1'b0;
-      end else begin
-        rsp = '0;
-        rsp.tag = mem_req.tag;
-        rsp.last = 1'b1;
-        rsp.error = $urandom_range(0, 99) < mem_err_pct;
-        rsp.data[mem_req.addr[$clog2(DataBytes)-1:3]*64+:64] = mem_read(mem_req.addr);
-        mem_queue.push_back('{rsp: rsp, due: cycle + $urandom_range(mem_min, mem_max)});
-      end
+    u_mem.step();
+    // Poison the handle when its write is dropped, not when the error reaches the sequencer,
+    // because the token has moved on and the next operation can read the stale word before that
+    while (u_mem.dropped_writes.size() > 0) begin
+      poisoned[entries[u_mem.dropped_writes.pop_front()].handle] = 1'b1;
     end
-    if (mem_wdata_valid && mem_wdata_ready) begin
-      int lane;
-      lane = int'(wdata_req.addr[$clog2(DataBytes)-1:3]);
-      if (!wdata_wait || mem_wdata.strb != (DataBytes'(8'hff) << (lane * 8))) begin
-        $error("write data beat out of place");
-        errors++;
-      end
-      rsp = '0;
-      rsp.write = 1'b1;
-      rsp.tag = wdata_req.tag;
-      rsp.last = 1'b1;
-      rsp.error = $urandom_range(0, 99) < mem_err_pct;
-      if (!rsp.error) mem_write(wdata_req.addr, mem_wdata.data[lane*64+:64]);
-      // Poison the handle when its write is dropped, not when the error reaches the sequencer,
-      // because the token has moved on and the next operation can read the stale word before that
-      if (rsp.error) poisoned[entries[int'(wdata_req.tag)].handle] = 1'b1;
-      mem_queue.push_back('{rsp: rsp, due: cycle + $urandom_range(mem_min, mem_max)});
-      wdata_wait = 1'b0;
-    end
-    if (mem_rsp_valid && mem_rsp_ready) begin
-      for (int i = 0; i < mem_queue.size(); i++) begin
-        if (mem_queue[i].rsp == mem_rsp) begin
-          mem_queue.delete(i);
-          break;
-        end
-      end
-      if (mem_rsp.error) injected[int'(mem_rsp.tag)] = 1'b1;
-    end
-    if (!(mem_rsp_valid && !mem_rsp_ready)) begin
-      mem_rsp_valid <= 1'b0;
-      foreach (mem_queue[i]) begin
-        if (mem_queue[i].due <= cycle && $urandom_range(0, 1) == 0) begin
-          mem_rsp_valid <= 1'b1;
-          mem_rsp <= mem_queue[i].rsp;
-          break;
-        end
-      end
-    end
+    if (mem_rsp_valid && mem_rsp_ready && mem_rsp.error) injected[int'(mem_rsp.tag)] = 1'b1;
   endtask
 
   // Walk each chain in memory from the line's head
@@ -454,16 +404,9 @@ module tb_atomic_seq;
 
   initial begin
     void'($value$plusargs("ops=%d", ops_total));
-    void'($value$plusargs("mem_min=%d", mem_min));
-    void'($value$plusargs("mem_max=%d", mem_max));
-    void'($value$plusargs("mem_err=%d", mem_err_pct));
 
     exec_valid = 1'b0;
     exec = '0;
-    mem_req_ready = 1'b0;
-    mem_wdata_ready = 1'b0;
-    mem_rsp_valid = 1'b0;
-    mem_rsp = '0;
     rst_ni = 1'b0;
     void'($value$plusargs("denied=%d", denied_mode));
     setup_windows();
@@ -523,6 +466,7 @@ module tb_atomic_seq;
       $error("no node was denied");
       errors++;
     end
+    errors += u_mem.errors;
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
     $finish;

@@ -6,4 +6,5 @@ rtl/aln_queue_pkg.sv
 rtl/aln_queue_rsp.sv
 rtl/aln_queue_decide.sv
 rtl/aln_queue_mgr.sv
+dv/unit/aln_unit_mem_model.sv
 dv/unit/queue_mgr/tb_queue_mgr.sv

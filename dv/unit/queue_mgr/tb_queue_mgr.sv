@@ -113,9 +113,6 @@ module tb_queue_mgr;
 
   // Test knobs
   int unsigned ops_total = 3000;
-  int unsigned mem_min = 1;
-  int unsigned mem_max = 40;
-  int unsigned mem_err_pct = 0;
   int unsigned xfer_err_pct = 10;
   int unsigned loop_delay = 1;
   int unsigned hot_only = 0;
@@ -165,15 +162,21 @@ module tb_queue_mgr;
   longint hot_gap_max = 0;
 
   // Memory model
-  typedef struct {
-    aln_mem_rsp_t rsp;
-    longint due;
-  } mem_pending_t;
+  aln_unit_mem_model #(
+    .Fill     (64'hdead_beef_0000_0000),
+    .WordBeats(1'b1)
+  ) u_mem (
+    .req_valid_i  (mem_req_valid),
+    .req_i        (mem_req),
+    .req_ready_o  (mem_req_ready),
+    .wdata_valid_i(mem_wdata_valid),
+    .wdata_i      (mem_wdata),
+    .wdata_ready_o(mem_wdata_ready),
+    .rsp_valid_o  (mem_rsp_valid),
+    .rsp_o        (mem_rsp),
+    .rsp_ready_i  (mem_rsp_ready)
+  );
 
-  logic [63:0] memory[longint];
-  mem_pending_t mem_queue[$];
-  bit wdata_wait = 0;
-  aln_mem_req_t wdata_req;
   bit injected[OtEntries];
 
   // Mover and maintenance models
@@ -188,13 +191,11 @@ module tb_queue_mgr;
   longint maint_due = 0;
 
   function automatic logic [63:0] mem_read(aln_maddr_t addr);
-    longint key;
-    key = longint'(addr >> 3);
-    return memory.exists(key) ? memory[key] : 64'hdead_beef_0000_0000 | 64'(addr);
+    return u_mem.read(addr);
   endfunction
 
   function automatic void mem_write(aln_maddr_t addr, logic [63:0] value);
-    memory[longint'(addr >> 3)] = value;
+    u_mem.write(addr, value);
   endfunction
 
   function automatic aln_gaddr_t global_addr(logic [35:0] offset);
@@ -916,70 +917,16 @@ module tb_queue_mgr;
     end
   endtask
 
-  // Memory model
+  // Memory step, then the handles of dropped writes and of failed responses
   task automatic memory_cycle();
-    aln_mem_rsp_t rsp;
-    mem_req_ready <= ($urandom_range(0, 3) != 0) && !wdata_wait;
-    mem_wdata_ready <= $urandom_range(0, 3) != 0;
-    if (mem_req_valid && mem_req_ready) begin
-      if (mem_req.bytes != 9'd8 || mem_req.addr[2:0] != 3'd0) begin
-        $error("memory access of %0d bytes at %h", mem_req.bytes, mem_req.addr);
-        errors++;
-      end
-      if (mem_req.write) begin
-        wdata_wait = 1'b1;
-        wdata_req = mem_req;
-        mem_req_ready <= 1'b0;
-      end else begin
-        rsp = '0;
-        rsp.tag = mem_req.tag;
-        rsp.last = 1'b1;
-        rsp.error = $urandom_range(0, 99) < mem_err_pct;
-        rsp.data = {(DataWidth / 64) {64'h0}};
-        rsp.data[mem_req.addr[$clog2(DataBytes)-1:3]*64+:64] = mem_read(mem_req.addr);
-        mem_queue.push_back('{rsp: rsp, due: cycle + $urandom_range(mem_min, mem_max)});
-      end
+    u_mem.step();
+    // A failed write leaves memory stale at once, so later reads on the handle are unpredicted
+    while (u_mem.dropped_writes.size() > 0) begin
+      poisoned[entries[u_mem.dropped_writes.pop_front()].handle] = 1'b1;
     end
-    if (mem_wdata_valid && mem_wdata_ready) begin
-      int lane;
-      lane = int'(wdata_req.addr[$clog2(DataBytes)-1:3]);
-      if (!wdata_wait || mem_wdata.strb != (DataBytes'(8'hff) << (lane * 8)) || !mem_wdata.last) begin
-        $error("write data beat out of place");
-        errors++;
-      end
-      rsp = '0;
-      rsp.write = 1'b1;
-      rsp.tag = wdata_req.tag;
-      rsp.last = 1'b1;
-      rsp.error = $urandom_range(0, 99) < mem_err_pct;
-      // A failed write leaves memory stale at once, so later reads on the handle are unpredicted
-      if (rsp.error) poisoned[entries[int'(wdata_req.tag)].handle] = 1'b1;
-      if (!rsp.error) mem_write(wdata_req.addr, mem_wdata.data[lane*64+:64]);
-      mem_queue.push_back('{rsp: rsp, due: cycle + $urandom_range(mem_min, mem_max)});
-      wdata_wait = 1'b0;
-    end
-    if (mem_rsp_valid && mem_rsp_ready) begin
-      for (int i = 0; i < mem_queue.size(); i++) begin
-        if (mem_queue[i].rsp == mem_rsp) begin
-          mem_queue.delete(i);
-          break;
-        end
-      end
-      if (mem_rsp.error) begin
-        injected[int'(mem_rsp.tag)] = 1'b1;
-        poisoned[entries[int'(mem_rsp.tag)].handle] = 1'b1;
-      end
-    end
-    // Responses leave in any order once due, and a waiting response is held
-    if (!(mem_rsp_valid && !mem_rsp_ready)) begin
-      mem_rsp_valid <= 1'b0;
-      foreach (mem_queue[i]) begin
-        if (mem_queue[i].due <= cycle && $urandom_range(0, 1) == 0) begin
-          mem_rsp_valid <= 1'b1;
-          mem_rsp <= mem_queue[i].rsp;
-          break;
-        end
-      end
+    if (mem_rsp_valid && mem_rsp_ready && mem_rsp.error) begin
+      injected[int'(mem_rsp.tag)] = 1'b1;
+      poisoned[entries[int'(mem_rsp.tag)].handle] = 1'b1;
     end
   endtask
 
@@ -1074,7 +1021,7 @@ module tb_queue_mgr;
           end
         end
       end
-      if (mem_err_pct == 0 && wm_seen[h] != wm_expected[h]) begin
+      if (u_mem.error_percent == 0 && wm_seen[h] != wm_expected[h]) begin
         $error("handle %0d: %0d watermark events, model %0d", h, wm_seen[h], wm_expected[h]);
         errors++;
       end
@@ -1083,9 +1030,6 @@ module tb_queue_mgr;
 
   initial begin
     void'($value$plusargs("ops=%d", ops_total));
-    void'($value$plusargs("mem_min=%d", mem_min));
-    void'($value$plusargs("mem_max=%d", mem_max));
-    void'($value$plusargs("mem_err=%d", mem_err_pct));
     void'($value$plusargs("xfer_err=%d", xfer_err_pct));
     void'($value$plusargs("loop_delay=%d", loop_delay));
     void'($value$plusargs("hot=%d", hot_only));
@@ -1098,10 +1042,6 @@ module tb_queue_mgr;
     move_ready = 1'b0;
     maint_ready = 1'b0;
     maint_done = 1'b0;
-    mem_req_ready = 1'b0;
-    mem_wdata_ready = 1'b0;
-    mem_rsp_valid = 1'b0;
-    mem_rsp = '0;
     rst_ni = 1'b0;
 
     setup_handle(0, KIND_PAYLOAD, 2, 6, 8, 2, 5, 2);
@@ -1170,6 +1110,7 @@ module tb_queue_mgr;
         errors++;
       end
     end
+    errors += u_mem.errors;
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
     $finish;
