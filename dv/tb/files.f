@@ -6,5 +6,6 @@ dv/tests/aln_tests_pkg.sv
 dv/tb/aln_axi_mem_model.sv
 dv/tb/aln_l2_model.sv
 dv/tb/aln_mesh_model.sv
+dv/tb/aln_tile_array.sv
 dv/tb/tb_top.sv
 dv/tb/tb_hot.sv
