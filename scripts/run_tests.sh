@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Runs the tests of dv/tests.list in parallel and prints one line per test
-# Environment: SIM_CMD (simulator command), TESTS (comma list, empty for all), JOBS, BUILD
-# (overrides every test's build), TEST_TIMEOUT (seconds per test)
+# Environment: SIM_CMD (simulator command), SIM_BATCH_CMD (several runs from one build, optional),
+# TESTS (comma list, empty for all), JOBS, BUILD (overrides every test's build), TEST_TIMEOUT
+# (seconds per test)
 set -euo pipefail
 
 list=dv/tests.list
@@ -15,56 +16,125 @@ jobs=${JOBS:-$(nproc)}
 [[ $memory_jobs -ge 1 && $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
 timeout_s=${TEST_TIMEOUT:-1800}
 : "${SIM_CMD:?SIM_CMD names the simulator command}"
+SIM_BATCH_CMD=${SIM_BATCH_CMD:-}
 
-run_one() {
-  local name=$1 build=$2 top=$3 filelist=$4
-  shift 4
-  local define=()
-  case ${BUILD:-$build} in
-    large) ;;
-    small) define=(+define+ALN_SMALL) ;;
-    *)
-      echo "FAIL $name (unknown build ${BUILD:-$build})"
-      echo fail > "$logdir/$name.result"
-      return 0
-      ;;
+build_defines() {
+  case $1 in
+    large) defines=() ;;
+    small) defines=(+define+ALN_SMALL) ;;
+    *) return 1 ;;
   esac
+}
 
-  local status=0 slot=
-  if [[ $top =~ $heavy_tops ]]; then
-    # Wait for one of the two slots of the large simulations
-    while [[ -z $slot ]]; do
-      for candidate in 0 1; do
-        if mkdir "$logdir/.heavy$candidate" 2> /dev/null; then
-          slot=$candidate
-          break
-        fi
-      done
-      [[ -n $slot ]] || sleep 5
-    done
-  fi
-  # shellcheck disable=SC2086
-  timeout "$timeout_s" $SIM_CMD +incdir+rtl/include "${define[@]}" -f "$filelist" --top "$top" "$@" \
-    > "$logdir/$name.log" 2>&1 || status=$?
-  [[ -z $slot ]] || rmdir "$logdir/.heavy$slot"
-
+# Pass or fail of one test from its exit status and log, against the known-issue list
+judge() {
+  local name=$1 status=$2 took=$3
   local result=fail
   if [[ $status -eq 0 ]] && grep -q 'TEST PASSED' "$logdir/$name.log"; then
     result=pass
   fi
   if grep -qE "^$name([[:space:]]|$)" "$known" 2>/dev/null; then
     if [[ $result == pass ]]; then
-      echo "PASS $name (listed in $known)"
+      echo "PASS $name ($took, listed in $known)"
     else
-      echo "KNOWN-FAIL $name"
+      echo "KNOWN-FAIL $name ($took)"
       result=known
     fi
   else
-    [[ $result == pass ]] && echo "PASS $name" || echo "FAIL $name (exit $status, $logdir/$name.log)"
+    [[ $result == pass ]] && echo "PASS $name ($took)" \
+      || echo "FAIL $name ($took, exit $status, $logdir/$name.log)"
   fi
   echo "$result" > "$logdir/$name.result"
 }
 
+take_heavy_slot() {
+  slot=
+  while [[ -z $slot ]]; do
+    for candidate in 0 1; do
+      if mkdir "$logdir/.heavy$candidate" 2> /dev/null; then
+        slot=$candidate
+        break
+      fi
+    done
+    [[ -n $slot ]] || sleep 5
+  done
+}
+
+run_one() {
+  local name=$1 build=$2 top=$3 filelist=$4
+  shift 4
+  local defines=()
+  if ! build_defines "${BUILD:-$build}"; then
+    echo "FAIL $name (unknown build ${BUILD:-$build})"
+    echo fail > "$logdir/$name.result"
+    return 0
+  fi
+
+  local status=0 slot=
+  [[ ! $top =~ $heavy_tops ]] || take_heavy_slot
+  # Wall and processor seconds of the run, because the simulator runs several threads
+  local TIMEFORMAT='%0R s, %0U+%0S s CPU'
+  # shellcheck disable=SC2086
+  { time timeout "$timeout_s" $SIM_CMD +incdir+rtl/include "${defines[@]}" -f "$filelist" \
+    --top "$top" "$@" > "$logdir/$name.log" 2>&1 || status=$?; } 2> "$logdir/$name.time"
+  [[ -z $slot ]] || rmdir "$logdir/.heavy$slot"
+  judge "$name" "$status" "$(cat "$logdir/$name.time")"
+}
+
+# Tests of one build and top from a single build of the testbench, one after the other
+run_chunk() {
+  local chunk=$1
+  local count
+  count=$(wc -l < "$chunk")
+  if [[ $count -eq 1 || -z $SIM_BATCH_CMD ]]; then
+    local line
+    while read -r line; do
+      # shellcheck disable=SC2086
+      run_one $line < /dev/null
+    done < "$chunk"
+    return 0
+  fi
+
+  local name build top filelist rest
+  read -r name build top filelist rest < "$chunk"
+  local defines=()
+  if ! build_defines "${BUILD:-$build}"; then
+    while read -r name _; do
+      echo "FAIL $name (unknown build ${BUILD:-$build})"
+      echo fail > "$logdir/$name.result"
+    done < "$chunk"
+    return 0
+  fi
+
+  # One line of plusargs per run; a run without any gets its name, so that no line is empty
+  local dir=$chunk.runs lanes=$chunk.lanes
+  awk '{ line = ""; for (i = 5; i <= NF; i++) line = line " " $i
+         if (line == "") line = " +run=" $1
+         print substr(line, 2) }' "$chunk" > "$lanes"
+  local TIMEFORMAT='%0R s, %0U+%0S s CPU'
+  # shellcheck disable=SC2086
+  { time timeout $((timeout_s * count + 600)) $SIM_BATCH_CMD "$dir" "$timeout_s" "$lanes" \
+    +incdir+rtl/include "${defines[@]}" -f "$filelist" --top "$top" < /dev/null > /dev/null 2>&1 \
+    || true; } 2> "$chunk.time"
+  local took row=0 status
+  took="$(cat "$chunk.time") for $count tests of one build"
+  while read -r name _; do
+    if [[ -f $dir/$row.rc ]]; then
+      status=$(cat "$dir/$row.rc")
+      mv "$dir/$row.log" "$logdir/$name.log"
+    else
+      status=1
+      echo "no result from the batch run in $dir" > "$logdir/$name.log"
+    fi
+    judge "$name" "$status" "$took"
+    row=$((row + 1))
+  done < "$chunk"
+}
+
+if [[ ${1:-} == --chunk ]]; then
+  run_chunk "$2"
+  exit 0
+fi
 if [[ ${1:-} == --one ]]; then
   shift
   run_one "$@"
@@ -76,7 +146,8 @@ mkdir -p "$logdir"
 
 # Selected lines of the list
 selected=$(mktemp)
-trap 'rm -f "$selected"' EXIT
+chunkdir=$(mktemp -d)
+trap 'rm -rf "$selected" "$chunkdir"' EXIT
 grep -vE '^[[:space:]]*(#|$)' "$list" > "$selected.all" || true
 if [[ -n ${TESTS:-} ]]; then
   missing=0
@@ -104,11 +175,34 @@ while read -r name _; do
 done < "$selected"
 rmdir "$logdir"/.heavy* 2> /dev/null || true
 
+# Chunks: the tests of one build, top and filelist are split into about as many chunks as there
+# are jobs, and each chunk builds its testbench once. A large simulation is a chunk of its own.
+awk -v heavy="$heavy_tops" -v jobs="$jobs" -v build="${BUILD:-}" -v dir="$chunkdir" '
+  {
+    key = ((build != "") ? build : $2) " " $3 " " $4
+    if (!(key in size)) keys[nkeys++] = key
+    member[key, size[key]++] = $0
+    top[key] = $3
+  }
+  END {
+    for (k = 0; k < nkeys; k++) {
+      key = keys[k]
+      per = (top[key] ~ heavy) ? 1 : int((size[key] + jobs - 1) / jobs)
+      for (i = 0; i < size[key]; i++) {
+        if (i % per == 0) {
+          file = sprintf("%s/%s%04d", dir, (top[key] ~ heavy) ? "h" : "l", nchunks++)
+        }
+        print member[key, i] >> file
+        close(file)
+      }
+    }
+  }' "$selected"
+
 # The large simulations are the longest: two start first and the rest are spread among the others,
 # so that a job waiting for a large slot rarely holds up the small ones
 ordered=$(mktemp)
-awk -v heavy="$heavy_tops" '
-  $3 ~ heavy { big[nbig++] = $0; next }
+find "$chunkdir" -maxdepth 1 -type f | sort | awk '
+  $0 ~ /\/h[0-9]+$/ { big[nbig++] = $0; next }
   { small[nsmall++] = $0 }
   END {
     first = (nbig < 2) ? nbig : 2
@@ -122,10 +216,10 @@ awk -v heavy="$heavy_tops" '
       if (next_big < nbig && (i + 1) % step == 0) print big[next_big++]
     }
     while (next_big < nbig) print big[next_big++]
-  }' "$selected" > "$ordered"
-mv "$ordered" "$selected"
+  }' > "$ordered"
 
-xargs -P "$jobs" -L 1 bash "$0" --one < "$selected"
+xargs -P "$jobs" -I {} bash "$0" --chunk {} < "$ordered"
+rm -f "$ordered"
 
 passed=0
 failed=0
