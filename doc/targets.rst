@@ -35,8 +35,8 @@ perf_fair_t<N>_<bytes>     2, 5, 16 tiles  The scalability workload of "Near-Mem
                                            bytes, one test per tile count (1, 4, 15) and size.
                                            Cores 0 to 3 of each remote tile run sync ENQs into one
                                            payload ring, and four home cores dequeue with DEQ_PTR
-                                           and return the buffer with POOL_PUSH. Small runs 4 tiles
-                                           at 128 bytes.
+                                           and return the buffer with POOL_PUSH. Small runs 1, 4
+                                           and 15 tiles at 128 bytes.
 perf_isolation_weights     5 tiles, both   Core *c* of every remote tile is in domain *c* mod 4,
                                            so every tile holds all four domains. Weights 1:2:4:8,
                                            no quotas. All 32 cores flood async ENQ_PTR on one ring.
@@ -53,8 +53,11 @@ perf_payload               5 tiles, both   Cores 0 to 3 of four remote tiles run
 
 The home consumers keep four chains each (DEQ_PTR then POOL_PUSH of the element's buffer, on their
 own async tags), so that the pool never limits the producers for long. Producers wait for a buffer
-when the pool runs dry (wait budget 0xffff, wait bound 255), so no producer command is expected to
-end in EMPTY or FULL, and any status other than OK fails the test.
+when the pool runs dry (wait budget 0xffff, wait bound 255). With many producers more enqueues can
+wait than the ordering table lets wait, and the surplus completes EMPTY as the Waiting rules of
+the specification say. The fairness producers therefore retry an ENQ that completes EMPTY or FULL,
+as software would, and the test prints how many retries it took. In every other test, and for
+any other status, a producer command that does not complete OK fails the test.
 
 Hot queue
 ~~~~~~~~~
@@ -68,7 +71,8 @@ enqueue completed OK and that the count of RESULTs equals the commands launched.
 Fair sharing
 ~~~~~~~~~~~~
 
-A grant is the RESULT of one producer ENQ leaving the home, in the order of the RESULTs. The
+A grant is the RESULT of one producer ENQ with status OK leaving the home, in the order of the
+RESULTs. A retried ENQ counts once, when it succeeds. The
 per-domain grant counter cannot tell cores apart, so it is not used here. We keep the grants up to
 the moment the first producer has received its last completion, because after that not every
 producer is competing. Over every run of 1,000 consecutive grants in that span (a sliding window,
@@ -81,7 +85,9 @@ each element costs them two operations.
 The thesis runs 1,000 ENQs per core. To keep the runs within a few minutes the test scales the
 count per core down (``+per_core``) while the window stays 1,000 grants. The count is chosen so
 that every run still holds at least one full window before the first producer finishes, and the
-test fails when it does not.
+test fails when it does not. With *n* producers served in turn the first one finishes after about
+*n* times the count less one grants, so the counts are 300 for 4 producers, 80 for 16 and 19 for
+60.
 
 Isolation
 ~~~~~~~~~
@@ -110,3 +116,34 @@ check that the total equals every ENQ's 2,048 bytes, and take the packets that a
 and 90% of the total. The figure is their bytes divided by the cycles between the first and the
 last of them and by the flit width, and the target is at least 0.85. Note that the packet heads
 and the commands share the same link, so with 512-byte chunks the ceiling is about 0.91 in Large.
+
+Stage breakdown
+~~~~~~~~~~~~~~~
+
+``perf_payload`` and ``perf_isolation_aggressor`` also print where the time of their measured
+enqueues goes, every producer ENQ in the first and the victims' ENQs in the second (once for the
+solo run and once under the aggressor). Every boundary is taken at a port, so the engine is not
+looked into. A producer core has one ENQ open at a time, so the packets of one enqueue are found by
+their source or destination core, and by the buffer address once the home has granted it.
+
+==========================  ==========================================================================
+Stage                       From and to
+==========================  ==========================================================================
+command to the home         The LAUNCH write at the producer's core port to the last flit of the CMD
+                            entering the home
+admission and first phase   The CMD at the home to the read of the pool word that holds the granted
+                            buffer's address, at the home's memory port
+pool pop                    That read's request to its data
+grant wait                  The pool word's data to the first GRANT for the producer core leaving
+                            the home
+data                        The first GRANT to the head of the last DATA packet into the buffer
+write responses             The last DATA packet to the last write response of the buffer at the
+                            home's memory port
+second phase                The last write response to the RESULT leaving the home
+result to the core          The RESULT to the return of the producer's held SYNC_STATUS read
+==========================  ==========================================================================
+
+Admission and the first phase cannot be told apart at the ports, so they are one stage. A boundary
+that is not seen, or is seen before the one ahead of it (a buffer pointer read before the command
+arrived, for example), adds no time, so the stages always add up to the latency at the core. The
+lines give the mean and the largest value of each stage and its share of the total.

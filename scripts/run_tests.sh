@@ -78,7 +78,7 @@ run_one() {
   { time timeout "$timeout_s" $SIM_CMD +incdir+rtl/include "${defines[@]}" -f "$filelist" \
     --top "$top" "$@" > "$logdir/$name.log" 2>&1 || status=$?; } 2> "$logdir/$name.time"
   [[ -z $slot ]] || rmdir "$logdir/.heavy$slot"
-  judge "$name" "$status" "$(cat "$logdir/$name.time")"
+  judge "$name" "$status" "$(tail -n 1 "$logdir/$name.time")"
 }
 
 # Tests of one build and top from a single build of the testbench, one after the other
@@ -117,7 +117,7 @@ run_chunk() {
     +incdir+rtl/include "${defines[@]}" -f "$filelist" --top "$top" < /dev/null > /dev/null 2>&1 \
     || true; } 2> "$chunk.time"
   local took row=0 status
-  took="$(cat "$chunk.time") for $count tests of one build"
+  took="$(tail -n 1 "$chunk.time") for $count tests of one build"
   while read -r name _; do
     if [[ -f $dir/$row.rc ]]; then
       status=$(cat "$dir/$row.rc")

@@ -61,30 +61,61 @@ module tb_perf
         if (tx_route[v].msg == MSG_RESULT) begin
           home_result(aln_result_t'(tx_body[v][$bits(aln_result_t)-1:0]));
         end
+        if (tx_route[v].msg == MSG_GRANT) begin
+          home_grant(aln_grant_t'(tx_body[v][$bits(aln_grant_t)-1:0]));
+        end
         tx_count[v] = 0;
       end
     end
   end
 
-  // Packets entering the home: DATA headers give the payload bytes on the bulk class
-  int unsigned rx_count [VcCount];
+  // Packets entering the home: DATA headers give the payload bytes on the bulk class, CMDs start
+  // the traced enqueues
+  aln_route_hdr_t        rx_route [VcCount];
+  logic [PacketBits-1:0] rx_body  [VcCount];
+  int unsigned           rx_count [VcCount];
 
   always @(posedge clk) begin : home_rx_monitor
     int v;
-    aln_route_hdr_t route;
     if (!tile_rst_n[HomeTile]) begin
       for (int c = 0; c < VcCount; c++) rx_count[c] = 0;
     end else if (rx_valid[HomeTile]) begin
       v = int'(rx_flit[HomeTile].vc);
       if (rx_count[v] == 0) begin
-        route = aln_route_hdr_t'(rx_flit[HomeTile].data[RouteHdrWidth-1:0]);
-        if (route.msg == MSG_DATA) begin
-          home_data(int'(route.src_tile),
+        rx_route[v] = aln_route_hdr_t'(rx_flit[HomeTile].data[RouteHdrWidth-1:0]);
+        rx_body[v] = PacketBits'(rx_flit[HomeTile].data >> MsgBodyLsb);
+        if (rx_route[v].msg == MSG_DATA) begin
+          home_data(int'(rx_route[v].src_tile),
                     aln_data_hdr_t'(rx_flit[HomeTile].data[MsgBodyLsb+:$bits(aln_data_hdr_t)]));
         end
+      end else if (rx_route[v].msg == MSG_CMD && rx_count[v] < 4) begin
+        rx_body[v] |= PacketBits'(rx_flit[HomeTile].data)
+            << (FlitWidth - MsgBodyLsb + (rx_count[v] - 1) * FlitWidth);
       end
       if (v == int'(VC_BULK)) home_bulk_flit();
+      if (rx_flit[HomeTile].last && rx_route[v].msg == MSG_CMD) begin
+        home_cmd(int'(rx_route[v].src_tile), aln_cmd_t'(rx_body[v][$bits(aln_cmd_t)-1:0]));
+      end
       rx_count[v] = rx_flit[HomeTile].last ? 0 : rx_count[v] + 1;
+    end
+  end
+
+  // Memory traffic of the home for the stage breakdown
+  always @(posedge clk) begin : home_memory_monitor
+    if (tile_rst_n[HomeTile]) begin
+      if (u_tiles.g_tile[HomeTile].arvalid && u_tiles.g_tile[HomeTile].arready) begin
+        home_read_request(int'(u_tiles.g_tile[HomeTile].arid), u_tiles.g_tile[HomeTile].araddr,
+                          int'(u_tiles.g_tile[HomeTile].arlen) + 1);
+      end
+      if (u_tiles.g_tile[HomeTile].rvalid && u_tiles.g_tile[HomeTile].rready) begin
+        home_read_beat(int'(u_tiles.g_tile[HomeTile].rid), u_tiles.g_tile[HomeTile].rdata);
+      end
+      if (u_tiles.g_tile[HomeTile].awvalid && u_tiles.g_tile[HomeTile].awready) begin
+        home_write_request(int'(u_tiles.g_tile[HomeTile].awid), u_tiles.g_tile[HomeTile].awaddr);
+      end
+      if (u_tiles.g_tile[HomeTile].bvalid && u_tiles.g_tile[HomeTile].bready) begin
+        home_write_done(int'(u_tiles.g_tile[HomeTile].bid));
+      end
     end
   end
 

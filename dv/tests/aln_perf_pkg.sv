@@ -41,12 +41,231 @@ package aln_perf_pkg;
   data_event_t arrivals[$];
   longint unsigned bulk_flits;
 
+  // Stage times of one traced remote ENQ, each seen at a port: the home's mesh port, the home's
+  // memory port and the producer's core port
+  localparam int unsigned Stages = 8;
+
+  function automatic string stage_name(int stage);
+    case (stage)
+      0: return "command to the home";
+      1: return "admission and first phase";
+      2: return "pool pop";
+      3: return "grant wait";
+      4: return "data";
+      5: return "write responses";
+      6: return "second phase";
+      default: return "result to the core";
+    endcase
+  endfunction
+
+  class stage_rec;
+    int key;
+    aln_gaddr_t buffer;
+    longint unsigned bytes;
+    bit granted;
+    // launch, CMD at the home, pool read issued and answered, first GRANT out, last DATA in, last
+    // write response of the buffer, RESULT out, completion at the core
+    longint unsigned at[Stages + 1];
+  endclass
+
+  typedef struct {
+    aln_maddr_t addr;
+    int beats;
+    int beat;
+    longint unsigned cycle;
+  } mem_access_t;
+
+  typedef struct {
+    longint unsigned request;
+    longint unsigned answer;
+  } pool_read_t;
+
+  bit stage_traced[int];
+  stage_rec stage_open[$];
+  stage_rec stage_closed[int][$];
+  mem_access_t home_reads[int][$];
+  mem_access_t home_writes[int][$];
+  pool_read_t pool_seen[aln_gaddr_t];
+  aln_maddr_t pool_low[$];
+  aln_maddr_t pool_high[$];
+  longint unsigned stage_sum[Stages];
+  longint unsigned stage_max[Stages];
+  int stage_count;
+  int stage_missed;
+
+  function automatic int producer_key(int tile, int core);
+    return tile * 16 + core;
+  endfunction
+
+  function automatic stage_rec open_of(int key);
+    foreach (stage_open[i]) if (stage_open[i].key == key) return stage_open[i];
+    return null;
+  endfunction
+
+  function automatic stage_rec buffer_of(aln_gaddr_t addr);
+    foreach (stage_open[i]) begin
+      if (stage_open[i].granted && addr >= stage_open[i].buffer
+          && addr < stage_open[i].buffer + aln_gaddr_t'(stage_open[i].bytes)) begin
+        return stage_open[i];
+      end
+    end
+    return null;
+  endfunction
+
+  function automatic void home_cmd(int src_tile, aln_cmd_t cmd);
+    stage_rec rec;
+    int key;
+    key = producer_key(src_tile, int'(cmd.src.core));
+    if (cmd.opcode != OP_ENQ || !stage_traced.exists(key)) return;
+    rec = new();
+    rec.key = key;
+    rec.bytes = longint'(cmd.length);
+    rec.at[1] = g_cycle;
+    stage_open.push_back(rec);
+  endfunction
+
+  function automatic void home_grant(aln_grant_t grant);
+    stage_rec rec;
+    rec = open_of(producer_key(int'(grant.dst.tile), int'(grant.dst.core)));
+    if (rec == null || rec.granted) return;
+    rec.granted = 1'b1;
+    rec.buffer = grant.dst_addr;
+    rec.at[4] = g_cycle;
+    if (pool_seen.exists(grant.dst_addr)) begin
+      rec.at[2] = pool_seen[grant.dst_addr].request;
+      rec.at[3] = pool_seen[grant.dst_addr].answer;
+    end
+  endfunction
+
+  function automatic void home_data_trace(aln_gaddr_t dst_addr);
+    stage_rec rec;
+    rec = buffer_of(dst_addr);
+    if (rec != null) rec.at[5] = g_cycle;
+  endfunction
+
+  function automatic void home_result_trace(aln_result_t result);
+    stage_rec rec;
+    int key;
+    key = producer_key(int'(result.dst.tile), int'(result.dst.core));
+    rec = open_of(key);
+    if (rec == null || result.opcode != OP_ENQ) return;
+    rec.at[7] = g_cycle;
+    foreach (stage_open[i]) begin
+      if (stage_open[i] == rec) begin
+        stage_open.delete(i);
+        break;
+      end
+    end
+    stage_closed[key].push_back(rec);
+  endfunction
+
+  // Home memory: reads of a pool word give the buffer it pops, write responses close buffer writes
+  function automatic bit in_pool(aln_maddr_t addr);
+    foreach (pool_low[i]) if (addr >= pool_low[i] && addr < pool_high[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void home_read_request(int id, aln_maddr_t addr, int beats);
+    home_reads[id].push_back('{addr: addr, beats: beats, beat: 0, cycle: g_cycle});
+  endfunction
+
+  function automatic void home_read_beat(int id, logic [DataWidth-1:0] data);
+    mem_access_t access;
+    aln_maddr_t base;
+    if (!home_reads.exists(id) || home_reads[id].size() == 0) return;
+    access = home_reads[id][0];
+    base = (access.addr & ~aln_maddr_t'(DataBytes - 1)) + aln_maddr_t'(access.beat * DataBytes);
+    for (int w = 0; w < DataBytes / 8; w++) begin
+      aln_maddr_t word;
+      aln_gaddr_t pointer;
+      word = base + aln_maddr_t'(8 * w);
+      if (word < access.addr || !in_pool(word)) continue;
+      pointer = aln_gaddr_t'(data[64*w+:64]);
+      pool_seen[pointer] = '{request: access.cycle, answer: g_cycle};
+    end
+    home_reads[id][0].beat++;
+    if (home_reads[id][0].beat == access.beats) void'(home_reads[id].pop_front());
+  endfunction
+
+  function automatic void home_write_request(int id, aln_maddr_t addr);
+    home_writes[id].push_back('{addr: addr, beats: 0, beat: 0, cycle: g_cycle});
+  endfunction
+
+  function automatic void home_write_done(int id);
+    stage_rec rec;
+    mem_access_t access;
+    if (!home_writes.exists(id) || home_writes[id].size() == 0) return;
+    access = home_writes[id].pop_front();
+    rec = buffer_of(gaddr(HomeTile, longint'(access.addr)));
+    if (rec != null) rec.at[6] = g_cycle;
+  endfunction
+
+  function automatic void trace_pool(aln_gaddr_t base, int buffers);
+    pool_low.push_back(aln_maddr_t'(base));
+    pool_high.push_back(aln_maddr_t'(base) + aln_maddr_t'(8 * buffers));
+  endfunction
+
+  function automatic void stage_clear();
+    foreach (stage_sum[s]) begin
+      stage_sum[s] = 0;
+      stage_max[s] = 0;
+    end
+    stage_count = 0;
+    stage_missed = 0;
+  endfunction
+
+  // A producer's completed ENQ against the oldest RESULT the home sent it; a stage boundary that
+  // was not seen, or was seen before the one ahead of it, counts as no time
+  function automatic void stage_finish(aln_cmd_rec cmd);
+    stage_rec rec;
+    int key;
+    key = producer_key(cmd.tile, cmd.core);
+    if (!stage_closed.exists(key) || stage_closed[key].size() == 0) begin
+      stage_missed++;
+      return;
+    end
+    rec = stage_closed[key].pop_front();
+    rec.at[0] = cmd.launch_time;
+    rec.at[Stages] = cmd.complete_time;
+    for (int b = 1; b <= Stages; b++) if (rec.at[b] < rec.at[b-1]) rec.at[b] = rec.at[b-1];
+    for (int s = 0; s < Stages; s++) begin
+      longint unsigned span;
+      span = rec.at[s+1] - rec.at[s];
+      stage_sum[s] += span;
+      if (span > stage_max[s]) stage_max[s] = span;
+    end
+    stage_count++;
+  endfunction
+
+  function automatic string padded(string text);
+    string line;
+    line = text;
+    while (line.len() < 26) line = {line, " "};
+    return line;
+  endfunction
+
+  function automatic void stage_report(string label);
+    longint unsigned total;
+    total = 0;
+    foreach (stage_sum[s]) total += stage_sum[s];
+    $display("%s: stage breakdown of %0d ENQs (%0d not traced), mean and largest cycles", label,
+             stage_count, stage_missed);
+    if (stage_count == 0 || total == 0) return;
+    foreach (stage_sum[s]) begin
+      $display("%s:   %s %8.1f %6.1f%% %6d", label, padded(stage_name(s)),
+               real'(stage_sum[s]) / real'(stage_count), 100.0 * real'(stage_sum[s]) / real'(total),
+               stage_max[s]);
+    end
+    $display("%s:   %s %8.1f", label, padded("total"), real'(total) / real'(stage_count));
+  endfunction
+
   // Workload control
   bit stop_producers;
   bit stop_consumers;
   int consumed;
   int lanes_running;
   int producers_running;
+  int retried;
   longint unsigned victim_latency[$];
   longint unsigned latency_sum;
 
@@ -58,6 +277,7 @@ package aln_perf_pkg;
     event_rec.opcode = result.opcode;
     event_rec.status = result.status;
     results.push_back(event_rec);
+    home_result_trace(result);
   endfunction
 
   function automatic void home_data(int src_tile, aln_data_hdr_t hdr);
@@ -68,6 +288,7 @@ package aln_perf_pkg;
     event_rec.bytes = int'(hdr.bytes);
     event_rec.error = hdr.error;
     arrivals.push_back(event_rec);
+    home_data_trace(hdr.dst_addr);
   endfunction
 
   function automatic void home_bulk_flit();
@@ -123,6 +344,7 @@ package aln_perf_pkg;
     desc.pool_high = 16'hffff;
     desc.queue_high = 16'hffff;
     desc.pool_base = alloc(tile, 8 * buffers);
+    trace_pool(desc.pool_base, buffers);
     desc.pool_capacity = 32'(buffers);
     desc.pool_top = 32'(buffers);
     first_buffer = '0;
@@ -440,6 +662,7 @@ package aln_perf_pkg;
     producers = (g_num_tiles - 1) * ProducersPerTile;
     configure_all(64'h0, 64'h0, 64'h0, 64'h0);
     ring = make_payload_ring(HomeTile, 10, size, 256, first_buffer, last_byte);
+    retried = 0;
     for (int p = 0; p < producers; p++) source[p] = alloc(1 + p / ProducersPerTile, size);
     results.delete();
     consumed = 0;
@@ -454,12 +677,20 @@ package aln_perf_pkg;
         producers_running++;
         fork
           begin
-            for (int i = 0; i < per_core; i++) begin
+            int enqueued;
+            enqueued = 0;
+            while (enqueued < per_core) begin
               aln_cmd_rec rec;
               rec = new_cmd(tile, core, OP_ENQ, ring, 64'(buffer), size, LongWait);
               issue_sync(rec);
-              if (rec.done && rec.status != ST_OK) begin
+              if (!rec.done) break;
+              if (rec.status == ST_OK) begin
+                enqueued++;
+              end else if (rec.status inside {ST_EMPTY, ST_FULL}) begin
+                retried++;
+              end else begin
                 tb_error($sformatf("fair: %s completed %s", rec.describe(), rec.status.name()));
+                break;
               end
             end
             producers_running--;
@@ -479,6 +710,7 @@ package aln_perf_pkg;
     foreach (results[i]) begin
       int owner;
       if (results[i].opcode != OP_ENQ || results[i].tile == HomeTile) continue;
+      if (results[i].status != ST_OK) continue;
       owner = producer_index(results[i].tile, results[i].core);
       if (owner < 0 || owner >= producers || results[i].core >= ProducersPerTile) begin
         tb_error($sformatf("fair: ENQ result for tile %0d core %0d", results[i].tile,
@@ -502,8 +734,8 @@ package aln_perf_pkg;
     lowest = min_jain(grant_owner, producers, span, windows);
     report($sformatf("fair_%0d_tiles_%0d_bytes", g_num_tiles - 1, size), lowest,
            "minimum Jain index", 1'b0, 0.99,
-           $sformatf("%0d producers, %0d windows of %0d grants, %0d ENQs each", producers, windows,
-                     WindowGrants, per_core));
+           $sformatf("%0d producers, %0d windows of %0d grants, %0d ENQs each, %0d retried",
+                     producers, windows, WindowGrants, per_core, retried));
   endtask
 
   // (3a) Weighted shares: core c of every remote tile in domain c mod 4, weights 1:2:4:8
@@ -620,6 +852,7 @@ package aln_perf_pkg;
             issue_sync(rec);
             if (rec.done && rec.status == ST_OK) begin
               victim_latency.push_back(rec.complete_time - rec.launch_time);
+              stage_finish(rec);
             end else if (rec.done) begin
               tb_error($sformatf("victim: %s completed %s", rec.describe(), rec.status.name()));
             end
@@ -664,7 +897,10 @@ package aln_perf_pkg;
     start_consumers(victim_ring, 4, 2, 2);
     start_consumers(flood_ring, 1, 3, ConsumerLanes);
 
+    for (int t = 1; t < g_num_tiles; t++) stage_traced[producer_key(t, 0)] = 1'b1;
+    stage_clear();
     victim_run(victim_ring, per_core, solo);
+    stage_report("aggressor solo");
 
     // Flood until the victims are done
     stop_producers = 1'b0;
@@ -692,7 +928,9 @@ package aln_perf_pkg;
     while (arrivals.size() < flood_arrived + 64) cycles(16);
     flood_start = g_cycle;
     flood_arrived = arrivals.size();
+    stage_clear();
     victim_run(victim_ring, per_core, loaded);
+    stage_report("aggressor loaded");
     flood_bytes = 0;
     for (int i = flood_arrived; i < arrivals.size(); i++) begin
       if (arrivals[i].dst_addr >= flood_first && arrivals[i].dst_addr <= flood_last) begin
@@ -744,6 +982,10 @@ package aln_perf_pkg;
     consumed = 0;
     latency_sum = 0;
     producers_running = 0;
+    for (int t = 1; t < g_num_tiles; t++) begin
+      for (int c = 0; c < ProducersPerTile; c++) stage_traced[producer_key(t, c)] = 1'b1;
+    end
+    stage_clear();
     start_consumers(ring, 0, ConsumerCores, ConsumerLanes);
     for (int t = 1; t < g_num_tiles; t++) begin
       for (int c = 0; c < ProducersPerTile; c++) begin
@@ -761,6 +1003,7 @@ package aln_perf_pkg;
                 tb_error($sformatf("payload: %s completed %s", rec.describe(), rec.status.name()));
               end
               latency_sum += rec.complete_time - rec.launch_time;
+              if (rec.done && rec.status == ST_OK) stage_finish(rec);
             end
             producers_running--;
           end
@@ -771,6 +1014,7 @@ package aln_perf_pkg;
     wait_count(consumed, producers * per_core, "payload consumers");
     stop_all_consumers();
     show_counters("payload", 1);
+    stage_report("payload");
 
     // Payload bytes between the arrivals at 10% and at 90% of the total
     total = 0;
