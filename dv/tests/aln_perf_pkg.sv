@@ -8,12 +8,15 @@ package aln_perf_pkg;
   localparam int unsigned HomeTile = 0;
   localparam int unsigned MemLatency = 100;
   localparam int unsigned WindowGrants = 1000;
+  localparam int unsigned P99Samples = 100;
   localparam int unsigned ProducersPerTile = 4;
   localparam int unsigned ConsumerCores = 4;
   localparam int unsigned ConsumerLanes = 4;
   localparam int unsigned LongWait = 16'hffff;
   localparam int unsigned ConsumerWait = 64;
   localparam longint unsigned StepLimit = 400000;
+  // Longer than a producer's wait budget, so a quiet spell this long is a hang
+  localparam longint unsigned StallLimit = 100000;
   localparam logic [63:0] FullLimit = 64'h0000_ffff_ffff_ffff;
 
   // About the bandwidth-delay product of the home link: a grant crosses the mesh, the source reads
@@ -266,8 +269,12 @@ package aln_perf_pkg;
   int lanes_running;
   int producers_running;
   int retried;
+  int retries_of[];
   longint unsigned victim_latency[$];
   longint unsigned latency_sum;
+  longint unsigned progress_seen;
+  longint unsigned progress_cycle;
+  bit stalled;
 
   function automatic void home_result(aln_result_t result);
     result_event_t event_rec;
@@ -304,6 +311,22 @@ package aln_perf_pkg;
              at_most ? "<=" : ">=", limit, pass ? "PASS" : "FAIL",
              detail == "" ? "" : {", ", detail});
     if (!pass) tb_error($sformatf("target %s missed: %0.4f %s", target, value, unit));
+  endfunction
+
+  // Hang check of the waits: RESULTs and DATA at the home and consumed elements count as progress,
+  // and once nothing moved for StallLimit cycles every wait gives up
+  function automatic bit no_progress(string label);
+    longint unsigned mark;
+    mark = longint'(results.size()) + longint'(arrivals.size()) + longint'(consumed);
+    if (mark != progress_seen || progress_cycle == 0) begin
+      progress_seen = mark;
+      progress_cycle = g_cycle;
+    end
+    if (!stalled && g_cycle - progress_cycle >= StallLimit) begin
+      tb_error($sformatf("%s: nothing completed for %0d cycles", label, StallLimit));
+      stalled = 1'b1;
+    end
+    return stalled;
   endfunction
 
   // Setup
@@ -443,10 +466,11 @@ package aln_perf_pkg;
     int tag;
     rec.async = 1'b1;
     tag = drivers[rec.tile].free_tag(rec.core);
-    while (tag < 0) begin
+    while (tag < 0 && !no_progress("free tag")) begin
       cycles(1);
       tag = drivers[rec.tile].free_tag(rec.core);
     end
+    if (tag < 0) return;
     rec.tag = tag;
     drivers[rec.tile].launch(rec, resp);
     if (resp != RESP_OKAY) tb_error($sformatf("%s: launch answered %0d", rec.describe(), resp));
@@ -464,7 +488,7 @@ package aln_perf_pkg;
       return;
     end
     waited = 0;
-    while (!rec.done && waited < StepLimit) begin
+    while (!rec.done && waited < StepLimit && !no_progress(rec.describe())) begin
       cycles(4);
       waited += 4;
     end
@@ -482,7 +506,7 @@ package aln_perf_pkg;
         cycles(64);
         waited += 64;
       end
-    end while (open > 0 && waited < StepLimit);
+    end while (open > 0 && waited < StepLimit && !no_progress(label));
     if (open > 0) tb_error($sformatf("%s: %0d commands still open", label, open));
     foreach (recs[i]) begin
       if (recs[i].done && recs[i].status != ST_OK) begin
@@ -495,7 +519,7 @@ package aln_perf_pkg;
   task automatic wait_count(ref int counter, input int target, input string label);
     longint unsigned waited;
     waited = 0;
-    while (counter != target && waited < StepLimit) begin
+    while (counter != target && waited < StepLimit && !no_progress(label)) begin
       cycles(64);
       waited += 64;
     end
@@ -663,6 +687,8 @@ package aln_perf_pkg;
     configure_all(64'h0, 64'h0, 64'h0, 64'h0);
     ring = make_payload_ring(HomeTile, 10, size, 256, first_buffer, last_byte);
     retried = 0;
+    retries_of = new[producers];
+    foreach (retries_of[p]) retries_of[p] = 0;
     for (int p = 0; p < producers; p++) source[p] = alloc(1 + p / ProducersPerTile, size);
     results.delete();
     consumed = 0;
@@ -688,6 +714,7 @@ package aln_perf_pkg;
                 enqueued++;
               end else if (rec.status inside {ST_EMPTY, ST_FULL}) begin
                 retried++;
+                retries_of[producer_index(tile, core)]++;
               end else begin
                 tb_error($sformatf("fair: %s completed %s", rec.describe(), rec.status.name()));
                 break;
@@ -720,6 +747,21 @@ package aln_perf_pkg;
       grant_owner.push_back(owner);
       granted[owner]++;
       if (granted[owner] == per_core && span == 0) span = grant_owner.size();
+    end
+    begin
+      int fewest;
+      int most;
+      int most_retries;
+      fewest = per_core;
+      most = 0;
+      most_retries = 0;
+      foreach (granted[p]) begin
+        if (granted[p] < fewest) fewest = granted[p];
+        if (granted[p] > most) most = granted[p];
+        if (retries_of[p] > most_retries) most_retries = retries_of[p];
+      end
+      $display("fair: %0d to %0d OK ENQs a producer, %0d retries in all, at most %0d by one",
+               fewest, most, retried, most_retries);
     end
     if (grant_owner.size() != producers * per_core) begin
       tb_error($sformatf("fair: %0d ENQ results left the home, expected %0d", grant_owner.size(),
@@ -771,7 +813,7 @@ package aln_perf_pkg;
           begin
             int i;
             i = 0;
-            while (!stop_producers) begin
+            while (!stop_producers && !stalled) begin
               aln_cmd_rec rec;
               rec = new_cmd(tile, core, OP_ENQ_PTR, ring, 64'(tile * 65536 + core * 4096 + i));
               recs.push_back(rec);
@@ -785,13 +827,13 @@ package aln_perf_pkg;
     end
 
     // Counter snapshots around a window of grants after the warm-up
-    while (results.size() < warmup) cycles(16);
+    while (results.size() < warmup && !no_progress("weights warm-up")) cycles(16);
     start_cycle = g_cycle;
     for (int d = 0; d < 4; d++) begin
       read_counter(d, 0, grants_start[d]);
       read_counter(d, 2, wait_start[d]);
     end
-    while (results.size() < warmup + window) cycles(16);
+    while (results.size() < warmup + window && !no_progress("weights window")) cycles(16);
     cycles_used = g_cycle - start_cycle;
     for (int d = 0; d < 4; d++) begin
       read_counter(d, 0, grants_end[d]);
@@ -913,7 +955,7 @@ package aln_perf_pkg;
         producers_running++;
         fork
           begin
-            while (!stop_producers) begin
+            while (!stop_producers && !stalled) begin
               aln_cmd_rec rec;
               rec = new_cmd(tile, core, OP_ENQ, flood_ring, 64'(buffer), 2048, LongWait);
               recs.push_back(rec);
@@ -925,7 +967,7 @@ package aln_perf_pkg;
       end
     end
     flood_arrived = arrivals.size();
-    while (arrivals.size() < flood_arrived + 64) cycles(16);
+    while (arrivals.size() < flood_arrived + 64 && !no_progress("aggressor start")) cycles(16);
     flood_start = g_cycle;
     flood_arrived = arrivals.size();
     stage_clear();
@@ -952,6 +994,11 @@ package aln_perf_pkg;
     if (solo.size() != victim_launched || loaded.size() != victim_launched) begin
       tb_error($sformatf("aggressor: %0d solo and %0d loaded samples, expected %0d each",
                          solo.size(), loaded.size(), victim_launched));
+      return;
+    end
+    if (victim_launched < P99Samples) begin
+      tb_error($sformatf("aggressor: %0d samples per run, a 99th percentile needs %0d",
+                         victim_launched, P99Samples));
       return;
     end
     solo_p99 = percentile99(solo);
