@@ -8,8 +8,10 @@ cycles, the mesh adds a random hop latency of 1 to 12 cycles, and the models app
 backpressure, so the figures belong to the engine and not to a throttled model. Each test prints one
 line per target in the form ``target <name>: <figure> <unit> (target <op> <limit>) PASS`` and
 reports a miss with ``$error``. A test that cannot produce its figure (a command that never
-completes, a count that does not add up, too few grants for one window) fails as well, and the
-watchdog fails a run that hangs.
+completes, a count that does not add up, too few grants for one window) fails as well. A run that
+stops making progress fails early: once no RESULT or DATA packet has reached the home and no
+consumer has taken an element for 100,000 cycles, longer than a producer's wait budget, every wait
+of the test gives up. The watchdog fails a run that hangs in any other way.
 
 We observe the home from outside the engine. A monitor on the home tile's mesh port reassembles the
 packets leaving it and records each RESULT (destination core, opcode, status, cycle), which marks the
