@@ -88,7 +88,7 @@ The thesis runs 1,000 ENQs per core. To keep the runs within a few minutes the t
 count per core down (``+per_core``) while the window stays 1,000 grants. The count is chosen so
 that every run still holds at least one full window before the first producer finishes, and the
 test fails when it does not. With *n* producers served in turn the first one finishes after about
-*n* times the count less one grants, so the counts are 300 for 4 producers, 80 for 16 and 19 for
+*n* times the count less one grants, so the counts are 280 for 4 producers, 72 for 16 and 19 for
 60.
 
 Isolation
