@@ -77,7 +77,8 @@ A grant is the RESULT of one producer ENQ with status OK leaving the home, in th
 RESULTs. A retried ENQ counts once, when it succeeds. The
 per-domain grant counter cannot tell cores apart, so it is not used here. We keep the grants up to
 the moment the first producer has received its last completion, because after that not every
-producer is competing. Over every run of 1,000 consecutive grants in that span (a sliding window,
+producer is competing. The other producers then stop after the command they have open, so a run
+that starves some producers still ends soon after its span. Over every run of 1,000 consecutive grants in that span (a sliding window,
 one window per grant) we compute Jain's index across the producer cores,
 ``J = (sum x)^2 / (n * sum x^2)``, where *x* is a core's grants in the window and *n* counts every
 producer, including cores with no grant in the window. The figure is the lowest index over all

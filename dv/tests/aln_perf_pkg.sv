@@ -681,11 +681,16 @@ package aln_perf_pkg;
     int granted[];
     int span;
     int windows;
+    int finished;
+    int enqueued_total;
     real lowest;
 
     producers = (g_num_tiles - 1) * ProducersPerTile;
     configure_all(64'h0, 64'h0, 64'h0, 64'h0);
     ring = make_payload_ring(HomeTile, 10, size, 256, first_buffer, last_byte);
+    finished = 0;
+    enqueued_total = 0;
+    stop_producers = 1'b0;
     retried = 0;
     retries_of = new[producers];
     foreach (retries_of[p]) retries_of[p] = 0;
@@ -705,13 +710,15 @@ package aln_perf_pkg;
           begin
             int enqueued;
             enqueued = 0;
-            while (enqueued < per_core) begin
+            while (enqueued < per_core && !stop_producers) begin
               aln_cmd_rec rec;
               rec = new_cmd(tile, core, OP_ENQ, ring, 64'(buffer), size, LongWait);
               issue_sync(rec);
               if (!rec.done) break;
               if (rec.status == ST_OK) begin
                 enqueued++;
+                enqueued_total++;
+                if (enqueued == per_core) finished++;
               end else if (rec.status inside {ST_EMPTY, ST_FULL}) begin
                 retried++;
                 retries_of[producer_index(tile, core)]++;
@@ -725,8 +732,20 @@ package aln_perf_pkg;
         join_none
       end
     end
+    // The figure ends where the first producer is done, so the others stop after their command
+    begin
+      longint unsigned waited;
+      waited = 0;
+      while (finished == 0 && waited < StepLimit && !no_progress("fair producers")) begin
+        cycles(16);
+        waited += 16;
+      end
+      if (finished == 0) tb_error($sformatf("fair: no producer done after %0d cycles", waited));
+    end
+    stop_producers = 1'b1;
     wait_count(producers_running, 0, "fair producers");
-    wait_count(consumed, producers * per_core, "fair consumers");
+    stop_producers = 1'b0;
+    wait_count(consumed, enqueued_total, "fair consumers");
     stop_all_consumers();
     show_counters("fair", 1);
 
@@ -762,10 +781,14 @@ package aln_perf_pkg;
       end
       $display("fair: %0d to %0d OK ENQs a producer, %0d retries in all, at most %0d by one",
                fewest, most, retried, most_retries);
+      if (span > 0 && span < WindowGrants && grant_owner.size() >= WindowGrants) begin
+        $display("fair: minimum Jain index %0.4f over the windows of the whole run, for reference",
+                 min_jain(grant_owner, producers, grant_owner.size(), windows));
+      end
     end
-    if (grant_owner.size() != producers * per_core) begin
-      tb_error($sformatf("fair: %0d ENQ results left the home, expected %0d", grant_owner.size(),
-                         producers * per_core));
+    if (grant_owner.size() != enqueued_total) begin
+      tb_error($sformatf("fair: %0d OK ENQ results left the home, the producers saw %0d",
+                         grant_owner.size(), enqueued_total));
       return;
     end
     if (span < WindowGrants) begin
