@@ -77,7 +77,8 @@ run_one() {
   # shellcheck disable=SC2086
   { time timeout "$timeout_s" $SIM_CMD +incdir+rtl/include "${defines[@]}" -f "$filelist" \
     --top "$top" "$@" > "$logdir/$name.log" 2>&1 || status=$?; } 2> "$logdir/$name.time"
-  [[ -z $slot ]] || rmdir "$logdir/.heavy$slot"
+  # Another run in the same folder may have cleared the slot already
+  [[ -z $slot ]] || rmdir "$logdir/.heavy$slot" 2> /dev/null || true
   judge "$name" "$status" "$(tail -n 1 "$logdir/$name.time")"
 }
 
