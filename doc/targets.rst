@@ -57,8 +57,8 @@ The home consumers keep four chains each (DEQ_PTR then POOL_PUSH of the element'
 own async tags), so that the pool never limits the producers for long. Producers wait for a buffer
 when the pool runs dry (wait budget 0xffff, wait bound 255). With many producers more enqueues can
 wait than the ordering table lets wait, and the surplus completes EMPTY as the Waiting rules of
-the specification say. The fairness producers therefore retry an ENQ that completes EMPTY or FULL,
-as software would, and the test prints how many retries it took. In every other test, and for
+the specification say. The fairness and payload producers therefore retry an ENQ that completes EMPTY
+or FULL, as software would, and the tests print how many retries it took. In every other test, and for
 any other status, a producer command that does not complete OK fails the test.
 
 Hot queue

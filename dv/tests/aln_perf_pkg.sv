@@ -159,7 +159,8 @@ package aln_perf_pkg;
         break;
       end
     end
-    stage_closed[key].push_back(rec);
+    // A refused ENQ is retried by the producer and is not traced
+    if (result.status == ST_OK) stage_closed[key].push_back(rec);
   endfunction
 
   // Home memory: reads of a pool word give the buffer it pops, write responses close buffer writes
@@ -1051,6 +1052,7 @@ package aln_perf_pkg;
     arrivals.delete();
     consumed = 0;
     latency_sum = 0;
+    retried = 0;
     producers_running = 0;
     for (int t = 1; t < g_num_tiles; t++) begin
       for (int c = 0; c < ProducersPerTile; c++) stage_traced[producer_key(t, c)] = 1'b1;
@@ -1065,15 +1067,23 @@ package aln_perf_pkg;
         producers_running++;
         fork
           begin
-            for (int i = 0; i < per_core; i++) begin
+            int enqueued;
+            enqueued = 0;
+            while (enqueued < per_core) begin
               aln_cmd_rec rec;
               rec = new_cmd(tile, core, OP_ENQ, ring, 64'(buffer), 2048, LongWait);
               issue_sync(rec);
-              if (rec.done && rec.status != ST_OK) begin
-                tb_error($sformatf("payload: %s completed %s", rec.describe(), rec.status.name()));
-              end
+              if (!rec.done) break;
               latency_sum += rec.complete_time - rec.launch_time;
-              if (rec.done && rec.status == ST_OK) stage_finish(rec);
+              if (rec.status == ST_OK) begin
+                enqueued++;
+                stage_finish(rec);
+              end else if (rec.status inside {ST_EMPTY, ST_FULL}) begin
+                retried++;
+              end else begin
+                tb_error($sformatf("payload: %s completed %s", rec.describe(), rec.status.name()));
+                break;
+              end
             end
             producers_running--;
           end
@@ -1112,8 +1122,8 @@ package aln_perf_pkg;
       return;
     end
     rate = real'(window_bytes) / real'(last_cycle - first_cycle) / real'(DataBytes);
-    $display("payload: mean ENQ latency %0.1f cycles at the producers",
-             real'(latency_sum) / real'(producers * per_core));
+    $display("payload: mean ENQ latency %0.1f cycles at the producers, %0d ENQs retried",
+             real'(latency_sum) / real'(producers * per_core + retried), retried);
     report("payload", rate, "of the home link rate", 1'b0, 0.85,
            $sformatf("%0d producers on %0d tiles, %0d bytes per cycle, %0d bulk flits in all",
                      producers, g_num_tiles - 1, DataBytes, bulk_flits));
