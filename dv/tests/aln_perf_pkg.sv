@@ -742,6 +742,8 @@ package aln_perf_pkg;
         waited += 16;
       end
       if (finished == 0) tb_error($sformatf("fair: no producer done after %0d cycles", waited));
+      else $display("fair: first producer done at cycle %0d, %0d OK ENQs in all", g_cycle,
+                    enqueued_total);
     end
     stop_producers = 1'b1;
     wait_count(producers_running, 0, "fair producers");
