@@ -104,11 +104,13 @@ counters over the same span and fails when a domain waited in less than 90% of t
 
 The aggressor figure compares the victim's 99th-percentile latency with and without the aggressor.
 A victim latency runs from the core's LAUNCH write to the return of its held SYNC_STATUS read. Each
-victim core first runs its ENQs alone (50 each, ``+per_core``, so 200 samples on four tiles), then
+victim core first runs its ENQs alone (100 each, ``+per_core``, so 400 samples on four tiles), then
 the aggressor starts, and once 64 DATA packets have reached the home the victims run the same count
 again. The 99th percentile is the sample at rank ``ceil(0.99 * n)``, and the figure is the loaded
 value divided by the solo value, at most 1.2. A run with fewer than 100 samples fails, because its
-99th percentile would be its largest sample. The
+99th percentile would be its largest sample. The count is not lowered further to save time,
+because at 50 ENQs a core the loaded run is short enough to miss much of the aggressor's effect
+(in Small it gave 1.02 where 100 a core gave 1.74 on the same tree). The
 test also prints the aggressor's payload bytes per cycle into the home during the loaded run, to
 show that it was flooding.
 
