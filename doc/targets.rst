@@ -108,9 +108,8 @@ victim core first runs its ENQs alone (100 each, ``+per_core``, so 400 samples o
 the aggressor starts, and once 64 DATA packets have reached the home the victims run the same count
 again. The 99th percentile is the sample at rank ``ceil(0.99 * n)``, and the figure is the loaded
 value divided by the solo value, at most 1.2. A run with fewer than 100 samples fails, because its
-99th percentile would be its largest sample. The count is not lowered further to save time,
-because at 50 ENQs a core the loaded run is short enough to miss much of the aggressor's effect
-(in Small it gave 1.02 where 100 a core gave 1.74 on the same tree). The
+99th percentile would be its largest sample. The count is not lowered to save time, because at
+50 ENQs a core the loaded run was short enough to miss much of the aggressor's effect. The
 test also prints the aggressor's payload bytes per cycle into the home during the loaded run, to
 show that it was flooding.
 
