@@ -8,12 +8,15 @@ package aln_perf_pkg;
   localparam int unsigned HomeTile = 0;
   localparam int unsigned MemLatency = 100;
   localparam int unsigned WindowGrants = 1000;
+  localparam int unsigned P99Samples = 100;
   localparam int unsigned ProducersPerTile = 4;
   localparam int unsigned ConsumerCores = 4;
   localparam int unsigned ConsumerLanes = 4;
   localparam int unsigned LongWait = 16'hffff;
   localparam int unsigned ConsumerWait = 64;
   localparam longint unsigned StepLimit = 400000;
+  // Longer than a producer's wait budget, so a quiet spell this long is a hang
+  localparam longint unsigned StallLimit = 100000;
   localparam logic [63:0] FullLimit = 64'h0000_ffff_ffff_ffff;
 
   // About the bandwidth-delay product of the home link: a grant crosses the mesh, the source reads
@@ -41,14 +44,238 @@ package aln_perf_pkg;
   data_event_t arrivals[$];
   longint unsigned bulk_flits;
 
+  // Stage times of one traced remote ENQ, each seen at a port: the home's mesh port, the home's
+  // memory port and the producer's core port
+  localparam int unsigned Stages = 8;
+
+  function automatic string stage_name(int stage);
+    case (stage)
+      0: return "command to the home";
+      1: return "admission and first phase";
+      2: return "pool pop";
+      3: return "grant wait";
+      4: return "data";
+      5: return "write responses";
+      6: return "second phase";
+      default: return "result to the core";
+    endcase
+  endfunction
+
+  class stage_rec;
+    int key;
+    aln_gaddr_t buffer;
+    longint unsigned bytes;
+    bit granted;
+    // launch, CMD at the home, pool read issued and answered, first GRANT out, last DATA in, last
+    // write response of the buffer, RESULT out, completion at the core
+    longint unsigned at[Stages + 1];
+  endclass
+
+  typedef struct {
+    aln_maddr_t addr;
+    int beats;
+    int beat;
+    longint unsigned cycle;
+  } mem_access_t;
+
+  typedef struct {
+    longint unsigned request;
+    longint unsigned answer;
+  } pool_read_t;
+
+  bit stage_traced[int];
+  stage_rec stage_open[$];
+  stage_rec stage_closed[int][$];
+  mem_access_t home_reads[int][$];
+  mem_access_t home_writes[int][$];
+  pool_read_t pool_seen[aln_gaddr_t];
+  aln_maddr_t pool_low[$];
+  aln_maddr_t pool_high[$];
+  longint unsigned stage_sum[Stages];
+  longint unsigned stage_max[Stages];
+  int stage_count;
+  int stage_missed;
+
+  function automatic int producer_key(int tile, int core);
+    return tile * 16 + core;
+  endfunction
+
+  function automatic stage_rec open_of(int key);
+    foreach (stage_open[i]) if (stage_open[i].key == key) return stage_open[i];
+    return null;
+  endfunction
+
+  function automatic stage_rec buffer_of(aln_gaddr_t addr);
+    foreach (stage_open[i]) begin
+      if (stage_open[i].granted && addr >= stage_open[i].buffer
+          && addr < stage_open[i].buffer + aln_gaddr_t'(stage_open[i].bytes)) begin
+        return stage_open[i];
+      end
+    end
+    return null;
+  endfunction
+
+  function automatic void home_cmd(int src_tile, aln_cmd_t cmd);
+    stage_rec rec;
+    int key;
+    key = producer_key(src_tile, int'(cmd.src.core));
+    if (cmd.opcode != OP_ENQ || !stage_traced.exists(key)) return;
+    rec = new();
+    rec.key = key;
+    rec.bytes = longint'(cmd.length);
+    rec.at[1] = g_cycle;
+    stage_open.push_back(rec);
+  endfunction
+
+  function automatic void home_grant(aln_grant_t grant);
+    stage_rec rec;
+    rec = open_of(producer_key(int'(grant.dst.tile), int'(grant.dst.core)));
+    if (rec == null || rec.granted) return;
+    rec.granted = 1'b1;
+    rec.buffer = grant.dst_addr;
+    rec.at[4] = g_cycle;
+    if (pool_seen.exists(grant.dst_addr)) begin
+      rec.at[2] = pool_seen[grant.dst_addr].request;
+      rec.at[3] = pool_seen[grant.dst_addr].answer;
+    end
+  endfunction
+
+  function automatic void home_data_trace(aln_gaddr_t dst_addr);
+    stage_rec rec;
+    rec = buffer_of(dst_addr);
+    if (rec != null) rec.at[5] = g_cycle;
+  endfunction
+
+  function automatic void home_result_trace(aln_result_t result);
+    stage_rec rec;
+    int key;
+    key = producer_key(int'(result.dst.tile), int'(result.dst.core));
+    rec = open_of(key);
+    if (rec == null || result.opcode != OP_ENQ) return;
+    rec.at[7] = g_cycle;
+    foreach (stage_open[i]) begin
+      if (stage_open[i] == rec) begin
+        stage_open.delete(i);
+        break;
+      end
+    end
+    // A refused ENQ is retried by the producer and is not traced
+    if (result.status == ST_OK) stage_closed[key].push_back(rec);
+  endfunction
+
+  // Home memory: reads of a pool word give the buffer it pops, write responses close buffer writes
+  function automatic bit in_pool(aln_maddr_t addr);
+    foreach (pool_low[i]) if (addr >= pool_low[i] && addr < pool_high[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void home_read_request(int id, aln_maddr_t addr, int beats);
+    home_reads[id].push_back('{addr: addr, beats: beats, beat: 0, cycle: g_cycle});
+  endfunction
+
+  function automatic void home_read_beat(int id, logic [DataWidth-1:0] data);
+    mem_access_t access;
+    aln_maddr_t base;
+    if (!home_reads.exists(id) || home_reads[id].size() == 0) return;
+    access = home_reads[id][0];
+    base = (access.addr & ~aln_maddr_t'(DataBytes - 1)) + aln_maddr_t'(access.beat * DataBytes);
+    for (int w = 0; w < DataBytes / 8; w++) begin
+      aln_maddr_t word;
+      aln_gaddr_t pointer;
+      word = base + aln_maddr_t'(8 * w);
+      if (word < access.addr || !in_pool(word)) continue;
+      pointer = aln_gaddr_t'(data[64*w+:64]);
+      pool_seen[pointer] = '{request: access.cycle, answer: g_cycle};
+    end
+    home_reads[id][0].beat++;
+    if (home_reads[id][0].beat == access.beats) void'(home_reads[id].pop_front());
+  endfunction
+
+  function automatic void home_write_request(int id, aln_maddr_t addr);
+    home_writes[id].push_back('{addr: addr, beats: 0, beat: 0, cycle: g_cycle});
+  endfunction
+
+  function automatic void home_write_done(int id);
+    stage_rec rec;
+    mem_access_t access;
+    if (!home_writes.exists(id) || home_writes[id].size() == 0) return;
+    access = home_writes[id].pop_front();
+    rec = buffer_of(gaddr(HomeTile, longint'(access.addr)));
+    if (rec != null) rec.at[6] = g_cycle;
+  endfunction
+
+  function automatic void trace_pool(aln_gaddr_t base, int buffers);
+    pool_low.push_back(aln_maddr_t'(base));
+    pool_high.push_back(aln_maddr_t'(base) + aln_maddr_t'(8 * buffers));
+  endfunction
+
+  function automatic void stage_clear();
+    foreach (stage_sum[s]) begin
+      stage_sum[s] = 0;
+      stage_max[s] = 0;
+    end
+    stage_count = 0;
+    stage_missed = 0;
+  endfunction
+
+  // A producer's completed ENQ against the oldest RESULT the home sent it; a stage boundary that
+  // was not seen, or was seen before the one ahead of it, counts as no time
+  function automatic void stage_finish(aln_cmd_rec cmd);
+    stage_rec rec;
+    int key;
+    key = producer_key(cmd.tile, cmd.core);
+    if (!stage_closed.exists(key) || stage_closed[key].size() == 0) begin
+      stage_missed++;
+      return;
+    end
+    rec = stage_closed[key].pop_front();
+    rec.at[0] = cmd.launch_time;
+    rec.at[Stages] = cmd.complete_time;
+    for (int b = 1; b <= Stages; b++) if (rec.at[b] < rec.at[b-1]) rec.at[b] = rec.at[b-1];
+    for (int s = 0; s < Stages; s++) begin
+      longint unsigned span;
+      span = rec.at[s+1] - rec.at[s];
+      stage_sum[s] += span;
+      if (span > stage_max[s]) stage_max[s] = span;
+    end
+    stage_count++;
+  endfunction
+
+  function automatic string padded(string text);
+    string line;
+    line = text;
+    while (line.len() < 26) line = {line, " "};
+    return line;
+  endfunction
+
+  function automatic void stage_report(string label);
+    longint unsigned total;
+    total = 0;
+    foreach (stage_sum[s]) total += stage_sum[s];
+    $display("%s: stage breakdown of %0d ENQs (%0d not traced), mean and largest cycles", label,
+             stage_count, stage_missed);
+    if (stage_count == 0 || total == 0) return;
+    foreach (stage_sum[s]) begin
+      $display("%s:   %s %8.1f %6.1f%% %6d", label, padded(stage_name(s)),
+               real'(stage_sum[s]) / real'(stage_count), 100.0 * real'(stage_sum[s]) / real'(total),
+               stage_max[s]);
+    end
+    $display("%s:   %s %8.1f", label, padded("total"), real'(total) / real'(stage_count));
+  endfunction
+
   // Workload control
   bit stop_producers;
   bit stop_consumers;
   int consumed;
   int lanes_running;
   int producers_running;
+  int retried;
+  int retries_of[];
   longint unsigned victim_latency[$];
   longint unsigned latency_sum;
+  longint unsigned progress_seen;
+  longint unsigned progress_cycle;
+  bit stalled;
 
   function automatic void home_result(aln_result_t result);
     result_event_t event_rec;
@@ -58,6 +285,7 @@ package aln_perf_pkg;
     event_rec.opcode = result.opcode;
     event_rec.status = result.status;
     results.push_back(event_rec);
+    home_result_trace(result);
   endfunction
 
   function automatic void home_data(int src_tile, aln_data_hdr_t hdr);
@@ -68,6 +296,7 @@ package aln_perf_pkg;
     event_rec.bytes = int'(hdr.bytes);
     event_rec.error = hdr.error;
     arrivals.push_back(event_rec);
+    home_data_trace(hdr.dst_addr);
   endfunction
 
   function automatic void home_bulk_flit();
@@ -83,6 +312,22 @@ package aln_perf_pkg;
              at_most ? "<=" : ">=", limit, pass ? "PASS" : "FAIL",
              detail == "" ? "" : {", ", detail});
     if (!pass) tb_error($sformatf("target %s missed: %0.4f %s", target, value, unit));
+  endfunction
+
+  // Hang check of the waits: RESULTs and DATA at the home and consumed elements count as progress,
+  // and once nothing moved for StallLimit cycles every wait gives up
+  function automatic bit no_progress(string label);
+    longint unsigned mark;
+    mark = longint'(results.size()) + longint'(arrivals.size()) + longint'(consumed);
+    if (mark != progress_seen || progress_cycle == 0) begin
+      progress_seen = mark;
+      progress_cycle = g_cycle;
+    end
+    if (!stalled && g_cycle - progress_cycle >= StallLimit) begin
+      tb_error($sformatf("%s: nothing completed for %0d cycles", label, StallLimit));
+      stalled = 1'b1;
+    end
+    return stalled;
   endfunction
 
   // Setup
@@ -123,6 +368,7 @@ package aln_perf_pkg;
     desc.pool_high = 16'hffff;
     desc.queue_high = 16'hffff;
     desc.pool_base = alloc(tile, 8 * buffers);
+    trace_pool(desc.pool_base, buffers);
     desc.pool_capacity = 32'(buffers);
     desc.pool_top = 32'(buffers);
     first_buffer = '0;
@@ -221,10 +467,11 @@ package aln_perf_pkg;
     int tag;
     rec.async = 1'b1;
     tag = drivers[rec.tile].free_tag(rec.core);
-    while (tag < 0) begin
+    while (tag < 0 && !no_progress("free tag")) begin
       cycles(1);
       tag = drivers[rec.tile].free_tag(rec.core);
     end
+    if (tag < 0) return;
     rec.tag = tag;
     drivers[rec.tile].launch(rec, resp);
     if (resp != RESP_OKAY) tb_error($sformatf("%s: launch answered %0d", rec.describe(), resp));
@@ -242,7 +489,7 @@ package aln_perf_pkg;
       return;
     end
     waited = 0;
-    while (!rec.done && waited < StepLimit) begin
+    while (!rec.done && waited < StepLimit && !no_progress(rec.describe())) begin
       cycles(4);
       waited += 4;
     end
@@ -260,7 +507,7 @@ package aln_perf_pkg;
         cycles(64);
         waited += 64;
       end
-    end while (open > 0 && waited < StepLimit);
+    end while (open > 0 && waited < StepLimit && !no_progress(label));
     if (open > 0) tb_error($sformatf("%s: %0d commands still open", label, open));
     foreach (recs[i]) begin
       if (recs[i].done && recs[i].status != ST_OK) begin
@@ -273,7 +520,7 @@ package aln_perf_pkg;
   task automatic wait_count(ref int counter, input int target, input string label);
     longint unsigned waited;
     waited = 0;
-    while (counter != target && waited < StepLimit) begin
+    while (counter != target && waited < StepLimit && !no_progress(label)) begin
       cycles(64);
       waited += 64;
     end
@@ -435,11 +682,19 @@ package aln_perf_pkg;
     int granted[];
     int span;
     int windows;
+    int finished;
+    int enqueued_total;
     real lowest;
 
     producers = (g_num_tiles - 1) * ProducersPerTile;
     configure_all(64'h0, 64'h0, 64'h0, 64'h0);
     ring = make_payload_ring(HomeTile, 10, size, 256, first_buffer, last_byte);
+    finished = 0;
+    enqueued_total = 0;
+    stop_producers = 1'b0;
+    retried = 0;
+    retries_of = new[producers];
+    foreach (retries_of[p]) retries_of[p] = 0;
     for (int p = 0; p < producers; p++) source[p] = alloc(1 + p / ProducersPerTile, size);
     results.delete();
     consumed = 0;
@@ -454,12 +709,23 @@ package aln_perf_pkg;
         producers_running++;
         fork
           begin
-            for (int i = 0; i < per_core; i++) begin
+            int enqueued;
+            enqueued = 0;
+            while (enqueued < per_core && !stop_producers) begin
               aln_cmd_rec rec;
               rec = new_cmd(tile, core, OP_ENQ, ring, 64'(buffer), size, LongWait);
               issue_sync(rec);
-              if (rec.done && rec.status != ST_OK) begin
+              if (!rec.done) break;
+              if (rec.status == ST_OK) begin
+                enqueued++;
+                enqueued_total++;
+                if (enqueued == per_core) finished++;
+              end else if (rec.status inside {ST_EMPTY, ST_FULL}) begin
+                retried++;
+                retries_of[producer_index(tile, core)]++;
+              end else begin
                 tb_error($sformatf("fair: %s completed %s", rec.describe(), rec.status.name()));
+                break;
               end
             end
             producers_running--;
@@ -467,8 +733,22 @@ package aln_perf_pkg;
         join_none
       end
     end
+    // The figure ends where the first producer is done, so the others stop after their command
+    begin
+      longint unsigned waited;
+      waited = 0;
+      while (finished == 0 && waited < StepLimit && !no_progress("fair producers")) begin
+        cycles(16);
+        waited += 16;
+      end
+      if (finished == 0) tb_error($sformatf("fair: no producer done after %0d cycles", waited));
+      else $display("fair: first producer done at cycle %0d, %0d OK ENQs in all", g_cycle,
+                    enqueued_total);
+    end
+    stop_producers = 1'b1;
     wait_count(producers_running, 0, "fair producers");
-    wait_count(consumed, producers * per_core, "fair consumers");
+    stop_producers = 1'b0;
+    wait_count(consumed, enqueued_total, "fair consumers");
     stop_all_consumers();
     show_counters("fair", 1);
 
@@ -479,6 +759,7 @@ package aln_perf_pkg;
     foreach (results[i]) begin
       int owner;
       if (results[i].opcode != OP_ENQ || results[i].tile == HomeTile) continue;
+      if (results[i].status != ST_OK) continue;
       owner = producer_index(results[i].tile, results[i].core);
       if (owner < 0 || owner >= producers || results[i].core >= ProducersPerTile) begin
         tb_error($sformatf("fair: ENQ result for tile %0d core %0d", results[i].tile,
@@ -489,9 +770,28 @@ package aln_perf_pkg;
       granted[owner]++;
       if (granted[owner] == per_core && span == 0) span = grant_owner.size();
     end
-    if (grant_owner.size() != producers * per_core) begin
-      tb_error($sformatf("fair: %0d ENQ results left the home, expected %0d", grant_owner.size(),
-                         producers * per_core));
+    begin
+      int fewest;
+      int most;
+      int most_retries;
+      fewest = per_core;
+      most = 0;
+      most_retries = 0;
+      foreach (granted[p]) begin
+        if (granted[p] < fewest) fewest = granted[p];
+        if (granted[p] > most) most = granted[p];
+        if (retries_of[p] > most_retries) most_retries = retries_of[p];
+      end
+      $display("fair: %0d to %0d OK ENQs a producer, %0d retries in all, at most %0d by one",
+               fewest, most, retried, most_retries);
+      if (span > 0 && span < WindowGrants && grant_owner.size() >= WindowGrants) begin
+        $display("fair: minimum Jain index %0.4f over the windows of the whole run, for reference",
+                 min_jain(grant_owner, producers, grant_owner.size(), windows));
+      end
+    end
+    if (grant_owner.size() != enqueued_total) begin
+      tb_error($sformatf("fair: %0d OK ENQ results left the home, the producers saw %0d",
+                         grant_owner.size(), enqueued_total));
       return;
     end
     if (span < WindowGrants) begin
@@ -502,8 +802,8 @@ package aln_perf_pkg;
     lowest = min_jain(grant_owner, producers, span, windows);
     report($sformatf("fair_%0d_tiles_%0d_bytes", g_num_tiles - 1, size), lowest,
            "minimum Jain index", 1'b0, 0.99,
-           $sformatf("%0d producers, %0d windows of %0d grants, %0d ENQs each", producers, windows,
-                     WindowGrants, per_core));
+           $sformatf("%0d producers, %0d windows of %0d grants, %0d ENQs each, %0d retried",
+                     producers, windows, WindowGrants, per_core, retried));
   endtask
 
   // (3a) Weighted shares: core c of every remote tile in domain c mod 4, weights 1:2:4:8
@@ -539,7 +839,7 @@ package aln_perf_pkg;
           begin
             int i;
             i = 0;
-            while (!stop_producers) begin
+            while (!stop_producers && !stalled) begin
               aln_cmd_rec rec;
               rec = new_cmd(tile, core, OP_ENQ_PTR, ring, 64'(tile * 65536 + core * 4096 + i));
               recs.push_back(rec);
@@ -553,13 +853,13 @@ package aln_perf_pkg;
     end
 
     // Counter snapshots around a window of grants after the warm-up
-    while (results.size() < warmup) cycles(16);
+    while (results.size() < warmup && !no_progress("weights warm-up")) cycles(16);
     start_cycle = g_cycle;
     for (int d = 0; d < 4; d++) begin
       read_counter(d, 0, grants_start[d]);
       read_counter(d, 2, wait_start[d]);
     end
-    while (results.size() < warmup + window) cycles(16);
+    while (results.size() < warmup + window && !no_progress("weights window")) cycles(16);
     cycles_used = g_cycle - start_cycle;
     for (int d = 0; d < 4; d++) begin
       read_counter(d, 0, grants_end[d]);
@@ -620,6 +920,7 @@ package aln_perf_pkg;
             issue_sync(rec);
             if (rec.done && rec.status == ST_OK) begin
               victim_latency.push_back(rec.complete_time - rec.launch_time);
+              stage_finish(rec);
             end else if (rec.done) begin
               tb_error($sformatf("victim: %s completed %s", rec.describe(), rec.status.name()));
             end
@@ -664,7 +965,10 @@ package aln_perf_pkg;
     start_consumers(victim_ring, 4, 2, 2);
     start_consumers(flood_ring, 1, 3, ConsumerLanes);
 
+    for (int t = 1; t < g_num_tiles; t++) stage_traced[producer_key(t, 0)] = 1'b1;
+    stage_clear();
     victim_run(victim_ring, per_core, solo);
+    stage_report("aggressor solo");
 
     // Flood until the victims are done
     stop_producers = 1'b0;
@@ -677,7 +981,7 @@ package aln_perf_pkg;
         producers_running++;
         fork
           begin
-            while (!stop_producers) begin
+            while (!stop_producers && !stalled) begin
               aln_cmd_rec rec;
               rec = new_cmd(tile, core, OP_ENQ, flood_ring, 64'(buffer), 2048, LongWait);
               recs.push_back(rec);
@@ -689,10 +993,12 @@ package aln_perf_pkg;
       end
     end
     flood_arrived = arrivals.size();
-    while (arrivals.size() < flood_arrived + 64) cycles(16);
+    while (arrivals.size() < flood_arrived + 64 && !no_progress("aggressor start")) cycles(16);
     flood_start = g_cycle;
     flood_arrived = arrivals.size();
+    stage_clear();
     victim_run(victim_ring, per_core, loaded);
+    stage_report("aggressor loaded");
     flood_bytes = 0;
     for (int i = flood_arrived; i < arrivals.size(); i++) begin
       if (arrivals[i].dst_addr >= flood_first && arrivals[i].dst_addr <= flood_last) begin
@@ -714,6 +1020,11 @@ package aln_perf_pkg;
     if (solo.size() != victim_launched || loaded.size() != victim_launched) begin
       tb_error($sformatf("aggressor: %0d solo and %0d loaded samples, expected %0d each",
                          solo.size(), loaded.size(), victim_launched));
+      return;
+    end
+    if (victim_launched < P99Samples) begin
+      tb_error($sformatf("aggressor: %0d samples per run, a 99th percentile needs %0d",
+                         victim_launched, P99Samples));
       return;
     end
     solo_p99 = percentile99(solo);
@@ -743,7 +1054,12 @@ package aln_perf_pkg;
     arrivals.delete();
     consumed = 0;
     latency_sum = 0;
+    retried = 0;
     producers_running = 0;
+    for (int t = 1; t < g_num_tiles; t++) begin
+      for (int c = 0; c < ProducersPerTile; c++) stage_traced[producer_key(t, c)] = 1'b1;
+    end
+    stage_clear();
     start_consumers(ring, 0, ConsumerCores, ConsumerLanes);
     for (int t = 1; t < g_num_tiles; t++) begin
       for (int c = 0; c < ProducersPerTile; c++) begin
@@ -753,14 +1069,23 @@ package aln_perf_pkg;
         producers_running++;
         fork
           begin
-            for (int i = 0; i < per_core; i++) begin
+            int enqueued;
+            enqueued = 0;
+            while (enqueued < per_core) begin
               aln_cmd_rec rec;
               rec = new_cmd(tile, core, OP_ENQ, ring, 64'(buffer), 2048, LongWait);
               issue_sync(rec);
-              if (rec.done && rec.status != ST_OK) begin
-                tb_error($sformatf("payload: %s completed %s", rec.describe(), rec.status.name()));
-              end
+              if (!rec.done) break;
               latency_sum += rec.complete_time - rec.launch_time;
+              if (rec.status == ST_OK) begin
+                enqueued++;
+                stage_finish(rec);
+              end else if (rec.status inside {ST_EMPTY, ST_FULL}) begin
+                retried++;
+              end else begin
+                tb_error($sformatf("payload: %s completed %s", rec.describe(), rec.status.name()));
+                break;
+              end
             end
             producers_running--;
           end
@@ -771,6 +1096,7 @@ package aln_perf_pkg;
     wait_count(consumed, producers * per_core, "payload consumers");
     stop_all_consumers();
     show_counters("payload", 1);
+    stage_report("payload");
 
     // Payload bytes between the arrivals at 10% and at 90% of the total
     total = 0;
@@ -798,8 +1124,8 @@ package aln_perf_pkg;
       return;
     end
     rate = real'(window_bytes) / real'(last_cycle - first_cycle) / real'(DataBytes);
-    $display("payload: mean ENQ latency %0.1f cycles at the producers",
-             real'(latency_sum) / real'(producers * per_core));
+    $display("payload: mean ENQ latency %0.1f cycles at the producers, %0d ENQs retried",
+             real'(latency_sum) / real'(producers * per_core + retried), retried);
     report("payload", rate, "of the home link rate", 1'b0, 0.85,
            $sformatf("%0d producers on %0d tiles, %0d bytes per cycle, %0d bulk flits in all",
                      producers, g_num_tiles - 1, DataBytes, bulk_flits));
