@@ -8,8 +8,10 @@ cycles, the mesh adds a random hop latency of 1 to 12 cycles, and the models app
 backpressure, so the figures belong to the engine and not to a throttled model. Each test prints one
 line per target in the form ``target <name>: <figure> <unit> (target <op> <limit>) PASS`` and
 reports a miss with ``$error``. A test that cannot produce its figure (a command that never
-completes, a count that does not add up, too few grants for one window) fails as well, and the
-watchdog fails a run that hangs.
+completes, a count that does not add up, too few grants for one window) fails as well. A run that
+stops making progress fails early: once no RESULT or DATA packet has reached the home and no
+consumer has taken an element for 100,000 cycles, longer than a producer's wait budget, every wait
+of the test gives up. The watchdog fails a run that hangs in any other way.
 
 We observe the home from outside the engine. A monitor on the home tile's mesh port reassembles the
 packets leaving it and records each RESULT (destination core, opcode, status, cycle), which marks the
@@ -35,8 +37,8 @@ perf_fair_t<N>_<bytes>     2, 5, 16 tiles  The scalability workload of "Near-Mem
                                            bytes, one test per tile count (1, 4, 15) and size.
                                            Cores 0 to 3 of each remote tile run sync ENQs into one
                                            payload ring, and four home cores dequeue with DEQ_PTR
-                                           and return the buffer with POOL_PUSH. Small runs 4 tiles
-                                           at 128 bytes.
+                                           and return the buffer with POOL_PUSH. Small runs 1, 4
+                                           and 15 tiles at 128 bytes.
 perf_isolation_weights     5 tiles, both   Core *c* of every remote tile is in domain *c* mod 4,
                                            so every tile holds all four domains. Weights 1:2:4:8,
                                            no quotas. All 32 cores flood async ENQ_PTR on one ring.
@@ -53,8 +55,11 @@ perf_payload               5 tiles, both   Cores 0 to 3 of four remote tiles run
 
 The home consumers keep four chains each (DEQ_PTR then POOL_PUSH of the element's buffer, on their
 own async tags), so that the pool never limits the producers for long. Producers wait for a buffer
-when the pool runs dry (wait budget 0xffff, wait bound 255), so no producer command is expected to
-end in EMPTY or FULL, and any status other than OK fails the test.
+when the pool runs dry (wait budget 0xffff, wait bound 255). With many producers more enqueues can
+wait than the ordering table lets wait, and the surplus completes EMPTY as the Waiting rules of
+the specification say. The fairness and payload producers therefore retry an ENQ that completes EMPTY
+or FULL, as software would, and the tests print how many retries it took. In every other test, and for
+any other status, a producer command that does not complete OK fails the test.
 
 Hot queue
 ~~~~~~~~~
@@ -68,10 +73,12 @@ enqueue completed OK and that the count of RESULTs equals the commands launched.
 Fair sharing
 ~~~~~~~~~~~~
 
-A grant is the RESULT of one producer ENQ leaving the home, in the order of the RESULTs. The
+A grant is the RESULT of one producer ENQ with status OK leaving the home, in the order of the
+RESULTs. A retried ENQ counts once, when it succeeds. The
 per-domain grant counter cannot tell cores apart, so it is not used here. We keep the grants up to
 the moment the first producer has received its last completion, because after that not every
-producer is competing. Over every run of 1,000 consecutive grants in that span (a sliding window,
+producer is competing. The other producers then stop after the command they have open, so a run
+that starves some producers still ends soon after its span. Over every run of 1,000 consecutive grants in that span (a sliding window,
 one window per grant) we compute Jain's index across the producer cores,
 ``J = (sum x)^2 / (n * sum x^2)``, where *x* is a core's grants in the window and *n* counts every
 producer, including cores with no grant in the window. The figure is the lowest index over all
@@ -81,7 +88,9 @@ each element costs them two operations.
 The thesis runs 1,000 ENQs per core. To keep the runs within a few minutes the test scales the
 count per core down (``+per_core``) while the window stays 1,000 grants. The count is chosen so
 that every run still holds at least one full window before the first producer finishes, and the
-test fails when it does not.
+test fails when it does not. With *n* producers served in turn the first one finishes after about
+*n* times the count less one grants, so the counts are 280 for 4 producers, 72 for 16 and 19 for
+60.
 
 Isolation
 ~~~~~~~~~
@@ -95,9 +104,12 @@ counters over the same span and fails when a domain waited in less than 90% of t
 
 The aggressor figure compares the victim's 99th-percentile latency with and without the aggressor.
 A victim latency runs from the core's LAUNCH write to the return of its held SYNC_STATUS read. Each
-victim core first runs its ENQs alone, then the aggressor starts, and once 64 DATA packets have
-reached the home the victims run the same count again. The 99th percentile is the sample at rank
-``ceil(0.99 * n)``, and the figure is the loaded value divided by the solo value, at most 1.2. The
+victim core first runs its ENQs alone (100 each, ``+per_core``, so 400 samples on four tiles), then
+the aggressor starts, and once 64 DATA packets have reached the home the victims run the same count
+again. The 99th percentile is the sample at rank ``ceil(0.99 * n)``, and the figure is the loaded
+value divided by the solo value, at most 1.2. A run with fewer than 100 samples fails, because its
+99th percentile would be its largest sample. The count is not lowered to save time, because at
+50 ENQs a core the loaded run was short enough to miss much of the aggressor's effect. The
 test also prints the aggressor's payload bytes per cycle into the home during the loaded run, to
 show that it was flooding.
 
@@ -110,3 +122,34 @@ check that the total equals every ENQ's 2,048 bytes, and take the packets that a
 and 90% of the total. The figure is their bytes divided by the cycles between the first and the
 last of them and by the flit width, and the target is at least 0.85. Note that the packet heads
 and the commands share the same link, so with 512-byte chunks the ceiling is about 0.91 in Large.
+
+Stage breakdown
+~~~~~~~~~~~~~~~
+
+``perf_payload`` and ``perf_isolation_aggressor`` also print where the time of their measured
+enqueues goes, every producer ENQ in the first and the victims' ENQs in the second (once for the
+solo run and once under the aggressor). Every boundary is taken at a port, so the engine is not
+looked into. A producer core has one ENQ open at a time, so the packets of one enqueue are found by
+their source or destination core, and by the buffer address once the home has granted it.
+
+==========================  ==========================================================================
+Stage                       From and to
+==========================  ==========================================================================
+command to the home         The LAUNCH write at the producer's core port to the last flit of the CMD
+                            entering the home
+admission and first phase   The CMD at the home to the read of the pool word that holds the granted
+                            buffer's address, at the home's memory port
+pool pop                    That read's request to its data
+grant wait                  The pool word's data to the first GRANT for the producer core leaving
+                            the home
+data                        The first GRANT to the head of the last DATA packet into the buffer
+write responses             The last DATA packet to the last write response of the buffer at the
+                            home's memory port
+second phase                The last write response to the RESULT leaving the home
+result to the core          The RESULT to the return of the producer's held SYNC_STATUS read
+==========================  ==========================================================================
+
+Admission and the first phase cannot be told apart at the ports, so they are one stage. A boundary
+that is not seen, or is seen before the one ahead of it (a buffer pointer read before the command
+arrived, for example), adds no time, so the stages always add up to the latency at the core. The
+lines give the mean and the largest value of each stage and its share of the total.

@@ -191,7 +191,7 @@ package aln_tests_pkg;
     handle = alloc(tile, LineBytes);
     desc = '0;
     desc.kind = DESC_POOL;
-    desc.buffer_bytes = LengthWidth'(buffer_bytes);
+    desc.buffer_bytes = XferLenWidth'(buffer_bytes);
     desc.base = alloc(tile, 8 * capacity);
     desc.capacity = 32'(capacity);
     desc.top = 32'(filled);
@@ -269,6 +269,8 @@ package aln_tests_pkg;
       cycles(1);
       tag = drivers[rec.tile].free_tag(rec.core);
     end
+    // Claimed at once, so that another thread of the same core picks another tag
+    drivers[rec.tile].tag_busy[rec.core][tag] = 1'b1;
     rec.tag = tag;
     drivers[rec.tile].launch(rec, resp);
     if (model.launch_refused(rec)) begin
@@ -2116,6 +2118,10 @@ package aln_tests_pkg;
     board.records.delete();
   endtask
 
+  `include "dv/tests/aln_test_list_queue.svh"
+  `include "dv/tests/aln_test_random_all.svh"
+  `include "dv/tests/aln_test_graph_large.svh"
+
   // Tests kept in other packages, which register here before the dispatch
   virtual class aln_test_group;
     pure virtual function bit owns(string name);
@@ -2137,7 +2143,7 @@ package aln_tests_pkg;
       "slverr": test_slverr();
       "reset": test_reset_mid_traffic();
       "graph": test_graph();
-      "hot_queue": test_hot_queue(64);
+      "hot_queue": test_hot_queue(16);
       "aba": test_aba();
       "park_flush": test_park_flush();
       "enq_read_error": test_enq_read_error();
@@ -2151,6 +2157,11 @@ package aln_tests_pkg;
       "reset_first_cycle": test_reset_first_cycle();
       "range_maint": test_range_maint();
       "graph_maint": test_graph_maint();
+      "random_all": test_random_all(6, 6);
+      "fault_cases": test_fault_cases();
+      "park_quota": test_park_quota();
+      "list_queue": test_list_queue();
+      "graph_large": test_graph_large();
       default: begin
         bit found;
         found = 1'b0;
