@@ -189,11 +189,82 @@ the handle's forwarding entry.
 Execute units
 ~~~~~~~~~~~~~
 
-The atomic sequencer runs the multi-access sequences of the atomics. The queue manager runs rings
-and pools, including the two phases of payload operations. The graph copy unit walks object graphs
-through the type table. The maintenance unit turns ranges into L2 line commands, one per cycle.
+The atomic sequencer runs the multi-access sequences of the atomics. The queue manager runs rings,
+list queues and pools, including the two phases of payload operations. The graph copy unit walks
+object graphs through the type table. The maintenance unit turns ranges into L2 line commands, one per cycle.
 Each unit keeps several operations in flight and answers the ordering table with what it did: a new
 line, a token release, a completion, a park or a wait for a second phase.
+
+Queue manager
+~~~~~~~~~~~~~
+
+An operation passes three stages. The first computes indices, increments and the ends of the
+ranges that the windows must hold, the second the sums, addresses and window compares, and the
+third decides the outcome, the new line and at most one 8-byte memory access. Most operations
+release the token in that third stage, so the next operation on the handle follows a few cycles
+later while the access is still out. Each access carries its ordering table entry as tag, and the
+entry's record (what the response leads to and the line as it was decided) waits in a RAM. The
+response side reads the record back, checks a pointer read from memory against the windows over
+three stages, and turns it into a completion, a payload move or, for a graph receive, an L2
+invalidate.
+
+A list queue differs from a ring in one place: a dequeue learns the new head only from the link
+word of the element it takes. When the list holds more than one element, the decision stage keeps
+the token, queues the link read and leaves the new line (count, armed bits) in the record. The
+response writes the line with the link word as head link and releases the token together with the
+completion, or for a payload dequeue together with the move and the wait for the second phase. A
+failed read completes MEM_ERROR without a line, so the list is unchanged. Dequeues of one list are
+therefore one memory round trip apart, while enqueues, dequeues of a one-element list and
+operations on other handles keep the pipelined rate.
+
+Enqueues need no read. ENQ_PTR and the second phase of a payload ENQ write the link word into the
+old tail, or set the head link without any access when the list is empty. A payload dequeue of the
+last element has nothing to read either. The decision stage then injects the element into the
+response pipeline through a one-entry register that goes ahead of memory responses, so the move
+starts from the same place as every other dequeue's.
+
+A held link read keeps its descriptor cache write window open until the response. The cache
+admits new line operations only while every open window can still find a forwarding entry, so a
+few lists dequeuing at once can slow the dispatch of other line operations for the length of a
+read.
+
+Pool top cache
+^^^^^^^^^^^^^^
+
+A payload enqueue needs a buffer before its payload can move, and reading ``pool_base[top - 1]``
+costs it a memory round trip on its critical path. A ring therefore keeps the buffer on top of its
+embedded pool in its own descriptor (word 7, bit 63 valid). Every operation that changes the pool
+top holds the token and writes the line, so the cache is kept exact there:
+
+==============================================  ============================================
+Operation on the ring's pool                    Cache afterwards
+==============================================  ============================================
+Push (POOL_PUSH, DEQ second phase, a failed     valid, the pushed buffer
+ENQ or graph receive giving its buffer back)
+ENQ first phase with the cache valid            taken: the buffer goes to the response side
+                                                without a read, and the cache is cleared
+Any other pop (ENQ with the cache clear,        cleared
+POOL_POP, GRAPH_RECV)
+==============================================  ============================================
+
+A valid cache always equals ``pool_base[top - 1]``, because a push writes that word and sets the
+cache in one decision, and every pop clears it. The word written by the push may still be in
+flight when a later pop reads it, which the memory port orders, and a hit does not read it at all.
+The cache never needs to be dropped. An evicted line carries it to memory and back, and nothing
+changes the pool array while the line is out, because every change goes through the line. After
+DESC_INVALIDATE, software writes the descriptor with word 7 zero. A faulted handle completes every
+operation MEM_ERROR, so its cache is never used.
+
+The ENQ that hits hands the buffer to the response side through the same one-entry injection
+register as a list dequeue of its last element, and the buffer is checked against the windows
+there like a buffer read from memory. The cache pays off when pushes and enqueues alternate, as
+when consumers return buffers while producers enqueue. A run of enqueues without pushes between
+them reads the pool as before, from the second enqueue on. Lists and standalone pools have no
+cache.
+
+In the payload measurement (``make test TESTS=perf_payload``, 16 producers on four tiles enqueueing
+2,048 bytes into one ring while local consumers dequeue), the cache brought the mean enqueue
+latency from 1,398 to 1,177 cycles and the home link rate from 0.728 to 0.864.
 
 Graph copy
 ~~~~~~~~~~

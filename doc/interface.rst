@@ -44,7 +44,7 @@ A global address has 48 bits. Bits [42:36] name the home tile and bits [35:0] ar
 in that tile's memory, which the memory port puts on AXI. Bits [47:43] must be zero.
 
 A *handle* is the global address of a 64-byte-aligned line in the home tile's memory. For a queue
-or pool the line is its descriptor. For a counter, semaphore, stack or list queue the line holds the
+or pool the line is its descriptor. For a counter, semaphore, stack or atomic list the line holds the
 structure's words. The engine caches the line write-back, so software reads or changes it only
 through an engine operation, after ``DESC_FLUSH`` (read), or after ``DESC_INVALIDATE`` (write).
 
@@ -404,7 +404,7 @@ Atomic lines
 
 FETCH_ADD and CAS act on one 64-bit word of the handle's line, chosen by the word operand. A
 semaphore keeps its count in word 0 and its bound in word 1. A linked stack keeps its head in word
-0. A list queue keeps its head in word 0 and its tail in word 1. Nodes are 8-byte-aligned global
+0. An atomic list keeps its head in word 0 and its tail in word 1. Nodes are 8-byte-aligned global
 addresses on the home tile, and a node keeps its next pointer in its first word (0 ends the list).
 
 STACK_PUSH writes the old head into the node and makes the node the head. STACK_POP reads the head
@@ -440,12 +440,15 @@ Word  Bits        Field
 6     [31:16]     S pool low watermark
 6     [47:32]     S pool high watermark
 6     [63:48]     S queue high watermark
-7     [63:0]      E engine word
+7     [63:0]      E pool top cache: bit 63 valid, [47:0] the buffer at ``pool_base[top - 1]``
 ====  ==========  =======================================================================
 
 Head and tail are free-running 32-bit indices. Slot *i* lives at ``ring_base + (i mod 2^log2) * 8``.
 A slot of a payload queue holds the element's buffer pointer in bits [47:0] and its length in bits
 [60:48]. A pointer-only queue stores the whole 8-byte value.
+
+Software writes word 7 as 0 whenever it writes a descriptor. The engine uses the pool top cache
+only while it is valid and never needs it, so a flushed descriptor may show it either way.
 
 A standalone pool (``aln_pool_desc_t``, kind 3) keeps base in word 1, top and capacity in word 2,
 the wait bound, watermarks and event core in word 3, and the buffer size in bytes in word 0 bits
@@ -489,6 +492,144 @@ through a descriptor it wrote. A ring or pool array, or an operand node, that fa
 completes DENIED with the structure unchanged. A buffer or node pointer read from memory that fails
 it completes MEM_ERROR. The structure is then unchanged if the handle was still held (STACK_POP,
 LIST_DEQ), and otherwise the slot is consumed and the handle is faulted.
+
+List queues
+~~~~~~~~~~~
+
+A list queue keeps its elements in a chain instead of a ring, so its length is not fixed by an
+array. It has a descriptor of its own (``aln_list_desc_t``, kind 2) and takes the queue opcodes
+ENQ, DEQ, ENQ_PTR and DEQ_PTR. The atomic list of LIST_ENQ and LIST_DEQ (Atomic lines) is a
+different structure without a descriptor.
+
+====  ==========  =======================================================================
+Word  Bits        Field
+====  ==========  =======================================================================
+0     [3:0]       S version (0)
+0     [7:4]       S kind, 2 for a list queue
+0     [15:8]      S owner (informational)
+0     [23:16]     S flags: bit 0 payload queue
+0     [36:24]     S element bytes (the largest payload of an element)
+1     [63:0]      E head link: the first element in the link word format below
+2     [47:0]      E tail: address of the last element
+3     [31:0]      E pending enqueues
+3     [63:32]     E published elements (the count)
+4     [47:0]      S pool base (global), array of 8-byte buffer pointers
+5     [31:0]      E pool top (entries in use)
+5     [63:32]     S pool capacity (entries)
+6     [63:0]      as in the ring descriptor: wait bound, armed bits, event core, watermarks
+7     [31:0]      S capacity in elements, 0 for no limit
+====  ==========  =======================================================================
+
+Software writes head link, tail, pending and count as 0. An element is an 8-byte-aligned address
+on the home tile. Its first word is its link word, which the engine writes when it links the next
+element behind it:
+
+=========  =============================================================
+Bits       Field of a link word
+=========  =============================================================
+[47:0]     address of the next element
+[60:48]    payload length of the next element in bytes (0 for a node)
+[63:61]    zero
+=========  =============================================================
+
+A link word therefore describes the element that follows, and the head link in word 1 describes
+the first element. The link word of the last element is not written when the element is linked
+and keeps whatever it held, because the count, not a null pointer, ends the chain. When the last
+element leaves, the engine sets the head link and the tail to 0. For example, after a payload ENQ
+of 100 bytes into buffer A and an ENQ_PTR of node B, word 1 holds ``{100, A}``, word 2 holds B, the
+count is 2 and A's link word holds ``{0, B}``.
+
+A payload element is a buffer of the list's embedded pool. Its link word is the buffer's first word
+and the payload starts at byte 8, so the pool's buffers must hold the element bytes plus 8. A
+pointer-only element (a *node*) is memory that the enqueuing core owns. Its link word is its first
+word and the engine touches nothing else in it.
+
+List queue operations
+~~~~~~~~~~~~~~~~~~~~~
+
+Elements leave a list in the order they were published. Published elements are the count. An
+enqueue counts against the capacity from its first phase, so a list with a capacity is FULL when
+``count + pending >= capacity``. A capacity of 0 never fills.
+
+============  ===============================================================================
+Opcode        Effect on a list queue
+============  ===============================================================================
+ENQ_PTR       OPERAND0 is the node. The engine links it behind the tail: on an empty list the
+              head link becomes ``{0, node}``, otherwise ``{0, node}`` is written into the tail's
+              link word. The tail becomes the node, the count grows by one, and the command
+              completes OK with no result once the link write is acknowledged (at once when
+              nothing is written).
+DEQ_PTR       EMPTY when the count is 0. Otherwise result 0 is the head element's address (bits
+              [47:0] of the head link). With one element the head link and tail become 0. With
+              more, the engine reads the head element's link word and makes it the head link.
+              The count falls by one.
+ENQ           First phase as on a ring: the length check, FULL by the rule above, a buffer
+              popped from the embedded pool (EMPTY, or wait, when the pool is empty), the count
+              of pending enqueues raised and the payload moved into the buffer from byte 8. The
+              second phase links the buffer as ENQ_PTR links a node, with the element's length
+              in the link, and completes OK with result 0 the buffer. If the payload failed,
+              the buffer goes back to the pool, nothing is linked and the command completes
+              MEM_ERROR.
+DEQ           Takes the head element as DEQ_PTR does, pushes ``min(length of the element,
+              command length)`` bytes from byte 8 of the element to the destination, then pushes
+              the element's buffer back to the pool. Result 0 is the element's buffer and
+              result 1 the bytes delivered, as on a ring.
+============  ===============================================================================
+
+ENQ and DEQ need a payload list (flag bit 0), otherwise they complete BAD_DESC. ENQ_PTR and
+DEQ_PTR work on any list. POOL_POP, POOL_PUSH and a graph receive work on a list's embedded pool as
+on a ring's. A dequeue that must read a link word keeps the handle until the read returns, so
+the next operation on that list waits for it, while operations on other handles go on.
+
+The node of an ENQ_PTR must be 8-byte aligned, on the home tile and have bits [63:48] of OPERAND0
+clear, otherwise the command completes BAD_DESC. Its 8 bytes must lie in a window of the command's
+domain with the produce right. A dequeue needs the consume right over the head element's link word
+and payload (``8 + length`` bytes from its address), and ENQ and DEQ also need the pool array as on
+a ring. A failed check completes DENIED with the list unchanged. The buffer that a payload ENQ pops
+is checked over ``8 + length`` bytes when its pointer is read, and fails as on a ring (MEM_ERROR,
+the handle faulted).
+
+A link word read by a dequeue names the next head, so its element (``8 + length`` bytes) must lie
+in a window of the command's domain with the consume right. A read error on the link word, or a
+link that fails this check, completes the dequeue MEM_ERROR with the list unchanged, because the
+handle was still held. Nothing is moved and the element stays at the head. A write error on a
+link word completes the enqueue MEM_ERROR and faults the handle. The element then counts as linked
+in the descriptor (tail and count have moved).
+
+The queue high watermark of a list follows the count as a ring's follows ``tail - head``
+(Watermarks). Dequeues of an empty list wait for a published element, enqueues of a full list wait
+for room, and an ENQ on an empty pool waits for a buffer, on the same lists and by the same rules
+as on a ring (Waiting).
+
+Watermarks
+~~~~~~~~~~
+
+Rings, list queues and standalone pools watch the level of their pool (the pool top, in buffers)
+against a low and a high watermark, and rings and list queues also watch their queue level (``tail
+- head`` for a ring, the count for a list) against a queue high watermark. Each watermark has an
+armed bit in word 6 [11:8] of a ring or list descriptor, or word 3 [11:8] of a standalone pool:
+bit 0 pool low, bit 1 pool high, bit 2 queue high. A watermark posts one event when an operation
+takes the level past it while its bit is set, and clears the bit. The bit is set again by an
+operation that leaves the level inside the band. The level is compared after the operation.
+
+==============  ======================================  ===================================
+Watermark       Posts when (armed, level after)         Re-arms when (level after)
+==============  ======================================  ===================================
+Pool low *L*    a pop leaves ``top < L``                a pop or push leaves ``top >= L``
+Pool high *H*   a push leaves ``top > H``               a pop or push leaves ``top <= H``
+Queue high *Q*  a publish leaves ``level > Q``          a publish or take leaves
+                                                        ``level <= Q``
+==============  ======================================  ===================================
+
+Pops are POOL_POP, the first phase of ENQ and GRAPH_RECV. Pushes are POOL_PUSH, the second phase
+of DEQ, and the return of a buffer by a failed ENQ or graph receive. A publish is ENQ_PTR or the
+second phase of a successful ENQ, and a take is DEQ_PTR or the first phase of DEQ. Other
+operations neither post nor re-arm. A low watermark of 0 never posts. A high watermark of 0 is off
+and never posts, and a high watermark of 0xffff posts only above 65,535. Software writes the armed
+bits as ``0b111`` to arm all three from the start, or as 0, and then each one arms at the first
+operation that leaves its level inside the band. For example, with *L* = 2 and four buffers in
+the pool, the pop that leaves one buffer posts, the next pop (none left) does not, and the event
+is posted again only after the pool has held two or more buffers once more.
 
 Graph objects
 ~~~~~~~~~~~~~

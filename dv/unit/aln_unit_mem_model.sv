@@ -29,6 +29,9 @@ module aln_unit_mem_model
   // Tags of writes answered with SLVERR, for the testbench to take after each step
   int dropped_writes[$];
 
+  // Tags whose next access the testbench wants to fail, on top of the random errors
+  bit fail_tag[int];
+
   logic [63:0] memory[longint];
   pending_t pending[$];
   longint cycle = 0;
@@ -82,7 +85,8 @@ module aln_unit_mem_model
         rsp = '0;
         rsp.tag = req_i.tag;
         rsp.last = 1'b1;
-        rsp.error = $urandom_range(0, 99) < error_percent;
+        rsp.error = $urandom_range(0, 99) < error_percent || fail_tag.exists(int'(req_i.tag));
+        fail_tag.delete(int'(req_i.tag));
         rsp.data[req_i.addr[$clog2(DataBytes)-1:3]*64+:64] = read(req_i.addr);
         pending.push_back('{rsp: rsp, due: due_cycle()});
       end
@@ -101,7 +105,8 @@ module aln_unit_mem_model
       rsp.write = 1'b1;
       rsp.tag = wdata_req.tag;
       rsp.last = 1'b1;
-      rsp.error = $urandom_range(0, 99) < error_percent;
+      rsp.error = $urandom_range(0, 99) < error_percent || fail_tag.exists(int'(wdata_req.tag));
+      fail_tag.delete(int'(wdata_req.tag));
       if (rsp.error) dropped_writes.push_back(int'(wdata_req.tag));
       else write(wdata_req.addr, wdata_i.data[lane*64+:64]);
       pending.push_back('{rsp: rsp, due: due_cycle()});
