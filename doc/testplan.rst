@@ -120,6 +120,10 @@ top_window_pointer       Second review S2. Domain 1 owns a ring and a pool descr
 top_parked_full          Small only, second review S4. Dequeues of two domains with wait budgets
                          park on four rings until the table is full, and enqueues of both domains
                          must still be admitted. No dequeue may end TIMEOUT.
+top_pool_wait_limit      Payload ENQs from both tiles find the embedded pool empty. The first
+                         ``entries - domains - 1`` (11 in Small, 47 in Large) wait, the four
+                         after them and a sync ENQ complete EMPTY at once, and pushed buffers wake
+                         the waiters. Each waiter's bytes must come out of the ring exactly once.
 top_deq_write_ack        Second review S5. At fixed 100-cycle memory, a remote DEQ of 128, 2,048
                          and 4,096 bytes must find every destination byte in memory when it
                          completes. A write SLVERR at the destination ends MEM_ERROR, and the
@@ -206,6 +210,7 @@ DENIED on a line cached elsewhere   test                                       d
 DENIED on an array off the windows  scoreboard                                 window_pointer
 ENQ_PTR passes a parked ENQ         test                                       wait_buffer
 Table full of parked entries        test                                       parked_full
+Waiting limit on an empty pool      test                                       pool_wait_limit
 MEM_ERROR on a DEQ destination      scoreboard                                 deq_write_ack
 Every link credit returned          mesh model                                 link_reset
 Invalidate then rewrite             test                                       model_cases

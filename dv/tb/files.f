@@ -2,6 +2,7 @@
 dv/tb/aln_tb_pkg.sv
 dv/tb/aln_core_if.sv
 dv/tb/aln_core_pkg.sv
++incdir+dv/tests
 dv/tests/aln_tests_pkg.sv
 dv/tb/aln_axi_mem_model.sv
 dv/tb/aln_l2_model.sv

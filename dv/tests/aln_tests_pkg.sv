@@ -2116,6 +2116,8 @@ package aln_tests_pkg;
     board.records.delete();
   endtask
 
+  `include "aln_pool_wait_test.svh"
+
   task automatic run(string name);
     env_start();
     $display("test %s on %0d tiles", name, g_num_tiles);
@@ -2143,6 +2145,7 @@ package aln_tests_pkg;
       "reset_first_cycle": test_reset_first_cycle();
       "range_maint": test_range_maint();
       "graph_maint": test_graph_maint();
+      "pool_wait_limit": test_pool_wait_limit();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     show_error_logs();
