@@ -91,7 +91,6 @@ module aln_desc_cache
   aln_op_t [MissRegs-1:0] miss_op_q;
   logic [MissRegs-1:0][DcSetWidth-1:0] miss_set_q;
   loc_t [MissRegs-1:0] miss_loc_q;
-  logic [MissRegs-1:0] miss_hold_q;
   logic victim_block_q;
   desc_state_e desc_state_q;
   snap_state_e snap_state_q;
@@ -121,18 +120,7 @@ module aln_desc_cache
   logic s2_miss_ok;
   logic s2_desc_ok;
   aln_line_t s2_line;
-  logic [MissIdxWidth-1:0] miss_free_idx;
-  logic miss_free_any;
   logic s2_miss;
-  logic s2_miss_direct;
-  logic miss_queue_push;
-  logic miss_queue_pop;
-  logic miss_queue_full;
-  logic miss_queue_empty;
-  aln_op_t miss_queue_op;
-  logic [MissQueueCountWidth-1:0] miss_queue_count;
-  logic miss_load;
-  aln_op_t miss_load_op;
   logic write_credit;
   logic exec_push;
   logic exec_full;
@@ -140,11 +128,8 @@ module aln_desc_cache
   aln_exec_t exec_in;
   logic [1:0] exec_count;
   logic exec_count_unused;
-  logic [DcWays-1:0] bank_req;
-  logic [DcWays-1:0] bank_we;
-  logic [DcWays-1:0][DcSetWidth-1:0] bank_addr;
-  aln_line_t [DcWays-1:0] bank_wdata;
   aln_line_t [DcWays-1:0] bank_rdata;
+  logic read_room;
   logic [DcWays-1:0] drain_way;
   logic [DcWays-1:0][FwdIdxWidth-1:0] drain_idx;
   logic drain_extra;
@@ -154,6 +139,8 @@ module aln_desc_cache
   loc_t [DoneSources-1:0] write_loc;
   logic [ForwardEntries-1:0] fwd_new;
   logic [MissIdxWidth-1:0] victim_miss;
+  logic victim_wb;
+  logic victim_wb_done;
   logic [DcSetWidth-1:0] victim_set;
   logic victim_reserve;
   logic victim_writeback;
@@ -201,22 +188,6 @@ module aln_desc_cache
 
   // ---------------------------------------------------------------------------------------------
   // Stage 1: tag row and forwarding match
-
-  always_comb begin
-    replay_idx = '0;
-    for (int m = MissRegs - 1; m >= 0; m--) begin
-      if (miss_state_q[m] == MISS_REPLAY) begin
-        replay_idx = MissIdxWidth'(m);
-      end
-    end
-  end
-
-  always_comb begin
-    replay_valid = 1'b0;
-    for (int m = 0; m < MissRegs; m++) begin
-      replay_valid |= (miss_state_q[m] == MISS_REPLAY);
-    end
-  end
 
   assign s1_adv = s1_valid_q && (!s2_valid_q || s2_adv);
   assign disp_ready_o = (!s1_valid_q || s1_adv) && !victim_block_q;
@@ -305,17 +276,6 @@ module aln_desc_cache
     end
   end
 
-  always_comb begin
-    miss_free_any = 1'b0;
-    miss_free_idx = '0;
-    for (int m = MissRegs - 1; m >= 0; m--) begin
-      if (miss_state_q[m] == MISS_IDLE) begin
-        miss_free_any = 1'b1;
-        miss_free_idx = MissIdxWidth'(m);
-      end
-    end
-  end
-
   // The bank path owns the output buffer for the cycle when stage 3 holds an operation
   assign s2_push_req = s2_valid_q && (!s2_is_line || (s2_cached && (s2_fwd_hit || s2_ex_hit_q)))
                        && !s2_is_desc;
@@ -324,31 +284,8 @@ module aln_desc_cache
   assign s2_read_req = s2_valid_q && s2_is_line && s2_hit && !s2_fwd_hit && !s2_ex_hit_q;
   // A miss that finds every miss register busy moves to the miss queue instead of stalling
   // stage 2. Hits behind it must keep flowing, because their chains may be what pins the set
-  // that a waiting miss needs. Every queued op owns an ordering table entry, so OtEntries slots
-  // never fill.
+  // that a waiting miss needs.
   assign s2_miss = s2_valid_q && s2_is_line && !s2_cached;
-  assign s2_miss_direct = s2_miss && miss_free_any && miss_queue_count == '0;
-  assign miss_queue_push = s2_miss && !s2_miss_direct && !miss_queue_full;
-  assign miss_queue_pop = !miss_queue_empty && miss_free_any;
-  assign s2_miss_ok = s2_miss_direct || miss_queue_push;
-
-  aln_fifo #(
-      .Width($bits(aln_op_t)),
-      .Depth(OtEntries)
-  ) u_miss_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (miss_queue_push),
-      .data_i (s2_op_q),
-      .full_o (miss_queue_full),
-      .pop_i  (miss_queue_pop),
-      .data_o (miss_queue_op),
-      .empty_o(miss_queue_empty),
-      .count_o(miss_queue_count)
-  );
-
-  assign miss_load = miss_queue_pop || s2_miss_direct;
-  assign miss_load_op = miss_queue_pop ? miss_queue_op : s2_op_q;
   assign s2_desc_ok = s2_valid_q && s2_is_desc && desc_state_q == DESC_IDLE;
   assign s2_adv = s2_push_ok || s2_read_ok || s2_miss_ok || s2_desc_ok;
 
@@ -447,98 +384,39 @@ module aln_desc_cache
   // ---------------------------------------------------------------------------------------------
   // Banks: drain, then install, then writeback snapshot, then dispatch read
 
-  always_comb begin
-    install_any = 1'b0;
-    install_idx = '0;
-    for (int m = MissRegs - 1; m >= 0; m--) begin
-      if (miss_state_q[m] == MISS_INSTALL) begin
-        install_any = 1'b1;
-        install_idx = MissIdxWidth'(m);
-      end
-    end
-  end
-
   assign install_loc = miss_loc_q[install_idx];
-  assign install_go  = install_any && (install_loc.extra || !drain_way[install_loc.way]);
+  assign read_room = !s3_valid_q || s3_push;
+  assign snap_pend = snap_state_q == SNAP_READ;
 
-  assign snap_pend   = snap_state_q == SNAP_READ;
-  always_comb begin
-    logic pending;
-    pending = 1'b0;
-    for (int i = 0; i < ForwardEntries; i++) begin
-      pending |= fwd_valid_q[i] && fwd_pend_q[i] && fwd_loc_q[i] == snap_ctx_q.loc;
-    end
-    snap_read_go = snap_pend && !pending && (snap_ctx_q.loc.extra
-        || (!drain_way[snap_ctx_q.loc.way]
-            && !(install_go && !install_loc.extra && install_loc.way == snap_ctx_q.loc.way)));
-  end
-
-  assign s2_read_ok = s2_read_req && !drain_way[s2_way]
-      && !(install_go && !install_loc.extra && install_loc.way == s2_way)
-      && !(snap_read_go && !snap_ctx_q.loc.extra && snap_ctx_q.loc.way == s2_way)
-      && (!s3_valid_q || s3_push);
-
-  always_comb begin
-    for (int w = 0; w < DcWays; w++) begin
-      bank_req[w]   = 1'b0;
-      bank_we[w]    = 1'b0;
-      bank_addr[w]  = s2_set_q;
-      bank_wdata[w] = fwd_line_q[drain_idx[w]];
-      if (drain_way[w]) begin
-        bank_req[w]  = 1'b1;
-        bank_we[w]   = 1'b1;
-        bank_addr[w] = fwd_loc_q[drain_idx[w]].set;
-      end else if (install_go && !install_loc.extra && install_loc.way == WayWidth'(w)) begin
-        bank_req[w]   = 1'b1;
-        bank_we[w]    = 1'b1;
-        bank_addr[w]  = install_loc.set;
-        bank_wdata[w] = fill_line[install_idx];
-      end else if (snap_read_go && !snap_ctx_q.loc.extra && snap_ctx_q.loc.way == WayWidth'(w)) begin
-        bank_req[w]  = 1'b1;
-        bank_addr[w] = snap_ctx_q.loc.set;
-      end else if (s2_read_ok && s2_way == WayWidth'(w)) begin
-        bank_req[w]  = 1'b1;
-        bank_addr[w] = s2_set_q;
-      end
-    end
-  end
-
-  for (genvar w = 0; w < DcWays; w++) begin : gen_bank
-    aln_ram_1p #(
-        .Width(LineBits),
-        .Depth(DcSets)
-    ) u_bank (
-        .clk_i  (clk_i),
-        .req_i  (bank_req[w]),
-        .we_i   (bank_we[w]),
-        .addr_i (bank_addr[w]),
-        .wdata_i(bank_wdata[w]),
-        .rdata_o(bank_rdata[w])
-    );
-  end
-
-  // Spare line data
-  always_ff @(posedge clk_i) begin
-    if (install_go && install_loc.extra) begin
-      ex_line_q <= fill_line[install_idx];
-    end else if (drain_extra) begin
-      ex_line_q <= fwd_line_q[drain_extra_idx];
-    end
-  end
+  aln_desc_banks u_banks (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .drain_way_i      (drain_way),
+      .drain_idx_i      (drain_idx),
+      .drain_extra_i    (drain_extra),
+      .drain_extra_idx_i(drain_extra_idx),
+      .fwd_valid_i      (fwd_valid_q),
+      .fwd_pend_i       (fwd_pend_q),
+      .fwd_loc_i        (fwd_loc_q),
+      .fwd_line_i       (fwd_line_q),
+      .install_any_i    (install_any),
+      .install_loc_i    (install_loc),
+      .install_line_i   (fill_line[install_idx]),
+      .install_go_o     (install_go),
+      .snap_pend_i      (snap_pend),
+      .snap_loc_i       (snap_ctx_q.loc),
+      .snap_read_go_o   (snap_read_go),
+      .read_req_i       (s2_read_req),
+      .read_room_i      (read_room),
+      .read_set_i       (s2_set_q),
+      .read_way_i       (s2_way),
+      .read_ok_o        (s2_read_ok),
+      .bank_rdata_o     (bank_rdata),
+      .ex_line_o        (ex_line_q)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Memory side
-
-  always_comb begin
-    fill_req_valid = 1'b0;
-    fill_req_idx   = '0;
-    for (int m = MissRegs - 1; m >= 0; m--) begin
-      if (miss_state_q[m] == MISS_READ) begin
-        fill_req_valid = 1'b1;
-        fill_req_idx   = MissIdxWidth'(m);
-      end
-    end
-  end
 
   aln_desc_miss #(
       .CtxWidth(CtxWidth),
@@ -577,77 +455,48 @@ module aln_desc_cache
   // ---------------------------------------------------------------------------------------------
   // Miss registers
 
-  always_comb begin
-    error_any = 1'b0;
-    error_idx = '0;
-    for (int m = MissRegs - 1; m >= 0; m--) begin
-      if (miss_state_q[m] == MISS_ERROR) begin
-        error_any = 1'b1;
-        error_idx = MissIdxWidth'(m);
-      end
-    end
-  end
-
+  assign victim_wb = job_victim && job_take && !job_desc && !job_sweep && !job_extra;
+  assign victim_wb_done = wb_rsp_valid && wb_rsp_ctx.kind == WB_VICTIM;
   assign unresv_valid = error_grant;
-  assign unresv_loc   = miss_loc_q[error_idx];
+  assign unresv_loc = miss_loc_q[error_idx];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      miss_state_q <= {MissRegs{MISS_IDLE}};
-      miss_op_q    <= '0;
-      miss_set_q   <= '0;
-      miss_loc_q   <= '0;
-      miss_hold_q  <= '0;
-    end else begin
-      if (miss_load) begin
-        miss_state_q[miss_free_idx] <= MISS_VICTIM;
-        miss_op_q[miss_free_idx]    <= miss_load_op;
-        miss_set_q[miss_free_idx]   <= dc_set_of(miss_load_op.cmd.handle);
-        miss_hold_q[miss_free_idx]  <= 1'b0;
-      end
-
-      if (victim_reserve) begin
-        miss_state_q[victim_miss] <= MISS_READ;
-        miss_loc_q[victim_miss]   <= '{extra: victim_extra, set: victim_set, way: victim_way};
-        miss_hold_q[victim_miss]  <= 1'b0;
-      end else if (job_victim && job_take && !job_desc && !job_sweep && !job_extra) begin
-        miss_state_q[victim_miss] <= MISS_WB_WAIT;
-        miss_hold_q[victim_miss]  <= 1'b1;
-      end else if (victim_hold) begin
-        miss_hold_q[victim_miss] <= 1'b1;
-      end
-
-      if (wb_rsp_valid && wb_rsp_ctx.kind == WB_VICTIM) begin
-        miss_state_q[wb_rsp_ctx.miss] <= MISS_VICTIM;
-      end
-
-      if (fill_req_valid && fill_req_ready) begin
-        miss_state_q[fill_req_idx] <= MISS_FILL;
-      end
-
-      if (fill_done_valid) begin
-        miss_state_q[fill_done_idx] <= fill_done_error ? MISS_ERROR : MISS_INSTALL;
-      end
-
-      if (install_go) begin
-        miss_state_q[install_idx] <= MISS_REPLAY;
-      end
-
-      if (replay_push) begin
-        miss_state_q[replay_idx] <= MISS_IDLE;
-      end
-
-      if (error_grant) begin
-        miss_state_q[error_idx] <= MISS_IDLE;
-      end
-    end
-  end
-
-  for (genvar m = 0; m < MissRegs; m++) begin : gen_hold
-    assign hold_valid_o[m] = miss_hold_q[m]
-        && (miss_state_q[m] == MISS_VICTIM || miss_state_q[m] == MISS_WB_WAIT);
-    assign hold_set_o[m] = miss_set_q[m];
-  end
+  aln_desc_miss_regs u_miss_regs (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .miss_valid_i     (s2_miss),
+      .miss_op_i        (s2_op_q),
+      .miss_ok_o        (s2_miss_ok),
+      .victim_reserve_i (victim_reserve),
+      .victim_wb_i      (victim_wb),
+      .victim_hold_i    (victim_hold),
+      .victim_miss_i    (victim_miss),
+      .victim_extra_i   (victim_extra),
+      .victim_set_i     (victim_set),
+      .victim_way_i     (victim_way),
+      .victim_wb_done_i (victim_wb_done),
+      .victim_wb_miss_i (wb_rsp_ctx.miss),
+      .fill_req_valid_o (fill_req_valid),
+      .fill_req_idx_o   (fill_req_idx),
+      .fill_req_ready_i (fill_req_ready),
+      .fill_done_valid_i(fill_done_valid),
+      .fill_done_idx_i  (fill_done_idx),
+      .fill_done_error_i(fill_done_error),
+      .install_any_o    (install_any),
+      .install_idx_o    (install_idx),
+      .install_go_i     (install_go),
+      .replay_valid_o   (replay_valid),
+      .replay_idx_o     (replay_idx),
+      .replay_push_i    (replay_push),
+      .error_any_o      (error_any),
+      .error_idx_o      (error_idx),
+      .error_grant_i    (error_grant),
+      .miss_state_o     (miss_state_q),
+      .miss_op_o        (miss_op_q),
+      .miss_set_o       (miss_set_q),
+      .miss_loc_o       (miss_loc_q),
+      .hold_valid_o     (hold_valid_o),
+      .hold_set_o       (hold_set_o)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Tags, pins and victim choice
@@ -816,7 +665,6 @@ module aln_desc_cache
   // Assertions
 
   `ALN_ASSERT_STABLE(ExecStable_A, exec_valid_o, exec_ready_i, exec_o)
-  `ALN_ASSERT(MissQueueRoom_A, s2_miss |-> s2_miss_direct || !miss_queue_full)
   `ALN_ASSERT(
       WriteHasLine_A,
       write_valid[0] |-> (write_loc[0].extra ? ex_valid_q : tag_valid_q[write_loc[0].set][write_loc[0].way]))
@@ -826,7 +674,6 @@ module aln_desc_cache
   `ALN_ASSERT_KNOWN(DispReadyKnown_A, disp_ready_o)
   `ALN_ASSERT_KNOWN(ExecValidKnown_A, exec_valid_o)
   `ALN_ASSERT_KNOWN(DoneValidKnown_A, done_valid_o)
-  `ALN_ASSERT_KNOWN(HoldKnown_A, hold_valid_o)
 
 `ifndef SYNTHESIS
   // A forwarded line equals the bank contents for its location
@@ -850,27 +697,9 @@ module aln_desc_cache
                 s2_read_ok |-> !(fwd_valid_q[i] && fwd_pend_q[i] && fwd_loc_q[i] == s2_loc))
   end
 
-  // Every miss fills within a bound
-  localparam int unsigned MissBound = 50000;
-  int unsigned miss_age_q[MissRegs];
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int m = 0; m < MissRegs; m++) miss_age_q[m] <= 0;
-    end else begin
-      for (int m = 0; m < MissRegs; m++) begin
-        miss_age_q[m] <= (miss_state_q[m] == MISS_IDLE) ? 0 : miss_age_q[m] + 1;
-      end
-    end
-  end
-
-  for (genvar m = 0; m < MissRegs; m++) begin : gen_miss_bound
-    `ALN_ASSERT(MissProgress_A, miss_age_q[m] < MissBound)
-  end
-
 `endif
 
   `ALN_COVER(ForwardHit_C, s2_push_ok && s2_is_line && s2_fwd_hit)
   `ALN_COVER(BankHit_C, s2_read_ok)
-  `ALN_COVER(Hold_C, |hold_valid_o)
 
 endmodule

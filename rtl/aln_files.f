@@ -25,6 +25,8 @@ rtl/aln_order_sched.sv
 rtl/aln_order_wait.sv
 rtl/aln_order_table.sv
 rtl/aln_desc_miss.sv
+rtl/aln_desc_miss_regs.sv
+rtl/aln_desc_banks.sv
 rtl/aln_desc_tags.sv
 rtl/aln_desc_forward.sv
 rtl/aln_desc_ops.sv
