@@ -12,6 +12,7 @@ module aln_desc_cache
 (
     input logic clk_i,
     input logic rst_ni,
+    input aln_tile_t tile_id_i,
 
     input  logic    disp_valid_i,
     input  aln_op_t disp_i,
@@ -604,6 +605,7 @@ module aln_desc_cache
   aln_desc_ops u_ops (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .tile_id_i(tile_id_i),
       .bank_rdata_i(bank_rdata),
       .error_any_i(error_any),
       .error_idx_i(error_idx),
@@ -623,6 +625,7 @@ module aln_desc_cache
       .s2_loc_i(s2_loc),
       .s2_entry_i(s2_op_q.entry),
       .s2_opcode_i(s2_op_q.cmd.opcode),
+      .s2_src_i(s2_op_q.cmd.src),
       .snap_read_go_i(snap_read_go),
       .tag_dirty_i(tag_dirty_q),
       .tag_faulted_i(tag_faulted_q),

@@ -10,6 +10,7 @@ module aln_desc_ops
 (
     input logic clk_i,
     input logic rst_ni,
+    input aln_tile_t tile_id_i,
     input aln_line_t [DcWays-1:0] bank_rdata_i,
     input logic error_any_i,
     input logic [MissIdxWidth-1:0] error_idx_i,
@@ -29,6 +30,7 @@ module aln_desc_ops
     input loc_t s2_loc_i,
     input aln_ot_idx_t s2_entry_i,
     input aln_opcode_e s2_opcode_i,
+    input aln_core_id_t s2_src_i,
     input logic snap_read_go_i,
     input logic [DcSets-1:0][DcWays-1:0] tag_dirty_i,
     input logic [DcSets-1:0][DcWays-1:0] tag_faulted_i,
@@ -80,6 +82,7 @@ module aln_desc_ops
   logic desc_line_wb;
   loc_t desc_loc_q;
   aln_opcode_e desc_opcode_q;
+  aln_core_id_t desc_src_q;
   aln_status_e desc_status_q;
   aln_done_t done_q;
   logic done_valid_q;
@@ -229,6 +232,7 @@ module aln_desc_ops
       desc_state_q   <= DESC_IDLE;
       desc_entry_q   <= '0;
       desc_opcode_q  <= OP_DESC_FLUSH;
+      desc_src_q     <= '0;
       desc_cached_q  <= 1'b0;
       desc_loc_q     <= '0;
       desc_error_q   <= 1'b0;
@@ -251,6 +255,7 @@ module aln_desc_ops
           if (s2_desc_ok_i) begin
             desc_entry_q  <= s2_entry_i;
             desc_opcode_q <= s2_opcode_i;
+            desc_src_q    <= s2_src_i;
             desc_cached_q <= s2_cached_i;
             desc_loc_q    <= s2_loc_i;
             desc_error_q  <= 1'b0;
@@ -348,11 +353,25 @@ module aln_desc_ops
       err_q       <= '0;
     end else begin
       err_valid_q <= (wb_rsp_valid_i && wb_rsp_error_i) || (fill_done_valid_i && fill_done_error_i);
+      // A writeback names the command that caused it. The spare line drains on its own, so its
+      // writeback is logged as an engine flush.
       if (wb_rsp_valid_i && wb_rsp_error_i) begin
-        err_q.code   <= ERR_MEM_WRITE;
-        err_q.src    <= '0;
-        err_q.opcode <= OP_DESC_FLUSH;
-        err_q.addr   <= GlobalAddrWidth'(wb_rsp_addr_i);
+        err_q.code <= ERR_MEM_WRITE;
+        err_q.addr <= GlobalAddrWidth'({tile_id_i, wb_rsp_addr_i});
+        unique case (wb_rsp_ctx.kind)
+          WB_VICTIM: begin
+            err_q.src    <= miss_op_i[wb_rsp_ctx.miss].cmd.src;
+            err_q.opcode <= miss_op_i[wb_rsp_ctx.miss].cmd.opcode;
+          end
+          WB_DESC, WB_SWEEP: begin
+            err_q.src    <= desc_src_q;
+            err_q.opcode <= desc_opcode_q;
+          end
+          default: begin
+            err_q.src    <= '{tile: tile_id_i, core: CoreIdxWidth'(EngineSlot)};
+            err_q.opcode <= OP_DESC_FLUSH;
+          end
+        endcase
       end else begin
         err_q.code   <= ERR_MEM_READ;
         err_q.src    <= miss_op_i[fill_done_idx_i].cmd.src;

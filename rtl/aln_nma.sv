@@ -467,6 +467,7 @@ module aln_nma
   aln_desc_cache u_desc_cache (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
+      .tile_id_i          (tile_id_i),
       .disp_valid_i       (ot_disp_valid),
       .disp_i             (ot_disp),
       .disp_ready_o       (ot_disp_ready),

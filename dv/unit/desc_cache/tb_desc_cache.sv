@@ -33,6 +33,7 @@ module tb_desc_cache;
   aln_desc_cache u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
+      .tile_id_i          (aln_tile_t'(0)),
       .disp_valid_i       (disp_valid),
       .disp_i             (disp),
       .disp_ready_o       (disp_ready),
