@@ -222,7 +222,8 @@ DOM_WEIGHT     0x008      RW    Weight of domain *d* in bits [4d+3:4d] (0 acts a
 DOM_QUOTA      0x010      RW    Quota of domains 0 to 7, 8 bits each
 DOM_QUOTA_HI   0x018      RW    Quota of domains 8 to 15
 MEM_SHARE      0x020      RW    Memory port share of requester *r* in [4r+3:4r]
-GRANT_BUDGET   0x028      RW    Bytes granted but not arrived, [15:0] (0 means 4,096)
+GRANT_BUDGET   0x028      RW    Bytes granted but not arrived, [15:0] (0 means 4,096),
+                                split among the active domains by weight
 SCRATCH_BASE   0x030      RW    Global address of the graph scratch region
 SCRATCH_SIZE   0x038      RW    Bytes in the scratch region, [31:0]
 ERR_STATUS     0x040      RO    ``{overflow[47:16], count[4:0]}``
@@ -615,6 +616,12 @@ Invalidate then rewrite
   forwarding entries. Software may then rewrite the descriptor, and the next operation on the handle
   reads the rewritten line.
 
+Results
+  A RESULT is sent only after every memory write of the operation has been acknowledged. Results of
+  different operations may leave the home in any order, also on one handle, while the operations
+  still take effect in admission order. For example, two ENQ_PTRs of one ring publish in admission
+  order, but the second may complete first when its slot write is acknowledged first.
+
 Graph receive on an empty pool
   GRAPH_RECV on an empty destination pool answers EMPTY and sends no GRANT, so the graph copy ends
   EMPTY and no data moves.
@@ -630,7 +637,13 @@ An operation that finds its queue or pool empty or full, or a semaphore at zero,
 budget is not zero, the descriptor's wait bound is not zero and not yet reached on that list, and the
 home's wait table has room for the handle, and fewer than ``entries - domains - 1`` operations are
 already waiting at the home (11 in Small, 47 in Large), so that the table always keeps one entry for
-every domain and one for engine commands. Otherwise it completes EMPTY or FULL at once. Waiters are
+every domain and one for engine commands. A domain with a quota *Q* other than 0 also keeps room for
+one running operation: an operation waits only if fewer than ``Q - 1`` operations of its domain are
+already waiting, so a domain's own producer can always be admitted to wake its waiters. Otherwise
+the operation completes EMPTY or FULL at once. For example, a domain with quota 4 can have three
+DEQ_PTRs waiting on an empty ring. Its fourth DEQ_PTR completes EMPTY, and its next ENQ_PTR is
+admitted, runs at once and wakes the oldest waiter. A woken operation that must wait again is
+counted as a new waiter. Waiters are
 kept per handle in separate lists by what they wait for (a ring slot, a published element, a pool
 buffer, pool room, a semaphore count), each in arrival order. A newcomer joins the end of a
 non-empty list instead of overtaking it. After every operation on the handle, the heads of the
@@ -648,7 +661,9 @@ when the handle's line is cached for another domain. The home arbitrates by weig
 over domains that have a checked command waiting and room in their quota, and then picks among
 that domain's waiting sources in one round-robin order over all sources. A domain never holds more
 ordering table entries than its quota. One entry is kept free for each domain that has no running
-(unparked) entry, and one for engine commands.
+(unparked) entry, and one for engine commands. An operation counts against its domain's quota from
+admission until its RESULT leaves the home, also after it has left the ordering table to wait only
+for its write responses.
 
 A waiting source is granted within a bounded number of grants. Let *A* be the number of arbitration
 classes (the domains plus one class for engine commands), *W* the sum of the weights of all classes
@@ -754,9 +769,22 @@ malformed or unexpected packet is dropped whole and logged.
 
 A CMD is sent only with the issuing core's end-to-end request credit for that home (one for every
 local core and home tile, plus one for the engine slot). The home returns the credit when the
-command leaves its admission entry, in a CREDIT message. GRANTs carry at most 512 bytes each, and a
-home keeps the bytes granted but not yet arrived within GRANT_BUDGET. DATA moves only where the
-receiver asked for it, so it always sinks into memory writes.
+command leaves its admission entry, in a CREDIT message. DATA moves only where the receiver asked
+for it, so it always sinks into memory writes.
+
+GRANTs of an ENQ carry at most 512 bytes each, and at least 256 bytes unless fewer are left. A GRAPH_RECV gets a single GRANT that names the
+whole buffer in ``total`` and is not counted against the budget. A home splits GRANT_BUDGET among
+the domains that have had a transfer listed or bytes granted but not yet arrived within the last
+2,048 cycles. A domain of weight *w* gets ``max(512, floor(B * w / W))`` bytes, with *B* the budget
+and *W* the sum of those domains' weights (a weight of 0 counts as 1), and its bytes granted but not
+arrived stay within that share, except that a domain with nothing out may always be granted one
+chunk. The shares may therefore add up to more than the budget by at most 511 bytes per active
+domain. Among the domains whose next chunk fits, grants follow the weights in bytes. Every GRANT is
+answered by exactly one DATA packet, with the error flag set after a failed source read, and
+granted bytes that never arrive count against the share until the transfer ends at the home. A
+change of the budget or of a weight applies within four cycles and does not change the bytes
+already counted, so a domain whose new share is below its bytes out only gets no new grant until
+they arrive.
 
 Memory port
 -----------
@@ -764,6 +792,10 @@ Memory port
 The engine is an AXI4 manager with INCR bursts of the full bus width, at most 256 bytes, never
 crossing a 4 KB boundary. Reads use up to 32 (Large) or 8 (Small) IDs at once and may complete out
 of order. Writes that overlap an outstanding write in an 8-byte word are issued on that write's ID.
+The requesters share the port by MEM_SHARE one burst at a time: with equal shares, an access that
+waits sees at most one burst of every other requester issued before it. A read waits only for
+writes that overlap it, and a write only for accesses that overlap it and for earlier writes of the
+same requester.
 SLVERR and DECERR are errors as stated in the Errors table.
 
 L2 port
@@ -797,7 +829,9 @@ run, is also allowed:
   tile, and may drop flits that were queued toward it.
 - Every command that was in flight at the tile, as initiator or as home, is lost. The other tiles'
   commands to it do not complete, so software quiesces traffic to and from a tile before it resets
-  the tile alone, or resets every tile.
+  the tile alone, or resets every tile. A payload transfer whose initiator resets while its grants
+  are out never ends at its home, and its granted bytes stay counted against its domain's share
+  there until the home is reset too.
 - When the tile leaves reset it raises ``mesh_link_up_o`` and returns its initial credits once it
   sees the router's ``link_up``, as after a full reset.
 
