@@ -30,6 +30,8 @@ rtl/aln_order_track.sv
 rtl/aln_order_result.sv
 rtl/aln_order_table.sv
 rtl/aln_desc_miss.sv
+rtl/aln_desc_miss_regs.sv
+rtl/aln_desc_banks.sv
 rtl/aln_desc_tags.sv
 rtl/aln_desc_forward.sv
 rtl/aln_desc_ops.sv

@@ -2121,6 +2121,7 @@ package aln_tests_pkg;
   `include "dv/tests/aln_test_list_queue.svh"
   `include "dv/tests/aln_test_random_all.svh"
   `include "dv/tests/aln_test_graph_large.svh"
+  `include "dv/tests/aln_pool_wait_test.svh"
 
   // Tests kept in other packages, which register here before the dispatch
   virtual class aln_test_group;
@@ -2162,6 +2163,7 @@ package aln_tests_pkg;
       "park_quota": test_park_quota();
       "list_queue": test_list_queue();
       "graph_large": test_graph_large();
+      "pool_wait_limit": test_pool_wait_limit();
       default: begin
         bit found;
         found = 1'b0;
