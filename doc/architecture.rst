@@ -114,6 +114,17 @@ and keeps a count of parked entries per domain, so it can refuse a park that wou
 quota entry of the domain. Without that rule a domain could park its whole quota on an empty ring,
 and its own producer would then wait at admission until a waiter timed out.
 
+Producers that retry refused enqueues would otherwise win freed places by the timing of their
+retries, which is close to random. Random service of *N* producers gives a Jain index near
+``1/(1+N/1000)`` over 1,000 grants, about 0.985 for 16 producers and 0.94 for 60, against the target
+of 0.99. The wait engine therefore keeps the sources of refused parks in a queue of registers as
+deep as the table. The match stage of a park decision compares the candidate's source with every
+queued source (to record a source once, and to drop it when it parks) and with the head, and
+registers whether the free places are all held. The commit stage then refuses a first park from a
+source other than the head. The head is dropped after 2,048 cycles with a free place, so a source
+that stops retrying holds places for a bounded time. A dropped source leaves a hole that the head
+skips, one per cycle.
+
 The rate of a hot queue is set by the loop that its token runs through the table, the descriptor
 cache and an execute unit. To keep that loop short, the table reads the command of a busy handle's
 next first phase ahead into a standby register, and the holder's release sends it to the cache in

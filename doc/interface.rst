@@ -642,12 +642,29 @@ already waiting, so a domain's own producer can always be admitted to wake its w
 the operation completes EMPTY or FULL at once. For example, a domain with quota 4 can have three
 DEQ_PTRs waiting on an empty ring. Its fourth DEQ_PTR completes EMPTY, and its next ENQ_PTR is
 admitted, runs at once and wakes the oldest waiter. A woken operation that must wait again is
-counted as a new waiter. Waiters are
-kept per handle in separate lists by what they wait for (a ring slot, a published element, a pool
-buffer, pool room, a semaphore count), each in arrival order. A newcomer joins the end of a
-non-empty list instead of overtaking it. After every operation on the handle, the heads of the
-lists whose need is now met are retried, oldest first, before new operations. A waiter whose budget
-runs out completes TIMEOUT. A DESC_INVALIDATE completes every waiter on the handle with CANCELLED.
+counted as a new waiter.
+
+Places are given to refused operations in turn. When an operation is refused a place (by the home's
+limit, by its domain's quota or by a hold), the home records its source core in a list of refused
+sources, oldest first, unless the source is already in the list or the list is full (64 sources in
+Large, 16 in Small). While the list is not empty, the free places (the limit minus the operations
+waiting) are held for the recorded sources. An operation that would wait for the first time
+completes EMPTY or FULL when the free places do not outnumber the recorded sources and its own
+source is not the oldest one. An operation from a recorded source that is given a place removes its
+source from the list. The oldest source keeps its hold for 2,048 cycles during which a place is
+free, and is then dropped from the list. A woken operation that must wait again is not subject to
+holds. For example, in Small with 11 operations waiting, producers A and then B are refused. When a
+waiter is woken, the free place is held for A. A first wait from B, or from a new producer C,
+completes EMPTY (C is recorded after B), and A's retry waits. The next free place is held for B.
+Holds decide only which refused operation gets the next place. Software that retries a refused
+operation at once is given places in the order of its refusals.
+
+Waiters are kept per handle in separate lists by what they wait for (a ring slot, a published
+element, a pool buffer, pool room, a semaphore count), each in arrival order. A newcomer joins the
+end of a non-empty list instead of overtaking it. After every operation on the handle, the heads of
+the lists whose need is now met are retried, oldest first, before new operations. A waiter whose
+budget runs out completes TIMEOUT. A DESC_INVALIDATE completes every waiter on the handle with
+CANCELLED.
 
 Admission, protection and quotas
 --------------------------------

@@ -316,6 +316,7 @@ module aln_order_table
       .rst_ni         (rst_ni),
       .handle_i       (handle_q),
       .domain_i       (domain_q),
+      .src_i          (src_q),
       .quota_i        (quota_i),
       .same_i         (same_q),
       .older_col_i    (older_col),

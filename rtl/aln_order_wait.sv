@@ -3,40 +3,43 @@
 // A list is the set of parked entries of one handle and one awaited resource, kept in arrival order
 // by the table's age matrix, so its head is the oldest parked entry of that list. Park requests are
 // decided one at a time (pick, slot match and count, commit). Wakes, cancels and timeouts set flags
-// on parked entries, and one flagged entry per cycle, the oldest, leaves its list.
+// on parked entries, and one flagged entry per cycle, the oldest, leaves its list. Sources whose park
+// is refused for want of a waiting place are queued, and a freed place is held for the oldest of them
+// for a bounded time, so producers that retry are given places in turn.
 module aln_order_wait
   import aln_pkg::*;
 #(
     parameter int unsigned Entries = OtEntries,
     parameter int unsigned Sources = 5
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  aln_gaddr_t  [        Entries-1:0]                 handle_i,
-    input  aln_domain_t [        Entries-1:0]                 domain_i,
-    input  logic        [        Domains-1:0][QuotaWidth-1:0] quota_i,
-    input  logic        [        Entries-1:0][   Entries-1:0] same_i,
-    input  logic        [        Entries-1:0][   Entries-1:0] older_col_i,
-    input  logic        [        Entries-1:0]                 parked_i,
-    input  logic        [        Entries-1:0]                 park_req_i,
-    input  logic        [        Entries-1:0]                 woken_i,
-    input  logic        [        Entries-1:0]                 alloc_i,
-    input  logic        [WaitBudgetWidth-1:0]                 alloc_budget_i,
-    input  aln_wait_e   [        Entries-1:0]                 list_i,
-    input  logic        [        Entries-1:0][           7:0] bound_i,
-    input  logic        [        Sources-1:0]                 done_valid_i,
-    input  aln_done_t   [        Sources-1:0]                 done_i,
-    input  logic        [        Sources-1:0]                 recheck_i,
-    input  logic        [        Entries-1:0]                 cancel_i,
-    output logic                                              park_commit_o,
-    output logic                                              park_accept_o,
-    output logic                                              park_cancel_o,
-    output aln_ot_idx_t                                       park_idx_o,
-    output logic                                              engine_valid_o,
-    output aln_ot_idx_t                                       engine_idx_o,
-    output logic                                              engine_wake_o,
-    output aln_status_e                                       engine_status_o,
-    output logic        [        Entries-1:0]                 wake_flag_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  aln_gaddr_t   [        Entries-1:0]                 handle_i,
+    input  aln_domain_t  [        Entries-1:0]                 domain_i,
+    input  aln_core_id_t [        Entries-1:0]                 src_i,
+    input  logic         [        Domains-1:0][QuotaWidth-1:0] quota_i,
+    input  logic         [        Entries-1:0][   Entries-1:0] same_i,
+    input  logic         [        Entries-1:0][   Entries-1:0] older_col_i,
+    input  logic         [        Entries-1:0]                 parked_i,
+    input  logic         [        Entries-1:0]                 park_req_i,
+    input  logic         [        Entries-1:0]                 woken_i,
+    input  logic         [        Entries-1:0]                 alloc_i,
+    input  logic         [WaitBudgetWidth-1:0]                 alloc_budget_i,
+    input  aln_wait_e    [        Entries-1:0]                 list_i,
+    input  logic         [        Entries-1:0][           7:0] bound_i,
+    input  logic         [        Sources-1:0]                 done_valid_i,
+    input  aln_done_t    [        Sources-1:0]                 done_i,
+    input  logic         [        Sources-1:0]                 recheck_i,
+    input  logic         [        Entries-1:0]                 cancel_i,
+    output logic                                               park_commit_o,
+    output logic                                               park_accept_o,
+    output logic                                               park_cancel_o,
+    output aln_ot_idx_t                                        park_idx_o,
+    output logic                                               engine_valid_o,
+    output aln_ot_idx_t                                        engine_idx_o,
+    output logic                                               engine_wake_o,
+    output aln_status_e                                        engine_status_o,
+    output logic         [        Entries-1:0]                 wake_flag_o
 );
 
   `include "aln_assert.svh"
@@ -49,6 +52,11 @@ module aln_order_wait
   // Once every running entry has finished, the table must still hold one entry for each domain and
   // one for engine commands, so at most this many entries wait at once
   localparam int unsigned ParkLimit = (Entries > Domains + 1) ? Entries - Domains - 1 : 0;
+  localparam int unsigned ReserveDepth = Entries;
+  localparam int unsigned ReservePtrWidth = (ReserveDepth > 1) ? $clog2(ReserveDepth) : 1;
+  localparam int unsigned ReserveCountWidth = ReservePtrWidth + 1;
+  localparam int unsigned ReserveHold = 2048;
+  localparam int unsigned ReserveAgeWidth = $clog2(ReserveHold);
 
   typedef logic [Entries-1:0] vec_t;
 
@@ -232,7 +240,17 @@ module aln_order_wait
   logic [CountWidth-1:0] list_count, list_count_q;
   logic [CountWidth-1:0] parked_count_q;
   logic [Domains-1:0][CountWidth-1:0] dom_parked_q;
-  logic park_ok, park_room, dom_room, dom_room_q;
+  logic park_ok, park_wants, park_place, park_room, dom_room, dom_room_q;
+
+  // Refused sources, oldest at the head
+  aln_core_id_t [ReserveDepth-1:0] reserve_src_q;
+  logic [ReserveDepth-1:0] reserve_valid_q;
+  logic [ReservePtrWidth-1:0] reserve_head_q, reserve_tail_q;
+  logic [ReserveCountWidth-1:0] reserve_fill_q, reserve_live_q;
+  logic [ReserveAgeWidth-1:0] reserve_age_q;
+  logic [ReserveDepth-1:0] reserve_hit, reserve_hit_q;
+  logic reserve_known_q, reserve_first, reserve_first_q, reserve_held, reserve_held_q;
+  logic reserve_block, reserve_push, reserve_take, reserve_expire, reserve_skip;
 
   assign park_sel = oldest_of(park_req_i, older_col_i);
 
@@ -294,10 +312,11 @@ module aln_order_wait
     end
   end
 
-  assign park_ok = (armed_q[park_idx_q] || deadline_q[park_idx_q] != '0)
-                   && (match_hit_q || match_free_q)
-                   && (list_count_q < CountWidth'(bound_i[park_idx_q]))
-                   && park_room && dom_room_q;
+  assign park_wants = (armed_q[park_idx_q] || deadline_q[park_idx_q] != '0)
+                      && (match_hit_q || match_free_q)
+                      && (list_count_q < CountWidth'(bound_i[park_idx_q]));
+  assign park_place = park_room && dom_room_q && !reserve_block;
+  assign park_ok = park_wants && park_place;
 
   assign park_commit_o = (park_state_q == ParkCommit) && park_req_i[park_idx_q];
   assign park_cancel_o = cancel_q[park_idx_q];
@@ -307,12 +326,16 @@ module aln_order_wait
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       park_state_q <= ParkIdle;
-      park_idx_q   <= '0;
-      match_hit_q  <= 1'b0;
+      park_idx_q <= '0;
+      match_hit_q <= 1'b0;
       match_free_q <= 1'b0;
       match_slot_q <= '0;
       list_count_q <= '0;
-      dom_room_q   <= 1'b0;
+      dom_room_q <= 1'b0;
+      reserve_hit_q <= '0;
+      reserve_known_q <= 1'b0;
+      reserve_first_q <= 1'b0;
+      reserve_held_q <= 1'b0;
     end else begin
       unique case (park_state_q)
         ParkIdle: begin
@@ -322,17 +345,82 @@ module aln_order_wait
           end
         end
         ParkMatch: begin
-          match_hit_q  <= slot_hit_any;
+          match_hit_q <= slot_hit_any;
           match_free_q <= slot_free_any;
           match_slot_q <= slot_hit_any ? slot_hit_idx : slot_free_idx;
           list_count_q <= list_count;
-          dom_room_q   <= dom_room;
+          dom_room_q <= dom_room;
+          reserve_hit_q <= reserve_hit;
+          reserve_known_q <= (reserve_hit != '0);
+          reserve_first_q <= reserve_first;
+          reserve_held_q <= reserve_held;
           park_state_q <= ParkCommit;
         end
         default: begin
           park_state_q <= ParkIdle;
         end
       endcase
+    end
+  end
+
+  // Place reservations. A first park from a source other than the head of the refused sources is
+  // refused while every free place is held for a queued source. A woken entry that parks again is
+  // exempt, because it is not a newcomer.
+  always_comb begin
+    for (int k = 0; k < ReserveDepth; k++) begin
+      reserve_hit[k] = reserve_valid_q[k] && (reserve_src_q[k] == src_i[park_idx_q]);
+    end
+  end
+
+  assign reserve_first = reserve_valid_q[reserve_head_q]
+                         && (reserve_src_q[reserve_head_q] == src_i[park_idx_q]);
+  assign reserve_held = ((CountWidth + 1)'(reserve_live_q) + (CountWidth + 1)'(parked_count_q))
+                        >= (CountWidth + 1)'(ParkLimit);
+  assign reserve_block = !armed_q[park_idx_q] && reserve_held_q && !reserve_first_q;
+
+  // Record on a refusal for want of a place, drop on the source's park or on expiry
+  assign reserve_push = park_commit_o && !park_cancel_o && park_wants && !park_place
+                        && !reserve_known_q && (reserve_fill_q < ReserveCountWidth'(ReserveDepth));
+  assign reserve_take = park_commit_o && park_accept_o && reserve_known_q;
+  assign reserve_expire = (park_state_q == ParkIdle) && reserve_valid_q[reserve_head_q]
+                          && (reserve_age_q == ReserveAgeWidth'(ReserveHold - 1));
+  assign reserve_skip = (reserve_fill_q != '0) && !reserve_valid_q[reserve_head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_src_q   <= '0;
+      reserve_valid_q <= '0;
+      reserve_head_q  <= '0;
+      reserve_tail_q  <= '0;
+      reserve_fill_q  <= '0;
+      reserve_live_q  <= '0;
+      reserve_age_q   <= '0;
+    end else begin
+      reserve_fill_q <= reserve_fill_q + ReserveCountWidth'(reserve_push)
+                        - ReserveCountWidth'(reserve_skip);
+      reserve_live_q <= reserve_live_q + ReserveCountWidth'(reserve_push)
+                        - ReserveCountWidth'(reserve_take) - ReserveCountWidth'(reserve_expire);
+      if (reserve_push) begin
+        reserve_src_q[reserve_tail_q] <= src_i[park_idx_q];
+        reserve_valid_q[reserve_tail_q] <= 1'b1;
+        reserve_tail_q <= (32'(reserve_tail_q) == ReserveDepth - 1) ? '0 : reserve_tail_q + 1'b1;
+      end
+      if (reserve_take) begin
+        reserve_valid_q <= reserve_valid_q & ~reserve_hit_q;
+      end
+      if (reserve_expire) begin
+        reserve_valid_q[reserve_head_q] <= 1'b0;
+      end
+      if (reserve_skip) begin
+        reserve_head_q <= (32'(reserve_head_q) == ReserveDepth - 1) ? '0 : reserve_head_q + 1'b1;
+      end
+
+      // The hold time runs while a place is free for the head
+      if (reserve_skip || !reserve_valid_q[reserve_head_q]) begin
+        reserve_age_q <= '0;
+      end else if (park_room && reserve_age_q != ReserveAgeWidth'(ReserveHold - 1)) begin
+        reserve_age_q <= reserve_age_q + 1'b1;
+      end
     end
   end
 
@@ -402,6 +490,14 @@ module aln_order_wait
   `ALN_ASSERT(DomainParkedCount_A, dom_parked_sum == 32'(parked_count_q))
 `endif
   `ALN_ASSERT(ParkLimit_A, 32'(parked_count_q) <= ParkLimit)
+  `ALN_ASSERT(ReserveHitOneHot_A, $onehot0(reserve_hit))
+  `ALN_ASSERT(ReserveLive_A, 32'(reserve_live_q) == 32'($countones(reserve_valid_q)))
+  `ALN_ASSERT(ReserveFill_A,
+              (reserve_live_q <= reserve_fill_q) && (32'(reserve_fill_q) <= ReserveDepth))
+  `ALN_ASSERT(ReserveTailFree_A, reserve_push |-> !reserve_valid_q[reserve_tail_q])
+  `ALN_COVER(ReserveBlock_C, park_commit_o && park_room && dom_room_q && reserve_block)
+  `ALN_COVER(ReserveTaken_C, reserve_take && reserve_first_q)
+  `ALN_COVER(ReserveExpired_C, reserve_expire)
   `ALN_COVER(ParkRefusedFull_C, park_commit_o && !park_room)
   `ALN_COVER(ParkRefusedQuota_C, park_commit_o && park_room && !dom_room_q)
   `ALN_ASSERT_KNOWN(EngineKnown_A, {engine_valid_o, park_commit_o})
