@@ -12,6 +12,8 @@ module tb_aln_order_table;
   localparam int unsigned FloodDeqs = OtEntries + 8;
   localparam int unsigned FloodBudget = 2000;
   localparam int unsigned FloodBound = 255;
+  localparam int unsigned ReserveHold = 2048;
+  localparam int unsigned ReserveQuiet = 60;
 
   // Operation states in the model
   typedef enum int {
@@ -203,6 +205,58 @@ module tb_aln_order_table;
   int hold_cycles = 0;
   int live_per_domain[Domains];
   longint hold_start;
+
+  // Place reservations: a scripted sequence of dequeues and enqueues on one handle, each issued
+  // once the table has been quiet for a while, with the status the reservation rule gives
+  typedef struct {
+    aln_opcode_e opcode;
+    int          source;
+    int          quiet;
+    aln_status_e status;
+  } reserve_step_t;
+
+  bit reserve;
+  reserve_step_t reserve_script[$];
+  int reserve_id[32768];
+  aln_status_e seen_status[MaxOps];
+  int quiet_cycles = 0;
+  int enq_count = 0;
+
+  function automatic void reserve_add(aln_opcode_e opcode, int source, int quiet,
+                                      aln_status_e status);
+    reserve_step_t step;
+    step.opcode = opcode;
+    step.source = source;
+    step.quiet = quiet;
+    step.status = status;
+    reserve_script.push_back(step);
+  endfunction
+
+  // Waiters from sources 1 to the limit fill every place. Sources A, B and C are refused in that
+  // order, each freed place is held for the oldest of them, and B's hold runs out while it stays
+  // away.
+  function automatic void reserve_build();
+    int a, b, c;
+    a = 100;
+    b = 101;
+    c = 102;
+    for (int k = 1; k <= int'(ParkLimit); k++) begin
+      reserve_add(OP_DEQ_PTR, k, 0, ST_OK);
+    end
+    reserve_add(OP_DEQ_PTR, a, ReserveQuiet, ST_EMPTY);
+    reserve_add(OP_DEQ_PTR, b, ReserveQuiet, ST_EMPTY);
+    reserve_add(OP_ENQ_PTR, 0, ReserveQuiet, ST_OK);
+    reserve_add(OP_DEQ_PTR, c, ReserveQuiet, ST_EMPTY);
+    reserve_add(OP_DEQ_PTR, b, ReserveQuiet, ST_EMPTY);
+    reserve_add(OP_DEQ_PTR, a, ReserveQuiet, ST_OK);
+    reserve_add(OP_ENQ_PTR, 0, ReserveQuiet, ST_OK);
+    reserve_add(OP_DEQ_PTR, c, ReserveQuiet, ST_EMPTY);
+    reserve_add(OP_DEQ_PTR, b, ReserveHold + 200, ST_EMPTY);
+    reserve_add(OP_DEQ_PTR, c, ReserveQuiet, ST_OK);
+    for (int k = 0; k < int'(ParkLimit); k++) begin
+      reserve_add(OP_ENQ_PTR, 0, ReserveQuiet, ST_OK);
+    end
+  endfunction
 
   function automatic aln_gaddr_t handle_addr(int h);
     return aln_gaddr_t'(48'h0123_4560_0000 + 48'(h) * 48'h1040);
@@ -415,7 +469,7 @@ module tb_aln_order_table;
           d.park = 1'b1;
           d.release_token = 1'b1;
           d.wait_list = (h < 2) ? WAIT_SEM : WAIT_DEQ;
-          d.result1 = 64'(flood ? FloodBound : (h < 2) ? SemBound : DeqBound);
+          d.result1 = 64'((flood || reserve) ? FloodBound : (h < 2) ? SemBound : DeqBound);
           d.status = ST_EMPTY;
           op_list[id] = d.wait_list;
           op_state[id] = OpParkSent;
@@ -451,6 +505,10 @@ module tb_aln_order_table;
   task automatic check_result(aln_result_t r);
     int id;
     id = int'({r.dst.tile, r.dst.core, r.slot});
+    if (reserve) begin
+      id = reserve_id[id];
+      seen_status[id] = r.status;
+    end
     if (id >= allocated || op_state[id] == OpNone) begin
       $error("result for unknown operation %p", r);
       errors++;
@@ -587,6 +645,7 @@ module tb_aln_order_table;
     end
     hot   = $test$plusargs("HOT");
     flood = $test$plusargs("FLOOD");
+    reserve = $test$plusargs("RESERVE");
     void'($value$plusargs("RESET_AT=%d", reset_at));
     void'($value$plusargs("PARK_QUOTA=%d", park_quota));
     track = $test$plusargs("TRACK");
@@ -605,6 +664,10 @@ module tb_aln_order_table;
     end
     if (flood) begin
       total_ops = 2 * FloodDeqs;
+    end
+    if (reserve) begin
+      reserve_build();
+      total_ops = reserve_script.size();
     end
     if (total_ops > MaxOps) begin
       $fatal(1, "at most %0d operations", MaxOps);
@@ -758,9 +821,47 @@ module tb_aln_order_table;
       end
 
 
+      // Quiet: nothing in flight but parked entries
+      if (completed + parked_now == allocated && !alloc_valid && !park_valid && !unpark_valid
+          && !disp_valid && !result_valid) begin
+        quiet_cycles++;
+      end else begin
+        quiet_cycles = 0;
+      end
+
       // new command, held while it waits
       if (alloc_valid && !alloc_taken) begin
         alloc_valid = 1'b1;
+      end else if (reserve && allocated < total_ops) begin
+        if (quiet_cycles >= reserve_script[allocated].quiet) begin
+          cmd = '0;
+          cmd.opcode = reserve_script[allocated].opcode;
+          cmd.handle = handle_addr(2);
+          cmd.operand0 = 64'(allocated);
+          cmd.wait_budget = WaitBudgetWidth'(FloodBudget);
+          cmd.domain = aln_domain_t'(allocated % Domains);
+          if (cmd.opcode == OP_ENQ_PTR) begin
+            cmd.src.tile = 7'd110;
+            cmd.src.core = 4'(enq_count);
+            cmd.slot = 4'(enq_count >> 4);
+            enq_count++;
+          end else begin
+            cmd.src.tile = 7'(reserve_script[allocated].source);
+            cmd.slot = 4'(allocated);
+          end
+          reserve_id[int'({cmd.src.tile, cmd.src.core, cmd.slot})] = allocated;
+          op_handle[allocated] = 2;
+          op_opcode[allocated] = cmd.opcode;
+          op_budget[allocated] = int'(cmd.wait_budget);
+          op_domain[allocated] = cmd.domain;
+          op_first_sent[allocated] = 1'b0;
+          op_parked_once[allocated] = 1'b0;
+          alloc_cmd = cmd;
+          alloc_valid = 1'b1;
+          quiet_cycles = 0;
+        end else begin
+          alloc_valid = 1'b0;
+        end
       end else if (flood && allocated < total_ops) begin
         // Dequeues on empty queues first. The first enqueue waits until every dequeue has parked
         // or been refused, so the refusals are exactly the dequeues past the limit.
@@ -935,6 +1036,16 @@ module tb_aln_order_table;
         $error("flood: the first enqueue woke op %0d, not the oldest waiter", first_dequeue);
         errors++;
       end
+    end else if (reserve) begin
+      for (int k = 0; k < int'(reserve_script.size()); k++) begin
+        if (seen_status[k] != reserve_script[k].status) begin
+          $error("reserve: op %0d of source %0d completed %s, expected %s", k,
+                 reserve_script[k].source, seen_status[k].name(), reserve_script[k].status.name());
+          errors++;
+        end
+      end
+      $display("reserve: %0d ops, peak %0d parked, %0d refusals", reserve_script.size(),
+               parked_peak, refusals);
     end else if (track) begin
       $display("tracker: %0d tracked, %0d write errors, %0d vacated", tracked, track_errors,
                vacates);
@@ -951,7 +1062,7 @@ module tb_aln_order_table;
         errors++;
       end
     end
-    if (!hot && !flood && (parks == 0 || wakes == 0 || timeouts == 0 || seconds == 0)) begin
+    if (!hot && !flood && !reserve && (parks == 0 || wakes == 0 || timeouts == 0 || seconds == 0)) begin
       $error("a feature was not exercised");
       errors++;
     end
