@@ -1510,11 +1510,20 @@ package aln_tests_pkg;
   // Traffic of the reset tests, stopped by group
   bit traffic_on[string];
   int traffic_live[string];
+  string traffic_groups[$];
+
+  // A loop names its group by index, because Verilator shares the string arguments of tasks
+  // started by fork-join_none, and every loop would then see the group of the last one
+  function automatic int traffic_group_index(string group);
+    foreach (traffic_groups[i]) if (traffic_groups[i] == group) return i;
+    traffic_groups.push_back(group);
+    return traffic_groups.size() - 1;
+  endfunction
 
   // Payload ENQ, DEQ_PTR of whatever is at the head, and the buffer pushed back to the pool
-  task automatic payload_loop(string group, int tile, int core, aln_gaddr_t ring, int bytes);
-    traffic_live[group]++;
-    while (traffic_on[group]) begin
+  task automatic payload_loop(int group, int tile, int core, aln_gaddr_t ring, int bytes);
+    traffic_live[traffic_groups[group]]++;
+    while (traffic_on[traffic_groups[group]]) begin
       aln_gaddr_t source;
       aln_cmd_rec deq;
       source = alloc(tile, bytes + 64) + aln_gaddr_t'(core);
@@ -1526,17 +1535,19 @@ package aln_tests_pkg;
         run_sync(cmd(tile, core, OP_POOL_PUSH, ring, 64'(deq.result0[47:0])));
       end
     end
-    traffic_live[group]--;
+    traffic_live[traffic_groups[group]]--;
   endtask
 
   task automatic start_traffic(string group, int tile, int first_core, int cores,
                                aln_gaddr_t ring);
+    int index;
+    index = traffic_group_index(group);
     traffic_on[group] = 1'b1;
     if (!traffic_live.exists(group)) traffic_live[group] = 0;
     for (int c = first_core; c < first_core + cores; c++) begin
       automatic int core = c;
       fork
-        payload_loop(group, tile, core, ring, 1024);
+        payload_loop(index, tile, core, ring, 1024);
       join_none
     end
   endtask
