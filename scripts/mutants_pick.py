@@ -25,7 +25,7 @@ UNIT_OF_PREFIX = [
     ("payload_", "payload_mover"),
     ("graph_", "graph_copy"),
     ("cache_maint", "cache_maint"),
-    ("mem_port", "mem_port"),
+    ("mem_", "mem_port"),
     ("notify", "notify"),
     ("regs", "regs"),
 ]
