@@ -191,6 +191,9 @@ module tb_aln_order_table;
   int tracked_frees[Domains];
   int responded[Domains];
   int track_req_q[$];
+  int track_mem_min = 5;
+  int track_mem_max = 120;
+  int track_full_cycles = 0;
   int mem_id[$];
   logic [MemTagWidth-1:0] mem_tag[$];
   longint mem_due[$];
@@ -650,6 +653,8 @@ module tb_aln_order_table;
     void'($value$plusargs("PARK_QUOTA=%d", park_quota));
     track = $test$plusargs("TRACK");
     void'($value$plusargs("TRACK_ERRORS=%d", track_error_pct));
+    void'($value$plusargs("TRACK_MEM_MIN=%d", track_mem_min));
+    void'($value$plusargs("TRACK_MEM_MAX=%d", track_mem_max));
     for (int k = 0; k < Domains; k++) begin
       tracked_frees[k] = 0;
       responded[k] = 0;
@@ -763,7 +768,7 @@ module tb_aln_order_table;
         end
       end
       if (fault_valid) begin
-        if (fault_expect.size() == 0 || fault_expect[0] != fault_handle) begin
+        if (fault_expect.size() == 0 || fault_expect[0] !== fault_handle) begin
           $error("unexpected fault of handle %h", fault_handle);
           errors++;
         end else begin
@@ -958,6 +963,7 @@ module tb_aln_order_table;
       // handshakes at the coming edge
       #1;
       alloc_taken = alloc_valid && alloc_ready;
+      if (track && !track_room) track_full_cycles++;
       if (mem_rsp_valid && !mem_rsp_ready) begin
         $error("tracked write response not taken");
         errors++;
@@ -969,7 +975,7 @@ module tb_aln_order_table;
         end
         mem_id.push_back(track_req_q.pop_front());
         mem_tag.push_back(mem_req.tag);
-        mem_due.push_back(later(5, 120));
+        mem_due.push_back(later(track_mem_min, track_mem_max));
         mem_error.push_back($urandom_range(99) < track_error_pct);
       end
       if (result_valid && result_ready) begin
@@ -1047,8 +1053,12 @@ module tb_aln_order_table;
       $display("reserve: %0d ops, peak %0d parked, %0d refusals", reserve_script.size(),
                parked_peak, refusals);
     end else if (track) begin
-      $display("tracker: %0d tracked, %0d write errors, %0d vacated", tracked, track_errors,
-               vacates);
+      $display("tracker: %0d tracked, %0d write errors, %0d vacated, %0d cycles full", tracked,
+               track_errors, vacates, track_full_cycles);
+      if ($test$plusargs("TRACK_FULL") && track_full_cycles == 0) begin
+        $error("tracker: never full, so its last slot was not used");
+        errors++;
+      end
       for (int k = 0; k < Domains; k++) begin
         if (tracked_frees[k] != responded[k]) begin
           $error("domain %0d: %0d tracked results released, %0d responses", k, tracked_frees[k],
