@@ -183,7 +183,10 @@ module aln_mover_sink
     decision_in.tag = {h1_deq_q, h1_index_q};
   end
 
-  assign h1_move = h1_valid_q && !decision_full;
+  // A header waits one cycle while a write error is logged, so a range drop never meets it
+  logic write_error;
+
+  assign h1_move = h1_valid_q && !decision_full && !write_error;
   assign h0_move = h0_valid_q && (!h1_valid_q || h1_move);
   assign hdr_ready_o = !h0_valid_q || h0_move;
 
@@ -447,6 +450,8 @@ module aln_mover_sink
     end
   end
 
+  assign write_error = rsp_valid_q && rsp_error_q;
+
   // Accounting
   logic h1_count;
   logic recv_report, expect_report;
@@ -645,8 +650,7 @@ module aln_mover_sink
   // Error log
   //
   // A record names the core that launched the transfer and its opcode. A range drop of a packet
-  // that names no live transfer has no such core and names core 0. When a drop and a write error
-  // meet in one cycle, the drop is logged and the write error is lost.
+  // that names no live transfer has no such core and names core 0.
   function automatic aln_opcode_e opcode_of(logic deq, logic graph);
     if (deq) begin
       return OP_DEQ;
@@ -654,11 +658,10 @@ module aln_mover_sink
     return graph ? OP_GRAPH_RECV : OP_ENQ;
   endfunction
 
-  logic drop_error, write_error;
+  logic drop_error;
   aln_core_id_t drop_src, write_src;
 
-  assign drop_error  = h1_move && !in_range;
-  assign write_error = rsp_valid_q && rsp_error_q;
+  assign drop_error = h1_move && !in_range;
 
   always_comb begin
     drop_src = '0;
@@ -680,7 +683,7 @@ module aln_mover_sink
       err_o       <= '0;
     end else begin
       err_valid_o <= drop_error || write_error;
-      if (drop_error) begin
+      if (!write_error) begin
         err_o.code   <= ERR_DATA_RANGE;
         err_o.src    <= drop_src;
         err_o.opcode <= opcode_of(h1_deq_q, h1_hdr_q.kind == XFER_GRAPH);
@@ -708,6 +711,7 @@ module aln_mover_sink
   `ALN_ASSERT(PieceInBurst_A, wr_req_valid_o |-> wr_req_o.bytes <= MemLenWidth'(MaxBurstBytes))
   `ALN_ASSERT_STABLE(WrReqStable_A, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `ALN_ASSERT_KNOWN(HdrReadyKnown_A, {hdr_ready_o, beat_ready_o})
+  `ALN_ASSERT(OneError_A, !(drop_error && write_error))
   `ALN_COVER(RangeDrop_C, h1_move && !in_range)
   `ALN_COVER(RangeDropLive_C, h1_move && h1_known_q && !in_range)
   `ALN_COVER(
