@@ -93,7 +93,9 @@ module aln_notify
   // Queue pointers and per-core state
   logic [LocalCores-1:0][31:0] issued_q, tail_q;
   logic [LocalCores-1:0][InFlight-1:0] done_q;
-  logic [LocalCores-1:0] room_q, off_q, picked_q;
+  logic [LocalCores-1:0] room_q, off_q, picked_q, picked2_q;
+  logic [LocalCores-1:0][31:0] used_q, high_mask_q;
+  logic [LocalCores-1:0] flight_ok_q;
 
   // Completion store, one FIFO of eight a core
   logic [LocalCores-1:0][TagWidth-1:0] cpl_rd_q, cpl_wr_q;
@@ -213,17 +215,22 @@ module aln_notify
 
   assign wm_drop_o = evt_err_valid_o;
 
-  // Room, from pointers a cycle old. A core picked last cycle waits a cycle for its new count.
+  // Room, from pointers two cycles old. The queue fill is subtracted in one stage and compared in
+  // the next, so a core picked in either of the last two cycles waits for its new count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_q <= '0;
-      off_q  <= '0;
+      used_q      <= '0;
+      high_mask_q <= '0;
+      flight_ok_q <= '0;
+      room_q      <= '0;
+      off_q       <= '0;
     end else begin
       for (int unsigned c = 0; c < LocalCores; c++) begin
-        room_q[c] <= cfg_i.cq[c].enable
-                     && (issued_q[c] - cq_head_i[c]) < (32'h1 << cfg_i.cq[c].size_log2)
-                     && (SeqWidth + 1)'(issued_q[c][SeqWidth:0] - tail_q[c][SeqWidth:0])
-                        < (SeqWidth + 1)'(InFlight);
+        used_q[c] <= issued_q[c] - cq_head_i[c];
+        high_mask_q[c] <= 32'hffff_ffff << cfg_i.cq[c].size_log2;
+        flight_ok_q[c] <= (SeqWidth + 1)'(issued_q[c][SeqWidth:0] - tail_q[c][SeqWidth:0])
+                          < (SeqWidth + 1)'(InFlight);
+        room_q[c] <= cfg_i.cq[c].enable && (used_q[c] & high_mask_q[c]) == '0 && flight_ok_q[c];
         off_q[c] <= !cfg_i.cq[c].enable;
       end
     end
@@ -242,7 +249,7 @@ module aln_notify
 
   always_comb begin
     for (int unsigned c = 0; c < LocalCores; c++) begin
-      want_write[c] = room_q[c] && !picked_q[c] && room_in_flight
+      want_write[c] = room_q[c] && !picked_q[c] && !picked2_q[c] && room_in_flight
                       && (cpl_count_q[c] != '0 || evt_valid_q[c][0]);
       want_drop[c] = off_q[c] && cpl_count_q[c] != '0;
       want[c] = want_write[c] || want_drop[c];
@@ -283,9 +290,11 @@ module aln_notify
     if (!rst_ni) begin
       issued_q     <= '0;
       picked_q     <= '0;
+      picked2_q    <= '0;
       prefer_evt_q <= '0;
     end else begin
-      picked_q <= '0;
+      picked_q  <= '0;
+      picked2_q <= picked_q;
       if (a_fire && a_write) begin
         issued_q[a_core] <= a_issued + 1'b1;
         picked_q[a_core] <= 1'b1;
