@@ -17,80 +17,96 @@ Missed targets
      - Required
      - Best measured
      - Reason
-   * - Hot queue, Small build (``perf_hot_queue_small``, ``make test``)
-     - at most 8 cycles per enqueue
-     - 10.83 cycles
-     - The Large build meets it at 7.0 cycles. The Small table has 16 entries, of which 12 are
-       usable while three domains are idle and one entry is kept for engine commands, and an
-       ENQ_PTR holds its entry until its slot write is acknowledged (about 130 cycles with 100-cycle
-       memory). Completing it earlier would hide a write error that the Errors table reports, so
-       the cap stays until the table is reworked.
-   * - Payload rate (``perf_payload``, ``make test``)
-     - at least 85% of the link rate
-     - 72.8% (Large)
-     - With 16 synchronous producers the rate is bound by the latency of one 2,048-byte enqueue
-       (about 1,400 cycles against the 1,205 needed). The time goes to the pool-pop read, the
-       spread of the four grants, the write responses, the second phase and the slot write. The
-       memory port, the bulk sink and the grant order were reworked, and the figure rose from 34%.
-   * - Isolation, aggressor (``perf_isolation_aggressor``, ``make test``)
+   * - Isolation, aggressor, Small (``perf_isolation_aggressor_small``, ``make test``)
      - victim p99 at most 1.2 times solo
-     - 2.54 times (Large)
-     - The grant scheduler serves one grant at a time and holds a victim's 128-byte chunk behind an
-       aggressor chunk that does not fit the byte budget, and the victim's grant then queues behind
-       aggressor chunks at its own tile's mover and behind 2 KB writes at the home's memory port.
-       Letting a chunk that does not fit step aside needs an aging rule that was not built. The
-       weighted shares (``perf_isolation_weights``) are met.
-
-The clock target is met by synthesis's estimate: ``make synth`` on the Large build gave 884,837
-cells and a worst slack of +17 ps at 1,739 ps (slow corner). That run predates the last changes to
-the ordering table and the payload mover, which were synthesized alone (the ordering table meets
-the clock with 39 ps to spare). Layout (``make pnr``) has not been built or run.
+     - 1.89 times (829 cycles solo, 1,570 loaded)
+     - Large meets the target at 1.14 times (``perf_isolation_aggressor``). In Small the victim's
+       enqueues park on an empty pool (460 parked in one run), so the pool and the four consumers
+       set the victim's latency, not the grant path: the stage breakdown that the test prints shows
+       the growth before the receive (305 to 1,143 cycles at the 99th percentile), while the mover
+       adds about 30. Two attempts were made on the grant path (a share held for 2,048 cycles after
+       a domain's last transfer, then chunks shrunk to the room left in a share).
+   * - Payload rate, Small (``perf_payload_small``, ``make test``)
+     - at least 85% of the link rate
+     - 51.0%
+     - The test no longer hangs: its producers retry an ENQ that completes EMPTY. With 16 ordering
+       table entries and 20 sources granted in turn, the four consumers get about one grant in five
+       but need two commands per element, so the pool runs dry and the producers wait. Large meets
+       the target at 89.0% (``perf_payload``).
+   * - Clock, full design (``make synth``)
+     - 1,739 ps at the slow corner
+     - missed by 168 ps (1,061,072 cells)
+     - The first run of this round missed by 221 ps in the notification unit's room check, which
+       was split into two stages. The worst path is now in the memory port's issue stage, from the
+       write order FIFO's count through the slot choice and the requester pick to the clearing of
+       the slots that wait on the issuing access. Every unit met the clock when synthesized alone,
+       but the estimate of the whole design adds the wires between them. The following paths have
+       not been looked at.
 
 Failing tests
 -------------
 
-Every test in ``dv/known_issues.list`` fails by its target check: ``perf_hot_queue_small``,
-``perf_payload``, ``perf_isolation_aggressor`` and ``perf_isolation_aggressor_small`` as above.
-``perf_fair_t4_128_small`` and ``perf_fair_t15_128`` end with producer ENQs that complete EMPTY,
-which the fairness test counts as errors. With 16 or 60 producers on one pool, more enqueues wait
-for a buffer than the ordering table lets wait (11 in Small, 47 in Large), so the surplus completes
-EMPTY as the Waiting rules say. The test needs producers that retry, or a pool that never runs dry,
-before it measures fairness at that size. ``perf_fair_t15_4`` and ``perf_fair_t15_2048`` run the
-same workload and are listed with them, although their results were not in at the time of
-writing. ``top_reset_first_cycle`` passes in the simulator but fails under ``make coverage`` in Verilator:
-after the lone reset of tile 0's engine, a synchronous DESC_FLUSH launch is refused as busy
-(SLVERR). The difference between the two runs has not been found, and it may point at state that
-the lone reset leaves behind, so it is listed for both builds. ``perf_payload_small`` does not finish: its producers stop and a DEQ_PTR of a consumer never
-completes within the 400,000-cycle watchdog. The same happens with the memory port before its last
-rework, and the cause has not been found, so this is an open hang in the Small build under that
-load.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``perf_isolation_aggressor_small``, ``perf_payload_small``
+     - Missed targets, above.
+   * - ``perf_fair_t15_128_small``
+     - No producer finishes within the test's limit of 400,000 cycles. Sixteen producers are served
+       in turn (12 to 13 OK ENQs each), but with the waiting places full the Small home runs one
+       command of the domain at a time, about 520 cycles for each OK enqueue, so the run cannot
+       reach a window of 1,000 grants before its limit.
+   * - ``top_fault_cases``, ``top_fault_cases_small``
+     - Operations that follow a failing write on a handle can run on the line as it was before the
+       fault. A DEQ_PTR woken by an ENQ_PTR whose slot write then fails completes OK with a slot
+       that was never written, and a POOL_PUSH woken on a pool that is then faulted completes OK.
+       The queue manager sends the wake at its decision, before the write outcome is known. Also,
+       DESC_FLUSH of a faulted handle completes OK, where the Errors table gives MEM_ERROR for every
+       later operation.
+   * - ``top_random_all_s3``, ``_s4``, ``top_random_all_s1_small`` to ``_s4_small``,
+       ``top_random_lists_s1``, ``top_random_lists_s2_small``
+     - The random test over every command stops on the fault ordering above when SLVERR hits a
+       structure write (a pool top one below the model's, no legal order for the completions on a
+       handle). ``top_random_all_s1`` and ``_s2`` pass. Three runs also ended with one block of payload bytes (58 to 100 bytes)
+       that differs from the model, in a payload buffer or a dequeue destination. The cause has
+       not been traced, so it may be a gap in the model or a dequeue that reads a buffer before its
+       data landed. Until it is found this stands as possible data corruption.
 
 Features not built
 ------------------
 
-- The visited table and the worklist of the graph copy do not spill to memory. A graph with more
-  objects than the on-chip object list (1,024 in Large, 256 in Small) or a full visited-table set
-  ends GRAPH_SPACE. A graph copy also needs a scratch region of at least its output size.
-- A graph copy's output is limited to 8,191 bytes by the 13-bit length of a transfer.
-- Watermark events are dropped when the notification unit's event queue of four is full.
+- Graph receives are not paced. A GRAPH_RECV gets one grant for its whole buffer, outside the
+  domain's share of the grant budget, and the copy streams its output in one go.
 
 Weaknesses
 ----------
 
-- A domain can park as many operations as its quota allows. Its own further commands then wait at
-  admission until a waiter times out, although the table has room. The fix needs the ordering
-  table to see the quotas and to refuse a park that would use a domain's last quota entry.
-- A completion queue write that keeps failing is retried without end, and completions of every core
-  wait behind it. A core whose completion queue is disabled also holds up the completion channel of
-  the other cores.
-- The memory port issues in order apart from four park slots, so more than four accesses waiting on
-  hazards at once stall the others.
+- The tracker, memory port, waiting-place reservation and pool top cache changes of this round
+  were specified before their RTL, but only the grant path and the pool top cache were worked
+  through by a review of cases (``doc/design_review.rst``).
+- A DESC_INVALIDATE does not wait for tracked writes of its handle. A write error that returns
+  after the line is dropped still completes MEM_ERROR, but it faults nothing.
+- A lone reset of an initiator tile with grants out leaves their bytes charged to the domain at
+  the home until the home is reset.
+- Waiting places held for refused sources: a recorded core whose domain is held by its quota can
+  keep other cores' first parks refused for up to 2,048 cycles, and in Small the record (16
+  entries) is smaller than 60 producers, so entry into it is random.
+- With two event places per core, bursts of watermark crossings drop events. Every drop is logged
+  and counted in EVENT_DROPS.
+- An event already waiting when its core's queue is disabled stays until the queue is enabled.
+- A stream error and a sink error of the payload mover in the same cycle log only the sink's.
+- Dequeues on one list queue of two or more elements run one memory round trip apart, and each
+  held link read takes one of the descriptor cache's line-write windows meanwhile.
+- The graph walk reads one object at a time (about 88 cycles an object in the unit test), and
+  clearing the scratch hash costs time in proportion to the scratch size on every copy that
+  spills. The graph unit has no formal proof.
 - The proofs are bounded except the admission table and quota proof: the credit proof of the mesh
-  adapter to 24 cycles, the grant gap of admission to 16, the ordering table to 10 and the ring and
-  pool proof to 24 cycles.
+  adapter to 24 cycles, the grant gap of admission to 16, the ordering table to 10 and the ring,
+  pool and list proofs to 24 cycles.
 - The flat source arbiter grants one domain at most every other cycle.
-- Two mutants are waived (``dv/mutants_waived.tsv``). One is equivalent by argument, without an
-  equivalence run. The other is a real fault in the payload mover (a finished stream context freed
-  before it reported its done) that no test catches yet, because no test makes two push contexts
-  finish in the same cycle.
+- Two mutants are waived as equivalent by argument, without an equivalence run
+  (``dv/mutants_waived.tsv``).
 - Layout, equivalence of a routed netlist and the gate-level run of ``make pnr`` are not built.

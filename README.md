@@ -3,8 +3,9 @@
 Alnilam-NMA is a per-tile near-memory messaging and synchronization engine for tile-based
 many-core processors. One instance sits beside the memory slice of every tile. It runs atomic
 operations on software-defined counters, semaphores, stacks and list queues, hardware-managed ring
-queues with payload transfer, buffer pools, object-graph copy and L2 maintenance, for the local
-cores and for cores on other tiles, with weighted fair admission and per-domain protection.
+and linked-list queues with payload transfer, buffer pools, object-graph copy and L2 maintenance,
+for the local cores and for cores on other tiles, with weighted fair admission and per-domain
+protection.
 
 ```
       cores (AXI4, 64-bit)                                     mesh (3 credit classes)
@@ -36,18 +37,24 @@ cores and for cores on other tiles, with weighted fair admission and per-domain 
 ## Features
 
 - Compositional atomics: FETCH_ADD, CAS, bounded semaphores, linked stacks and list queues.
-- Ring queues with 4-byte to 4-KB payload elements, synchronous and asynchronous remote enqueue and
-  dequeue, pointer-only and ownership operations, embedded and standalone buffer pools,
-  watermarks, and bounded wait lists.
+- Ring and linked-list queues with 4-byte to 4-KB payload elements, synchronous and asynchronous
+  remote enqueue and dequeue, pointer-only and ownership operations, embedded and standalone buffer
+  pools with a cached pool top, watermarks, and bounded wait lists whose freed places go to
+  refused sources in turn.
 - Per-handle ordering with a forwarded descriptor line, so operations on one hot queue pipeline.
 - A 4-way write-back descriptor cache with flush and invalidate, and fault containment.
-- Grant-before-data payload transfer paced by a byte budget and weighted round-robin over domains.
-- Graph copy through a software-defined type table, with pointer rewrite, cycles and shared objects.
+- Grant-before-data payload transfer, with the grant budget split among domains by weight, a
+  byte-deficit weighted pick, and DATA of different domains interleaved per packet.
+- Graph copy through a software-defined type table, with pointer rewrite, cycles and shared objects,
+  a visited table that spills to a hash in memory, a worklist that spills to memory, and outputs up
+  to 256 KB.
 - Range and per-object L2 writeback and invalidate.
 - Admission with one entry per source core, domain windows and rights, weighted round-robin over
   domains, a flat round-robin over sources, and per-domain quotas.
-- Completion queues with count and timeout interrupt coalescing, an error log and per-domain
-  counters.
+- Per-core completion queues with count and timeout interrupt coalescing and bounded write
+  retries, an error log and per-domain counters.
+- Write-completion tracking, so an operation that only waits for write responses leaves the
+  ordering table.
 
 Two builds have every feature:
 
@@ -95,19 +102,17 @@ target that measured it.
 
 | target | required | measured | by |
 |---|---|---|---|
-| hot queue, Large | at most 8 cycles per enqueue | 7.0 cycles | `perf_hot_queue` |
-| hot queue, Small | at most 8 cycles per enqueue | 10.8 cycles (missed) | `perf_hot_queue_small` |
-| fair sharing, Large, 1 and 4 producer tiles | Jain's index at least 0.99 | 0.9999 or more | `perf_fair_t1_*`, `perf_fair_t4_*` |
-| fair sharing, 15 producer tiles | Jain's index at least 0.99 | not measured (listed issue) | `perf_fair_t15_*` |
-| weighted shares 1:2:4:8 | within 5% | within 0.1% | `perf_isolation_weights` |
-| aggressor against victim p99 | at most 1.2 times solo | 2.54 times (missed) | `perf_isolation_aggressor` |
-| payload rate, Large | at least 85% of the link | 72.8% (missed) | `perf_payload` |
-| clock, slow corner | 1,739 ps | +17 ps slack, 884,837 cells | `make synth` |
-| line and branch coverage | 90% | 95.1% lines, 97.0% branches | `make coverage` |
+| hot queue, Large and Small | at most 8 cycles per enqueue | 7.0 cycles in both | `perf_hot_queue`, `perf_hot_queue_small` |
+| fair sharing, Large, 1, 4 and 15 producer tiles, 4 to 2,048 bytes | Jain's index at least 0.99 | 0.9990 or more | `perf_fair_t1_*`, `perf_fair_t4_*`, `perf_fair_t15_*` |
+| fair sharing, Small, 1 and 4 producer tiles, 128 bytes | Jain's index at least 0.99 | 0.9976 and 0.9997 | `perf_fair_t1_128_small`, `perf_fair_t4_128_small` |
+| fair sharing, Small, 15 producer tiles | Jain's index at least 0.99 | no full window within the test's limit (listed) | `perf_fair_t15_128_small` |
+| weighted shares 1:2:4:8 | within 5% | within 1.7% (Large), 0.8% (Small) | `perf_isolation_weights`, `_small` |
+| aggressor against victim p99 | at most 1.2 times solo | 1.14 times (Large), 1.89 times (Small, missed) | `perf_isolation_aggressor`, `_small` |
+| payload rate | at least 85% of the link | 89.0% (Large), 51.0% (Small, missed) | `perf_payload`, `perf_payload_small` |
+| clock, slow corner, Large | 1,739 ps | missed by 168 ps, 1,061,072 cells | `make synth` |
 
 ## Status
 
-Every feature of the requirements has RTL in the top. The in-memory spill of the graph copy's
-visited table and worklist is not built yet, and a larger graph ends GRAPH_SPACE. Layout
-(`make pnr`) is not built. Known issues, missed targets and failing tests are listed in
-`doc/known_issues.rst`.
+Every feature of the requirements has RTL in the top, except that graph receives are not yet paced
+under the grant budget. Layout (`make pnr`) is not built. Known issues, missed targets and failing
+tests are listed in `doc/known_issues.rst`.
