@@ -410,15 +410,6 @@ of the failed transfer can arrive after its buffer has gone back to the pool. Th
 returns its bytes three cycles after the sink reports it, well before the ordering table can give
 the entry to a new receive.
 
-**Sink writes.** Each memory write of the sink takes the next of its write IDs in turn
-(``2^ceil(log2(WriteMax + 4))`` of them, 64 in the Large build), and the ID is the write's memory
-tag. The ID keeps the transfer the write belongs to and the address of its packet's first byte, so
-a write response that comes back with an error is logged with the transfer's initiator core, its
-opcode (ENQ, DEQ or GRAPH_RECV) and the packet address, as the error record table asks. Write
-responses may return out of order, so a write whose ID is still out waits. The response is read in
-two registered stages (free the ID, then read what it kept), which delays the end of a receive by
-two cycles.
-
 **Graph receives.** A GRAPH_RECV is listed like an ENQ receive of its command's domain, and its
 single grant carries the buffer address and the buffer size in ``total``. The grant goes to the
 graph unit of the sending tile, which needs both to lay out the copy, and it is not counted in the

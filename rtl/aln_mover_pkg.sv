@@ -51,7 +51,7 @@ package aln_mover_pkg;
     return MemTagWidth'({ctx, idx});
   endfunction
 
-  // Transfer a write of the sink belongs to
+  // Write tags of the sink name the transfer
   typedef struct packed {
     logic                   deq;
     logic [MemTagWidth-2:0] index;

@@ -70,8 +70,6 @@ module aln_mover_sink
   localparam int unsigned BeatDepth = 32;
   localparam int unsigned PieceBeats = MaxBurstBytes / DataBytes;
   localparam int unsigned AvailWidth = $clog2(BeatDepth + SegDepth * PacketBeats) + 1;
-  localparam int unsigned WriteIds = 2 ** $clog2(WriteMax + 4);
-  localparam int unsigned WriteIdWidth = $clog2(WriteIds);
 
   typedef logic [IndexWidth-1:0] index_t;
 
@@ -80,7 +78,6 @@ module aln_mover_sink
   aln_maddr_t [Recvs-1:0] recv_base_q;
   logic [Recvs-1:0][XferLenWidth-1:0] recv_length_q, recv_count_q, recv_seen_q, recv_total_q;
   logic [Recvs-1:0][SegCountWidth-1:0] recv_pend_q;
-  aln_core_id_t [Recvs-1:0] recv_src_q;
 
   logic [Expects-1:0] exp_valid_q, exp_error_q, exp_last_q;
   aln_maddr_t [Expects-1:0] exp_base_q;
@@ -183,10 +180,7 @@ module aln_mover_sink
     decision_in.tag = {h1_deq_q, h1_index_q};
   end
 
-  // A header waits one cycle while a write error is logged, so a range drop never meets it
-  logic write_error;
-
-  assign h1_move = h1_valid_q && !decision_full && !write_error;
+  assign h1_move = h1_valid_q && !decision_full;
   assign h0_move = h0_valid_q && (!h1_valid_q || h1_move);
   assign hdr_ready_o = !h0_valid_q || h0_move;
 
@@ -254,7 +248,7 @@ module aln_mover_sink
   } seg_t;
 
   logic gen_active_q;
-  aln_maddr_t gen_addr_q, gen_packet_q;
+  aln_maddr_t gen_addr_q;
   logic [ChunkLenWidth-1:0] gen_left_q, gen_bytes_q, next_left, next_bytes;
   logic [PacketBeatWidth-1:0] gen_beats_q, next_beats;
   logic [MemTagWidth-1:0] gen_tag_q;
@@ -263,20 +257,10 @@ module aln_mover_sink
   logic gen_drop, gen_req, beat_push;
   logic signed [AvailWidth-1:0] avail_q, need, claim;
 
-  // Outstanding writes
-  //
-  // Every write takes the next ID in turn, and the ID is its memory tag. The ID keeps the transfer
-  // and the address of the packet's first byte, which an error record names. Responses may come
-  // back out of order, so a write waits while its ID is still out.
-  logic [WriteIds-1:0] write_busy_q;
-  mv_wtag_t [WriteIds-1:0] write_tag_q;
-  aln_maddr_t [WriteIds-1:0] write_packet_q;
-  logic [WriteIdWidth-1:0] write_id_q;
-
   assign gen_drop = !gen_active_q && !decision_empty && !decision_head.accept;
   assign need = AvailWidth'(gen_beats_q);
   assign gen_req = gen_active_q && !seg_full && (!wr_req_valid_o || wr_req_ready_i)
-                   && (avail_q >= need) && !write_busy_q[write_id_q];
+                   && (avail_q >= need);
   assign gen_pop = !decision_empty && !gen_active_q && !seg_full;
 
   // Pieces after the first start on a 256-byte boundary
@@ -317,7 +301,6 @@ module aln_mover_sink
     if (!rst_ni) begin
       gen_active_q   <= 1'b0;
       gen_addr_q     <= '0;
-      gen_packet_q   <= '0;
       gen_left_q     <= '0;
       gen_bytes_q    <= '0;
       gen_beats_q    <= '0;
@@ -331,7 +314,6 @@ module aln_mover_sink
       if (gen_pop && decision_head.accept) begin
         gen_active_q <= 1'b1;
         gen_addr_q   <= decision_head.addr;
-        gen_packet_q <= decision_head.addr;
         gen_left_q   <= decision_head.bytes;
         gen_bytes_q  <= decision_head.first;
         gen_beats_q  <= beats_of(decision_head.addr[BeatOffsetWidth-1:0], decision_head.first);
@@ -342,7 +324,7 @@ module aln_mover_sink
         wr_req_o.write <= 1'b1;
         wr_req_o.addr  <= gen_addr_q;
         wr_req_o.bytes <= MemLenWidth'(gen_bytes_q);
-        wr_req_o.tag   <= MemTagWidth'(write_id_q);
+        wr_req_o.tag   <= gen_tag_q;
         gen_addr_q     <= gen_addr_q + MemAddrWidth'(gen_bytes_q);
         gen_left_q     <= next_left;
         gen_bytes_q    <= next_bytes;
@@ -409,50 +391,8 @@ module aln_mover_sink
     end
   end
 
-  // Write IDs and the response stages. The first stage frees the ID, the second reads what the
-  // ID kept, so the accounting sees a registered transfer index.
-  logic rsp1_valid_q, rsp1_error_q;
-  logic [WriteIdWidth-1:0] rsp1_id_q;
-  logic rsp_valid_q, rsp_error_q;
-  mv_wtag_t   rsp_tag;
-  aln_maddr_t rsp_packet_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_busy_q   <= '0;
-      write_tag_q    <= '0;
-      write_packet_q <= '0;
-      write_id_q     <= '0;
-      rsp1_valid_q   <= 1'b0;
-      rsp1_error_q   <= 1'b0;
-      rsp1_id_q      <= '0;
-      rsp_valid_q    <= 1'b0;
-      rsp_error_q    <= 1'b0;
-      rsp_tag        <= '0;
-      rsp_packet_q   <= '0;
-    end else begin
-      if (rsp1_valid_q) begin
-        write_busy_q[rsp1_id_q] <= 1'b0;
-      end
-      if (gen_req) begin
-        write_busy_q[write_id_q]   <= 1'b1;
-        write_tag_q[write_id_q]    <= mv_wtag_t'(gen_tag_q);
-        write_packet_q[write_id_q] <= gen_packet_q;
-        write_id_q                 <= write_id_q + 1'b1;
-      end
-      rsp1_valid_q <= wr_rsp_valid_i;
-      rsp1_error_q <= wr_rsp_i.error;
-      rsp1_id_q    <= wr_rsp_i.tag[WriteIdWidth-1:0];
-      rsp_valid_q  <= rsp1_valid_q;
-      rsp_error_q  <= rsp1_error_q;
-      rsp_tag      <= write_tag_q[rsp1_id_q];
-      rsp_packet_q <= write_packet_q[rsp1_id_q];
-    end
-  end
-
-  assign write_error = rsp_valid_q && rsp_error_q;
-
   // Accounting
+  mv_wtag_t rsp_tag;
   logic h1_count;
   logic recv_report, expect_report;
   aln_ot_idx_t recv_report_index;
@@ -463,16 +403,17 @@ module aln_mover_sink
   logic [Recvs-1:0] recv_hit, recv_rsp_hit;
   logic [Expects-1:0] exp_hit, exp_rsp_hit;
 
+  assign rsp_tag  = mv_wtag_t'(wr_rsp_i.tag);
   assign h1_count = h1_move && h1_known_q;
 
   always_comb begin
     for (int e = 0; e < Recvs; e++) begin
       recv_hit[e] = h1_count && !h1_deq_q && h1_index_q == index_t'(e);
-      recv_rsp_hit[e] = rsp_valid_q && !rsp_tag.deq && rsp_tag.index == index_t'(e);
+      recv_rsp_hit[e] = wr_rsp_valid_i && !rsp_tag.deq && rsp_tag.index == index_t'(e);
     end
     for (int e = 0; e < Expects; e++) begin
       exp_hit[e] = h1_count && h1_deq_q && h1_index_q == index_t'(e);
-      exp_rsp_hit[e] = rsp_valid_q && rsp_tag.deq && rsp_tag.index == index_t'(e);
+      exp_rsp_hit[e] = wr_rsp_valid_i && rsp_tag.deq && rsp_tag.index == index_t'(e);
     end
   end
 
@@ -488,7 +429,6 @@ module aln_mover_sink
       recv_seen_q   <= '0;
       recv_total_q  <= '0;
       recv_pend_q   <= '0;
-      recv_src_q    <= '0;
       exp_valid_q   <= '0;
       exp_error_q   <= '0;
       exp_last_q    <= '0;
@@ -516,7 +456,7 @@ module aln_mover_sink
             recv_total_q[e] <= h1_hdr_q.total;
           end
         end
-        if (recv_rsp_hit[e] && rsp_error_q) begin
+        if (recv_rsp_hit[e] && wr_rsp_i.error) begin
           recv_error_q[e] <= 1'b1;
         end
         if (recv_report && recv_report_index == aln_ot_idx_t'(e)) begin
@@ -525,7 +465,6 @@ module aln_mover_sink
         if (recv_valid_i && recv_i.entry == aln_ot_idx_t'(e)) begin
           recv_valid_q[e]  <= 1'b1;
           recv_graph_q[e]  <= (recv_i.xfer_kind == XFER_GRAPH);
-          recv_src_q[e]    <= recv_i.initiator;
           recv_error_q[e]  <= 1'b0;
           recv_last_q[e]   <= 1'b0;
           recv_base_q[e]   <= recv_i.dst_addr[MemAddrWidth-1:0];
@@ -548,7 +487,7 @@ module aln_mover_sink
             exp_total_q[e] <= LengthWidth'(h1_hdr_q.total);
           end
         end
-        if (exp_rsp_hit[e] && rsp_error_q) begin
+        if (exp_rsp_hit[e] && wr_rsp_i.error) begin
           exp_error_q[e] <= 1'b1;
         end
         if (expect_report && expect_report_index == ExpectIdxWidth'(e)) begin
@@ -648,51 +587,20 @@ module aln_mover_sink
   assign arrival_bytes_o = h1_hdr_q.bytes;
 
   // Error log
-  //
-  // A record names the core that launched the transfer and its opcode. A range drop of a packet
-  // that names no live transfer has no such core and names core 0.
-  function automatic aln_opcode_e opcode_of(logic deq, logic graph);
-    if (deq) begin
-      return OP_DEQ;
-    end
-    return graph ? OP_GRAPH_RECV : OP_ENQ;
-  endfunction
-
-  logic drop_error;
-  aln_core_id_t drop_src, write_src;
-
-  assign drop_error = h1_move && !in_range;
-
-  always_comb begin
-    drop_src = '0;
-    if (h1_known_q && h1_deq_q) begin
-      drop_src = '{tile: tile_id_i, core: exp_core_q[h1_index_q]};
-    end else if (h1_known_q) begin
-      drop_src = recv_src_q[h1_index_q[OtIdxWidth-1:0]];
-    end
-    if (rsp_tag.deq) begin
-      write_src = '{tile: tile_id_i, core: exp_core_q[rsp_tag.index]};
-    end else begin
-      write_src = recv_src_q[rsp_tag.index[OtIdxWidth-1:0]];
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_o <= 1'b0;
       err_o       <= '0;
     end else begin
-      err_valid_o <= drop_error || write_error;
-      if (!write_error) begin
-        err_o.code   <= ERR_DATA_RANGE;
-        err_o.src    <= drop_src;
-        err_o.opcode <= opcode_of(h1_deq_q, h1_hdr_q.kind == XFER_GRAPH);
-        err_o.addr   <= h1_hdr_q.dst_addr;
+      err_valid_o <= (h1_move && !in_range) || (wr_rsp_valid_i && wr_rsp_i.error);
+      err_o.src <= '0;
+      err_o.opcode <= h1_deq_q ? OP_DEQ : OP_ENQ;
+      if (h1_move && !in_range) begin
+        err_o.code <= ERR_DATA_RANGE;
+        err_o.addr <= h1_hdr_q.dst_addr;
       end else begin
         err_o.code <= ERR_MEM_WRITE;
-        err_o.src <= write_src;
-        err_o.opcode <= opcode_of(rsp_tag.deq, recv_graph_q[rsp_tag.index[OtIdxWidth-1:0]]);
-        err_o.addr <= aln_gaddr_t'(rsp_packet_q) | (aln_gaddr_t'(tile_id_i) << HomeTileLsb);
+        err_o.addr <= '0;
       end
     end
   end
@@ -701,9 +609,8 @@ module aln_mover_sink
   `ALN_ASSERT(DoneTaken_A, recv_done_valid_o |-> recv_done_ready_i)
   `ALN_ASSERT(RspIsWrite_A, wr_rsp_valid_i |-> wr_rsp_i.write)
   `ALN_ASSERT(RecvPendKnown_A,
-              rsp_valid_q && !rsp_tag.deq |-> recv_pend_q[rsp_tag.index[OtIdxWidth-1:0]] != '0)
-  `ALN_ASSERT(ExpectPendKnown_A, rsp_valid_q && rsp_tag.deq |-> exp_pend_q[rsp_tag.index] != '0)
-  `ALN_ASSERT(WriteIdOut_A, wr_rsp_valid_i |-> write_busy_q[wr_rsp_i.tag[WriteIdWidth-1:0]])
+              wr_rsp_valid_i && !rsp_tag.deq |-> recv_pend_q[rsp_tag.index[OtIdxWidth-1:0]] != '0)
+  `ALN_ASSERT(ExpectPendKnown_A, wr_rsp_valid_i && rsp_tag.deq |-> exp_pend_q[rsp_tag.index] != '0)
   `ALN_ASSERT(RecvFree_A, recv_valid_i |-> !recv_valid_q[recv_i.entry])
   `ALN_ASSERT(SegBeats_A, !seg_empty |-> seg_head.beats != '0)
   `ALN_ASSERT(PieceFits_A, gen_active_q |-> gen_beats_q <= PacketBeatWidth'(PieceBeats))
@@ -711,7 +618,6 @@ module aln_mover_sink
   `ALN_ASSERT(PieceInBurst_A, wr_req_valid_o |-> wr_req_o.bytes <= MemLenWidth'(MaxBurstBytes))
   `ALN_ASSERT_STABLE(WrReqStable_A, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `ALN_ASSERT_KNOWN(HdrReadyKnown_A, {hdr_ready_o, beat_ready_o})
-  `ALN_ASSERT(OneError_A, !(drop_error && write_error))
   `ALN_COVER(RangeDrop_C, h1_move && !in_range)
   `ALN_COVER(RangeDropLive_C, h1_move && h1_known_q && !in_range)
   `ALN_COVER(
