@@ -999,12 +999,14 @@ module tb_queue_mgr;
   // On the cycle the dispatch is taken, the reference model runs the phase
   task automatic dispatch_taken();
     int e, h;
+    aln_ring_desc_t ring_view;
     e = int'(exec.op.entry);
     h = entries[e].handle;
     check_line(h);
     entries[e].dispatched_at = cycle;
+    ring_view = aln_ring_desc_t'(line_of[h]);
     if (kind_of[h] == KIND_PAYLOAD && entries[e].cmd.opcode == OP_ENQ
-        && entries[e].phase != PHASE_SECOND && aln_ring_desc_t'(line_of[h]).engine_word[63]) begin
+        && entries[e].phase != PHASE_SECOND && ring_view.engine_word[63]) begin
       cache_hits++;
     end
     if (h == HotHandle && entries[e].cmd.opcode == OP_ENQ_PTR) begin
