@@ -79,30 +79,47 @@ None. Every point in ``rtl/`` counts.
 Results
 -------
 
-``make coverage`` ran 128 tests (every test but the target tests and ``top_hot_queue``) in 14
-minutes with four jobs. 126 passed and the two listed runs of ``top_reset_first_cycle`` failed in
-Verilator (see the known issues). A "line" is one of Verilator's statement blocks.
+The last ``make coverage`` ran 213 test lines of the tree before this round's last fixes, in 59
+minutes with three jobs, and failed. 172 tests passed in Verilator. 35 failed: the 19 queue manager
+unit tests, whose testbench did not build (a cast followed by a field select, since rewritten), the
+two admission unit tests, whose binary was missing from the run, the ten random tests and
+``top_fault_cases`` of both builds, which fail in the simulator too (``doc/known_issues.rst``), and
+``top_graph_large`` of both builds, which ran into the 1,200-second limit. ``top_reset_first_cycle``
+still failed in Verilator with two traffic loops of group "local 1" that never finished, after the
+loops were changed to name their group by index. Three lines of the test list were merge markers
+and did not run.
+
+The script stopped before its merge, so the merge and the report were run by hand on the coverage
+files of the 172 tests, with the same commands. The figures below are therefore those of the tests
+that passed, and the queue manager and admission units are covered only through the top-level
+tests. A "line" is one of Verilator's statement blocks.
 
 ===============  =============  ========  ===============  ========
 Unit             Lines          %         Branches         %
 ===============  =============  ========  ===============  ========
 common           43/43          100.0     82/82            100.0
-mesh_adapter     71/83          85.5      179/194          92.3
-core_fe          98/103         95.1      136/144          94.4
-admission        80/80          100.0     140/140          100.0
-order_table      112/116        96.6      162/164          98.8
-desc_cache       139/141        98.6      270/280          96.4
-atomic_seq       50/63          79.4      56/56            100.0
-queue_mgr        79/84          94.0      107/108          99.1
-payload_mover    95/97          97.9      205/208          98.6
-graph_copy       87/93          93.5      215/226          95.1
+mesh_adapter     71/83          85.5      180/194          92.8
+core_fe          101/106        95.3      136/144          94.4
+admission        80/80          100.0     142/142          100.0
+order_table      138/142        97.2      214/218          98.2
+desc_cache       132/136        97.1      277/288          96.2
+atomic_seq       48/61          78.7      56/56            100.0
+queue_mgr        116/122        95.1      143/152          94.1
+payload_mover    139/142        97.9      249/252          98.8
+graph_copy       190/196        96.9      373/388          96.1
 cache_maint      17/18          94.4      25/26            96.2
-mem_port         38/38          100.0     92/92            100.0
-notify           21/21          100.0     49/50            98.0
-regs             70/71          98.6      73/76            96.1
+mem_port         56/56          100.0     92/92            100.0
+notify           43/43          100.0     89/90            98.9
+regs             74/75          98.7      73/76            96.1
 top              5/6            83.3      0/0              100.0
-Total            1005/1057      95.1      1791/1846        97.0
+Total            1253/1309      95.7      2131/2200        96.9
 ===============  =============  ========  ===============  ========
 
 Both totals reach 90%, and no point is excluded. The mesh adapter and the atomic sequencer are below
-90% of lines on their own. Of 161 testbench cover points, 96 were hit.
+90% of lines on their own. Of 215 testbench cover points, 141 were hit. The points not hit are
+mostly FIFO-full points of units whose neighbours never back up in these tests (the core front end's
+launch and completion FIFOs, the memory port's write order FIFO, the mesh adapter's grant buffer,
+the tracker's request FIFO, the mover's grant output and sink decision FIFOs, the graph copy's
+output FIFOs and hash request FIFO, and most FIFOs of the top-level tiles), the mesh adapter's cut
+command packet, the tracker full, the mover's held domain share and the hash slot held by a second
+probe. ``build/coverage/summary.txt`` lists all of them by name.
