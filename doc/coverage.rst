@@ -116,10 +116,12 @@ Total            1253/1309      95.7      2131/2200        96.9
 ===============  =============  ========  ===============  ========
 
 Both totals reach 90%, and no point is excluded. The mesh adapter and the atomic sequencer are below
-90% of lines on their own. Of 215 testbench cover points, 141 were hit. The points not hit are
-mostly FIFO-full points of units whose neighbours never back up in these tests (the core front end's
-launch and completion FIFOs, the memory port's write order FIFO, the mesh adapter's grant buffer,
-the tracker's request FIFO, the mover's grant output and sink decision FIFOs, the graph copy's
-output FIFOs and hash request FIFO, and most FIFOs of the top-level tiles), the mesh adapter's cut
-command packet, the tracker full, the mover's held domain share and the hash slot held by a second
-probe. ``build/coverage/summary.txt`` lists all of them by name.
+90% of lines on their own. Of 215 testbench cover points, 141 were hit. Of the 74 not hit, 38 are FIFO-full points of units
+whose neighbours never back up in these tests (the core front end's launch and completion FIFOs,
+the memory port's write order FIFO, the mesh adapter's grant buffer, the mover's grant output and
+sink decision FIFOs, the graph copy's output and hash request FIFOs, and most FIFOs of the
+top-level tiles). The others include the mesh adapter's cut and bad packets, the graph copy's
+spill, refill, collision and wrap points at the top level (the large graph test did not finish in
+Verilator), the mover's held domain share and range drops, the waiting-place reservation at the top
+level, and two errors in one cycle at the error log. ``build/coverage/summary.txt`` lists all of
+them by name.
