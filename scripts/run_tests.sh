@@ -12,6 +12,7 @@ logdir=${TEST_LOG_DIR:-build/test}
 # Sixteen-tile simulations take about 6 GB, and at most two of them run at once.
 memory_jobs=$(awk '/MemAvailable/ { print int($2 / 4194304) }' /proc/meminfo)
 heavy_tops='^(tb_perf16|tb_hot)$'
+long_tops='^tb_top3$'
 jobs=${JOBS:-$(nproc)}
 [[ $memory_jobs -ge 1 && $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
 timeout_s=${TEST_TIMEOUT:-1800}
@@ -202,7 +203,14 @@ awk -v heavy="$heavy_tops" -v jobs="$jobs" -v build="${BUILD:-}" -v dir="$chunkd
 # The large simulations are the longest: two start first and the rest are spread among the others,
 # so that a job waiting for a large slot rarely holds up the small ones
 ordered=$(mktemp)
-find "$chunkdir" -maxdepth 1 -type f | sort | awk '
+# The random tests of the three-tile top run longest of all, so their chunks start before any other
+first=$(mktemp)
+for chunk in $(find "$chunkdir" -maxdepth 1 -type f | sort); do
+  read -r _ _ chunk_top _ < "$chunk"
+  [[ ! $chunk_top =~ $long_tops ]] || echo "$chunk" >> "$first"
+done
+cp "$first" "$ordered"
+find "$chunkdir" -maxdepth 1 -type f | sort | { grep -vxF -f "$first" || true; } | awk '
   $0 ~ /\/h[0-9]+$/ { big[nbig++] = $0; next }
   { small[nsmall++] = $0 }
   END {
@@ -217,7 +225,8 @@ find "$chunkdir" -maxdepth 1 -type f | sort | awk '
       if (next_big < nbig && (i + 1) % step == 0) print big[next_big++]
     }
     while (next_big < nbig) print big[next_big++]
-  }' > "$ordered"
+  }' >> "$ordered"
+rm -f "$first"
 
 xargs -P "$jobs" -I {} bash "$0" --chunk {} < "$ordered"
 rm -f "$ordered"
