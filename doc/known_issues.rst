@@ -82,7 +82,11 @@ Failing tests
        ``top_random_lists_s1``, ``top_random_lists_s2_small``
      - The random test over every command stops on the fault ordering above when SLVERR hits a
        structure write (a pool top one below the model's, no legal order for the completions on a
-       handle). ``top_random_all_s1`` and ``_s2`` pass. Three runs also ended with one block of payload bytes (58 to 100 bytes)
+       handle). ``top_random_all_s2`` passes.
+   * - ``top_random_all_s1``
+     - The descriptor cache's assertion ``MissProgress_A`` fires on tile 0: a miss register makes no
+       progress within its bound. The case has not been traced, so it stands as a possible hang of
+       a descriptor miss under the random mix. Three runs also ended with one block of payload bytes (58 to 100 bytes)
        that differs from the model, in a payload buffer or a dequeue destination. The cause has
        not been traced, so it may be a gap in the model or a dequeue that reads a buffer before its
        data landed. Until it is found this stands as possible data corruption.
