@@ -78,11 +78,11 @@ Failing tests
        The queue manager sends the wake at its decision, before the write outcome is known. Also,
        DESC_FLUSH of a faulted handle completes OK, where the Errors table gives MEM_ERROR for every
        later operation.
-   * - ``top_random_all_s3``, ``_s4``, ``top_random_all_s1_small`` to ``_s4_small``,
+   * - ``top_random_all_s2`` to ``_s4``, ``top_random_all_s1_small`` to ``_s4_small``,
        ``top_random_lists_s1``, ``top_random_lists_s2_small``
      - The random test over every command stops on the fault ordering above when SLVERR hits a
        structure write (a pool top one below the model's, no legal order for the completions on a
-       handle). ``top_random_all_s2`` passes.
+       handle).
    * - ``top_random_all_s1``
      - The descriptor cache's assertion ``MissProgress_A`` fires on tile 0: a miss register makes no
        progress within its bound. The case has not been traced, so it stands as a possible hang of
