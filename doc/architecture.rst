@@ -410,6 +410,34 @@ of the failed transfer can arrive after its buffer has gone back to the pool. Th
 returns its bytes three cycles after the sink reports it, well before the ordering table can give
 the entry to a new receive.
 
+**Sink writes and their records.** The sink writes every accepted packet in pieces that end at
+256-byte boundaries, one memory write per piece. Each write takes a free ID from a pool of
+``2^ceil(log2(WriteMax + 8))`` (64 in the Large build, 32 in the Small), and the ID is its memory
+tag. The ID keeps two things: the transfer the write belongs to (a receive entry or a core's
+expectation) and the offset of the write's packet within the transfer. The transfer itself keeps
+what a record needs besides the address, namely its base address, the initiator's tile and core
+taken from the receive request (or the local core of a dequeue expectation), and whether it is an
+ENQ, DEQ or GRAPH_RECV. The memory port holds at most ``WriteMax + 7`` writes of the sink (its
+request register, three slots, the outstanding table, the response stage and the two-entry
+response buffer), so the pool never runs dry and a write never waits for an ID. The next free ID
+is found a cycle ahead.
+
+A write response frees its ID and, one cycle later, gives its transfer to the accounting, which
+ends a receive one cycle later than a tag that named the transfer would. When the response carries
+an error, the next stage reads the transfer's base, core and opcode, and the stage after adds the
+offset to the base. The record thus names the packet's first byte, as the error log table of the
+specification asks. For example, a 2,048-byte ENQ into a buffer at ``0x1000`` whose third packet
+(offset 1,024) fails in its second piece is logged with address ``0x1400`` on the home tile and the
+initiator's core.
+
+Range drops, write errors and the read errors of the streams go through one four-entry record queue
+that hands the register block one record per cycle, so none of them is lost when they meet. Write
+and read errors cannot wait. Both come from the mover's single response channel, the read error
+one cycle and the write error three cycles after its response, so over any run of cycles they add
+at most two records more than the queue can pass on. A DATA header that could be dropped moves
+only while the queue holds at most one record, which keeps room for that excess. The header path
+therefore slows down only while errors arrive back to back.
+
 **Graph receives.** A GRAPH_RECV is listed like an ENQ receive of its command's domain, and its
 single grant carries the buffer address and the buffer size in ``total``. The grant goes to the
 graph unit of the sending tile, which needs both to lay out the copy, and it is not counted in the

@@ -50,6 +50,8 @@ module aln_mover_sink
     output aln_ot_idx_t                     arrival_entry_o,
     output logic        [ChunkLenWidth-1:0] arrival_bytes_o,
 
+    input  logic     stream_err_valid_i,
+    input  aln_err_t stream_err_i,
     output logic     err_valid_o,
     output aln_err_t err_o
 );
@@ -73,11 +75,18 @@ module aln_mover_sink
 
   typedef logic [IndexWidth-1:0] index_t;
 
+  // Write IDs and records
+  logic id_valid, drop_room;
+  logic [MemTagWidth-1:0] write_id;
+  logic rsp_valid, rsp_error;
+  mv_wtag_t rsp_xfer;
+
   // Receive and expectation tables
   logic [Recvs-1:0] recv_valid_q, recv_graph_q, recv_error_q, recv_last_q;
   aln_maddr_t [Recvs-1:0] recv_base_q;
   logic [Recvs-1:0][XferLenWidth-1:0] recv_length_q, recv_count_q, recv_seen_q, recv_total_q;
   logic [Recvs-1:0][SegCountWidth-1:0] recv_pend_q;
+  aln_core_id_t [Recvs-1:0] recv_src_q;
 
   logic [Expects-1:0] exp_valid_q, exp_error_q, exp_last_q;
   aln_maddr_t [Expects-1:0] exp_base_q;
@@ -146,7 +155,8 @@ module aln_mover_sink
     logic [ChunkLenWidth-1:0]   bytes;
     logic [ChunkLenWidth-1:0]   first;
     logic [PacketBeatWidth-1:0] beats;
-    logic [MemTagWidth-1:0]     tag;
+    mv_wtag_t                   xfer;
+    logic [OffsetWidth-1:0]     offset;
   } decision_t;
 
   logic decision_full, decision_empty;
@@ -177,10 +187,12 @@ module aln_mover_sink
     decision_in.bytes = h1_hdr_q.bytes;
     decision_in.first = burst_bytes(h1_hdr_q.dst_addr[BurstOffsetWidth-1:0], h1_hdr_q.bytes);
     decision_in.beats = beats_of(h1_hdr_q.dst_addr[BeatOffsetWidth-1:0], h1_hdr_q.bytes);
-    decision_in.tag = {h1_deq_q, h1_index_q};
+    decision_in.xfer = '{deq: h1_deq_q, index: h1_index_q};
+    // A packet that names no transfer has no base, so its offset is left at zero
+    decision_in.offset = in_range ? h1_diff_q[OffsetWidth-1:0] : '0;
   end
 
-  assign h1_move = h1_valid_q && !decision_full;
+  assign h1_move = h1_valid_q && !decision_full && drop_room;
   assign h0_move = h0_valid_q && (!h1_valid_q || h1_move);
   assign hdr_ready_o = !h0_valid_q || h0_move;
 
@@ -251,7 +263,8 @@ module aln_mover_sink
   aln_maddr_t gen_addr_q;
   logic [ChunkLenWidth-1:0] gen_left_q, gen_bytes_q, next_left, next_bytes;
   logic [PacketBeatWidth-1:0] gen_beats_q, next_beats;
-  logic [MemTagWidth-1:0] gen_tag_q;
+  mv_wtag_t gen_xfer_q;
+  logic [OffsetWidth-1:0] gen_offset_q;
   logic seg_full, seg_empty, seg_push;
   seg_t seg_in, seg_head;
   logic gen_drop, gen_req, beat_push;
@@ -260,7 +273,7 @@ module aln_mover_sink
   assign gen_drop = !gen_active_q && !decision_empty && !decision_head.accept;
   assign need = AvailWidth'(gen_beats_q);
   assign gen_req = gen_active_q && !seg_full && (!wr_req_valid_o || wr_req_ready_i)
-                   && (avail_q >= need);
+                   && (avail_q >= need) && id_valid;
   assign gen_pop = !decision_empty && !gen_active_q && !seg_full;
 
   // Pieces after the first start on a 256-byte boundary
@@ -304,7 +317,8 @@ module aln_mover_sink
       gen_left_q     <= '0;
       gen_bytes_q    <= '0;
       gen_beats_q    <= '0;
-      gen_tag_q      <= '0;
+      gen_xfer_q     <= '0;
+      gen_offset_q   <= '0;
       wr_req_valid_o <= 1'b0;
       wr_req_o       <= '0;
     end else begin
@@ -317,14 +331,15 @@ module aln_mover_sink
         gen_left_q   <= decision_head.bytes;
         gen_bytes_q  <= decision_head.first;
         gen_beats_q  <= beats_of(decision_head.addr[BeatOffsetWidth-1:0], decision_head.first);
-        gen_tag_q    <= decision_head.tag;
+        gen_xfer_q   <= decision_head.xfer;
+        gen_offset_q <= decision_head.offset;
       end
       if (gen_req) begin
         wr_req_valid_o <= 1'b1;
         wr_req_o.write <= 1'b1;
         wr_req_o.addr  <= gen_addr_q;
         wr_req_o.bytes <= MemLenWidth'(gen_bytes_q);
-        wr_req_o.tag   <= gen_tag_q;
+        wr_req_o.tag   <= write_id;
         gen_addr_q     <= gen_addr_q + MemAddrWidth'(gen_bytes_q);
         gen_left_q     <= next_left;
         gen_bytes_q    <= next_bytes;
@@ -392,7 +407,6 @@ module aln_mover_sink
   end
 
   // Accounting
-  mv_wtag_t rsp_tag;
   logic h1_count;
   logic recv_report, expect_report;
   aln_ot_idx_t recv_report_index;
@@ -403,17 +417,16 @@ module aln_mover_sink
   logic [Recvs-1:0] recv_hit, recv_rsp_hit;
   logic [Expects-1:0] exp_hit, exp_rsp_hit;
 
-  assign rsp_tag  = mv_wtag_t'(wr_rsp_i.tag);
   assign h1_count = h1_move && h1_known_q;
 
   always_comb begin
     for (int e = 0; e < Recvs; e++) begin
       recv_hit[e] = h1_count && !h1_deq_q && h1_index_q == index_t'(e);
-      recv_rsp_hit[e] = wr_rsp_valid_i && !rsp_tag.deq && rsp_tag.index == index_t'(e);
+      recv_rsp_hit[e] = rsp_valid && !rsp_xfer.deq && rsp_xfer.index == index_t'(e);
     end
     for (int e = 0; e < Expects; e++) begin
       exp_hit[e] = h1_count && h1_deq_q && h1_index_q == index_t'(e);
-      exp_rsp_hit[e] = wr_rsp_valid_i && rsp_tag.deq && rsp_tag.index == index_t'(e);
+      exp_rsp_hit[e] = rsp_valid && rsp_xfer.deq && rsp_xfer.index == index_t'(e);
     end
   end
 
@@ -429,6 +442,7 @@ module aln_mover_sink
       recv_seen_q   <= '0;
       recv_total_q  <= '0;
       recv_pend_q   <= '0;
+      recv_src_q    <= '0;
       exp_valid_q   <= '0;
       exp_error_q   <= '0;
       exp_last_q    <= '0;
@@ -456,7 +470,7 @@ module aln_mover_sink
             recv_total_q[e] <= h1_hdr_q.total;
           end
         end
-        if (recv_rsp_hit[e] && wr_rsp_i.error) begin
+        if (recv_rsp_hit[e] && rsp_error) begin
           recv_error_q[e] <= 1'b1;
         end
         if (recv_report && recv_report_index == aln_ot_idx_t'(e)) begin
@@ -465,6 +479,7 @@ module aln_mover_sink
         if (recv_valid_i && recv_i.entry == aln_ot_idx_t'(e)) begin
           recv_valid_q[e]  <= 1'b1;
           recv_graph_q[e]  <= (recv_i.xfer_kind == XFER_GRAPH);
+          recv_src_q[e]    <= recv_i.initiator;
           recv_error_q[e]  <= 1'b0;
           recv_last_q[e]   <= 1'b0;
           recv_base_q[e]   <= recv_i.dst_addr[MemAddrWidth-1:0];
@@ -487,7 +502,7 @@ module aln_mover_sink
             exp_total_q[e] <= LengthWidth'(h1_hdr_q.total);
           end
         end
-        if (exp_rsp_hit[e] && wr_rsp_i.error) begin
+        if (exp_rsp_hit[e] && rsp_error) begin
           exp_error_q[e] <= 1'b1;
         end
         if (expect_report && expect_report_index == ExpectIdxWidth'(e)) begin
@@ -586,31 +601,66 @@ module aln_mover_sink
   assign arrival_entry_o = h1_index_q[OtIdxWidth-1:0];
   assign arrival_bytes_o = h1_hdr_q.bytes;
 
-  // Error log
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_o <= 1'b0;
-      err_o       <= '0;
+  // Error records
+  logic drop_valid;
+  aln_err_t drop_err;
+  aln_maddr_t xfer_base;
+  aln_core_id_t xfer_src;
+  aln_opcode_e xfer_opcode;
+
+  assign drop_valid = h1_move && !in_range;
+
+  always_comb begin
+    drop_err = '0;
+    drop_err.code = ERR_DATA_RANGE;
+    drop_err.opcode = h1_deq_q ? OP_DEQ : OP_ENQ;
+    drop_err.addr = h1_hdr_q.dst_addr;
+    if (rsp_xfer.deq) begin
+      xfer_base   = exp_base_q[rsp_xfer.index];
+      xfer_src    = '{tile: tile_id_i, core: exp_core_q[rsp_xfer.index]};
+      xfer_opcode = OP_DEQ;
     end else begin
-      err_valid_o <= (h1_move && !in_range) || (wr_rsp_valid_i && wr_rsp_i.error);
-      err_o.src <= '0;
-      err_o.opcode <= h1_deq_q ? OP_DEQ : OP_ENQ;
-      if (h1_move && !in_range) begin
-        err_o.code <= ERR_DATA_RANGE;
-        err_o.addr <= h1_hdr_q.dst_addr;
-      end else begin
-        err_o.code <= ERR_MEM_WRITE;
-        err_o.addr <= '0;
-      end
+      xfer_base   = recv_base_q[rsp_xfer.index[OtIdxWidth-1:0]];
+      xfer_src    = recv_src_q[rsp_xfer.index[OtIdxWidth-1:0]];
+      xfer_opcode = recv_graph_q[rsp_xfer.index[OtIdxWidth-1:0]] ? OP_GRAPH_RECV : OP_ENQ;
     end
   end
+
+  aln_mover_sink_log u_log (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tile_id_i         (tile_id_i),
+      .id_valid_o        (id_valid),
+      .id_o              (write_id),
+      .alloc_i           (gen_req),
+      .alloc_xfer_i      (gen_xfer_q),
+      .alloc_offset_i    (gen_offset_q),
+      .wr_rsp_valid_i    (wr_rsp_valid_i),
+      .wr_rsp_i          (wr_rsp_i),
+      .rsp_valid_o       (rsp_valid),
+      .rsp_error_o       (rsp_error),
+      .rsp_xfer_o        (rsp_xfer),
+      .xfer_base_i       (xfer_base),
+      .xfer_src_i        (xfer_src),
+      .xfer_opcode_i     (xfer_opcode),
+      .drop_room_o       (drop_room),
+      .drop_valid_i      (drop_valid),
+      .drop_i            (drop_err),
+      .stream_err_valid_i(stream_err_valid_i),
+      .stream_err_i      (stream_err_i),
+      .err_valid_o       (err_valid_o),
+      .err_o             (err_o)
+  );
 
   // Assertions
   `ALN_ASSERT(DoneTaken_A, recv_done_valid_o |-> recv_done_ready_i)
   `ALN_ASSERT(RspIsWrite_A, wr_rsp_valid_i |-> wr_rsp_i.write)
   `ALN_ASSERT(RecvPendKnown_A,
-              wr_rsp_valid_i && !rsp_tag.deq |-> recv_pend_q[rsp_tag.index[OtIdxWidth-1:0]] != '0)
-  `ALN_ASSERT(ExpectPendKnown_A, wr_rsp_valid_i && rsp_tag.deq |-> exp_pend_q[rsp_tag.index] != '0)
+              rsp_valid && !rsp_xfer.deq |-> recv_pend_q[rsp_xfer.index[OtIdxWidth-1:0]] != '0)
+  `ALN_ASSERT(ExpectPendKnown_A, rsp_valid && rsp_xfer.deq |-> exp_pend_q[rsp_xfer.index] != '0)
+  `ALN_ASSERT(
+      RecordXferLive_A,
+      rsp_valid && rsp_error |-> (rsp_xfer.deq ? exp_valid_q[rsp_xfer.index] : recv_valid_q[rsp_xfer.index[OtIdxWidth-1:0]]))
   `ALN_ASSERT(RecvFree_A, recv_valid_i |-> !recv_valid_q[recv_i.entry])
   `ALN_ASSERT(SegBeats_A, !seg_empty |-> seg_head.beats != '0)
   `ALN_ASSERT(PieceFits_A, gen_active_q |-> gen_beats_q <= PacketBeatWidth'(PieceBeats))

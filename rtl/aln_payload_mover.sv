@@ -330,6 +330,8 @@ module aln_payload_mover
       .arrival_valid_o    (arrival_valid),
       .arrival_entry_o    (arrival_entry),
       .arrival_bytes_o    (arrival_bytes),
+      .stream_err_valid_i (stream_err_valid),
+      .stream_err_i       (stream_err),
       .err_valid_o        (sink_err_valid),
       .err_o              (sink_err)
   );
@@ -361,9 +363,9 @@ module aln_payload_mover
       .err_o         (stream_err)
   );
 
-  // One error record per cycle, the sink's first
-  assign err_valid_o = sink_err_valid || stream_err_valid;
-  assign err_o = sink_err_valid ? sink_err : stream_err;
+  // The sink queues the streams' read errors with its own records
+  assign err_valid_o = sink_err_valid;
+  assign err_o = sink_err;
 
   // Assertions
   `ALN_ASSERT(

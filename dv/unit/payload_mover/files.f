@@ -7,6 +7,7 @@ rtl/common/aln_rr_arb.sv
 rtl/common/aln_wrr_arb.sv
 rtl/aln_mover_share.sv
 rtl/aln_mover_grant.sv
+rtl/aln_mover_sink_log.sv
 rtl/aln_mover_sink.sv
 rtl/aln_mover_pick.sv
 rtl/aln_mover_stream.sv

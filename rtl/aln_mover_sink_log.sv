@@ -1,0 +1,249 @@
+// Write IDs and error records of the bulk sink
+//
+// Every sink write takes a free ID from a pool that is larger than the number of writes the memory
+// port can hold for the sink, and the ID is the write's memory tag. The ID keeps the write's
+// transfer and its packet's offset within the transfer. A response frees the ID and hands the
+// transfer back for the accounting, and a failed write becomes a record whose address we add from
+// the transfer's base and the offset. Range drops, write errors and the streams' read errors meet
+// in a four-entry record queue that leaves one record per cycle.
+module aln_mover_sink_log
+  import aln_pkg::*;
+  import aln_mover_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    input aln_tile_t tile_id_i,
+
+    output logic                        id_valid_o,
+    output logic     [ MemTagWidth-1:0] id_o,
+    input  logic                        alloc_i,
+    input  mv_wtag_t                    alloc_xfer_i,
+    input  logic     [XferLenWidth-1:0] alloc_offset_i,
+
+    input logic         wr_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input aln_mem_rsp_t wr_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic     rsp_valid_o,
+    output logic     rsp_error_o,
+    output mv_wtag_t rsp_xfer_o,
+
+    input aln_maddr_t   xfer_base_i,
+    input aln_core_id_t xfer_src_i,
+    input aln_opcode_e  xfer_opcode_i,
+
+    output logic     drop_room_o,
+    input  logic     drop_valid_i,
+    input  aln_err_t drop_i,
+    input  logic     stream_err_valid_i,
+    input  aln_err_t stream_err_i,
+
+    output logic     err_valid_o,
+    output aln_err_t err_o
+);
+
+  `include "aln_assert.svh"
+
+  // The sink holds at most WriteMax + 7 writes in the memory port: its request register, three
+  // slots, the outstanding table, the response stage and the two-entry response buffer.
+  localparam int unsigned Ids = 2 ** $clog2(WriteMax + 8);
+  localparam int unsigned IdWidth = $clog2(Ids);
+  localparam int unsigned RecordDepth = 4;
+  localparam int unsigned RecordCountWidth = $clog2(RecordDepth + 1);
+  localparam int unsigned Pushes = 3;
+  localparam int unsigned PushCountWidth = $clog2(Pushes + 1);
+
+  typedef logic [IdWidth-1:0] id_t;
+
+  // Free ID, found a cycle ahead
+  logic [Ids-1:0] busy_q, taken;
+  id_t free_id_q, next_id;
+  logic free_valid_q, next_valid;
+  mv_wtag_t [Ids-1:0] id_xfer_q;
+  logic [Ids-1:0][XferLenWidth-1:0] id_offset_q;
+  id_t rsp_id;
+
+  assign id_valid_o = free_valid_q;
+  assign id_o = MemTagWidth'(free_id_q);
+  assign rsp_id = id_t'(wr_rsp_i.tag);
+
+  // The ID on offer counts as taken, so the search finds the one after it
+  always_comb begin
+    taken = busy_q;
+    if (free_valid_q) begin
+      taken[free_id_q] = 1'b1;
+    end
+    next_valid = 1'b0;
+    next_id = '0;
+    for (int i = Ids - 1; i >= 0; i--) begin
+      if (!taken[i]) begin
+        next_valid = 1'b1;
+        next_id = id_t'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q       <= '0;
+      free_id_q    <= '0;
+      free_valid_q <= 1'b1;
+    end else begin
+      if (wr_rsp_valid_i) begin
+        busy_q[rsp_id] <= 1'b0;
+      end
+      if (alloc_i) begin
+        busy_q[free_id_q] <= 1'b1;
+      end
+      if (alloc_i || !free_valid_q) begin
+        free_id_q    <= next_id;
+        free_valid_q <= next_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_xfer_q   <= '0;
+      id_offset_q <= '0;
+    end else if (alloc_i) begin
+      id_xfer_q[free_id_q]   <= alloc_xfer_i;
+      id_offset_q[free_id_q] <= alloc_offset_i;
+    end
+  end
+
+  // Response stage
+  logic rsp_valid_q, rsp_error_q;
+  mv_wtag_t rsp_xfer_q;
+  logic [XferLenWidth-1:0] rsp_offset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q  <= 1'b0;
+      rsp_error_q  <= 1'b0;
+      rsp_xfer_q   <= '0;
+      rsp_offset_q <= '0;
+    end else begin
+      rsp_valid_q <= wr_rsp_valid_i;
+      rsp_error_q <= wr_rsp_valid_i && wr_rsp_i.error;
+      if (wr_rsp_valid_i) begin
+        rsp_xfer_q   <= id_xfer_q[rsp_id];
+        rsp_offset_q <= id_offset_q[rsp_id];
+      end
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_error_o = rsp_error_q;
+  assign rsp_xfer_o  = rsp_xfer_q;
+
+  // Write error record: transfer lookup, then the address
+  logic look_valid_q;
+  aln_maddr_t look_base_q;
+  logic [XferLenWidth-1:0] look_offset_q;
+  aln_core_id_t look_src_q;
+  aln_opcode_e look_opcode_q;
+  logic write_valid_q;
+  aln_err_t write_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_valid_q  <= 1'b0;
+      look_base_q   <= '0;
+      look_offset_q <= '0;
+      look_src_q    <= '0;
+      look_opcode_q <= OP_ENQ;
+      write_valid_q <= 1'b0;
+      write_err_q   <= '0;
+    end else begin
+      look_valid_q  <= rsp_valid_q && rsp_error_q;
+      write_valid_q <= look_valid_q;
+      if (rsp_valid_q && rsp_error_q) begin
+        look_base_q   <= xfer_base_i;
+        look_offset_q <= rsp_offset_q;
+        look_src_q    <= xfer_src_i;
+        look_opcode_q <= xfer_opcode_i;
+      end
+      if (look_valid_q) begin
+        write_err_q.code <= ERR_MEM_WRITE;
+        write_err_q.src <= look_src_q;
+        write_err_q.opcode <= look_opcode_q;
+        write_err_q.addr   <= (GlobalAddrWidth'(tile_id_i) << HomeTileLsb)
+                              | GlobalAddrWidth'(look_base_q + MemAddrWidth'(look_offset_q));
+      end
+    end
+  end
+
+  // Record queue
+  //
+  // Write errors and stream errors cannot wait. Both come from responses on the mover's single
+  // response channel, a stream error one cycle after its response and a write error three, so in
+  // any run of cycles they bring at most two records more than the cycles in it. A range drop is
+  // taken only while the queue holds at most one record, which leaves room for that excess.
+  aln_err_t [RecordDepth-1:0] record_q, record_d;
+  logic [RecordCountWidth-1:0] record_count_q, record_count_d, record_kept;
+  aln_err_t [Pushes-1:0] push_err;
+  logic [PushCountWidth-1:0] push_count;
+  logic record_pop;
+
+  always_comb begin
+    push_err   = '0;
+    push_count = '0;
+    if (drop_valid_i) begin
+      push_err[push_count] = drop_i;
+      push_count = push_count + 1'b1;
+    end
+    if (write_valid_q) begin
+      push_err[push_count] = write_err_q;
+      push_count = push_count + 1'b1;
+    end
+    if (stream_err_valid_i) begin
+      push_err[push_count] = stream_err_i;
+      push_count = push_count + 1'b1;
+    end
+  end
+
+  assign record_pop  = (record_count_q != '0);
+  assign record_kept = record_count_q - RecordCountWidth'(record_pop);
+
+  always_comb begin
+    for (int i = 0; i < RecordDepth; i++) begin
+      if (RecordCountWidth'(i) < record_kept) begin
+        record_d[i] = record_pop ? record_q[(i+1<RecordDepth)?i+1 : i] : record_q[i];
+      end else if (RecordCountWidth'(i) < record_kept + RecordCountWidth'(push_count)) begin
+        record_d[i] = push_err[PushCountWidth'(RecordCountWidth'(i)-record_kept)];
+      end else begin
+        record_d[i] = record_q[i];
+      end
+    end
+    record_count_d = record_kept + RecordCountWidth'(push_count);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_q       <= '0;
+      record_count_q <= '0;
+      drop_room_o    <= 1'b1;
+    end else begin
+      record_q       <= record_d;
+      record_count_q <= record_count_d;
+      drop_room_o    <= (record_count_d <= RecordCountWidth'(1));
+    end
+  end
+
+  assign err_valid_o = record_pop;
+  assign err_o = record_q[0];
+
+  // Assertions
+  `ALN_ASSERT(IdLeft_A, id_valid_o)
+  `ALN_ASSERT(IdFreeOnAlloc_A, alloc_i |-> id_valid_o && !busy_q[free_id_q])
+  `ALN_ASSERT(RspIdBusy_A, wr_rsp_valid_i |-> busy_q[rsp_id])
+  `ALN_ASSERT(RspTagInRange_A, wr_rsp_valid_i |-> wr_rsp_i.tag < MemTagWidth'(Ids))
+  `ALN_ASSERT(DropHasRoom_A, drop_valid_i |-> drop_room_o)
+  `ALN_ASSERT(RecordNoOverflow_A, 32'(record_kept) + 32'(push_count) <= RecordDepth)
+  `ALN_COVER(TwoRecords_C, push_count >= 2)
+  `ALN_COVER(ThreeRecords_C, push_count == 3)
+  `ALN_COVER(QueueFull_C, record_count_q == RecordCountWidth'(RecordDepth))
+
+endmodule
