@@ -1,0 +1,524 @@
+// Bulk sink testbench: error records of failed payload writes, range drops and stream errors
+module tb_aln_mover_sink;
+  import aln_pkg::*;
+  import aln_mover_pkg::*;
+
+  localparam aln_tile_t Tile = 7'd5;
+  localparam int unsigned Watchdog = 200000;
+  localparam int unsigned PacketBytes = 512;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = !clk;
+
+  initial #2 rst_n = 1'b0;
+
+  logic recv_valid = 1'b0;
+  logic expect_valid = 1'b0;
+  aln_move_t recv;
+  aln_expect_t expect_req;
+  logic hdr_valid = 1'b0;
+  logic beat_valid = 1'b0;
+  logic hdr_ready, beat_ready;
+  aln_data_hdr_t hdr;
+  aln_data_beat_t beat;
+  logic wr_req_ready = 1'b0;
+  logic wdata_ready = 1'b0;
+  logic wr_rsp_valid = 1'b0;
+  logic wr_req_valid, wdata_valid;
+  aln_mem_req_t wr_req;
+  aln_mem_wdata_t wdata;
+  aln_mem_rsp_t wr_rsp;
+  logic recv_done_valid, expect_done_valid, arrival_valid;
+  aln_move_done_t recv_done;
+  aln_expect_done_t expect_done;
+  aln_ot_idx_t arrival_entry;
+  logic [ChunkLenWidth-1:0] arrival_bytes;
+  logic stream_err_valid = 1'b0;
+  logic err_valid;
+  aln_err_t stream_err, err;
+
+  aln_mover_sink u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .tile_id_i          (Tile),
+      .recv_valid_i       (recv_valid),
+      .recv_i             (recv),
+      .expect_valid_i     (expect_valid),
+      .expect_i           (expect_req),
+      .hdr_valid_i        (hdr_valid),
+      .hdr_i              (hdr),
+      .hdr_ready_o        (hdr_ready),
+      .beat_valid_i       (beat_valid),
+      .beat_i             (beat),
+      .beat_ready_o       (beat_ready),
+      .wr_req_valid_o     (wr_req_valid),
+      .wr_req_o           (wr_req),
+      .wr_req_ready_i     (wr_req_ready),
+      .wdata_valid_o      (wdata_valid),
+      .wdata_o            (wdata),
+      .wdata_ready_i      (wdata_ready),
+      .wr_rsp_valid_i     (wr_rsp_valid),
+      .wr_rsp_i           (wr_rsp),
+      .recv_done_valid_o  (recv_done_valid),
+      .recv_done_o        (recv_done),
+      .recv_done_ready_i  (1'b1),
+      .expect_done_valid_o(expect_done_valid),
+      .expect_done_o      (expect_done),
+      .arrival_valid_o    (arrival_valid),
+      .arrival_entry_o    (arrival_entry),
+      .arrival_bytes_o    (arrival_bytes),
+      .stream_err_valid_i (stream_err_valid),
+      .stream_err_i       (stream_err),
+      .err_valid_o        (err_valid),
+      .err_o              (err)
+  );
+
+  int fails = 0;
+  longint unsigned cycle = 0;
+
+  function automatic void fail(string message);
+    fails++;
+    $error("%s", message);
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic aln_gaddr_t to_global(longint unsigned local_addr);
+    return aln_gaddr_t'((longint'(Tile) << HomeTileLsb) | local_addr);
+  endfunction
+
+  // Memory behind the sink: writes that start at a listed address get SLVERR
+  bit fail_at[longint unsigned];
+  int unsigned lat_min = 3;
+  int unsigned lat_max = 40;
+  int unsigned ready_pct = 85;
+
+  class write_op;
+    longint unsigned addr;
+    int unsigned bytes;
+    int unsigned tag;
+    int unsigned beats;
+    int unsigned got;
+    longint unsigned due;
+    bit error;
+  endclass
+
+  write_op data_wait[$];
+  write_op rsp_wait[$];
+  bit tag_out[int unsigned];
+  int unsigned writes_failed = 0;
+
+  // Read responses share the channel: a cycle given to one that failed raises a stream error in
+  // the next cycle, as the streams do
+  int unsigned stream_errors_left = 0;
+  int unsigned stream_pct = 0;
+  longint unsigned stream_addr = 64'h7700_0000;
+  bit read_now = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_req_ready     <= 1'b0;
+      wdata_ready      <= 1'b0;
+      wr_rsp_valid     <= 1'b0;
+      wr_rsp           <= '0;
+      stream_err_valid <= 1'b0;
+      stream_err       <= '0;
+      read_now = 1'b0;
+    end else begin
+      if (wr_req_valid && wr_req_ready) begin
+        automatic write_op op = new();
+        op.addr  = longint'(wr_req.addr);
+        op.bytes = wr_req.bytes;
+        op.tag   = wr_req.tag;
+        op.beats = ((op.addr % DataBytes) + op.bytes + DataBytes - 1) / DataBytes;
+        op.got   = 0;
+        op.error = fail_at.exists(op.addr);
+        if (!wr_req.write) fail("the sink issued a read");
+        if (tag_out.exists(op.tag)) fail($sformatf("tag %0d issued while still out", op.tag));
+        tag_out[op.tag] = 1'b1;
+        data_wait.push_back(op);
+      end
+      if (wdata_valid && wdata_ready) begin
+        if (data_wait.size() == 0) begin
+          fail("write data without a request");
+        end else begin
+          automatic write_op op = data_wait[0];
+          op.got++;
+          if (wdata.last != (op.got == op.beats)) fail("write data last flag");
+          if (op.got == op.beats) begin
+            void'(data_wait.pop_front());
+            op.due = cycle + lat_min + ($urandom % (lat_max - lat_min + 1));
+            rsp_wait.push_back(op);
+          end
+        end
+      end
+
+      // One response per cycle, a due write in any order or a read
+      stream_err_valid <= read_now;
+      if (read_now) begin
+        stream_err.code   <= ERR_MEM_READ;
+        stream_err.src    <= '{tile: 7'd1, core: 4'd1};
+        stream_err.opcode <= OP_ENQ;
+        stream_err.addr   <= aln_gaddr_t'(stream_addr);
+        stream_addr += 64;
+      end
+      read_now = 1'b0;
+      wr_rsp_valid <= 1'b0;
+      if (stream_errors_left != 0 && ($urandom % 100) < stream_pct) begin
+        read_now = 1'b1;
+        stream_errors_left--;
+      end else begin
+        automatic int due[$];
+        foreach (rsp_wait[i]) begin
+          if (rsp_wait[i].due <= cycle) due.push_back(i);
+        end
+        if (due.size() != 0 && ($urandom % 100) < ready_pct) begin
+          automatic int pick = due[$urandom%due.size()];
+          automatic write_op op = rsp_wait[pick];
+          wr_rsp_valid <= 1'b1;
+          wr_rsp       <= '0;
+          wr_rsp.write <= 1'b1;
+          wr_rsp.last  <= 1'b1;
+          wr_rsp.tag   <= MemTagWidth'(op.tag);
+          wr_rsp.error <= op.error;
+          if (op.error) writes_failed++;
+          tag_out.delete(op.tag);
+          rsp_wait.delete(pick);
+        end
+      end
+      wr_req_ready <= ($urandom % 100) < ready_pct;
+      wdata_ready  <= ($urandom % 100) < ready_pct && data_wait.size() != 0;
+    end
+  end
+
+  // Link side: headers and beats queued by the test, sent with gaps
+  aln_data_hdr_t hdr_queue[$];
+  aln_data_beat_t beat_queue[$];
+  int unsigned link_pct = 90;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_valid  <= 1'b0;
+      beat_valid <= 1'b0;
+    end else begin
+      if (!hdr_valid || hdr_ready) begin
+        if (hdr_valid) void'(hdr_queue.pop_front());
+        hdr_valid <= 1'b0;
+        if (hdr_queue.size() != 0 && ($urandom % 100) < link_pct) begin
+          hdr_valid <= 1'b1;
+          hdr <= hdr_queue[0];
+        end
+      end
+      if (!beat_valid || beat_ready) begin
+        if (beat_valid) void'(beat_queue.pop_front());
+        beat_valid <= 1'b0;
+        if (beat_queue.size() != 0 && ($urandom % 100) < link_pct) begin
+          beat_valid <= 1'b1;
+          beat <= beat_queue[0];
+        end
+      end
+    end
+  end
+
+  function automatic void send_packet(aln_xfer_kind_e kind, int unsigned xfer_id,
+                                      longint unsigned dst, int unsigned bytes, bit last,
+                                      int unsigned total);
+    aln_data_hdr_t h;
+    int unsigned beats;
+    h = '0;
+    h.kind = kind;
+    h.xfer_id = XferIdWidth'(xfer_id);
+    h.dst_addr = to_global(dst);
+    h.bytes = ChunkLenWidth'(bytes);
+    h.last = last;
+    h.total = XferLenWidth'(total);
+    hdr_queue.push_back(h);
+    beats = bytes == 0 ? 0 : ((dst % DataBytes) + bytes + DataBytes - 1) / DataBytes;
+    for (int b = 0; b < beats; b++) begin
+      aln_data_beat_t d;
+      d = '0;
+      for (int l = 0; l < DataBytes; l++) begin
+        automatic longint unsigned a = (dst / DataBytes + b) * DataBytes + l;
+        d.strb[l] = (a >= dst) && (a < dst + bytes);
+        d.data[8*l+:8] = 8'(a);
+      end
+      d.last = (b == beats - 1);
+      beat_queue.push_back(d);
+    end
+  endfunction
+
+  // Expected records, matched in any order
+  aln_err_t expected[$];
+  aln_err_t seen[$];
+
+  always @(posedge clk) begin
+    if (rst_n && err_valid) seen.push_back(err);
+  end
+
+  function automatic aln_err_t record(aln_err_code_e code, aln_core_id_t src, aln_opcode_e opcode,
+                                      aln_gaddr_t addr);
+    aln_err_t r;
+    r.code = code;
+    r.src = src;
+    r.opcode = opcode;
+    r.addr = addr;
+    return r;
+  endfunction
+
+  // Every piece start of a packet, as the sink cuts it at 256-byte boundaries
+  function automatic void pieces_of(longint unsigned dst, int unsigned bytes,
+                                    ref longint unsigned starts[$]);
+    longint unsigned a = dst;
+    starts.delete();
+    while (a < dst + bytes) begin
+      starts.push_back(a);
+      a = (a / MaxBurstBytes + 1) * MaxBurstBytes;
+    end
+  endfunction
+
+  task automatic cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic open_recv(int unsigned entry, aln_core_id_t src, longint unsigned base,
+                           int unsigned length);
+    @(posedge clk);
+    recv_valid <= 1'b1;
+    recv <= '0;
+    recv.kind <= MOVE_RECV;
+    recv.entry <= aln_ot_idx_t'(entry);
+    recv.initiator <= src;
+    recv.dst_addr <= to_global(base);
+    recv.length <= XferLenWidth'(length);
+    recv.xfer_kind <= XFER_ENQ;
+    @(posedge clk);
+    recv_valid <= 1'b0;
+  endtask
+
+  task automatic open_expect(int unsigned core, int unsigned slot, longint unsigned base,
+                             int unsigned length);
+    @(posedge clk);
+    expect_valid <= 1'b1;
+    expect_req <= '0;
+    expect_req.core <= CoreIdxWidth'(core);
+    expect_req.slot <= SlotWidth'(slot);
+    expect_req.dst_addr <= to_global(base);
+    expect_req.length <= LengthWidth'(length);
+    @(posedge clk);
+    expect_valid <= 1'b0;
+  endtask
+
+  // Ends of receives and expectations, checked against the error each should carry
+  bit recv_ended[int unsigned];
+  bit recv_error[int unsigned];
+  bit expect_ended[int unsigned];
+  bit expect_error[int unsigned];
+
+  always @(posedge clk) begin
+    if (rst_n && recv_done_valid) begin
+      recv_ended[recv_done.entry] = 1'b1;
+      recv_error[recv_done.entry] = recv_done.error;
+    end
+    if (rst_n && expect_done_valid) begin
+      expect_ended[{expect_done.core, expect_done.slot}] = 1'b1;
+      expect_error[{expect_done.core, expect_done.slot}] = expect_done.error;
+    end
+  end
+
+  task automatic wait_recv(int unsigned entry, bit error, string label);
+    int unsigned waited = 0;
+    while (!recv_ended.exists(entry) && waited < 20000) begin
+      cycles(1);
+      waited++;
+    end
+    if (!recv_ended.exists(entry)) begin
+      fail($sformatf("%s: receive %0d did not end", label, entry));
+    end else if (recv_error[entry] != error) begin
+      fail($sformatf("%s: receive %0d ended with error %0d", label, entry, recv_error[entry]));
+    end
+    recv_ended.delete(entry);
+  endtask
+
+  task automatic wait_expect(int unsigned core, int unsigned slot, bit error, string label);
+    int unsigned key = {4'(core), 4'(slot)};
+    int unsigned waited = 0;
+    while (!expect_ended.exists(key) && waited < 20000) begin
+      cycles(1);
+      waited++;
+    end
+    if (!expect_ended.exists(key)) begin
+      fail($sformatf("%s: expectation %0d.%0d did not end", label, core, slot));
+    end else if (expect_error[key] != error) begin
+      fail($sformatf("%s: expectation %0d.%0d ended with error %0d", label, core, slot,
+                     expect_error[key]));
+    end
+    expect_ended.delete(key);
+  endtask
+
+  // Compare what was logged with what was expected, then start afresh
+  task automatic check_records(string label);
+    cycles(100);
+    $display("%s: %0d records logged, %0d expected", label, seen.size(), expected.size());
+    foreach (seen[i]) begin
+      int found = -1;
+      foreach (expected[j]) begin
+        if (found < 0 && expected[j] == seen[i]) found = j;
+      end
+      if (found < 0) begin
+        fail($sformatf("%s: unexpected record code %0d t%0d.c%0d opcode %h address %h", label,
+                       seen[i].code, seen[i].src.tile, seen[i].src.core, seen[i].opcode,
+                       seen[i].addr));
+      end else begin
+        expected.delete(found);
+      end
+    end
+    foreach (expected[j]) begin
+      fail($sformatf("%s: missing record code %0d t%0d.c%0d opcode %h address %h", label,
+                     expected[j].code, expected[j].src.tile, expected[j].src.core,
+                     expected[j].opcode, expected[j].addr));
+    end
+    seen.delete();
+    expected.delete();
+    fail_at.delete();
+  endtask
+
+  // A receive of whole packets; fail_piece lists (packet, piece) pairs whose write fails
+  task automatic run_recv(int unsigned entry, aln_core_id_t src, longint unsigned base,
+                          int unsigned length, int fail_packet[$], int fail_piece[$],
+                          string label);
+    int unsigned packets = (length + PacketBytes - 1) / PacketBytes;
+    open_recv(entry, src, base, length);
+    for (int p = 0; p < packets; p++) begin
+      longint unsigned dst = base + p * PacketBytes;
+      int unsigned bytes = (length - p * PacketBytes < PacketBytes) ? length - p * PacketBytes
+                                                                    : PacketBytes;
+      longint unsigned starts[$];
+      pieces_of(dst, bytes, starts);
+      foreach (fail_packet[i]) begin
+        if (fail_packet[i] == p) begin
+          int unsigned k = (fail_piece[i] < 0) ? starts.size() - 1 : fail_piece[i];
+          fail_at[starts[k]] = 1'b1;
+          expected.push_back(record(ERR_MEM_WRITE, src, OP_ENQ, to_global(dst)));
+        end
+      end
+      send_packet(XFER_ENQ, entry, dst, bytes, p == packets - 1, length);
+    end
+    wait_recv(entry, fail_packet.size() != 0, label);
+  endtask
+
+  localparam aln_core_id_t CoreA = '{tile: 7'd2, core: 4'd6};
+  localparam aln_core_id_t CoreB = '{tile: 7'd3, core: 4'd1};
+  localparam aln_core_id_t CoreC = '{tile: 7'd1, core: 4'd2};
+  localparam aln_core_id_t CoreD = '{tile: 7'd6, core: 4'd7};
+
+  int none[$];
+
+  initial begin
+    void'($value$plusargs("mem_max=%d", lat_max));
+    recv_valid   = 1'b0;
+    expect_valid = 1'b0;
+    recv         = '0;
+    expect_req   = '0;
+    cycles(3);
+    rst_n = 1'b1;
+    cycles(5);
+
+    // A clean receive logs nothing
+    run_recv(2, CoreA, 64'h2020, 2048, none, none, "clean");
+    check_records("clean");
+
+    // First, a middle and the last write of one receive fail; packets start 64 bytes into a
+    // burst, so each has three pieces
+    run_recv(3, CoreB, 64'h1_0040, 2048, '{0, 1, 3}, '{0, 1, -1}, "first, middle and last");
+    check_records("first, middle and last");
+
+    // Same for a dequeue's payload, named by its local core
+    begin
+      automatic longint unsigned base = 64'h3_0010;
+      longint unsigned starts[$];
+      open_expect(4, 2, base, 1024);
+      for (int p = 0; p < 2; p++) begin
+        pieces_of(base + p * PacketBytes, PacketBytes, starts);
+        if (p == 1) begin
+          fail_at[starts[1]] = 1'b1;
+          expected.push_back(record(ERR_MEM_WRITE, '{tile: Tile, core: 4'd4}, OP_DEQ,
+                                    to_global(base + p * PacketBytes)));
+        end
+        send_packet(XFER_DEQ, {4'd4, 4'd2}, base + p * PacketBytes, PacketBytes, p == 1, 1024);
+      end
+      wait_expect(4, 2, 1'b1, "dequeue");
+      check_records("dequeue");
+    end
+
+    // Two receives of different cores whose failing writes issue back to back: the last write
+    // of one and the first of the other
+    begin
+      automatic longint unsigned base_c = 64'h4_0000;
+      automatic longint unsigned base_d = 64'h5_0080;
+      longint unsigned starts[$];
+      open_recv(9, CoreC, base_c, 1024);
+      open_recv(12, CoreD, base_d, 1024);
+      pieces_of(base_c + PacketBytes, PacketBytes, starts);
+      fail_at[starts[starts.size()-1]] = 1'b1;
+      pieces_of(base_d + PacketBytes, PacketBytes, starts);
+      fail_at[starts[0]] = 1'b1;
+      expected.push_back(record(ERR_MEM_WRITE, CoreC, OP_ENQ, to_global(base_c + PacketBytes)));
+      expected.push_back(record(ERR_MEM_WRITE, CoreD, OP_ENQ, to_global(base_d + PacketBytes)));
+      send_packet(XFER_ENQ, 9, base_c, PacketBytes, 1'b0, 1024);
+      send_packet(XFER_ENQ, 12, base_d, PacketBytes, 1'b0, 1024);
+      send_packet(XFER_ENQ, 9, base_c + PacketBytes, PacketBytes, 1'b1, 1024);
+      send_packet(XFER_ENQ, 12, base_d + PacketBytes, PacketBytes, 1'b1, 1024);
+      wait_recv(9, 1'b1, "back to back");
+      wait_recv(12, 1'b1, "back to back");
+      check_records("back to back");
+    end
+
+    // Every write of a receive fails while empty packets of no receive are dropped and read
+    // errors come in, so records of all three kinds meet in the queue
+    begin
+      automatic longint unsigned base = 64'h6_0020;
+      longint unsigned starts[$];
+      link_pct = 100;
+      lat_min = 1;
+      lat_max = 4;
+      stream_pct = 30;
+      stream_errors_left = 24;
+      open_recv(5, CoreA, base, 4096);
+      for (int p = 0; p < 8; p++) begin
+        pieces_of(base + p * PacketBytes, PacketBytes, starts);
+        foreach (starts[k]) fail_at[starts[k]] = 1'b1;
+        expected.push_back(record(ERR_MEM_WRITE, CoreA, OP_ENQ, to_global(base + p * PacketBytes))
+                           );
+        for (int k = 1; k < starts.size(); k++) begin
+          expected.push_back(expected[$]);
+        end
+        send_packet(XFER_ENQ, 5, base + p * PacketBytes, PacketBytes, p == 7, 4096);
+        for (int d = 0; d < 3; d++) begin
+          longint unsigned stray = 64'h9_0000 + (p * 3 + d) * 64;
+          send_packet(XFER_ENQ, 13, stray, 0, 1'b0, 0);
+          expected.push_back(record(ERR_DATA_RANGE, '0, OP_ENQ, to_global(stray)));
+        end
+      end
+      wait_recv(5, 1'b1, "queue");
+      while (stream_errors_left != 0) cycles(1);
+      cycles(2);
+      for (longint unsigned a = 64'h7700_0000; a < stream_addr; a += 64) begin
+        expected.push_back(record(ERR_MEM_READ, '{tile: 7'd1, core: 4'd1}, OP_ENQ,
+                                  aln_gaddr_t'(a)));
+      end
+      check_records("queue");
+    end
+
+    if (writes_failed == 0) fail("no write failed");
+    if (fails == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(10 * Watchdog);
+    $fatal(1, "watchdog: cycle limit reached");
+  end
+
+endmodule
