@@ -113,30 +113,14 @@ module aln_mover_sink_log
     end
   end
 
-  // Response stage
-  logic rsp_valid_q, rsp_error_q;
-  mv_wtag_t rsp_xfer_q;
-  logic [XferLenWidth-1:0] rsp_offset_q;
+  // Responses name their transfer in the same cycle, so a receive ends as early as with a tag
+  // that named the transfer
+  logic [XferLenWidth-1:0] rsp_offset;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q  <= 1'b0;
-      rsp_error_q  <= 1'b0;
-      rsp_xfer_q   <= '0;
-      rsp_offset_q <= '0;
-    end else begin
-      rsp_valid_q <= wr_rsp_valid_i;
-      rsp_error_q <= wr_rsp_valid_i && wr_rsp_i.error;
-      if (wr_rsp_valid_i) begin
-        rsp_xfer_q   <= id_xfer_q[rsp_id];
-        rsp_offset_q <= id_offset_q[rsp_id];
-      end
-    end
-  end
-
-  assign rsp_valid_o = rsp_valid_q;
-  assign rsp_error_o = rsp_error_q;
-  assign rsp_xfer_o  = rsp_xfer_q;
+  assign rsp_valid_o = wr_rsp_valid_i;
+  assign rsp_error_o = wr_rsp_valid_i && wr_rsp_i.error;
+  assign rsp_xfer_o  = id_xfer_q[rsp_id];
+  assign rsp_offset  = id_offset_q[rsp_id];
 
   // Write error record: transfer lookup, then the address
   logic look_valid_q;
@@ -157,11 +141,11 @@ module aln_mover_sink_log
       write_valid_q <= 1'b0;
       write_err_q   <= '0;
     end else begin
-      look_valid_q  <= rsp_valid_q && rsp_error_q;
+      look_valid_q  <= rsp_error_o;
       write_valid_q <= look_valid_q;
-      if (rsp_valid_q && rsp_error_q) begin
+      if (rsp_error_o) begin
         look_base_q   <= xfer_base_i;
-        look_offset_q <= rsp_offset_q;
+        look_offset_q <= rsp_offset;
         look_src_q    <= xfer_src_i;
         look_opcode_q <= xfer_opcode_i;
       end
@@ -178,8 +162,8 @@ module aln_mover_sink_log
   // Record queue
   //
   // Write errors and stream errors cannot wait. Both come from responses on the mover's single
-  // response channel, a stream error one cycle after its response and a write error three, so in
-  // any run of cycles they bring at most two records more than the cycles in it. A range drop is
+  // response channel, a stream error one cycle after its response and a write error two, so in
+  // any run of cycles they bring at most one record more than the cycles in it. A range drop is
   // taken only while the queue holds at most one record, which leaves room for that excess.
   aln_err_t [RecordDepth-1:0] record_q, record_d;
   logic [RecordCountWidth-1:0] record_count_q, record_count_d, record_kept;
