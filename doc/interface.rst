@@ -270,8 +270,9 @@ Word 1 of a record names the core that launched the failing command (index 8 for
 commands) and the command's opcode. A descriptor writeback names the command that caused it (the
 flush or invalidate, or the command whose miss evicted the line). A bad packet names the tile it
 came from and, for a CMD, the core and opcode it carries. A RESULT or payload completion that finds
-its slot idle names the local core and the opcode it was for. Word 0 is a global address, which
-depends on the code.
+its slot idle names the local core and the opcode it was for. A DATA packet dropped out of range
+names the transfer it belongs to, and when it names no live transfer, tile 0 core 0 and the opcode
+of its kind (ENQ, DEQ or GRAPH_RECV). Word 0 is a global address, which depends on the code.
 
 ===========  ================================================================================
 Code         Address in word 0

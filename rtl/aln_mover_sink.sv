@@ -131,20 +131,24 @@ module aln_mover_sink
   index_t h1_index_q;
   logic [MemAddrWidth:0] h1_diff_q;
   logic [XferLenWidth-1:0] h1_length_q;
+  aln_core_id_t h1_src_q;
   logic lookup_known;
   aln_maddr_t lookup_base;
   logic [XferLenWidth-1:0] lookup_length;
+  aln_core_id_t lookup_src;
 
   always_comb begin
     if (h0_deq_q) begin
       lookup_known  = h0_named_q && exp_valid_q[h0_index_q];
       lookup_base   = exp_base_q[h0_index_q];
       lookup_length = XferLenWidth'(exp_length_q[h0_index_q]);
+      lookup_src    = '{tile: tile_id_i, core: exp_core_q[h0_index_q]};
     end else begin
       lookup_known = h0_named_q && recv_valid_q[h0_index_q[OtIdxWidth-1:0]]
                      && (recv_graph_q[h0_index_q[OtIdxWidth-1:0]] == (h0_hdr_q.kind == XFER_GRAPH));
       lookup_base = recv_base_q[h0_index_q[OtIdxWidth-1:0]];
       lookup_length = recv_length_q[h0_index_q[OtIdxWidth-1:0]];
+      lookup_src = recv_src_q[h0_index_q[OtIdxWidth-1:0]];
     end
   end
 
@@ -211,6 +215,7 @@ module aln_mover_sink
       h1_index_q   <= '0;
       h1_diff_q    <= '0;
       h1_length_q  <= '0;
+      h1_src_q     <= '0;
     end else begin
       if (hdr_ready_o) begin
         h0_valid_q <= hdr_valid_i;
@@ -228,6 +233,7 @@ module aln_mover_sink
         h1_index_q   <= h0_index_q;
         h1_diff_q    <= {1'b0, h0_hdr_q.dst_addr[MemAddrWidth-1:0]} - {1'b0, lookup_base};
         h1_length_q  <= lookup_length;
+        h1_src_q     <= lookup_known ? lookup_src : '0;
       end else if (h1_move) begin
         h1_valid_q <= 1'b0;
       end
@@ -613,7 +619,8 @@ module aln_mover_sink
   always_comb begin
     drop_err = '0;
     drop_err.code = ERR_DATA_RANGE;
-    drop_err.opcode = h1_deq_q ? OP_DEQ : OP_ENQ;
+    drop_err.src = h1_src_q;
+    drop_err.opcode = h1_deq_q ? OP_DEQ : (h1_hdr_q.kind == XFER_GRAPH) ? OP_GRAPH_RECV : OP_ENQ;
     drop_err.addr = h1_hdr_q.dst_addr;
     if (rsp_xfer.deq) begin
       xfer_base   = exp_base_q[rsp_xfer.index];

@@ -475,6 +475,25 @@ module tb_aln_mover_sink;
       check_records("back to back");
     end
 
+    // A packet outside its live transfer is dropped and names the transfer's core and opcode
+    begin
+      automatic longint unsigned base = 64'h8_0000;
+      automatic longint unsigned deq_base = 64'h8_4000;
+      open_recv(14, CoreB, base, 1024);
+      open_expect(6, 8, deq_base, 512);
+      send_packet(XFER_ENQ, 14, base + 64'h10_0000, 256, 1'b0, 1024);
+      expected.push_back(record(ERR_DATA_RANGE, CoreB, OP_ENQ, to_global(base + 64'h10_0000)));
+      send_packet(XFER_DEQ, {4'd6, 4'd8}, deq_base + 64'h10_0000, 256, 1'b0, 512);
+      expected.push_back(record(ERR_DATA_RANGE, '{tile: Tile, core: 4'd6}, OP_DEQ,
+                                to_global(deq_base + 64'h10_0000)));
+      send_packet(XFER_ENQ, 14, base, PacketBytes, 1'b0, 1024);
+      send_packet(XFER_ENQ, 14, base + PacketBytes, PacketBytes, 1'b1, 1024);
+      send_packet(XFER_DEQ, {4'd6, 4'd8}, deq_base, PacketBytes, 1'b1, 512);
+      wait_recv(14, 1'b1, "range drop");
+      wait_expect(6, 8, 1'b1, "range drop");
+      check_records("range drop");
+    end
+
     // Every write of a receive fails while empty packets of no receive are dropped and read
     // errors come in, so records of all three kinds meet in the queue
     begin
