@@ -425,9 +425,9 @@ is found a cycle ahead.
 A write response frees its ID and reads the ID's transfer in the same cycle, so the accounting
 sees the response as early as it would with a tag that named the transfer. The payload rate
 depends on it: ``make test TESTS=perf_payload`` measured 89.0% of the link rate with the read in
-the response cycle and 86.2% with a registered read. When the response carries an error, the next
-stage reads the transfer's base, core and opcode, and the stage after adds the offset to the
-base. The record thus names the packet's first byte, as the error log table of the
+the response cycle and 86.2% with a registered read. A response that carries an error is
+registered first, so the port's response path ends at the ID store. The next stage reads the
+transfer's base, core and opcode, and the stage after adds the offset to the base. The record thus names the packet's first byte, as the error log table of the
 specification asks. For example, a 2,048-byte ENQ into a buffer at ``0x1000`` whose third packet
 (offset 1,024) fails in its second piece is logged with address ``0x1400`` on the home tile and the
 initiator's core.
@@ -435,8 +435,8 @@ initiator's core.
 Range drops, write errors and the read errors of the streams go through one four-entry record queue
 that hands the register block one record per cycle, so none of them is lost when they meet. Write
 and read errors cannot wait. Both come from the mover's single response channel, the read error
-one cycle and the write error two cycles after its response, so over any run of cycles they add
-at most one record more than the queue can pass on. The header stage that decides a range drop
+one cycle and the write error three cycles after its response, so over any run of cycles they add
+at most two records more than the queue can pass on. The header stage that decides a range drop
 moves only while the queue holds at most one record, which keeps room for that excess and the
 drop. Headers therefore wait only while several errors arrive close together.
 

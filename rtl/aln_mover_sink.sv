@@ -610,6 +610,7 @@ module aln_mover_sink
   // Error records
   logic drop_valid;
   aln_err_t drop_err;
+  mv_wtag_t look_xfer;
   aln_maddr_t xfer_base;
   aln_core_id_t xfer_src;
   aln_opcode_e xfer_opcode;
@@ -622,14 +623,14 @@ module aln_mover_sink
     drop_err.src = h1_src_q;
     drop_err.opcode = h1_deq_q ? OP_DEQ : (h1_hdr_q.kind == XFER_GRAPH) ? OP_GRAPH_RECV : OP_ENQ;
     drop_err.addr = h1_hdr_q.dst_addr;
-    if (rsp_xfer.deq) begin
-      xfer_base   = exp_base_q[rsp_xfer.index];
-      xfer_src    = '{tile: tile_id_i, core: exp_core_q[rsp_xfer.index]};
+    if (look_xfer.deq) begin
+      xfer_base   = exp_base_q[look_xfer.index];
+      xfer_src    = '{tile: tile_id_i, core: exp_core_q[look_xfer.index]};
       xfer_opcode = OP_DEQ;
     end else begin
-      xfer_base   = recv_base_q[rsp_xfer.index[OtIdxWidth-1:0]];
-      xfer_src    = recv_src_q[rsp_xfer.index[OtIdxWidth-1:0]];
-      xfer_opcode = recv_graph_q[rsp_xfer.index[OtIdxWidth-1:0]] ? OP_GRAPH_RECV : OP_ENQ;
+      xfer_base   = recv_base_q[look_xfer.index[OtIdxWidth-1:0]];
+      xfer_src    = recv_src_q[look_xfer.index[OtIdxWidth-1:0]];
+      xfer_opcode = recv_graph_q[look_xfer.index[OtIdxWidth-1:0]] ? OP_GRAPH_RECV : OP_ENQ;
     end
   end
 
@@ -647,6 +648,7 @@ module aln_mover_sink
       .rsp_valid_o       (rsp_valid),
       .rsp_error_o       (rsp_error),
       .rsp_xfer_o        (rsp_xfer),
+      .look_xfer_o       (look_xfer),
       .xfer_base_i       (xfer_base),
       .xfer_src_i        (xfer_src),
       .xfer_opcode_i     (xfer_opcode),

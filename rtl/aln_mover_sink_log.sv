@@ -1,11 +1,10 @@
 // Write IDs and error records of the bulk sink
 //
-// Every sink write takes a free ID from a pool that is larger than the number of writes the memory
-// port can hold for the sink, and the ID is the write's memory tag. The ID keeps the write's
-// transfer and its packet's offset within the transfer. A response frees the ID and hands the
-// transfer back for the accounting, and a failed write becomes a record whose address we add from
-// the transfer's base and the offset. Range drops, write errors and the streams' read errors meet
-// in a four-entry record queue that leaves one record per cycle.
+// Every sink write takes a free ID, which is its memory tag and keeps the write's transfer and the
+// offset of its packet within the transfer. A response hands the transfer to the accounting in the
+// same cycle, and a failed write becomes a record whose address we add from the transfer's base and
+// that offset. Range drops, write errors and the streams' read errors meet in a four-entry queue
+// that passes on one record per cycle.
 module aln_mover_sink_log
   import aln_pkg::*;
   import aln_mover_pkg::*;
@@ -29,9 +28,10 @@ module aln_mover_sink_log
     output logic     rsp_error_o,
     output mv_wtag_t rsp_xfer_o,
 
-    input aln_maddr_t   xfer_base_i,
-    input aln_core_id_t xfer_src_i,
-    input aln_opcode_e  xfer_opcode_i,
+    output mv_wtag_t     look_xfer_o,
+    input  aln_maddr_t   xfer_base_i,
+    input  aln_core_id_t xfer_src_i,
+    input  aln_opcode_e  xfer_opcode_i,
 
     output logic     drop_room_o,
     input  logic     drop_valid_i,
@@ -122,7 +122,11 @@ module aln_mover_sink_log
   assign rsp_xfer_o  = id_xfer_q[rsp_id];
   assign rsp_offset  = id_offset_q[rsp_id];
 
-  // Write error record: transfer lookup, then the address
+  // Write error record: the failed response is registered, then its transfer looked up, then the
+  // address added, so the port's response path ends at the ID store
+  logic failed_valid_q;
+  mv_wtag_t failed_xfer_q;
+  logic [XferLenWidth-1:0] failed_offset_q;
   logic look_valid_q;
   aln_maddr_t look_base_q;
   logic [XferLenWidth-1:0] look_offset_q;
@@ -133,6 +137,9 @@ module aln_mover_sink_log
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      failed_valid_q  <= 1'b0;
+      failed_xfer_q   <= '0;
+      failed_offset_q <= '0;
       look_valid_q  <= 1'b0;
       look_base_q   <= '0;
       look_offset_q <= '0;
@@ -141,11 +148,16 @@ module aln_mover_sink_log
       write_valid_q <= 1'b0;
       write_err_q   <= '0;
     end else begin
-      look_valid_q  <= rsp_error_o;
-      write_valid_q <= look_valid_q;
+      failed_valid_q <= rsp_error_o;
+      look_valid_q   <= failed_valid_q;
+      write_valid_q  <= look_valid_q;
       if (rsp_error_o) begin
+        failed_xfer_q   <= rsp_xfer_o;
+        failed_offset_q <= rsp_offset;
+      end
+      if (failed_valid_q) begin
         look_base_q   <= xfer_base_i;
-        look_offset_q <= rsp_offset;
+        look_offset_q <= failed_offset_q;
         look_src_q    <= xfer_src_i;
         look_opcode_q <= xfer_opcode_i;
       end
@@ -159,11 +171,13 @@ module aln_mover_sink_log
     end
   end
 
+  assign look_xfer_o = failed_xfer_q;
+
   // Record queue
   //
   // Write errors and stream errors cannot wait. Both come from responses on the mover's single
-  // response channel, a stream error one cycle after its response and a write error two, so in
-  // any run of cycles they bring at most one record more than the cycles in it. A range drop is
+  // response channel, a stream error one cycle after its response and a write error three, so
+  // in any run of cycles they bring at most two records more than the cycles in it. A range drop is
   // taken only while the queue holds at most one record, which leaves room for that excess.
   aln_err_t [RecordDepth-1:0] record_q, record_d;
   logic [RecordCountWidth-1:0] record_count_q, record_count_d, record_kept;
