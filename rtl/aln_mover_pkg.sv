@@ -51,7 +51,7 @@ package aln_mover_pkg;
     return MemTagWidth'({ctx, idx});
   endfunction
 
-  // Write tags of the sink name the transfer
+  // The transfer of a sink write, kept with the write's ID
   typedef struct packed {
     logic                   deq;
     logic [MemTagWidth-2:0] index;
