@@ -59,12 +59,6 @@ Failing tests
        in turn (12 to 13 OK ENQs each), but with the waiting places full the Small home runs one
        command of the domain at a time, about 520 cycles for each OK enqueue, so the run cannot
        reach a window of 1,000 grants before its limit.
-   * - ``top_error_records``, ``top_error_records_small``
-     - A payload write that gets SLVERR at the home is logged with core 0 and address 0, because the
-       bulk sink's write tag names only the transfer. A fix that gave every sink write an ID of its
-       own, holding the packet address and the transfer's core, named the record as the
-       specification says, but a write then waited while its ID was still out, which cut
-       ``perf_payload`` from 89.0% to 82.2% of the link rate. It was taken back. The descriptor writeback records of this test are right.
    * - ``top_graph_large``
      - The run reaches its watchdog of 3,000,000 cycles in its last part, a copy made while four
        cores stream 2,048-byte enqueues into the destination tile, after the plain copy, the
@@ -110,11 +104,12 @@ Weaknesses
 - Waiting places held for refused sources: a recorded core whose domain is held by its quota can
   keep other cores' first parks refused for up to 2,048 cycles, and in Small the record (16
   entries) is smaller than 60 producers, so entry into it is random.
+- The bulk sink's write IDs never run out only while the memory port holds at most its write
+  limit plus seven sink writes (assertion ``IdLeft_A``). Bursts of write errors make the sink's
+  header stage wait while two or more records are queued.
 - With two event places per core, bursts of watermark crossings drop events. Every drop is logged
   and counted in EVENT_DROPS.
 - An event already waiting when its core's queue is disabled stays until the queue is enabled.
-- A stream error and a sink error of the payload mover in the same cycle log only the sink's, and
-  a range drop and a write error of the sink in the same cycle log only the drop.
 - Dequeues on one list queue of two or more elements run one memory round trip apart, and each
   held link read takes one of the descriptor cache's line-write windows meanwhile.
 - The graph walk reads one object at a time (about 88 cycles an object in the unit test), and
