@@ -272,3 +272,309 @@ Pool top cache). The cases below were checked against that design.
      - There is no prefetch read. The cache changes only in the decision of an operation that
        holds the token, and the next operation on the handle gets the line that decision wrote.
      - ``queue_mgr_hot``, ``queue_mgr`` (lines loop back as from the descriptor cache)
+
+Cases for the completion tracker
+--------------------------------
+
+The completion tracker, the slots of the memory port, the holds on waiting places and the write IDs
+of the bulk sink were specified before their RTL. The cases in this and the next three tables were
+worked through their text in the microarchitecture and the interface specification only, without
+reading the RTL. A test is named only where it makes the case itself. Where the text is wrong or
+silent the row says so and is marked open, and unlike the rows above it is not fixed yet. As for
+the pool top cache, the severity is that of the case, whether or not the design answers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Case
+     - Severity
+     - Answer of the design
+     - Covered by
+   * - C1
+     - An ENQ_PTR on ring R is tracked and its slot write is out. A DESC_INVALIDATE of R takes the
+       token, writes the line back, drops it and completes. Software rewrites the descriptor, an
+       ENQ_PTR on R fills the line again, and only then does the first slot write return SLVERR.
+     - medium
+     - Open, the text is wrong for this order. The first ENQ_PTR completes MEM_ERROR and a memory
+       write error is logged, as required. The tracker then sends the handle to the descriptor
+       cache, whose tag compare finds the refilled line and faults it, so the rewritten ring
+       completes everything MEM_ERROR until the next DESC_INVALIDATE. Had the response come before
+       the refill, nothing would be faulted. The microarchitecture (Completion tracker) says that
+       such an error faults nothing, which holds only in that order, and the specification
+       (Ordering and concurrency, Invalidate then rewrite) gives no outcome. The late slot write
+       can also land after software has reused the old ring array, because nothing shows software
+       that it is still out. A DESC_INVALIDATE that waits until no older entry or tracker slot
+       holds its handle would remove both effects.
+     - None. ``order_table_track`` mixes DESC_INVALIDATE with tracked writes that fail, but its
+       bench has no descriptor cache and expects a fault request for every error.
+   * - C2
+     - Large, 100-cycle memory. Producers keep 30 tracked slot writes out, so the tracker shows
+       fewer than three free slots while the ordering table has free entries, and the next
+       ENQ_PTR is decided.
+     - low
+     - Meets the requirements. The queue manager does not set the track flag, so the operation
+       keeps its entry, its write carries no tag bit 7 and takes no slot, and it completes from the
+       table when the write is answered, as before the tracker. The slot FIFO stays in handover
+       order because only tracked writes take from it. A full tracker costs entries and speed and
+       nothing else. At one enqueue per 8 cycles a write is out for the 100 cycles of memory plus
+       the port's stages, so about 14 slots are busy. Large has 32. Small has 16 and stops handing
+       over when fewer than three are free, so in Small this load sits at the tracker's limit.
+     - ``order_table_track_full``, ``order_table_track_full_small`` (tracks only while room is
+       shown, checks that the tracker was full at some point and that every operation completes
+       with its result)
+   * - C3
+     - The engine of home tile H alone is reset while 20 tracked slot writes are out at its memory
+       controller and their initiators wait for the RESULTs.
+     - low
+     - Meets the specification for the tracker. Reset clears the tracker's slots, FIFOs and counts
+       with the rest of the control state, and admission's quota counts with them. The tracked
+       operations are lost like every command in flight, and their initiators wait until software
+       recovers them, as the Reset section of the specification states for a lone reset. Writes
+       that are still out may be answered after the reset, and what then happens is not stated
+       (M4).
+     - None. ``order_table_reset`` runs without tracked writes, ``top_reset`` cuts payload traffic
+       (whose second phases may be tracked) only with a reset of every tile and the mesh, and
+       ``top_reset_first_cycle`` quiesces a tile before its lone reset.
+   * - C4
+     - Domain 1 has quota 4 and three DEQ_PTRs waiting on empty ring R2. One of its cores runs an
+       ENQ_PTR on ring R1, which is tracked, and another core then sends an ENQ_PTR to R2 that
+       would wake a waiter.
+     - low
+     - Meets the requirements (Admission, protection and quotas). The tracked ENQ_PTR left the
+       table at its handover, but admission counts it against the quota until its RESULT leaves,
+       so the domain is at 4 of 4 and the ENQ_PTR to R2 waits at admission for about one write
+       latency although the table has free entries. The waiters are not starved, because a
+       tracked operation frees its quota without needing any other operation, and at most
+       ``Q - 1`` waiters leave the last unit to a running operation once the result has left. The
+       cost is up to one write latency for each tracked operation of a domain at its quota.
+     - None. The admission bench ties its vacate and tracked release inputs to 0,
+       ``order_table_track`` runs without quotas, and ``top_park_quota`` has one tracked ENQ_PTR
+       out at a time.
+
+Cases for the memory port
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Case
+     - Severity
+     - Answer of the design
+     - Covered by
+   * - M1
+     - The bulk sink (requester 3) streams the 256-byte writes of a 2,048-byte payload while the
+       port is at its write limit, so some of them wait for a write ID. The queue manager
+       (requester 1) reads a ring slot in another line, and another requester reads a word that
+       one of the waiting writes covers.
+     - high
+     - Meets the requirements (Memory port). Each read is compared in the cycle after its grant
+       with the outstanding and waiting accesses. The unrelated read takes a read slot and issues
+       when the pick by shares reaches it, after at most one burst of every other requester at
+       equal shares, and it does not wait for the writes that wait for an ID. The overlapping read
+       waits in its slot until that write has been issued and answered.
+     - ``mem_port_read_past_write``, ``mem_port_read_past_write_small`` (unrelated reads pass
+       writes that wait for a write entry, reads of a written word from five requesters wait for
+       its response), ``mem_port`` (read after write)
+   * - M2
+     - Three consumers on one home each run a DEQ_PTR on an element whose ENQ_PTR slot write is
+       still out at 100-cycle memory, so three queue manager reads wait for overlapping writes. A
+       fourth DEQ_PTR then reads a slot that was written long ago, and the slot writes of a hot
+       ring follow it.
+     - medium
+     - Open, the text is wrong. Each waiting read holds one of the queue manager's three read
+       slots until its write is answered. The fourth read overlaps nothing but finds no read slot,
+       so it waits up to one memory latency, and the accesses behind it from the same requester,
+       the hot ring's slot writes included, wait with it. This breaks the rule of the
+       specification (Memory port) that a read waits only for writes that overlap it, and the
+       statement of the microarchitecture that a waiting access holds up only the accesses that
+       overlap it and the later writes of its requester. The case is common, because a DEQ_PTR
+       that closely follows the ENQ_PTR of its element, such as a waiter woken by that ENQ_PTR,
+       reads a slot whose write is still out. Either the specification states that an access
+       also waits for a slot of its kind while three accesses of its requester wait, or a waiting
+       read must leave its slot.
+     - None. ``mem_port_read_past_write`` has at most one waiting read per requester.
+   * - M3
+     - A 72-byte write arrives while two 8-byte writes that it overlaps are out on two different
+       AWIDs.
+     - high
+     - Meets the requirements, open for the wording of the specification. The write may join an
+       older write's AWID only when every write it overlaps is on that one AWID. Here it waits in
+       its slot until one of the two is answered, then issues on the other's AWID, and the later
+       writes of its requester wait behind it, so the words are written in issue order. The
+       specification says only that an overlapping write is issued on that write's ID, which
+       leaves this case open, and should say that the write waits.
+     - ``mem_port``, ``mem_port_small`` (a write over two older writes of different IDs, then a
+       read of the range checked against the reference)
+   * - M4
+     - The engine of tile H alone is reset while its port has a 256-byte write whose AW was
+       accepted but whose last two W beats were not, eight writes waiting for B and four reads
+       waiting for R. The memory controller is not reset.
+     - high
+     - Open, the specification is silent. In reset the port takes nothing (BREADY, RREADY and
+       WVALID are low), and reset clears the outstanding tables. After reset the controller still
+       expects two beats of the cut burst and takes them from the first burst that the engine
+       writes, so that data lands at the old address. The old B and R responses then arrive on
+       IDs that the port may already have given to new accesses, so a new write counts as
+       answered before it was performed (a tracked RESULT can leave early and an overlapping read
+       can pass it), and its real response later finds nothing outstanding. The Reset section of
+       the specification covers the mesh in a lone reset but not the memory interface, and an
+       AXI interface has one reset for both ends, so the requirement that the specification says
+       what a lone reset does is not met here. The L2 port has the same gap, because its
+       acknowledgements come in order and an old one would answer a new command. Both benches
+       reset the memory and L2 models together with the engine, which is the rule to write down.
+     - None. ``mem_port`` resets its memory model with the port, and ``top_reset_first_cycle``
+       quiesces a tile before its lone reset and resets its memory model with it.
+
+Cases for the waiting places
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Case
+     - Severity
+     - Answer of the design
+     - Covered by
+   * - W1
+     - Small, 11 operations waiting, three of them from domain 1 with quota 4 and eight from
+       domain 0 without a quota. Core A of domain 1 is refused and recorded first. A waiter of
+       domain 0 is woken, and consumers of domain 0 then try to wait.
+     - medium
+     - Open as a known weakness. The behaviour is specified (Waiting), but it goes against the
+       per-domain isolation of the requirements. The one free place does not outnumber the one
+       recorded source, so it is held for A. A's retries are refused by its domain's quota, and
+       every first wait from domain 0 completes EMPTY. This goes on until a waiter of domain 1
+       leaves or A has held a free place for 2,048 cycles, so one domain's quota refuses another
+       domain's waits. The wait engine already counts waiters per domain, so a head whose domain
+       has ``Q - 1`` waiting could stay recorded without holding a place.
+     - None. ``order_table_reserve`` runs without quotas, and ``order_table_park_quota`` and
+       ``top_park_quota`` have no second source waiting for a place.
+   * - W2
+     - Small. Domain 1 has quota 4 and three waiters, and four operations of other domains wait.
+       Cores A and then B of domain 1 are refused by the quota and recorded in that order. A
+       waiter of domain 1 leaves, and B retries before A.
+     - medium
+     - Open, the specification contradicts itself. Five free places outnumber the two recorded
+       sources, so no hold applies. B's first wait passes the quota (two waiting), takes the place
+       and leaves the record, and A's retry is refused by the quota again. Holds count only the
+       home's free places, not a domain's, so places freed within a quota go to whoever retries
+       first, and A can lose to the cores of its own domain again after it is dropped and recorded
+       anew. The rule text (Waiting) gives exactly this, but its last sentence promises that
+       software that retries at once gets places in the order of its refusals. Either the promise
+       is limited to refusals by the home's limit or by a hold, or the last waiting place of a
+       domain is held for its oldest recorded source in the same way.
+     - None
+   * - W3
+     - Small. Sixteen cores each have a DEQ_PTR refused while 11 operations wait, which fills the
+       record, and then never retry. The 11 waiters are served and leave, and new consumers start
+       to wait on other rings of the home.
+     - medium
+     - Open, the specification is silent on the total. All 11 places are free but do not
+       outnumber the 16 recorded sources, so each new consumer's first wait completes EMPTY, and
+       it is recorded behind the stale sources once one of them has been dropped. Only the oldest
+       source's hold counts down, so the stale sources leave one every 2,048 cycles, and no first
+       wait succeeds at the home, on any handle and for any domain, until enough of them are gone.
+       That takes up to 16 times 2,048 cycles (32,768), and 64 times 2,048 (131,072) in Large.
+       Nothing hangs, because every refused operation completes EMPTY or FULL. The specification
+       gives the 2,048 cycles of one source but not this bound, which verification needs. Aging
+       every recorded source at once, not only the oldest, would bound the total by 2,048 cycles.
+     - None. ``order_table_reserve`` lets one source stay away past its hold.
+   * - W4
+     - Large. Sources A, B, C and D are recorded in that order. B and C wait while the free places
+       outnumber the recorded sources, which leaves two holes. Then A waits, one place is free,
+       and D tries its first wait in the next cycle.
+     - low
+     - Open, the microarchitecture is silent. The record drops A and its head skips the two holes
+       one per cycle. The commit stage refuses a first wait from any source other than the head,
+       and while the head is a hole D is not the head, so D's wait completes EMPTY although D is
+       the oldest recorded source and the specification lets it wait. The window is one cycle per
+       hole, up to 63 cycles in Large and 15 in Small. Either the specification allows a refusal
+       while the record skips holes, or the compare takes the first live source.
+     - None
+
+Cases for the bulk sink
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Case
+     - Severity
+     - Answer of the design
+     - Covered by
+   * - D1
+     - Large, 400-cycle memory. The home receives 2,048-byte ENQs whose 512-byte packets start 64
+       bytes into a 256-byte block, so each packet is written in three pieces, and the sink's
+       writes alone keep the port's 32 writes out.
+     - high
+     - Meets the requirements. Every piece takes one of 64 IDs. The port holds at most 39 sink
+       writes (its request register, three write slots, 32 outstanding writes, the response stage
+       and the two-entry response buffer), so 25 IDs are left for writes that have taken an ID but
+       are still in the sink, and the pool of ``WriteMax + 8`` assumes one such write. In Small the
+       port holds at most 23 of 32. The next free ID is chosen a cycle ahead, and a response frees
+       its ID in the cycle it arrives. The bound rests on the port's stages, which ``IdLeft_A``
+       watches.
+     - None. ``IdLeft_A`` is checked wherever the sink runs, but no listed test fills the port's
+       write limit with sink writes (the sink bench has its own memory, and the payload tests run
+       100-cycle memory).
+   * - D2
+     - Receive R (a 1,024-byte ENQ in two packets) gets SLVERR on the write of its last piece in
+       cycle t. In the same cycle the header stage drops a 256-byte packet that names R but lies
+       outside R's buffer. The record queue holds one record.
+     - medium
+     - Meets the requirements, open for one naming rule. The drop is decided because the queue
+       holds at most one record, and its record enters the queue. The write error is registered
+       at t and its record enters three cycles later, and a stream read error may enter between,
+       so the queue holds at most four and nothing is lost while the log takes a record of the
+       sink every cycle (see D3). The dropped bytes never count toward R, and the response to its
+       last write ends R failed, so the ENQ completes MEM_ERROR and the buffer returns to its
+       pool. The drop record names R's core and opcode because R is live at t. A drop decided a
+       cycle or two later finds R ended and names tile 0 core 0, and the specification does not
+       say from which cycle a transfer counts as ended, so a test must accept either name near
+       the end of a transfer.
+     - None. ``mover_sink_records`` drops a packet of a live receive before its data, and meets
+       write errors with drops of packets of no receive, but never in the cycle of a receive's
+       last write error.
+   * - D3
+     - Large. A memory region answers SLVERR to everything. Two 2,048-byte ENQs into buffers
+       there have at least 16 pieces whose write responses come back to back, while DEQ_PTRs of
+       rings in the same region fail their slot reads at one per cycle on the read channel.
+     - medium
+     - Open, the text is wrong. The sink's write errors cannot wait and enter its four-entry
+       record queue at one per cycle. The queue was sized for a register block that takes one of
+       its records every cycle, but the log takes one record a cycle from the holding registers of
+       all units together. If it serves the sink and the queue manager in turn, the sink's queue
+       drains at one record every two cycles and grows by one every two cycles, so it is full
+       after about eight write errors in a row and the next one has nowhere to go. A lost record
+       is neither kept nor counted in the overflow count, against the log rule of the
+       specification (Privileged page). The sink's holding register needs priority in the log, or
+       the sink must stop taking write responses while its queue is full, or the queue must be
+       sized for the log's worst share.
+     - None. ``mover_sink_records`` takes every record of the sink at once, and no test in the
+       test plan fails a run of payload writes while another unit logs errors.
+   * - D4
+     - Receive R of a 2,048-byte remote ENQ has four grants out when the router side of the
+       initiator's link is reset alone. The router drops the GRANT queued toward the initiator,
+       or ends a DATA packet already on its way with a zero flit (as the mesh model of the
+       testbench does), so the home drops it as malformed.
+     - high
+     - Open, the specification is silent. A malformed packet is dropped whole and its bytes never
+       count toward the transfer, and an ENQ receive ends only when every byte has arrived, so R
+       never ends. Its second phase never runs, and the ENQ keeps its ordering table entry, its
+       quota, its buffer and its granted bytes at the home. Enqueues publish in admission order,
+       so every later ENQ and ENQ_PTR on the handle waits for R's second phase, and a
+       DESC_INVALIDATE of the handle waits for it too. The queue publishes no more elements until
+       the home is reset. The Reset section of the specification gives the engine's credits after a
+       lone router-side reset but not what happens to commands and transfers in flight. It must
+       state either that software quiesces traffic over a link before its router side is reset
+       alone, as for a tile, or a way for the home to end such a transfer.
+     - None. ``top_reset_first_cycle`` resets the router side of tile 0's link in mid-traffic, but
+       leaves the cross rings out of its scoring and ends with a full reset.
