@@ -414,7 +414,8 @@ Cases for the memory port
        accepted but whose last two W beats were not, eight writes waiting for B and four reads
        waiting for R. The memory controller is not reset.
      - high
-     - Open, the specification is silent. In reset the port takes nothing (BREADY, RREADY and
+     - Stated now (specification, Reset): the memory controller and the L2 are reset with the
+       engine. Before that rule the case was open. In reset the port takes nothing (BREADY, RREADY and
        WVALID are low), and reset clears the outstanding tables. After reset the controller still
        expects two beats of the cut burst and takes them from the first burst that the engine
        writes, so that data lands at the old address. The old B and R responses then arrive on
@@ -566,7 +567,10 @@ Cases for the bulk sink
        or ends a DATA packet already on its way with a zero flit (as the mesh model of the
        testbench does), so the home drops it as malformed.
      - high
-     - Open, the specification is silent. A malformed packet is dropped whole and its bytes never
+     - Stated now (specification, Reset): software quiesces payload traffic over a link before
+       its router side is reset alone, and a transfer that loses a packet to such a reset waits
+       as after an initiator reset. Before that rule the case was open. A malformed packet is
+       dropped whole and its bytes never
        count toward the transfer, and an ENQ receive ends only when every byte has arrived, so R
        never ends. Its second phase never runs, and the ENQ keeps its ordering table entry, its
        quota, its buffer and its granted bytes at the home. Enqueues publish in admission order,

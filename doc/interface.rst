@@ -993,9 +993,16 @@ run, is also allowed:
   there until the home is reset too.
 - When the tile leaves reset it raises ``mesh_link_up_o`` and returns its initial credits once it
   sees the router's ``link_up``, as after a full reset.
+- The memory controller and the L2 behind the engine's two AXI-style ports must be reset with
+  the engine. Accesses that were in flight at the reset are forgotten on both sides, so a
+  controller that kept them would finish a half-sent burst with the next burst's data or answer a
+  new access with an old response of the same ID.
 
 A reset of the router side of one link alone is seen by the engine as ``mesh_link_up_i`` falling.
 The engine then sets its transmit credits for that link to zero, sends nothing more, and when
 ``mesh_link_up_i`` rises again it returns one credit for every receive buffer that is free, and the
 others as they drain. Packets that the engine receives for a slot that has nothing in flight (a
-RESULT or GRANT left over from before a reset) are dropped and logged as bad packets.
+RESULT or GRANT left over from before a reset) are dropped and logged as bad packets. A GRANT or
+DATA packet that such a reset drops is not sent again, so the transfer it belonged to never ends
+at its home and its queue waits as after an initiator reset. Software therefore quiesces payload
+traffic over a link before it resets the router side alone.
