@@ -3,8 +3,9 @@
 // Incoming DATA is checked against the range of the transfer it names: a receive at this home
 // (kinds ENQ and GRAPH, by ordering table entry) or a dequeue expectation of a local core (kind
 // DEQ, by core and slot). Accepted packets are written through in pieces that end at 256-byte
-// boundaries, and dropped packets are still drained, so the sink never waits on anything but
-// memory writes. A transfer ends when all its bytes are accounted for and every write answered.
+// boundaries, and dropped packets are still drained, so the sink waits only on memory writes and,
+// while error records back up, on the error log. A transfer ends when all its bytes are accounted
+// for and every write answered.
 module aln_mover_sink
   import aln_pkg::*;
   import aln_mover_pkg::*;
@@ -33,10 +34,12 @@ module aln_mover_sink
     output logic           wdata_valid_o,
     output aln_mem_wdata_t wdata_o,
     input  logic           wdata_ready_i,
+    output logic           rsp_ready_o,
     input  logic           wr_rsp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  aln_mem_rsp_t   wr_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           rd_rsp_error_i,
 
     output logic             recv_done_valid_o,
     output aln_move_done_t   recv_done_o,
@@ -53,7 +56,8 @@ module aln_mover_sink
     input  logic     stream_err_valid_i,
     input  aln_err_t stream_err_i,
     output logic     err_valid_o,
-    output aln_err_t err_o
+    output aln_err_t err_o,
+    input  logic     err_ready_i
 );
 
   `include "aln_assert.svh"
@@ -643,8 +647,10 @@ module aln_mover_sink
       .alloc_i           (gen_req),
       .alloc_xfer_i      (gen_xfer_q),
       .alloc_offset_i    (gen_offset_q),
+      .rsp_ready_o       (rsp_ready_o),
       .wr_rsp_valid_i    (wr_rsp_valid_i),
       .wr_rsp_i          (wr_rsp_i),
+      .rd_rsp_error_i    (rd_rsp_error_i),
       .rsp_valid_o       (rsp_valid),
       .rsp_error_o       (rsp_error),
       .rsp_xfer_o        (rsp_xfer),
@@ -658,7 +664,8 @@ module aln_mover_sink
       .stream_err_valid_i(stream_err_valid_i),
       .stream_err_i      (stream_err_i),
       .err_valid_o       (err_valid_o),
-      .err_o             (err_o)
+      .err_o             (err_o),
+      .err_ready_i       (err_ready_i)
   );
 
   // Assertions

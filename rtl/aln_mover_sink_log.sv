@@ -4,7 +4,8 @@
 // offset of its packet within the transfer. A response hands the transfer to the accounting in the
 // same cycle, and a failed write becomes a record whose address we add from the transfer's base and
 // that offset. Range drops, write errors and the streams' read errors meet in a four-entry queue
-// that passes on one record per cycle.
+// that hands a record to the log whenever the log's holding register is free, and we stop taking
+// responses and range drops while the queue could not keep what they might bring.
 module aln_mover_sink_log
   import aln_pkg::*;
   import aln_mover_pkg::*;
@@ -19,10 +20,12 @@ module aln_mover_sink_log
     input  mv_wtag_t                    alloc_xfer_i,
     input  logic     [XferLenWidth-1:0] alloc_offset_i,
 
-    input logic         wr_rsp_valid_i,
+    output logic         rsp_ready_o,
+    input  logic         wr_rsp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input aln_mem_rsp_t wr_rsp_i,
+    input  aln_mem_rsp_t wr_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         rd_rsp_error_i,
 
     output logic     rsp_valid_o,
     output logic     rsp_error_o,
@@ -40,7 +43,8 @@ module aln_mover_sink_log
     input  aln_err_t stream_err_i,
 
     output logic     err_valid_o,
-    output aln_err_t err_o
+    output aln_err_t err_o,
+    input  logic     err_ready_i
 );
 
   `include "aln_assert.svh"
@@ -175,15 +179,21 @@ module aln_mover_sink_log
 
   // Record queue
   //
-  // Write errors and stream errors cannot wait. Both come from responses on the mover's single
-  // response channel, a stream error one cycle after its response and a write error three, so
-  // in any run of cycles they bring at most two records more than the cycles in it. A range drop is
-  // taken only while the queue holds at most one record, which leaves room for that excess.
+  // The log may leave the queue waiting for any number of cycles, so every record is budgeted
+  // before its cause is taken. A response taken in cycle t may bring a record up to three cycles
+  // later, so we count the records in the queue, the write errors in their three stages and a
+  // read error the stream may raise next cycle. Responses and range drops are taken only while
+  // that count leaves room for one of each.
+  localparam int unsigned RecordBudgetWidth = $clog2(RecordDepth + 5);
+  localparam int unsigned RoomLimit = RecordDepth - 2;
+
   aln_err_t [RecordDepth-1:0] record_q, record_d;
   logic [RecordCountWidth-1:0] record_count_q, record_count_d, record_kept;
   aln_err_t [Pushes-1:0] push_err;
   logic [PushCountWidth-1:0] push_count;
   logic record_pop;
+  logic [RecordBudgetWidth-1:0] budget_d;
+  logic room_q;
 
   always_comb begin
     push_err   = '0;
@@ -202,7 +212,7 @@ module aln_mover_sink_log
     end
   end
 
-  assign record_pop  = (record_count_q != '0);
+  assign record_pop  = (record_count_q != '0) && err_ready_i;
   assign record_kept = record_count_q - RecordCountWidth'(record_pop);
 
   always_comb begin
@@ -218,18 +228,25 @@ module aln_mover_sink_log
     record_count_d = record_kept + RecordCountWidth'(push_count);
   end
 
+  // Budget of the next cycle
+  assign budget_d = RecordBudgetWidth'(record_count_d) + RecordBudgetWidth'(rsp_error_o)
+                    + RecordBudgetWidth'(failed_valid_q) + RecordBudgetWidth'(look_valid_q)
+                    + RecordBudgetWidth'(rd_rsp_error_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_q       <= '0;
       record_count_q <= '0;
-      drop_room_o    <= 1'b1;
+      room_q         <= 1'b1;
     end else begin
       record_q       <= record_d;
       record_count_q <= record_count_d;
-      drop_room_o    <= (record_count_d <= RecordCountWidth'(1));
+      room_q         <= (budget_d <= RecordBudgetWidth'(RoomLimit));
     end
   end
 
+  assign rsp_ready_o = room_q;
+  assign drop_room_o = room_q;
   assign err_valid_o = record_pop;
   assign err_o = record_q[0];
 
@@ -238,10 +255,24 @@ module aln_mover_sink_log
   `ALN_ASSERT(IdFreeOnAlloc_A, alloc_i |-> id_valid_o && !busy_q[free_id_q])
   `ALN_ASSERT(RspIdBusy_A, wr_rsp_valid_i |-> busy_q[rsp_id])
   `ALN_ASSERT(RspTagInRange_A, wr_rsp_valid_i |-> wr_rsp_i.tag < MemTagWidth'(Ids))
+  `ALN_ASSERT(RspHasRoom_A, wr_rsp_valid_i || rd_rsp_error_i |-> rsp_ready_o)
   `ALN_ASSERT(DropHasRoom_A, drop_valid_i |-> drop_room_o)
-  `ALN_ASSERT(RecordNoOverflow_A, 32'(record_kept) + 32'(push_count) <= RecordDepth)
+  `ALN_ASSERT(StreamErrBudgeted_A, stream_err_valid_i |-> $past(rd_rsp_error_i))
+`ifndef SYNTHESIS
+  // Records queued or on their way, and what this cycle may add
+  logic [RecordBudgetWidth-1:0] committed;
+
+  assign committed = RecordBudgetWidth'(record_count_q) + RecordBudgetWidth'(failed_valid_q)
+                     + RecordBudgetWidth'(look_valid_q) + RecordBudgetWidth'(write_valid_q)
+                     + RecordBudgetWidth'(stream_err_valid_i) + RecordBudgetWidth'(drop_valid_i)
+                     + RecordBudgetWidth'(wr_rsp_valid_i || rd_rsp_error_i);
+
+  `ALN_ASSERT(RecordNoOverflow_A, 32'(committed) <= RecordDepth)
+`endif
   `ALN_COVER(TwoRecords_C, push_count >= 2)
   `ALN_COVER(ThreeRecords_C, push_count == 3)
   `ALN_COVER(QueueFull_C, record_count_q == RecordCountWidth'(RecordDepth))
+  `ALN_COVER(LogWaits_C, record_count_q != '0 && !err_ready_i)
+  `ALN_COVER(ResponsesHeld_C, !rsp_ready_o)
 
 endmodule

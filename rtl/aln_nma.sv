@@ -274,6 +274,9 @@ module aln_nma
   // Errors and counters
   logic             [   ErrSources-1:0]                 err_valid;
   aln_err_t         [   ErrSources-1:0]                 err;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             [   ErrSources-1:0]                 err_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   aln_dom_evt_t                                         adm_dom_evt;
 
   // Reset
@@ -651,7 +654,8 @@ module aln_nma
       .mem_rsp_i           (mem_rsp[MEMREQ_MOVER]),
       .mem_rsp_ready_o     (mem_rsp_ready[MEMREQ_MOVER]),
       .err_valid_o         (err_valid[6]),
-      .err_o               (err[6])
+      .err_o               (err[6]),
+      .err_ready_i         (err_ready[6])
   );
 
   // Graph copy
@@ -814,6 +818,7 @@ module aln_nma
       .cq_tail_i    (cq_tail),
       .err_valid_i  (err_valid),
       .err_i        (err),
+      .err_ready_o  (err_ready),
       .err_pending_o(err_pending),
       .wm_drop_i    (wm_drop),
       .dom_evt_i    (adm_dom_evt),

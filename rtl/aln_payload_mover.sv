@@ -63,7 +63,8 @@ module aln_payload_mover
     output logic           mem_rsp_ready_o,
 
     output logic     err_valid_o,
-    output aln_err_t err_o
+    output aln_err_t err_o,
+    input  logic     err_ready_i
 );
 
   `include "aln_assert.svh"
@@ -82,7 +83,7 @@ module aln_payload_mover
   logic active_q;
   logic queue_move_valid, graph_move_valid, grant_rx_valid, expect_valid;
   logic data_rx_hdr_valid, data_rx_beat_valid, mem_rsp_valid;
-  logic sink_hdr_ready, sink_beat_ready;
+  logic sink_hdr_ready, sink_beat_ready, sink_rsp_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,7 +99,7 @@ module aln_payload_mover
   assign expect_valid = active_q && expect_valid_i;
   assign data_rx_hdr_valid = active_q && data_rx_hdr_valid_i;
   assign data_rx_beat_valid = active_q && data_rx_beat_valid_i;
-  assign mem_rsp_valid = active_q && mem_rsp_valid_i;
+  assign mem_rsp_valid = active_q && sink_rsp_ready && mem_rsp_valid_i;
   assign data_rx_hdr_ready_o = active_q && sink_hdr_ready;
   assign data_rx_beat_ready_o = active_q && sink_beat_ready;
 
@@ -249,8 +250,9 @@ module aln_payload_mover
     end
   end
 
-  // Every response is taken at once: the streams reserved buffer room before they read
-  assign mem_rsp_ready_o = active_q;
+  // The streams reserved buffer room before they read, so responses wait only while the sink's
+  // error records back up
+  assign mem_rsp_ready_o = active_q && sink_rsp_ready;
 
   // Completions
   logic recv_done_valid;
@@ -320,8 +322,10 @@ module aln_payload_mover
       .wdata_valid_o      (mem_wdata_valid_o),
       .wdata_o            (mem_wdata_o),
       .wdata_ready_i      (mem_wdata_ready_i),
+      .rsp_ready_o        (sink_rsp_ready),
       .wr_rsp_valid_i     (mem_rsp_valid && mem_rsp_i.write),
       .wr_rsp_i           (mem_rsp_i),
+      .rd_rsp_error_i     (mem_rsp_valid && !mem_rsp_i.write && mem_rsp_i.error),
       .recv_done_valid_o  (recv_done_valid),
       .recv_done_o        (recv_done),
       .recv_done_ready_i  (1'b1),
@@ -333,7 +337,8 @@ module aln_payload_mover
       .stream_err_valid_i (stream_err_valid),
       .stream_err_i       (stream_err),
       .err_valid_o        (sink_err_valid),
-      .err_o              (sink_err)
+      .err_o              (sink_err),
+      .err_ready_i        (err_ready_i)
   );
 
   aln_mover_stream u_stream (

@@ -26,6 +26,7 @@ module aln_regs
     input  logic         [LocalCores-1:0][31:0] cq_tail_i,
     input  logic         [ErrSources-1:0]       err_valid_i,
     input  aln_err_t     [ErrSources-1:0]       err_i,
+    output logic         [ErrSources-1:0]       err_ready_o,
     output logic                                err_pending_o,
     input  logic                                wm_drop_i,
     input  aln_dom_evt_t                        dom_evt_i,
@@ -268,6 +269,9 @@ module aln_regs
       end
     end
   end
+
+  // A source that must never lose a record sends one only while its holding register is empty
+  assign err_ready_o = ~hold_valid_q;
 
   // Error log, the oldest records kept
   aln_err_t [ErrorLogDepth-1:0] log_q;

@@ -38,6 +38,27 @@ module tb_aln_mover_sink;
   logic stream_err_valid = 1'b0;
   logic err_valid;
   aln_err_t stream_err, err;
+  logic rsp_ready;
+  logic rd_rsp_error = 1'b0;
+
+  // The log's holding register for the sink. It empties in the cycle after it fills unless a test
+  // holds it, as the log does while it serves other units.
+  logic err_hold = 1'b0;
+  logic log_stalled = 1'b0;
+  int unsigned log_busy_pct = 0;
+  logic err_ready;
+
+  assign err_ready = !err_hold;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_hold <= 1'b0;
+    end else if (err_valid) begin
+      err_hold <= 1'b1;
+    end else if (!log_stalled && ($urandom % 100) >= log_busy_pct) begin
+      err_hold <= 1'b0;
+    end
+  end
 
   aln_mover_sink u_dut (
       .clk_i              (clk),
@@ -59,8 +80,10 @@ module tb_aln_mover_sink;
       .wdata_valid_o      (wdata_valid),
       .wdata_o            (wdata),
       .wdata_ready_i      (wdata_ready),
-      .wr_rsp_valid_i     (wr_rsp_valid),
+      .rsp_ready_o        (rsp_ready),
+      .wr_rsp_valid_i     (wr_rsp_valid && rsp_ready),
       .wr_rsp_i           (wr_rsp),
+      .rd_rsp_error_i     (rd_rsp_error && rsp_ready),
       .recv_done_valid_o  (recv_done_valid),
       .recv_done_o        (recv_done),
       .recv_done_ready_i  (1'b1),
@@ -72,7 +95,8 @@ module tb_aln_mover_sink;
       .stream_err_valid_i (stream_err_valid),
       .stream_err_i       (stream_err),
       .err_valid_o        (err_valid),
-      .err_o              (err)
+      .err_o              (err),
+      .err_ready_i        (err_ready)
   );
 
   int fails = 0;
@@ -109,13 +133,18 @@ module tb_aln_mover_sink;
   write_op rsp_wait[$];
   bit tag_out[int unsigned];
   int unsigned writes_failed = 0;
+  int unsigned responses_held = 0;
 
-  // Read responses share the channel: a cycle given to one that failed raises a stream error in
+  // Read responses share the channel: a failed read that the sink takes raises a stream error in
   // the next cycle, as the streams do
   int unsigned stream_errors_left = 0;
   int unsigned stream_pct = 0;
   longint unsigned stream_addr = 64'h7700_0000;
-  bit read_now = 1'b0;
+
+  // Records of failing writes by piece address, and the order in which their responses were taken
+  aln_err_t piece_record[longint unsigned];
+  aln_err_t taken_order[$];
+  write_op rsp_op;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -123,9 +152,9 @@ module tb_aln_mover_sink;
       wdata_ready      <= 1'b0;
       wr_rsp_valid     <= 1'b0;
       wr_rsp           <= '0;
+      rd_rsp_error     <= 1'b0;
       stream_err_valid <= 1'b0;
       stream_err       <= '0;
-      read_now = 1'b0;
     end else begin
       if (wr_req_valid && wr_req_ready) begin
         automatic write_op op = new();
@@ -155,37 +184,50 @@ module tb_aln_mover_sink;
         end
       end
 
-      // One response per cycle, a due write in any order or a read
-      stream_err_valid <= read_now;
-      if (read_now) begin
+      // Responses taken by the sink
+      stream_err_valid <= rd_rsp_error && rsp_ready;
+      if (rd_rsp_error && rsp_ready) begin
         stream_err.code   <= ERR_MEM_READ;
         stream_err.src    <= '{tile: 7'd1, core: 4'd1};
         stream_err.opcode <= OP_ENQ;
         stream_err.addr   <= aln_gaddr_t'(stream_addr);
         stream_addr += 64;
       end
-      read_now = 1'b0;
-      wr_rsp_valid <= 1'b0;
-      if (stream_errors_left != 0 && ($urandom % 100) < stream_pct) begin
-        read_now = 1'b1;
-        stream_errors_left--;
-      end else begin
-        automatic int due[$];
-        foreach (rsp_wait[i]) begin
-          if (rsp_wait[i].due <= cycle) due.push_back(i);
+      if (wr_rsp_valid && rsp_ready) begin
+        if (rsp_op.error) begin
+          writes_failed++;
+          if (piece_record.exists(rsp_op.addr)) taken_order.push_back(piece_record[rsp_op.addr]);
         end
-        if (due.size() != 0 && ($urandom % 100) < ready_pct) begin
-          automatic int pick = due[$urandom%due.size()];
-          automatic write_op op = rsp_wait[pick];
-          wr_rsp_valid <= 1'b1;
-          wr_rsp       <= '0;
-          wr_rsp.write <= 1'b1;
-          wr_rsp.last  <= 1'b1;
-          wr_rsp.tag   <= MemTagWidth'(op.tag);
-          wr_rsp.error <= op.error;
-          if (op.error) writes_failed++;
-          tag_out.delete(op.tag);
-          rsp_wait.delete(pick);
+        tag_out.delete(rsp_op.tag);
+      end
+      if (err_valid && !err_ready) fail("an error record was sent while the log could not take it");
+
+      // One response per cycle, a due write in any order or a failed read. A response the sink
+      // holds off stays on the channel.
+      if ((wr_rsp_valid || rd_rsp_error) && !rsp_ready) begin
+        responses_held++;
+      end else begin
+        wr_rsp_valid <= 1'b0;
+        rd_rsp_error <= 1'b0;
+        if (stream_errors_left != 0 && ($urandom % 100) < stream_pct) begin
+          rd_rsp_error <= 1'b1;
+          stream_errors_left--;
+        end else begin
+          automatic int due[$];
+          foreach (rsp_wait[i]) begin
+            if (rsp_wait[i].due <= cycle) due.push_back(i);
+          end
+          if (due.size() != 0 && ($urandom % 100) < ready_pct) begin
+            automatic int pick = due[$urandom%due.size()];
+            rsp_op = rsp_wait[pick];
+            wr_rsp_valid <= 1'b1;
+            wr_rsp       <= '0;
+            wr_rsp.write <= 1'b1;
+            wr_rsp.last  <= 1'b1;
+            wr_rsp.tag   <= MemTagWidth'(rsp_op.tag);
+            wr_rsp.error <= rsp_op.error;
+            rsp_wait.delete(pick);
+          end
         end
       end
       wr_req_ready <= ($urandom % 100) < ready_pct;
@@ -521,13 +563,110 @@ module tb_aln_mover_sink;
         end
       end
       wait_recv(5, 1'b1, "queue");
-      while (stream_errors_left != 0) cycles(1);
+      while (stream_errors_left != 0 || rd_rsp_error) cycles(1);
       cycles(2);
       for (longint unsigned a = 64'h7700_0000; a < stream_addr; a += 64) begin
         expected.push_back(record(ERR_MEM_READ, '{tile: 7'd1, core: 4'd1}, OP_ENQ,
                                   aln_gaddr_t'(a)));
       end
       check_records("queue");
+    end
+
+    // The log holds the sink off for 3,000 cycles while every write of a receive fails, with the
+    // responses back to back. Every record must come out once the log takes them again, in the
+    // order in which the sink took the responses.
+    begin
+      automatic longint unsigned base = 64'hA_0040;
+      automatic int unsigned pieces = 0;
+      longint unsigned starts[$];
+      link_pct = 100;
+      lat_min = 1;
+      lat_max = 2;
+      ready_pct = 100;
+      stream_pct = 0;
+      taken_order.delete();
+      log_stalled <= 1'b1;
+      open_recv(10, CoreC, base, 4096);
+      for (int p = 0; p < 8; p++) begin
+        pieces_of(base + p * PacketBytes, PacketBytes, starts);
+        foreach (starts[k]) begin
+          fail_at[starts[k]] = 1'b1;
+          piece_record[starts[k]] = record(ERR_MEM_WRITE, CoreC, OP_ENQ,
+                                           to_global(base + p * PacketBytes));
+          pieces++;
+        end
+        send_packet(XFER_ENQ, 10, base + p * PacketBytes, PacketBytes, p == 7, 4096);
+      end
+      cycles(3000);
+      $display("held log: %0d records out and %0d response cycles held while the log waited",
+               seen.size(), responses_held);
+      log_stalled <= 1'b0;
+      wait_recv(10, 1'b1, "held log");
+      cycles(100);
+      $display("held log: %0d records logged, %0d expected", seen.size(), pieces);
+      if (taken_order.size() != pieces) begin
+        fail($sformatf("held log: %0d failed writes answered, %0d expected", taken_order.size(),
+                       pieces));
+      end
+      if (seen.size() != taken_order.size()) begin
+        fail($sformatf("held log: %0d records for %0d failed writes", seen.size(),
+                       taken_order.size()));
+      end
+      foreach (seen[i]) begin
+        if (i < taken_order.size() && seen[i] != taken_order[i]) begin
+          fail($sformatf("held log: record %0d has address %h, expected %h", i, seen[i].addr,
+                         taken_order[i].addr));
+        end
+      end
+      seen.delete();
+      fail_at.delete();
+      piece_record.delete();
+    end
+
+    // Two receives whose every write fails, read errors and drops while the log serves other
+    // units most of the time, so nothing may be lost however long the records wait
+    begin
+      automatic longint unsigned base_a = 64'hB_0020;
+      automatic longint unsigned base_b = 64'hC_0020;
+      automatic longint unsigned first_read = stream_addr;
+      longint unsigned starts[$];
+      log_busy_pct = 70;
+      stream_pct = 40;
+      stream_errors_left = 32;
+      open_recv(6, CoreA, base_a, 2048);
+      open_recv(7, CoreD, base_b, 2048);
+      for (int p = 0; p < 4; p++) begin
+        pieces_of(base_a + p * PacketBytes, PacketBytes, starts);
+        foreach (starts[k]) begin
+          fail_at[starts[k]] = 1'b1;
+          expected.push_back(record(ERR_MEM_WRITE, CoreA, OP_ENQ,
+                                    to_global(base_a + p * PacketBytes)));
+        end
+        send_packet(XFER_ENQ, 6, base_a + p * PacketBytes, PacketBytes, p == 3, 2048);
+        pieces_of(base_b + p * PacketBytes, PacketBytes, starts);
+        foreach (starts[k]) begin
+          fail_at[starts[k]] = 1'b1;
+          expected.push_back(record(ERR_MEM_WRITE, CoreD, OP_ENQ,
+                                    to_global(base_b + p * PacketBytes)));
+        end
+        send_packet(XFER_ENQ, 7, base_b + p * PacketBytes, PacketBytes, p == 3, 2048);
+        begin
+          automatic longint unsigned stray = 64'hD_0000 + p * 64;
+          send_packet(XFER_ENQ, 13, stray, 0, 1'b0, 0);
+          expected.push_back(record(ERR_DATA_RANGE, '0, OP_ENQ, to_global(stray)));
+        end
+      end
+      wait_recv(6, 1'b1, "slow log");
+      wait_recv(7, 1'b1, "slow log");
+      while (stream_errors_left != 0 || rd_rsp_error) cycles(1);
+      cycles(2);
+      for (longint unsigned a = first_read; a < stream_addr; a += 64) begin
+        expected.push_back(record(ERR_MEM_READ, '{tile: 7'd1, core: 4'd1}, OP_ENQ,
+                                  aln_gaddr_t'(a)));
+      end
+      cycles(400);
+      check_records("slow log");
+      log_busy_pct = 0;
     end
 
     if (writes_failed == 0) fail("no write failed");

@@ -45,6 +45,14 @@ module tb_aln_payload_mover;
   logic err_valid;
   aln_err_t err;
 
+  // The log's holding register for the mover, emptied in the cycle after it fills
+  logic err_hold = 1'b0;
+  logic err_ready;
+
+  assign err_ready = !err_hold;
+
+  always @(posedge clk) err_hold <= rst_n && err_valid;
+
   aln_payload_mover u_dut (
       .clk_i               (clk),
       .rst_ni              (rst_n),
@@ -93,7 +101,8 @@ module tb_aln_payload_mover;
       .mem_rsp_i           (mem_rsp),
       .mem_rsp_ready_o     (mem_rsp_ready),
       .err_valid_o         (err_valid),
-      .err_o               (err)
+      .err_o               (err),
+      .err_ready_i         (err_ready)
   );
 
   int fails = 0;
@@ -196,14 +205,14 @@ module tb_aln_payload_mover;
           end
         end
       end
-      if (mem_rsp_valid && !mem_rsp_ready) begin
-        fail("the mover held off a memory response");
+      if (err_valid && !err_ready) begin
+        fail("an error record was sent while the log could not take it");
       end
 
-      // One response beat per cycle, any due access
-      mem_rsp_valid <= 1'b0;
-      begin
+      // One response beat per cycle, any due access. A response the mover holds off stays.
+      if (!mem_rsp_valid || mem_rsp_ready) begin
         automatic int due[$];
+        mem_rsp_valid <= 1'b0;
         foreach (rsp_wait[i]) begin
           if (rsp_wait[i].due <= cycle) begin
             due.push_back(i);
