@@ -432,13 +432,24 @@ specification asks. For example, a 2,048-byte ENQ into a buffer at ``0x1000`` wh
 (offset 1,024) fails in its second piece is logged with address ``0x1400`` on the home tile and the
 initiator's core.
 
-Range drops, write errors and the read errors of the streams go through one four-entry record queue
-that hands the register block one record per cycle, so none of them is lost when they meet. Write
-and read errors cannot wait. Both come from the mover's single response channel, the read error
-one cycle and the write error three cycles after its response, so over any run of cycles they add
-at most two records more than the queue can pass on. The header stage that decides a range drop
-moves only while the queue holds at most one record, which keeps room for that excess and the
-drop. Headers therefore wait only while several errors arrive close together.
+Range drops, write errors and the read errors of the streams go through one four-entry record queue.
+A record leaves the queue only while the register block's holding register for the mover is empty,
+and the block serves the holding registers of all units in turn, so a record may wait for any number
+of cycles. We therefore budget every record before the sink takes what may cause it. The budget
+counts the records in the queue, the write errors in the three stages that build their records, and
+a read error that a stream may raise in the cycle after its response. The mover takes a memory
+response, and the header stage decides a range drop, only while the budget is at most two, which
+leaves room for one of each in the same cycle. A response counts as an error until its error bit is
+seen, because the response ready is a register and does not wait for that bit.
+
+In the error-free case the budget stays at zero, so neither responses nor headers wait. When the log
+falls behind, responses wait in the memory port's response buffers, and once the mover's buffers
+are full the port's read and write response channels stop for every requester until the log takes
+a record. A holding register takes a new record in the cycle after it empties, so the sink passes on
+at most one record every two cycles, even when no other unit reports. For example, with a region
+that answers SLVERR to every write and the log serving the sink and the queue manager in turn, the
+sink passes on one record every two cycles, takes write responses at about that rate, and keeps
+every record.
 
 **Graph receives.** A GRAPH_RECV is listed like an ENQ receive of its command's domain, and its
 single grant carries the buffer address and the buffer size in ``total``. The grant goes to the

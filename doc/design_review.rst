@@ -548,18 +548,21 @@ Cases for the bulk sink
        there have at least 16 pieces whose write responses come back to back, while DEQ_PTRs of
        rings in the same region fail their slot reads at one per cycle on the read channel.
      - medium
-     - Open, the text is wrong. The sink's write errors cannot wait and enter its four-entry
-       record queue at one per cycle. The queue was sized for a register block that takes one of
-       its records every cycle, but the log takes one record a cycle from the holding registers of
-       all units together. If it serves the sink and the queue manager in turn, the sink's queue
-       drains at one record every two cycles and grows by one every two cycles, so it is full
-       after about eight write errors in a row and the next one has nowhere to go. A lost record
-       is neither kept nor counted in the overflow count, against the log rule of the
-       specification (Privileged page). The sink's holding register needs priority in the log, or
-       the sink must stop taking write responses while its queue is full, or the queue must be
-       sized for the log's worst share.
-     - None. ``mover_sink_records`` takes every record of the sink at once, and no test in the
-       test plan fails a run of payload writes while another unit logs errors.
+     - Meets the requirements. The sink hands a record to the log only while the mover's holding
+       register is empty, and it budgets every record before it takes what may cause it: the
+       records queued, the write errors in their three stages and a possible stream read error.
+       The mover takes a memory response, and the header stage decides a range drop, only while
+       that budget is at most two, so the four-entry queue never overflows however long the log
+       takes. Here the responses wait in the port, and the sink passes on one record every two
+       cycles. ``RecordNoOverflow_A`` checks the budget in every simulated cycle. A side effect is that the
+       port's shared response channels stop for every requester while the mover's response
+       buffers are full.
+     - ``mover_sink_records`` (both builds). Case "held log" holds the log off for 3,000 cycles
+       while 24 write errors come back to back and checks that all 24 records come out in the
+       order their responses were taken. Case "slow log" keeps the log busy 70% of the time
+       while two 2,048-byte receives fail every write, among read errors and range drops, and
+       checks that all 60 records come out. No top-level test runs the queue manager's failed
+       slot reads together with the failed writes.
    * - D4
      - Receive R of a 2,048-byte remote ENQ has four grants out when the router side of the
        initiator's link is reset alone. The router drops the GRANT queued toward the initiator,
