@@ -527,7 +527,8 @@ core's queue never holds up another's.
   the given-up write first. Dropped events have a second port and a pulse for EVENT_DROPS.
 
 The register block holds the configuration, the error log and the per-domain counters. Error
-reports from each unit wait in a holding register per source and enter the log one a cycle. The log
+reports from each unit wait in a holding register per source and enter the log one a cycle. The
+payload mover sees whether its holding register is empty and sends a record only then. The log
 keeps the oldest 16 records and counts the rest. The counters add the admission and ordering table
 events of the previous cycle, so their adders are not on the admission path.
 
