@@ -284,13 +284,15 @@ A graph operation walks its graph twice. The discovery pass numbers the objects 
 order and gives each one its offset in the output. The rewrite pass, run once the destination has
 granted a buffer, reads every object again, replaces each pointer by the buffer address plus the
 target's offset, and packs the words into 256-byte writes to the output area of the scratch region.
-The mover then pushes the output to the destination. Writeback and invalidate run only the first
+The output then leaves in chunks as the destination grants them (see Graph receives under
+Payload mover). Writeback and invalidate run only the first
 pass. The unit is split as follows.
 
 ====================  =========================================================================
 Module                Role
 ====================  =========================================================================
-``aln_graph_copy``    Operation queue, GRAPH_RECV, grant, push and completion
+``aln_graph_copy``    Operation queue, GRAPH_RECV, buffer grant, length notice, chunk grants and
+                      completion
 ``aln_graph_walk``    Type word, type entry, size and window checks, maintenance, sequencing
 ``aln_graph_body``    Body reads into a staging buffer and the word scan
 ``aln_graph_visit``   Lookup pipeline over the on-chip visited table, reorder buffer, offsets
@@ -410,12 +412,37 @@ of the failed transfer can arrive after its buffer has gone back to the pool. Th
 returns its bytes three cycles after the sink reports it, well before the ordering table can give
 the entry to a new receive.
 
-**Graph receives.** A GRAPH_RECV is listed like an ENQ receive of its command's domain, and its
-single grant carries the buffer address and the buffer size in ``total``. The grant goes to the
-graph unit of the sending tile, which needs both to lay out the copy, and it is not counted in the
-domain's bytes out. The copy's output then leaves as one stream, whose packets follow one another
-from one context, so the receive can end with its last packet. Pacing this stream in chunks under
-the home's shares is not built yet (see the known issues).
+**Graph receives.** A graph copy's output moves under the same shares as any payload, in two
+steps. A GRAPH_RECV is listed like an ENQ receive of its command's domain, but its first pick makes
+a buffer grant: a GRANT of 0 bytes that names the popped buffer in ``dst_addr`` and its size in
+``total``. It goes to the graph unit of the sending tile, which needs the address to rewrite the
+pointers, and it counts nothing against the domain. The pick takes the transfer out of the domain's
+FIFO, so the domain's later transfers go on while the sending tile lays out and rewrites the copy.
+
+Once the rewritten copy is in its scratch output area, the graph unit answers the buffer grant with
+a length notice, a DATA packet of 0 bytes whose ``total`` is the copy's length and whose ``last``
+and error flags are clear. The mover at the home sees the notice as its header arrives, and the
+scheduler lists the transfer again, at the tail of its domain's FIFO, with that length. From then
+on the transfer is granted like an ENQ: chunks of at most 512 bytes, each one fitted into the
+domain's share and picked by the deficit round-robin, with ``src_addr`` the scratch output area
+plus the chunk's offset. A copy of 150,272 bytes thus becomes 294 grants, and with a budget of
+4,096 bytes and one other active domain at equal weight, at most four of its chunks are out at
+once. A receive that is listed again takes the place of the queue manager's next receive for one
+cycle, so the FIFOs need only one append port.
+
+The sending tile's graph unit passes each chunk grant to its mover as a stream job of the copy's
+domain, so the output streams chunk by chunk as grants arrive, and no context is taken before its
+grant. The packets of one copy can arrive out of order, because each takes its own context. The
+sink therefore ends a graph receive once its last packet has come and the bytes that arrived or
+were dropped add up to the ``total`` of that packet, in the way an ENQ receive ends. A copy that
+fails answers the buffer grant with the empty last packet with the error flag instead of the
+notice, and is never listed again. A write error in the destination buffer marks the receive, which
+still ends only when every byte is accounted for, so the queue manager returns the buffer and the
+copy completes MEM_ERROR with nothing published.
+
+A notice names its transfer by number, like every DATA packet. The scheduler takes it only for a
+graph receive whose buffer grant has left and that has not been listed again, so a repeated or
+stray notice cannot link an entry into a FIFO twice.
 
 **Streams at the initiator.** A GRANT becomes a job on a free stream context, as do the pushes of a
 dequeue's payload and of a graph copy. A context reads its packet's source bytes into its region of

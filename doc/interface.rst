@@ -715,7 +715,9 @@ worklist spill or refill, hash clear, probe, insert or offset)
 ================================================================  ==============
 
 A GRAPH_COPY that fails publishes nothing: it sends the destination an empty last packet with the
-error flag, and the destination returns the buffer to its pool. The error log records the object's
+error flag, and the destination returns the buffer to its pool. A read error on the scratch output
+area while a chunk is sent, or a write error in the destination buffer, ends the copy MEM_ERROR in
+the same way once every granted chunk has arrived. The error log records the object's
 address for a failure on an object and SCRATCH_BASE for an error in the scratch region, with the
 memory write error code for a failed write and the memory read error code for a failed read.
 
@@ -920,7 +922,9 @@ sent, because the receiver derives them from ``dst_addr`` and ``bytes``. The las
 packet has ``last`` set, and bits above a body are zero.
 
 A DATA packet carries at most 512 bytes. A packet of 0 bytes has no data flits, and is only sent as
-the last packet of a graph transfer that failed (error flag set). A receiver writes a DATA packet
+the answer to the buffer grant of a graph transfer: either the length notice (``last`` and error
+clear, ``total`` the copy's length in bytes) or the last packet of a copy that failed (``last`` and
+error set, ``total`` 0). A receiver writes a DATA packet
 only when every byte of it lies inside the transfer that asked for it. Otherwise the packet is
 dropped whole, logged, and the transfer fails, and its bytes never count toward the transfer. A
 malformed or unexpected packet is dropped whole and logged.
@@ -930,8 +934,15 @@ local core and home tile, plus one for the engine slot). The home returns the cr
 command leaves its admission entry, in a CREDIT message. DATA moves only where the receiver asked
 for it, so it always sinks into memory writes.
 
-GRANTs of an ENQ carry at most 512 bytes each, and at least 256 bytes unless fewer are left. A GRAPH_RECV gets a single GRANT that names the
-whole buffer in ``total`` and is not counted against the budget. A home splits GRANT_BUDGET among
+GRANTs of an ENQ carry at most 512 bytes each, and at least 256 bytes unless fewer are left. A
+GRAPH_RECV first gets a buffer grant of 0 bytes, which names the buffer in ``dst_addr`` and its
+size in ``total`` and is not counted against the budget. The sending tile answers it with a DATA
+packet of 0 bytes, the length notice or the failed last packet. After a length notice of *N* bytes
+the home grants the copy like an ENQ of *N* bytes from the sending tile's scratch output area
+(``src_addr`` is SCRATCH_BASE plus the offset), counted against the command domain's share, and
+the grant and the packet of the last chunk have ``last`` set. A graph receive ends when its last
+packet has arrived and the bytes that arrived or were dropped make up that packet's ``total``. A
+home splits GRANT_BUDGET among
 the domains that have had a transfer listed or bytes granted but not yet arrived within the last
 2,048 cycles. A domain of weight *w* gets ``max(512, floor(B * w / W))`` bytes, with *B* the budget
 and *W* the sum of those domains' weights (a weight of 0 counts as 1), and its bytes granted but not

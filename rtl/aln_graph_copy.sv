@@ -2,8 +2,9 @@
 //
 // Graph operations wait in a four-entry queue and release their handle's token as soon as they are
 // taken. We run one traversal at a time. A copy sends GRAPH_RECV to the destination pool, walks
-// the graph once to number the objects while the destination answers, rewrites them into the
-// scratch region once the grant names the buffer, and hands the result to the payload mover.
+// the graph once to number the objects while the destination answers, and rewrites them into the
+// scratch region once the buffer grant names the buffer. The length notice then tells the
+// destination how much to grant, and each chunk grant goes on to the payload mover as it comes.
 module aln_graph_copy
   import aln_pkg::*;
 (
@@ -34,7 +35,7 @@ module aln_graph_copy
     output logic       grant_ready_o,
 
     output logic           move_valid_o,
-    output aln_move_t      move_o,
+    output aln_graph_job_t move_o,
     input  logic           move_ready_i,
     input  logic           move_done_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -65,6 +66,7 @@ module aln_graph_copy
   localparam int unsigned QueueDepth = EngineCmds;
   localparam int unsigned QueueIdxWidth = $clog2(QueueDepth);
   localparam int unsigned DomIdxWidth = (Domains > 1) ? $clog2(Domains) : 1;
+  localparam int unsigned ChunkDepth = 2;
 
   typedef logic [QueueIdxWidth-1:0] queue_idx_t;
 
@@ -127,6 +129,8 @@ module aln_graph_copy
   aln_status_e status_q;
   logic [31:0] used_q, lines_q;
   aln_gaddr_t fault_addr_q;
+
+  logic buffer_grant, notice_go;
 
   // Walk
   logic walk_start, walk_rewrite, walk_busy, walk_done;
@@ -216,7 +220,7 @@ module aln_graph_copy
         end
       end
       C_MOVE: begin
-        if (move_ready_i) begin
+        if (notice_go) begin
           state_d = C_MOVE_WAIT;
         end
       end
@@ -240,7 +244,6 @@ module aln_graph_copy
   end
 
   assign retire = (state_q == C_FINISH) && !release_q;
-  assign grant_ready_o = 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -274,7 +277,7 @@ module aln_graph_copy
         cmd_pending_q <= 1'b0;
       end
 
-      if (grant_valid_i && state_q != C_IDLE) begin
+      if (buffer_grant && state_q != C_IDLE) begin
         grant_seen_q <= 1'b1;
         grant_q <= grant_i;
       end
@@ -330,20 +333,52 @@ module aln_graph_copy
     eng_cmd_o.slot = SlotWidth'(read_idx_q);
   end
 
-  // Output push to the granted buffer
-  assign move_valid_o = (state_q == C_MOVE);
+  // Chunk grants wait here for a stream context. They come only after the length notice has
+  // left, so the notice never waits behind one.
+  logic chunk_grant, chunk_full, chunk_empty, chunk_pop;
+  aln_grant_t chunk_head;
+  // The chunk queue's fill level is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(ChunkDepth+1)-1:0] chunk_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign buffer_grant = grant_valid_i && grant_i.bytes == '0;
+  assign chunk_grant = grant_valid_i && grant_i.bytes != '0 && !chunk_full;
+  assign grant_ready_o = (grant_i.bytes == '0) || !chunk_full;
+  assign chunk_pop = !chunk_empty && move_ready_i;
+
+  aln_fifo #(
+      .Width($bits(aln_grant_t)),
+      .Depth(ChunkDepth)
+  ) u_chunks (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (chunk_grant),
+      .data_i (grant_i),
+      .full_o (chunk_full),
+      .pop_i  (chunk_pop),
+      .data_o (chunk_head),
+      .empty_o(chunk_empty),
+      .count_o(chunk_count)
+  );
+
+  // Jobs to the mover: chunk grants as they are, else the answer to the buffer grant
+  assign notice_go = (state_q == C_MOVE) && chunk_empty && move_ready_i;
+  assign move_valid_o = !chunk_empty || (state_q == C_MOVE);
 
   always_comb begin
     move_o = '0;
-    move_o.kind = MOVE_PUSH;
-    move_o.entry = aln_ot_idx_t'(grant_q.xfer_id);
     move_o.domain = op_q.cmd.domain;
-    move_o.initiator = '{tile: tile_id_i, core: CoreIdxWidth'(EngineSlot)};
-    move_o.slot = SlotWidth'(read_idx_q);
-    move_o.src_addr = cfg_i.scratch_base;
-    move_o.dst_addr = grant_q.dst_addr;
-    move_o.length = abort_q ? '0 : used_q[XferLenWidth-1:0];
-    move_o.xfer_kind = XFER_GRAPH;
+    if (!chunk_empty) begin
+      move_o.grant = chunk_head;
+    end else begin
+      move_o.grant.dst = '{tile: tile_id_i, core: CoreIdxWidth'(EngineSlot)};
+      move_o.grant.slot = SlotWidth'(read_idx_q);
+      move_o.grant.dst_addr = grant_q.dst_addr;
+      move_o.grant.total = abort_q ? '0 : used_q[XferLenWidth-1:0];
+      move_o.grant.last = abort_q;
+      move_o.grant.xfer_id = grant_q.xfer_id;
+    end
   end
 
   // Token release on accept, completion at the end
@@ -391,7 +426,11 @@ module aln_graph_copy
   `ALN_ASSERT(ExecGraphOnly_A, exec_valid_i |-> unit_of(exec_i.op.cmd.opcode) == UNIT_GRAPH)
   `ALN_ASSERT(
       GrantOurs_A,
-      grant_valid_i |-> state_q != C_IDLE && is_copy_q && !grant_seen_q && grant_i.slot == SlotWidth'(read_idx_q))
+      buffer_grant |-> state_q != C_IDLE && is_copy_q && !grant_seen_q && grant_i.slot == SlotWidth'(read_idx_q))
+  `ALN_ASSERT(
+      ChunkAfterNotice_A,
+      grant_valid_i && grant_i.bytes != '0 |-> (state_q == C_MOVE_WAIT || state_q == C_WAIT_RESULT) && !abort_q && grant_i.xfer_id == grant_q.xfer_id)
+  `ALN_ASSERT(ChunksDrained_A, state_q == C_FINISH |-> chunk_empty)
   `ALN_ASSERT(
       ResultOurs_A,
       eng_result_valid_i |-> state_q != C_IDLE && is_copy_q && !result_seen_q && eng_result_i.slot == SlotWidth'(read_idx_q))
@@ -400,9 +439,11 @@ module aln_graph_copy
   `ALN_ASSERT(ReleaseBeforeFinish_A, done_valid_o && done_o.complete |-> !release_q)
   `ALN_ASSERT_STABLE(CmdStable_A, eng_cmd_valid_o, eng_cmd_ready_i, eng_cmd_o)
   `ALN_ASSERT_STABLE(MoveStable_A, move_valid_o, move_ready_i, move_o)
+  `ALN_ASSERT_STABLE(GrantStable_A, grant_valid_i, grant_ready_o, grant_i)
   `ALN_ASSERT_KNOWN(DoneValidKnown_A, done_valid_o)
   `ALN_ASSERT_KNOWN(ExecReadyKnown_A, exec_ready_o)
   `ALN_COVER(QueueFull_C, !room_o)
-  `ALN_COVER(Aborted_C, move_valid_o && move_ready_i && move_o.length == '0)
+  `ALN_COVER(Aborted_C, notice_go && abort_q)
+  `ALN_COVER(ChunksWait_C, grant_valid_i && !grant_ready_o)
 
 endmodule

@@ -5,6 +5,8 @@
 // within the domain's share of the budget. Among the fitting domains we pick one per cycle by a
 // byte-deficit weighted round-robin, and the grant then takes three more stages to read the
 // transfer's addresses and add the offset. Arrivals and the end of a receive return the bytes.
+// A graph receive is first granted its buffer alone, and is listed again with the copy's length
+// when the sending tile's length notice arrives.
 module aln_mover_grant
   import aln_pkg::*;
   import aln_mover_pkg::*;
@@ -22,6 +24,9 @@ module aln_mover_grant
     input logic        [ChunkLenWidth-1:0] arrival_bytes_i,
     input logic                            end_valid_i,
     input aln_ot_idx_t                     end_entry_i,
+    input logic                            notice_valid_i,
+    input aln_ot_idx_t                     notice_entry_i,
+    input logic        [ XferLenWidth-1:0] notice_bytes_i,
 
     output logic       grant_valid_o,
     output aln_grant_t grant_o,
@@ -56,9 +61,10 @@ module aln_mover_grant
     aln_gaddr_t           dst_addr;
   } recv_info_t;
 
-  // Transfer table
+  // Transfer table. A graph receive is parked from its buffer grant until its length notice, and
+  // sized from then on.
   xfer_len_t [Recvs-1:0] length_q;
-  logic [Recvs-1:0] graph_q;
+  logic [Recvs-1:0] graph_q, parked_q, sized_q;
   dom_idx_t [Recvs-1:0] domain_q;
   logic [Recvs-1:0][BudgetWidth-1:0] out_entry_q;
 
@@ -66,7 +72,7 @@ module aln_mover_grant
   logic [Domains-1:0] listed_q;
   aln_ot_idx_t [Domains-1:0] head_q, tail_q;
   aln_ot_idx_t [Recvs-1:0] next_q;
-  logic [Domains-1:0] head_valid_q, head_graph_q;
+  logic [Domains-1:0] head_valid_q, head_buffer_q;
   aln_ot_idx_t [Domains-1:0] head_entry_q;
   xfer_len_t [Domains-1:0] head_left_q, head_offset_q, head_total_q;
 
@@ -74,15 +80,38 @@ module aln_mover_grant
   logic [Domains-1:0][BudgetWidth-1:0] out_domain_q, share;
   deficit_t [Domains-1:0] deficit_q;
 
-  // Receives are always taken
-  logic append;
+  // Length notices are checked against the entry's flags as they come in and listed again in the
+  // next cycle. A notice for a receive that is not parked is ignored.
+  logic notice_valid_q, relist;
+  aln_ot_idx_t notice_entry_q;
+  xfer_len_t   notice_bytes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      notice_valid_q <= 1'b0;
+      notice_entry_q <= '0;
+      notice_bytes_q <= '0;
+    end else begin
+      notice_valid_q <= notice_valid_i && parked_q[notice_entry_i] && (notice_bytes_i != '0)
+                        && !(end_valid_i && end_entry_i == notice_entry_i)
+                        && !(notice_valid_q && notice_entry_q == notice_entry_i);
+      notice_entry_q <= notice_entry_i;
+      notice_bytes_q <= notice_bytes_i;
+    end
+  end
+
+  assign relist = notice_valid_q;
+
+  // A receive waits for the cycle in which a graph receive is listed again
+  logic append, recv_take;
   dom_idx_t append_domain;
   aln_ot_idx_t append_entry;
 
-  assign recv_ready_o = 1'b1;
-  assign append = recv_valid_i && recv_ready_o;
-  assign append_domain = dom_idx_t'(recv_i.domain);
-  assign append_entry = recv_i.entry;
+  assign recv_ready_o = !relist;
+  assign recv_take = recv_valid_i && recv_ready_o;
+  assign append = recv_take || relist;
+  assign append_entry = relist ? notice_entry_q : recv_i.entry;
+  assign append_domain = relist ? domain_q[notice_entry_q] : dom_idx_t'(recv_i.domain);
 
   // Shares of the active domains
   logic [Domains-1:0] active;
@@ -118,10 +147,15 @@ module aln_mover_grant
 
   always_comb begin
     for (int d = 0; d < Domains; d++) begin
-      whole[d] = (head_left_q[d] > xfer_len_t'(MaxChunkBytes)) ? ChunkLenWidth'(MaxChunkBytes)
-                                                               : ChunkLenWidth'(head_left_q[d]);
+      if (head_buffer_q[d]) begin
+        whole[d] = '0;
+      end else if (head_left_q[d] > xfer_len_t'(MaxChunkBytes)) begin
+        whole[d] = ChunkLenWidth'(MaxChunkBytes);
+      end else begin
+        whole[d] = ChunkLenWidth'(head_left_q[d]);
+      end
       space[d] = (share[d] > out_domain_q[d]) ? share[d] - out_domain_q[d] : '0;
-      whole_fits[d] = head_graph_q[d] || (out_domain_q[d] == '0)
+      whole_fits[d] = head_buffer_q[d] || (out_domain_q[d] == '0)
                       || (space[d] >= BudgetWidth'(whole[d]));
       chunk[d] = whole_fits[d] ? whole[d] : ChunkLenWidth'(space[d]);
       fits[d] = head_valid_q[d] && (whole_fits[d] || (space[d] >= BudgetWidth'(MinChunkBytes)));
@@ -160,17 +194,17 @@ module aln_mover_grant
 
   logic [ChunkLenWidth-1:0] pick_bytes;
   aln_ot_idx_t pick_entry;
-  logic pick_graph, pick_last, pop;
+  logic pick_buffer, pick_last, pop;
 
   assign pick_bytes = chunk[pick_domain];
   assign pick_entry = head_entry_q[pick_domain];
-  assign pick_graph = head_graph_q[pick_domain];
-  assign pick_last = pick_graph || (head_left_q[pick_domain] == xfer_len_t'(pick_bytes));
+  assign pick_buffer = head_buffer_q[pick_domain];
+  assign pick_last = pick_buffer || (head_left_q[pick_domain] == xfer_len_t'(pick_bytes));
   assign pop = pick && pick_last;
 
   // Head and second loads, one domain per cycle. The second transfer of a FIFO waits in a register
   // of its own, so its first chunk can be picked in the cycle after its predecessor's last one.
-  logic [Domains-1:0] second_valid_q, second_graph_q;
+  logic [Domains-1:0] second_valid_q, second_buffer_q;
   aln_ot_idx_t [Domains-1:0] second_entry_q;
   xfer_len_t   [Domains-1:0] second_length_q;
   logic [Domains-1:0] load_want, load_grant;
@@ -212,13 +246,13 @@ module aln_mover_grant
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_valid_q    <= '0;
-      head_graph_q    <= '0;
+      head_buffer_q   <= '0;
       head_entry_q    <= '0;
       head_left_q     <= '0;
       head_offset_q   <= '0;
       head_total_q    <= '0;
       second_valid_q  <= '0;
-      second_graph_q  <= '0;
+      second_buffer_q <= '0;
       second_entry_q  <= '0;
       second_length_q <= '0;
     end else begin
@@ -227,7 +261,7 @@ module aln_mover_grant
         head_offset_q[pick_domain] <= head_offset_q[pick_domain] + xfer_len_t'(pick_bytes);
         if (pick_last) begin
           head_valid_q[pick_domain]   <= second_valid_q[pick_domain];
-          head_graph_q[pick_domain]   <= second_graph_q[pick_domain];
+          head_buffer_q[pick_domain]  <= second_buffer_q[pick_domain];
           head_entry_q[pick_domain]   <= second_entry_q[pick_domain];
           head_left_q[pick_domain]    <= second_length_q[pick_domain];
           head_offset_q[pick_domain]  <= '0;
@@ -237,14 +271,14 @@ module aln_mover_grant
       end
       if (load && load_head) begin
         head_valid_q[load_domain]  <= 1'b1;
-        head_graph_q[load_domain]  <= graph_q[load_entry];
+        head_buffer_q[load_domain] <= graph_q[load_entry] && !sized_q[load_entry];
         head_entry_q[load_domain]  <= load_entry;
         head_left_q[load_domain]   <= length_q[load_entry];
         head_offset_q[load_domain] <= '0;
         head_total_q[load_domain]  <= length_q[load_entry];
       end else if (load) begin
         second_valid_q[load_domain]  <= 1'b1;
-        second_graph_q[load_domain]  <= graph_q[load_entry];
+        second_buffer_q[load_domain] <= graph_q[load_entry] && !sized_q[load_entry];
         second_entry_q[load_domain]  <= load_entry;
         second_length_q[load_domain] <= length_q[load_entry];
       end
@@ -403,7 +437,7 @@ module aln_mover_grant
   aln_ot_idx_t s1_entry_q;
   logic [ChunkLenWidth-1:0] s1_bytes_q;
 
-  assign count_pick = pick && !pick_graph;
+  assign count_pick = pick && !pick_buffer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -430,11 +464,27 @@ module aln_mover_grant
     if (!rst_ni) begin
       length_q <= '0;
       graph_q  <= '0;
+      parked_q <= '0;
+      sized_q  <= '0;
       domain_q <= '0;
-    end else if (append) begin
-      length_q[append_entry] <= recv_i.length;
-      graph_q[append_entry]  <= (recv_i.xfer_kind == XFER_GRAPH);
-      domain_q[append_entry] <= append_domain;
+    end else begin
+      if (pick && pick_buffer) begin
+        parked_q[pick_entry] <= 1'b1;
+      end
+      if (end_valid_i) begin
+        parked_q[end_entry_i] <= 1'b0;
+      end
+      if (relist) begin
+        length_q[notice_entry_q] <= notice_bytes_q;
+        parked_q[notice_entry_q] <= 1'b0;
+        sized_q[notice_entry_q]  <= 1'b1;
+      end else if (recv_take) begin
+        length_q[append_entry] <= recv_i.length;
+        graph_q[append_entry]  <= (recv_i.xfer_kind == XFER_GRAPH);
+        parked_q[append_entry] <= 1'b0;
+        sized_q[append_entry]  <= 1'b0;
+        domain_q[append_entry] <= append_domain;
+      end
     end
   end
 
@@ -488,8 +538,8 @@ module aln_mover_grant
       .Depth(Recvs)
   ) u_info (
       .clk_i  (clk_i),
-      .we_i   (append),
-      .waddr_i(append_entry),
+      .we_i   (recv_take),
+      .waddr_i(recv_i.entry),
       .wdata_i({recv_i.initiator, recv_i.slot, recv_i.src_addr, recv_i.dst_addr}),
       .re_i   (pick),
       .raddr_i(pick_entry),
@@ -516,7 +566,7 @@ module aln_mover_grant
         s1_offset_q <= head_offset_q[pick_domain];
         s1_total_q  <= head_total_q[pick_domain];
         s1_bytes_q  <= pick_bytes;
-        s1_last_q   <= pick_last;
+        s1_last_q   <= pick_last && !pick_buffer;
       end
     end
   end
@@ -585,8 +635,13 @@ module aln_mover_grant
   `ALN_ASSERT(RecvLength_A, recv_valid_i |-> recv_i.length != '0)
   `ALN_ASSERT(RecvKind_A, recv_valid_i |-> recv_i.kind == MOVE_RECV)
   `ALN_ASSERT(RecvEntryIdle_A, recv_valid_i |-> out_entry_q[recv_i.entry] == '0)
+  `ALN_ASSERT(RecvNotParked_A, recv_take |-> !parked_q[recv_i.entry])
+  `ALN_ASSERT(RelistGraph_A, relist |-> graph_q[notice_entry_q] && !sized_q[notice_entry_q])
+  `ALN_ASSERT(RelistIdle_A, relist |-> out_entry_q[notice_entry_q] == '0)
   `ALN_ASSERT(OutNoOverflow_A, s2_valid_q |-> !out_full)
-  `ALN_ASSERT(PickBytes_A, pick |-> pick_bytes != '0 && pick_bytes <= ChunkLenWidth'(MaxChunkBytes))
+  `ALN_ASSERT(
+      PickBytes_A,
+      pick |-> (pick_bytes != '0 || pick_buffer) && pick_bytes <= ChunkLenWidth'(MaxChunkBytes))
   `ALN_ASSERT(ArrivalTaken_A, arr_valid_q |-> arr_avail <= arr_raw_q)
   `ALN_ASSERT(EndTaken_A, end_valid_q |-> end_avail <= end_raw_q)
   `ALN_ASSERT(PickListed_A, pick |-> listed_q[pick_domain])
@@ -598,5 +653,7 @@ module aln_mover_grant
   `ALN_COVER(FitPastWaiting_C, pick && ((head_valid_q & ~fits) != '0))
   `ALN_COVER(Refill_C, refill)
   `ALN_COVER(BackToBack_C, pick && s1_valid_q && s1_entry_q == pick_entry)
+  `ALN_COVER(RelistHoldsRecv_C, relist && recv_valid_i)
+  `ALN_COVER(StrayNotice_C, notice_valid_i && !parked_q[notice_entry_i])
 
 endmodule

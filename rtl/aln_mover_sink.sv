@@ -515,7 +515,7 @@ module aln_mover_sink
 
   always_comb begin
     for (int e = 0; e < Recvs; e++) begin
-      recv_complete[e] = recv_graph_q[e] ? recv_last_q[e]
+      recv_complete[e] = recv_graph_q[e] ? (recv_last_q[e] && recv_seen_q[e] >= recv_total_q[e])
                        : ((recv_count_q[e] >= recv_length_q[e])
                           || (recv_last_q[e] && recv_seen_q[e] >= recv_length_q[e]));
     end

@@ -331,7 +331,7 @@ module aln_mover_stream
               src_q[c]        <= job_i.src;
               dst_q[c]        <= job_i.dst;
               left_q[c]       <= job_i.bytes;
-              err_q[c]        <= (job_i.bytes == '0);
+              err_q[c]        <= (job_i.bytes == '0) && job_i.last;
               err_logged_q[c] <= 1'b0;
             end
           end
@@ -442,8 +442,8 @@ module aln_mover_stream
     pick_hdr.kind = job_q[emit_ctx].kind;
     pick_hdr.xfer_id = job_q[emit_ctx].xfer_id;
     pick_hdr.dst_addr = dst_q[emit_ctx];
-    // A graph push of zero bytes reports a failed copy. It reads nothing and sends a header
-    // with the error flag at a beat-aligned address, so no beat follows on the link.
+    // A graph job of zero bytes is a length notice, or with last set the report of a failed copy.
+    // It reads nothing and sends a header at a beat-aligned address, so no beat follows.
     if (pick_bytes == '0) begin
       pick_hdr.dst_addr[BeatOffsetWidth-1:0] = '0;
     end

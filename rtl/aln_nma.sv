@@ -209,7 +209,7 @@ module aln_nma
   aln_move_t                                            queue_move;
   logic                                                 queue_move_ready;
   logic                                                 graph_move_valid;
-  aln_move_t                                            graph_move;
+  aln_graph_job_t                                       graph_move;
   logic                                                 graph_move_ready;
   logic                                                 move_done_valid;
   aln_move_done_t                                       move_done;

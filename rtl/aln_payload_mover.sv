@@ -1,7 +1,7 @@
 // Payload mover: grants at the home, outgoing streams and the bulk sink
 //
 // Receives from the queue manager go to the grant scheduler and register their range with the
-// sink. Pushes from the queue manager and the graph unit, and grants from remote homes, become
+// sink. Pushes from the queue manager, jobs of the graph unit and grants from remote homes become
 // stream jobs on one of 16 contexts, where a domain gets at most half of them while another
 // domain waits. The sink and the streams share one memory port, with the sink's writes first.
 module aln_payload_mover
@@ -17,7 +17,7 @@ module aln_payload_mover
     input  aln_move_t      queue_move_i,
     output logic           queue_move_ready_o,
     input  logic           graph_move_valid_i,
-    input  aln_move_t      graph_move_i,
+    input  aln_graph_job_t graph_move_i,
     output logic           graph_move_ready_o,
     output logic           move_done_valid_o,
     output aln_move_done_t move_done_o,
@@ -122,9 +122,9 @@ module aln_payload_mover
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic mv_job_t push_job(aln_move_t move, mv_origin_e origin);
+  function automatic mv_job_t push_job(aln_move_t move);
     mv_job_t j;
-    j.origin = origin;
+    j.origin = ORIGIN_QUEUE;
     j.domain = move.domain;
     j.entry = move.entry;
     j.src = move.src_addr[MemAddrWidth-1:0];
@@ -148,8 +148,18 @@ module aln_payload_mover
     job[SrcGrant].xfer_id = grant_rx_i.xfer_id;
     job[SrcGrant].total = grant_rx_i.total;
     job[SrcGrant].last = grant_rx_i.last;
-    job[SrcQueue] = push_job(queue_move_i, ORIGIN_QUEUE);
-    job[SrcGraph] = push_job(graph_move_i, ORIGIN_GRAPH);
+    job[SrcQueue] = push_job(queue_move_i);
+    // A chunk of a graph copy ends like a grant's job, only the graph unit's notices report done
+    job[SrcGraph].origin = (graph_move_i.grant.bytes == '0) ? ORIGIN_GRAPH : ORIGIN_GRANT;
+    job[SrcGraph].domain = graph_move_i.domain;
+    job[SrcGraph].entry = aln_ot_idx_t'(graph_move_i.grant.xfer_id);
+    job[SrcGraph].src = graph_move_i.grant.src_addr[MemAddrWidth-1:0];
+    job[SrcGraph].dst = graph_move_i.grant.dst_addr;
+    job[SrcGraph].bytes = XferLenWidth'(graph_move_i.grant.bytes);
+    job[SrcGraph].kind = XFER_GRAPH;
+    job[SrcGraph].xfer_id = graph_move_i.grant.xfer_id;
+    job[SrcGraph].total = graph_move_i.grant.total;
+    job[SrcGraph].last = graph_move_i.grant.last;
     job_valid[SrcGrant] = grant_rx_valid;
     job_valid[SrcQueue] = queue_move_valid && !queue_recv;
     job_valid[SrcGraph] = graph_move_valid;
@@ -276,6 +286,26 @@ module aln_payload_mover
 
   assign expect_ready_o = active_q;
 
+  // Length notices of graph receives, taken from the header as the sink accepts it
+  logic notice_valid_q;
+  aln_ot_idx_t notice_entry_q;
+  logic [XferLenWidth-1:0] notice_bytes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      notice_valid_q <= 1'b0;
+      notice_entry_q <= '0;
+      notice_bytes_q <= '0;
+    end else begin
+      notice_valid_q <= data_rx_hdr_valid && data_rx_hdr_ready_o
+                        && data_rx_hdr_i.kind == XFER_GRAPH && data_rx_hdr_i.bytes == '0
+                        && !data_rx_hdr_i.last && !data_rx_hdr_i.error
+                        && data_rx_hdr_i.xfer_id < XferIdWidth'(OtEntries);
+      notice_entry_q <= aln_ot_idx_t'(data_rx_hdr_i.xfer_id);
+      notice_bytes_q <= data_rx_hdr_i.total;
+    end
+  end
+
   // Parts
   logic arrival_valid;
   aln_ot_idx_t arrival_entry;
@@ -295,6 +325,9 @@ module aln_payload_mover
       .arrival_bytes_i(arrival_bytes),
       .end_valid_i    (recv_done_valid),
       .end_entry_i    (recv_done.entry),
+      .notice_valid_i (notice_valid_q),
+      .notice_entry_i (notice_entry_q),
+      .notice_bytes_i (notice_bytes_q),
       .grant_valid_o  (grant_tx_valid_o),
       .grant_o        (grant_tx_o),
       .grant_ready_i  (grant_tx_ready_i)
@@ -371,7 +404,8 @@ module aln_payload_mover
       !rst_ni |-> !queue_move_ready_o && !graph_move_ready_o && !grant_rx_ready_o && !expect_ready_o && !data_rx_hdr_ready_o && !data_rx_beat_ready_o && !mem_rsp_ready_o,
       clk_i, 1'b1)
   `ALN_ASSERT(MoveKnown_A, queue_move_valid_i |-> queue_move_i.kind != MOVE_COPY)
-  `ALN_ASSERT(GraphMovePush_A, graph_move_valid_i |-> graph_move_i.kind == MOVE_PUSH)
+  `ALN_ASSERT(GraphJobAddr_A, graph_move_valid_i && graph_move_i.grant.bytes != '0 |-> home_of(
+                              graph_move_i.grant.src_addr) == tile_id_i)
   `ALN_ASSERT(PushLength_A, queue_move_valid_i && !queue_recv |-> queue_move_i.length != '0)
   `ALN_ASSERT(GrantBytes_A, grant_rx_valid_i |-> grant_rx_i.bytes != '0)
   `ALN_ASSERT(OneDonePerCycle_A,
@@ -381,5 +415,6 @@ module aln_payload_mover
   `ALN_ASSERT_KNOWN(ReadyKnown_A, {queue_move_ready_o, graph_move_ready_o, grant_rx_ready_o,
                                    data_rx_hdr_ready_o, data_rx_beat_ready_o})
   `ALN_COVER(DomainShareHeld_C, job_valid != '0 && free_valid && !alloc_gap_q && !alloc)
+  `ALN_COVER(GraphNotice_C, notice_valid_q)
 
 endmodule

@@ -366,6 +366,13 @@ package aln_pkg;
     logic [XferLenWidth-1:0] bytes;
   } aln_move_done_t;
 
+  // Graph unit to the mover: a chunk grant of the copy's output, or with 0 bytes the answer to
+  // the buffer grant (the length notice, or the failed last packet when last is set)
+  typedef struct packed {
+    aln_domain_t domain;
+    aln_grant_t  grant;
+  } aln_graph_job_t;
+
   // Initiator registers where a dequeue's payload will land
   typedef struct packed {
     logic [CoreIdxWidth-1:0] core;

@@ -42,7 +42,7 @@ module tb_graph_copy;
   aln_grant_t     grant;
   logic           grant_ready;
   logic           move_valid;
-  aln_move_t      move;
+  aln_graph_job_t move;
   logic           move_ready;
   logic           move_done_valid;
   aln_move_done_t move_done;
@@ -319,23 +319,50 @@ module tb_graph_copy;
     end
   end
 
-  // Engine slot and payload mover models
+  // Engine slot and payload mover models. The home answers GRAPH_RECV with a buffer grant, and
+  // once the length notice comes it grants the copy in chunks of at most 512 bytes. Each chunk
+  // job that comes back is copied from scratch into the destination memory.
   int unsigned buffer_bytes = 4096;
   bit pool_empty = 0;
+  bit dst_write_error = 0;
   int grant_timer = -1;
   int result_timer = -1;
   int move_timer = -1;
   aln_cmd_t recv_cmd;
-  aln_move_t pushed;
+  aln_graph_job_t notice;
   aln_status_e recv_status;
   int unsigned aborts = 0;
+  int unsigned copy_bytes = 0;
+  int unsigned granted_bytes = 0;
+  int unsigned landed_bytes = 0;
+  int unsigned chunk_jobs = 0;
+  int unsigned chunk_waits = 0;
+  aln_grant_t chunk_queue[$];
+
+  function automatic aln_grant_t chunk_grant(int unsigned offset, int unsigned bytes);
+    aln_grant_t g;
+    g.dst = '{tile: Tile, core: 4'(EngineSlot)};
+    g.slot = recv_cmd.slot;
+    g.src_addr = cfg.scratch_base + aln_gaddr_t'(offset);
+    g.dst_addr = DstBuffer + aln_gaddr_t'(offset);
+    g.bytes = ChunkLenWidth'(bytes);
+    g.total = XferLenWidth'(copy_bytes);
+    g.last = (offset + bytes == copy_bytes);
+    g.xfer_id = 9'(GrantXfer);
+    return g;
+  endfunction
 
   always @(posedge clk_i) begin
-    grant_valid <= 1'b0;
     eng_result_valid <= 1'b0;
     move_done_valid <= 1'b0;
     eng_cmd_ready <= ($urandom_range(1) != 0);
     move_ready <= ($urandom_range(1) != 0);
+    if (grant_valid && grant_ready) begin
+      grant_valid <= 1'b0;
+    end
+    if (grant_valid && !grant_ready) begin
+      chunk_waits++;
+    end
     if (rst_ni) begin
       if (eng_cmd_valid && eng_cmd_ready) begin
         recv_cmd = eng_cmd;
@@ -354,45 +381,79 @@ module tb_graph_copy;
       if (grant_timer > 0) begin
         grant_timer--;
       end else if (grant_timer == 0) begin
-        grant_valid <= 1'b1;
-        grant <= '{
+        chunk_queue.push_back('{
             dst: '{tile: Tile, core: 4'(EngineSlot)},
             slot: recv_cmd.slot,
             src_addr: '0,
             dst_addr: DstBuffer,
             bytes: '0,
             total: buffer_bytes,
-            last: 1'b1,
+            last: 1'b0,
             xfer_id: 9'(GrantXfer)
-        };
+        });
         grant_timer = -1;
       end
+      // Chunks are granted a few at a time, as a share of the budget would allow
+      if (copy_bytes != 0 && granted_bytes < copy_bytes && chunk_queue.size() < 3
+          && granted_bytes < landed_bytes + 2048 && $urandom_range(3) == 0) begin
+        automatic int unsigned left = copy_bytes - granted_bytes;
+        automatic int unsigned bytes = (left > 512) ? 512 : left;
+        if (left > 512 && $urandom_range(3) == 0) bytes = 256 + 8 * $urandom_range(31);
+        chunk_queue.push_back(chunk_grant(granted_bytes, bytes));
+        granted_bytes += bytes;
+      end
+      if ((!grant_valid || grant_ready) && chunk_queue.size() != 0) begin
+        grant_valid <= 1'b1;
+        grant <= chunk_queue.pop_front();
+      end
       if (move_valid && move_ready) begin
-        pushed = move;
-        if (move.kind != MOVE_PUSH || move.xfer_kind != XFER_GRAPH
-            || move.entry != aln_ot_idx_t'(GrantXfer) || move.dst_addr != DstBuffer
-            || move.src_addr != cfg.scratch_base || move.slot != recv_cmd.slot) begin
-          `TB_ERROR(("bad graph move"));
+        if (move.domain != Domain || move.grant.xfer_id != 9'(GrantXfer)) begin
+          `TB_ERROR(("graph job of domain %0d, transfer %0d", move.domain, move.grant.xfer_id));
         end
-        if (move.length > buffer_bytes) begin
-          `TB_ERROR(("move longer than the buffer"));
+        if (move.grant.bytes == '0) begin
+          // Length notice or the failed last packet
+          notice = move;
+          if (move.grant.dst_addr != DstBuffer || move.grant.slot != recv_cmd.slot
+              || move.grant.last != (move.grant.total == '0)) begin
+            `TB_ERROR(("bad graph notice"));
+          end
+          if (move.grant.total > buffer_bytes) begin
+            `TB_ERROR(("copy longer than the buffer"));
+          end
+          move_timer = $urandom_range(30, 2);
+        end else begin
+          automatic int unsigned offset = int'(move.grant.dst_addr - DstBuffer);
+          if (offset != landed_bytes || move.grant.src_addr != cfg.scratch_base
+              + aln_gaddr_t'(offset)) begin
+            `TB_ERROR(("chunk job at offset %0d, %0d bytes have landed", offset, landed_bytes));
+          end
+          for (int unsigned b = 0; b < move.grant.bytes; b += 8) begin
+            dst_mem[(DstBuffer+offset+b)>>3] = read_word(cfg.scratch_base[35:0] + offset + b);
+          end
+          landed_bytes = offset + move.grant.bytes;
+          chunk_jobs++;
+          if (move.grant.last) begin
+            recv_status  = dst_write_error ? ST_MEM_ERROR : ST_OK;
+            result_timer = $urandom_range(20, 1);
+          end
         end
-        for (int unsigned b = 0; b < move.length; b += 8) begin
-          dst_mem[(DstBuffer+b)>>3] = read_word(cfg.scratch_base[35:0] + b);
-        end
-        move_timer = $urandom_range(30, 2);
       end
       if (move_timer > 0) begin
         move_timer--;
       end else if (move_timer == 0) begin
         move_done_valid <= 1'b1;
-        move_done <= '{entry: pushed.entry, error: 1'b0, bytes: pushed.length};
+        move_done <= '{entry: aln_ot_idx_t'(GrantXfer), error: notice.grant.last, bytes: '0};
         move_timer = -1;
-        if (pushed.length == 0) begin
+        if (notice.grant.last) begin
           aborts++;
+          copy_bytes = 0;
+          recv_status = ST_MEM_ERROR;
+          result_timer = $urandom_range(20, 1);
+        end else begin
+          copy_bytes = int'(notice.grant.total);
+          granted_bytes = 0;
+          landed_bytes = 0;
         end
-        recv_status  = (pushed.length == 0) ? ST_MEM_ERROR : ST_OK;
-        result_timer = $urandom_range(20, 1);
       end
       if (result_timer > 0) begin
         result_timer--;
@@ -404,9 +465,10 @@ module tb_graph_copy;
             opcode: OP_GRAPH_RECV,
             status: recv_status,
             result0: 64'(DstBuffer),
-            result1: 64'(pushed.length)
+            result1: 64'(copy_bytes)
         };
         result_timer = -1;
+        copy_bytes = 0;
       end
     end
   end
@@ -1149,6 +1211,11 @@ module tb_graph_copy;
         expect_status(result, ST_OK, "tree copy");
         check_copy(obj_addr[tree_first], result);
         check_no_source(result);
+        $display("tree copy of %0d bytes moved in %0d chunk jobs, %0d cycles of chunk backpressure",
+                 result.result1, chunk_jobs, chunk_waits);
+        if (chunk_jobs < result.result1 / 512) begin
+          `TB_ERROR(("%0d chunk jobs for %0d bytes", chunk_jobs, result.result1));
+        end
       end
     end else if (test_case == "errors") begin
       longint unsigned list_base;
@@ -1198,6 +1265,28 @@ module tb_graph_copy;
       expect_status(result, ST_MEM_ERROR, "refill read error");
       expect_log(ERR_MEM_READ, cfg.scratch_base, "refill read error");
       error_word = '1;
+
+      // SLVERR on a write into the destination buffer: the home answers MEM_ERROR after the last
+      // chunk, and the copy publishes nothing
+      begin
+        int unsigned jobs_before;
+        jobs_before = chunk_jobs;
+        dst_write_error = 1;
+        buffer_bytes = XferMaxBytes;
+        launch(OP_GRAPH_COPY, obj_addr[tree_first], 1'b0);
+        wait_done(result);
+        expect_status(result, ST_MEM_ERROR, "destination write error");
+        if (result.result0 != '0 || result.result1 != '0) begin
+          `TB_ERROR(("the copy with a destination write error published %h, %0d bytes",
+                     result.result0, result.result1));
+        end
+        if (chunk_jobs - jobs_before < 2) begin
+          `TB_ERROR(("the copy with a destination write error sent %0d chunks",
+                     chunk_jobs - jobs_before));
+        end
+        dst_write_error = 0;
+        buffer_bytes = 4096;
+      end
 
       clear_dst();
       launch(OP_GRAPH_COPY, obj_addr[shared_root], 1'b0);

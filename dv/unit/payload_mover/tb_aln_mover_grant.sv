@@ -19,8 +19,9 @@ module tb_aln_mover_grant;
   aln_cfg_t cfg;
   logic recv_valid, recv_ready;
   aln_move_t recv;
-  logic arrival_valid, end_valid;
-  aln_ot_idx_t arrival_entry, end_entry;
+  logic arrival_valid, end_valid, notice_valid;
+  aln_ot_idx_t arrival_entry, end_entry, notice_entry;
+  logic [XferLenWidth-1:0] notice_bytes;
   logic [ChunkLenWidth-1:0] arrival_bytes;
   logic grant_valid, grant_ready;
   aln_grant_t grant;
@@ -37,12 +38,16 @@ module tb_aln_mover_grant;
       .arrival_bytes_i(arrival_bytes),
       .end_valid_i    (end_valid),
       .end_entry_i    (end_entry),
+      .notice_valid_i (notice_valid),
+      .notice_entry_i (notice_entry),
+      .notice_bytes_i (notice_bytes),
       .grant_valid_o  (grant_valid),
       .grant_o        (grant),
       .grant_ready_i  (grant_ready)
   );
 
   // Scoreboard of the transfers
+  // A graph receive is granted its buffer first and its copy of copy_bytes after the notice
   typedef struct {
     bit          live;
     int unsigned domain;
@@ -50,6 +55,9 @@ module tb_aln_mover_grant;
     int unsigned granted;
     int unsigned arrived;
     bit          ended;
+    bit          graph;
+    bit          buffer_granted;
+    int unsigned copy_bytes;
   } xfer_t;
 
   xfer_t xfer[OtEntries];
@@ -62,6 +70,8 @@ module tb_aln_mover_grant;
   int unsigned arrival_latency = 1;
   int unsigned ready_percent = 100;
   int unsigned lengths[TestDomains] = '{2048, 2048, 2048, 2048};
+  int unsigned notice_delay = 40;
+  longint unsigned buffer_grant_cycle[OtEntries];
   bit backlog = 1'b0;
   bit check_shares = 1'b1;
   bit checking = 1'b0;
@@ -111,26 +121,54 @@ module tb_aln_mover_grant;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  typedef struct {
+    longint unsigned due;
+    int unsigned     entry;
+    int unsigned     bytes;
+    bit              repeated;
+  } notice_t;
+
+  notice_t notices[$];
+
   // Grants: checked against the transfer, counted, and answered by an arrival later
   always @(posedge clk) begin
     if (rst_n && grant_valid && grant_ready) begin
       automatic int unsigned e = int'(grant.xfer_id);
       automatic int unsigned d = xfer[e].domain;
-      automatic int unsigned left = xfer[e].length - xfer[e].granted;
+      automatic int unsigned length = xfer[e].graph ? xfer[e].copy_bytes : xfer[e].length;
+      automatic int unsigned left = length - xfer[e].granted;
       automatic int unsigned want = (left > MaxChunkBytes) ? MaxChunkBytes : left;
       grants_seen++;
       if (e >= OtEntries || !xfer[e].live) begin
         fail($sformatf("grant for idle entry %0d", e));
+      end else if (xfer[e].graph && !xfer[e].buffer_granted) begin
+        // The buffer grant names the buffer and its size, moves nothing and counts nothing
+        if (grant.bytes != '0 || int'(grant.total) != xfer[e].length || grant.last
+            || grant.dst_addr != aln_gaddr_t'(DstBase + 64'(e) * 64'h10000)
+            || grant.slot != SlotWidth'(e % 16)) begin
+          fail($sformatf("buffer grant entry %0d: %0d bytes last %0b total %0d", e, grant.bytes,
+                         grant.last, grant.total));
+        end
+        xfer[e].buffer_granted = 1'b1;
+        buffer_grant_cycle[e] = cycle;
+        notices.push_back('{
+            due: cycle + notice_delay,
+            entry: e,
+            bytes: xfer[e].copy_bytes,
+            repeated: 1'b0
+        });
+      end else if (xfer[e].graph && xfer[e].granted >= xfer[e].copy_bytes) begin
+        fail($sformatf("graph entry %0d granted past its notice of %0d bytes", e,
+                       xfer[e].copy_bytes));
       end else begin
         if (int'(grant.bytes) > want || (int'(grant.bytes) < want && grant.bytes < 256)
             || grant.last != (int'(grant.bytes) == left)
-            || int'(grant.total) != xfer[e].length
+            || int'(grant.total) != length
             || grant.src_addr != aln_gaddr_t'(SrcBase + 64'(e) * 64'h10000 + 64'(xfer[e].granted))
             || grant.dst_addr != aln_gaddr_t'(DstBase + 64'(e) * 64'h10000 + 64'(xfer[e].granted))
             || grant.slot != SlotWidth'(e % 16)) begin
           fail($sformatf("grant entry %0d: %0d bytes last %0b total %0d, expected %0d of %0d at %0d",
-                         e, grant.bytes, grant.last, grant.total, want, xfer[e].length,
-                         xfer[e].granted));
+                         e, grant.bytes, grant.last, grant.total, want, length, xfer[e].granted));
         end
         if (checking && check_shares && out_bytes[d] != 0
             && out_bytes[d] + grant.bytes > share_of(d)) begin
@@ -146,18 +184,38 @@ module tb_aln_mover_grant;
     end
   end
 
+  // Notices of graph receives. Each is sent twice in a row, and the repeat must not list the
+  // receive a second time.
+  int unsigned repeats = 0;
+
+  always @(posedge clk) begin
+    notice_valid <= 1'b0;
+    if (rst_n && notices.size() != 0 && notices[0].due <= cycle) begin
+      automatic notice_t n = notices.pop_front();
+      notice_valid <= 1'b1;
+      notice_entry <= aln_ot_idx_t'(n.entry);
+      notice_bytes <= XferLenWidth'(n.bytes);
+      if (!n.repeated) begin
+        notices.push_front('{due: cycle + 1, entry: n.entry, bytes: n.bytes, repeated: 1'b1});
+        repeats++;
+      end
+    end
+  end
+
   // Arrivals in grant order, one a cycle, then the end of every finished transfer
   always @(posedge clk) begin
     arrival_valid <= 1'b0;
     end_valid     <= 1'b0;
     if (rst_n && arrivals.size() != 0 && arrivals[0].due <= cycle) begin
       automatic arrival_t a = arrivals.pop_front();
+      automatic int unsigned length;
       arrival_valid <= 1'b1;
       arrival_entry <= aln_ot_idx_t'(a.entry);
       arrival_bytes <= ChunkLenWidth'(a.bytes);
       xfer[a.entry].arrived += a.bytes;
       out_bytes[xfer[a.entry].domain] -= a.bytes;
-      if (xfer[a.entry].arrived == xfer[a.entry].length) end_queue.push_back(a.entry);
+      length = xfer[a.entry].graph ? xfer[a.entry].copy_bytes : xfer[a.entry].length;
+      if (xfer[a.entry].arrived == length) end_queue.push_back(a.entry);
     end
     if (rst_n && end_queue.size() != 0) begin
       automatic int unsigned e = end_queue.pop_front();
@@ -179,9 +237,22 @@ module tb_aln_mover_grant;
   // Receives: every domain keeps its entries listed while backlog is set, one receive a cycle
   int unsigned next_domain = 0;
 
-  function automatic aln_move_t recv_of(int unsigned e, int unsigned d, int unsigned length);
+  bit graph_domain[TestDomains] = '{0, 0, 0, 0};
+
+  function automatic aln_move_t recv_of(int unsigned e, int unsigned d, int unsigned length,
+                                        int unsigned copy_bytes = 0);
     aln_move_t m;
-    xfer[e] = '{live: 1'b1, domain: d, length: length, granted: 0, arrived: 0, ended: 1'b0};
+    xfer[e] = '{
+        live: 1'b1,
+        domain: d,
+        length: length,
+        granted: 0,
+        arrived: 0,
+        ended: 1'b0,
+        graph: 1'b0,
+        buffer_granted: 1'b0,
+        copy_bytes: copy_bytes
+    };
     m = '0;
     m.kind = MOVE_RECV;
     m.entry = aln_ot_idx_t'(e);
@@ -193,19 +264,35 @@ module tb_aln_mover_grant;
     m.dst_addr = aln_gaddr_t'(DstBase + 64'(e) * 64'h10000);
     m.length = XferLenWidth'(length);
     m.xfer_kind = XFER_ENQ;
+    if (copy_bytes != 0) begin
+      xfer[e].graph = 1'b1;
+      m.xfer_kind = XFER_GRAPH;
+    end
     return m;
   endfunction
 
   int unsigned direct_entry[$];
   int unsigned direct_domain[$];
   int unsigned direct_length[$];
+  int unsigned direct_copy[$];
+
+  // A receive that is not taken stays on the port
+  int unsigned recv_waits = 0;
 
   always @(posedge clk) begin
-    recv_valid <= 1'b0;
+    if (recv_valid && !recv_ready) begin
+      recv_waits++;
+    end else begin
+      recv_valid <= 1'b0;
+      drive_recv();
+    end
+  end
+
+  task automatic drive_recv();
     if (rst_n && direct_entry.size() != 0) begin
       recv_valid <= 1'b1;
       recv <= recv_of(direct_entry.pop_front(), direct_domain.pop_front(),
-                      direct_length.pop_front());
+                      direct_length.pop_front(), direct_copy.pop_front());
     end else if (rst_n && backlog) begin
       for (int unsigned k = 0; k < TestDomains; k++) begin
         automatic int unsigned d = (next_domain + k) % TestDomains;
@@ -214,17 +301,22 @@ module tb_aln_mover_grant;
           if (length == 0) length = $urandom_range(1, 2100);
           next_domain = d + 1;
           recv_valid <= 1'b1;
-          recv <= recv_of(free_entries[d].pop_front(), d, length);
+          if (graph_domain[d]) begin
+            recv <= recv_of(free_entries[d].pop_front(), d, 65536, 8 * $urandom_range(1, 4000));
+          end else begin
+            recv <= recv_of(free_entries[d].pop_front(), d, length);
+          end
           break;
         end
       end
     end
-  end
+  endtask
 
-  task automatic post(int unsigned d, int unsigned length);
+  task automatic post(int unsigned d, int unsigned length, int unsigned copy_bytes = 0);
     direct_entry.push_back(free_entries[d].pop_front());
     direct_domain.push_back(d);
     direct_length.push_back(length);
+    direct_copy.push_back(copy_bytes);
     @(posedge clk);
   endtask
 
@@ -422,12 +514,80 @@ module tb_aln_mover_grant;
     drain();
   endtask
 
+  task automatic case_graph();
+    longint unsigned start;
+    int unsigned graph_entry;
+    // Domain 0 sends a graph copy of 20,004 bytes and nothing arrives yet, so its chunks fill the
+    // whole budget while it is alone.
+    for (int unsigned d = 0; d < TestDomains; d++) cfg.weight[d] = 4'd1;
+    cfg.grant_budget = 16'd4096;
+    arrival_latency = 1000000;
+    checking = 1'b1;
+    graph_entry = free_entries[0][0];
+    post(0, 65536, 20004);
+    start = cycle;
+    while (!xfer[graph_entry].buffer_granted && cycle < start + 50) @(posedge clk);
+    if (!xfer[graph_entry].buffer_granted) fail("no buffer grant for the graph receive");
+    wait_cycles(5);
+    if (u_dut.out_domain_q[0] != '0) begin
+      fail($sformatf("the buffer grant counts %0d bytes out", u_dut.out_domain_q[0]));
+    end
+    while (xfer[graph_entry].granted == 0 && cycle < start + 200) @(posedge clk);
+    $display("graph: buffer granted %0d cycles after the receive, first chunk %0d cycles after the notice",
+             buffer_grant_cycle[graph_entry] - start,
+             cycle - buffer_grant_cycle[graph_entry] - notice_delay);
+    wait_cycles(40);
+    $display("graph: domain 0 alone has %0d bytes out, share %0d", out_bytes[0], share_of(0));
+    if (out_bytes[0] != 4096) fail($sformatf("graph copy has %0d bytes out, not 4096", out_bytes[0]));
+    // A payload of domain 1 is granted at once while the copy's next chunk waits for its share
+    start = cycle;
+    post(1, 2048);
+    while (out_bytes[1] < 2048 && cycle < start + 60) @(posedge clk);
+    $display("graph: domain 1 granted 2048 bytes in %0d cycles, the copy waits with %0d out",
+             cycle - start, out_bytes[0]);
+    if (out_bytes[1] != 2048) fail("domain 1 was not granted while the graph copy waited");
+    if (out_bytes[0] != 4096) fail("the graph copy was granted past its share");
+    // Arrivals return the bytes and the copy is granted to its end
+    arrival_latency = 3;
+    foreach (arrivals[i]) arrivals[i].due = cycle;
+    start = cycle;
+    while (xfer[graph_entry].live && cycle < start + 5000) @(posedge clk);
+    if (xfer[graph_entry].live) fail("the graph copy did not finish");
+    $display("graph: %0d chunk grants, %0d repeated notices ignored", (20004 + 511) / 512, repeats);
+    drain();
+    // Graph receives of random length in two domains beside payloads, with the shares checked
+    // once the new weights have reached the shares
+    checking = 1'b0;
+    cfg.weight[0] = 4'd1;
+    cfg.weight[1] = 4'd2;
+    cfg.weight[2] = 4'd4;
+    cfg.weight[3] = 4'd8;
+    graph_domain = '{1, 0, 1, 0};
+    lengths = '{0, 2048, 0, 128};
+    arrival_latency = 40;
+    notice_delay = 25;
+    ready_percent = 70;
+    backlog = 1'b1;
+    reset_counts();
+    wait_cycles(10);
+    checking = 1'b1;
+    wait_cycles(30000);
+    for (int unsigned d = 0; d < TestDomains; d++) begin
+      $display("graph mix: domain %0d granted %0d bytes, peak %0d out", d, granted_bytes[d],
+               peak_out[d]);
+    end
+    $display("graph mix: %0d receives held for a notice's cycle", recv_waits);
+    if (recv_waits == 0) fail("no receive met a notice in the same cycle");
+    drain();
+  endtask
+
   initial begin
     string test_case;
     cfg = '0;
     recv_valid = 1'b0;
     recv = '0;
     grant_ready = 1'b0;
+    notice_valid = 1'b0;
     cfg.weight[0] = 4'd1;
     cfg.weight[1] = 4'd2;
     cfg.weight[2] = 4'd4;
@@ -445,6 +605,7 @@ module tb_aln_mover_grant;
       "fit": case_fit_past_waiting();
       "weights": case_weights();
       "rate": case_rate();
+      "graph": case_graph();
       default: fail($sformatf("unknown case %s", test_case));
     endcase
     if (fails == 0) $display("TEST PASSED");

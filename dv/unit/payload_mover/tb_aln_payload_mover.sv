@@ -26,7 +26,8 @@ module tb_aln_payload_mover;
   aln_cfg_t cfg;
 
   logic queue_move_valid, queue_move_ready, graph_move_valid, graph_move_ready;
-  aln_move_t queue_move, graph_move;
+  aln_move_t queue_move;
+  aln_graph_job_t graph_move;
   logic move_done_valid, graph_done_valid, expect_valid, expect_ready, expect_done_valid;
   aln_move_done_t move_done, graph_done;
   aln_expect_t expect_req;
@@ -277,7 +278,7 @@ module tb_aln_payload_mover;
   aln_expect_t expect_script[$];
   aln_grant_t grant_loop[$];
   aln_grant_t held[$];
-  aln_move_t graph_script[$];
+  aln_graph_job_t graph_script[$];
   int unsigned free_entries[$];
   int unsigned free_expects[$];
   int unsigned errors_logged = 0;
@@ -334,8 +335,12 @@ module tb_aln_payload_mover;
     end
   end
 
-  // Grants loop back; engine grants start a graph output push
+  // Grants loop back. Engine grants play the graph unit: a buffer grant is answered by the
+  // length notice, or the failed packet, and a chunk grant goes back to the mover as a job.
   int unsigned stray_grants = 0;
+  int unsigned graph_chunks = 0;
+  bit graph_in_order = 1'b1;
+  int unsigned graph_granted[int];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -346,21 +351,37 @@ module tb_aln_payload_mover;
         stray_grants++;
       end else if (grant_tx_valid && grant_tx_ready) begin
         automatic transfer t = by_entry[int'(grant_tx.xfer_id)];
-        if (grant_tx.dst.core == CoreIdxWidth'(EngineSlot)) begin
-          automatic aln_move_t m = '0;
-          if (!grant_tx.last || grant_tx.total != XferLenWidth'(t.length)) begin
-            fail("graph grant must name the whole buffer");
+        if (grant_tx.dst.core == CoreIdxWidth'(EngineSlot) && grant_tx.bytes == '0) begin
+          automatic aln_graph_job_t j = '0;
+          if (grant_tx.last || grant_tx.total != XferLenWidth'(t.length)
+              || grant_tx.dst_addr != aln_gaddr_t'(to_global(t.dst))) begin
+            fail("the buffer grant must name the whole buffer");
           end
-          m.kind = MOVE_PUSH;
-          m.entry = aln_ot_idx_t'(t.entry);
-          m.domain = t.domain;
-          m.initiator = grant_tx.dst;
-          m.slot = grant_tx.slot;
-          m.src_addr = to_global(t.src);
-          m.dst_addr = grant_tx.dst_addr;
-          m.length = t.abort ? '0 : XferLenWidth'(t.used);
-          m.xfer_kind = XFER_GRAPH;
-          graph_script.push_back(m);
+          j.domain = t.domain;
+          j.grant.dst = grant_tx.dst;
+          j.grant.slot = grant_tx.slot;
+          j.grant.dst_addr = grant_tx.dst_addr;
+          j.grant.total = t.abort ? '0 : XferLenWidth'(t.used);
+          j.grant.last = t.abort;
+          j.grant.xfer_id = grant_tx.xfer_id;
+          graph_granted[int'(t.entry)] = 0;
+          graph_script.push_back(j);
+        end else if (grant_tx.dst.core == CoreIdxWidth'(EngineSlot)) begin
+          automatic aln_graph_job_t j = '0;
+          automatic int unsigned offset = graph_granted[int'(t.entry)];
+          if (t.abort || grant_tx.total != XferLenWidth'(t.used)
+              || grant_tx.src_addr != aln_gaddr_t'(to_global(t.src + offset))
+              || grant_tx.dst_addr != aln_gaddr_t'(to_global(t.dst + offset))
+              || grant_tx.last != (offset + grant_tx.bytes == t.used)) begin
+            graph_in_order = 1'b0;
+            fail($sformatf("graph chunk of entry %0d at %0h: %0d bytes, %0d granted before",
+                           t.entry, grant_tx.dst_addr, grant_tx.bytes, offset));
+          end
+          graph_granted[int'(t.entry)] = offset + grant_tx.bytes;
+          graph_chunks++;
+          j.domain = t.domain;
+          j.grant = grant_tx;
+          graph_script.push_back(j);
         end else if (t.hold) begin
           held.push_back(grant_tx);
         end else begin
@@ -472,6 +493,7 @@ module tb_aln_payload_mover;
 
   // Receive side drives one whole packet at a time
   int unsigned rx_left = 0;
+  int unsigned graph_rx_bytes[int];
   aln_data_beat_t rx_queue[$];
 
   always @(posedge clk) begin
@@ -481,6 +503,9 @@ module tb_aln_payload_mover;
     end else begin
       if (rx_hdr_valid && rx_hdr_ready) begin
         rx_hdr_valid <= 1'b0;
+      end
+      if (rx_hdr_valid && rx_hdr_ready && rx_hdr.kind == XFER_GRAPH) begin
+        graph_rx_bytes[int'(rx_hdr.xfer_id)] += int'(rx_hdr.bytes);
       end
       if (rx_hdr_valid && rx_hdr_ready && rx_measuring && rx_first == 0) begin
         rx_first = cycle;
@@ -567,6 +592,10 @@ module tb_aln_payload_mover;
           end else begin
             automatic int unsigned want = (t.kind == T_GRAPH) ? t.used : t.length;
             t.recv_done = 1'b1;
+            if (t.kind == T_GRAPH && graph_rx_bytes[int'(move_done.entry)] != t.used) begin
+              fail($sformatf("graph receive %0d ended with %0d of %0d bytes arrived",
+                             move_done.entry, graph_rx_bytes[int'(move_done.entry)], t.used));
+            end
             if (move_done.bytes != XferLenWidth'(want)
                 || move_done.error != (t.error || t.range_fault)) begin
               fail($sformatf(
@@ -589,8 +618,8 @@ module tb_aln_payload_mover;
         end else begin
           automatic transfer t = by_entry[int'(graph_done.entry)];
           t.push_done = 1'b1;
-          if (graph_done.bytes != XferLenWidth'(t.used) || graph_done.error != t.error) begin
-            fail("graph push done fields");
+          if (graph_done.bytes != '0 || graph_done.error != t.abort) begin
+            fail("graph notice done fields");
           end
         end
       end
@@ -627,7 +656,8 @@ module tb_aln_payload_mover;
   int unsigned launched = 0;
 
   task automatic launch(kind_e kind, int unsigned length, bit error, int unsigned src_lane,
-                        int unsigned dst_lane, bit hold);
+                        int unsigned dst_lane, bit hold, longint unsigned src_at = 0,
+                        longint unsigned dst_at = 0);
     automatic transfer t = new();
     automatic aln_move_t m = '0;
     automatic int unsigned index = launched;
@@ -649,11 +679,14 @@ module tb_aln_payload_mover;
       t.capacity = length + ($urandom % 64);
       t.length = t.capacity;
     end
+    if (src_at != 0) t.src = src_at;
+    if (dst_at != 0) t.dst = dst_at;
     for (int i = 0; i < length + 64; i++) begin
       mem[t.dst-32+i] = 8'hd5;
     end
     t.entry = free_entries.pop_front();
     t.push_entry = t.entry;
+    graph_rx_bytes[int'(t.entry)] = 0;
     by_entry[int'(t.entry)] = t;
     m.domain = t.domain;
     m.slot = SlotWidth'($urandom % 9);
@@ -1013,6 +1046,51 @@ module tb_aln_payload_mover;
     $display("all expectation slots done at cycle %0d", cycle);
   endtask
 
+  // Graph copies paced by chunk grants: a long copy whose chunks must land in order and complete,
+  // then a copy whose destination turns SLVERR in the middle of its second chunk
+  task automatic run_graph();
+    automatic transfer t;
+    automatic int unsigned chunks_before;
+    chunks_before = graph_chunks;
+    launch(T_GRAPH, 20000, 1'b0, 0, 0, 1'b0, 64'h00d0_0008, 64'h00e0_0018);
+    t = all[$];
+    t.used = 20000;
+    launch(T_RECV, 2048, 1'b0, 3, 9, 1'b0);
+    launch(T_GRAPH, 1500, 1'b0, 0, 0, 1'b0, 64'h00d8_0000, 64'h00f0_0004);
+    all[$].used = 1500;
+    wait_quiet();
+    check_images();
+    if (!t.recv_done || !t.push_done) fail("the long graph copy did not finish");
+    // A chunk is shrunk to the room left in its domain's share, but not below 256 bytes
+    if (graph_chunks - chunks_before < (20000 + 511) / 512 + (1500 + 511) / 512
+        || graph_chunks - chunks_before > (20000 + 255) / 256 + (1500 + 255) / 256) begin
+      fail($sformatf("%0d graph chunks granted", graph_chunks - chunks_before));
+    end
+    if (!graph_in_order) fail("graph chunks were not granted in order");
+    $display("graph copies of 20,000 and 1,500 bytes done in %0d chunks at cycle %0d",
+             graph_chunks - chunks_before, cycle);
+
+    // Destination write error in the middle of a chunk: the receive still ends only once every
+    // chunk has arrived, and ends with the error so the buffer goes back to its pool
+    begin
+      automatic int unsigned errors_before = errors_logged;
+      launch(T_GRAPH, 3000, 1'b0, 0, 0, 1'b0, 64'h00d4_0000, PoisonBase - 700);
+      t = all[$];
+      t.used = 3000;
+      t.error = 1'b1;
+      wait_quiet();
+      if (!t.recv_done) fail("the graph copy with a write error did not end");
+      if (errors_logged == errors_before) fail("the graph write error was not logged");
+      for (int b = 0; b < 512; b++) begin
+        if (mem_read(t.dst + b) != mem_read(t.src + b)) begin
+          fail("the graph chunk before the error did not land");
+          break;
+        end
+      end
+      $display("graph copy with a write error done at cycle %0d", cycle);
+    end
+  endtask
+
   initial begin
     queue_move_valid = 1'b0;
     graph_move_valid = 1'b0;
@@ -1054,6 +1132,7 @@ module tb_aln_payload_mover;
         "all_expects":  run_all_expects();
         "done_pairs":   run_done_pairs();
         "interleave":   run_interleave();
+        "graph":        run_graph();
         default: fail($sformatf("unknown case %s", test_case));
       endcase
       if (fails == 0) begin
