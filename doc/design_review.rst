@@ -197,9 +197,11 @@ its design text and the requirements alone, before its RTL was finished.
      - Per-grant stream jobs of a graph push could leave out of order, so the packet with the last
        flag could end the receive before an earlier chunk arrived.
      - high
-     - Graph pushes stay one stream on one context, whose packets leave in order. Pacing graph data
-       by grants is not built yet and is listed as a known issue.
-     - ``top_graph``, ``top_graph_small``, ``payload_mover`` (graph pushes)
+     - A graph receive ends like an ENQ receive: once its last packet has come and the bytes that
+       arrived or were dropped make up the packet's ``total``. Graph data now moves in chunk grants,
+       one packet per grant, so the packets may arrive in any order.
+     - ``payload_mover_graph`` (43 chunks of two copies, images compared), ``top_graph``,
+       ``top_graph_small``
    * - G3
      - With all 16 contexts busy, grants wait at the initiator in the response class, which must
        always sink.
