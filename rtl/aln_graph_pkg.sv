@@ -17,10 +17,12 @@ package aln_graph_pkg;
   localparam int unsigned ProbeIdxWidth = $clog2(Probes);
   localparam int unsigned RecordsPerBurst = MaxBurstBytes / 8;
   localparam int unsigned KeyWidth = MemAddrWidth - 3;
+  localparam int unsigned TypeIdxWidth = 12;
 
   // Memory tags of the unit's sources
+  // Type word reads use TagType and the tag above it, one for each object head slot
   localparam logic [MemTagWidth-1:0] TagType = MemTagWidth'(8'h20);
-  localparam logic [MemTagWidth-1:0] TagEntry = MemTagWidth'(8'h21);
+  localparam logic [MemTagWidth-1:0] TagEntry = MemTagWidth'(8'h22);
   localparam logic [MemTagWidth-1:0] TagWrite = MemTagWidth'(8'h40);
   localparam logic [MemTagWidth-1:0] TagHashWrite = MemTagWidth'(8'h41);
   localparam logic [MemTagWidth-1:0] TagListWrite = MemTagWidth'(8'h42);

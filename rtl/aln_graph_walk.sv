@@ -1,10 +1,11 @@
 // Breadth-first walk of one object graph
 //
-// The walk takes objects from the object list in discovery order. For each one it reads the type
-// word and the type entry, checks size and windows, and reads the body in bursts of up to 256 bytes
-// into a staging buffer, from which the words are scanned in order into the visited table. The
-// discovery pass assigns each object its output offset. The rewrite pass reads every object again
-// and packs the rewritten words into write bursts to the output area of the scratch region.
+// The walk takes objects in discovery order from the head unit, which brings each object's record
+// and type word one object ahead. For each object we read the type entry unless it is cached,
+// check size and windows, and read the body in bursts of up to 256 bytes into a staging buffer,
+// from which the words are scanned in order into the visited table. The discovery pass assigns
+// each object its output offset. The rewrite pass reads every object again and packs the
+// rewritten words into write bursts to the output area of the scratch region.
 module aln_graph_walk
   import aln_pkg::*;
   import aln_graph_pkg::*;
@@ -55,21 +56,14 @@ module aln_graph_walk
   `include "aln_assert.svh"
 
   localparam int unsigned MaxObjectBytes = 4096;
-  localparam int unsigned TypeLimit = 4096;
-  localparam int unsigned TypeIdxWidth = $clog2(TypeLimit);
   localparam int unsigned SizeWidth = LengthWidth;
   localparam int unsigned WordsPerBeat = DataBytes / 8;
-  localparam int unsigned BeatShift = $clog2(DataBytes);
   localparam int unsigned Bursts = MaxObjectBytes / MaxBurstBytes + 1;
   localparam int unsigned BurstBeats = MaxBurstBytes / DataBytes;
-  localparam int unsigned EntryBeats = TypeEntryBytes / DataBytes;
-  localparam int unsigned MapFirstBeat = (TypeEntryBytes / 2) / DataBytes;
   localparam int unsigned OutBeats = 4 * BurstBeats;
   localparam int unsigned OutSlack = 32 / WordsPerBeat + 2;
   localparam int unsigned CountWidth = 6;
-  localparam int unsigned Sources = 4;
-  localparam int unsigned TypeLines = 2;
-  localparam int unsigned TypeLineWidth = $clog2(TypeLines);
+  localparam int unsigned Sources = 6;
 
   typedef enum logic [4:0] {
     W_IDLE          = 5'd0,
@@ -77,10 +71,8 @@ module aln_graph_walk
     W_ROOT          = 5'd2,
     W_NEXT          = 5'd3,
     W_LIST          = 5'd4,
-    W_LIST_WAIT     = 5'd5,
     W_WB_FIRST      = 5'd6,
     W_WB_FIRST_WAIT = 5'd7,
-    W_TYPE          = 5'd8,
     W_TYPE_WAIT     = 5'd9,
     W_ENTRY         = 5'd10,
     W_ENTRY_WAIT    = 5'd11,
@@ -92,10 +84,7 @@ module aln_graph_walk
     W_BODY_SETUP    = 5'd17,
     W_BODY          = 5'd18,
     W_DRAIN         = 5'd19,
-    W_DONE          = 5'd20,
-    W_TABLE         = 5'd21,
-    W_TABLE_CHECK   = 5'd22,
-    W_TABLE_READ    = 5'd23
+    W_DONE          = 5'd20
   } walk_state_e;
 
   walk_state_e state_q, state_d;
@@ -112,7 +101,6 @@ module aln_graph_walk
   logic [TypeIdxWidth-1:0] type_index_q;
   logic type_bad_q;
   logic [PtrMapBits-1:0] map_q;
-  logic [$clog2(EntryBeats+1)-1:0] entry_beat_q;
   logic [31:0] bump_q, lines_q;
 
   // Errors, first one wins
@@ -144,7 +132,7 @@ module aln_graph_walk
   logic rec_valid, rec_ready;
   aln_graph_record_t rec;
 
-  // Memory sources: walk reads, output writes, hash, worklist
+  // Memory sources: walk reads, output writes, hash, worklist, type words
   /* verilator lint_off UNUSEDSIGNAL */
   logic [Sources-1:0] src_req_valid, src_req_ready, src_wdata_valid, src_wdata_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -197,7 +185,7 @@ module aln_graph_walk
 
   // Object list
   logic list_idle, list_mem_error, list_space_error, list_get, list_get_ready;
-  logic [31:0] list_count;
+  logic [31:0] list_count, list_index;
   aln_graph_record_t list_rec;
 
   aln_graph_list u_list (
@@ -216,7 +204,7 @@ module aln_graph_walk
       .rec_i            (rec),
       .rec_ready_o      (rec_ready),
       .get_i            (list_get),
-      .head_i           (index_q),
+      .head_i           (list_index),
       .get_ready_o      (list_get_ready),
       .rec_o            (list_rec),
       .mem_req_valid_o  (src_req_valid[3]),
@@ -229,78 +217,92 @@ module aln_graph_walk
       .mem_rsp_i        (mem_rsp_i)
   );
 
-  assign list_get = (state_q == W_LIST);
+  // Object heads
+  logic head_rec_valid, head_type_valid, head_type_error, head_take, head_idle;
+  aln_graph_record_t head_rec;
+  logic [15:0] type_word;
 
-  // Type entries of this pass, so objects of a recent type skip the entry read
-  typedef struct packed {
-    logic                    valid;
-    logic [TypeIdxWidth-1:0] type_index;
-    logic [SizeWidth-1:0]    size;
-    logic [PtrMapBits-1:0]   map;
-  } type_line_t;
+  aln_graph_head u_head (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (visit_pass),
+      .ahead_i        (!(writeback_first_i && !rewrite_i)),
+      .abort_i        (error_q),
+      .count_i        (list_count),
+      .get_o          (list_get),
+      .index_o        (list_index),
+      .get_ready_i    (list_get_ready),
+      .rec_i          (list_rec),
+      .rec_valid_o    (head_rec_valid),
+      .rec_o          (head_rec),
+      .type_go_i      (state_q == W_TYPE_WAIT),
+      .type_valid_o   (head_type_valid),
+      .type_word_o    (type_word),
+      .type_error_o   (head_type_error),
+      .take_i         (head_take),
+      .idle_o         (head_idle),
+      .mem_req_valid_o(src_req_valid[4]),
+      .mem_req_o      (src_req[4]),
+      .mem_req_ready_i(src_req_ready[4]),
+      .mem_rsp_valid_i(mem_rsp_valid_i),
+      .mem_rsp_i      (mem_rsp_i)
+  );
 
-  type_line_t [TypeLines-1:0] type_line_q;
-  logic [TypeLineWidth-1:0] type_victim_q, type_hit_index;
-  logic type_hit, type_fill_q;
+  assign src_wdata_valid[4] = 1'b0;
+  assign src_wdata[4] = '0;
+  assign head_take = (state_q == W_TYPE_WAIT) && head_type_valid;
 
-  always_comb begin
-    type_hit = 1'b0;
-    type_hit_index = '0;
-    for (int t = 0; t < TypeLines; t++) begin
-      if (type_line_q[t].valid && type_line_q[t].type_index == type_index_q) begin
-        type_hit = 1'b1;
-        type_hit_index = TypeLineWidth'(t);
-      end
-    end
-  end
+  // Type entries
+  logic type_hit, type_miss, type_done, type_addr_error, type_read_error, type_idle;
+  aln_maddr_t entry_addr;
+  logic [SizeWidth-1:0] type_size;
+  logic [PtrMapBits-1:0] type_map;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      type_line_q   <= '0;
-      type_victim_q <= '0;
-      type_fill_q   <= 1'b0;
-    end else begin
-      type_fill_q <= (state_q == W_ENTRY_WAIT) && (state_d == W_SIZE || state_d == W_BODY_SETUP);
-      if (state_q == W_IDLE && start_i) begin
-        type_line_q <= '0;
-      end else if (type_fill_q) begin
-        type_line_q[type_victim_q] <= '{
-            valid: 1'b1,
-            type_index: type_index_q,
-            size: obj_size_q,
-            map: map_q
-        };
-        type_victim_q <= type_victim_q + 1'b1;
-      end
-    end
-  end
+  assign type_miss = (state_q == W_ENTRY) && !type_bad_q && !type_hit;
 
-  // Window check of the whole object, or of its type entry
+  aln_graph_type u_type (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_id_i      (tile_id_i),
+      .windows_i      (windows_i),
+      .clear_i        (visit_pass),
+      .table_i        (table_q[MemAddrWidth-1:0]),
+      .index_i        (type_index_q),
+      .hit_o          (type_hit),
+      .miss_i         (type_miss),
+      .done_o         (type_done),
+      .addr_error_o   (type_addr_error),
+      .read_error_o   (type_read_error),
+      .entry_addr_o   (entry_addr),
+      .size_o         (type_size),
+      .map_o          (type_map),
+      .idle_o         (type_idle),
+      .mem_req_valid_o(src_req_valid[5]),
+      .mem_req_o      (src_req[5]),
+      .mem_req_ready_i(src_req_ready[5]),
+      .mem_rsp_valid_i(mem_rsp_valid_i),
+      .mem_rsp_i      (mem_rsp_i)
+  );
+
+  assign src_wdata_valid[5] = 1'b0;
+  assign src_wdata[5] = '0;
+
+  // Window check of the whole object
   logic [WindowsPerDomain-1:0] range_low_ok_q, range_high_ok_q, range_right_q;
   logic range_ok;
-  aln_maddr_t range_first, range_last, entry_addr_q;
 
   assign range_ok = |(range_low_ok_q & range_high_ok_q & range_right_q);
-  assign range_first = (state_q == W_TABLE_CHECK) ? entry_addr_q : obj_addr_q;
-  assign range_last = (state_q == W_TABLE_CHECK) ? {entry_addr_q[MemAddrWidth-1:7], 7'h7f}
-                                                 : obj_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       range_low_ok_q  <= '0;
       range_high_ok_q <= '0;
       range_right_q   <= '0;
-      entry_addr_q    <= '0;
-    end else begin
-      if (state_q == W_TABLE) begin
-        entry_addr_q <= table_q[MemAddrWidth-1:0] + MemAddrWidth'({type_index_q, 7'b0});
-      end
-      if (state_q == W_RANGE || state_q == W_TABLE_CHECK) begin
-        for (int w = 0; w < WindowsPerDomain; w++) begin
-          range_low_ok_q[w]  <= windows_i[w].base <= {5'b0, tile_id_i, range_first};
-          range_high_ok_q[w] <= {5'b0, tile_id_i, range_last} <= windows_i[w].limit;
-          range_right_q[w]   <= windows_i[w].rights.copy || windows_i[w].rights.read;
-        end
+    end else if (state_q == W_RANGE) begin
+      for (int w = 0; w < WindowsPerDomain; w++) begin
+        range_low_ok_q[w]  <= windows_i[w].base <= {5'b0, tile_id_i, obj_addr_q};
+        range_high_ok_q[w] <= {5'b0, tile_id_i, obj_end_q} <= windows_i[w].limit;
+        range_right_q[w]   <= windows_i[w].rights.copy || windows_i[w].rights.read;
       end
     end
   end
@@ -337,35 +339,17 @@ module aln_graph_walk
       .drained_o      (body_drained)
   );
 
-  // Read requests
+  // Body reads
   aln_mem_req_t rd_req;
 
-  always_comb begin
-    rd_valid = 1'b0;
-    rd_req   = '{write: 1'b0, addr: obj_addr_q, bytes: MemLenWidth'(8), tag: TagType};
-    unique case (state_q)
-      W_TYPE:  rd_valid = 1'b1;
-      W_TABLE_READ: begin
-        rd_valid = range_ok;
-        rd_req.addr = entry_addr_q;
-        rd_req.bytes = MemLenWidth'(TypeEntryBytes);
-        rd_req.tag = TagEntry;
-      end
-      W_BODY: begin
-        rd_valid = body_rd_valid;
-        rd_req   = body_rd_req;
-      end
-      default: rd_valid = 1'b0;
-    endcase
-  end
+  assign rd_valid = (state_q == W_BODY) && body_rd_valid;
+  assign rd_req   = body_rd_req;
 
-  // Response routing
+  // Body responses, type words and entries go to their own units
   logic rsp_read;
-  logic [15:0] type_word;
 
   assign mem_rsp_ready_o = 1'b1;
-  assign rsp_read = mem_rsp_valid_i && !mem_rsp_i.write && (mem_rsp_i.tag < TagWrite);
-  assign type_word = mem_rsp_i.data[{obj_addr_q[BeatShift-1:3], 6'b0}+:16];
+  assign rsp_read = mem_rsp_valid_i && !mem_rsp_i.write && (mem_rsp_i.tag < TagType);
 
   // Words to the visited table: the root, then the scanned bodies
   always_comb begin
@@ -461,7 +445,8 @@ module aln_graph_walk
                    || list_space_error || list_mem_error;
 
   assign pass_end = (index_q == list_count) && visit_idle;
-  assign walk_idle = (reads_out_q == '0) && visit_idle && !maint_out_q && pack_idle && list_idle;
+  assign walk_idle = (reads_out_q == '0) && visit_idle && !maint_out_q && pack_idle && list_idle
+                     && head_idle && type_idle;
 
   always_comb begin
     state_d = state_q;
@@ -493,17 +478,8 @@ module aln_graph_walk
       W_LIST: begin
         if (error_q || failure) begin
           state_d = W_DRAIN;
-        end else if (list_get_ready) begin
-          state_d = W_LIST_WAIT;
-        end
-      end
-      W_LIST_WAIT: begin
-        if (rewrite_q) begin
-          state_d = W_TYPE;
-        end else if (writeback_first_q) begin
-          state_d = W_WB_FIRST;
-        end else begin
-          state_d = W_TYPE;
+        end else if (head_rec_valid) begin
+          state_d = writeback_first_q ? W_WB_FIRST : W_TYPE_WAIT;
         end
       end
       W_WB_FIRST: begin
@@ -513,18 +489,13 @@ module aln_graph_walk
       end
       W_WB_FIRST_WAIT: begin
         if (maint_done_i) begin
-          state_d = W_TYPE;
-        end
-      end
-      W_TYPE: begin
-        if (rd_ready) begin
           state_d = W_TYPE_WAIT;
         end
       end
       W_TYPE_WAIT: begin
-        if (rsp_read && mem_rsp_i.tag == TagType) begin
-          state_d = mem_rsp_i.error ? W_DRAIN : W_ENTRY;
-        end else if (error_q) begin
+        if (head_type_valid) begin
+          state_d = head_type_error ? W_DRAIN : W_ENTRY;
+        end else if (error_q || failure) begin
           state_d = W_DRAIN;
         end
       end
@@ -534,21 +505,12 @@ module aln_graph_walk
         end else if (type_hit) begin
           state_d = rewrite_q ? W_BODY_SETUP : W_SIZE;
         end else begin
-          state_d = W_TABLE;
-        end
-      end
-      W_TABLE: state_d = W_TABLE_CHECK;
-      W_TABLE_CHECK: state_d = W_TABLE_READ;
-      W_TABLE_READ: begin
-        if (!range_ok) begin
-          state_d = W_DRAIN;
-        end else if (rd_ready) begin
           state_d = W_ENTRY_WAIT;
         end
       end
       W_ENTRY_WAIT: begin
-        if (rsp_read && mem_rsp_i.tag == TagEntry && mem_rsp_i.last) begin
-          if (mem_rsp_i.error || read_error_q) begin
+        if (type_done) begin
+          if (type_addr_error || type_read_error || read_error_q) begin
             state_d = W_DRAIN;
           end else begin
             state_d = rewrite_q ? W_BODY_SETUP : W_SIZE;
@@ -625,7 +587,6 @@ module aln_graph_walk
       type_index_q <= '0;
       type_bad_q <= 1'b0;
       map_q <= '0;
-      entry_beat_q <= '0;
       bump_q <= '0;
       lines_q <= '0;
       maint_out_q <= 1'b0;
@@ -648,38 +609,25 @@ module aln_graph_walk
         end
       end
 
-      if (state_q == W_LIST_WAIT) begin
-        obj_addr_q <= {list_rec.key, 3'b0};
-        record_q   <= list_rec;
+      if (state_q == W_LIST && head_rec_valid) begin
+        obj_addr_q <= {head_rec.key, 3'b0};
+        record_q   <= head_rec;
       end
 
-      if (state_q == W_TYPE_WAIT && rsp_read && mem_rsp_i.tag == TagType) begin
+      if (head_take) begin
         type_index_q <= type_word[TypeIdxWidth-1:0];
         type_bad_q <= (type_word[15:TypeIdxWidth] != '0) || (table_q[6:0] != '0) || (home_of(
             table_q
         ) != tile_id_i);
-        entry_beat_q <= '0;
       end
-      if (state_q == W_LIST_WAIT) begin
-        type_bad_q   <= 1'b0;
-        entry_beat_q <= '0;
+      if (state_q == W_LIST) begin
+        type_bad_q <= 1'b0;
       end
 
-      if (state_q == W_ENTRY && !type_bad_q && type_hit) begin
-        obj_size_q <= type_line_q[type_hit_index].size;
-        map_q <= type_line_q[type_hit_index].map;
-      end
-
-      if (state_q == W_ENTRY_WAIT && rsp_read && mem_rsp_i.tag == TagEntry) begin
-        entry_beat_q <= entry_beat_q + 1'b1;
-        if (entry_beat_q == '0) begin
-          obj_size_q <= mem_rsp_i.data[SizeWidth-1:0];
-        end
-        for (int b = MapFirstBeat; b < EntryBeats; b++) begin
-          if (32'(entry_beat_q) == b) begin
-            map_q[(b-MapFirstBeat)*DataWidth+:DataWidth] <= mem_rsp_i.data;
-          end
-        end
+      if ((state_q == W_ENTRY && !type_bad_q && type_hit) || (state_q == W_ENTRY_WAIT && type_done))
+      begin
+        obj_size_q <= type_size;
+        map_q <= type_map;
       end
 
       if (state_q == W_SIZE) begin
@@ -727,7 +675,8 @@ module aln_graph_walk
         fault_addr_q <= root_i;
         write_error_q <= 1'b0;
       end else if (!error_q) begin
-        if (rsp_read && mem_rsp_i.error) begin
+        if ((rsp_read && mem_rsp_i.error) || (head_take && head_type_error)
+            || (type_done && type_read_error)) begin
           error_q <= 1'b1;
           read_error_q <= 1'b1;
           status_q <= ST_MEM_ERROR;
@@ -744,10 +693,10 @@ module aln_graph_walk
         end else if (visit_space_error || visit_miss_error || list_space_error) begin
           error_q  <= 1'b1;
           status_q <= ST_GRAPH_SPACE;
-        end else if (state_q == W_TABLE_READ && !range_ok) begin
+        end else if (type_done && type_addr_error) begin
           error_q <= 1'b1;
           status_q <= ST_GRAPH_ADDR;
-          fault_addr_q <= {5'b0, tile_id_i, entry_addr_q};
+          fault_addr_q <= {5'b0, tile_id_i, entry_addr};
         end else if ((state_q == W_ENTRY && type_bad_q)
                      || (state_q == W_SIZE && state_d == W_DRAIN)) begin
           error_q <= 1'b1;
