@@ -371,8 +371,9 @@ module aln_graph_copy
     move_o.domain = op_q.cmd.domain;
     if (!chunk_empty) begin
       move_o.grant = chunk_head;
+      move_o.grant.dst = op_q.cmd.src;
     end else begin
-      move_o.grant.dst = '{tile: tile_id_i, core: CoreIdxWidth'(EngineSlot)};
+      move_o.grant.dst = op_q.cmd.src;
       move_o.grant.slot = SlotWidth'(read_idx_q);
       move_o.grant.dst_addr = grant_q.dst_addr;
       move_o.grant.total = abort_q ? '0 : used_q[XferLenWidth-1:0];

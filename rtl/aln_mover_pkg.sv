@@ -36,6 +36,8 @@ package aln_mover_pkg;
     logic [XferIdWidth-1:0]  xfer_id;
     logic [XferLenWidth-1:0] total;
     logic                    last;
+    aln_core_id_t            initiator;
+    aln_opcode_e             opcode;
   } mv_job_t;
 
   typedef struct packed {

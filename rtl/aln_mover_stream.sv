@@ -9,8 +9,9 @@ module aln_mover_stream
   import aln_pkg::*;
   import aln_mover_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic      clk_i,
+    input logic      rst_ni,
+    input aln_tile_t tile_id_i,
 
     input  logic                        job_valid_i,
     input  mv_job_t                     job_i,
@@ -381,7 +382,7 @@ module aln_mover_stream
     end
   end
 
-  // Read error log, once per stream
+  // Read error log, once per stream, naming the launching core and the source start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_o <= 1'b0;
@@ -389,9 +390,9 @@ module aln_mover_stream
     end else begin
       err_valid_o <= rd_rsp_valid_i && rd_rsp_i.error && !err_logged_q[rsp_ctx];
       err_o.code <= ERR_MEM_READ;
-      err_o.src <= '0;
-      err_o.opcode <= OP_ENQ;
-      err_o.addr <= GlobalAddrWidth'(src_q[rsp_ctx]);
+      err_o.src <= job_q[rsp_ctx].initiator;
+      err_o.opcode <= job_q[rsp_ctx].opcode;
+      err_o.addr <= {5'b0, tile_id_i, src_q[rsp_ctx]};
     end
   end
 

@@ -134,6 +134,8 @@ module aln_payload_mover
     j.xfer_id = push_xfer_id(move);
     j.total = move.length;
     j.last = 1'b1;
+    j.initiator = move.initiator;
+    j.opcode = OP_DEQ;
     return j;
   endfunction
 
@@ -148,6 +150,8 @@ module aln_payload_mover
     job[SrcGrant].xfer_id = grant_rx_i.xfer_id;
     job[SrcGrant].total = grant_rx_i.total;
     job[SrcGrant].last = grant_rx_i.last;
+    job[SrcGrant].initiator = '{tile: tile_id_i, core: grant_rx_i.dst.core};
+    job[SrcGrant].opcode = OP_ENQ;
     job[SrcQueue] = push_job(queue_move_i);
     // A chunk of a graph copy ends like a grant's job, only the graph unit's notices report done
     job[SrcGraph].origin = (graph_move_i.grant.bytes == '0) ? ORIGIN_GRAPH : ORIGIN_GRANT;
@@ -160,6 +164,8 @@ module aln_payload_mover
     job[SrcGraph].xfer_id = graph_move_i.grant.xfer_id;
     job[SrcGraph].total = graph_move_i.grant.total;
     job[SrcGraph].last = graph_move_i.grant.last;
+    job[SrcGraph].initiator = graph_move_i.grant.dst;
+    job[SrcGraph].opcode = OP_GRAPH_COPY;
     job_valid[SrcGrant] = grant_rx_valid;
     job_valid[SrcQueue] = queue_move_valid && !queue_recv;
     job_valid[SrcGraph] = graph_move_valid;
@@ -370,6 +376,7 @@ module aln_payload_mover
   aln_mover_stream u_stream (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .tile_id_i     (tile_id_i),
       .job_valid_i   (alloc),
       .job_i         (alloc_job),
       .job_ctx_i     (free_ctx),

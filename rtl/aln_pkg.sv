@@ -367,7 +367,8 @@ package aln_pkg;
   } aln_move_done_t;
 
   // Graph unit to the mover: a chunk grant of the copy's output, or with 0 bytes the answer to
-  // the buffer grant (the length notice, or the failed last packet when last is set)
+  // the buffer grant (the length notice, or the failed last packet when last is set). The grant's
+  // dst names the core that launched the copy, for the error log.
   typedef struct packed {
     aln_domain_t domain;
     aln_grant_t  grant;
