@@ -385,9 +385,12 @@ loading its next transfer, because it would lose that credit. Since deficits are
 the long-run shares follow the weights for any mix of chunk sizes (a 128-byte ENQ of one domain
 against 2,048-byte ENQs of another counts as 128 against 512 per grant).
 
-**Pipeline.** The pick uses only registered state, and its result updates the picked domain's head,
-bytes out and deficit in the same cycle, so the same domain or another can be picked in the next
-cycle. A transfer's chunks are therefore granted back to back while its share allows. Each domain
+**Pipeline.** The pick uses only registered state, and its result updates the picked domain's head
+and bytes out in the same cycle, so the same domain or another can be picked in the next cycle.
+The deficit register takes the charge of a pick one cycle later, because the subtract after the
+pick did not fit the clock, and the pending charge is taken off wherever the deficit is read. The
+picks are the same as with an immediate charge. A transfer's chunks are therefore granted back to
+back while its share allows. Each domain
 also holds its second transfer in a register, which becomes the head in the cycle after the last
 chunk of the first is picked. A loader fills one head or second register per cycle from the FIFO.
 
@@ -447,6 +450,12 @@ fails answers the buffer grant with the empty last packet with the error flag in
 notice, and is never listed again. A write error in the destination buffer marks the receive, which
 still ends only when every byte is accounted for, so the queue manager returns the buffer and the
 copy completes MEM_ERROR with nothing published.
+
+Within a domain, receives are still granted in the order of its FIFO. A large copy therefore holds
+back the later transfers of its own domain at that home until its last chunk is granted, while
+other domains keep their shares. In ``make test TESTS=top_graph_large`` the copy of 150,272 bytes
+is made while four cores of the same domain run synchronous 2,048-byte ENQs to the same home. The
+copy took 471,369 cycles, and the slowest of those ENQs 6,000 cycles.
 
 A notice names its transfer by number, like every DATA packet. The scheduler takes it only for a
 graph receive whose buffer grant has left and that has not been listed again, so a repeated or

@@ -78,7 +78,7 @@ module aln_mover_grant
 
   // Budget state
   logic [Domains-1:0][BudgetWidth-1:0] out_domain_q, share;
-  deficit_t [Domains-1:0] deficit_q;
+  deficit_t [Domains-1:0] deficit_q, deficit;
 
   // Length notices are checked against the entry's flags as they come in and listed again in the
   // next cycle. A notice for a receive that is not parked is ignored.
@@ -159,8 +159,8 @@ module aln_mover_grant
                       || (space[d] >= BudgetWidth'(whole[d]));
       chunk[d] = whole_fits[d] ? whole[d] : ChunkLenWidth'(space[d]);
       fits[d] = head_valid_q[d] && (whole_fits[d] || (space[d] >= BudgetWidth'(MinChunkBytes)));
-      candidate[d] = fits[d] && (deficit_q[d] > 0);
-      loading[d] = listed_q[d] && !head_valid_q[d] && (deficit_q[d] > 0);
+      candidate[d] = fits[d] && (deficit[d] > 0);
+      loading[d] = listed_q[d] && !head_valid_q[d] && (deficit[d] > 0);
     end
   end
 
@@ -288,24 +288,41 @@ module aln_mover_grant
   // Deficits: a refill for every listed domain when no fitting domain has credit left, never above
   // one quantum, so a domain held back by its share saves up nothing. A domain keeps its credit
   // while it has nothing listed and gets no refill then, so leaving and coming back gains nothing.
+  // A pick is charged to the deficit register one cycle later, to keep the subtract off the path
+  // from the fit test through the pick. Until then the charge is taken off where the deficit is
+  // read, so every pick sees the same credit as with an immediate charge.
+  logic charge_valid_q;
+  dom_idx_t charge_domain_q;
+  logic [ChunkLenWidth-1:0] charge_bytes_q;
+
+  always_comb begin
+    for (int d = 0; d < Domains; d++) begin
+      deficit[d] = deficit_q[d];
+      if (charge_valid_q && charge_domain_q == dom_idx_t'(d)) begin
+        deficit[d] = deficit_q[d] - deficit_t'(charge_bytes_q);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      deficit_q <= '0;
+      deficit_q       <= '0;
+      charge_valid_q  <= 1'b0;
+      charge_domain_q <= '0;
+      charge_bytes_q  <= '0;
     end else begin
+      charge_valid_q  <= pick;
+      charge_domain_q <= pick_domain;
+      charge_bytes_q  <= pick_bytes;
       for (int d = 0; d < Domains; d++) begin
         deficit_t quantum;
-        deficit_t credit;
         logic [WeightWidth-1:0] weight;
         weight  = (cfg_i.weight[d] == '0) ? WeightWidth'(1) : cfg_i.weight[d];
         quantum = deficit_t'({weight, {ChunkShift{1'b0}}});
-        credit  = deficit_q[d];
         if (refill && listed_q[d]) begin
-          credit = (deficit_q[d] >= 0) ? quantum : deficit_q[d] + quantum;
-        end
-        if (pick && pick_domain == dom_idx_t'(d)) begin
-          deficit_q[d] <= credit - deficit_t'(pick_bytes);
+          deficit_q[d] <= (deficit[d] >= 0) ? quantum : deficit[d] + quantum;
         end else begin
-          deficit_q[d] <= credit;
+          deficit_q[d] <= deficit[d];
         end
       end
     end
