@@ -425,7 +425,7 @@ the entry to a new receive.
 
 **Graph receives.** A graph copy's output moves under the same shares as any payload, in two
 steps. A GRAPH_RECV is listed like an ENQ receive of its command's domain, but its first pick makes
-a buffer grant: a GRANT of 0 bytes that names the popped buffer in ``dst_addr`` and its size in
+a buffer grant, a GRANT of 0 bytes that names the popped buffer in ``dst_addr`` and its size in
 ``total``. It goes to the graph unit of the sending tile, which needs the address to rewrite the
 pointers, and it counts nothing against the domain. The pick takes the transfer out of the domain's
 FIFO, so the domain's later transfers go on while the sending tile lays out and rewrites the copy.
@@ -434,9 +434,9 @@ Once the rewritten copy is in its scratch output area, the graph unit answers th
 a length notice, a DATA packet of 0 bytes whose ``total`` is the copy's length and whose ``last``
 and error flags are clear. The mover at the home sees the notice as its header arrives, and the
 scheduler lists the transfer again, at the tail of its domain's FIFO, with that length. From then
-on the transfer is granted like an ENQ: chunks of at most 512 bytes, each one fitted into the
-domain's share and picked by the deficit round-robin, with ``src_addr`` the scratch output area
-plus the chunk's offset. A copy of 150,272 bytes thus becomes 294 grants, and with a budget of
+on the transfer is granted like an ENQ, in chunks of at most 512 bytes that are each fitted into
+the domain's share and picked by the deficit round-robin, with ``src_addr`` the scratch output
+area plus the chunk's offset. A copy of 150,272 bytes thus becomes 294 grants, and with a budget of
 4,096 bytes and one other active domain at equal weight, at most four of its chunks are out at
 once. A receive that is listed again takes the place of the queue manager's next receive for one
 cycle, so the FIFOs need only one append port.
