@@ -284,14 +284,18 @@ A graph operation walks its graph twice. The discovery pass numbers the objects 
 order and gives each one its offset in the output. The rewrite pass, run once the destination has
 granted a buffer, reads every object again, replaces each pointer by the buffer address plus the
 target's offset, and packs the words into 256-byte writes to the output area of the scratch region.
-The mover then pushes the output to the destination. Writeback and invalidate run only the first
+The output then leaves in chunks as the destination grants them (see Graph receives under
+Payload mover). Writeback and invalidate run only the first
 pass. The unit is split as follows.
 
 ====================  =========================================================================
 Module                Role
 ====================  =========================================================================
-``aln_graph_copy``    Operation queue, GRAPH_RECV, grant, push and completion
-``aln_graph_walk``    Type word, type entry, size and window checks, maintenance, sequencing
+``aln_graph_copy``    Operation queue, GRAPH_RECV, buffer grant, length notice, chunk grants and
+                      completion
+``aln_graph_head``    Object records and type words, fetched one object ahead of the walk
+``aln_graph_type``    The two type entries read last, and the read and window check of others
+``aln_graph_walk``    Size and window checks of the object, maintenance, sequencing
 ``aln_graph_body``    Body reads into a staging buffer and the word scan
 ``aln_graph_visit``   Lookup pipeline over the on-chip visited table, reorder buffer, offsets
 ``aln_graph_hash``    Probe entries of the in-memory hash
@@ -301,9 +305,15 @@ Module                Role
 ``aln_graph_layout``  Scratch layout from SCRATCH_BASE and SCRATCH_SIZE
 ====================  =========================================================================
 
-For each object the walk reads the type word, then the 128-byte type entry, unless the entry is one
+For each object the walk needs the type word, then the 128-byte type entry, unless the entry is one
 of the two it read last in this pass, and then the body in bursts of up to 256 bytes. The type entry
-is checked against the windows when it is read.
+is checked against the windows when it is read. The head unit keeps two slots, so it takes the next
+object's record from the object list and reads its type word while the walk still works on the
+current object. Each object then costs one memory round trip on the walk's path instead of two.
+A flushing copy must write back an object's lines before it reads any of them, so in its discovery
+pass the head unit reads a type word only for the current object and only after that writeback.
+In the unit testbench (``make test TESTS=graph_copy_many``) a copy of 4,696 objects of 40 bytes
+takes 301,137 cycles, against 417,378 when every type word was read on the walk's path.
 
 The lookup pipeline takes one word a cycle. It checks the address, folds the key to a set, reads
 the set's four ways and compares them. A miss allocates a way at once, and a later lookup of the
@@ -375,9 +385,12 @@ loading its next transfer, because it would lose that credit. Since deficits are
 the long-run shares follow the weights for any mix of chunk sizes (a 128-byte ENQ of one domain
 against 2,048-byte ENQs of another counts as 128 against 512 per grant).
 
-**Pipeline.** The pick uses only registered state, and its result updates the picked domain's head,
-bytes out and deficit in the same cycle, so the same domain or another can be picked in the next
-cycle. A transfer's chunks are therefore granted back to back while its share allows. Each domain
+**Pipeline.** The pick uses only registered state, and its result updates the picked domain's head
+and bytes out in the same cycle, so the same domain or another can be picked in the next cycle.
+The deficit register takes the charge of a pick one cycle later, because the subtract after the
+pick did not fit the clock, and the pending charge is taken off wherever the deficit is read. The
+picks are the same as with an immediate charge. A transfer's chunks are therefore granted back to
+back while its share allows. Each domain
 also holds its second transfer in a register, which becomes the head in the cycle after the last
 chunk of the first is picked. A loader fills one head or second register per cycle from the FIFO.
 
@@ -451,12 +464,43 @@ that answers SLVERR to every write and the log serving the sink and the queue ma
 sink passes on one record every two cycles, takes write responses at about that rate, and keeps
 every record.
 
-**Graph receives.** A GRAPH_RECV is listed like an ENQ receive of its command's domain, and its
-single grant carries the buffer address and the buffer size in ``total``. The grant goes to the
-graph unit of the sending tile, which needs both to lay out the copy, and it is not counted in the
-domain's bytes out. The copy's output then leaves as one stream, whose packets follow one another
-from one context, so the receive can end with its last packet. Pacing this stream in chunks under
-the home's shares is not built yet (see the known issues).
+**Graph receives.** A graph copy's output moves under the same shares as any payload, in two
+steps. A GRAPH_RECV is listed like an ENQ receive of its command's domain, but its first pick makes
+a buffer grant, a GRANT of 0 bytes that names the popped buffer in ``dst_addr`` and its size in
+``total``. It goes to the graph unit of the sending tile, which needs the address to rewrite the
+pointers, and it counts nothing against the domain. The pick takes the transfer out of the domain's
+FIFO, so the domain's later transfers go on while the sending tile lays out and rewrites the copy.
+
+Once the rewritten copy is in its scratch output area, the graph unit answers the buffer grant with
+a length notice, a DATA packet of 0 bytes whose ``total`` is the copy's length and whose ``last``
+and error flags are clear. The mover at the home sees the notice as its header arrives, and the
+scheduler lists the transfer again, at the tail of its domain's FIFO, with that length. From then
+on the transfer is granted like an ENQ, in chunks of at most 512 bytes that are each fitted into
+the domain's share and picked by the deficit round-robin, with ``src_addr`` the scratch output
+area plus the chunk's offset. A copy of 150,272 bytes thus becomes 294 grants, and with a budget of
+4,096 bytes and one other active domain at equal weight, at most four of its chunks are out at
+once. A receive that is listed again takes the place of the queue manager's next receive for one
+cycle, so the FIFOs need only one append port.
+
+The sending tile's graph unit passes each chunk grant to its mover as a stream job of the copy's
+domain, so the output streams chunk by chunk as grants arrive, and no context is taken before its
+grant. The packets of one copy can arrive out of order, because each takes its own context. The
+sink therefore ends a graph receive once its last packet has come and the bytes that arrived or
+were dropped add up to the ``total`` of that packet, in the way an ENQ receive ends. A copy that
+fails answers the buffer grant with the empty last packet with the error flag instead of the
+notice, and is never listed again. A write error in the destination buffer marks the receive, which
+still ends only when every byte is accounted for, so the queue manager returns the buffer and the
+copy completes MEM_ERROR with nothing published.
+
+Within a domain, receives are still granted in the order of its FIFO. A large copy therefore holds
+back the later transfers of its own domain at that home until its last chunk is granted, while
+other domains keep their shares. In ``make test TESTS=top_graph_large`` the copy of 150,272 bytes
+is made while four cores of the same domain run synchronous 2,048-byte ENQs to the same home. The
+copy took 471,369 cycles, and the slowest of those ENQs 6,000 cycles.
+
+A notice names its transfer by number, like every DATA packet. The scheduler takes it only for a
+graph receive whose buffer grant has left and that has not been listed again, so a repeated or
+stray notice cannot link an entry into a FIFO twice.
 
 **Streams at the initiator.** A GRANT becomes a job on a free stream context, as do the pushes of a
 dequeue's payload and of a graph copy. A context reads its packet's source bytes into its region of
