@@ -12,6 +12,7 @@ rtl/common/aln_fifo.sv
 rtl/common/aln_rr_arb.sv
 rtl/common/aln_rr_tree_arb.sv
 rtl/common/aln_wrr_arb.sv
+rtl/common/aln_lowest_free.sv
 rtl/common/aln_ram_1p.sv
 rtl/common/aln_ram_1r1w.sv
 rtl/aln_mesh_tx.sv
@@ -58,6 +59,7 @@ rtl/aln_graph_walk.sv
 rtl/aln_graph_copy.sv
 rtl/aln_cache_maint.sv
 rtl/aln_mem_tables.sv
+rtl/aln_mem_issue.sv
 rtl/aln_mem_port.sv
 rtl/aln_notify.sv
 rtl/aln_regs.sv

@@ -9,6 +9,9 @@ package aln_mem_pkg;
   localparam int unsigned RdIdxWidth = (ReadIds > 1) ? $clog2(ReadIds) : 1;
   localparam int unsigned WrIdxWidth = (WriteMax > 1) ? $clog2(WriteMax) : 1;
   localparam int unsigned WriteIds = WriteMax;
+  localparam int unsigned AddrDepth = 4;
+  localparam int unsigned AddrCountWidth = $clog2(AddrDepth + 1);
+  localparam int unsigned WorderCountWidth = $clog2(WriteMax + 1);
 
   typedef logic [ReqIdxWidth-1:0] req_idx_t;
   typedef logic [RdIdxWidth-1:0] rd_idx_t;

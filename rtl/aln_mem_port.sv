@@ -1,12 +1,10 @@
 // Memory port: requester arbitration, AXI4 manager and access ordering
 //
 // Requests are picked by weighted round-robin over the requesters (cfg.mem_share), one burst per
-// grant, and compared with every outstanding access in the next cycle. The access then waits in
-// one of three slots that its requester has for each kind until it may issue: a read waits for
-// overlapping older writes, a write for overlapping older reads and for the older writes of its
-// requester, and a write over older writes of one AWID goes out on that AWID. A waiting access holds
-// up only the accesses that overlap it and its requester's later writes, never an unrelated read or
-// write. One ready slot issues per cycle, its requester again chosen by weighted round-robin.
+// grant, and handed to the issue stage (aln_mem_issue), which holds each access in a slot until its
+// hazards allow it to issue. Issued accesses enter the outstanding tables (aln_mem_tables) and the
+// AXI address FIFOs, write data follows in issue order, and responses are routed back through one
+// buffer per requester.
 module aln_mem_port
   import aln_pkg::*;
   import aln_mem_pkg::*;
@@ -65,31 +63,19 @@ module aln_mem_port
   assign unused_cfg = cfg_i;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // No FIFO fill level is needed here
+  // The issue stage counts the room in the FIFOs, so their full flags are not needed here
   /* verilator lint_off PINCONNECTEMPTY */
 
   localparam int unsigned BeatOffsetWidth = $clog2(DataBytes);
-  // Three slots of a kind let one requester stream an access per cycle, because a slot is counted
-  // busy from the grant until the cycle after its access issues
-  localparam int unsigned KindSlots = 3;
-  localparam int unsigned Slots = 2 * MemRequesters * KindSlots;
-  localparam int unsigned SlotIdxWidth = $clog2(Slots);
   localparam int unsigned RspDepth = 2;
   localparam logic [2:0] AxiSize = 3'($clog2(DataBytes));
   localparam logic [1:0] AxiIncr = 2'b01;
-
-  typedef logic [SlotIdxWidth-1:0] slot_idx_t;
-  typedef logic [Slots-1:0] slot_vec_t;
 
   typedef struct packed {
     logic [ManIdWidth-1:0] id;
     aln_maddr_t            addr;
     logic [7:0]            len;
   } axi_addr_t;
-
-  function automatic int unsigned slot_base(req_idx_t requester, logic write);
-    return (2 * 32'(requester) + 32'(write)) * KindSlots;
-  endfunction
 
   // Nothing is taken in the first cycle after reset, so no port accepts while in reset
   logic active_q;
@@ -128,58 +114,26 @@ module aln_mem_port
     end
   end
 
-  // Slots and the outstanding tables
-  slot_vec_t slot_valid_q;
-  access_t [Slots-1:0] slot_q;
-  logic [Slots-1:0][ReadIds-1:0] slot_rd_hit_q;
-  logic [Slots-1:0][WriteMax-1:0] slot_wr_hit_q;
-  slot_vec_t [Slots-1:0] slot_after_q;
-
+  // Outstanding tables
   logic [ReadIds-1:0] rd_busy;
   span_t [ReadIds-1:0] rd_span;
   logic [WriteMax-1:0] wr_busy;
   span_t [WriteMax-1:0] wr_span;
   logic [WriteMax-1:0][ManIdWidth-1:0] wr_id;
-  logic rd_id_ready, wr_entry_ready, wr_id_ready;
+  logic rd_id_ready, rd_id_spare, wr_entry_ready, wr_entry_spare, wr_id_ready;
   rd_idx_t rd_free_id;
   wr_idx_t wr_free_entry;
   logic [ManIdWidth-1:0] wr_free_id;
 
   // Arbitration among requesters whose slot for the kind of their next access is free
-  logic [MemRequesters-1:0] grant, slot_open;
-  logic cmp_valid_q;
-  access_t cmp_q;
+  logic [MemRequesters-1:0] grant, grant_write, slot_open;
+  logic [MemRequesters-1:0][1:0] open_q;
   access_t granted;
 
-  // Room per requester and kind, registered to keep the request ports off the slot logic. A slot
-  // counts from the grant, and frees in the cycle after its access issues.
-  logic [MemRequesters-1:0][1:0] open_d, open_q;
-  slot_vec_t slot_valid_d;
-
   always_comb begin
     for (int r = 0; r < MemRequesters; r++) begin
-      slot_open[r] = open_q[r][req_i[r].write];
-    end
-  end
-
-  always_comb begin
-    for (int r = 0; r < MemRequesters; r++) begin
-      for (int k = 0; k < 2; k++) begin
-        logic [1:0] used;
-        used = 2'(grant[r] && (32'(req_i[r].write) == k));
-        for (int i = 0; i < KindSlots; i++) begin
-          used += 2'(slot_valid_d[slot_base(req_idx_t'(r), k[0])+i]);
-        end
-        open_d[r][k] = (32'(used) < KindSlots);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q <= '0;
-    end else begin
-      open_q <= open_d;
+      grant_write[r] = req_i[r].write;
+      slot_open[r]   = open_q[r][req_i[r].write];
     end
   end
 
@@ -205,240 +159,42 @@ module aln_mem_port
 
   assign req_ready_o = grant;
 
-  // Issue choice: one ready slot per cycle. Whether a slot's hazards are clear, and the AWID it
-  // chains on, are registered a cycle ahead to keep the table compares off the issue path. The
-  // lag only errs on the safe side, because outstanding accesses only retire, and a slot whose
-  // hazards were just added is held back for the cycle in which they are evaluated.
-  slot_vec_t slot_ready, fire_grant;
-  logic fire;
-  slot_idx_t fire_idx;
+  // Issue stage
+  logic iss_read, iss_write;
   access_t sel;
-  slot_vec_t slot_clear_d, slot_clear_q, slot_chain_d, slot_chain_q, slot_fresh_d;
-  logic [Slots-1:0][ManIdWidth-1:0] slot_chain_id_d, slot_chain_id_q;
-  logic ar_full, aw_full, worder_full;
-
-  always_comb begin
-    for (int k = 0; k < Slots; k++) begin
-      logic [ManIdWidth-1:0] id_or, id_and;
-      logic [ ReadIds-1:0] live_rd;
-      logic [WriteMax-1:0] live_wr;
-      live_rd = slot_rd_hit_q[k] & rd_busy;
-      live_wr = slot_wr_hit_q[k] & wr_busy;
-      id_or   = '0;
-      id_and  = '1;
-      for (int w = 0; w < WriteMax; w++) begin
-        if (live_wr[w]) begin
-          id_or  = id_or | wr_id[w];
-          id_and = id_and & wr_id[w];
-        end
-      end
-      slot_chain_d[k] = (live_wr != '0);
-      slot_chain_id_d[k] = id_or;
-      if (slot_q[k].write) begin
-        slot_clear_d[k] = (live_rd == '0) && ((live_wr == '0) || (id_or == id_and));
-      end else begin
-        slot_clear_d[k] = (live_wr == '0);
-      end
-      if (slot_q[k].write) begin
-        slot_ready[k] = slot_valid_q[k] && (slot_after_q[k] == '0) && slot_clear_q[k]
-                        && wr_entry_ready && wr_id_ready && !aw_full && !worder_full;
-      end else begin
-        slot_ready[k] = slot_valid_q[k] && (slot_after_q[k] == '0) && slot_clear_q[k]
-                        && rd_id_ready && !ar_full;
-      end
-    end
-  end
-
-  // The requester is chosen by its share again, so the shares hold also when every slot is full,
-  // and within the requester its reads go first
-  logic [MemRequesters-1:0] req_ready_any, fire_req;
-
-  always_comb begin
-    for (int r = 0; r < MemRequesters; r++) begin
-      req_ready_any[r] = 1'b0;
-      for (int i = 0; i < 2 * KindSlots; i++) begin
-        req_ready_any[r] |= slot_ready[slot_base(req_idx_t'(r), 1'b0)+i];
-      end
-    end
-  end
-
-  aln_wrr_arb #(
-      .Width(MemRequesters)
-  ) u_fire_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (req_ready_any),
-      .weight_i (cfg_i.mem_share),
-      .grant_o  (fire_req),
-      .advance_i(1'b1)
-  );
-
-  always_comb begin
-    fire_grant = '0;
-    fire_idx   = '0;
-    for (int r = 0; r < MemRequesters; r++) begin
-      if (fire_req[r]) begin
-        for (int i = 2 * KindSlots - 1; i >= 0; i--) begin
-          if (slot_ready[slot_base(req_idx_t'(r), 1'b0)+i]) begin
-            fire_idx = slot_idx_t'(slot_base(req_idx_t'(r), 1'b0) + i);
-          end
-        end
-      end
-    end
-    fire_grant[fire_idx] = fire;
-  end
-
-  assign fire = (slot_ready != '0);
-  assign sel  = slot_q[fire_idx];
-
-  logic iss_read, iss_write, iss_chain;
   logic [ManIdWidth-1:0] iss_awid;
-  assign iss_read  = fire && !sel.write;
-  assign iss_write = fire && sel.write;
-  assign iss_awid  = slot_chain_q[fire_idx] ? slot_chain_id_q[fire_idx] : wr_free_id;
-  assign iss_chain = iss_write && slot_chain_q[fire_idx];
+  logic [AddrCountWidth-1:0] ar_count, aw_count;
+  logic [WorderCountWidth-1:0] worder_count;
 
-  // Compare stage: overlaps with the outstanding accesses, the access issuing now and the older
-  // accesses still in their slots, which must issue first
-  logic [ReadIds-1:0] cmp_rd_hit;
-  logic [WriteMax-1:0] cmp_wr_hit;
-  slot_vec_t cmp_after;
-  logic cmp_meets_fire;
-
-  always_comb begin
-    for (int i = 0; i < ReadIds; i++) begin
-      cmp_rd_hit[i] = rd_busy[i] && spans_overlap(rd_span[i], cmp_q.span);
-    end
-    for (int i = 0; i < WriteMax; i++) begin
-      cmp_wr_hit[i] = wr_busy[i] && spans_overlap(wr_span[i], cmp_q.span);
-    end
-    cmp_meets_fire = fire && spans_overlap(sel.span, cmp_q.span);
-    if (cmp_meets_fire) begin
-      if (sel.write) begin
-        cmp_wr_hit[wr_free_entry] = 1'b1;
-      end else begin
-        cmp_rd_hit[rd_free_id] = 1'b1;
-      end
-    end
-    for (int k = 0; k < Slots; k++) begin
-      cmp_after[k] = slot_valid_q[k] && !(fire && fire_idx == slot_idx_t'(k))
-          && (((slot_q[k].write || cmp_q.write) && spans_overlap(slot_q[k].span, cmp_q.span)) ||
-          (slot_q[k].write && cmp_q.write && slot_q[k].requester == cmp_q.requester));
-    end
-  end
-
-  // Hazards of the compared access as it takes its slot. One that meets the access issuing now is
-  // evaluated again in the next cycle, when that access is in the tables.
-  logic cmp_clear, cmp_chain;
-  logic [ManIdWidth-1:0] cmp_chain_id;
-
-  always_comb begin
-    logic [ManIdWidth-1:0] id_and;
-    cmp_chain_id = '0;
-    id_and = '1;
-    for (int w = 0; w < WriteMax; w++) begin
-      if (cmp_wr_hit[w]) begin
-        cmp_chain_id = cmp_chain_id | wr_id[w];
-        id_and = id_and & wr_id[w];
-      end
-    end
-    cmp_chain = (cmp_wr_hit != '0);
-    if (cmp_q.write) begin
-      cmp_clear = !cmp_meets_fire && (cmp_rd_hit == '0) && (!cmp_chain || cmp_chain_id == id_and);
-    end else begin
-      cmp_clear = !cmp_meets_fire && !cmp_chain;
-    end
-  end
-
-  // Free slot of the compared access's requester and kind
-  slot_idx_t load_idx;
-  logic load_found;
-
-  always_comb begin
-    load_idx   = '0;
-    load_found = 1'b0;
-    for (int i = KindSlots - 1; i >= 0; i--) begin
-      if (!slot_valid_q[slot_base(cmp_q.requester, cmp_q.write)+i]) begin
-        load_idx   = slot_idx_t'(slot_base(cmp_q.requester, cmp_q.write) + i);
-        load_found = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmp_valid_q <= 1'b0;
-      cmp_q       <= '0;
-    end else begin
-      cmp_valid_q <= (grant != '0);
-      cmp_q       <= granted;
-    end
-  end
-
-  always_comb begin
-    slot_valid_d = slot_valid_q;
-    if (fire) begin
-      slot_valid_d[fire_idx] = 1'b0;
-    end
-    if (cmp_valid_q) begin
-      slot_valid_d[load_idx] = 1'b1;
-    end
-  end
-
-  // Slots that gain hazards from the access issuing now are evaluated again first
-  always_comb begin
-    for (int k = 0; k < Slots; k++) begin
-      slot_fresh_d[k] = fire && slot_after_q[k][fire_idx];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_clear_q    <= '0;
-      slot_chain_q    <= '0;
-      slot_chain_id_q <= '0;
-    end else begin
-      slot_clear_q    <= slot_clear_d & ~slot_fresh_d;
-      slot_chain_q    <= slot_chain_d;
-      slot_chain_id_q <= slot_chain_id_d;
-      if (cmp_valid_q) begin
-        slot_clear_q[load_idx]    <= cmp_clear;
-        slot_chain_q[load_idx]    <= cmp_chain;
-        slot_chain_id_q[load_idx] <= cmp_chain_id;
-      end
-    end
-  end
-
-  // Slot update. The issuing access becomes a hazard of every slot that waited for it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_valid_q  <= '0;
-      slot_q        <= '0;
-      slot_rd_hit_q <= '0;
-      slot_wr_hit_q <= '0;
-      slot_after_q  <= '0;
-    end else begin
-      slot_valid_q <= slot_valid_d;
-      if (fire) begin
-        for (int k = 0; k < Slots; k++) begin
-          if (slot_after_q[k][fire_idx]) begin
-            slot_after_q[k][fire_idx] <= 1'b0;
-            if (sel.write) begin
-              slot_wr_hit_q[k][wr_free_entry] <= 1'b1;
-            end else begin
-              slot_rd_hit_q[k][rd_free_id] <= 1'b1;
-            end
-          end
-        end
-      end
-      if (cmp_valid_q) begin
-        slot_q[load_idx]        <= cmp_q;
-        slot_rd_hit_q[load_idx] <= cmp_rd_hit;
-        slot_wr_hit_q[load_idx] <= cmp_wr_hit;
-        slot_after_q[load_idx]  <= cmp_after;
-      end
-    end
-  end
+  aln_mem_issue u_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .share_i         (cfg_i.mem_share),
+      .grant_i         (grant),
+      .grant_write_i   (grant_write),
+      .granted_i       (granted),
+      .open_o          (open_q),
+      .rd_busy_i       (rd_busy),
+      .rd_span_i       (rd_span),
+      .wr_busy_i       (wr_busy),
+      .wr_span_i       (wr_span),
+      .wr_id_i         (wr_id),
+      .rd_id_ready_i   (rd_id_ready),
+      .rd_id_spare_i   (rd_id_spare),
+      .rd_free_id_i    (rd_free_id),
+      .wr_entry_ready_i(wr_entry_ready),
+      .wr_entry_spare_i(wr_entry_spare),
+      .wr_free_entry_i (wr_free_entry),
+      .wr_id_ready_i   (wr_id_ready),
+      .wr_free_id_i    (wr_free_id),
+      .ar_count_i      (ar_count),
+      .aw_count_i      (aw_count),
+      .worder_count_i  (worder_count),
+      .issue_read_o    (iss_read),
+      .issue_write_o   (iss_write),
+      .issue_o         (sel),
+      .issue_awid_o    (iss_awid)
+  );
 
   // Address channels
   logic ar_empty, aw_empty;
@@ -446,32 +202,32 @@ module aln_mem_port
 
   aln_fifo #(
       .Width($bits(axi_addr_t)),
-      .Depth(2)
+      .Depth(AddrDepth)
   ) u_ar_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (iss_read),
       .data_i ({ManIdWidth'(rd_free_id), sel.addr, sel.len}),
-      .full_o (ar_full),
+      .full_o (),
       .pop_i  (m_axi_arvalid_o && m_axi_arready_i),
       .data_o (ar_head),
       .empty_o(ar_empty),
-      .count_o()
+      .count_o(ar_count)
   );
 
   aln_fifo #(
       .Width($bits(axi_addr_t)),
-      .Depth(2)
+      .Depth(AddrDepth)
   ) u_aw_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (iss_write),
       .data_i ({iss_awid, sel.addr, sel.len}),
-      .full_o (aw_full),
+      .full_o (),
       .pop_i  (m_axi_awvalid_o && m_axi_awready_i),
       .data_o (aw_head),
       .empty_o(aw_empty),
-      .count_o()
+      .count_o(aw_count)
   );
 
   assign m_axi_arvalid_o = !ar_empty;
@@ -502,11 +258,11 @@ module aln_mem_port
       .rst_ni (rst_ni),
       .push_i (iss_write),
       .data_i (sel.requester),
-      .full_o (worder_full),
+      .full_o (),
       .pop_i  (wsel_take && wsel.last),
       .data_o (worder_head),
       .empty_o(worder_empty),
-      .count_o()
+      .count_o(worder_count)
   );
 
   always_comb begin
@@ -564,8 +320,10 @@ module aln_mem_port
       .wr_span_o       (wr_span),
       .wr_id_o         (wr_id),
       .rd_id_ready_o   (rd_id_ready),
+      .rd_id_spare_o   (rd_id_spare),
       .rd_free_id_o    (rd_free_id),
       .wr_entry_ready_o(wr_entry_ready),
+      .wr_entry_spare_o(wr_entry_spare),
       .wr_free_entry_o (wr_free_entry),
       .wr_id_ready_o   (wr_id_ready),
       .wr_free_id_o    (wr_free_id),
@@ -667,30 +425,6 @@ module aln_mem_port
                           ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o}))
   `ALN_ASSERT(WStable_A, m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable
                          ({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}))
-`ifndef SYNTHESIS
-  // Outstanding accesses that were outstanding in the cycle before too, so an ID that retired and
-  // was given to a new access since does not count
-  logic [ ReadIds-1:0] rd_busy_prev_q;
-  logic [WriteMax-1:0] wr_busy_prev_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_busy_prev_q <= '0;
-      wr_busy_prev_q <= '0;
-    end else begin
-      rd_busy_prev_q <= rd_busy;
-      wr_busy_prev_q <= wr_busy;
-    end
-  end
-
-  `ALN_ASSERT(ReadNeverAfterWrite_A,
-              iss_read |-> (slot_wr_hit_q[fire_idx] & wr_busy & wr_busy_prev_q) == '0)
-  `ALN_ASSERT(WriteNeverAfterRead_A,
-              iss_write |-> (slot_rd_hit_q[fire_idx] & rd_busy & rd_busy_prev_q) == '0)
-`endif
-  `ALN_ASSERT(FireAfterOlder_A, fire |-> slot_after_q[fire_idx] == '0)
-  `ALN_ASSERT(SlotLoadWhenFree_A, cmp_valid_q |-> load_found)
-  `ALN_ASSERT(FireOneHot_A, $onehot0(fire_grant))
   `ALN_ASSERT_KNOWN(AxiValidKnown_A, {m_axi_arvalid_o, m_axi_awvalid_o, m_axi_wvalid_o,
                                       m_axi_rready_o, m_axi_bready_o})
   `ALN_ASSERT_KNOWN(ReqReadyKnown_A, req_ready_o)
@@ -698,10 +432,5 @@ module aln_mem_port
       IdleInReset_A,
       !rst_ni |-> req_ready_o == '0 && !m_axi_rready_o && !m_axi_bready_o && wdata_ready_o == '0,
       clk_i, 1'b1)
-  `ALN_COVER(ChainedWrite_C, iss_chain)
-  `ALN_COVER(ReadPassesWaitingWrite_C, iss_read && (slot_valid_q & ~slot_ready) != '0)
-  `ALN_COVER(ReadWaitsForWrite_C, cmp_valid_q && !cmp_q.write && cmp_wr_hit != '0)
-  `ALN_COVER(SixSlotsWaiting_C, $countones(slot_valid_q & ~slot_ready) >= 6)
-  `ALN_COVER(WaitsForOlderSlot_C, cmp_valid_q && cmp_after != '0)
 
 endmodule

@@ -3,7 +3,7 @@
 // Reads are kept by ARID and writes by table entry, each with the span of words it touches and the
 // requester and tag to answer. Writes that share an AWID form a list in issue order, so a write
 // response retires the head of its ID's list. The next free ARID, write entry and AWID are found a
-// cycle ahead. Read data and write responses pass one register stage here and are routed to the
+// cycle ahead, together with whether a second ARID and write entry are free. Read data and write responses pass one register stage here and are routed to the
 // requester's response buffer.
 module aln_mem_tables
   import aln_pkg::*;
@@ -27,8 +27,10 @@ module aln_mem_tables
     output span_t   [  WriteMax-1:0]                 wr_span_o,
     output logic    [  WriteMax-1:0][ManIdWidth-1:0] wr_id_o,
     output logic                                     rd_id_ready_o,
+    output logic                                     rd_id_spare_o,
     output rd_idx_t                                  rd_free_id_o,
     output logic                                     wr_entry_ready_o,
+    output logic                                     wr_entry_spare_o,
     output wr_idx_t                                  wr_free_entry_o,
     output logic                                     wr_id_ready_o,
     output logic    [ManIdWidth-1:0]                 wr_free_id_o,
@@ -82,6 +84,7 @@ module aln_mem_tables
   wr_idx_t [WriteIds-1:0] id_tail_q;
 
   logic rd_id_ready_q, wr_entry_ready_q, wr_id_ready_q;
+  logic rd_id_spare_q, wr_entry_spare_q;
   rd_idx_t rd_free_id_q;
   wr_idx_t wr_free_entry_q;
   logic [ManIdWidth-1:0] wr_free_id_q;
@@ -156,7 +159,7 @@ module aln_mem_tables
 
   // Read table
   logic [ReadIds-1:0] rd_busy_d;
-  logic rd_id_ready_d;
+  logic rd_id_ready_d, rd_id_spare_d;
   rd_idx_t rd_free_id_d;
 
   always_comb begin
@@ -167,24 +170,29 @@ module aln_mem_tables
     if (r_retire) begin
       rd_busy_d[r_entry] = 1'b0;
     end
-    rd_id_ready_d = 1'b0;
-    rd_free_id_d  = '0;
-    for (int i = ReadIds - 1; i >= 0; i--) begin
-      if (!rd_busy_d[i]) begin
-        rd_id_ready_d = 1'b1;
-        rd_free_id_d  = rd_idx_t'(i);
-      end
-    end
   end
+
+  aln_lowest_free #(
+      .Width(ReadIds)
+  ) u_rd_free (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .busy_i (rd_busy_d),
+      .found_o(rd_id_ready_d),
+      .index_o(rd_free_id_d),
+      .spare_o(rd_id_spare_d)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_busy_q     <= '0;
       rd_id_ready_q <= 1'b0;
+      rd_id_spare_q <= 1'b0;
       rd_free_id_q  <= '0;
     end else begin
       rd_busy_q     <= rd_busy_d;
       rd_id_ready_q <= rd_id_ready_d;
+      rd_id_spare_q <= rd_id_spare_d;
       rd_free_id_q  <= rd_free_id_d;
     end
   end
@@ -203,8 +211,8 @@ module aln_mem_tables
   logic [WriteMax-1:0] wr_busy_d;
   logic [WriteIds-1:0] id_busy_d;
   wr_idx_t [WriteIds-1:0] id_head_d, id_tail_d;
-  logic wr_entry_ready_d, wr_id_ready_d;
-  wr_idx_t wr_free_entry_d;
+  logic wr_entry_ready_d, wr_entry_spare_d, wr_id_ready_d;
+  wr_idx_t wr_free_entry_d, wr_free_id_index;
   logic [ManIdWidth-1:0] wr_free_id_d;
   logic link_write;
   wr_idx_t link_entry;
@@ -242,24 +250,34 @@ module aln_mem_tables
         link_entry = id_tail_q[iss_id_idx];
       end
     end
-
-    wr_entry_ready_d = 1'b0;
-    wr_free_entry_d  = '0;
-    for (int i = WriteMax - 1; i >= 0; i--) begin
-      if (!wr_busy_d[i]) begin
-        wr_entry_ready_d = 1'b1;
-        wr_free_entry_d  = wr_idx_t'(i);
-      end
-    end
-    wr_id_ready_d = 1'b0;
-    wr_free_id_d  = '0;
-    for (int i = WriteIds - 1; i >= 0; i--) begin
-      if (!id_busy_d[i]) begin
-        wr_id_ready_d = 1'b1;
-        wr_free_id_d  = ManIdWidth'(i);
-      end
-    end
   end
+
+  aln_lowest_free #(
+      .Width(WriteMax)
+  ) u_wr_free (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .busy_i (wr_busy_d),
+      .found_o(wr_entry_ready_d),
+      .index_o(wr_free_entry_d),
+      .spare_o(wr_entry_spare_d)
+  );
+
+  // Only one AWID is taken per cycle
+  /* verilator lint_off PINCONNECTEMPTY */
+  aln_lowest_free #(
+      .Width(WriteIds)
+  ) u_id_free (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .busy_i (id_busy_d),
+      .found_o(wr_id_ready_d),
+      .index_o(wr_free_id_index),
+      .spare_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign wr_free_id_d = ManIdWidth'(wr_free_id_index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,6 +286,7 @@ module aln_mem_tables
       id_head_q        <= '0;
       id_tail_q        <= '0;
       wr_entry_ready_q <= 1'b0;
+      wr_entry_spare_q <= 1'b0;
       wr_free_entry_q  <= '0;
       wr_id_ready_q    <= 1'b0;
       wr_free_id_q     <= '0;
@@ -277,6 +296,7 @@ module aln_mem_tables
       id_head_q        <= id_head_d;
       id_tail_q        <= id_tail_d;
       wr_entry_ready_q <= wr_entry_ready_d;
+      wr_entry_spare_q <= wr_entry_spare_d;
       wr_free_entry_q  <= wr_free_entry_d;
       wr_id_ready_q    <= wr_id_ready_d;
       wr_free_id_q     <= wr_free_id_d;
@@ -301,8 +321,10 @@ module aln_mem_tables
   assign wr_span_o = wr_span_q;
   assign wr_id_o = wr_id_q;
   assign rd_id_ready_o = rd_id_ready_q;
+  assign rd_id_spare_o = rd_id_spare_q;
   assign rd_free_id_o = rd_free_id_q;
   assign wr_entry_ready_o = wr_entry_ready_q;
+  assign wr_entry_spare_o = wr_entry_spare_q;
   assign wr_free_entry_o = wr_free_entry_q;
   assign wr_id_ready_o = wr_id_ready_q;
   assign wr_free_id_o = wr_free_id_q;
