@@ -447,17 +447,26 @@ Memory port
 The memory port arbitrates the six requesters by their shares (MEM_SHARE) one burst at a time, so
 a long transfer of one requester is interleaved with the others burst by burst. A granted access
 is compared in the next cycle with every outstanding read and write (by page and 8-byte word span)
-and with every access that still waits, and then takes one of the slots of its requester: three for
-reads and three for writes. A slot issues when the accesses it overlaps have finished (a read after
+and with every access that still waits, and then takes one of the slots of its requester: four for
+reads and four for writes. A slot issues when the accesses it overlaps have finished (a read after
 a write, a write after a read) or, for a write over older writes of one AWID, at once on that AWID.
-Writes of one requester also issue in their order, because their data follows in that order. One
-slot issues per cycle, and its requester is chosen by the shares again, so the shares hold also
-when every slot is full. A waiting access thus holds up only the accesses that overlap it and the
-later writes of its requester. A read never waits for an unrelated write, even one that waits for a
-free write ID, and no number of waiting accesses stalls the other requesters. Three slots of a kind
-are what one requester needs to issue an access every cycle, because a slot is counted busy from the
-grant until the cycle after it issues. The tables of outstanding accesses (``aln_mem_tables``) keep
-the reads by ARID and the writes in one list per AWID.
+Writes of one requester also issue in their order, because their data follows in that order. A
+waiting access thus holds up only the accesses that overlap it and the later writes of its
+requester. A read never waits for an unrelated write, even one that waits for a free write ID, and
+no number of waiting accesses stalls the other requesters.
+
+The issue stage (``aln_mem_issue``) picks one ready slot per cycle, its requester chosen by the
+shares again so that the shares hold also when every slot is full, and the picked access issues in
+the following cycle. We split pick and issue because the pick, the slot read and the table update
+did not fit one cycle at 575 MHz together. The pick counts the access that issues in the same
+cycle, so it only picks when a second ARID or write entry and a second FIFO place are free, and it
+may pick a write while the older write of its requester that it follows is issuing. An access
+therefore issues three cycles after its grant when nothing holds it (compare, pick and issue
+cycles), and a requester still streams one access per cycle. Four slots of a kind are what this
+takes, because a slot is counted busy from the grant until the cycle after its access issues.
+An access that overlaps an access issuing in the same cycle is evaluated again in the next cycle,
+which costs it one cycle. The tables of outstanding accesses (``aln_mem_tables``) keep the reads by
+ARID and the writes in one list per AWID.
 
 Notification and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
