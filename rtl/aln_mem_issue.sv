@@ -262,9 +262,9 @@ module aln_mem_issue
 
   // Compare stage: overlaps with the outstanding accesses, the access issuing now and the older
   // accesses still in their slots, which must issue first
-  logic [ReadIds-1:0] cmp_rd_hit;
-  logic [WriteMax-1:0] cmp_wr_hit;
-  slot_vec_t cmp_after;
+  logic [ReadIds-1:0] cmp_rd_hit, cmp_rd_load;
+  logic [WriteMax-1:0] cmp_wr_hit, cmp_wr_load;
+  slot_vec_t cmp_overlap, cmp_after;
   logic [KindSlots-1:0] cmp_order;
   logic cmp_meets_fire;
 
@@ -275,17 +275,20 @@ module aln_mem_issue
     for (int i = 0; i < WriteMax; i++) begin
       cmp_wr_hit[i] = wr_busy_i[i] && spans_overlap(wr_span_i[i], cmp_q.span);
     end
-    cmp_meets_fire = fire && spans_overlap(sel.span, cmp_q.span);
-    if (cmp_meets_fire) begin
-      if (sel.write) begin
-        cmp_wr_hit[wr_free_entry_i] = 1'b1;
-      end else begin
-        cmp_rd_hit[rd_free_id_i] = 1'b1;
-      end
-    end
     for (int k = 0; k < Slots; k++) begin
+      cmp_overlap[k] = spans_overlap(slot_q[k].span, cmp_q.span);
       cmp_after[k] = slot_valid_q[k] && !pick_grant_q[k] && (slot_q[k].write || cmp_q.write)
-                     && spans_overlap(slot_q[k].span, cmp_q.span);
+                     && cmp_overlap[k];
+    end
+    cmp_meets_fire = ((cmp_overlap & pick_grant_q) != '0);
+    cmp_rd_load = cmp_rd_hit;
+    cmp_wr_load = cmp_wr_hit;
+    if (cmp_meets_fire) begin
+      if (pick_write_q) begin
+        cmp_wr_load[wr_free_entry_i] = 1'b1;
+      end else begin
+        cmp_rd_load[rd_free_id_i] = 1'b1;
+      end
     end
     cmp_order = '0;
     for (int r = 0; r < MemRequesters; r++) begin
@@ -296,7 +299,8 @@ module aln_mem_issue
   end
 
   // Hazards of the compared access as it takes its slot. One that meets the access issuing now is
-  // evaluated again in the next cycle, when that access is in the tables.
+  // evaluated again in the next cycle, when that access is in the tables, so the chain here leaves
+  // that access out.
   logic cmp_clear, cmp_chain;
   logic [ManIdWidth-1:0] cmp_chain_id;
 
@@ -394,8 +398,8 @@ module aln_mem_issue
       end
       if (cmp_valid_q) begin
         slot_q[load_idx]        <= cmp_q;
-        slot_rd_hit_q[load_idx] <= cmp_rd_hit;
-        slot_wr_hit_q[load_idx] <= cmp_wr_hit;
+        slot_rd_hit_q[load_idx] <= cmp_rd_load;
+        slot_wr_hit_q[load_idx] <= cmp_wr_load;
         slot_after_q[load_idx]  <= cmp_after;
         slot_order_q[load_idx]  <= cmp_order;
       end

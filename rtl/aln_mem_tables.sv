@@ -89,72 +89,86 @@ module aln_mem_tables
   wr_idx_t wr_free_entry_q;
   logic [ManIdWidth-1:0] wr_free_id_q;
 
-  // Read data stage
+  // Read data stage. The requester of a beat is looked up as the beat is taken, which keeps the
+  // table read off m_axi_rready_o. The entry cannot change meanwhile, because its ARID stays busy
+  // until the last beat has been pushed.
   logic r_valid_q;
   logic [ManIdWidth-1:0] r_id_q;
   logic [DataWidth-1:0] r_data_q;
   logic r_error_q, r_last_q;
-  req_idx_t r_requester;
+  req_idx_t r_requester_q;
   logic r_push, r_retire;
   rd_idx_t r_entry;
 
   assign r_entry = rd_idx_t'(r_id_q);
-  assign r_requester = rd_requester_q[r_entry];
-  assign r_push = r_valid_q && !rbuf_full_i[r_requester];
+  assign r_push = r_valid_q && !rbuf_full_i[r_requester_q];
   assign r_retire = r_push && r_last_q;
   assign m_axi_rready_o = active_i && (!r_valid_q || r_push);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-      r_id_q    <= '0;
-      r_data_q  <= '0;
-      r_error_q <= 1'b0;
-      r_last_q  <= 1'b0;
+      r_valid_q     <= 1'b0;
+      r_id_q        <= '0;
+      r_data_q      <= '0;
+      r_error_q     <= 1'b0;
+      r_last_q      <= 1'b0;
+      r_requester_q <= '0;
     end else if (m_axi_rready_o) begin
       r_valid_q <= m_axi_rvalid_i && active_i;
       if (m_axi_rvalid_i) begin
-        r_id_q    <= m_axi_rid_i;
-        r_data_q  <= m_axi_rdata_i;
-        r_error_q <= m_axi_rresp_i[1];
-        r_last_q  <= m_axi_rlast_i;
+        r_id_q        <= m_axi_rid_i;
+        r_data_q      <= m_axi_rdata_i;
+        r_error_q     <= m_axi_rresp_i[1];
+        r_last_q      <= m_axi_rlast_i;
+        r_requester_q <= rd_requester_q[rd_idx_t'(m_axi_rid_i)];
       end
     end
   end
 
   assign r_push_o = r_push;
-  assign r_requester_o = r_requester;
+  assign r_requester_o = r_requester_q;
   assign r_beat_o = '{tag: rd_tag_q[r_entry], data: r_data_q, last: r_last_q, error: r_error_q};
 
-  // Write response stage
+  // Write response stage. The entry and requester are looked up as the response is taken. A
+  // response retired in the same cycle on the same AWID moves the head to the next write. An issue
+  // in that cycle is left out, because no response can be for its write yet.
   logic b_valid_q;
   logic [ManIdWidth-1:0] b_id_q;
   logic b_error_q;
-  wr_idx_t b_entry;
-  req_idx_t b_requester;
-  logic b_push;
+  wr_idx_t b_entry_q, b_entry, b_take_entry;
+  req_idx_t b_requester_q;
+  logic b_push, b_retire;
+  wr_idx_t b_id_idx;
 
-  assign b_entry = id_head_q[b_id_q[WrIdxWidth-1:0]];
-  assign b_requester = wr_requester_q[b_entry];
-  assign b_push = b_valid_q && !bbuf_full_i[b_requester];
+  assign b_id_idx = wr_idx_t'(b_id_q);
+
+  assign b_take_entry = (b_retire && b_id_idx == wr_idx_t'(m_axi_bid_i)) ? wr_next_q[b_entry]
+                        : id_head_q[wr_idx_t'(m_axi_bid_i)];
+  assign b_entry = b_entry_q;
+  assign b_push = b_valid_q && !bbuf_full_i[b_requester_q];
+  assign b_retire = b_push;
   assign m_axi_bready_o = active_i && (!b_valid_q || b_push);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-      b_id_q    <= '0;
-      b_error_q <= 1'b0;
+      b_valid_q     <= 1'b0;
+      b_id_q        <= '0;
+      b_error_q     <= 1'b0;
+      b_entry_q     <= '0;
+      b_requester_q <= '0;
     end else if (m_axi_bready_o) begin
       b_valid_q <= m_axi_bvalid_i && active_i;
       if (m_axi_bvalid_i) begin
-        b_id_q    <= m_axi_bid_i;
-        b_error_q <= m_axi_bresp_i[1];
+        b_id_q        <= m_axi_bid_i;
+        b_error_q     <= m_axi_bresp_i[1];
+        b_entry_q     <= b_take_entry;
+        b_requester_q <= wr_requester_q[b_take_entry];
       end
     end
   end
 
   assign b_push_o = b_push;
-  assign b_requester_o = b_requester;
+  assign b_requester_o = b_requester_q;
   assign b_resp_o = '{tag: wr_tag_q[b_entry], error: b_error_q};
 
   // Read table
@@ -206,8 +220,7 @@ module aln_mem_tables
   end
 
   // Write table and AWID order
-  logic b_retire;
-  wr_idx_t b_id_idx, iss_id_idx;
+  wr_idx_t iss_id_idx;
   logic [WriteMax-1:0] wr_busy_d;
   logic [WriteIds-1:0] id_busy_d;
   wr_idx_t [WriteIds-1:0] id_head_d, id_tail_d;
@@ -217,8 +230,6 @@ module aln_mem_tables
   logic link_write;
   wr_idx_t link_entry;
 
-  assign b_retire   = b_push;
-  assign b_id_idx   = wr_idx_t'(b_id_q);
   assign iss_id_idx = wr_idx_t'(issue_awid_i);
 
   always_comb begin
@@ -333,6 +344,10 @@ module aln_mem_tables
   `ALN_ASSERT(
       BidKnown_A,
       b_valid_q |-> (b_id_q < ManIdWidth'(WriteIds)) && id_busy_q[b_id_idx] && wr_busy_q[b_entry] && wr_id_q[b_entry] == b_id_q)
+  `ALN_ASSERT(
+      BEntryIsHead_A,
+      b_valid_q |-> b_entry == id_head_q[b_id_idx] && b_requester_q == wr_requester_q[b_entry])
+  `ALN_ASSERT(RRequesterKnown_A, r_valid_q |-> r_requester_q == rd_requester_q[r_entry])
   `ALN_ASSERT(ReadIssueHasId_A, issue_read_i |-> rd_id_ready_q && !rd_busy_q[rd_free_id_q])
   `ALN_ASSERT(WriteIssueHasEntry_A,
               issue_write_i |-> wr_entry_ready_q && !wr_busy_q[wr_free_entry_q])
