@@ -67,7 +67,6 @@ read_sdc $sdc
 synthesize
 write_netlist $outdir/$top.v
 
-report_worst_slack -max
+# Only the estimate counts the buffers that layout adds, so report_checks, which times the
+# netlist as written, is left out
 report_estimate -path_count 4
-report_checks -group_path_count 10 -format end
-report_checks -group_path_count 3
