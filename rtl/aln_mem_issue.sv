@@ -4,7 +4,8 @@
 // issues and with the older accesses in slots, and then takes one of the four slots of its
 // requester and kind. One ready slot is picked per cycle, its requester chosen by the shares, and
 // the picked access issues in the next cycle. We count the room for each pick with the access that
-// issues now, so an issue never lacks an ID, a table entry or a FIFO place.
+// issues now, so an issue never lacks an ID, a table entry or a FIFO place. A picked write enters
+// the write order at once, so its data can be taken while its address issues.
 module aln_mem_issue
   import aln_pkg::*;
   import aln_mem_pkg::*;
@@ -36,10 +37,12 @@ module aln_mem_issue
     input logic [  AddrCountWidth-1:0] aw_count_i,
     input logic [WorderCountWidth-1:0] worder_count_i,
 
-    output logic                     issue_read_o,
-    output logic                     issue_write_o,
-    output access_t                  issue_o,
-    output logic    [ManIdWidth-1:0] issue_awid_o
+    output logic                      order_push_o,
+    output req_idx_t                  order_requester_o,
+    output logic                      issue_read_o,
+    output logic                      issue_write_o,
+    output access_t                   issue_o,
+    output logic     [ManIdWidth-1:0] issue_awid_o
 );
 
   `include "aln_assert.svh"
@@ -125,12 +128,12 @@ module aln_mem_issue
   assign iss_write = pick_valid_q && pick_write_q;
 
   // Room for one more access of a kind after the one that issues now. Pops are not counted, which
-  // only errs on the safe side.
+  // only errs on the safe side. The write order has taken the issuing write already.
   assign rd_room = (iss_read ? rd_id_spare_i : rd_id_ready_i)
                    && (32'(ar_count_i) + 32'(iss_read) < AddrDepth);
   assign wr_room = (iss_write ? wr_entry_spare_i : wr_entry_ready_i)
                    && (32'(aw_count_i) + 32'(iss_write) < AddrDepth)
-                   && (32'(worder_count_i) + 32'(iss_write) < WriteMax);
+                   && (32'(worder_count_i) < WriteMax);
 
   always_comb begin
     for (int k = 0; k < Slots; k++) begin
@@ -205,16 +208,19 @@ module aln_mem_issue
 
   slot_vec_t pick_grant;
   slot_idx_t pick_idx;
+  req_idx_t  pick_requester;
   logic pick_write, pick_chain;
   logic [ManIdWidth-1:0] pick_chain_id;
 
   always_comb begin
     pick_grant = '0;
     pick_write = 1'b0;
+    pick_requester = '0;
     for (int r = 0; r < MemRequesters; r++) begin
       if (pick_req[r]) begin
         pick_grant[slot_base(req_idx_t'(r), 1'b0)+:2*KindSlots] = req_first[r];
         pick_write = (req_first[r][2*KindSlots-1:KindSlots] != '0);
+        pick_requester = req_idx_t'(r);
       end
     end
     pick_idx = '0;
@@ -406,10 +412,12 @@ module aln_mem_issue
     end
   end
 
-  assign issue_read_o  = iss_read;
-  assign issue_write_o = iss_write;
-  assign issue_o       = sel;
-  assign issue_awid_o  = iss_awid;
+  assign order_push_o      = pick_write && (req_ready_any != '0);
+  assign order_requester_o = pick_requester;
+  assign issue_read_o      = iss_read;
+  assign issue_write_o     = iss_write;
+  assign issue_o           = sel;
+  assign issue_awid_o      = iss_awid;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -439,9 +447,9 @@ module aln_mem_issue
               fire |-> slot_after_q[fire_idx] == '0 && slot_order_q[fire_idx] == '0)
   `ALN_ASSERT(FireFromSlot_A, fire |-> slot_valid_q[fire_idx] && sel.write == pick_write_q)
   `ALN_ASSERT(ReadHasRoom_A, iss_read |-> rd_id_ready_i && 32'(ar_count_i) < AddrDepth)
-  `ALN_ASSERT(
-      WriteHasRoom_A,
-      iss_write |-> wr_entry_ready_i && wr_id_ready_i && 32'(aw_count_i) < AddrDepth && 32'(worder_count_i) < WriteMax)
+  `ALN_ASSERT(WriteHasRoom_A,
+              iss_write |-> wr_entry_ready_i && wr_id_ready_i && 32'(aw_count_i) < AddrDepth)
+  `ALN_ASSERT(OrderHasRoom_A, order_push_o |-> 32'(worder_count_i) < WriteMax)
   `ALN_ASSERT(SlotLoadWhenFree_A, cmp_valid_q |-> load_found)
   `ALN_ASSERT(PickOneHot_A, $onehot0(pick_grant) && (pick_grant != '0) == (req_ready_any != '0))
   `ALN_COVER(ChainedWrite_C, iss_chain)

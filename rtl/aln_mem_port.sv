@@ -160,40 +160,43 @@ module aln_mem_port
   assign req_ready_o = grant;
 
   // Issue stage
-  logic iss_read, iss_write;
+  logic iss_read, iss_write, order_push;
+  req_idx_t order_requester;
   access_t sel;
   logic [ManIdWidth-1:0] iss_awid;
   logic [AddrCountWidth-1:0] ar_count, aw_count;
   logic [WorderCountWidth-1:0] worder_count;
 
   aln_mem_issue u_issue (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .share_i         (cfg_i.mem_share),
-      .grant_i         (grant),
-      .grant_write_i   (grant_write),
-      .granted_i       (granted),
-      .open_o          (open_q),
-      .rd_busy_i       (rd_busy),
-      .rd_span_i       (rd_span),
-      .wr_busy_i       (wr_busy),
-      .wr_span_i       (wr_span),
-      .wr_id_i         (wr_id),
-      .rd_id_ready_i   (rd_id_ready),
-      .rd_id_spare_i   (rd_id_spare),
-      .rd_free_id_i    (rd_free_id),
-      .wr_entry_ready_i(wr_entry_ready),
-      .wr_entry_spare_i(wr_entry_spare),
-      .wr_free_entry_i (wr_free_entry),
-      .wr_id_ready_i   (wr_id_ready),
-      .wr_free_id_i    (wr_free_id),
-      .ar_count_i      (ar_count),
-      .aw_count_i      (aw_count),
-      .worder_count_i  (worder_count),
-      .issue_read_o    (iss_read),
-      .issue_write_o   (iss_write),
-      .issue_o         (sel),
-      .issue_awid_o    (iss_awid)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .share_i          (cfg_i.mem_share),
+      .grant_i          (grant),
+      .grant_write_i    (grant_write),
+      .granted_i        (granted),
+      .open_o           (open_q),
+      .rd_busy_i        (rd_busy),
+      .rd_span_i        (rd_span),
+      .wr_busy_i        (wr_busy),
+      .wr_span_i        (wr_span),
+      .wr_id_i          (wr_id),
+      .rd_id_ready_i    (rd_id_ready),
+      .rd_id_spare_i    (rd_id_spare),
+      .rd_free_id_i     (rd_free_id),
+      .wr_entry_ready_i (wr_entry_ready),
+      .wr_entry_spare_i (wr_entry_spare),
+      .wr_free_entry_i  (wr_free_entry),
+      .wr_id_ready_i    (wr_id_ready),
+      .wr_free_id_i     (wr_free_id),
+      .ar_count_i       (ar_count),
+      .aw_count_i       (aw_count),
+      .worder_count_i   (worder_count),
+      .order_push_o     (order_push),
+      .order_requester_o(order_requester),
+      .issue_read_o     (iss_read),
+      .issue_write_o    (iss_write),
+      .issue_o          (sel),
+      .issue_awid_o     (iss_awid)
   );
 
   // Address channels
@@ -243,7 +246,7 @@ module aln_mem_port
   assign m_axi_awsize_o  = AxiSize;
   assign m_axi_awburst_o = AxiIncr;
 
-  // Write data in issue order
+  // Write data in issue order, which a write joins when it is picked
   logic worder_empty;
   req_idx_t worder_head;
   logic wout_full, wout_empty;
@@ -256,8 +259,8 @@ module aln_mem_port
   ) u_worder_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (iss_write),
-      .data_i (sel.requester),
+      .push_i (order_push),
+      .data_i (order_requester),
       .full_o (),
       .pop_i  (wsel_take && wsel.last),
       .data_o (worder_head),
