@@ -464,9 +464,13 @@ may pick a write while the older write of its requester that it follows is issui
 therefore issues three cycles after its grant when nothing holds it (compare, pick and issue
 cycles), and a requester still streams one access per cycle. Four slots of a kind are what this
 takes, because a slot is counted busy from the grant until the cycle after its access issues.
-An access that overlaps an access issuing in the same cycle is evaluated again in the next cycle,
-which costs it one cycle. The tables of outstanding accesses (``aln_mem_tables``) keep the reads by
-ARID and the writes in one list per AWID.
+A picked write joins the write data order at once, so its data can be taken from the requester in
+the cycle its address issues. This matters to the bulk sink, which requests a piece's write only
+once all its beats are buffered and frees them only as the port takes the data. With the data
+starting a cycle later, its beat queue backed up into the link and ``perf_payload`` fell from 0.89
+to 0.82 of the link rate. An access that overlaps an access issuing in the same cycle is evaluated
+again in the next cycle, which costs it one cycle. The tables of outstanding accesses
+(``aln_mem_tables``) keep the reads by ARID and the writes in one list per AWID.
 
 Notification and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
