@@ -949,11 +949,14 @@ Memory port
 
 The engine is an AXI4 manager with INCR bursts of the full bus width, at most 256 bytes, never
 crossing a 4 KB boundary. Reads use up to 32 (Large) or 8 (Small) IDs at once and may complete out
-of order. Writes that overlap an outstanding write in an 8-byte word are issued on that write's ID.
-The requesters share the port by MEM_SHARE one burst at a time: with equal shares, an access that
-waits sees at most one burst of every other requester issued before it. A read waits only for
-writes that overlap it, and a write only for accesses that overlap it and for earlier writes of the
-same requester.
+of order. Writes that overlap an outstanding write in an 8-byte word are issued on that write's ID. A write
+that overlaps outstanding writes on more than one ID waits until those on all but one ID are
+answered. The requesters share the port by MEM_SHARE one burst at a time: with equal shares, an
+access that waits sees at most one burst of every other requester issued before it. A read waits
+only for writes that overlap it, and a write only for accesses that overlap it and for earlier
+writes of the same requester. A waiting access holds one of the four places that its requester has
+for its kind (read or write). When all four wait, the requester's later accesses wait behind them
+in request order, also those that overlap nothing.
 SLVERR and DECERR are errors as stated in the Errors table.
 
 L2 port
