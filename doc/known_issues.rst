@@ -59,12 +59,6 @@ Failing tests
        in turn (12 to 13 OK ENQs each), but with the waiting places full the Small home runs one
        command of the domain at a time, about 520 cycles for each OK enqueue, so the run cannot
        reach a window of 1,000 grants before its limit.
-   * - ``top_graph_large``
-     - The run reaches its watchdog of 3,000,000 cycles in its last part, a copy made while four
-       cores stream 2,048-byte enqueues into the destination tile, after the plain copy, the
-       writeback and invalidate passes and the flushing copy have passed their checks. Graph
-       receives are not paced (below), and whether the last part hangs or is only slow has not been
-       traced, so it stands as a possible hang. ``top_graph_large_small`` passes.
    * - ``top_fault_cases``, ``top_fault_cases_small``
      - Operations that follow a failing write on a handle can run on the line as it was before the
        fault. A DEQ_PTR woken by an ENQ_PTR whose slot write then fails completes OK with a slot
@@ -85,12 +79,6 @@ Failing tests
        not been traced, so it may be a gap in the model or a dequeue that reads a buffer before its
        data landed. Until it is found this stands as possible data corruption.
 
-Features not built
-------------------
-
-- Graph receives are not paced. A GRAPH_RECV gets one grant for its whole buffer, outside the
-  domain's share of the grant budget, and the copy streams its output in one go.
-
 Weaknesses
 ----------
 
@@ -104,6 +92,17 @@ Weaknesses
 - Waiting places held for refused sources: a recorded core whose domain is held by its quota can
   keep other cores' first parks refused for up to 2,048 cycles, and in Small the record (16
   entries) is smaller than 60 producers, so entry into it is random.
+- Within a domain, receives at a home are granted in the order of its FIFO, so a large graph copy
+  holds back its own domain's later transfers there (the slowest 2,048-byte ENQ beside the copy of
+  ``top_graph_large`` took 6,000 cycles). The whole rewrite finishes before the first chunk is
+  granted.
+- By reasoning, untested: a stray last DATA packet with a small ``total`` could end a live graph
+  receive early, and a stray length notice for a graph receive whose buffer grant has left is taken
+  with the length it carries.
+- A graph copy that fails at the destination or on a chunk read gets two records, one from the
+  graph unit with the read code and the root address, and one from the stream, which names the
+  chunk's address where the specification asks for SCRATCH_BASE.
+- The paced graph receive has not been through a review of cases like rows G1 to G6.
 - The bulk sink's write IDs never run out only while the memory port holds at most its write
   limit plus seven sink writes (assertion ``IdLeft_A``). Bursts of write errors make the sink's
   header stage wait while two or more records are queued.
@@ -112,7 +111,8 @@ Weaknesses
 - An event already waiting when its core's queue is disabled stays until the queue is enabled.
 - Dequeues on one list queue of two or more elements run one memory round trip apart, and each
   held link read takes one of the descriptor cache's line-write windows meanwhile.
-- The graph walk reads one object at a time (about 88 cycles an object in the unit test), and
+- The graph walk reads one object at a time, with its record and type words fetched one object
+  ahead (about 64 cycles an object in ``graph_copy_many``), and
   clearing the scratch hash costs time in proportion to the scratch size on every copy that
   spills. The graph unit has no formal proof.
 - The proofs are bounded except the admission table and quota proof: the credit proof of the mesh
