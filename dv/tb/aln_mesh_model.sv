@@ -20,6 +20,8 @@ module aln_mesh_model
 );
 
   localparam int unsigned OutDepth = 4;
+  // Destination address of a DATA head, bits [78:31] of its body
+  localparam int unsigned DataAddrLsb = 32 + 31;
 
   typedef struct {
     aln_flit_t flit;
@@ -42,6 +44,7 @@ module aln_mesh_model
   bit link_lost[NumTiles];
   bit up_before[NumTiles];
   bit discard[NumTiles][VcCount];
+  bit tx_mid[NumTiles][VcCount];
   longint unsigned now;
   bit reseeded;
 
@@ -67,6 +70,7 @@ module aln_mesh_model
       link_lost[t] = 1'b0;
       up_before[t] = 1'b0;
       for (int v = 0; v < VcCount; v++) discard[t][v] = 1'b0;
+      for (int v = 0; v < VcCount; v++) tx_mid[t][v] = 1'b0;
     end
   endfunction
 
@@ -149,6 +153,15 @@ module aln_mesh_model
             end
             entry.flit = tx_flit_i[t];
             entry.time_in = now;
+
+            // DATA head rewrite asked by a test
+            if (v == int'(VC_BULK) && !tx_mid[t][v] && g_data_rewrites > 0
+                && t == g_data_rewrite_tile) begin
+              entry.flit.data[DataAddrLsb+:GlobalAddrWidth] += GlobalAddrWidth'(g_data_shift);
+              g_data_rewritten.push_back(entry.flit.data[DataAddrLsb+:GlobalAddrWidth]);
+              g_data_rewrites--;
+            end
+            tx_mid[t][v] = !tx_flit_i[t].last;
             in_q[t][v].push_back(entry);
           end
         end
@@ -249,6 +262,20 @@ module aln_mesh_model
             owner[dst][v] = -1;
             packets[dst][v]++;
           end
+        end
+      end
+
+      // Injected packets join a class once no routed packet holds it
+      for (int t = 0; t < NumTiles; t++) begin
+        int v;
+        if (!g_inject_flits.exists(t) || g_inject_flits[t].size() == 0) continue;
+        v = int'(g_inject_flits[t][0].vc);
+        if (owner[t][v] >= 0 || out_q[t][v].size() > 0 || link_lost[t]) continue;
+        while (g_inject_flits[t].size() > 0) begin
+          aln_flit_t flit;
+          flit = g_inject_flits[t].pop_front();
+          out_q[t][v].push_back(flit);
+          if (flit.last) break;
         end
       end
 

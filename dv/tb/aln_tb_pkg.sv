@@ -32,6 +32,15 @@ package aln_tb_pkg;
   // Link credits that the mesh model holds for each tile and class, as tile * 4 + class
   int g_link_credits[int];
 
+  // Packets that a test hands to the mesh for a tile's receive link, whole packets in order
+  aln_flit_t g_inject_flits[int][$];
+  // The next g_data_rewrites DATA heads sent by tile g_data_rewrite_tile get g_data_shift added to
+  // their destination address, and the rewritten addresses are kept in order
+  int g_data_rewrites = 0;
+  int g_data_rewrite_tile = 0;
+  longint unsigned g_data_shift = 0;
+  aln_gaddr_t g_data_rewritten[$];
+
   function automatic aln_gaddr_t gaddr(int tile, longint unsigned offset);
     aln_gaddr_t addr;
     addr = '0;
