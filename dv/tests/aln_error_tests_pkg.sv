@@ -485,6 +485,122 @@ package aln_error_tests_pkg;
     board.records.delete();
   endtask
 
+  // Payload errors with their records: the record may be kept at either end of the transfer
+
+  task automatic next_record_either(string label, output aln_log_rec_t rec, output int tile,
+                                    output bit found);
+    int count[2];
+    longint unsigned overflow;
+    int waited;
+    found = 1'b0;
+    tile = -1;
+    waited = 0;
+    do begin
+      for (int t = 0; t < 2; t++) read_status(t, count[t], overflow);
+      if (count[0] > log_count[0] || count[1] > log_count[1]) break;
+      cycles(16);
+      waited += 16;
+    end while (waited < 4000);
+    cycles(200);
+    for (int t = 0; t < 2; t++) read_status(t, count[t], overflow);
+    if (count[0] + count[1] != log_count[0] + log_count[1] + 1) begin
+      tb_error($sformatf("%s: %0d and %0d records on tiles 0 and 1, expected one new", label,
+                         count[0] - log_count[0], count[1] - log_count[1]));
+    end
+    for (int t = 0; t < 2; t++) begin
+      if (!found && count[t] > log_count[t]) begin
+        read_record(t, log_count[t], rec);
+        tile = t;
+        found = 1'b1;
+        $display("%s: tile %0d record code %0d tile %0d core %0d opcode %h address %h", label, t,
+                 rec.code, rec.tile, rec.core, rec.opcode, rec.address);
+      end
+      log_count[t] = count[t];
+    end
+    if (!found) tb_error($sformatf("%s: no new record", label));
+  endtask
+
+  // The packet's first byte lies in the failing line or at most 511 bytes before it
+  task automatic expect_payload_record(string label, logic [3:0] code, aln_gaddr_t line,
+                                       aln_gaddr_t low, aln_gaddr_t high, int rec_tile,
+                                       int rec_core, logic [5:0] opcode);
+    aln_log_rec_t rec;
+    int tile;
+    bit found;
+    aln_gaddr_t first;
+    next_record_either(label, rec, tile, found);
+    if (!found) return;
+    first = aln_gaddr_t'(rec.address);
+    if (rec.code != code || rec.tile != rec_tile || rec.core != rec_core || rec.opcode != opcode)
+    begin
+      tb_error($sformatf("%s: record code %0d t%0d.c%0d opcode %h, expected %0d t%0d.c%0d %h",
+                         label, rec.code, rec.tile, rec.core, rec.opcode, code, rec_tile,
+                         rec_core, opcode));
+    end
+    if (first < low || first >= high || first > line + 63 || first + 512 <= line) begin
+      tb_error($sformatf("%s: record address %h is not the first byte of a packet over line %h",
+                         label, first, line));
+    end
+  endtask
+
+  task automatic test_payload_records();
+    aln_gaddr_t ring;
+    aln_gaddr_t source;
+    aln_gaddr_t destination;
+    aln_gaddr_t line;
+    aln_cmd_rec rec;
+    clear_log_count(0);
+    clear_log_count(1);
+    ring = make_ring(1, 3, 1'b1, 2048, 4);
+
+    // Source read error in the middle of a remote ENQ
+    source = alloc(0, 2048 + 64) + 5;
+    poke_random(source, 2048);
+    line = line_of(source + 1100) << LineOffsetWidth;
+    g_read_err[line_of(line)] = 1'b1;
+    rec = cmd(0, 2, OP_ENQ, ring, 64'(source), '0, '0, 2048);
+    run_sync(rec);
+    g_read_err.delete();
+    expect_status(rec, ST_MEM_ERROR, "payload_records source read");
+    expect_payload_record("payload_records source read", 4'd5, line, source, source + 2048, 0, 2,
+                          6'(OP_ENQ));
+
+    // Destination write error in the middle of a remote DEQ
+    run_sync(cmd(0, 3, OP_ENQ, ring, 64'(source), '0, '0, 2048));
+    destination = alloc(0, 2048 + 64) + 9;
+    line = line_of(destination + 1500) << LineOffsetWidth;
+    g_write_err[line_of(line)] = 1'b1;
+    rec = cmd(0, 4, OP_DEQ, ring, 64'(destination), '0, '0, 2048);
+    run_sync(rec);
+    g_write_err.delete();
+    expect_status(rec, ST_MEM_ERROR, "payload_records destination write");
+    expect_payload_record("payload_records destination write", 4'd6, line, destination,
+                          destination + 2048, 0, 4, 6'(OP_DEQ));
+
+    // The same two from the home tile's own cores
+    source = alloc(1, 2048 + 64) + 11;
+    poke_random(source, 2048);
+    line = line_of(source + 300) << LineOffsetWidth;
+    g_read_err[line_of(line)] = 1'b1;
+    rec = cmd(1, 5, OP_ENQ, ring, 64'(source), '0, '0, 2048);
+    run_sync(rec);
+    g_read_err.delete();
+    expect_status(rec, ST_MEM_ERROR, "payload_records local source read");
+    expect_payload_record("payload_records local source read", 4'd5, line, source, source + 2048,
+                          1, 5, 6'(OP_ENQ));
+    run_sync(cmd(1, 6, OP_ENQ, ring, 64'(source), '0, '0, 2048));
+    destination = alloc(1, 2048 + 64) + 13;
+    line = line_of(destination + 1900) << LineOffsetWidth;
+    g_write_err[line_of(line)] = 1'b1;
+    rec = cmd(1, 7, OP_DEQ, ring, 64'(destination), '0, '0, 2048);
+    run_sync(rec);
+    g_write_err.delete();
+    expect_status(rec, ST_MEM_ERROR, "payload_records local destination write");
+    expect_payload_record("payload_records local destination write", 4'd6, line, destination,
+                          destination + 2048, 1, 7, 6'(OP_DEQ));
+    check_end("payload_records");
+  endtask
+
   // Watermarks of a list queue and of its embedded pool
 
   function automatic void list_marks(aln_gaddr_t list, int low, int high, int queue_high,
@@ -664,13 +780,15 @@ package aln_error_tests_pkg;
 
   class aln_error_group extends aln_test_group;
     virtual function bit owns(string name);
-      return name inside {"graph_errors", "bad_packets", "list_watermarks", "backpressure"};
+      return name inside {"graph_errors", "bad_packets", "payload_records", "list_watermarks",
+                          "backpressure"};
     endfunction
 
     virtual task run_test(string name);
       case (name)
         "graph_errors": test_graph_errors();
         "bad_packets": test_bad_packets();
+        "payload_records": test_payload_records();
         "list_watermarks": test_list_watermarks();
         "backpressure": test_backpressure();
         default: tb_error($sformatf("unknown test %s", name));
