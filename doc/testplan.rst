@@ -238,6 +238,44 @@ top_graph_maint          GRAPH_WRITEBACK and GRAPH_INVALIDATE from each tile on 
                          right kind, no other line gets one, and result 0 equals the commands the
                          L2 received. A flushing GRAPH_COPY of the same graph, with every source
                          line dirty, leaves none dirty and an isomorphic copy.
+top_graph_errors         Graph copies that fail, each checked for status, one code-9 record on the
+                         root's tile naming the core and opcode, and the destination pool top
+                         unchanged after a flush: a 96-byte copy into 64-byte buffers (GRAPH_SIZE), a
+                         pointer to the other tile (GRAPH_ADDR), a chain of 40 objects of 64 bytes
+                         with 4 KB of scratch, whose output area is 2 KB (GRAPH_SPACE), a copy with
+                         SCRATCH_SIZE 0 (GRAPH_SPACE), and a pointer outside the one window of
+                         domain 1 (GRAPH_ADDR). A copy into an empty pool, remote and local,
+                         completes EMPTY and logs nothing on either tile. The chain then copies OK
+                         with the scratch region restored, and domain 0 copies the last graph.
+top_bad_packets          The mesh model puts packets on tile 1's receive link: a RESULT and a GRANT
+                         for an idle slot of core 2 (code 4, address 0, no DATA may follow the
+                         GRANT), and a FETCH_ADD CMD whose header counts one flit more than arrive
+                         (code 4 with its core, opcode and handle, the counter unchanged, no record
+                         at the sender). Then the mesh moves the DATA head of a 256-byte remote ENQ
+                         1 MB past its buffer, and later that of a remote DEQ: each command ends
+                         MEM_ERROR, a code-10 record names the moved address and the launching
+                         core, nothing is written at either address, the ENQ publishes nothing and
+                         returns its buffer, and the DEQ's element has left the ring.
+top_payload_records      A source read error on a 2,048-byte ENQ and a destination write error on a
+                         2,048-byte DEQ, from a remote core and from a core of the home tile. Each
+                         completes MEM_ERROR and leaves exactly one record (code 5 or 6) on either
+                         tile, naming the launching core and opcode and, as its address, the first
+                         byte of a packet that covers the failing line.
+top_list_watermarks      A payload list queue of 8 buffers with pool marks 3 and 5 and a queue mark
+                         of 3, armed bits written as 0, is filled by six remote ENQs and drained by
+                         six remote DEQs, twice. Each fill posts two events (queue high and pool
+                         low) and each drain one (pool high), and the armed bits read after a
+                         flush must be 010 after a fill and 101 after a drain. Six POOL_POPs and six
+                         POOL_PUSHes on the embedded pool post pool low and pool high once each. A
+                         pointer-only list with a queue mark of 4, armed as 111, is filled to 7,
+                         drained to 1 and filled to 7 from both tiles and posts exactly two events.
+top_backpressure         Every port model slow at once: memory, core and L2 ready at 12%, mesh
+                         delivery at 22%, mesh credit return at 20%, write responses at 50% and hops
+                         up to 40 cycles. Every core of both tiles runs async payload ENQ and DEQ
+                         (128 to 2,048 bytes), FETCH_ADD on shared counters and ENQ_PTR and
+                         DEQ_PTR, with some sync DEQs, all scored. Two crossed GRAPH_COPYs of
+                         48-object chains with the flush bit then run on the same slow ports and are
+                         checked isomorphic.
 =======================  ==============================================================================
 
 Concurrent pushes to one pool can take either order, and no result shows which. The entries of a
@@ -254,31 +292,51 @@ could not wait.
 Error coverage
 --------------
 
-Every row of the Errors table of the specification, and every code of the error log, is reached by
-the top-level tests below. The scoreboard checks the status and the memory of each case, and the
-tests named for a code also read the record back.
+A row of the Errors table of the specification counts as covered when a top-level test makes the
+error, checks the status and, where the error is logged, reads the record back and checks its
+code, core, opcode and address. EMPTY, FULL, TIMEOUT, CANCELLED and a graph copy that ends EMPTY
+have no log code.
 
-==================================================  ============================================
-Errors table row                                    Tests
-==================================================  ============================================
-Rights violation, DENIED                            top_denied, top_denied_cached,
-                                                    top_window_pointer, top_notify_error_log
-Bad descriptor or opcode, BAD_DESC and BAD_OP       top_notify_error_log
-Empty or full without waiting, EMPTY and FULL       top_local_ptr, top_atomics
-Wait budget spent, TIMEOUT                          top_error_table
-Invalidated while waiting, CANCELLED                top_park_flush
-Read error before the structure changed             top_slverr, top_notify_error_log
-Source read error during a payload enqueue          top_slverr, top_enq_read_error
-Write error during a payload enqueue                top_error_table
-Read error after the handle moved on (ring          top_error_table
-dequeue, pool pop)
-Write error on a structure word                     top_slverr, top_notify_error_log
-Write error on a descriptor writeback               top_error_table
-Graph errors, output buffer back in its pool        top_error_table (GRAPH_TYPE only)
-Invalidate of a faulted handle, MEM_ERROR           top_slverr, top_error_table
-Write error on an ENQ_PTR slot consumes the slot    top_slverr
-Write error at a DEQ destination                    top_deq_write_ack
-==================================================  ============================================
+================================================  ===========================  =========================
+Errors table row                                  Status checked by            Record checked by
+================================================  ===========================  =========================
+Rights violation, DENIED                          top_denied,                  top_notify_error_log
+                                                  top_denied_cached,           (code 3, a local and a
+                                                  top_window_pointer,          remote core)
+                                                  top_notify_error_log
+Bad descriptor or opcode, BAD_DESC and BAD_OP     top_notify_error_log         top_notify_error_log
+                                                                               (codes 7 and 8)
+Empty or full without waiting, EMPTY and FULL     top_local_ptr, top_atomics   not logged
+Wait budget spent, TIMEOUT                        top_error_table              not logged
+Invalidated while waiting, CANCELLED              top_park_flush               not logged
+Read error before the structure changed           top_slverr,                  top_notify_error_log
+(descriptor fill)                                 top_notify_error_log         (code 5)
+Source read error during a payload enqueue        top_slverr,                  top_payload_records
+                                                  top_enq_read_error,          (code 5, fails)
+                                                  top_payload_records
+Write error during a payload enqueue (the         top_error_table,             top_error_records
+buffer at the home)                               top_error_records            (code 6)
+Read error after the handle moved on (ring        top_error_table,             top_error_records
+slot, pool entry)                                 top_error_records            (code 5)
+Write error on a structure word (ring slot)       top_slverr,                  top_notify_error_log
+                                                  top_notify_error_log         (code 6)
+Write error on a descriptor writeback             top_error_table,             top_error_records
+                                                  top_error_records            (code 6)
+Graph errors, output buffer back in its pool      top_error_table (TYPE),      top_error_records
+                                                  top_graph_errors (SIZE,      (TYPE),
+                                                  SPACE, ADDR, EMPTY)          top_graph_errors
+Invalidate of a faulted handle, MEM_ERROR         top_slverr, top_error_table  top_error_records (with
+                                                                               a failing writeback)
+Write error on an ENQ_PTR slot consumes the slot  top_slverr                   top_notify_error_log
+Write error at a DEQ destination                  top_deq_write_ack,           top_payload_records
+                                                  top_payload_records          (code 6, fails)
+================================================  ===========================  =========================
+
+The graph failures reached are GRAPH_TYPE (a type of size 0), GRAPH_SIZE, GRAPH_ADDR for a pointer
+off the tile and for one off the domain's windows, GRAPH_SPACE for a full output area and for a
+region of 0 bytes, and EMPTY from a local and a remote destination pool. GRAPH_SPACE from a full
+worklist or hash, from a region too small or unaligned for a spill, and MEM_ERROR on an object or
+the scratch region are not reached at the top level.
 
 ======  ===================================  ==================================================
 Code    Record                               Tests that read it back
@@ -286,22 +344,26 @@ Code    Record                               Tests that read it back
 1       launch busy                          top_notify_error_log
 2       launch rights                        top_notify_error_log
 3       denied                               top_notify_error_log
-4       bad packet                           none (top_link_reset and top_reset_first_cycle
-                                             print the log only)
-5       memory read error                    top_notify_error_log, top_error_records
+4       bad packet                           top_bad_packets (fails)
+5       memory read error                    top_notify_error_log, top_error_records,
+                                             top_payload_records (fails)
 6       memory write error                   top_notify_error_log, top_notify_cq_slverr,
-                                             top_error_records
+                                             top_error_records, top_payload_records (fails)
 7       bad descriptor                       top_notify_error_log
 8       bad opcode                           top_notify_error_log
-9       graph error                          top_error_records
-10      data out of range                    none
+9       graph error                          top_error_records, top_graph_errors
+10      data out of range                    top_bad_packets (fails)
 11      async launch, queue disabled         top_notify_error_log
 12      completion dropped                   top_notify_error_log, top_notify_cq_slverr
 13      watermark event dropped              top_notify_error_log, top_notify_watermarks
 ======  ===================================  ==================================================
 
-Of the graph outcomes only GRAPH_TYPE is reached at the top level. GRAPH_SIZE, GRAPH_SPACE,
-GRAPH_ADDR and a graph copy that ends EMPTY are not, and codes 4 and 10 are not read back.
+Three of the new tests fail on the design in both builds and stay in the list. In top_bad_packets
+a GRANT for an idle slot is not dropped (the tile sends DATA for it and the receiver logs code 10
+instead of the expected code 4), the record of a cut CMD reads back X in its opcode and address,
+and both code-10 records name core 0 instead of the launching core. In top_payload_records every
+payload record names tile 0 core 0, a destination write error records address 0, and a source
+read error on the home tile records a local address without the tile bits.
 
 Cover points
 ------------
@@ -351,6 +413,12 @@ Completion write retried, given up  memory model attempt count                 n
 Error log past 16 records           test                                       notify_error_log
 Error interrupt on the CTRL cores   interrupt controller model                 notify_error_log
 Counter clear, occupancy per cycle  test                                       notify_counters
+Packets for an idle slot, cut CMD   test                                       bad_packets
+DATA outside its transfer           test                                       bad_packets
+Graph failures at the top level     test                                       graph_errors
+Payload error records               test                                       payload_records
+Watermarks of a list queue          test                                       list_watermarks
+Every port model slow at once       test                                       backpressure
 ==================================  =========================================  ===================
 
 Specification points still open
@@ -364,8 +432,8 @@ The tests assume the following where the specification is silent, and change whe
 * The DENIED check is taken over the whole 64-byte line of the handle.
 * The bit positions of a standalone pool's word 3 (wait bound, armed bits, event core, watermarks)
   are taken from ``aln_pool_desc_t``. The armed bits are engine state and are not compared.
-* Whether a graph copy needs the scratch region, and the outcome when SCRATCH_SIZE is 0, are not
-  stated. The tests always program one.
+* The specification gives GRAPH_SPACE for an object that would end past the output area, and the
+  tests take this to hold for a region of 0 bytes as well.
 * The L2 port does not state that ``l2_req_valid_o`` and ``l2_req_o`` hold until
   ``l2_req_ready_i``, so the L2 model does not check it.
 * With the flush bit set, a graph copy is expected to have written back every dirty source line
@@ -385,5 +453,13 @@ The tests assume the following where the specification is silent, and change whe
 * The 48-bit counters wrap only after 2^42 cycles or more, and software cannot preload them, so no
   top-level test reaches a wrap. The register unit test regs_wrap is built with narrow counters so
   that every counter wraps.
-* Watermarks on a list queue are not tested yet. The watermark test uses a ring, the embedded pool
-  of a payload ring and a standalone pool.
+* The record of a RESULT for an idle slot names the local core, but whether its tile field holds
+  the sender or the receiving tile is not stated, so both are accepted. A GRANT carries no opcode,
+  so the opcode of its record is not checked.
+* A DATA packet outside its transfer is expected to end its command MEM_ERROR, for a DEQ as for an
+  ENQ.
+* The address of a code-9 record is stated as the object or type entry that failed. For GRAPH_SIZE
+  and GRAPH_SPACE any object of the graph is accepted (and SCRATCH_BASE for GRAPH_SPACE), and for
+  GRAPH_ADDR the object that holds the pointer or the pointer's target.
+* The tile that keeps the record of a payload read or write error is not stated. The tests accept
+  it at either end of the transfer but expect exactly one.
