@@ -27,8 +27,10 @@ package aln_error_tests_pkg;
     log_count[tile] = 0;
   endtask
 
-  // Waits for the next record and returns it, failing when none or more than one arrives
-  task automatic next_record(int tile, string label, output aln_log_rec_t rec, output bit found);
+  // Waits for the next record and returns it, failing when none arrives or, when exact is set,
+  // when more than one does
+  task automatic next_record(int tile, string label, output aln_log_rec_t rec, output bit found,
+                             input bit exact = 1'b1);
     int count;
     longint unsigned overflow;
     int waited;
@@ -46,7 +48,7 @@ package aln_error_tests_pkg;
     end
     cycles(200);
     read_status(tile, count, overflow);
-    if (count != log_count[tile] + 1) begin
+    if (exact && count != log_count[tile] + 1) begin
       tb_error($sformatf("%s: tile %0d log holds %0d records, expected %0d", label, tile, count,
                          log_count[tile] + 1));
     end
@@ -96,8 +98,8 @@ package aln_error_tests_pkg;
   endtask
 
   // A chain of objects of one type, each pointing at the next
-  function automatic aln_gaddr_t make_chain(int tile, int count, int bytes, output aln_gaddr_t types,
-                                            ref aln_gaddr_t objects[$]);
+  function automatic aln_gaddr_t make_chain(int tile, int count, int bytes,
+                                            output aln_gaddr_t types, ref aln_gaddr_t objects[$]);
     types = alloc(tile, TypeEntryBytes, 128);
     for (int w = 0; w < 16; w++) mem_write64(types + aln_gaddr_t'(8 * w), '0);
     mem_write64(types, 64'(bytes));
@@ -317,7 +319,9 @@ package aln_error_tests_pkg;
       owned.push_back(alloc(tile, bytes));
       mem_write64(desc.pool_base + aln_gaddr_t'(8 * i), 64'(owned[i]));
     end
-    for (int w = 0; w < WordsPerLine; w++) mem_write64(handle + aln_gaddr_t'(8 * w), desc[64*w+:64]);
+    for (int w = 0; w < WordsPerLine; w++) begin
+      mem_write64(handle + aln_gaddr_t'(8 * w), desc[64*w+:64]);
+    end
     return handle;
   endfunction
 
@@ -680,6 +684,149 @@ package aln_error_tests_pkg;
     check_end("list_watermarks");
   endtask
 
+  // Error log refilled after a clear, so that its storage is reused past its last entry
+
+  task automatic test_log_refill();
+    aln_gaddr_t counter;
+    aln_gaddr_t handles[$];
+    aln_log_rec_t rec;
+    aln_cmd_rec cmd_rec;
+    int count;
+    longint unsigned overflow;
+    clear_log_count(0);
+    for (int round = 0; round < 4; round++) begin
+      handles.delete();
+      for (int i = 0; i < 11; i++) begin
+        counter = raw_line(0);
+        handles.push_back(counter);
+        cmd_rec = cmd(0, i % LocalCores, aln_opcode_e'(UnusedOpcode), counter);
+        run_direct(cmd_rec);
+        expect_status(cmd_rec, ST_BAD_OP, $sformatf("log_refill round %0d", round));
+      end
+      cycles(200);
+      read_status(0, count, overflow);
+      if (count != 11 || overflow != 0) begin
+        tb_error($sformatf("log_refill round %0d: %0d records and %0d lost, expected 11 and 0",
+                           round, count, overflow));
+      end
+      for (int i = 0; i < 11 && i < count; i++) begin
+        read_record(0, i, rec);
+        if (rec.code != 4'd8 || rec.address != 64'(handles[i]) || rec.core != i % LocalCores
+            || rec.opcode != UnusedOpcode) begin
+          tb_error($sformatf("log_refill round %0d: record %0d code %0d core %0d address %h", round,
+                             i, rec.code, rec.core, rec.address));
+        end
+      end
+      clear_log(0);
+      read_status(0, count, overflow);
+      if (count != 0) tb_error($sformatf("log_refill: %0d records after ERR_CLEAR", count));
+    end
+    board.records.delete();
+  endtask
+
+  // The router side of a link reset alone, idle and then under a DATA packet
+
+  task automatic test_partner_reset();
+    aln_gaddr_t ring;
+    aln_gaddr_t source;
+    aln_gaddr_t buffers[$];
+    aln_log_rec_t rec;
+    aln_cmd_rec enq;
+    logic [1:0] resp;
+    bit found;
+    clear_log_count(0);
+    clear_log_count(1);
+
+    // Idle link of each tile, then traffic both ways and every credit back
+    for (int t = 0; t < 2; t++) begin
+      cycles(50);
+      router_up[t] = 1'b0;
+      cycles(20);
+      router_up[t] = 1'b1;
+      cycles(50);
+      link_traffic_and_credits($sformatf("partner_reset idle link %0d", t));
+    end
+    expect_no_record(0, "partner_reset idle");
+    expect_no_record(1, "partner_reset idle");
+
+    // A 4 KB ENQ from tile 0 whose first DATA packet is cut when tile 0's router side resets
+    ring = raw_payload_ring(1, 4096, 2, buffers);
+    source = alloc(0, 4096 + 64);
+    poke_random(source, 4096);
+    g_data_rewritten.delete();
+    g_data_rewrite_tile = 0;
+    g_data_shift = 0;
+    g_data_rewrites = 1;
+    // One-cycle hops, so that the head is routed and the packet open when the link goes down
+    g_hop_max = 1;
+    enq = cmd(0, 6, OP_ENQ, ring, 64'(source), '0, '0, 4096);
+    launch_raw(enq, 1'b1, 0, resp);
+    while (g_data_rewritten.size() == 0) cycles(1);
+    cycles(3);
+    router_up[0] = 1'b0;
+    cycles(20);
+    router_up[0] = 1'b1;
+    g_hop_max = 12;
+
+    // Later packets of the broken transfer may be logged too, so only the first record is checked
+    next_record(1, "partner_reset cut DATA packet", rec, found, 1'b0);
+    if (found && (rec.code != CodeBadPacket || rec.tile != 0 || rec.address != '0)) begin
+      tb_error($sformatf("partner_reset: record code %0d from tile %0d address %h, expected %s",
+                         rec.code, rec.tile, rec.address, "code 4 from tile 0 with address 0"));
+    end
+
+    // The command may be lost, so its tag is given back and the ring is not used again
+    cycles(3000);
+    forget_tag(0, 6, 0);
+    check_link_credits("partner_reset after the cut packet");
+    board.records.delete();
+  endtask
+
+  // Objects whose addresses fold to one visited-table set under either a plain index or the
+  // hash fold of the specification, so that a set fills and keys go to the hash
+
+  task automatic test_graph_set_full();
+    aln_gaddr_t types;
+    aln_gaddr_t objects[$];
+    aln_gaddr_t pool;
+    aln_cmd_rec rec;
+    longint unsigned stride[2] = '{64'h80_0000, 64'h80_0008};
+    for (int tile = 0; tile < 2; tile++) begin
+      objects.delete();
+      types = alloc(tile, TypeEntryBytes, 128);
+      for (int w = 0; w < 16; w++) mem_write64(types + aln_gaddr_t'(8 * w), '0);
+      mem_write64(types, 64'd32);
+      mem_write64(types + 64, 64'b0110);
+      for (int group = 0; group < 2; group++) begin
+        for (int k = 0; k < 8; k++) begin
+          objects.push_back(gaddr(tile, 64'h2000_0000 + 64'(group) * 64'h40_0000
+                                  + 64'(k) * stride[group]));
+        end
+      end
+      foreach (objects[i]) begin
+        mem_write64(objects[i], 64'h0);
+        mem_write64(objects[i] + 8, (i + 1 < objects.size()) ? 64'(objects[i+1]) : 64'h0);
+        mem_write64(objects[i] + 16, 64'(objects[(i * 5) % objects.size()]));
+        mem_write64(objects[i] + 24, 64'h5e70_0000 + 64'(i));
+      end
+      pool = make_pool(1 - tile, 2, 1, 4096);
+      rec = cmd(tile, 2, OP_GRAPH_COPY, objects[0], 64'(pool), 64'(types), 64'd0);
+      run_direct(rec);
+      expect_status(rec, ST_OK, "graph_set_full");
+      if (rec.status == ST_OK) begin
+        check_graph(objects[0], rec.result0[47:0], int'(rec.result1), types,
+                    gaddr(tile, 64'h2000_0000), gaddr(tile, 64'h2800_0000));
+        if (rec.result1 != 64'(32 * objects.size())) begin
+          tb_error($sformatf("graph_set_full: %0d bytes used, expected %0d", rec.result1,
+                             32 * objects.size()));
+        end
+      end
+    end
+    expect_no_record(0, "graph_set_full");
+    expect_no_record(1, "graph_set_full");
+    board.records.delete();
+  endtask
+
   // Slow ports everywhere, so that the engines' queues fill
 
   task automatic bp_stream(int tile, int core, aln_gaddr_t ring, aln_gaddr_t counter,
@@ -781,7 +928,7 @@ package aln_error_tests_pkg;
   class aln_error_group extends aln_test_group;
     virtual function bit owns(string name);
       return name inside {"graph_errors", "bad_packets", "payload_records", "list_watermarks",
-                          "backpressure"};
+                          "backpressure", "log_refill", "partner_reset", "graph_set_full"};
     endfunction
 
     virtual task run_test(string name);
@@ -791,6 +938,9 @@ package aln_error_tests_pkg;
         "payload_records": test_payload_records();
         "list_watermarks": test_list_watermarks();
         "backpressure": test_backpressure();
+        "log_refill": test_log_refill();
+        "partner_reset": test_partner_reset();
+        "graph_set_full": test_graph_set_full();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask
