@@ -269,6 +269,21 @@ top_list_watermarks      A payload list queue of 8 buffers with pool marks 3 and
                          POOL_PUSHes on the embedded pool post pool low and pool high once each. A
                          pointer-only list with a queue mark of 4, armed as 111, is filled to 7,
                          drained to 1 and filled to 7 from both tiles and posts exactly two events.
+top_log_refill           Four rounds of eleven BAD_OP launches on tile 0, each followed by
+                         ERR_CLEAR, so that the log's storage is reused past its sixteenth place.
+                         Every round must read back eleven records in launch order with their
+                         handles and cores, nothing lost.
+top_partner_reset        The router side of each tile's link is reset alone while idle, then
+                         payload traffic runs both ways and every credit must be back. Then, with
+                         one-cycle hops, tile 0's router side is reset one cycle after the first
+                         DATA head of a 4 KB remote ENQ was routed. The mesh cuts the open packet,
+                         and tile 1 must log code 4 naming tile 0 with address 0. The ENQ may be
+                         lost and is not scored, and every link credit must be back afterwards.
+top_graph_set_full       GRAPH_COPY from each tile of 16 objects in two groups of eight whose
+                         addresses differ only by 8 MB steps, or by 8 MB plus 8 bytes so that the
+                         hash fold of the specification gives one slot. Either way a visited set
+                         fills and keys go to the hash. The copy is checked isomorphic, 512 bytes
+                         used, and nothing is logged.
 top_backpressure         Every port model slow at once: memory, core and L2 ready at 12%, mesh
                          delivery at 22%, mesh credit return at 20%, write responses at 50% and hops
                          up to 40 cycles. Every core of both tiles runs async payload ENQ and DEQ
@@ -344,7 +359,8 @@ Code    Record                               Tests that read it back
 1       launch busy                          top_notify_error_log
 2       launch rights                        top_notify_error_log
 3       denied                               top_notify_error_log
-4       bad packet                           top_bad_packets (fails)
+4       bad packet                           top_bad_packets (fails),
+                                             top_partner_reset (fails)
 5       memory read error                    top_notify_error_log, top_error_records,
                                              top_payload_records (fails)
 6       memory write error                   top_notify_error_log, top_notify_cq_slverr,
@@ -358,12 +374,13 @@ Code    Record                               Tests that read it back
 13      watermark event dropped              top_notify_error_log, top_notify_watermarks
 ======  ===================================  ==================================================
 
-Three of the new tests fail on the design in both builds and stay in the list. In top_bad_packets
+Four of the new tests fail on the design in both builds and stay in the list. In top_bad_packets
 a GRANT for an idle slot is not dropped (the tile sends DATA for it and the receiver logs code 10
 instead of the expected code 4), the record of a cut CMD reads back X in its opcode and address,
 and both code-10 records name core 0 instead of the launching core. In top_payload_records every
 payload record names tile 0 core 0, a destination write error records address 0, and a source
-read error on the home tile records a local address without the tile bits.
+read error on the home tile records a local address without the tile bits. In top_partner_reset
+the record of a cut DATA packet carries the packet's destination address instead of 0.
 
 Cover points
 ------------
@@ -417,6 +434,10 @@ Packets for an idle slot, cut CMD   test                                       b
 DATA outside its transfer           test                                       bad_packets
 Graph failures at the top level     test                                       graph_errors
 Payload error records               test                                       payload_records
+Log storage reused after a clear    test                                       log_refill
+Router side of a link reset alone   test                                       partner_reset
+Cut DATA packet at the receiver     test                                       partner_reset
+Visited set full, keys in the hash  test                                       graph_set_full
 Watermarks of a list queue          test                                       list_watermarks
 Every port model slow at once       test                                       backpressure
 ==================================  =========================================  ===================
