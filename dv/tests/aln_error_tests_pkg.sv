@@ -14,6 +14,9 @@ package aln_error_tests_pkg;
   localparam int unsigned CmdBodyBits = 294;
   localparam int unsigned GrantBodyBits = 150;
   localparam int unsigned ResultBodyBits = 153;
+  localparam int unsigned CreditBodyBits = 16;
+  // Erroneous commands of each core in the error burst
+  localparam int unsigned BurstRounds = 6;
   localparam int unsigned WordSixLsb = 384;
 
   // Error log
@@ -283,6 +286,14 @@ package aln_error_tests_pkg;
     return body;
   endfunction
 
+  function automatic logic [511:0] credit_body(int tile, int core);
+    logic [511:0] body;
+    body = '0;
+    body[core] = 1'b1;
+    body[15:9] = 7'(tile);
+    return body;
+  endfunction
+
   function automatic logic [511:0] cmd_body(int tile, int core, aln_opcode_e opcode,
                                             aln_gaddr_t handle, logic [63:0] operand0);
     logic [511:0] body;
@@ -402,6 +413,21 @@ package aln_error_tests_pkg;
       tb_error($sformatf("bad_packets: counter read %0d after the cut command, expected 40",
                          rec.result0));
     end
+
+    // A CREDIT that tile 1 never owed to core 2 of tile 0
+    hdr = '0;
+    hdr.msg = MSG_CREDIT;
+    inject(0, 1, hdr, 1, credit_body(1, 2), CreditBodyBits);
+    next_record(0, "bad_packets unexpected credit", record, found);
+    if (found && (record.code != CodeBadPacket || record.address != '0 || record.tile != 1)) begin
+      tb_error("bad_packets unexpected credit: expected code 4 from tile 1 with address 0");
+    end
+    for (int i = 0; i < 3; i++) begin
+      rec = cmd(0, 2, OP_FETCH_ADD, counter, 64'd1);
+      launch_async(rec);
+    end
+    wait_all_done();
+    expect_no_record(0, "bad_packets commands after the unexpected credit");
 
     // A DATA packet of a remote ENQ moved 1 MB past its buffer
     ring = raw_payload_ring(1, 256, 2, buffers);
@@ -688,6 +714,8 @@ package aln_error_tests_pkg;
 
   task automatic test_log_refill();
     aln_gaddr_t counter;
+    aln_gaddr_t region;
+    aln_gaddr_t foreign;
     aln_gaddr_t handles[$];
     aln_log_rec_t rec;
     aln_cmd_rec cmd_rec;
@@ -721,7 +749,63 @@ package aln_error_tests_pkg;
       read_status(0, count, overflow);
       if (count != 0) tb_error($sformatf("log_refill: %0d records after ERR_CLEAR", count));
     end
+
+    // Errors from the launch checks, the admission check and the opcode check of tile 0 at once,
+    // cores 4 to 7 in domain 1 with one window
+    region = alloc(0, 4096, 4096);
+    foreign = raw_line(0);
+    set_domain_one(4, aln_rights_t'(AllRights), region, region + 4095);
+    for (int t = 0; t < 2; t++) begin
+      for (int c = 0; c < LocalCores; c++) begin
+        automatic int tile = t;
+        automatic int core = c;
+        fork
+          burst_errors(tile, core, foreign, region);
+        join_none
+      end
+    end
+    wait fork;
+    cycles(400);
+    read_status(0, count, overflow);
+    if (count != 16 || count + overflow != 3 * 4 * BurstRounds) begin
+      tb_error($sformatf("log_refill burst: %0d records and %0d lost, expected 16 and %0d", count,
+                         overflow, 3 * 4 * BurstRounds - 16));
+    end
+    for (int i = 0; i < count && i < 16; i++) begin
+      read_record(0, i, rec);
+      if (!(rec.code inside {4'd2, 4'd3, 4'd8})) begin
+        tb_error($sformatf("log_refill burst: record %0d has code %0d", i, rec.code));
+      end
+    end
+    read_status(1, count, overflow);
+    if (count != 0) tb_error($sformatf("log_refill burst: %0d records on tile 1", count));
+    clear_log(0);
     board.records.delete();
+  endtask
+
+  // Cores 0 to 3 of tile 0 send an unused opcode, cores 4 to 7 of tile 0 launch an ENQ whose
+  // source is outside their windows, and cores 4 to 7 of tile 1 touch a line of tile 0 outside them
+  task automatic burst_errors(int tile, int core, aln_gaddr_t foreign, aln_gaddr_t region);
+    aln_cmd_rec rec;
+    logic [1:0] resp;
+    if (tile == 1 && core < 4) return;
+    for (int i = 0; i < BurstRounds; i++) begin
+      if (tile == 0 && core < 4) begin
+        rec = cmd(0, core, aln_opcode_e'(UnusedOpcode), foreign);
+        run_direct(rec);
+        expect_status(rec, ST_BAD_OP, "log_refill burst");
+      end else if (tile == 0) begin
+        rec = cmd(0, core, OP_ENQ, region, 64'(foreign), '0, '0, 64);
+        launch_raw(rec, 1'b0, 0, resp);
+        if (resp != RESP_SLVERR) begin
+          tb_error($sformatf("log_refill burst: refused launch answered %0d", resp));
+        end
+      end else begin
+        rec = cmd(1, core, OP_FETCH_ADD, foreign, 64'd1);
+        run_direct(rec);
+        expect_status(rec, ST_DENIED, "log_refill burst");
+      end
+    end
   endtask
 
   // The router side of a link reset alone, idle and then under a DATA packet
@@ -790,18 +874,30 @@ package aln_error_tests_pkg;
     aln_gaddr_t objects[$];
     aln_gaddr_t pool;
     aln_cmd_rec rec;
+    aln_gaddr_t dense;
     longint unsigned stride[2] = '{64'h80_0000, 64'h80_0008};
+    clear_log_count(0);
+    clear_log_count(1);
     for (int tile = 0; tile < 2; tile++) begin
       objects.delete();
-      types = alloc(tile, TypeEntryBytes, 128);
-      for (int w = 0; w < 16; w++) mem_write64(types + aln_gaddr_t'(8 * w), '0);
+
+      // Type 0 is a 32-byte object with two pointers, type 1 a 256-byte object of pointers
+      types = alloc(tile, 2 * TypeEntryBytes, 128);
+      for (int w = 0; w < 32; w++) mem_write64(types + aln_gaddr_t'(8 * w), '0);
       mem_write64(types, 64'd32);
       mem_write64(types + 64, 64'b0110);
+      mem_write64(types + TypeEntryBytes, 64'd256);
+      mem_write64(types + TypeEntryBytes + 64, 64'hffff_fffe);
       for (int group = 0; group < 2; group++) begin
         for (int k = 0; k < 8; k++) begin
           objects.push_back(gaddr(tile, 64'h2000_0000 + 64'(group) * 64'h40_0000
                                   + 64'(k) * stride[group]));
         end
+      end
+
+      // A third group folds to the last hash slot, so that its probes wrap to slot 0
+      for (int k = 1; k <= 8; k++) begin
+        objects.push_back(gaddr(tile, (64'(k) << 23) | (64'(15'h7fff ^ 15'(k)) << 3)));
       end
       foreach (objects[i]) begin
         mem_write64(objects[i], 64'h0);
@@ -809,16 +905,21 @@ package aln_error_tests_pkg;
         mem_write64(objects[i] + 16, 64'(objects[(i * 5) % objects.size()]));
         mem_write64(objects[i] + 24, 64'h5e70_0000 + 64'(i));
       end
+      dense = alloc(tile, 256, 64);
+      mem_write64(dense, 64'h1);
+      for (int w = 1; w < 32; w++) begin
+        mem_write64(dense + aln_gaddr_t'(8 * w), 64'(objects[(w * 7) % objects.size()]));
+      end
       pool = make_pool(1 - tile, 2, 1, 4096);
-      rec = cmd(tile, 2, OP_GRAPH_COPY, objects[0], 64'(pool), 64'(types), 64'd0);
+      rec = cmd(tile, 2, OP_GRAPH_COPY, dense, 64'(pool), 64'(types), 64'd0);
       run_direct(rec);
       expect_status(rec, ST_OK, "graph_set_full");
       if (rec.status == ST_OK) begin
-        check_graph(objects[0], rec.result0[47:0], int'(rec.result1), types,
-                    gaddr(tile, 64'h2000_0000), gaddr(tile, 64'h2800_0000));
-        if (rec.result1 != 64'(32 * objects.size())) begin
+        check_graph(dense, rec.result0[47:0], int'(rec.result1), types, gaddr(tile, 0),
+                    gaddr(tile, 64'h3000_0000));
+        if (rec.result1 != 64'(256 + 32 * objects.size())) begin
           tb_error($sformatf("graph_set_full: %0d bytes used, expected %0d", rec.result1,
-                             32 * objects.size()));
+                             256 + 32 * objects.size()));
         end
       end
     end
