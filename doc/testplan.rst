@@ -251,7 +251,10 @@ top_bad_packets          The mesh model puts packets on tile 1's receive link: a
                          for an idle slot of core 2 (code 4, address 0, no DATA may follow the
                          GRANT), and a FETCH_ADD CMD whose header counts one flit more than arrive
                          (code 4 with its core, opcode and handle, the counter unchanged, no record
-                         at the sender). Then the mesh moves the DATA head of a 256-byte remote ENQ
+                         at the sender). A CREDIT that tile 1 never owed to a core of tile 0 is
+                         logged there as code 4 from tile 1 with address 0, and three async
+                         commands of that core to tile 1 then complete. Then the mesh moves the
+                         DATA head of a 256-byte remote ENQ
                          1 MB past its buffer, and later that of a remote DEQ: each command ends
                          MEM_ERROR, a code-10 record names the moved address and the launching
                          core, nothing is written at either address, the ENQ publishes nothing and
@@ -272,18 +275,23 @@ top_list_watermarks      A payload list queue of 8 buffers with pool marks 3 and
 top_log_refill           Four rounds of eleven BAD_OP launches on tile 0, each followed by
                          ERR_CLEAR, so that the log's storage is reused past its sixteenth place.
                          Every round must read back eleven records in launch order with their
-                         handles and cores, nothing lost.
+                         handles and cores, nothing lost. Then 72 errors reach tile 0 at once from
+                         three checks (BAD_OP from four local cores, refused ENQ launches of four
+                         domain-1 cores, DENIED from four domain-1 cores of tile 1). The log must
+                         hold 16 records of those codes and count the other 56 as lost.
 top_partner_reset        The router side of each tile's link is reset alone while idle, then
                          payload traffic runs both ways and every credit must be back. Then, with
                          one-cycle hops, tile 0's router side is reset one cycle after the first
                          DATA head of a 4 KB remote ENQ was routed. The mesh cuts the open packet,
                          and tile 1 must log code 4 naming tile 0 with address 0. The ENQ may be
                          lost and is not scored, and every link credit must be back afterwards.
-top_graph_set_full       GRAPH_COPY from each tile of 16 objects in two groups of eight whose
-                         addresses differ only by 8 MB steps, or by 8 MB plus 8 bytes so that the
-                         hash fold of the specification gives one slot. Either way a visited set
-                         fills and keys go to the hash. The copy is checked isomorphic, 512 bytes
-                         used, and nothing is logged.
+top_graph_set_full       GRAPH_COPY from each tile of a 256-byte root of 31 pointers and 24 objects
+                         of 32 bytes in three groups of eight. The first group's addresses differ
+                         only in 8 MB steps and the second's in steps of 8 MB plus 8 bytes, for
+                         which the hash fold of the specification gives one slot. The third group
+                         folds to the last slot of the hash, so a probe wraps to slot 0. A visited
+                         set fills and keys go to the hash. The copy is checked isomorphic, 1,024
+                         bytes used, and nothing is logged.
 top_backpressure         Every port model slow at once: memory, core and L2 ready at 12%, mesh
                          delivery at 22%, mesh credit return at 20%, write responses at 50% and hops
                          up to 40 cycles. Every core of both tiles runs async payload ENQ and DEQ
@@ -435,6 +443,9 @@ DATA outside its transfer           test                                       b
 Graph failures at the top level     test                                       graph_errors
 Payload error records               test                                       payload_records
 Log storage reused after a clear    test                                       log_refill
+Errors of three checks at once      test                                       log_refill
+Unexpected CREDIT                   test                                       bad_packets
+Dense pointer object, hash wrap     test                                       graph_set_full
 Router side of a link reset alone   test                                       partner_reset
 Cut DATA packet at the receiver     test                                       partner_reset
 Visited set full, keys in the hash  test                                       graph_set_full
