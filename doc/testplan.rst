@@ -25,7 +25,9 @@ Mesh model                  Routes each packet by the destination tile in its he
                             When either end of a link goes down it forgets the credits it held for
                             the tile and drops every flit queued toward it. A packet from the tile
                             that was already on its way is ended early with a zero flit marked
-                            ``last``, so its destination sees a malformed packet.
+                            ``last``, so its destination sees a malformed packet. A test can
+                            hand it whole packets for a tile's receive link, and have it move the
+                            destination address of the next DATA heads sent by a tile.
 Memory model                AXI4 subordinate per tile over a shared backing store. Random latency
                             or a fixed 100 cycles, responses out of order across IDs, SLVERR on
                             chosen lines. Write data may arrive before its address and is held
