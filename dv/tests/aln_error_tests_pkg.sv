@@ -365,6 +365,8 @@ package aln_error_tests_pkg;
     aln_cmd_rec rec;
     aln_route_hdr_t hdr;
     bit found;
+    int count;
+    longint unsigned overflow;
     clear_log_count(0);
     clear_log_count(1);
 
@@ -406,6 +408,19 @@ package aln_error_tests_pkg;
     expect_record_of(1, "bad_packets cut command", CodeBadPacket, addresses, 0, 5,
                      6'(OP_FETCH_ADD));
     expect_no_record(0, "bad_packets cut command, no credit back");
+
+    // A CMD whose header counts one flit fewer than arrive. Its tail may be taken for a packet
+    // of its own, so only the first record is checked.
+    hdr = '0;
+    hdr.msg = MSG_CMD;
+    inject(1, 0, hdr, 0, cmd_body(0, 5, OP_FETCH_ADD, counter, 64'd9), CmdBodyBits, -1);
+    next_record(1, "bad_packets long command", record, found, 1'b0);
+    if (found && (record.code != CodeBadPacket || record.tile != 0)) begin
+      tb_error("bad_packets long command: expected code 4 from tile 0");
+    end
+    read_status(1, count, overflow);
+    log_count[1] = count;
+    expect_no_record(0, "bad_packets long command, no credit back");
     rec = cmd(0, 5, OP_FETCH_ADD, counter, 64'd1);
     run_sync(rec);
     expect_status(rec, ST_OK, "bad_packets counter after the cut command");
