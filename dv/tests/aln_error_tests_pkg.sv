@@ -943,6 +943,76 @@ package aln_error_tests_pkg;
     board.records.delete();
   endtask
 
+  // Held status reads that start below SYNC_STATUS
+
+  task automatic burst_below(int core, int first_offset, int beats, logic [63:0] value);
+    aln_gaddr_t ring;
+    aln_cmd_rec rec;
+    logic [63:0] data[$];
+    logic [1:0] resp;
+    longint unsigned enqueued;
+    longint unsigned returned;
+    int status_beat;
+    string label;
+    label = $sformatf("status_burst from %h", first_offset);
+    ring = raw_ring(0, 2, 4);
+    rec = cmd(0, core, OP_DEQ_PTR, ring, '0, '0, '0, 0, 4000);
+    launch_raw(rec, 1'b0, 0, resp);
+    if (resp != RESP_OKAY) tb_error($sformatf("%s: launch answered %0d", label, resp));
+    enqueued = 0;
+    fork
+      begin
+        cycles(300);
+        enqueued = g_cycle;
+        run_direct(cmd(1, core, OP_ENQ_PTR, ring, value));
+      end
+      begin
+        drivers[0].read(core * 16 + 1, drivers[0].page_addr(core, 12'(first_offset)), beats, 1'b0,
+                        data, resp);
+        returned = g_cycle;
+      end
+    join
+    drivers[0].sync_rec[core] = null;
+    status_beat = (int'(PG_SYNC_STATUS) - first_offset) / 8;
+    $display("%s: waking enqueue at %0d, read back at %0d", label, enqueued, returned);
+    if (enqueued == 0 || returned < enqueued) begin
+      tb_error($sformatf("%s: the read returned at %0d, before the waking enqueue at %0d", label,
+                         returned, enqueued));
+    end
+    if (resp != RESP_OKAY || data.size() != beats) begin
+      tb_error($sformatf("%s: answered %0d with %0d beats", label, resp, data.size()));
+      return;
+    end
+    for (int b = 0; b < status_beat; b++) begin
+      if (data[b] != '0) begin
+        tb_error($sformatf("%s: beat %0d reads %h, expected 0", label, b, data[b]));
+      end
+    end
+    if (!data[status_beat][63] || data[status_beat][13:8] != 6'(OP_DEQ_PTR)
+        || data[status_beat][3:0] != 4'(ST_OK)) begin
+      tb_error($sformatf("%s: status beat %h, expected valid DEQ_PTR OK", label,
+                         data[status_beat]));
+    end
+    if (status_beat + 1 < beats && data[status_beat+1] != value) begin
+      tb_error($sformatf("%s: result 0 %h, expected %h", label, data[status_beat+1], value));
+    end
+  endtask
+
+  task automatic test_status_burst();
+    logic [63:0] data[$];
+    logic [1:0] resp;
+    burst_below(3, int'(PG_SYNC_STATUS) - 8, 3, 64'h5151);
+    burst_below(4, int'(PG_SYNC_STATUS) - 16, 4, 64'h5252);
+
+    // With the command completed, the slot is free and a read answers at once with valid=0
+    drivers[0].read(8'h31, drivers[0].page_addr(3, PG_SYNC_STATUS), 1, 1'b0, data, resp);
+    if (resp != RESP_OKAY || data[0][63]) begin
+      tb_error($sformatf("status_burst: idle status read answered %0d valid %0d", resp,
+                         data[0][63]));
+    end
+    board.records.delete();
+  endtask
+
   // Slow ports everywhere, so that the engines' queues fill
 
   task automatic bp_stream(int tile, int core, aln_gaddr_t ring, aln_gaddr_t counter,
@@ -1044,7 +1114,8 @@ package aln_error_tests_pkg;
   class aln_error_group extends aln_test_group;
     virtual function bit owns(string name);
       return name inside {"graph_errors", "bad_packets", "payload_records", "list_watermarks",
-                          "backpressure", "log_refill", "partner_reset", "graph_set_full"};
+                          "backpressure", "log_refill", "partner_reset", "graph_set_full",
+                          "status_burst"};
     endfunction
 
     virtual task run_test(string name);
@@ -1057,6 +1128,7 @@ package aln_error_tests_pkg;
         "log_refill": test_log_refill();
         "partner_reset": test_partner_reset();
         "graph_set_full": test_graph_set_full();
+        "status_burst": test_status_burst();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask
