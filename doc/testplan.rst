@@ -253,7 +253,9 @@ top_bad_packets          The mesh model puts packets on tile 1's receive link: a
                          for an idle slot of core 2 (code 4, address 0, no DATA may follow the
                          GRANT), and a FETCH_ADD CMD whose header counts one flit more than arrive
                          (code 4 with its core, opcode and handle, the counter unchanged, no record
-                         at the sender). A CREDIT that tile 1 never owed to a core of tile 0 is
+                         at the sender). A CMD whose header counts one flit fewer than arrive must
+                         also be logged as code 4 from tile 0 (later records of its tail are not
+                         checked) and leave the counter alone. A CREDIT that tile 1 never owed to a core of tile 0 is
                          logged there as code 4 from tile 1 with address 0, and three async
                          commands of that core to tile 1 then complete. Then the mesh moves the
                          DATA head of a 256-byte remote ENQ
@@ -281,6 +283,12 @@ top_log_refill           Four rounds of eleven BAD_OP launches on tile 0, each f
                          three checks (BAD_OP from four local cores, refused ENQ launches of four
                          domain-1 cores, DENIED from four domain-1 cores of tile 1). The log must
                          hold 16 records of those codes and count the other 56 as lost.
+top_status_burst         A sync DEQ_PTR waits on an empty ring while its core reads 3 beats from
+                         0x38 and then, for a second command, 4 beats from 0x30. Each burst must
+                         be held until a core of the other tile enqueues 300 cycles later, and then
+                         return zeros below SYNC_STATUS, a valid DEQ_PTR status OK and the enqueued
+                         value as result 0. A status read with nothing in flight then answers at
+                         once with valid=0.
 top_partner_reset        The router side of each tile's link is reset alone while idle, then
                          payload traffic runs both ways and every credit must be back. Then, with
                          one-cycle hops, tile 0's router side is reset one cycle after the first
@@ -446,6 +454,7 @@ Graph failures at the top level     test                                       g
 Payload error records               test                                       payload_records
 Log storage reused after a clear    test                                       log_refill
 Errors of three checks at once      test                                       log_refill
+Held burst starting below status    test                                       status_burst
 Unexpected CREDIT                   test                                       bad_packets
 Dense pointer object, hash wrap     test                                       graph_set_full
 Router side of a link reset alone   test                                       partner_reset
