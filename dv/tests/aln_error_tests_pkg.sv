@@ -878,6 +878,24 @@ package aln_error_tests_pkg;
     cycles(3000);
     forget_tag(0, 6, 0);
     check_link_credits("partner_reset after the cut packet");
+
+    // The same from the receiving side: tile 1's router side resets while the packet arrives.
+    // What the broken transfer then does is not stated, so only the link is checked.
+    ring = raw_payload_ring(1, 4096, 2, buffers);
+    g_data_rewritten.delete();
+    g_data_rewrites = 1;
+    g_hop_max = 1;
+    enq = cmd(0, 5, OP_ENQ, ring, 64'(source), '0, '0, 4096);
+    launch_raw(enq, 1'b1, 1, resp);
+    while (g_data_rewritten.size() == 0) cycles(1);
+    cycles(4);
+    router_up[1] = 1'b0;
+    cycles(20);
+    router_up[1] = 1'b1;
+    g_hop_max = 12;
+    cycles(3000);
+    forget_tag(0, 5, 1);
+    check_link_credits("partner_reset after the receiver's link reset");
     board.records.delete();
   endtask
 
