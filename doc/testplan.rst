@@ -293,8 +293,9 @@ top_partner_reset        The router side of each tile's link is reset alone whil
                          payload traffic runs both ways and every credit must be back. Then, with
                          one-cycle hops, tile 0's router side is reset one cycle after the first
                          DATA head of a 4 KB remote ENQ was routed. The mesh cuts the open packet,
-                         and tile 1 must log code 4 naming tile 0 with address 0. The ENQ may be
-                         lost and is not scored, and every link credit must be back afterwards.
+                         and tile 1 must log code 4 naming tile 0 with address 0. The same is done
+                         to tile 1's router side while a DATA packet arrives there. The ENQs may be
+                         lost and are not scored, and every link credit must be back after each.
 top_graph_set_full       GRAPH_COPY from each tile of a 256-byte root of 31 pointers and 24 objects
                          of 32 bytes in three groups of eight. The first group's addresses differ
                          only in 8 MB steps and the second's in steps of 8 MB plus 8 bytes, for
