@@ -858,7 +858,8 @@ Graph errors                                          GRAPH_*,    output buffer 
 ====================================================  ==========  ===================================
 
 A DESC_INVALIDATE of a faulted handle writes the line back, drops it even when the writeback fails
-again, and always completes MEM_ERROR. A write error on the slot of an ENQ_PTR consumes the slot
+again, and always completes MEM_ERROR. A DESC_FLUSH of a faulted handle writes a dirty line back
+like any flush but keeps it cached and faulted, and completes MEM_ERROR. A write error on the slot of an ENQ_PTR consumes the slot
 (the tail advances) and faults the handle. A write error at a DEQ destination on the initiator
 completes the DEQ with MEM_ERROR, after the element has left the queue.
 

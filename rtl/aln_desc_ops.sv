@@ -272,9 +272,8 @@ module aln_desc_ops
             if (desc_line_dirty) begin
               desc_state_q <= DESC_WB;
             end else begin
-              desc_status_q <= (desc_line_faulted && desc_opcode_q == OP_DESC_INVALIDATE) ?
-                  ST_MEM_ERROR : ST_OK;
-              desc_state_q <= DESC_DONE;
+              desc_status_q <= desc_line_faulted ? ST_MEM_ERROR : ST_OK;
+              desc_state_q  <= DESC_DONE;
             end
           end
         end
@@ -285,10 +284,9 @@ module aln_desc_ops
         end
         DESC_WB_WAIT: begin
           if (wb_rsp_valid_i && wb_rsp_ctx.kind == WB_DESC) begin
-            // An invalidate of a faulted handle reports the fault even when the writeback passes
-            desc_status_q <= (wb_rsp_error_i || (desc_faulted_q && desc_opcode_q == OP_DESC_INVALIDATE))
-                ? ST_MEM_ERROR : ST_OK;
-            desc_state_q <= DESC_DONE;
+            // A faulted handle reports the fault even when its writeback passes
+            desc_status_q <= (wb_rsp_error_i || desc_faulted_q) ? ST_MEM_ERROR : ST_OK;
+            desc_state_q  <= DESC_DONE;
           end
         end
         DESC_SWEEP: begin

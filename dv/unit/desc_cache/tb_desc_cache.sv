@@ -660,7 +660,10 @@ module tb_desc_cache;
     for (int i = 0; i < 4; i++) script[DcWays+1].push_back(op_step(random_line_op()));
     script[DcWays+1].push_back(desc_step(OP_DESC_FLUSH, ST_OK));
     wait_drained();
+    // A flush of a faulted handle fails, first with its dirty line written back, then clean
     for (int h = 0; h < DcWays; h++) begin
+      script[h].push_back(desc_step(OP_DESC_FLUSH, ST_MEM_ERROR));
+      script[h].push_back(desc_step(OP_DESC_FLUSH, ST_MEM_ERROR));
       script[h].push_back(desc_step(OP_DESC_INVALIDATE, ST_MEM_ERROR, 1'b1));
       script[h].push_back(op_step(OP_FETCH_ADD));
     end
