@@ -1,11 +1,9 @@
 // Descriptor cache: 4-way write-back cache of handle lines
 //
-// A dispatch looks up the tags (flops) in the first stage and decides in the second. A line held
-// in a forwarding entry or in the spare line buffer leaves for the execute units from the second
-// stage, a bank hit reads the way's own SRAM bank and leaves one cycle later, and a miss moves
-// to a miss register that evicts, fills and replays it. Line writes from the execute units land
-// in the forwarding entries and drain to their bank ahead of every read of that bank. A miss
-// that finds every miss register busy waits in the miss queue, so hits behind it keep flowing.
+// The lookup pipeline decides hit or miss for each dispatch, a hit leaves for the execute units
+// with its line, and a miss moves to a miss register that evicts, fills and replays it. Line
+// writes from the execute units land in the forwarding entries and drain to their bank ahead of
+// every read of that bank. Descriptor operations and every writeback run beside the lookup.
 module aln_desc_cache
   import aln_pkg::*;
   import aln_desc_pkg::*;
@@ -75,21 +73,11 @@ module aln_desc_cache
   loc_t [ForwardEntries-1:0] fwd_loc_q;
   aln_line_t [ForwardEntries-1:0] fwd_line_q;
   logic s1_valid_q;
-  aln_op_t s1_op_q;
   logic [DcSetWidth-1:0] s1_set_q;
   logic s2_valid_q;
   aln_op_t s2_op_q;
   logic [DcSetWidth-1:0] s2_set_q;
-  logic [DcWays-1:0] s2_row_valid_q;
-  tag_t [DcWays-1:0] s2_row_handle_q;
   logic [ForwardEntries-1:0] s2_fwd_q;
-  logic s2_ex_hit_q;
-  logic s3_valid_q;
-  aln_op_t s3_op_q;
-  logic [WayWidth-1:0] s3_way_q;
-  logic s3_faulted_q;
-  logic s3_have_q;
-  aln_line_t s3_line_q;
   miss_state_e [MissRegs-1:0] miss_state_q;
   aln_op_t [MissRegs-1:0] miss_op_q;
   logic [MissRegs-1:0][DcSetWidth-1:0] miss_set_q;
@@ -100,37 +88,17 @@ module aln_desc_cache
   wb_ctx_t snap_ctx_q;
   aln_maddr_t snap_addr_q;
   aln_line_t snap_line_q;
-  logic s1_adv;
-  logic s1_load;
-  logic s2_adv;
-  logic s3_push;
-  aln_op_t s1_in_op;
-  logic [ForwardEntries-1:0] s1_fwd_match;
-  logic s1_ex_match;
-  logic [DcWays-1:0] s2_hit_way;
-  logic s2_hit;
   logic s2_cached;
-  logic s2_faulted;
-  logic s2_fwd_hit;
-  logic [WayWidth-1:0] s2_way;
   loc_t s2_loc;
-  logic s2_is_desc;
-  logic s2_is_line;
-  logic s2_push_req;
-  logic s2_push_ok;
   logic s2_read_req;
   logic s2_read_ok;
   logic s2_miss_ok;
   logic s2_desc_ok;
-  aln_line_t s2_line;
   logic s2_miss;
   logic write_credit;
   logic exec_push;
-  logic exec_full;
-  logic exec_empty;
-  aln_exec_t exec_in;
-  logic [1:0] exec_count;
-  logic exec_count_unused;
+  logic exec_line;
+  aln_ot_idx_t exec_entry;
   aln_line_t [DcWays-1:0] bank_rdata;
   logic read_room;
   logic [DcWays-1:0] drain_way;
@@ -190,206 +158,66 @@ module aln_desc_cache
   logic ex_free;
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 1: tag row and forwarding match
+  // Lookup pipeline
 
-  assign s1_adv = s1_valid_q && (!s2_valid_q || s2_adv);
-  assign disp_ready_o = (!s1_valid_q || s1_adv) && !victim_block_q;
-  assign s1_load = (!s1_valid_q || s1_adv) && disp_valid_i && !victim_block_q;
-  assign s1_in_op = disp_i;
-
-  // A forwarding entry that is being replaced this cycle no longer matches
-  always_comb begin
-    for (int i = 0; i < ForwardEntries; i++) begin
-      s1_fwd_match[i] = fwd_valid_q[i] && fwd_handle_q[i] == tag_of(s1_op_q.cmd.handle) &&
-          !fwd_new[i];
-    end
-  end
-
-  assign s1_ex_match = ex_valid_q && ex_handle_q == tag_of(s1_op_q.cmd.handle);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_op_q    <= '0;
-      s1_set_q   <= '0;
-    end else begin
-      if (s1_load) begin
-        s1_valid_q <= 1'b1;
-        s1_op_q    <= s1_in_op;
-        s1_set_q   <= dc_set_of(s1_in_op.cmd.handle);
-      end else if (s1_adv) begin
-        s1_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Stage 2: hit decision
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q      <= 1'b0;
-      s2_op_q         <= '0;
-      s2_set_q        <= '0;
-      s2_row_valid_q  <= '0;
-      s2_row_handle_q <= '0;
-      s2_fwd_q        <= '0;
-      s2_ex_hit_q     <= 1'b0;
-    end else begin
-      if (s1_adv) begin
-        s2_valid_q      <= 1'b1;
-        s2_op_q         <= s1_op_q;
-        s2_set_q        <= s1_set_q;
-        s2_row_valid_q  <= tag_valid_q[s1_set_q];
-        s2_row_handle_q <= tag_handle_q[s1_set_q];
-        s2_fwd_q        <= s1_fwd_match;
-        s2_ex_hit_q     <= s1_ex_match;
-      end else if (s2_adv) begin
-        s2_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int w = 0; w < DcWays; w++) begin
-      s2_hit_way[w] = s2_row_valid_q[w] && s2_row_handle_q[w] == tag_of(s2_op_q.cmd.handle);
-    end
-    s2_way = '0;
-    for (int w = DcWays - 1; w >= 0; w--) begin
-      if (s2_hit_way[w]) begin
-        s2_way = WayWidth'(w);
-      end
-    end
-  end
-
-  assign s2_hit = |s2_hit_way;
-  assign s2_cached = s2_hit || s2_ex_hit_q;
-  assign s2_fwd_hit = |s2_fwd_q;
-  assign s2_loc = '{extra: s2_ex_hit_q, set: s2_set_q, way: s2_way};
-  assign s2_faulted = s2_ex_hit_q ? ex_faulted_q : tag_faulted_q[s2_set_q][s2_way];
-  assign s2_is_desc = is_desc_op(s2_op_q.cmd.opcode);
-  assign s2_is_line = uses_line(s2_op_q.cmd.opcode) && !s2_is_desc;
-
-  always_comb begin
-    s2_line = s2_ex_hit_q ? ex_line_q : '0;
-    for (int i = 0; i < ForwardEntries; i++) begin
-      if (s2_fwd_q[i]) begin
-        s2_line = fwd_line_q[i];
-      end
-    end
-  end
-
-  // The bank path owns the output buffer for the cycle when stage 3 holds an operation
-  assign s2_push_req = s2_valid_q && (!s2_is_line || (s2_cached && (s2_fwd_hit || s2_ex_hit_q)))
-                       && !s2_is_desc;
-  assign s2_push_ok = s2_push_req && !s3_valid_q && !replay_valid && !exec_full
-                      && (!s2_is_line || write_credit);
-  assign s2_read_req = s2_valid_q && s2_is_line && s2_hit && !s2_fwd_hit && !s2_ex_hit_q;
-  // A miss that finds every miss register busy moves to the miss queue instead of stalling
-  // stage 2. Hits behind it must keep flowing, because their chains may be what pins the set
-  // that a waiting miss needs.
-  assign s2_miss = s2_valid_q && s2_is_line && !s2_cached;
-  assign s2_desc_ok = s2_valid_q && s2_is_desc && desc_state_q == DESC_IDLE;
-  assign s2_adv = s2_push_ok || s2_read_ok || s2_miss_ok || s2_desc_ok;
-
-  // Pin the line from its first dispatch
-  assign pin_valid = s2_adv && s2_cached && (s2_is_line || s2_is_desc)
-                     && s2_op_q.cmd.opcode != OP_FLUSH_ALL;
-  assign pin_loc = s2_loc;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ent_loc_q <= '0;
-    end else begin
-      if (pin_valid) begin
-        ent_loc_q[s2_op_q.entry] <= s2_loc;
-      end
-      if (install_go) begin
-        ent_loc_q[miss_op_q[install_idx].entry] <= install_loc;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Stage 3: bank read data
-
-  assign s3_push = s3_valid_q && !exec_full && write_credit;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q   <= 1'b0;
-      s3_op_q      <= '0;
-      s3_way_q     <= '0;
-      s3_faulted_q <= 1'b0;
-      s3_have_q    <= 1'b0;
-    end else begin
-      if (s2_read_ok) begin
-        s3_valid_q   <= 1'b1;
-        s3_op_q      <= s2_op_q;
-        s3_way_q     <= s2_way;
-        s3_faulted_q <= s2_faulted;
-        s3_have_q    <= 1'b0;
-      end else if (s3_push) begin
-        s3_valid_q <= 1'b0;
-      end else if (s3_valid_q) begin
-        s3_have_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s3_valid_q && !s3_have_q) begin
-      s3_line_q <= bank_rdata[s3_way_q];
-    end
-  end
-
-  // Exec output buffer
-  always_comb begin
-    exec_in = '0;
-    if (s3_valid_q) begin
-      exec_in.op         = s3_op_q;
-      exec_in.line_valid = 1'b1;
-      exec_in.faulted    = s3_faulted_q;
-      exec_in.line       = s3_have_q ? s3_line_q : bank_rdata[s3_way_q];
-    end else if (replay_valid) begin
-      exec_in.op         = miss_op_q[replay_idx];
-      exec_in.line_valid = 1'b1;
-      exec_in.line       = fill_line[replay_idx];
-    end else begin
-      exec_in.op         = s2_op_q;
-      exec_in.line_valid = s2_is_line;
-      exec_in.faulted    = s2_is_line && s2_faulted;
-      exec_in.line       = s2_is_line ? s2_line : '0;
-    end
-  end
-
-  assign replay_push = replay_valid && !s3_valid_q && !exec_full && write_credit;
-  assign exec_push   = s3_push || replay_push || s2_push_ok;
-
-  aln_fifo #(
-      .Width($bits(aln_exec_t)),
-      .Depth(2)
-  ) u_exec_buffer (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (exec_push),
-      .data_i (exec_in),
-      .full_o (exec_full),
-      .pop_i  (exec_valid_o && exec_ready_i),
-      .data_o (exec_o),
-      .empty_o(exec_empty),
-      .count_o(exec_count)
+  aln_desc_lookup u_lookup (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .disp_valid_i   (disp_valid_i),
+      .disp_i         (disp_i),
+      .disp_ready_o   (disp_ready_o),
+      .victim_block_i (victim_block_q),
+      .tag_valid_i    (tag_valid_q),
+      .tag_faulted_i  (tag_faulted_q),
+      .tag_handle_i   (tag_handle_q),
+      .ex_valid_i     (ex_valid_q),
+      .ex_faulted_i   (ex_faulted_q),
+      .ex_handle_i    (ex_handle_q),
+      .ex_line_i      (ex_line_q),
+      .fwd_valid_i    (fwd_valid_q),
+      .fwd_handle_i   (fwd_handle_q),
+      .fwd_new_i      (fwd_new),
+      .fwd_line_i     (fwd_line_q),
+      .write_credit_i (write_credit),
+      .s1_valid_o     (s1_valid_q),
+      .s1_set_o       (s1_set_q),
+      .s2_valid_o     (s2_valid_q),
+      .s2_op_o        (s2_op_q),
+      .s2_set_o       (s2_set_q),
+      .s2_fwd_o       (s2_fwd_q),
+      .s2_cached_o    (s2_cached),
+      .s2_loc_o       (s2_loc),
+      .s2_miss_o      (s2_miss),
+      .s2_miss_ok_i   (s2_miss_ok),
+      .desc_idle_i    (desc_state_q == DESC_IDLE),
+      .s2_desc_ok_o   (s2_desc_ok),
+      .read_req_o     (s2_read_req),
+      .read_room_o    (read_room),
+      .read_ok_i      (s2_read_ok),
+      .bank_rdata_i   (bank_rdata),
+      .pin_valid_o    (pin_valid),
+      .pin_loc_o      (pin_loc),
+      .ent_loc_o      (ent_loc_q),
+      .install_go_i   (install_go),
+      .install_entry_i(miss_op_q[install_idx].entry),
+      .install_loc_i  (install_loc),
+      .replay_valid_i (replay_valid),
+      .replay_op_i    (miss_op_q[replay_idx]),
+      .replay_line_i  (fill_line[replay_idx]),
+      .replay_push_o  (replay_push),
+      .exec_push_o    (exec_push),
+      .exec_line_o    (exec_line),
+      .exec_entry_o   (exec_entry),
+      .exec_valid_o   (exec_valid_o),
+      .exec_o         (exec_o),
+      .exec_ready_i   (exec_ready_i)
   );
-
-  assign exec_valid_o = !exec_empty;
-  assign exec_count_unused = ^exec_count;
 
   // ---------------------------------------------------------------------------------------------
   // Banks: drain, then install, then writeback snapshot, then dispatch read
 
   assign install_loc = miss_loc_q[install_idx];
-  assign read_room = !s3_valid_q || s3_push;
-  assign snap_pend = snap_state_q == SNAP_READ;
+  assign snap_pend   = snap_state_q == SNAP_READ;
 
   aln_desc_banks u_banks (
       .clk_i            (clk_i),
@@ -412,7 +240,7 @@ module aln_desc_cache
       .read_req_i       (s2_read_req),
       .read_room_i      (read_room),
       .read_set_i       (s2_set_q),
-      .read_way_i       (s2_way),
+      .read_way_i       (s2_loc.way),
       .read_ok_o        (s2_read_ok),
       .bank_rdata_o     (bank_rdata),
       .ex_line_o        (ex_line_q)
@@ -575,8 +403,8 @@ module aln_desc_cache
       .ent_loc_i(ent_loc_q),
       .ex_free_i(ex_free),
       .ex_handle_i(ex_handle_q),
-      .exec_line_i(exec_in.line_valid),
-      .exec_entry_i(exec_in.op.entry),
+      .exec_line_i(exec_line),
+      .exec_entry_i(exec_entry),
       .exec_push_i(exec_push),
       .queue_done_i(queue_done_i),
       .queue_done_valid_i(queue_done_valid_i),
@@ -671,15 +499,12 @@ module aln_desc_cache
   // ---------------------------------------------------------------------------------------------
   // Assertions
 
-  `ALN_ASSERT_STABLE(ExecStable_A, exec_valid_o, exec_ready_i, exec_o)
   `ALN_ASSERT(
       WriteHasLine_A,
       write_valid[0] |-> (write_loc[0].extra ? ex_valid_q : tag_valid_q[write_loc[0].set][write_loc[0].way]))
   `ALN_ASSERT(
       WriteHasLineQueue_A,
       write_valid[1] |-> (write_loc[1].extra ? ex_valid_q : tag_valid_q[write_loc[1].set][write_loc[1].way]))
-  `ALN_ASSERT_KNOWN(DispReadyKnown_A, disp_ready_o)
-  `ALN_ASSERT_KNOWN(ExecValidKnown_A, exec_valid_o)
   `ALN_ASSERT_KNOWN(DoneValidKnown_A, done_valid_o)
 
 `ifndef SYNTHESIS
@@ -705,8 +530,5 @@ module aln_desc_cache
   end
 
 `endif
-
-  `ALN_COVER(ForwardHit_C, s2_push_ok && s2_is_line && s2_fwd_hit)
-  `ALN_COVER(BankHit_C, s2_read_ok)
 
 endmodule

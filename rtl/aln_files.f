@@ -35,6 +35,7 @@ rtl/aln_desc_banks.sv
 rtl/aln_desc_tags.sv
 rtl/aln_desc_forward.sv
 rtl/aln_desc_ops.sv
+rtl/aln_desc_lookup.sv
 rtl/aln_desc_cache.sv
 rtl/aln_atomic_decide.sv
 rtl/aln_atomic_seq.sv

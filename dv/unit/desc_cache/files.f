@@ -10,5 +10,6 @@ rtl/aln_desc_banks.sv
 rtl/aln_desc_tags.sv
 rtl/aln_desc_forward.sv
 rtl/aln_desc_ops.sv
+rtl/aln_desc_lookup.sv
 rtl/aln_desc_cache.sv
 dv/unit/desc_cache/tb_desc_cache.sv
