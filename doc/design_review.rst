@@ -272,3 +272,25 @@ Pool top cache). The cases below were checked against that design.
      - There is no prefetch read. The cache changes only in the decision of an operation that
        holds the token, and the next operation on the handle gets the line that decision wrote.
      - ``queue_mgr_hot``, ``queue_mgr`` (lines loop back as from the descriptor cache)
+
+Cases for the descriptor cache faults
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Case
+     - Severity
+     - Answer of the design
+     - Covered by
+   * - D1
+     - A DESC_FLUSH of a faulted handle completed OK, both when its line was clean and when its
+       writeback passed, although every later operation on a faulted handle must get MEM_ERROR.
+     - medium
+     - The descriptor operation takes the status from the line's fault flag for DESC_FLUSH as it
+       did for DESC_INVALIDATE. A dirty faulted line is still written back and stays cached and
+       faulted until DESC_INVALIDATE.
+     - ``desc_cache_spare``, ``desc_cache_spare_small`` (two flushes of each faulted handle, the
+       first with a writeback, the second clean), ``top_fault_cases``
