@@ -195,7 +195,8 @@ are all pinned holds new operations on that set in the ordering table until a wa
 miss that finds no free miss register waits in a queue of its own so that hits behind it go on. A
 bank write lands a cycle after its line is written, or later when a dispatch read holds the bank,
 so the forwarding entries are needed for correctness as well as speed. DESC_INVALIDATE also drops
-the handle's forwarding entry.
+the handle's forwarding entry. A DESC_FLUSH or DESC_INVALIDATE of a faulted line completes
+MEM_ERROR even when its writeback passes, and only the invalidate drops the line.
 
 Execute units
 ~~~~~~~~~~~~~
