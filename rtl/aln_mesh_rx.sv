@@ -494,7 +494,6 @@ module aln_mesh_rx
       err_d.src.tile = rsp_route_d.src_tile;
     end else if (bulk_bad || bulk_frame_bad) begin
       err_d.src.tile = bulk_src_d;
-      err_d.addr     = bulk_bad ? head_hdr.dst_addr : bulk_hdr_q.dst_addr;
     end else if (bad_vc || overrun) begin
       err_d.src.tile = in_src_tile;
     end else if (abandon_bad) begin
