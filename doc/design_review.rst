@@ -587,3 +587,25 @@ Cases for the bulk sink
        alone, as for a tile, or a way for the home to end such a transfer.
      - None. ``top_reset_first_cycle`` resets the router side of tile 0's link in mid-traffic, but
        leaves the cross rings out of its scoring and ends with a full reset.
+
+Cases for the descriptor cache faults
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Case
+     - Severity
+     - Answer of the design
+     - Covered by
+   * - F1
+     - A DESC_FLUSH of a faulted handle completed OK, both when its line was clean and when its
+       writeback passed, although every later operation on a faulted handle must get MEM_ERROR.
+     - medium
+     - The descriptor operation takes the status from the line's fault flag for DESC_FLUSH as it
+       did for DESC_INVALIDATE. A dirty faulted line is still written back and stays cached and
+       faulted until DESC_INVALIDATE.
+     - ``desc_cache_spare``, ``desc_cache_spare_small`` (two flushes of each faulted handle, the
+       first with a writeback, the second clean), ``top_fault_cases``
