@@ -133,7 +133,7 @@ module aln_mover_grant
 
   // Fit test and deficit pick
   logic [Domains-1:0][ChunkLenWidth-1:0] chunk;
-  logic [Domains-1:0] fits, candidate, loading, pick_req, pick_grant;
+  logic [Domains-1:0] fits, candidate, loading, pick_req, pick_grant, credit;
   logic [OutCountWidth-1:0] out_count;
   logic s1_valid_q, s2_valid_q;
   logic room, pick, refill;
@@ -159,8 +159,8 @@ module aln_mover_grant
                       || (space[d] >= BudgetWidth'(whole[d]));
       chunk[d] = whole_fits[d] ? whole[d] : ChunkLenWidth'(space[d]);
       fits[d] = head_valid_q[d] && (whole_fits[d] || (space[d] >= BudgetWidth'(MinChunkBytes)));
-      candidate[d] = fits[d] && (deficit[d] > 0);
-      loading[d] = listed_q[d] && !head_valid_q[d] && (deficit[d] > 0);
+      candidate[d] = fits[d] && credit[d];
+      loading[d] = listed_q[d] && !head_valid_q[d] && credit[d];
     end
   end
 
@@ -291,29 +291,30 @@ module aln_mover_grant
   // A pick is charged to the deficit register one cycle later, to keep the subtract off the path
   // from the fit test through the pick. Until then the charge is taken off where the deficit is
   // read, so every pick sees the same credit as with an immediate charge.
-  logic charge_valid_q;
-  dom_idx_t charge_domain_q;
+  // The credit test compares against the pending charge instead of testing the difference, which
+  // keeps the subtract and its zero test off the pick path.
+  logic [Domains-1:0] charge_q;
   logic [ChunkLenWidth-1:0] charge_bytes_q;
 
   always_comb begin
     for (int d = 0; d < Domains; d++) begin
       deficit[d] = deficit_q[d];
-      if (charge_valid_q && charge_domain_q == dom_idx_t'(d)) begin
+      credit[d]  = deficit_q[d] > 0;
+      if (charge_q[d]) begin
         deficit[d] = deficit_q[d] - deficit_t'(charge_bytes_q);
+        credit[d]  = deficit_q[d] > deficit_t'(charge_bytes_q);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      deficit_q       <= '0;
-      charge_valid_q  <= 1'b0;
-      charge_domain_q <= '0;
-      charge_bytes_q  <= '0;
+      deficit_q      <= '0;
+      charge_q       <= '0;
+      charge_bytes_q <= '0;
     end else begin
-      charge_valid_q  <= pick;
-      charge_domain_q <= pick_domain;
-      charge_bytes_q  <= pick_bytes;
+      charge_q       <= pick ? pick_grant : '0;
+      charge_bytes_q <= pick_bytes;
       for (int d = 0; d < Domains; d++) begin
         deficit_t quantum;
         logic [WeightWidth-1:0] weight;
