@@ -397,96 +397,46 @@ module aln_order_table
       .result_ready_i    (result_ready_i)
   );
 
-  // Idle check when an entry leaves the chain for good or a tracked result leaves. It runs a cycle
-  // later on the registered handle, against every live entry and every busy tracker slot, so the
-  // line stays pinned until a tracked write can no longer fault it.
-  logic idle_check, idle_check_q, idle_d, idle_table_hit;
-  aln_gaddr_t idle_handle;
-  vec_t live;
-
-  assign live = ~(is_free | is_parked);
-  assign idle_check = (complete_pick && !from_park_q[complete_idx]) || (park_commit && park_accept)
-                      || track_pick;
-  assign idle_handle = track_pick ? track_ready_handle :
-                       park_commit ? handle_q[park_idx] : handle_q[complete_idx];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      idle_check_q  <= 1'b0;
-      idle_handle_q <= '0;
-    end else begin
-      idle_check_q  <= idle_check;
-      idle_handle_q <= idle_handle;
-    end
-  end
-
-  always_comb begin
-    idle_table_hit = 1'b0;
-    for (int i = 0; i < Entries; i++) begin
-      idle_table_hit |= live[i] && (handle_q[i] == idle_handle_q);
-    end
-    idle_d = idle_check_q && !idle_table_hit && !track_probe_hit;
-    if (alloc && (alloc_i.handle == idle_handle_q)) begin
-      idle_d = 1'b0;
-    end
-  end
-
-  // Event outputs
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_valid_o    <= 1'b0;
-      free_domain_o   <= '0;
-      free_engine_o   <= 1'b0;
-      free_tracked_o  <= 1'b0;
-      vacate_o        <= 1'b0;
-      park_valid_o    <= 1'b0;
-      park_domain_o   <= '0;
-      unpark_valid_o  <= 1'b0;
-      unpark_domain_o <= '0;
-      idle_valid_o    <= 1'b0;
-      idle_handle_o   <= '0;
-    end else begin
-      free_valid_o    <= complete_pick || track_pick;
-      free_domain_o   <= track_pick ? track_ready_domain : domain_q[complete_idx];
-      free_engine_o   <= complete_pick && (32'(src_q[complete_idx].core) == EngineSlot);
-      free_tracked_o  <= track_pick;
-      vacate_o        <= track_take;
-      park_valid_o    <= park_commit && park_accept;
-      park_domain_o   <= domain_q[park_idx];
-      unpark_valid_o  <= engine_valid;
-      unpark_domain_o <= domain_q[engine_idx];
-      idle_valid_o    <= idle_d;
-      idle_handle_o   <= idle_handle_q;
-    end
-  end
-
-  // Occupancy per domain
-  aln_dom_occ_t occupancy_d, occupancy_q;
-
-  always_comb begin
-    occupancy_d = occupancy_q;
-    for (int d = 0; d < Domains; d++) begin
-      if (alloc && alloc_i.domain == aln_domain_t'(d)) begin
-        occupancy_d[d] = occupancy_d[d] + 1'b1;
-      end
-      if (complete_pick && domain_q[complete_idx] == aln_domain_t'(d)) begin
-        occupancy_d[d] = occupancy_d[d] - 1'b1;
-      end
-      if (track_pick && track_ready_domain == aln_domain_t'(d)) begin
-        occupancy_d[d] = occupancy_d[d] - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      occupancy_q <= '0;
-    end else begin
-      occupancy_q <= occupancy_d;
-    end
-  end
-
-  assign occupancy_o = occupancy_q;
+  // Events toward admission, the counters and the descriptor cache
+  aln_order_events #(
+      .Entries(Entries)
+  ) u_events (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .handle_i       (handle_q),
+      .domain_i       (domain_q),
+      .src_i          (src_q),
+      .live_i         (~(is_free | is_parked)),
+      .from_park_i    (from_park_q),
+      .alloc_i        (alloc),
+      .alloc_domain_i (alloc_i.domain),
+      .alloc_handle_i (alloc_i.handle),
+      .complete_pick_i(complete_pick),
+      .complete_idx_i (complete_idx),
+      .handover_i     (track_take),
+      .track_pick_i   (track_pick),
+      .track_domain_i (track_ready_domain),
+      .track_handle_i (track_ready_handle),
+      .park_commit_i  (park_commit),
+      .park_accept_i  (park_accept),
+      .park_idx_i     (park_idx),
+      .unpark_i       (engine_valid),
+      .unpark_idx_i   (engine_idx),
+      .probe_handle_o (idle_handle_q),
+      .probe_hit_i    (track_probe_hit),
+      .free_valid_o   (free_valid_o),
+      .free_domain_o  (free_domain_o),
+      .free_engine_o  (free_engine_o),
+      .free_tracked_o (free_tracked_o),
+      .vacate_o       (vacate_o),
+      .park_valid_o   (park_valid_o),
+      .park_domain_o  (park_domain_o),
+      .unpark_valid_o (unpark_valid_o),
+      .unpark_domain_o(unpark_domain_o),
+      .occupancy_o    (occupancy_o),
+      .idle_valid_o   (idle_valid_o),
+      .idle_handle_o  (idle_handle_o)
+  );
 
   // Entry state update
   always_comb begin
@@ -625,7 +575,7 @@ module aln_order_table
   always_comb begin
     occupancy_sum = 0;
     for (int d = 0; d < Domains; d++) begin
-      occupancy_sum += 32'(occupancy_q[d]);
+      occupancy_sum += 32'(occupancy_o[d]);
     end
   end
 

@@ -6,6 +6,7 @@ rtl/common/aln_ram_1r1w.sv
 rtl/aln_order_wait.sv
 rtl/aln_order_track.sv
 rtl/aln_order_result.sv
+rtl/aln_order_events.sv
 rtl/aln_order_join.sv
 rtl/aln_order_sched.sv
 rtl/aln_order_table.sv
