@@ -102,6 +102,34 @@ There is one admission entry for every core of every tile and one per tile for e
 made by a pipelined tree that still grants exactly as one flat round-robin. Domains are chosen by
 weighted round-robin among those with a pending entry and room in their quota.
 
+Commands that take a buffer or a ring slot (ENQ, ENQ_PTR and POOL_POP from cores) may hold at most
+half of the ordering table, 8 entries in Small and 32 in Large, waiting ones included. We need this
+because a producer holds its entry for a long time (a payload enqueue for its whole transfer, a
+waiting one until a buffer comes back), while the consumers that give buffers and slots back
+(DEQ, DEQ_PTR, POOL_PUSH) hold theirs for about one memory access. Without the limit, 16 producers
+and 4 consumer cores of one domain in the Small build filled all 12 entries the domain may use with
+enqueues, the consumers got about one grant in five but needed two per element, and the pool ran
+dry. The producers then parked or retried EMPTY, which took even more grants from the consumers.
+
+The arbiter treats takes and the other commands as two kinds inside each class. Each kind has its
+own ready counters per group and its own last grant, so each kind is granted in one flat
+round-robin order of its own. Stage 0 picks the class as before and then the kind: the one whose
+turn it is when both have a source pending, else the one that has. Stages 1 and 2 look only at
+sources of that kind. Stage 0 counts the takes in the table plus the takes picked in stages 1 and
+2, and when that reaches the limit a class offers only its other kind. The ordering table tags every free and every handover to the tracker with the kind of
+the leaving entry, which keeps the count exact.
+
+The separate last grant matters. With one pointer per class, the consumers granted while the
+takes are held would move the pointer to their own sources, and the next take would always go to
+the producer numbered lowest after them. In the fair sharing workload that producer finished its 19
+enqueues while most others had one.
+
+In the fair sharing workload this also gives the producers their turns. With the pool empty, the
+8 enqueues in the table wait in the pool's wait list and are woken in their order, while the other
+52 producers wait at admission and are granted in round-robin order as the woken ones leave. Eight
+waiting enqueues stay below the home's limit of 11 waiting operations, so an enqueue is refused a
+place only while consumers wait as well.
+
 Ordering table
 ~~~~~~~~~~~~~~
 

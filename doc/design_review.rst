@@ -272,3 +272,67 @@ Pool top cache). The cases below were checked against that design.
      - There is no prefetch read. The cache changes only in the decision of an operation that
        holds the token, and the next operation on the handle gets the line that decision wrote.
      - ``queue_mgr_hot``, ``queue_mgr`` (lines loop back as from the descriptor cache)
+
+Cases for the room kept for returns
+-----------------------------------
+
+Commands that take a buffer or a ring slot may hold at most half of the ordering table
+(``doc/architecture.rst``, Admission). The cases below were worked through that design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Case
+     - Severity
+     - Answer of the design
+     - Covered by
+   * - T1
+     - Small, one domain, 16 producers of 2,048-byte enqueues and 4 consumer cores. The enqueues
+       fill the 12 entries the domain may use for their whole transfers, the consumers get one
+       grant in five but need two commands per element, the pool runs dry and the producers'
+       retries take still more grants (51.0% of the link rate).
+     - high
+     - At most 8 enqueues are in the table, and the consumers are granted past the producers
+       waiting at admission, so the pool is refilled as fast as the consumers run.
+     - ``admission`` and ``admission_small`` (consumers pass while the takes are full),
+       ``perf_payload_small``
+   * - T2
+     - Every take entry is an enqueue waiting on an empty pool, and more producers wait at
+       admission. Can the home deadlock?
+     - high
+     - Only returns give the waiting enqueues their buffers, and returns are never held by the
+       take limit. Each domain's kept entry and quota rule still apply to them, and a waiter that
+       is never woken times out.
+     - ``admission_small``, ``perf_fair_t15_128_small``
+   * - T3
+     - An ENQ_PTR leaves the table for the completion tracker, and its quota is released only
+       with its result. If the take count followed the quota, a hot queue would hold the take
+       entries for the whole write latency.
+     - medium
+     - The take count follows the table entry: the handover to the tracker carries the kind of
+       the leaving entry, and the later quota release carries none.
+     - ``order_table_track`` and ``order_table_track_small`` (every take leaves with its flag),
+       ``perf_hot_queue_small``
+   * - T4
+     - Weighted shares when every domain sends only takes: a limit per domain would stop the
+       domain of weight 8 below its share.
+     - medium
+     - The limit is one count over all domains, so it acts like a smaller table and the weighted
+       round-robin over the domains with room is unchanged.
+     - ``admission_small`` (weights 1:2:4:8 with ENQ_PTR), ``perf_isolation_weights_small``
+   * - T5
+     - An aggressor without a quota can hold every take entry, and a victim's enqueue then waits
+       at admission for one of them to leave.
+     - medium
+     - No fix. With quotas that add up to no more than the limit (4 and 4 against 8 in the Small
+       isolation test) the victim never waits for the aggressor. Without quotas the victim would
+       equally wait for a full table.
+     - ``perf_isolation_aggressor_small``
+   * - T6
+     - A graph receive is an engine command that pops a buffer. Holding it for room would make a
+       graph copy wait on the producers of its destination.
+     - medium
+     - Engine commands are outside the limit and keep their own entry.
+     - ``admission_small`` (engine commands pass a saturated table)

@@ -34,7 +34,9 @@ module aln_admission
     input  aln_domain_t  free_domain_i,
     input  logic         free_engine_i,
     input  logic         free_tracked_i,
+    input  logic         free_take_i,
     input  logic         vacate_i,
+    input  logic         vacate_take_i,
     input  logic         park_valid_i,
     input  aln_domain_t  park_domain_i,
     input  logic         unpark_valid_i,
@@ -87,7 +89,7 @@ module aln_admission
       + index_t'(cmd_q.src.core);
 
   // Rights check
-  logic chk_valid, chk_allowed, chk_graph;
+  logic chk_valid, chk_allowed, chk_graph, chk_take;
   index_t chk_index;
   logic [ClassWidth-1:0] chk_class;
 
@@ -109,7 +111,8 @@ module aln_admission
       .out_index_o  (chk_index),
       .out_allowed_o(chk_allowed),
       .out_class_o  (chk_class),
-      .out_graph_o  (chk_graph)
+      .out_graph_o  (chk_graph),
+      .out_take_o   (chk_take)
   );
 
   // Arbiter
@@ -134,13 +137,16 @@ module aln_admission
       .set_index_i    (chk_index),
       .set_class_i    (chk_class),
       .set_graph_i    (chk_graph),
+      .set_take_i     (chk_take),
       .graph_room_i   (graph_room_i),
       .start_allow_i  (start_allow),
       .free_valid_i   (free_valid_i),
       .free_domain_i  (free_domain_i),
       .free_engine_i  (free_engine_i),
       .free_tracked_i (free_tracked_i),
+      .free_take_i    (free_take_i),
       .vacate_i       (vacate_i),
+      .vacate_take_i  (vacate_take_i),
       .park_valid_i   (park_valid_i),
       .park_domain_i  (park_domain_i),
       .unpark_valid_i (unpark_valid_i),

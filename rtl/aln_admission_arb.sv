@@ -11,10 +11,18 @@
 // Grant bound. Let A be the number of classes (domains plus the engine class), W the sum of their
 // weights (0 counts as 1, the engine class has weight 1), w the weight of the source's domain and
 // S the number of sources in that domain. While the domain has a pending entry and room, at most
-// W - w + A - 1 grants go to other classes between two grants of the domain, and a pending source
-// is overtaken by at most S - 1 grants of its own domain. A pending source is therefore granted
-// within S * (W - w + A) grants. Only grants made while its domain has a pending entry and room
-// count, and a graph command held back for lack of graph room counts as one of the domain's grants.
+// W - w + A - 1 grants go to other classes between two grants of the domain. A pending source is
+// overtaken by at most S - 1 grants of its own kind, and while it waits at least every second grant
+// of the domain is of its kind, so it is granted within 2 * S * (W - w + A) grants. Only grants made
+// while its domain has a pending entry and room, and for a take while takes have room, count, and a
+// graph command held back for lack of graph room counts as one of the domain's grants.
+//
+// Kinds. Commands that take a buffer or a ring slot (ENQ, ENQ_PTR, POOL_POP) and the others are
+// two kinds inside each class, with their own counters and their own last grant, and the class's
+// grants alternate between them while both have a source pending. Takes may hold at most
+// TakeLimit table entries. At the limit, stage 0 sees only a class's other kind, so producers that
+// wait for a buffer never fill the table that the consumers returning it need, and they keep their
+// round-robin order among themselves however many other grants pass them meanwhile.
 module aln_admission_arb
   import aln_pkg::*;
 #(
@@ -27,7 +35,9 @@ module aln_admission_arb
     localparam int unsigned Groups = (Sources + GroupSize - 1) / GroupSize,
     localparam int unsigned Padded = Groups * GroupSize,
     localparam int unsigned IdxWidth = (Padded > 1) ? $clog2(Padded) : 1,
-    localparam int unsigned OccWidth = $clog2(TableEntries + 1)
+    localparam int unsigned OccWidth = $clog2(TableEntries + 1),
+    // Half the table may hold commands that take a buffer or a ring slot
+    parameter int unsigned TakeLimit = (TableEntries > 1) ? TableEntries / 2 : 1
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -37,13 +47,16 @@ module aln_admission_arb
     input  logic        [  IdxWidth-1:0]                  set_index_i,
     input  logic        [ClassWidth-1:0]                  set_class_i,
     input  logic                                          set_graph_i,
+    input  logic                                          set_take_i,
     input  logic                                          graph_room_i,
     input  logic                                          start_allow_i,
     input  logic                                          free_valid_i,
     input  aln_domain_t                                   free_domain_i,
     input  logic                                          free_engine_i,
     input  logic                                          free_tracked_i,
+    input  logic                                          free_take_i,
     input  logic                                          vacate_i,
+    input  logic                                          vacate_take_i,
     input  logic                                          park_valid_i,
     input  aln_domain_t                                   park_domain_i,
     input  logic                                          unpark_valid_i,
@@ -64,22 +77,28 @@ module aln_admission_arb
   localparam int unsigned PendWidth = $clog2(Sources + 1);
   localparam int unsigned EngineClass = NumDomains;
   localparam int unsigned AvailWidth = OccWidth + ClassWidth + 2;
+  localparam int unsigned Kinds = 2;
+  localparam int unsigned KindReturn = 0;
+  localparam int unsigned KindTake = 1;
 
   typedef logic [ClassWidth-1:0] class_t;
   typedef logic [GroupIdxWidth-1:0] group_t;
   typedef logic [GroupBits-1:0] offset_t;
   typedef logic [IdxWidth-1:0] index_t;
+  typedef logic [Kinds-1:0] kinds_t;
 
   // Per-source state
   logic [Padded-1:0] ready_d, ready_q;
   class_t [Padded-1:0] class_q;
   logic   [Padded-1:0] graph_q;
+  logic   [Padded-1:0] take_q;
 
-  // Per-class state
-  logic [Classes-1:0][Groups-1:0][GroupCntWidth-1:0] group_cnt_d, group_cnt_q;
-  logic [Classes-1:0][Groups-1:0] group_any_q;
-  logic [Classes-1:0][PendWidth-1:0] pend_d, pend_q;
-  index_t [Classes-1:0] last_q;
+  // Per-class state, counted apart for the two kinds
+  logic [Classes-1:0][Kinds-1:0][Groups-1:0][GroupCntWidth-1:0] group_cnt_d, group_cnt_q;
+  logic [Classes-1:0][Kinds-1:0][Groups-1:0] group_any_q;
+  logic [Classes-1:0][Kinds-1:0][PendWidth-1:0] pend_d, pend_q;
+  index_t [Classes-1:0][Kinds-1:0] last_q;
+  logic [Classes-1:0] turn_q;
   logic [Classes-1:0][WeightWidth-1:0] budget_d, budget_q;
   logic [Classes-1:0] graph_block_d, graph_block_q;
   class_t rr_q;
@@ -89,10 +108,12 @@ module aln_admission_arb
   logic [NumDomains-1:0][OccWidth-1:0] parked_d, parked_q;
   logic [OccWidth-1:0] engine_occ_d, engine_occ_q;
   logic [OccWidth-1:0] used_d, used_q;
+  logic [OccWidth-1:0] take_used_d, take_used_q;
 
   // Pipeline
   logic s1_valid_q, s2_valid_q;
   class_t s1_class_q, s2_class_q;
+  logic s1_kind_q, s2_kind_q;
   group_t s2_group_q;
   logic [GroupBits:0] s2_lower_q;
 
@@ -109,15 +130,17 @@ module aln_admission_arb
     return index_t'((Padded)'(group) << GroupBits) | index_t'(offset);
   endfunction
 
-  // Pending sources of one class in one group
+  // Pending sources of one class and kind in one group
   function automatic logic [GroupSize-1:0] group_bits(
-      logic [Padded-1:0] ready, class_t [Padded-1:0] classes, group_t group, class_t cls);
+      logic [Padded-1:0] ready, class_t [Padded-1:0] classes, logic [Padded-1:0] takes,
+      group_t group, class_t cls, logic kind);
     logic [GroupSize-1:0] bits;
     bits = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
       if (group_t'(g) == group) begin
         for (int unsigned k = 0; k < GroupSize; k++) begin
-          bits[k] = ready[g*GroupSize+k] && (classes[g*GroupSize+k] == cls);
+          bits[k] = ready[g*GroupSize+k] && (classes[g*GroupSize+k] == cls)
+              && (takes[g*GroupSize+k] == kind);
         end
       end
     end
@@ -145,11 +168,24 @@ module aln_admission_arb
   // Stage 0: class choice
   logic [Classes-1:0][WeightWidth-1:0] weight_eff;
   logic [Classes-1:0] pend_eff, room, eligible, has_budget, candidates, rotated;
+  logic [Classes-1:0][Kinds-1:0] kind_pend;
   logic [NumDomains-1:0] reserved;
   logic [ClassWidth:0] reserved_count;
   logic signed [AvailWidth-1:0] avail;
+  logic [OccWidth+1:0] take_ahead;
+  kinds_t open;
+  logic [Classes-1:0] class_kind;
+  logic pick_kind;
   logic refill, pick;
   class_t pick_class;
+
+  // Only takes have a limit of their own. The picks in stages 1 and 2 count ahead of their grant.
+  always_comb begin
+    take_ahead = (OccWidth + 2)'(take_used_q) + (OccWidth + 2)'(s1_valid_q && s1_kind_q)
+        + (OccWidth + 2)'(s2_valid_q && s2_kind_q);
+    open[KindTake] = take_ahead < (OccWidth + 2)'(TakeLimit);
+    open[KindReturn] = 1'b1;
+  end
 
   always_comb begin
     reserved_count = (ClassWidth + 1)'(engine_occ_q == '0);
@@ -161,8 +197,15 @@ module aln_admission_arb
         - AvailWidth'(s2_valid_q) - AvailWidth'(reserved_count);
 
     for (int unsigned c = 0; c < Classes; c++) begin
-      pend_eff[c] = (pend_q[c] != '0)
-          && !(pend_q[c] == PendWidth'(1) && s2_valid_q && s2_class_q == class_t'(c));
+      // The engine class is outside the kind limits
+      for (int unsigned k = 0; k < Kinds; k++) begin
+        kind_pend[c][k] = (pend_q[c][k] != '0) && (open[k] || c == EngineClass)
+            && !(pend_q[c][k] == PendWidth'(1) && s2_valid_q && s2_class_q == class_t'(c)
+                 && s2_kind_q == k[0]);
+      end
+      pend_eff[c]   = |kind_pend[c];
+      // The kind whose turn it is, else the one with a source
+      class_kind[c] = (&kind_pend[c]) ? turn_q[c] : kind_pend[c][KindTake];
       if (c == EngineClass) begin
         weight_eff[c] = WeightWidth'(1);
         room[c] = (engine_occ_q == '0) ? (avail >= 0) : (avail >= 1);
@@ -193,6 +236,7 @@ module aln_admission_arb
     for (int c = Classes - 1; c >= 0; c--) begin
       if (rotated[c]) pick_class = class_t'(c);
     end
+    pick_kind = class_kind[pick_class];
 
     for (int unsigned c = 0; c < Classes; c++) begin
       budget_d[c] = refill ? weight_eff[c] : budget_q[c];
@@ -214,13 +258,13 @@ module aln_admission_arb
     s1_row  = '0;
     for (int unsigned c = 0; c < Classes; c++) begin
       if (s1_class_q == class_t'(c)) begin
-        s1_last = last_q[c];
-        s1_row  = group_any_q[c];
+        s1_last = last_q[c][s1_kind_q];
+        s1_row  = group_any_q[c][s1_kind_q];
       end
     end
     s1_last_group = group_of(s1_last);
     s1_last_offset = s1_last[GroupBits-1:0];
-    s1_bits = group_bits(ready_q, class_q, s1_last_group, s1_class_q);
+    s1_bits = group_bits(ready_q, class_q, take_q, s1_last_group, s1_class_q, s1_kind_q);
     for (int unsigned k = 0; k < GroupSize; k++) begin
       s1_after[k] = s1_bits[k] && (offset_t'(k) > s1_last_offset);
     end
@@ -242,7 +286,7 @@ module aln_admission_arb
   offset_t s2_offset;
 
   always_comb begin
-    s2_bits = group_bits(ready_q, class_q, s2_group_q, s2_class_q);
+    s2_bits = group_bits(ready_q, class_q, take_q, s2_group_q, s2_class_q, s2_kind_q);
     for (int unsigned k = 0; k < GroupSize; k++) begin
       if ((GroupBits + 1)'(k) < s2_lower_q) s2_bits[k] = 1'b0;
     end
@@ -259,20 +303,23 @@ module aln_admission_arb
 
   // Source and class bookkeeping. The counter and summary bit that a grant decrements are chosen
   // between two values prepared from early signals, because the grant itself arrives late.
-  logic [Classes-1:0][Groups-1:0] group_any_d;
+  logic [Classes-1:0][Kinds-1:0][Groups-1:0] group_any_d;
 
   always_comb begin
     for (int unsigned c = 0; c < Classes; c++) begin
-      for (int unsigned g = 0; g < Groups; g++) begin
-        logic [GroupCntWidth-1:0] after_set;
-        logic dec_target;
-        after_set = group_cnt_q[c][g]
-            + GroupCntWidth'(set_valid_i && set_class_i == class_t'(c)
-                             && group_of(set_index_i) == group_t'(g));
-        dec_target = s2_valid_q && s2_class_q == class_t'(c) && s2_group_q == group_t'(g);
-        group_cnt_d[c][g] = (dec_target && commit) ? after_set - 1'b1 : after_set;
-        group_any_d[c][g] = (dec_target && commit) ? (after_set != GroupCntWidth'(1))
-                                                   : (after_set != '0);
+      for (int unsigned k = 0; k < Kinds; k++) begin
+        for (int unsigned g = 0; g < Groups; g++) begin
+          logic [GroupCntWidth-1:0] after_set;
+          logic dec_target;
+          after_set = group_cnt_q[c][k][g]
+              + GroupCntWidth'(set_valid_i && set_class_i == class_t'(c)
+                               && group_of(set_index_i) == group_t'(g) && set_take_i == k[0]);
+          dec_target = s2_valid_q && s2_class_q == class_t'(c) && s2_group_q == group_t'(g)
+              && s2_kind_q == k[0];
+          group_cnt_d[c][k][g] = (dec_target && commit) ? after_set - 1'b1 : after_set;
+          group_any_d[c][k][g] = (dec_target && commit) ? (after_set != GroupCntWidth'(1))
+                                                        : (after_set != '0);
+        end
       end
     end
   end
@@ -283,9 +330,13 @@ module aln_admission_arb
     if (commit) ready_d[commit_index] = 1'b0;
     graph_block_d = graph_room_i ? '0 : graph_block_q;
     for (int unsigned c = 0; c < Classes; c++) begin
-      logic [PendWidth-1:0] pend_after_set;
-      pend_after_set = pend_q[c] + PendWidth'(set_valid_i && set_class_i == class_t'(c));
-      pend_d[c] = (commit && s2_class_q == class_t'(c)) ? pend_after_set - 1'b1 : pend_after_set;
+      for (int unsigned k = 0; k < Kinds; k++) begin
+        logic [PendWidth-1:0] pend_after_set;
+        pend_after_set = pend_q[c][k]
+            + PendWidth'(set_valid_i && set_class_i == class_t'(c) && set_take_i == k[0]);
+        pend_d[c][k] = (commit && s2_class_q == class_t'(c) && s2_kind_q == k[0]) ?
+            pend_after_set - 1'b1 : pend_after_set;
+      end
       if (!graph_room_i && s2_blocked && s2_class_q == class_t'(c)) graph_block_d[c] = 1'b1;
     end
   end
@@ -296,7 +347,11 @@ module aln_admission_arb
     parked_d = parked_q;
     engine_occ_d = engine_occ_q;
     used_d = used_q;
+    take_used_d = take_used_q;
     if (commit) used_d = used_d + 1'b1;
+    if (commit && s2_kind_q) take_used_d = take_used_d + 1'b1;
+    if (free_valid_i && !free_tracked_i && free_take_i) take_used_d = take_used_d - 1'b1;
+    if (vacate_i && vacate_take_i) take_used_d = take_used_d - 1'b1;
     // A tracked result gave its table entry back when it left the table
     if (free_valid_i && !free_tracked_i) used_d = used_d - 1'b1;
     if (vacate_i) used_d = used_d - 1'b1;
@@ -319,6 +374,7 @@ module aln_admission_arb
       group_any_q   <= '0;
       pend_q        <= '0;
       last_q        <= '0;
+      turn_q        <= '0;
       budget_q      <= '0;
       graph_block_q <= '0;
       rr_q          <= '0;
@@ -326,23 +382,22 @@ module aln_admission_arb
       parked_q      <= '0;
       engine_occ_q  <= '0;
       used_q        <= '0;
+      take_used_q   <= '0;
       s1_valid_q    <= 1'b0;
       s1_class_q    <= '0;
+      s1_kind_q     <= 1'b0;
       s2_valid_q    <= 1'b0;
       s2_class_q    <= '0;
+      s2_kind_q     <= 1'b0;
       s2_group_q    <= '0;
       s2_lower_q    <= '0;
       grant_valid_o <= 1'b0;
       grant_index_o <= '0;
       grant_class_q <= '0;
     end else begin
-      ready_q     <= ready_d;
-      group_cnt_q <= group_cnt_d;
-      for (int unsigned c = 0; c < Classes; c++) begin
-        for (int unsigned g = 0; g < Groups; g++) begin
-          group_any_q[c][g] <= group_any_d[c][g];
-        end
-      end
+      ready_q       <= ready_d;
+      group_cnt_q   <= group_cnt_d;
+      group_any_q   <= group_any_d;
       pend_q        <= pend_d;
       budget_q      <= budget_d;
       graph_block_q <= graph_block_d;
@@ -350,14 +405,20 @@ module aln_admission_arb
       parked_q      <= parked_d;
       engine_occ_q  <= engine_occ_d;
       used_q        <= used_d;
+      take_used_q   <= take_used_d;
       if (pick) rr_q <= pick_class;
       for (int unsigned c = 0; c < Classes; c++) begin
-        if (commit && s2_class_q == class_t'(c)) last_q[c] <= commit_index;
+        if (commit && s2_class_q == class_t'(c)) begin
+          last_q[c][s2_kind_q] <= commit_index;
+          turn_q[c] <= !s2_kind_q;
+        end
       end
       s1_valid_q    <= pick;
       s1_class_q    <= pick_class;
+      s1_kind_q     <= pick_kind;
       s2_valid_q    <= s1_valid_q;
       s2_class_q    <= s1_class_q;
+      s2_kind_q     <= s1_kind_q;
       s2_group_q    <= s1_group;
       s2_lower_q    <= s1_lower;
       grant_valid_o <= commit;
@@ -366,11 +427,12 @@ module aln_admission_arb
     end
   end
 
-  // Class and graph tags need no reset, because a tag is read only while its ready bit is set
+  // Class, graph and kind tags need no reset, because a tag is read only while its ready bit is set
   always_ff @(posedge clk_i) begin
     if (set_valid_i) begin
       class_q[set_index_i] <= set_class_i;
       graph_q[set_index_i] <= set_graph_i;
+      take_q[set_index_i]  <= set_take_i;
     end
   end
 
@@ -397,6 +459,11 @@ module aln_admission_arb
 
   // Table and quota limits
   `ALN_ASSERT(TableLimit, used_q <= OccWidth'(TableEntries))
+  `ALN_ASSERT(TakeLimit_A, 32'(take_used_q) <= TakeLimit)
+  `ALN_ASSERT(SetTakeNotEngine, set_valid_i && set_take_i |-> set_class_i != class_t'(EngineClass))
+  `ALN_ASSERT(FreeTakeOwned, free_valid_i && !free_tracked_i && free_take_i |-> take_used_q != '0)
+  `ALN_ASSERT(VacateTakeOwned, vacate_i && vacate_take_i |-> take_used_q != '0)
+  `ALN_COVER(TakeHeld, pend_q[0][KindTake] != '0 && !open[KindTake] && commit)
   `ALN_ASSERT(
       QuotaAtGrant,
       commit && s2_class_q != class_t'(EngineClass) |-> quota_i[s2_class_q] == '0 || (OccWidth + 1)'(occ_q[s2_class_q]) < (OccWidth + 1)'(quota_i[s2_class_q]))
@@ -433,13 +500,13 @@ module aln_admission_arb
       gap_bound[c] = weight_sum - MonWidth'(weight_eff[c]) + MonWidth'(Classes - 1);
     end
     for (int unsigned s = 0; s < Padded; s++) begin
-      wait_bound[s] = MonWidth'(Sources) * (gap_bound[class_q[s]] + 1'b1);
+      wait_bound[s] = MonWidth'(2 * Sources) * (gap_bound[class_q[s]] + 1'b1);
     end
   end
 
-  // Flat round-robin order: no source that was pending when stage 1 looked lies between the
-  // class's last grant and the new one
-  logic [Padded-1:0] ready_prev_q, rr_skip;
+  // Flat round-robin order: no source of the granted kind that was pending when stage 1 looked lies
+  // between the last grant of that kind in the class and the new one
+  logic [Padded-1:0] ready_prev_q, rr_skip, kind_open;
   index_t rr_last;
 
   function automatic int unsigned rr_dist(index_t from, index_t to);
@@ -449,12 +516,13 @@ module aln_admission_arb
   always_comb begin
     rr_last = '0;
     for (int unsigned c = 0; c < Classes; c++) begin
-      if (s2_class_q == class_t'(c)) rr_last = last_q[c];
+      if (s2_class_q == class_t'(c)) rr_last = last_q[c][s2_kind_q];
     end
     for (int unsigned s = 0; s < Padded; s++) begin
       rr_skip[s] = commit && ready_prev_q[s] && ready_q[s] && class_q[s] == s2_class_q
-          && commit_index != index_t'(s)
+          && take_q[s] == s2_kind_q && commit_index != index_t'(s)
           && rr_dist(rr_last, index_t'(s)) < rr_dist(rr_last, commit_index);
+      kind_open[s] = open[take_q[s]] || class_q[s] == class_t'(EngineClass);
     end
   end
 
@@ -479,8 +547,10 @@ module aln_admission_arb
           overtaken_q[s] <= '0;
           waited_q[s] <= '0;
         end else if (commit) begin
-          if (s2_class_q == class_q[s]) overtaken_q[s] <= overtaken_q[s] + 1'b1;
-          if (requesting[class_q[s]]) waited_q[s] <= waited_q[s] + 1'b1;
+          if (s2_class_q == class_q[s] && s2_kind_q == take_q[s]) begin
+            overtaken_q[s] <= overtaken_q[s] + 1'b1;
+          end
+          if (requesting[class_q[s]] && kind_open[s]) waited_q[s] <= waited_q[s] + 1'b1;
         end
       end
       for (int unsigned c = 0; c < Classes; c++) begin
@@ -509,6 +579,7 @@ module aln_admission_arb
   always_comb begin
     if (rst_ni) begin
       assert (used_q <= OccWidth'(TableEntries));
+      assert (32'(take_used_q) <= TakeLimit);
       for (int unsigned d = 0; d < NumDomains; d++) begin
         assert (quota_i[d] == '0 || occ_q[d] <= (OccWidth)'(quota_i[d]));
       end
@@ -520,19 +591,27 @@ module aln_admission_arb
   always_comb begin
     if (rst_ni) begin
       for (int unsigned c = 0; c < Classes; c++) begin
-        int unsigned in_class;
-        in_class = 0;
-        for (int unsigned g = 0; g < Groups; g++) begin
-          int unsigned in_group;
-          in_group = 0;
-          for (int unsigned k = 0; k < GroupSize; k++) begin
-            if (ready_q[g*GroupSize+k] && class_q[g*GroupSize+k] == class_t'(c)) in_group++;
+        for (int unsigned t = 0; t < Kinds; t++) begin
+          int unsigned in_class;
+          in_class = 0;
+          for (int unsigned g = 0; g < Groups; g++) begin
+            int unsigned in_group;
+            in_group = 0;
+            for (int unsigned k = 0; k < GroupSize; k++) begin
+              if (ready_q[g*GroupSize+k] && class_q[g*GroupSize+k] == class_t'(c)
+                  && take_q[g*GroupSize+k] == t[0]) begin
+                in_group++;
+              end
+            end
+            assert (32'(group_cnt_q[c][t][g]) == in_group);
+            assert (group_any_q[c][t][g] == (in_group != 0));
+            in_class += in_group;
           end
-          assert (32'(group_cnt_q[c][g]) == in_group);
-          assert (group_any_q[c][g] == (in_group != 0));
-          in_class += in_group;
+          assert (32'(pend_q[c][t]) == in_class);
         end
-        assert (32'(pend_q[c]) == in_class);
+      end
+      for (int unsigned s = 0; s < Padded; s++) begin
+        assert (!(ready_q[s] && take_q[s] && class_q[s] == class_t'(EngineClass)));
       end
       for (int unsigned s = Sources; s < Padded; s++) assert (!ready_q[s]);
       assert (!(s1_valid_q && s2_valid_q && s1_class_q == s2_class_q));

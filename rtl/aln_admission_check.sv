@@ -25,7 +25,8 @@ module aln_admission_check
     output logic        [  IdxWidth-1:0]                       out_index_o,
     output logic                                               out_allowed_o,
     output logic        [ClassWidth-1:0]                       out_class_o,
-    output logic                                               out_graph_o
+    output logic                                               out_graph_o,
+    output logic                                               out_take_o
 );
 
   `include "aln_assert.svh"
@@ -40,6 +41,7 @@ module aln_admission_check
     logic                  engine;
     logic [ClassWidth-1:0] cls;
     logic                  graph;
+    logic                  take;
     logic                  bad;
   } tag_t;
 
@@ -54,6 +56,7 @@ module aln_admission_check
     tag1.engine = in_engine_i;
     tag1.cls = in_engine_i ? ClassWidth'(Domains) : ClassWidth'(in_domain_i);
     tag1.graph = (unit_of(in_opcode_i) == UNIT_GRAPH);
+    tag1.take = takes_room(in_opcode_i) && !in_engine_i;
     needed1 = rights_needed(in_opcode_i);
     is_range = (in_opcode_i == OP_RANGE_WRITEBACK) || (in_opcode_i == OP_RANGE_INVALIDATE);
     length = in_length_i[GlobalAddrWidth-1:0];
@@ -174,6 +177,7 @@ module aln_admission_check
       out_index_o   <= tag4_q.index;
       out_class_o   <= tag4_q.cls;
       out_graph_o   <= tag4_q.graph;
+      out_take_o    <= tag4_q.take;
       out_allowed_o <= !tag4_q.bad && (tag4_q.engine || (home4_q && |hit4_q));
     end
   end

@@ -153,7 +153,9 @@ module aln_nma
   aln_domain_t                                          ot_free_domain;
   logic                                                 ot_free_engine;
   logic                                                 ot_free_tracked;
+  logic                                                 ot_free_take;
   logic                                                 ot_vacate;
+  logic                                                 ot_vacate_take;
   logic                                                 ot_track_room;
   logic                                                 ot_fault_valid;
   aln_gaddr_t                                           ot_fault_handle;
@@ -426,7 +428,9 @@ module aln_nma
       .free_domain_i  (ot_free_domain),
       .free_engine_i  (ot_free_engine),
       .free_tracked_i (ot_free_tracked),
+      .free_take_i    (ot_free_take),
       .vacate_i       (ot_vacate),
+      .vacate_take_i  (ot_vacate_take),
       .park_valid_i   (ot_park_valid),
       .park_domain_i  (ot_park_domain),
       .unpark_valid_i (ot_unpark_valid),
@@ -449,7 +453,9 @@ module aln_nma
       .free_domain_o      (ot_free_domain),
       .free_engine_o      (ot_free_engine),
       .free_tracked_o     (ot_free_tracked),
+      .free_take_o        (ot_free_take),
       .vacate_o           (ot_vacate),
+      .vacate_take_o      (ot_vacate_take),
       .park_valid_o       (ot_park_valid),
       .park_domain_o      (ot_park_domain),
       .unpark_valid_o     (ot_unpark_valid),

@@ -1,7 +1,8 @@
 // Events of the ordering table toward admission, the counters and the descriptor cache
 //
-// Admission learns from us when an entry or its quota is given back and when an entry parks or
-// leaves its wait list. We also run the idle check of a handle that may now be unpinned, a cycle after the event on the
+// Admission learns from us when an entry or its quota is given back, when an entry parks or leaves
+// its wait list, and whether a leaving entry was of the kind that takes a buffer or a ring slot. We
+// also run the idle check of a handle that may now be unpinned, a cycle after the event on the
 // registered handle, against every live entry and, through the tracker's probe, every busy slot.
 module aln_order_events
   import aln_pkg::*;
@@ -13,6 +14,7 @@ module aln_order_events
     input  aln_gaddr_t   [Entries-1:0] handle_i,
     input  aln_domain_t  [Entries-1:0] domain_i,
     input  aln_core_id_t [Entries-1:0] src_i,
+    input  aln_opcode_e  [Entries-1:0] opcode_i,
     input  logic         [Entries-1:0] live_i,
     input  logic         [Entries-1:0] from_park_i,
     input  logic                       alloc_i,
@@ -21,6 +23,7 @@ module aln_order_events
     input  logic                       complete_pick_i,
     input  aln_ot_idx_t                complete_idx_i,
     input  logic                       handover_i,
+    input  aln_ot_idx_t                handover_idx_i,
     input  logic                       track_pick_i,
     input  aln_domain_t                track_domain_i,
     input  aln_gaddr_t                 track_handle_i,
@@ -35,7 +38,9 @@ module aln_order_events
     output aln_domain_t                free_domain_o,
     output logic                       free_engine_o,
     output logic                       free_tracked_o,
+    output logic                       free_take_o,
     output logic                       vacate_o,
+    output logic                       vacate_take_o,
     output logic                       park_valid_o,
     output aln_domain_t                park_domain_o,
     output logic                       unpark_valid_o,
@@ -79,6 +84,16 @@ module aln_order_events
     end
   end
 
+  // Engine commands are outside the kind limits of admission
+  logic complete_take, handover_take;
+
+  assign complete_take = takes_room(
+      opcode_i[complete_idx_i]
+  ) && (32'(src_i[complete_idx_i].core) != EngineSlot);
+  assign handover_take = takes_room(
+      opcode_i[handover_idx_i]
+  ) && (32'(src_i[handover_idx_i].core) != EngineSlot);
+
   // Registered events
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,7 +101,9 @@ module aln_order_events
       free_domain_o   <= '0;
       free_engine_o   <= 1'b0;
       free_tracked_o  <= 1'b0;
+      free_take_o     <= 1'b0;
       vacate_o        <= 1'b0;
+      vacate_take_o   <= 1'b0;
       park_valid_o    <= 1'b0;
       park_domain_o   <= '0;
       unpark_valid_o  <= 1'b0;
@@ -98,7 +115,9 @@ module aln_order_events
       free_domain_o   <= track_pick_i ? track_domain_i : domain_i[complete_idx_i];
       free_engine_o   <= complete_pick_i && (32'(src_i[complete_idx_i].core) == EngineSlot);
       free_tracked_o  <= track_pick_i;
+      free_take_o     <= complete_pick_i && complete_take;
       vacate_o        <= handover_i;
+      vacate_take_o   <= handover_i && handover_take;
       park_valid_o    <= park_commit_i && park_accept_i;
       park_domain_o   <= domain_i[park_idx_i];
       unpark_valid_o  <= unpark_i;

@@ -688,6 +688,11 @@ package aln_pkg;
     return opcode == OP_ENQ || opcode == OP_DEQ || opcode == OP_GRAPH_RECV;
   endfunction
 
+  // Commands that take a buffer or a free ring slot, as opposed to those that give one back
+  function automatic logic takes_room(aln_opcode_e opcode);
+    return opcode == OP_ENQ || opcode == OP_ENQ_PTR || opcode == OP_POOL_POP;
+  endfunction
+
   function automatic aln_rights_t rights_needed(aln_opcode_e opcode);
     aln_rights_t rights;
     rights = '0;

@@ -9,11 +9,13 @@ module aln_admission_fv
     input logic        [        1:0]                  set_index_i,
     input logic        [        1:0]                  set_class_i,
     input logic                                       set_graph_i,
+    input logic                                       set_take_i,
     input logic                                       graph_room_i,
     input logic                                       start_allow_i,
     input logic                                       free_valid_i,
     input aln_domain_t                                free_domain_i,
     input logic                                       free_engine_i,
+    input logic                                       free_take_i,
     input logic                                       park_valid_i,
     input aln_domain_t                                park_domain_i,
     input logic                                       unpark_valid_i,
@@ -40,7 +42,8 @@ module aln_admission_fv
       .Sources     (Sources),
       .NumDomains  (Domains),
       .TableEntries(TableEntries),
-      .GroupSize   (2)
+      .GroupSize   (2),
+      .TakeLimit   (2)
   ) u_arb (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -50,13 +53,16 @@ module aln_admission_fv
       .set_index_i    (set_index_i),
       .set_class_i    (set_class_i),
       .set_graph_i    (set_graph_i),
+      .set_take_i     (set_take_i),
       .graph_room_i   (graph_room_i),
       .start_allow_i  (start_allow_i),
       .free_valid_i   (free_valid_i),
       .free_domain_i  (free_domain_i),
       .free_engine_i  (free_engine_i),
       .free_tracked_i (1'b0),
+      .free_take_i    (free_take_i),
       .vacate_i       (1'b0),
+      .vacate_take_i  (1'b0),
       .park_valid_i   (park_valid_i),
       .park_domain_i  (park_domain_i),
       .unpark_valid_i (unpark_valid_i),
@@ -72,18 +78,22 @@ module aln_admission_fv
   // Environment: one command per source until its grant, frees and parks of granted entries
   logic [Sources-1:0] held_q;
   logic [Sources-1:0][1:0] class_q;
+  logic [Sources-1:0] take_q;
   logic [Classes-1:0][2:0] owned_q;
+  logic [Domains-1:0][2:0] owned_take_q;
   logic [Domains-1:0][2:0] parked_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      held_q   <= '0;
-      owned_q  <= '0;
-      parked_q <= '0;
+      held_q       <= '0;
+      owned_q      <= '0;
+      owned_take_q <= '0;
+      parked_q     <= '0;
     end else begin
       if (set_valid_i) begin
         held_q[set_index_i]  <= 1'b1;
         class_q[set_index_i] <= set_class_i;
+        take_q[set_index_i]  <= set_take_i;
       end
       if (grant_valid) begin
         held_q[grant_index] <= 1'b0;
@@ -94,6 +104,9 @@ module aln_admission_fv
                                                                 && free_domain_i == 4'(c))));
       end
       for (int unsigned d = 0; d < Domains; d++) begin
+        owned_take_q[d] <= owned_take_q[d]
+            + 3'(grant_valid && take_q[grant_index] && class_q[grant_index] == 2'(d))
+            - 3'(free_valid_i && !free_engine_i && free_take_i && free_domain_i == 4'(d));
         parked_q[d] <= parked_q[d] + 3'(park_valid_i && park_domain_i == 4'(d))
             - 3'(unpark_valid_i && unpark_domain_i == 4'(d));
       end
@@ -106,6 +119,14 @@ module aln_admission_fv
         assume (set_index_i < 2'(Sources));
         assume (!held_q[set_index_i]);
         assume (set_class_i <= 2'(Domains));
+        assume (!(set_take_i && set_class_i == 2'(Domains)));
+      end
+      if (free_valid_i && free_take_i) begin
+        assume (!free_engine_i);
+        assume (owned_take_q[free_domain_i] != '0);
+      end
+      if (free_valid_i && !free_engine_i && !free_take_i) begin
+        assume (owned_q[free_domain_i] > owned_take_q[free_domain_i]);
       end
       if (free_valid_i) begin
         if (free_engine_i) begin

@@ -22,7 +22,7 @@ module tb_admission;
   aln_result_t result;
   logic alloc_valid, alloc_ready;
   aln_cmd_t alloc;
-  logic free_valid, free_engine;
+  logic free_valid, free_engine, free_take;
   aln_domain_t free_domain;
   logic park_valid, unpark_valid;
   aln_domain_t park_domain, unpark_domain;
@@ -51,7 +51,9 @@ module tb_admission;
       .free_domain_i  (free_domain),
       .free_engine_i  (free_engine),
       .free_tracked_i (1'b0),
+      .free_take_i    (free_take),
       .vacate_i       (1'b0),
+      .vacate_take_i  (1'b0),
       .park_valid_i   (park_valid),
       .park_domain_i  (park_domain),
       .unpark_valid_i (unpark_valid),
@@ -125,9 +127,17 @@ module tb_admission;
     aln_domain_t domain;
     bit          engine;
     bit          graph;
+    bit          take;
     int          free_at;
     bit          parked;
   } table_entry_t;
+
+  // Commands that take a buffer or a ring slot hold at most half the table
+  localparam int unsigned TakeLimit = OtEntries / 2;
+
+  function automatic bit is_take(aln_cmd_t c);
+    return (c.opcode inside {OP_ENQ, OP_ENQ_PTR, OP_POOL_POP}) && 32'(c.src.core) != EngineSlot;
+  endfunction
 
   table_entry_t table_q[$];
   int hold_min = 1;
@@ -136,6 +146,8 @@ module tb_admission;
   int out_ready_pct = 100;
   int occ[int];
   int engine_occ;
+  int take_occ;
+  int take_peak;
   int evt_grants[int];
   bit graph_room_low_since_valid;
   int graph_room_low_since;
@@ -200,6 +212,7 @@ module tb_admission;
         e.domain  = alloc.domain;
         e.engine  = (alloc.src.core == EngineSlot);
         e.graph   = (unit_of(alloc.opcode) == UNIT_GRAPH);
+        e.take    = is_take(alloc);
         e.free_at = cycle + $urandom_range(hold_max, hold_min);
         e.parked  = 1'b0;
         if (e.graph && graph_room_low_since_valid && cycle - graph_room_low_since > 12) begin
@@ -207,6 +220,15 @@ module tb_admission;
           errors++;
         end
         table_q.push_back(e);
+        if (e.take) begin
+          take_occ++;
+          if (take_occ > take_peak) take_peak = take_occ;
+          if (take_occ > TakeLimit) begin
+            $error("%0d entries take a buffer or slot, over the limit of %0d", take_occ,
+                   TakeLimit);
+            errors++;
+          end
+        end
         if (e.engine) begin
           engine_occ++;
         end else begin
@@ -289,6 +311,8 @@ module tb_admission;
           free_valid  <= 1'b1;
           free_domain <= table_q[i].domain;
           free_engine <= table_q[i].engine;
+          free_take   <= table_q[i].take;
+          if (table_q[i].take) take_occ--;
           if (table_q[i].engine) engine_occ--;
           else occ[table_q[i].domain]--;
           table_q.delete(i);
@@ -319,33 +343,36 @@ module tb_admission;
     end
   end
 
-  // The granted source must be the first source of its domain, after the previous grant, that has
-  // been pending long enough to be seen by the arbiter.
+  // The granted source must be the first source of its domain and kind, after the previous grant of
+  // that kind, that has been pending long enough to be seen by the arbiter.
   localparam int unsigned SeenAfter = 16;
 
   task automatic check_round_robin(int k);
     int d, last, j;
+    bit kind;
     if (outstanding[k].cmd.src.core == EngineSlot) return;
     d = outstanding[k].cmd.domain;
-    if (!last_grant.exists(d)) begin
-      last_grant[d] = k;
+    kind = is_take(outstanding[k].cmd);
+    if (!last_grant.exists(2 * d + kind)) begin
+      last_grant[2*d+kind] = k;
       return;
     end
-    last = last_grant[d];
+    last = last_grant[2*d+kind];
     j = (last + 1) % AdmEntries;
     while (j != k) begin
       if (outstanding.exists(
               j
           ) && !outstanding[j].outcome && outstanding[j].allowed &&
               outstanding[j].cmd.domain == d && outstanding[j].cmd.src.core != EngineSlot &&
-              cycle - outstanding[j].sent > SeenAfter && alloc_ready_pct == 100) begin
+              cycle - outstanding[j].sent > SeenAfter && alloc_ready_pct == 100 &&
+              is_take(outstanding[j].cmd) == kind) begin
         $error("round robin: source %0d granted prior %0d in domain %0d", k, j, d);
         errors++;
         break;
       end
       j = (j + 1) % AdmEntries;
     end
-    last_grant[d] = k;
+    last_grant[2*d+kind] = k;
   endtask
 
   // Configuration
@@ -591,6 +618,57 @@ module tb_admission;
     wait_idle(20000);
   endtask
 
+  // Producers hold every take entry for a long time while consumers of the same domain keep
+  // arriving, and every consumer must pass.
+  task automatic test_take_room();
+    int start, prior, consumer_grants;
+    $display("room kept for commands that give buffers back");
+    hold_min = 2000;
+    hold_max = 2000;
+    take_peak = 0;
+    for (int s = 0; s < 2 * OtEntries; s++) begin
+      send_q.push_back(make_cmd(source((40 + s) % 128, 1), 0, OP_ENQ, region_base(0) + 64, 0));
+    end
+    repeat (300) @(negedge clk);
+    if (take_occ != TakeLimit) begin
+      $error("%0d take entries after the producers arrived, expected %0d", take_occ, TakeLimit);
+      errors++;
+    end
+    // Short consumers: all of them pass while the producers wait
+    hold_min = 10;
+    hold_max = 30;
+    prior = grants_total;
+    start = cycle;
+    for (int i = 0; i < 3 * OtEntries; i++) begin
+      aln_core_id_t src;
+      src = source(90 + i % 4, 2);
+      while (!source_free(src)) @(negedge clk);
+      send_q.push_back(make_cmd(src, 0, (i % 2 == 0) ? OP_DEQ_PTR : OP_POOL_PUSH,
+                                region_base(0) + 64, 0));
+      @(negedge clk);
+    end
+    while (send_q.size() != 0 && cycle - start < 5000) @(negedge clk);
+    repeat (100) @(negedge clk);
+    consumer_grants = grants_total - prior;
+    if (consumer_grants != 3 * OtEntries) begin
+      $error("%0d of %0d consumer commands granted while the producers held the take entries",
+             consumer_grants, 3 * OtEntries);
+      errors++;
+    end
+    if (take_occ != TakeLimit) begin
+      $error("take entries changed to %0d while the producers were held", take_occ);
+      errors++;
+    end
+    foreach (table_q[i]) table_q[i].free_at = cycle;
+    hold_min = 1;
+    hold_max = 4;
+    wait_idle(20000);
+    if (take_peak != TakeLimit) begin
+      $error("take entries peaked at %0d, expected %0d", take_peak, TakeLimit);
+      errors++;
+    end
+  endtask
+
   task automatic test_graph_room();
     $display("graph commands wait for room");
     graph_room = 1'b0;
@@ -658,6 +736,7 @@ module tb_admission;
     occ.delete();
     last_grant.delete();
     engine_occ = 0;
+    take_occ = 0;
     send_q.push_back(make_cmd(source(77, 2), 1, OP_CAS, region_base(1) + 64, 0));
     k = 77 * CoreSlots + 2;
     @(posedge clk);
@@ -681,6 +760,7 @@ module tb_admission;
     free_valid = 1'b0;
     free_domain = '0;
     free_engine = 1'b0;
+    free_take = 1'b0;
     park_valid = 1'b0;
     park_domain = '0;
     unpark_valid = 1'b0;
@@ -701,6 +781,7 @@ module tb_admission;
       test_weights();
       test_quotas();
       test_reservation();
+      test_take_room();
       test_graph_room();
       test_backpressure();
       repeat (20) @(negedge clk);

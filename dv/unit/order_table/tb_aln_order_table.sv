@@ -63,7 +63,7 @@ module tb_aln_order_table;
   aln_move_done_t move_done;
   logic result_valid, result_ready;
   aln_result_t result;
-  logic free_tracked, vacate, track_room;
+  logic free_tracked, free_take, vacate, vacate_take, track_room;
   logic queue_req_valid, queue_req_ready, mem_req_valid, mem_req_ready;
   aln_mem_req_t queue_req, mem_req;
   logic mem_rsp_valid, mem_rsp_ready, queue_rsp_valid;
@@ -71,6 +71,33 @@ module tb_aln_order_table;
   logic fault_valid, err_valid;
   aln_gaddr_t fault_handle;
   aln_err_t err;
+
+  // Entries that take a buffer or a ring slot, counted the way admission counts them: from the
+  // allocation until they leave the table, by a free or by the handover to the tracker
+  int take_live = 0;
+  int take_seen = 0;
+
+  function automatic bit takes(aln_cmd_t c);
+    return (c.opcode inside {OP_ENQ, OP_ENQ_PTR, OP_POOL_POP}) && 32'(c.src.core) != EngineSlot;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      take_live = 0;
+    end else begin
+      if (alloc_valid && alloc_ready && takes(alloc_cmd)) begin
+        take_live++;
+        take_seen++;
+      end
+      if (free_valid && !free_tracked && free_take) take_live--;
+      if (vacate && vacate_take) take_live--;
+      if (take_live < 0) begin
+        $error("an entry left as a take that was not allocated as one");
+        errors++;
+        take_live = 0;
+      end
+    end
+  end
 
   aln_order_table u_dut (
       .clk_i              (clk),
@@ -83,7 +110,9 @@ module tb_aln_order_table;
       .free_domain_o      (free_domain),
       .free_engine_o      (free_engine),
       .free_tracked_o     (free_tracked),
+      .free_take_o        (free_take),
       .vacate_o           (vacate),
+      .vacate_take_o      (vacate_take),
       .park_valid_o       (park_valid),
       .park_domain_o      (park_domain),
       .unpark_valid_o     (unpark_valid),
@@ -1071,6 +1100,11 @@ module tb_aln_order_table;
         $error("tracker: %0d vacated, %0d faults missing", vacates, fault_expect.size());
         errors++;
       end
+    end
+    if (take_live != 0 || (take_seen == 0 && !hot)) begin
+      $error("%0d entries that take a buffer or slot left without their flag, %0d seen", take_live,
+             take_seen);
+      errors++;
     end
     if (!hot && !flood && !reserve && (parks == 0 || wakes == 0 || timeouts == 0 || seconds == 0)) begin
       $error("a feature was not exercised");
