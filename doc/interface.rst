@@ -819,8 +819,8 @@ when the handle's line is cached for another domain. The home arbitrates by weig
 over domains that have a checked command waiting and room in their quota. Within a domain, commands
 that take a buffer or a ring slot (below) and the other commands take turns while both are waiting,
 and each of the two kinds picks among the domain's waiting sources in one round-robin order over
-all sources, starting after the last source of that kind that was granted. A domain never holds more
-ordering table entries than its quota. One entry is kept free for each domain that has no running
+all sources, starting after the last source of that kind that was granted. A domain never holds
+more ordering table entries than its quota. One entry is kept free for each domain that has no running
 (unparked) entry, and one for engine commands. An operation counts against its domain's quota from
 admission until its RESULT leaves the home, also after it has left the ordering table to wait only
 for its write responses.
@@ -839,10 +839,11 @@ classes (the domains plus one class for engine commands), *W* the sum of the wei
 domain and *S* the number of sources of that domain with a checked command waiting. At most
 ``W - w + A - 1`` grants go to other classes between two grants of the domain, at most ``S - 1``
 grants of the source's kind go to other sources before this one, and at least every second grant
-of the domain is of its kind, so the source is granted within ``2 * S * (W - w + A)`` grants. Only grants made while the domain has room in its quota, and for a
-take command while takes have room, count. For example, at the proof size of 3 sources and 2
-domains, both of weight 15, the bound is 114 grants. One domain is
-granted at most every other cycle, and different domains may be granted in consecutive cycles.
+of the domain is of its kind, so the source is granted within ``2 * S * (W - w + A)`` grants.
+Only grants made while the domain has room in its quota, and for a take command while takes have
+room, count. For example, at the proof size of 3 sources and 2 domains, both of weight 15, the
+bound is 114 grants. One domain is granted at most every other cycle, and different domains may be
+granted in consecutive cycles.
 
 Errors
 ------
