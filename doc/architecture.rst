@@ -130,6 +130,11 @@ In the fair sharing workload this also gives the producers their turns. With the
 waiting enqueues stay below the home's limit of 11 waiting operations, so an enqueue is refused a
 place only while consumers wait as well.
 
+With these rules the Small build streams 2,048-byte enqueues at 87.7% of the link rate
+(``perf_payload_small``, up from 51.0%), and its fair sharing run at 15 tiles keeps a Jain index of
+at least 0.9990 over 41 windows of 1,000 grants with no refused enqueue
+(``perf_fair_t15_128_small``), both measured by ``make test``.
+
 Ordering table
 ~~~~~~~~~~~~~~
 
