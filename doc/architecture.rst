@@ -111,18 +111,19 @@ and 4 consumer cores of one domain in the Small build filled all 12 entries the 
 enqueues, the consumers got about one grant in five but needed two per element, and the pool ran
 dry. The producers then parked or retried EMPTY, which took even more grants from the consumers.
 
-The arbiter treats takes and the other commands as two kinds inside each class. Each kind has its
-own ready counters per group and its own last grant, so each kind is granted in one flat
-round-robin order of its own. Stage 0 picks the class as before and then the kind: the one whose
-turn it is when both have a source pending, else the one that has. Stages 1 and 2 look only at
-sources of that kind. Stage 0 counts the takes in the table plus the takes picked in stages 1 and
-2, and when that reaches the limit a class offers only its other kind. The ordering table tags every free and every handover to the tracker with the kind of
-the leaving entry, which keeps the count exact.
+The arbiter keeps the ready sources of each class counted apart by kind, per group and per class.
+Stage 0 counts the takes in the table plus the picks in stages 1 and 2 that may grant one, and when
+that reaches the limit it offers a class only for its other commands. Stages 1 and 2 then mask the
+takes out of the group choice and the source choice. While the takes have room, a class is granted
+in one flat round-robin order over both kinds, as before. The ordering table tags every free and
+every handover to the tracker with the kind of the leaving entry, which keeps the count exact.
 
-The separate last grant matters. With one pointer per class, the consumers granted while the
-takes are held would move the pointer to their own sources, and the next take would always go to
-the producer numbered lowest after them. In the fair sharing workload that producer finished its 19
-enqueues while most others had one.
+Grants made while the takes are held move the class's last grant over the waiting producers. If
+the next take simply followed that pointer, it would always go to the producer numbered lowest
+after the consumers, and in the fair sharing workload that producer finished its 19 enqueues while
+most others had one. Each class therefore also keeps its last granted take and a resume flag, set
+when a grant passes over held takes. The first take after a hold starts from the last take, and
+the flat order goes on from there.
 
 In the fair sharing workload this also gives the producers their turns. With the pool empty, the
 8 enqueues in the table wait in the pool's wait list and are woken in their order, while the other

@@ -336,3 +336,20 @@ Commands that take a buffer or a ring slot may hold at most half of the ordering
      - medium
      - Engine commands are outside the limit and keep their own entry.
      - ``admission_small`` (engine commands pass a saturated table)
+   * - T7
+     - While the takes are held, the consumers' grants move the class's last grant to the
+       consumers' low source numbers, so every take after a hold goes to the producer numbered
+       lowest after them. In the fair sharing run at 15 tiles one producer finished 19 enqueues
+       while most others had one.
+     - high
+     - The class keeps its last granted take and resumes the takes from there after a hold.
+     - ``admission_small`` (takes checked against the previous take),
+       ``perf_fair_t15_128_small``
+   * - T8
+     - Letting the two kinds of a class take turns instead gives the consumers every other grant
+       whenever they wait. In Large, where the limit is never reached in the payload test, that
+       order cut ``perf_payload`` to 75.9% of the link rate, with the second phase at 327 cycles
+       on average.
+     - high
+     - While the takes have room, a class keeps one flat round-robin order over both kinds.
+     - ``perf_payload``

@@ -816,11 +816,9 @@ whole 64-byte line of the handle must lie in one window with the needed right, a
 needs its whole range in one window. A
 violation completes DENIED, is logged and counted, and touches no memory and no cache state, also
 when the handle's line is cached for another domain. The home arbitrates by weighted round-robin
-over domains that have a checked command waiting and room in their quota. Within a domain, commands
-that take a buffer or a ring slot (below) and the other commands take turns while both are waiting,
-and each of the two kinds picks among the domain's waiting sources in one round-robin order over
-all sources, starting after the last source of that kind that was granted. A domain never holds
-more ordering table entries than its quota. One entry is kept free for each domain that has no running
+over domains that have a checked command waiting and room in their quota, and then picks among
+that domain's waiting sources in one round-robin order over all sources. A domain never holds more
+ordering table entries than its quota. One entry is kept free for each domain that has no running
 (unparked) entry, and one for engine commands. An operation counts against its domain's quota from
 admission until its RESULT leaves the home, also after it has left the ordering table to wait only
 for its write responses.
@@ -828,8 +826,9 @@ for its write responses.
 Commands from cores that take a buffer or a ring slot (ENQ, ENQ_PTR and POOL_POP) hold at most
 half of the ordering table (8 entries in Small, 32 in Large), from admission until they leave the
 table, waiting ones included. While that many are in the table, these commands wait at admission
-and the other commands of their domain are granted past them. Engine commands are outside this
-limit. For example, in Small with 8 enqueues waiting on an empty pool, a POOL_PUSH from a consumer
+and the other commands of their domain are granted past them. The first of these commands granted
+after such a wait is the next one in round-robin order after the last of them that was granted,
+and the order over all sources goes on from there. Engine commands are outside this limit. For example, in Small with 8 enqueues waiting on an empty pool, a POOL_PUSH from a consumer
 core is admitted at once, wakes the oldest enqueue, and the next enqueue is admitted when the
 woken one leaves the table.
 
@@ -837,12 +836,12 @@ A waiting source is granted within a bounded number of grants. Let *A* be the nu
 classes (the domains plus one class for engine commands), *W* the sum of the weights of all classes
 (a weight of 0 counts as 1, and the engine class has weight 1), *w* the weight of the source's
 domain and *S* the number of sources of that domain with a checked command waiting. At most
-``W - w + A - 1`` grants go to other classes between two grants of the domain, at most ``S - 1``
-grants of the source's kind go to other sources before this one, and at least every second grant
-of the domain is of its kind, so the source is granted within ``2 * S * (W - w + A)`` grants.
-Only grants made while the domain has room in its quota, and for a take command while takes have
-room, count. For example, at the proof size of 3 sources and 2 domains, both of weight 15, the
-bound is 114 grants. One domain is granted at most every other cycle, and different domains may be
+``W - w + A - 1`` grants go to other classes between two grants of the domain, and at most ``S - 1``
+grants of the domain go to other sources before this one, so the source is granted within
+``S * (W - w + A)`` grants. Only grants made while the domain has room in its quota, and for a
+command that takes a buffer or a slot while such commands have room, count, and such a command
+starts its count again when it is passed over or when the takes resume after a wait. For example,
+at the proof size of 3 sources and 2 domains, both of weight 15, the bound is 57 grants. One domain is granted at most every other cycle, and different domains may be
 granted in consecutive cycles.
 
 Errors

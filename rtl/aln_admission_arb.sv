@@ -11,18 +11,18 @@
 // Grant bound. Let A be the number of classes (domains plus the engine class), W the sum of their
 // weights (0 counts as 1, the engine class has weight 1), w the weight of the source's domain and
 // S the number of sources in that domain. While the domain has a pending entry and room, at most
-// W - w + A - 1 grants go to other classes between two grants of the domain. A pending source is
-// overtaken by at most S - 1 grants of its own kind, and while it waits at least every second grant
-// of the domain is of its kind, so it is granted within 2 * S * (W - w + A) grants. Only grants made
-// while its domain has a pending entry and room, and for a take while takes have room, count, and a
-// graph command held back for lack of graph room counts as one of the domain's grants.
+// W - w + A - 1 grants go to other classes between two grants of the domain, and a pending source
+// is overtaken by at most S - 1 grants of its own domain. A pending source is therefore granted
+// within S * (W - w + A) grants. Only grants made while its domain has a pending entry and room,
+// and for a take while takes have room, count, and a graph command held back for lack of graph
+// room counts as one of the domain's grants.
 //
-// Kinds. Commands that take a buffer or a ring slot (ENQ, ENQ_PTR, POOL_POP) and the others are
-// two kinds inside each class, with their own counters and their own last grant, and the class's
-// grants alternate between them while both have a source pending. Takes may hold at most
-// TakeLimit table entries. At the limit, stage 0 sees only a class's other kind, so producers that
-// wait for a buffer never fill the table that the consumers returning it need, and they keep their
-// round-robin order among themselves however many other grants pass them meanwhile.
+// Takes. Commands that take a buffer or a ring slot (ENQ, ENQ_PTR, POOL_POP) may hold at most
+// TakeLimit table entries, and the ready sources of each class are counted apart by kind. At the
+// limit, stage 0 offers only a class's other commands and stages 1 and 2 mask the takes, so
+// producers that wait for a buffer never fill the table that the consumers returning it need.
+// Those grants move the class's last grant over the waiting takes, so the class then resumes the
+// takes after the last take it granted, and goes on in the flat order from there.
 module aln_admission_arb
   import aln_pkg::*;
 #(
@@ -97,8 +97,8 @@ module aln_admission_arb
   logic [Classes-1:0][Kinds-1:0][Groups-1:0][GroupCntWidth-1:0] group_cnt_d, group_cnt_q;
   logic [Classes-1:0][Kinds-1:0][Groups-1:0] group_any_q;
   logic [Classes-1:0][Kinds-1:0][PendWidth-1:0] pend_d, pend_q;
-  index_t [Classes-1:0][Kinds-1:0] last_q;
-  logic [Classes-1:0] turn_q;
+  index_t [Classes-1:0] last_q, take_last_q;
+  logic [Classes-1:0] resume_q;
   logic [Classes-1:0][WeightWidth-1:0] budget_d, budget_q;
   logic [Classes-1:0] graph_block_d, graph_block_q;
   class_t rr_q;
@@ -113,7 +113,8 @@ module aln_admission_arb
   // Pipeline
   logic s1_valid_q, s2_valid_q;
   class_t s1_class_q, s2_class_q;
-  logic s1_kind_q, s2_kind_q;
+  kinds_t s1_mask_q, s2_mask_q;
+  logic s1_resume_q, s2_resume_q;
   group_t s2_group_q;
   logic [GroupBits:0] s2_lower_q;
 
@@ -130,17 +131,17 @@ module aln_admission_arb
     return index_t'((Padded)'(group) << GroupBits) | index_t'(offset);
   endfunction
 
-  // Pending sources of one class and kind in one group
+  // Pending sources of one class and of the kinds in a mask in one group
   function automatic logic [GroupSize-1:0] group_bits(
       logic [Padded-1:0] ready, class_t [Padded-1:0] classes, logic [Padded-1:0] takes,
-      group_t group, class_t cls, logic kind);
+      group_t group, class_t cls, kinds_t mask);
     logic [GroupSize-1:0] bits;
     bits = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
       if (group_t'(g) == group) begin
         for (int unsigned k = 0; k < GroupSize; k++) begin
           bits[k] = ready[g*GroupSize+k] && (classes[g*GroupSize+k] == cls)
-              && (takes[g*GroupSize+k] == kind);
+              && mask[takes[g*GroupSize+k]];
         end
       end
     end
@@ -168,21 +169,24 @@ module aln_admission_arb
   // Stage 0: class choice
   logic [Classes-1:0][WeightWidth-1:0] weight_eff;
   logic [Classes-1:0] pend_eff, room, eligible, has_budget, candidates, rotated;
-  logic [Classes-1:0][Kinds-1:0] kind_pend;
+  logic [Classes-1:0][Kinds-1:0] kind_pend, kind_one;
+  logic [Classes-1:0] lone_in_s2;
   logic [NumDomains-1:0] reserved;
   logic [ClassWidth:0] reserved_count;
   logic signed [AvailWidth-1:0] avail;
   logic [OccWidth+1:0] take_ahead;
   kinds_t open;
-  logic [Classes-1:0] class_kind;
-  logic pick_kind;
+  kinds_t [Classes-1:0] class_mask;
+  logic [Classes-1:0] class_resume;
+  kinds_t pick_mask;
+  logic pick_resume;
   logic refill, pick;
   class_t pick_class;
 
-  // Only takes have a limit of their own. The picks in stages 1 and 2 count ahead of their grant.
+  // Only takes have a limit of their own. A pick in stage 1 or 2 that may grant a take counts as one.
   always_comb begin
-    take_ahead = (OccWidth + 2)'(take_used_q) + (OccWidth + 2)'(s1_valid_q && s1_kind_q)
-        + (OccWidth + 2)'(s2_valid_q && s2_kind_q);
+    take_ahead = (OccWidth + 2)'(take_used_q) + (OccWidth + 2)'(s1_valid_q && s1_mask_q[KindTake])
+        + (OccWidth + 2)'(s2_valid_q && s2_mask_q[KindTake]);
     open[KindTake] = take_ahead < (OccWidth + 2)'(TakeLimit);
     open[KindReturn] = 1'b1;
   end
@@ -199,13 +203,18 @@ module aln_admission_arb
     for (int unsigned c = 0; c < Classes; c++) begin
       // The engine class is outside the kind limits
       for (int unsigned k = 0; k < Kinds; k++) begin
-        kind_pend[c][k] = (pend_q[c][k] != '0) && (open[k] || c == EngineClass)
-            && !(pend_q[c][k] == PendWidth'(1) && s2_valid_q && s2_class_q == class_t'(c)
-                 && s2_kind_q == k[0]);
+        kind_pend[c][k] = (pend_q[c][k] != '0) && (open[k] || c == EngineClass);
+        kind_one[c][k]  = (pend_q[c][k] == PendWidth'(1)) && (open[k] || c == EngineClass);
       end
-      pend_eff[c]   = |kind_pend[c];
-      // The kind whose turn it is, else the one with a source
-      class_kind[c] = (&kind_pend[c]) ? turn_q[c] : kind_pend[c][KindTake];
+      // A lone pending source that stage 2 may be granting now does not count
+      lone_in_s2[c] = s2_valid_q && s2_class_q == class_t'(c)
+          && ((kind_one[c][KindTake] && !kind_pend[c][KindReturn] && s2_mask_q[KindTake])
+              || (kind_one[c][KindReturn] && !kind_pend[c][KindTake] && s2_mask_q[KindReturn]));
+      pend_eff[c] = |kind_pend[c] && !lone_in_s2[c];
+      // Resume the takes after a hold, else both kinds in the flat order, or only the others
+      class_resume[c] = resume_q[c] && kind_pend[c][KindTake];
+      class_mask[c] = class_resume[c] ? kinds_t'(1 << KindTake)
+                    : (open[KindTake] || c == EngineClass) ? '1 : kinds_t'(1 << KindReturn);
       if (c == EngineClass) begin
         weight_eff[c] = WeightWidth'(1);
         room[c] = (engine_occ_q == '0) ? (avail >= 0) : (avail >= 1);
@@ -236,7 +245,8 @@ module aln_admission_arb
     for (int c = Classes - 1; c >= 0; c--) begin
       if (rotated[c]) pick_class = class_t'(c);
     end
-    pick_kind = class_kind[pick_class];
+    pick_mask   = class_mask[pick_class];
+    pick_resume = class_resume[pick_class];
 
     for (int unsigned c = 0; c < Classes; c++) begin
       budget_d[c] = refill ? weight_eff[c] : budget_q[c];
@@ -258,13 +268,15 @@ module aln_admission_arb
     s1_row  = '0;
     for (int unsigned c = 0; c < Classes; c++) begin
       if (s1_class_q == class_t'(c)) begin
-        s1_last = last_q[c][s1_kind_q];
-        s1_row  = group_any_q[c][s1_kind_q];
+        s1_last = s1_resume_q ? take_last_q[c] : last_q[c];
+        for (int unsigned k = 0; k < Kinds; k++) begin
+          if (s1_mask_q[k]) s1_row = s1_row | group_any_q[c][k];
+        end
       end
     end
     s1_last_group = group_of(s1_last);
     s1_last_offset = s1_last[GroupBits-1:0];
-    s1_bits = group_bits(ready_q, class_q, take_q, s1_last_group, s1_class_q, s1_kind_q);
+    s1_bits = group_bits(ready_q, class_q, take_q, s1_last_group, s1_class_q, s1_mask_q);
     for (int unsigned k = 0; k < GroupSize; k++) begin
       s1_after[k] = s1_bits[k] && (offset_t'(k) > s1_last_offset);
     end
@@ -281,12 +293,12 @@ module aln_admission_arb
   end
 
   // Stage 2: source choice and commit
-  logic [GroupSize-1:0] s2_bits, s2_graph_bits;
-  logic s2_found, s2_blocked;
+  logic [GroupSize-1:0] s2_bits, s2_graph_bits, s2_take_bits;
+  logic s2_found, s2_blocked, s2_take;
   offset_t s2_offset;
 
   always_comb begin
-    s2_bits = group_bits(ready_q, class_q, take_q, s2_group_q, s2_class_q, s2_kind_q);
+    s2_bits = group_bits(ready_q, class_q, take_q, s2_group_q, s2_class_q, s2_mask_q);
     for (int unsigned k = 0; k < GroupSize; k++) begin
       if ((GroupBits + 1)'(k) < s2_lower_q) s2_bits[k] = 1'b0;
     end
@@ -294,10 +306,15 @@ module aln_admission_arb
     s2_offset = first_offset(s2_bits);
     commit_index = index_of(s2_group_q, s2_offset);
     s2_graph_bits = '0;
+    s2_take_bits = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
-      if (s2_group_q == group_t'(g)) s2_graph_bits = graph_q[g*GroupSize+:GroupSize];
+      if (s2_group_q == group_t'(g)) begin
+        s2_graph_bits = graph_q[g*GroupSize+:GroupSize];
+        s2_take_bits  = take_q[g*GroupSize+:GroupSize];
+      end
     end
     s2_blocked = s2_found && s2_graph_bits[s2_offset] && !graph_room_i;
+    s2_take = s2_take_bits[s2_offset];
     commit = s2_found && !s2_blocked;
   end
 
@@ -315,7 +332,7 @@ module aln_admission_arb
               + GroupCntWidth'(set_valid_i && set_class_i == class_t'(c)
                                && group_of(set_index_i) == group_t'(g) && set_take_i == k[0]);
           dec_target = s2_valid_q && s2_class_q == class_t'(c) && s2_group_q == group_t'(g)
-              && s2_kind_q == k[0];
+              && s2_take == k[0];
           group_cnt_d[c][k][g] = (dec_target && commit) ? after_set - 1'b1 : after_set;
           group_any_d[c][k][g] = (dec_target && commit) ? (after_set != GroupCntWidth'(1))
                                                         : (after_set != '0);
@@ -334,7 +351,7 @@ module aln_admission_arb
         logic [PendWidth-1:0] pend_after_set;
         pend_after_set = pend_q[c][k]
             + PendWidth'(set_valid_i && set_class_i == class_t'(c) && set_take_i == k[0]);
-        pend_d[c][k] = (commit && s2_class_q == class_t'(c) && s2_kind_q == k[0]) ?
+        pend_d[c][k] = (commit && s2_class_q == class_t'(c) && s2_take == k[0]) ?
             pend_after_set - 1'b1 : pend_after_set;
       end
       if (!graph_room_i && s2_blocked && s2_class_q == class_t'(c)) graph_block_d[c] = 1'b1;
@@ -349,7 +366,7 @@ module aln_admission_arb
     used_d = used_q;
     take_used_d = take_used_q;
     if (commit) used_d = used_d + 1'b1;
-    if (commit && s2_kind_q) take_used_d = take_used_d + 1'b1;
+    if (commit && s2_take) take_used_d = take_used_d + 1'b1;
     if (free_valid_i && !free_tracked_i && free_take_i) take_used_d = take_used_d - 1'b1;
     if (vacate_i && vacate_take_i) take_used_d = take_used_d - 1'b1;
     // A tracked result gave its table entry back when it left the table
@@ -374,7 +391,8 @@ module aln_admission_arb
       group_any_q   <= '0;
       pend_q        <= '0;
       last_q        <= '0;
-      turn_q        <= '0;
+      take_last_q   <= '0;
+      resume_q      <= '0;
       budget_q      <= '0;
       graph_block_q <= '0;
       rr_q          <= '0;
@@ -385,10 +403,12 @@ module aln_admission_arb
       take_used_q   <= '0;
       s1_valid_q    <= 1'b0;
       s1_class_q    <= '0;
-      s1_kind_q     <= 1'b0;
+      s1_mask_q     <= '0;
+      s1_resume_q   <= 1'b0;
       s2_valid_q    <= 1'b0;
       s2_class_q    <= '0;
-      s2_kind_q     <= 1'b0;
+      s2_mask_q     <= '0;
+      s2_resume_q   <= 1'b0;
       s2_group_q    <= '0;
       s2_lower_q    <= '0;
       grant_valid_o <= 1'b0;
@@ -409,16 +429,20 @@ module aln_admission_arb
       if (pick) rr_q <= pick_class;
       for (int unsigned c = 0; c < Classes; c++) begin
         if (commit && s2_class_q == class_t'(c)) begin
-          last_q[c][s2_kind_q] <= commit_index;
-          turn_q[c] <= !s2_kind_q;
+          last_q[c] <= commit_index;
+          if (s2_take) take_last_q[c] <= commit_index;
+          // A grant that passed over held takes of the class
+          resume_q[c] <= !s2_take && (resume_q[c] || (!s2_mask_q[KindTake] && pend_q[c][KindTake] != '0));
         end
       end
       s1_valid_q    <= pick;
       s1_class_q    <= pick_class;
-      s1_kind_q     <= pick_kind;
+      s1_mask_q     <= pick_mask;
+      s1_resume_q   <= pick_resume;
       s2_valid_q    <= s1_valid_q;
       s2_class_q    <= s1_class_q;
-      s2_kind_q     <= s1_kind_q;
+      s2_mask_q     <= s1_mask_q;
+      s2_resume_q   <= s1_resume_q;
       s2_group_q    <= s1_group;
       s2_lower_q    <= s1_lower;
       grant_valid_o <= commit;
@@ -464,6 +488,7 @@ module aln_admission_arb
   `ALN_ASSERT(FreeTakeOwned, free_valid_i && !free_tracked_i && free_take_i |-> take_used_q != '0)
   `ALN_ASSERT(VacateTakeOwned, vacate_i && vacate_take_i |-> take_used_q != '0)
   `ALN_COVER(TakeHeld, pend_q[0][KindTake] != '0 && !open[KindTake] && commit)
+  `ALN_COVER(TakesResumed, commit && s2_resume_q)
   `ALN_ASSERT(
       QuotaAtGrant,
       commit && s2_class_q != class_t'(EngineClass) |-> quota_i[s2_class_q] == '0 || (OccWidth + 1)'(occ_q[s2_class_q]) < (OccWidth + 1)'(quota_i[s2_class_q]))
@@ -500,13 +525,13 @@ module aln_admission_arb
       gap_bound[c] = weight_sum - MonWidth'(weight_eff[c]) + MonWidth'(Classes - 1);
     end
     for (int unsigned s = 0; s < Padded; s++) begin
-      wait_bound[s] = MonWidth'(2 * Sources) * (gap_bound[class_q[s]] + 1'b1);
+      wait_bound[s] = MonWidth'(Sources) * (gap_bound[class_q[s]] + 1'b1);
     end
   end
 
-  // Flat round-robin order: no source of the granted kind that was pending when stage 1 looked lies
-  // between the last grant of that kind in the class and the new one
-  logic [Padded-1:0] ready_prev_q, rr_skip, kind_open;
+  // Flat round-robin order: no source of a kind in the pick's mask that was pending when stage 1
+  // looked lies between the last grant that the pick started from and the new one
+  logic [Padded-1:0] ready_prev_q, rr_skip, rr_restart, kind_open;
   index_t rr_last;
 
   function automatic int unsigned rr_dist(index_t from, index_t to);
@@ -516,12 +541,16 @@ module aln_admission_arb
   always_comb begin
     rr_last = '0;
     for (int unsigned c = 0; c < Classes; c++) begin
-      if (s2_class_q == class_t'(c)) rr_last = last_q[c][s2_kind_q];
+      if (s2_class_q == class_t'(c)) rr_last = s2_resume_q ? take_last_q[c] : last_q[c];
     end
     for (int unsigned s = 0; s < Padded; s++) begin
       rr_skip[s] = commit && ready_prev_q[s] && ready_q[s] && class_q[s] == s2_class_q
-          && take_q[s] == s2_kind_q && commit_index != index_t'(s)
+          && s2_mask_q[take_q[s]] && commit_index != index_t'(s)
           && rr_dist(rr_last, index_t'(s)) < rr_dist(rr_last, commit_index);
+      // Passed over while held, or the takes resumed from an older grant: the wait starts again
+      rr_restart[s] = commit && ready_q[s] && class_q[s] == s2_class_q && commit_index != index_t'(s)
+          && ((!s2_mask_q[take_q[s]] && rr_dist(rr_last, index_t'(s)) <
+          rr_dist(rr_last, commit_index)) || (s2_resume_q && take_q[s]));
       kind_open[s] = open[take_q[s]] || class_q[s] == class_t'(EngineClass);
     end
   end
@@ -543,11 +572,11 @@ module aln_admission_arb
       gap_q <= '0;
     end else begin
       for (int unsigned s = 0; s < Padded; s++) begin
-        if (!ready_q[s] || (commit && commit_index == index_t'(s))) begin
+        if (!ready_q[s] || (commit && commit_index == index_t'(s)) || rr_restart[s]) begin
           overtaken_q[s] <= '0;
           waited_q[s] <= '0;
         end else if (commit) begin
-          if (s2_class_q == class_q[s] && s2_kind_q == take_q[s]) begin
+          if (s2_class_q == class_q[s] && s2_mask_q[take_q[s]]) begin
             overtaken_q[s] <= overtaken_q[s] + 1'b1;
           end
           if (requesting[class_q[s]] && kind_open[s]) waited_q[s] <= waited_q[s] + 1'b1;

@@ -148,6 +148,7 @@ module tb_admission;
   int engine_occ;
   int take_occ;
   int take_peak;
+  int take_full_cycle = -1000;
   int evt_grants[int];
   bit graph_room_low_since_valid;
   int graph_room_low_since;
@@ -306,6 +307,8 @@ module tb_admission;
       free_valid   <= 1'b0;
       park_valid   <= 1'b0;
       unpark_valid <= 1'b0;
+      // Grants, the alloc queue and the arbiter's two stages can be up to six ahead of this count
+      if (take_occ + 6 >= TakeLimit) take_full_cycle = cycle;
       foreach (table_q[i]) begin
         if (table_q[i].free_at <= cycle && !table_q[i].parked) begin
           free_valid  <= 1'b1;
@@ -343,8 +346,10 @@ module tb_admission;
     end
   end
 
-  // The granted source must be the first source of its domain and kind, after the previous grant of
-  // that kind, that has been pending long enough to be seen by the arbiter.
+  // The granted source must be the first source of its domain, after the domain's previous grant,
+  // that has been pending long enough to be seen by the arbiter. A take is checked against the
+  // previous take only, since the takes resume from there after a hold, and a take that waits is
+  // passed over while the takes are at or near their limit.
   localparam int unsigned SeenAfter = 16;
 
   task automatic check_round_robin(int k);
@@ -355,6 +360,7 @@ module tb_admission;
     kind = is_take(outstanding[k].cmd);
     if (!last_grant.exists(2 * d + kind)) begin
       last_grant[2*d+kind] = k;
+      last_grant[2*d] = k;
       return;
     end
     last = last_grant[2*d+kind];
@@ -365,7 +371,8 @@ module tb_admission;
           ) && !outstanding[j].outcome && outstanding[j].allowed &&
               outstanding[j].cmd.domain == d && outstanding[j].cmd.src.core != EngineSlot &&
               cycle - outstanding[j].sent > SeenAfter && alloc_ready_pct == 100 &&
-              is_take(outstanding[j].cmd) == kind) begin
+              (is_take(outstanding[j].cmd) ? (kind || cycle - take_full_cycle > SeenAfter) : !kind))
+          begin
         $error("round robin: source %0d granted prior %0d in domain %0d", k, j, d);
         errors++;
         break;
@@ -373,6 +380,7 @@ module tb_admission;
       j = (j + 1) % AdmEntries;
     end
     last_grant[2*d+kind] = k;
+    last_grant[2*d] = k;
   endtask
 
   // Configuration
