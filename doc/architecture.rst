@@ -123,7 +123,10 @@ the next take simply followed that pointer, it would always go to the producer n
 after the consumers, and in the fair sharing workload that producer finished its 19 enqueues while
 most others had one. Each class therefore also keeps its last granted take and a resume flag, set
 when a grant passes over held takes. The first take after a hold starts from the last take, and
-the flat order goes on from there.
+the flat order goes on from there. A pick in stage 0 also resumes when such a grant of its class is
+still in stage 2, because that grant moves the pointer the pick would start from in the same cycle.
+Without it, the fair sharing run ended with 14 to 19 enqueues a producer and did not reach its
+first full window.
 
 In the fair sharing workload this also gives the producers their turns. With the pool empty, the
 8 enqueues in the table wait in the pool's wait list and are woken in their order, while the other
@@ -131,7 +134,7 @@ In the fair sharing workload this also gives the producers their turns. With the
 waiting enqueues stay below the home's limit of 11 waiting operations, so an enqueue is refused a
 place only while consumers wait as well.
 
-With these rules the Small build streams 2,048-byte enqueues at 87.7% of the link rate
+With these rules the Small build streams 2,048-byte enqueues at 88.6% of the link rate
 (``perf_payload_small``, up from 51.0%), and its fair sharing run at 15 tiles keeps a Jain index of
 at least 0.9990 over 41 windows of 1,000 grants with no refused enqueue
 (``perf_fair_t15_128_small``), both measured by ``make test``.

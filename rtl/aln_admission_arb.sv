@@ -211,8 +211,11 @@ module aln_admission_arb
           && ((kind_one[c][KindTake] && !kind_pend[c][KindReturn] && s2_mask_q[KindTake])
               || (kind_one[c][KindReturn] && !kind_pend[c][KindTake] && s2_mask_q[KindReturn]));
       pend_eff[c] = |kind_pend[c] && !lone_in_s2[c];
-      // Resume the takes after a hold, else both kinds in the flat order, or only the others
-      class_resume[c] = resume_q[c] && kind_pend[c][KindTake];
+      // Resume the takes after a hold, else both kinds in the flat order, or only the others. A
+      // grant in stage 2 that passes over held takes counts already, because it moves the last
+      // grant that the new pick would start from.
+      class_resume[c] = kind_pend[c][KindTake] && (resume_q[c] || (s2_valid_q
+          && s2_class_q == class_t'(c) && !s2_mask_q[KindTake]));
       class_mask[c] = class_resume[c] ? kinds_t'(1 << KindTake)
                     : (open[KindTake] || c == EngineClass) ? '1 : kinds_t'(1 << KindReturn);
       if (c == EngineClass) begin
