@@ -342,7 +342,8 @@ Commands that take a buffer or a ring slot may hold at most half of the ordering
        lowest after them. In the fair sharing run at 15 tiles one producer finished 19 enqueues
        while most others had one.
      - high
-     - The class keeps its last granted take and resumes the takes from there after a hold.
+     - The class keeps its last granted take and resumes the takes from there after a hold, also
+       for a pick made while the grant that passed over them is still in stage 2.
      - ``admission_small`` (takes checked against the previous take),
        ``perf_fair_t15_128_small``
    * - T8
