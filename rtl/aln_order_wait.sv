@@ -300,14 +300,26 @@ module aln_order_wait
             < (CountWidth + 1)'(quota_i[domain]));
   end
 
+  // The domain counts follow a park or an unpark a cycle late, to keep the wait engine's pick off
+  // their adders. The entries keep their domain that long, and the next park decision reads the
+  // counts two cycles after a commit at the earliest. A late unpark only refuses a park early.
+  logic park_done_q, unpark_done_q;
+  aln_ot_idx_t unpark_idx_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dom_parked_q <= '0;
+      park_done_q   <= 1'b0;
+      unpark_done_q <= 1'b0;
+      unpark_idx_q  <= '0;
+      dom_parked_q  <= '0;
     end else begin
+      park_done_q   <= park_commit_o && park_accept_o;
+      unpark_done_q <= engine_valid_o;
+      unpark_idx_q  <= engine_idx_o;
       for (int d = 0; d < Domains; d++) begin
         dom_parked_q[d] <= dom_parked_q[d]
-            + CountWidth'(park_commit_o && park_accept_o && domain_i[park_idx_q] == aln_domain_t'(d))
-            - CountWidth'(engine_valid_o && domain_i[engine_idx_o] == aln_domain_t'(d));
+            + CountWidth'(park_done_q && domain_i[park_idx_q] == aln_domain_t'(d))
+            - CountWidth'(unpark_done_q && domain_i[unpark_idx_q] == aln_domain_t'(d));
       end
     end
   end
@@ -487,7 +499,9 @@ module aln_order_wait
     end
   end
 
-  `ALN_ASSERT(DomainParkedCount_A, dom_parked_sum == 32'(parked_count_q))
+  `ALN_ASSERT(DomainParkedCount_A,
+              dom_parked_sum + 32'(park_done_q) == 32'(parked_count_q) + 32'(unpark_done_q))
+  `ALN_ASSERT(ParkCountsSettled_A, park_state_q == ParkMatch |-> !park_done_q)
 `endif
   `ALN_ASSERT(ParkLimit_A, 32'(parked_count_q) <= ParkLimit)
   `ALN_ASSERT(ReserveHitOneHot_A, $onehot0(reserve_hit))
