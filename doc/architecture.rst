@@ -149,7 +149,10 @@ arrival order ahead of waiting first phases. Parked operations leave their chain
 per-handle lists kept by the resource they need. The wait engine decides one park request at a time
 and keeps a count of parked entries per domain, so it can refuse a park that would use the last
 quota entry of the domain. Without that rule a domain could park its whole quota on an empty ring,
-and its own producer would then wait at admission until a waiter timed out.
+and its own producer would then wait at admission until a waiter timed out. The per-domain counts
+take a park or an unpark a cycle after the decision, to keep them off the path of the pick. That is
+safe because the next park decision reads them two cycles after a commit at the earliest, and an
+unpark that shows a cycle late can only refuse a park that would have fitted.
 
 Producers that retry refused enqueues would otherwise win freed places by the timing of their
 retries, which is close to random. Random service of *N* producers gives a Jain index near

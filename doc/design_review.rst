@@ -354,3 +354,11 @@ Commands that take a buffer or a ring slot may hold at most half of the ordering
      - high
      - While the takes have room, a class keeps one flat round-robin order over both kinds.
      - ``perf_payload``
+   * - T9
+     - The per-domain parked counts are updated a cycle after the park decision to meet the clock.
+       A park decision that read them in that cycle could let a domain park its last quota entry.
+     - high
+     - The next decision reads the counts in its match stage, two cycles after the previous commit
+       at the earliest, and an assertion checks that no park is pending then. A late unpark only
+       refuses early.
+     - ``order_table_park_quota`` and ``order_table_park_quota_small``
