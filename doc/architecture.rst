@@ -102,6 +102,43 @@ There is one admission entry for every core of every tile and one per tile for e
 made by a pipelined tree that still grants exactly as one flat round-robin. Domains are chosen by
 weighted round-robin among those with a pending entry and room in their quota.
 
+Commands that take a buffer or a ring slot (ENQ, ENQ_PTR and POOL_POP from cores) may hold at most
+half of the ordering table, 8 entries in Small and 32 in Large, waiting ones included. We need this
+because a producer holds its entry for a long time (a payload enqueue for its whole transfer, a
+waiting one until a buffer comes back), while the consumers that give buffers and slots back
+(DEQ, DEQ_PTR, POOL_PUSH) hold theirs for about one memory access. Without the limit, 16 producers
+and 4 consumer cores of one domain in the Small build filled all 12 entries the domain may use with
+enqueues, the consumers got about one grant in five but needed two per element, and the pool ran
+dry. The producers then parked or retried EMPTY, which took even more grants from the consumers.
+
+The arbiter keeps the ready sources of each class counted apart by kind, per group and per class.
+Stage 0 counts the takes in the table plus the picks in stages 1 and 2 that may grant one, and when
+that reaches the limit it offers a class only for its other commands. Stages 1 and 2 then mask the
+takes out of the group choice and the source choice. While the takes have room, a class is granted
+in one flat round-robin order over both kinds, as before. The ordering table tags every free and
+every handover to the tracker with the kind of the leaving entry, which keeps the count exact.
+
+Grants made while the takes are held move the class's last grant over the waiting producers. If
+the next take simply followed that pointer, it would always go to the producer numbered lowest
+after the consumers, and in the fair sharing workload that producer finished its 19 enqueues while
+most others had one. Each class therefore also keeps its last granted take and a resume flag, set
+when a grant passes over held takes. The first take after a hold starts from the last take, and
+the flat order goes on from there. A pick in stage 0 also resumes when such a grant of its class is
+still in stage 2, because that grant moves the pointer the pick would start from in the same cycle.
+Without it, the fair sharing run ended with 14 to 19 enqueues a producer and did not reach its
+first full window.
+
+In the fair sharing workload this also gives the producers their turns. With the pool empty, the
+8 enqueues in the table wait in the pool's wait list and are woken in their order, while the other
+52 producers wait at admission and are granted in round-robin order as the woken ones leave. Eight
+waiting enqueues stay below the home's limit of 11 waiting operations, so an enqueue is refused a
+place only while consumers wait as well.
+
+With these rules the Small build streams 2,048-byte enqueues at 88.6% of the link rate
+(``perf_payload_small``, up from 51.0%), and its fair sharing run at 15 tiles keeps a Jain index of
+at least 0.9990 over 41 windows of 1,000 grants with no refused enqueue
+(``perf_fair_t15_128_small``), both measured by ``make test``.
+
 Ordering table
 ~~~~~~~~~~~~~~
 
@@ -112,7 +149,10 @@ arrival order ahead of waiting first phases. Parked operations leave their chain
 per-handle lists kept by the resource they need. The wait engine decides one park request at a time
 and keeps a count of parked entries per domain, so it can refuse a park that would use the last
 quota entry of the domain. Without that rule a domain could park its whole quota on an empty ring,
-and its own producer would then wait at admission until a waiter timed out.
+and its own producer would then wait at admission until a waiter timed out. The per-domain counts
+take a park or an unpark a cycle after the decision, to keep them off the path of the pick. That is
+safe because the next park decision reads them two cycles after a commit at the earliest, and an
+unpark that shows a cycle late can only refuse a park that would have fitted.
 
 Producers that retry refused enqueues would otherwise win freed places by the timing of their
 retries, which is close to random. Random service of *N* producers gives a Jain index near

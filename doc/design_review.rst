@@ -609,3 +609,93 @@ Cases for the descriptor cache faults
        faulted until DESC_INVALIDATE.
      - ``desc_cache_spare``, ``desc_cache_spare_small`` (two flushes of each faulted handle, the
        first with a writeback, the second clean), ``top_fault_cases``
+
+Cases for the room kept for returns
+-----------------------------------
+
+Commands that take a buffer or a ring slot may hold at most half of the ordering table
+(``doc/architecture.rst``, Admission). The cases below were worked through that design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Case
+     - Severity
+     - Answer of the design
+     - Covered by
+   * - T1
+     - Small, one domain, 16 producers of 2,048-byte enqueues and 4 consumer cores. The enqueues
+       fill the 12 entries the domain may use for their whole transfers, the consumers get one
+       grant in five but need two commands per element, the pool runs dry and the producers'
+       retries take still more grants (51.0% of the link rate).
+     - high
+     - At most 8 enqueues are in the table, and the consumers are granted past the producers
+       waiting at admission, so the pool is refilled as fast as the consumers run.
+     - ``admission`` and ``admission_small`` (consumers pass while the takes are full),
+       ``perf_payload_small``
+   * - T2
+     - Every take entry is an enqueue waiting on an empty pool, and more producers wait at
+       admission. Can the home deadlock?
+     - high
+     - Only returns give the waiting enqueues their buffers, and returns are never held by the
+       take limit. Each domain's kept entry and quota rule still apply to them, and a waiter that
+       is never woken times out.
+     - ``admission_small``, ``perf_fair_t15_128_small``
+   * - T3
+     - An ENQ_PTR leaves the table for the completion tracker, and its quota is released only
+       with its result. If the take count followed the quota, a hot queue would hold the take
+       entries for the whole write latency.
+     - medium
+     - The take count follows the table entry: the handover to the tracker carries the kind of
+       the leaving entry, and the later quota release carries none.
+     - ``order_table_track`` and ``order_table_track_small`` (every take leaves with its flag),
+       ``perf_hot_queue_small``
+   * - T4
+     - Weighted shares when every domain sends only takes: a limit per domain would stop the
+       domain of weight 8 below its share.
+     - medium
+     - The limit is one count over all domains, so it acts like a smaller table and the weighted
+       round-robin over the domains with room is unchanged.
+     - ``admission_small`` (weights 1:2:4:8 with ENQ_PTR), ``perf_isolation_weights_small``
+   * - T5
+     - An aggressor without a quota can hold every take entry, and a victim's enqueue then waits
+       at admission for one of them to leave.
+     - medium
+     - No fix. With quotas that add up to no more than the limit (4 and 4 against 8 in the Small
+       isolation test) the victim never waits for the aggressor. Without quotas the victim would
+       equally wait for a full table.
+     - ``perf_isolation_aggressor_small``
+   * - T6
+     - A graph receive is an engine command that pops a buffer. Holding it for room would make a
+       graph copy wait on the producers of its destination.
+     - medium
+     - Engine commands are outside the limit and keep their own entry.
+     - ``admission_small`` (engine commands pass a saturated table)
+   * - T7
+     - While the takes are held, the consumers' grants move the class's last grant to the
+       consumers' low source numbers, so every take after a hold goes to the producer numbered
+       lowest after them. In the fair sharing run at 15 tiles one producer finished 19 enqueues
+       while most others had one.
+     - high
+     - The class keeps its last granted take and resumes the takes from there after a hold, also
+       for a pick made while the grant that passed over them is still in stage 2.
+     - ``admission_small`` (takes checked against the previous take),
+       ``perf_fair_t15_128_small``
+   * - T8
+     - Letting the two kinds of a class take turns instead gives the consumers every other grant
+       whenever they wait. In Large, where the limit is never reached in the payload test, that
+       order cut ``perf_payload`` to 75.9% of the link rate, with the second phase at 327 cycles
+       on average.
+     - high
+     - While the takes have room, a class keeps one flat round-robin order over both kinds.
+     - ``perf_payload``
+   * - T9
+     - The per-domain parked counts are updated a cycle after the park decision to meet the clock.
+       A park decision that read them in that cycle could let a domain park its last quota entry.
+     - high
+     - The next decision reads the counts in its match stage, two cycles after the previous commit
+       at the earliest, and an assertion checks that no park is pending then. A late unpark only
+       refuses early.
+     - ``order_table_park_quota`` and ``order_table_park_quota_small``
