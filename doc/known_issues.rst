@@ -20,19 +20,13 @@ Missed targets
    * - Isolation, aggressor, Small (``perf_isolation_aggressor_small``, ``make test``)
      - victim p99 at most 1.2 times solo
      - 1.89 times (829 cycles solo, 1,570 loaded)
-     - Large meets the target at 1.14 times (``perf_isolation_aggressor``). In Small the victim's
-       enqueues park on an empty pool (460 parked in one run), so the pool and the four consumers
-       set the victim's latency, not the grant path: the stage breakdown that the test prints shows
-       the growth before the receive (305 to 1,143 cycles at the 99th percentile), while the mover
-       adds about 30. Two attempts were made on the grant path (a share held for 2,048 cycles after
-       a domain's last transfer, then chunks shrunk to the room left in a share).
-   * - Payload rate, Small (``perf_payload_small``, ``make test``)
-     - at least 85% of the link rate
-     - 51.0%
-     - The test no longer hangs: its producers retry an ENQ that completes EMPTY. With 16 ordering
-       table entries and 20 sources granted in turn, the four consumers get about one grant in five
-       but need two commands per element, so the pool runs dry and the producers wait. Large meets
-       the target at 89.0% (``perf_payload``).
+     - Large meets the target at 1.14 times (``perf_isolation_aggressor``). The stage breakdown
+       that the test prints puts the loaded tail in the grant wait, from the pool read to the GRANT
+       leaving the home (largest 1,590 cycles loaded against 504 solo), while admission and the
+       first phase barely move (48.9 cycles on average solo, 50.5 loaded). Three attempts were made:
+       two on the grant path (a share held for 2,048 cycles after a domain's last transfer, then
+       chunks shrunk to the room left in a share) and one on the home pipeline (the take limit at
+       admission, which met the Small payload and fairness targets but left this figure as it was).
    * - Clock, full design (``make synth``)
      - 1,739 ps at the slow corner
      - missed by 168 ps (1,061,072 cells)
@@ -52,13 +46,8 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``perf_isolation_aggressor_small``, ``perf_payload_small``
-     - Missed targets, above.
-   * - ``perf_fair_t15_128_small``
-     - No producer finishes within the test's limit of 400,000 cycles. Sixteen producers are served
-       in turn (12 to 13 OK ENQs each), but with the waiting places full the Small home runs one
-       command of the domain at a time, about 520 cycles for each OK enqueue, so the run cannot
-       reach a window of 1,000 grants before its limit.
+   * - ``perf_isolation_aggressor_small``
+     - Missed target, above.
    * - ``top_fault_cases``, ``top_fault_cases_small``
      - Operations that follow a failing write on a handle can run on the line as it was before the
        fault. A DEQ_PTR woken by an ENQ_PTR whose slot write then fails completes OK with a slot
