@@ -38,6 +38,7 @@ rtl/aln_desc_ops.sv
 rtl/aln_desc_cache.sv
 rtl/aln_atomic_decide.sv
 rtl/aln_atomic_seq.sv
+rtl/aln_queue_fence.sv
 rtl/aln_queue_rsp.sv
 rtl/aln_queue_decide.sv
 rtl/aln_queue_mgr.sv
