@@ -253,7 +253,7 @@ by an ENQ_PTR reads the slot before the slot write has answered, and a POOL_PUSH
 POOL_POP pushes while the pop's read can still fail. Every operation after the failing one must
 complete MEM_ERROR, so the fence keeps the open accesses of each handle in order and holds back the
 completions that depend on them. Nothing waits at the decision, so the hot queue keeps its rate of
-7.0 cycles per ENQ_PTR (``make test TESTS=perf_hot_queue``).
+7.0 cycles per ENQ_PTR in both builds (``make test TESTS=perf_hot_queue,perf_hot_queue_small``).
 
 The fence has one slot per open outcome, 64 in Large and 32 in Small (twice the tracker). The
 decision stage takes a slot for every operation that issues an access or injects an element, and
