@@ -18,22 +18,22 @@ Builds
 Both builds have every feature. The build is chosen at compile time (``rtl/aln_large.f`` or
 ``rtl/aln_small.f``).
 
-=====================================  ==========  ==========
-Parameter                              Large       Small
-=====================================  ==========  ==========
-Memory port and flit data width        256 bits    128 bits
-Operations in flight (ordering table)  64          16
-Outstanding memory reads (read IDs)    32          8
-Outstanding memory writes              32          16
-Descriptor cache, 4-way, 64-byte lines 256 lines   64 lines
-Protection domains                     16          4
-Windows per domain                     8           4
-Visited table entries                  4,096       1,024
-Parked-handle wait table               16 handles  4 handles
-Tiles addressed, local cores per tile  128, 8      128, 8
-Payload mover contexts                 16          16
-Async tags per local core              8           8
-=====================================  ==========  ==========
+=======================================  ==========  ==========
+Parameter                                Large       Small
+=======================================  ==========  ==========
+Memory port and flit data width          256 bits    128 bits
+Operations in flight (ordering table)    64          16
+Outstanding memory reads (read IDs)      32          8
+Outstanding memory writes                32          16
+Descriptor cache, 4-way, 64-byte lines   256 lines   64 lines
+Protection domains                       16          4
+Windows per domain                       8           4
+Visited table entries                    4,096       1,024
+Parked-handle wait table                 16 handles  4 handles
+Tiles addressed, local cores per tile    128, 8      128, 8
+Payload mover contexts                   16          16
+Async tags per local core                8           8
+=======================================  ==========  ==========
 
 The engine runs on one clock (575 MHz target, 1.739 ns) with one active-low asynchronous reset.
 
@@ -855,9 +855,9 @@ granted in consecutive cycles.
 Errors
 ------
 
-====================================================  ==========  ===================================
+=====================================================  ==========  ===================================
 Case                                                  Status      Memory
-====================================================  ==========  ===================================
+=====================================================  ==========  ===================================
 Rights violation                                      DENIED      untouched
 Bad descriptor or opcode                              BAD_DESC,   descriptor read only
                                                       BAD_OP
@@ -874,7 +874,7 @@ a descriptor writeback                                            operation on i
                                                                   until DESC_INVALIDATE
 Graph errors                                          GRAPH_*,    output buffer returned to its pool
                                                       EMPTY       by the destination
-====================================================  ==========  ===================================
+=====================================================  ==========  ===================================
 
 A DESC_INVALIDATE of a faulted handle writes the line back, drops it even when the writeback fails
 again, and always completes MEM_ERROR. A DESC_FLUSH of a faulted handle writes a dirty line back
