@@ -855,9 +855,9 @@ granted in consecutive cycles.
 Errors
 ------
 
-=====================================================  ==========  ===================================
+====================================================  ==========  ===================================
 Case                                                  Status      Memory
-=====================================================  ==========  ===================================
+====================================================  ==========  ===================================
 Rights violation                                      DENIED      untouched
 Bad descriptor or opcode                              BAD_DESC,   descriptor read only
                                                       BAD_OP
@@ -874,7 +874,7 @@ a descriptor writeback                                            operation on i
                                                                   until DESC_INVALIDATE
 Graph errors                                          GRAPH_*,    output buffer returned to its pool
                                                       EMPTY       by the destination
-=====================================================  ==========  ===================================
+====================================================  ==========  ===================================
 
 A DESC_INVALIDATE of a faulted handle writes the line back, drops it even when the writeback fails
 again, and always completes MEM_ERROR. A DESC_FLUSH of a faulted handle writes a dirty line back
