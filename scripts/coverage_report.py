@@ -49,7 +49,10 @@ def read_points(path):
             match = RECORD.match(line)
             if not match:
                 sys.exit(f"error: {path}:{number}: record not understood")
-            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+            items = [item.split("\x02", 1) for item in match.group(1).split("\x01")[1:]]
+            if any(len(item) != 2 for item in items):
+                sys.exit(f"error: {path}:{number}: field not understood")
+            fields = dict(items)
             hit = int(match.group(2)) > 0
             kind = fields.get("t", "")
             file = re.sub(r"^.*?(?=(rtl|dv)/)", "", fields.get("f", ""))
@@ -59,6 +62,8 @@ def read_points(path):
                 continue
             if not file.startswith("rtl/") or kind not in ("line", "branch"):
                 continue
+            if not fields.get("l", "").isdigit():
+                sys.exit(f"error: {path}:{number}: point without a line number")
             key = (file, int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))
             points[key] = points.get(key, False) or hit
     return points, user
@@ -109,10 +114,12 @@ def main():
         row += f"{f'{total[kind][0]}/{total[kind][1]}':>14}{percent(*total[kind]):>8.1f}"
     print(row)
 
-    if user:
-        print(f"testbench cover points hit: {sum(user.values())}/{len(user)}")
-        for name in sorted(n for n, hit in user.items() if not hit):
-            print(f"  not hit: {name}")
+    if not user:
+        print("FAIL no cover points found in the merged coverage")
+        return 1
+    print(f"cover points hit: {sum(user.values())}/{len(user)}")
+    for name in sorted(n for n, hit in user.items() if not hit):
+        print(f"  not hit: {name}")
 
     failed = False
     for kind in ("line", "branch"):

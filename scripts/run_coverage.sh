@@ -49,18 +49,22 @@ run_one() {
   local status=0 result=fail
   rm -f "$covdir/dat/$name.dat"
 
-  if [[ -x $binary ]]; then
-    timeout "$timeout_s" "$binary" +verilator+seed+1 \
-      "+verilator+coverage+file+$covdir/dat/$name.dat" "$@" > "$log" 2>&1 || status=$?
-    [[ $status -eq 0 ]] && grep -q 'TEST PASSED' "$log" && result=pass
-  else
+  # A missing model fails the test even when it is a listed failure
+  if [[ ! -x $binary ]]; then
     echo "no binary $binary" > "$log"
+    echo "FAIL $name (no binary $binary)"
+    echo nobinary > "$covdir/log/$name.result"
+    return 0
   fi
+
+  timeout "$timeout_s" "$binary" +verilator+seed+1 \
+    "+verilator+coverage+file+$covdir/dat/$name.dat" "$@" > "$log" 2>&1 || status=$?
+  [[ $status -eq 0 ]] && grep -q 'TEST PASSED' "$log" && result=pass
 
   if [[ $result == pass ]]; then
     echo "PASS $name"
   elif grep -qE "^$name([[:space:]]|$)" "$known" 2>/dev/null; then
-    echo "KNOWN-FAIL $name"
+    echo "KNOWN-FAIL $name (exit $status)"
     result=known
   else
     echo "FAIL $name (exit $status, $log)"
@@ -96,37 +100,61 @@ rm -f "$selected.all"
 # every job, the unit ones side by side.
 awk '{ f = $4; n = split(f, p, "/"); d = p[n - 1]; sub(/\.f$/, "", p[n]);
        print $3 "_" $2 "_" d "_" p[n], $2, $3, $4 }' "$selected" | sort -u > "$covdir/builds.list"
+rm -f "$covdir"/log/*.result
 while read -r key build top filelist; do
   build_one "$key" "$build" "$top" "$filelist" "$jobs"
-done < <(grep -E ' tb_(top|hot) ' "$covdir/builds.list")
-{ grep -vE ' tb_(top|hot) ' "$covdir/builds.list" || true; } | xargs -r -P "$jobs" -L 1 bash "$0" --build
+done < <(grep -E ' tb_(top|hot)[0-9]* ' "$covdir/builds.list")
+{ grep -vE ' tb_(top|hot)[0-9]* ' "$covdir/builds.list" || true; } \
+  | xargs -r -P "$jobs" -L 1 bash "$0" --build
 
-xargs -P "$jobs" -L 1 bash "$0" --run < "$selected"
+missing=0
+while read -r key _ top _; do
+  if [[ ! -x $covdir/obj/$key/V$top ]]; then
+    echo "error: model $key was not built ($covdir/obj/$key.log)"
+    missing=$((missing + 1))
+  fi
+done < "$covdir/builds.list"
+
+# The three-tile random tests run longest, then the other top-level tests, so they start first
+awk '{ rank = ($3 ~ /^tb_top3$/) ? 0 : ($3 ~ /^tb_(top|hot|mesh_model|ref_model)$/) ? 1 : 2
+       print rank, NR, $0 }' "$selected" | sort -k1,1n -k2,2n | cut -d' ' -f3- \
+  | xargs -P "$jobs" -L 1 bash "$0" --run
 
 passed=0
 failed=0
 known_failed=0
+passed_dats=()
 while read -r name _; do
-  case $(cat "$covdir/log/$name.result" 2>/dev/null || echo fail) in
-    pass) passed=$((passed + 1)) ;;
+  case $(cat "$covdir/log/$name.result" 2>/dev/null || echo none) in
+    pass)
+      passed=$((passed + 1))
+      passed_dats+=("$covdir/dat/$name.dat")
+      ;;
     known) known_failed=$((known_failed + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
 done < "$selected"
 echo "$passed passed, $failed failed, $known_failed listed in $known"
 
-# Merge, annotate and report rtl/ only
-shopt -s nullglob
-dats=("$covdir"/dat/*.dat)
-[[ ${#dats[@]} -gt 0 ]] || { echo "error: no coverage data written"; exit 1; }
-verilator_coverage --write "$covdir/merged.dat" "${dats[@]}" > "$covdir/merge.log" 2>&1 \
+# Merge the tests that passed, annotate and report rtl/ only
+[[ ${#passed_dats[@]} -gt 0 ]] || { echo "error: no test passed, so there is no coverage"; exit 1; }
+for dat in "${passed_dats[@]}"; do
+  [[ -s $dat ]] || { echo "error: $dat is missing or empty"; exit 1; }
+done
+verilator_coverage --write "$covdir/merged.dat" "${passed_dats[@]}" > "$covdir/merge.log" 2>&1 \
   || { cat "$covdir/merge.log"; echo "error: coverage merge failed"; exit 1; }
 rm -rf "$covdir/annotate"
 verilator_coverage --annotate "$covdir/annotate" --annotate-points "$covdir/merged.dat" \
   >> "$covdir/merge.log" 2>&1 || { cat "$covdir/merge.log"; echo "error: annotation failed"; exit 1; }
 report_status=0
-python3 scripts/coverage_report.py --threshold "$threshold" --missed "$covdir/missed.txt" \
-  "$covdir/merged.dat" | tee "$covdir/summary.txt" || report_status=$?
+{
+  echo "tests: $passed passed and merged, $failed failed, $known_failed listed failures"
+  python3 scripts/coverage_report.py --threshold "$threshold" --missed "$covdir/missed.txt" \
+    "$covdir/merged.dat"
+} | tee "$covdir/summary.txt" || report_status=$?
 echo "missed points in $covdir/missed.txt, annotated sources in $covdir/annotate"
 
-[[ $failed -eq 0 && $report_status -eq 0 ]]
+[[ $missing -eq 0 ]] || echo "error: $missing models were not built"
+[[ $failed -eq 0 ]] || echo "error: $failed tests failed that are not listed in $known"
+[[ $report_status -eq 0 ]] || echo "error: the coverage report failed"
+[[ $missing -eq 0 && $failed -eq 0 && $report_status -eq 0 ]]
