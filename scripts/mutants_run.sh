@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Applies each row of dv/mutants.tsv to its own copy of the tree and runs the row's test
-# Environment: SIM_CMD (simulator command), SIM_BUILD_CMD (simulator compile without a run), JOBS
+# Environment: SIM_CMD (simulator command, which should end a run at its first error),
+# SIM_BUILD_CMD (simulator compile without a run), JOBS
 set -euo pipefail
 
 table=dv/mutants.tsv
@@ -8,7 +9,9 @@ root=build/mutants
 waivers=dv/mutants_waived.tsv
 jobs=${JOBS:-$(nproc)}
 memory_jobs=$(awk '/MemAvailable/ { print int($2 / 3145728) }' /proc/meminfo)
-[[ $memory_jobs -ge 1 && $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
+# With less than one job's memory free we still run one job rather than all of them
+[[ $memory_jobs -ge 1 ]] || memory_jobs=1
+[[ $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
 : "${SIM_CMD:?SIM_CMD names the simulator command}"
 : "${SIM_BUILD_CMD:?SIM_BUILD_CMD names the simulator compile command}"
 
@@ -85,7 +88,10 @@ fi
 rows=$(($(wc -l < "$table") - 1))
 [[ $rows -gt 0 ]] || { echo "error: $table has no rows"; exit 1; }
 mkdir -p "$root"
-seq 1 "$rows" | xargs -P "$jobs" -I{} bash "$0" --one {}
+# Rows whose test runs on a top-level testbench take longest, so they start first
+awk -F'\t' 'NR == FNR { if ($0 !~ /^[[:space:]]*#/) { split($0, f, " "); top[f[1]] = f[3] }; next }
+  FNR > 1 { print ((top[$6] ~ /^tb_(top|hot|perf)/) ? 0 : 1), FNR - 1 }' dv/tests.list "$table" \
+  | sort -k1,1n -k2,2n | cut -d' ' -f2 | xargs -P "$jobs" -I{} bash "$0" --one {}
 
 killed=0
 survived=0
