@@ -12,7 +12,9 @@ timeout_s=${TEST_TIMEOUT:-1200}
 jobs=${JOBS:-3}
 # Verilating a top-level model takes up to about 2.5 GB, a run far less
 memory_jobs=$(awk '/MemAvailable/ { print int($2 / 2621440) }' /proc/meminfo)
-[[ $memory_jobs -ge 1 && $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
+# With less than one job's memory free we still run one job rather than all of them
+[[ $memory_jobs -ge 1 ]] || memory_jobs=1
+[[ $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
 
 # The C++ is compiled without optimization and loops are unrolled only when short, because a
 # top-level model then builds in about three minutes rather than twenty.

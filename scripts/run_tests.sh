@@ -13,8 +13,11 @@ logdir=${TEST_LOG_DIR:-build/test}
 memory_jobs=$(awk '/MemAvailable/ { print int($2 / 4194304) }' /proc/meminfo)
 heavy_tops='^(tb_perf16|tb_hot)$'
 long_tops='^tb_top3$'
+medium_tops='^tb_perf[0-9]+$'
 jobs=${JOBS:-$(nproc)}
-[[ $memory_jobs -ge 1 && $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
+# With less than one job's memory free we still run one job rather than all of them
+[[ $memory_jobs -ge 1 ]] || memory_jobs=1
+[[ $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
 timeout_s=${TEST_TIMEOUT:-1800}
 : "${SIM_CMD:?SIM_CMD names the simulator command}"
 SIM_BATCH_CMD=${SIM_BATCH_CMD:-}
@@ -149,7 +152,7 @@ mkdir -p "$logdir"
 # Selected lines of the list
 selected=$(mktemp)
 chunkdir=$(mktemp -d)
-trap 'rm -rf "$selected" "$chunkdir"' EXIT
+trap 'rm -rf "$selected" "$chunkdir" "$chunkdir".*' EXIT
 grep -vE '^[[:space:]]*(#|$)' "$list" > "$selected.all" || true
 if [[ -n ${TESTS:-} ]]; then
   missing=0
@@ -178,8 +181,10 @@ done < "$selected"
 rmdir "$logdir"/.heavy* 2> /dev/null || true
 
 # Chunks: the tests of one build, top and filelist are split into about as many chunks as there
-# are jobs, and each chunk builds its testbench once. A large simulation is a chunk of its own.
-awk -v heavy="$heavy_tops" -v jobs="$jobs" -v build="${BUILD:-}" -v dir="$chunkdir" '
+# are jobs, and each chunk builds its testbench once. A test of a long top is a chunk of its own,
+# so that the long runs proceed side by side instead of one after the other in one chunk.
+awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" -v jobs="$jobs" \
+  -v build="${BUILD:-}" -v dir="$chunkdir" '
   {
     key = ((build != "") ? build : $2) " " $3 " " $4
     if (!(key in size)) keys[nkeys++] = key
@@ -189,47 +194,46 @@ awk -v heavy="$heavy_tops" -v jobs="$jobs" -v build="${BUILD:-}" -v dir="$chunkd
   END {
     for (k = 0; k < nkeys; k++) {
       key = keys[k]
-      per = (top[key] ~ heavy) ? 1 : int((size[key] + jobs - 1) / jobs)
+      kind = (top[key] ~ heavy) ? "h" : (top[key] ~ long) ? "a" : (top[key] ~ medium) ? "b" : "l"
+      per = (kind != "l") ? 1 : int((size[key] + jobs - 1) / jobs)
       for (i = 0; i < size[key]; i++) {
-        if (i % per == 0) {
-          file = sprintf("%s/%s%04d", dir, (top[key] ~ heavy) ? "h" : "l", nchunks++)
-        }
+        if (i % per == 0) file = sprintf("%s/%s%04d", dir, kind, nchunks++)
         print member[key, i] >> file
         close(file)
       }
     }
   }' "$selected"
 
-# The large simulations are the longest: two start first and the rest are spread among the others,
-# so that a job waiting for a large slot rarely holds up the small ones
-ordered=$(mktemp)
-# The random tests of the three-tile top run longest of all, so their chunks start before any other
-first=$(mktemp)
-for chunk in $(find "$chunkdir" -maxdepth 1 -type f | sort); do
-  read -r _ _ chunk_top _ < "$chunk"
-  [[ ! $chunk_top =~ $long_tops ]] || echo "$chunk" >> "$first"
-done
-cp "$first" "$ordered"
-find "$chunkdir" -maxdepth 1 -type f | sort | { grep -vxF -f "$first" || true; } | awk '
-  $0 ~ /\/h[0-9]+$/ { big[nbig++] = $0; next }
-  { small[nsmall++] = $0 }
-  END {
-    first = (nbig < 2) ? nbig : 2
-    for (i = 0; i < first; i++) print big[i]
-    rest = nbig - first
-    step = (rest > 0) ? int(nsmall / (2 * (rest + 1))) : nsmall + 1
-    if (step < 1) step = 1
-    next_big = first
-    for (i = 0; i < nsmall; i++) {
-      print small[i]
-      if (next_big < nbig && (i + 1) % step == 0) print big[next_big++]
-    }
-    while (next_big < nbig) print big[next_big++]
-  }' >> "$ordered"
-rm -f "$first"
+# Large simulations run in lanes of their own, at most two at once, one after the other in each
+# lane, so that no job waits idle for a large slot. The other chunks share the remaining jobs, the
+# long runs first.
+find "$chunkdir" -maxdepth 1 -type f -name 'h*' | sort > "$chunkdir.heavy"
+find "$chunkdir" -maxdepth 1 -type f ! -name 'h*' | sort > "$chunkdir.rest"
+heavy_count=$(wc -l < "$chunkdir.heavy")
+lanes=0
+if [[ $heavy_count -gt 0 ]]; then
+  lanes=2
+  [[ $jobs -gt 2 ]] || lanes=1
+  [[ $heavy_count -ge $lanes ]] || lanes=$heavy_count
+fi
+rest_jobs=$((jobs - lanes))
+[[ $rest_jobs -ge 1 ]] || rest_jobs=1
 
-xargs -P "$jobs" -I {} bash "$0" --chunk {} < "$ordered"
-rm -f "$ordered"
+lane_pids=()
+for ((lane = 0; lane < lanes; lane++)); do
+  awk -v n="$lanes" -v l="$lane" '(NR - 1) % n == l' "$chunkdir.heavy" > "$chunkdir.lane$lane"
+  (
+    while read -r chunk; do
+      bash "$0" --chunk "$chunk" < /dev/null
+    done < "$chunkdir.lane$lane"
+  ) &
+  lane_pids+=($!)
+done
+[[ ! -s $chunkdir.rest ]] || xargs -P "$rest_jobs" -I {} bash "$0" --chunk {} < "$chunkdir.rest"
+for pid in "${lane_pids[@]}"; do
+  wait "$pid"
+done
+rm -f "$chunkdir".heavy "$chunkdir".rest "$chunkdir".lane*
 
 passed=0
 failed=0
