@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Applies each row of dv/mutants.tsv to its own copy of the tree and runs the row's test
+# Applies each row of dv/mutants.tsv to its own copy of the tree and runs the row's tests (a comma
+# list in the test column) until one of them kills the mutant
 # Environment: SIM_CMD (simulator command, which should end a run at its first error),
 # SIM_BUILD_CMD (simulator compile without a run), JOBS
 set -euo pipefail
@@ -47,35 +48,44 @@ lines[int(os.environ["LINE"]) - 1] = os.environ["NEW"]
 open(path, "w").write("\n".join(lines))
 PY
 
-  # The row's test line, with the mutant's build check before the run
-  local entry name build top filelist plusargs define=()
-  entry=$(awk -v n="$test" '$1 == n' dv/tests.list)
-  read -r name build top filelist plusargs <<< "$entry"
-  if [[ -z $entry ]]; then
-    echo "NO-TEST $number $file:$line ($test is not in dv/tests.list)"
-    echo notest > "$root/$number.result"
-    return 0
-  fi
-  [[ $build == small ]] && define=(+define+ALN_SMALL)
-  # shellcheck disable=SC2086
-  if ! (cd "$copy" && $SIM_BUILD_CMD +incdir+rtl/include "${define[@]}" -f "$filelist" --top "$top") \
-    > "$root/$number.build.log" 2>&1; then
-    echo "NO-BUILD $number $file:$line"
-    echo nobuild > "$root/$number.result"
-    return 0
-  fi
-  if (cd "$copy" && SIM_CMD=$SIM_CMD TESTS=$test JOBS=1 bash scripts/run_tests.sh) \
-    > "$root/$number.log" 2>&1; then
-    echo "SURVIVED $number $unit $file:$line"
-    echo survived > "$root/$number.result"
-  elif grep -q "(exit 124," "$root/$number.log"; then
-    # A wall-clock time-out is no kill; only the testbench's own checks and watchdog count
-    echo "TIMEOUT $number $unit $file:$line"
-    echo timeout > "$root/$number.result"
-  else
-    echo "KILLED $number $unit $file:$line"
-    echo killed > "$root/$number.result"
-  fi
+  # The row's tests in turn, each with the mutant's build check before its run, up to the first
+  # kill. A wall-clock time-out is no kill; only the testbench's own checks and watchdog count.
+  local tests=() entry name build top filelist plusargs define result=survived
+  IFS=, read -r -a tests <<< "$test"
+  : > "$root/$number.log"
+  for test in "${tests[@]}"; do
+    entry=$(awk -v n="$test" '$1 == n' dv/tests.list)
+    if [[ -z $entry ]]; then
+      echo "NO-TEST $number $file:$line ($test is not in dv/tests.list)"
+      echo notest > "$root/$number.result"
+      return 0
+    fi
+    read -r name build top filelist plusargs <<< "$entry"
+    define=()
+    [[ $build == small ]] && define=(+define+ALN_SMALL)
+    # shellcheck disable=SC2086
+    if ! (cd "$copy" && $SIM_BUILD_CMD +incdir+rtl/include "${define[@]}" -f "$filelist" \
+      --top "$top") > "$root/$number.build.log" 2>&1; then
+      echo "NO-BUILD $number $file:$line"
+      echo nobuild > "$root/$number.result"
+      return 0
+    fi
+    if (cd "$copy" && SIM_CMD=$SIM_CMD TESTS=$test JOBS=1 bash scripts/run_tests.sh) \
+      >> "$root/$number.log" 2>&1; then
+      continue
+    elif grep -q "^FAIL $test (.*exit 124," "$root/$number.log"; then
+      result=timeout
+    else
+      result=killed
+      break
+    fi
+  done
+  case $result in
+    killed) echo "KILLED $number $unit $file:$line ($test)" ;;
+    timeout) echo "TIMEOUT $number $unit $file:$line" ;;
+    *) echo "SURVIVED $number $unit $file:$line" ;;
+  esac
+  echo "$result" > "$root/$number.result"
   rm -rf "$copy"
 }
 
@@ -90,7 +100,8 @@ rows=$(($(wc -l < "$table") - 1))
 mkdir -p "$root"
 # Rows whose test runs on a top-level testbench take longest, so they start first
 awk -F'\t' 'NR == FNR { if ($0 !~ /^[[:space:]]*#/) { split($0, f, " "); top[f[1]] = f[3] }; next }
-  FNR > 1 { print ((top[$6] ~ /^tb_(top|hot|perf)/) ? 0 : 1), FNR - 1 }' dv/tests.list "$table" \
+  FNR > 1 { split($6, t, ","); print ((top[t[1]] ~ /^tb_(top|hot|perf)/) ? 0 : 1), FNR - 1 }' \
+  dv/tests.list "$table" \
   | sort -k1,1n -k2,2n | cut -d' ' -f2 | xargs -P "$jobs" -I{} bash "$0" --one {}
 
 killed=0
