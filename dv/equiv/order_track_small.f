@@ -1,0 +1,7 @@
++incdir+rtl/include
++define+ALN_SMALL
+rtl/aln_pkg.sv
+rtl/common/aln_fifo.sv
+rtl/common/aln_ram_1r1w.sv
+rtl/aln_order_track.sv
+dv/equiv/aln_order_track_env.sv
