@@ -70,7 +70,7 @@ synth:
 	$(SYNTH_CMD) $(TOP) rtl/aln_large.f syn/aln_nma.sdc build/synth
 
 mutants:
-	@SIM_CMD="$(MUTANT_SIM_CMD)" SIM_BUILD_CMD="$(SIM_BUILD_CMD)" JOBS="$(JOBS)" scripts/mutants_run.sh
+	@SIM_CMD="$(SIM_CMD)" SIM_BUILD_CMD="$(SIM_BUILD_CMD)" JOBS="$(JOBS)" scripts/mutants_run.sh
 
 clean:
 	rm -rf build
