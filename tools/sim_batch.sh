@@ -12,7 +12,7 @@ shift 3
 
 rm -rf "$out"
 mkdir -p "$out"
-poppy batch --plain --seed 1 -j 1 --timeout "$row_timeout" --lanes "$lanes" --out "$out/batch" \
+poppy batch --plain --seed 1 --stop-after-errors 1 -j 1 --timeout "$row_timeout" --lanes "$lanes" --out "$out/batch" \
   "$@" > "$out/batch.log" 2>&1
 status=$?
 
