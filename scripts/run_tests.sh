@@ -212,8 +212,10 @@ find "$chunkdir" -maxdepth 1 -type f ! -name 'h*' | sort > "$chunkdir.rest"
 heavy_count=$(wc -l < "$chunkdir.heavy")
 lanes=0
 if [[ $heavy_count -gt 0 ]]; then
+  # A large simulation takes about 6 GB against the 4 GB budget of a job, so the second lane
+  # needs at least four jobs
   lanes=2
-  [[ $jobs -gt 2 ]] || lanes=1
+  [[ $jobs -ge 4 ]] || lanes=1
   [[ $heavy_count -ge $lanes ]] || lanes=$heavy_count
 fi
 rest_jobs=$((jobs - lanes))
