@@ -14,6 +14,8 @@ memory_jobs=$(awk '/MemAvailable/ { print int($2 / 4194304) }' /proc/meminfo)
 heavy_tops='^(tb_perf16|tb_hot)$'
 long_tops='^tb_top3$'
 medium_tops='^tb_perf[0-9]+$'
+# The aggressor runs measure twice, 400 victim ENQs each time, and take longest of all
+longest_tests='^perf_isolation_aggressor'
 jobs=${JOBS:-$(nproc)}
 # With less than one job's memory free we still run one job rather than all of them
 [[ $memory_jobs -ge 1 ]] || memory_jobs=1
@@ -183,8 +185,8 @@ rmdir "$logdir"/.heavy* 2> /dev/null || true
 # Chunks: the tests of one build, top and filelist are split into about as many chunks as there
 # are jobs, and each chunk builds its testbench once. A test of a long top is a chunk of its own,
 # so that the long runs proceed side by side instead of one after the other in one chunk.
-awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" -v jobs="$jobs" \
-  -v build="${BUILD:-}" -v dir="$chunkdir" '
+awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" \
+  -v longest="$longest_tests" -v jobs="$jobs" -v build="${BUILD:-}" -v dir="$chunkdir" '
   {
     key = ((build != "") ? build : $2) " " $3 " " $4
     if (!(key in size)) keys[nkeys++] = key
@@ -197,7 +199,9 @@ awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" -v jobs
       kind = (top[key] ~ heavy) ? "h" : (top[key] ~ long) ? "a" : (top[key] ~ medium) ? "b" : "l"
       per = (kind != "l") ? 1 : int((size[key] + jobs - 1) / jobs)
       for (i = 0; i < size[key]; i++) {
-        if (i % per == 0) file = sprintf("%s/%s%04d", dir, kind, nchunks++)
+        split(member[key, i], field, " ")
+        first = (kind == "b" && field[1] ~ longest) ? "0" : kind
+        if (i % per == 0) file = sprintf("%s/%s%04d", dir, first, nchunks++)
         print member[key, i] >> file
         close(file)
       }
