@@ -151,9 +151,9 @@ fi
 [[ -f $list ]] || { echo "error: $list is missing"; exit 1; }
 mkdir -p "$logdir"
 
-# Selected lines of the list
-selected=$(mktemp)
-chunkdir=$(mktemp -d)
+# Selected lines of the list, and the chunks, inside the log folder
+selected=$(mktemp "$logdir/.selected.XXXXXX")
+chunkdir=$(mktemp -d "$logdir/.chunks.XXXXXX")
 trap 'rm -rf "$selected" "$chunkdir" "$chunkdir".*' EXIT
 grep -vE '^[[:space:]]*(#|$)' "$list" > "$selected.all" || true
 if [[ -n ${TESTS:-} ]]; then
