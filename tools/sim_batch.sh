@@ -12,8 +12,8 @@ shift 3
 
 rm -rf "$out"
 mkdir -p "$out"
-poppy batch --plain --seed 1 --stop-after-errors 1 -j 1 --timeout "$row_timeout" --lanes "$lanes" --out "$out/batch" \
-  "$@" > "$out/batch.log" 2>&1
+poppy batch --plain --seed 1 --stop-after-errors 1 -j 1 --timeout "$row_timeout" --lanes "$lanes" \
+  --out "$out/batch" "$@" > "$out/batch.log" 2>&1
 status=$?
 
 rows=$(grep -c . "$lanes")
