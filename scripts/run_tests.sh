@@ -208,38 +208,50 @@ awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" \
     }
   }' "$selected"
 
-# Large simulations run in lanes of their own, at most two at once, one after the other in each
-# lane, so that no job waits idle for a large slot. The other chunks share the remaining jobs, the
-# long runs first.
+# Every job takes the next chunk from a shared queue. Up to two jobs take the large simulations
+# first, so that at most two of those run at once, and then join the others on the rest.
 find "$chunkdir" -maxdepth 1 -type f -name 'h*' | sort > "$chunkdir.heavy"
 find "$chunkdir" -maxdepth 1 -type f ! -name 'h*' | sort > "$chunkdir.rest"
-heavy_count=$(wc -l < "$chunkdir.heavy")
 lanes=0
-if [[ $heavy_count -gt 0 ]]; then
+if [[ -s $chunkdir.heavy ]]; then
   # A large simulation takes about 6 GB against the 4 GB budget of a job, so the second lane
   # needs at least four jobs
   lanes=2
   [[ $jobs -ge 4 ]] || lanes=1
-  [[ $heavy_count -ge $lanes ]] || lanes=$heavy_count
 fi
-rest_jobs=$((jobs - lanes))
-[[ $rest_jobs -ge 1 ]] || rest_jobs=1
 
-lane_pids=()
-for ((lane = 0; lane < lanes; lane++)); do
-  awk -v n="$lanes" -v l="$lane" '(NR - 1) % n == l' "$chunkdir.heavy" > "$chunkdir.lane$lane"
-  (
-    while read -r chunk; do
+pop_chunk() {
+  local queue=$1 chunk
+  {
+    flock 9
+    chunk=$(head -n 1 "$queue")
+    [[ -z $chunk ]] || sed -i 1d "$queue"
+  } 9> "$queue.lock"
+  printf '%s' "$chunk"
+}
+
+worker() {
+  local queue chunk
+  for queue in "$@"; do
+    while chunk=$(pop_chunk "$queue") && [[ -n $chunk ]]; do
       bash "$0" --chunk "$chunk" < /dev/null
-    done < "$chunkdir.lane$lane"
-  ) &
-  lane_pids+=($!)
+    done
+  done
+}
+
+worker_pids=()
+for ((job = 0; job < jobs; job++)); do
+  if [[ $job -lt $lanes ]]; then
+    worker "$chunkdir.heavy" "$chunkdir.rest" &
+  else
+    worker "$chunkdir.rest" &
+  fi
+  worker_pids+=($!)
 done
-[[ ! -s $chunkdir.rest ]] || xargs -P "$rest_jobs" -I {} bash "$0" --chunk {} < "$chunkdir.rest"
-for pid in "${lane_pids[@]}"; do
+for pid in "${worker_pids[@]}"; do
   wait "$pid"
 done
-rm -f "$chunkdir".heavy "$chunkdir".rest "$chunkdir".lane*
+rm -f "$chunkdir".heavy* "$chunkdir".rest*
 
 passed=0
 failed=0
