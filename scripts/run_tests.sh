@@ -13,8 +13,13 @@ logdir=${TEST_LOG_DIR:-build/test}
 memory_jobs=$(awk '/MemAvailable/ { print int($2 / 4194304) }' /proc/meminfo)
 heavy_tops='^(tb_perf16|tb_hot)$'
 long_tops='^tb_top3$'
+medium_tops='^tb_perf[0-9]+$'
+# The aggressor runs measure twice, 400 victim ENQs each time, and take longest of all
+longest_tests='^perf_isolation_aggressor'
 jobs=${JOBS:-$(nproc)}
-[[ $memory_jobs -ge 1 && $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
+# With less than one job's memory free we still run one job rather than all of them
+[[ $memory_jobs -ge 1 ]] || memory_jobs=1
+[[ $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
 timeout_s=${TEST_TIMEOUT:-1800}
 : "${SIM_CMD:?SIM_CMD names the simulator command}"
 SIM_BATCH_CMD=${SIM_BATCH_CMD:-}
@@ -146,10 +151,10 @@ fi
 [[ -f $list ]] || { echo "error: $list is missing"; exit 1; }
 mkdir -p "$logdir"
 
-# Selected lines of the list
-selected=$(mktemp)
-chunkdir=$(mktemp -d)
-trap 'rm -rf "$selected" "$chunkdir"' EXIT
+# Selected lines of the list, and the chunks, inside the log folder
+selected=$(mktemp "$logdir/.selected.XXXXXX")
+chunkdir=$(mktemp -d "$logdir/.chunks.XXXXXX")
+trap 'rm -rf "$selected" "$chunkdir" "$chunkdir".*' EXIT
 grep -vE '^[[:space:]]*(#|$)' "$list" > "$selected.all" || true
 if [[ -n ${TESTS:-} ]]; then
   missing=0
@@ -178,8 +183,10 @@ done < "$selected"
 rmdir "$logdir"/.heavy* 2> /dev/null || true
 
 # Chunks: the tests of one build, top and filelist are split into about as many chunks as there
-# are jobs, and each chunk builds its testbench once. A large simulation is a chunk of its own.
-awk -v heavy="$heavy_tops" -v jobs="$jobs" -v build="${BUILD:-}" -v dir="$chunkdir" '
+# are jobs, and each chunk builds its testbench once. A test of a long top is a chunk of its own,
+# so that the long runs proceed side by side instead of one after the other in one chunk.
+awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" \
+  -v longest="$longest_tests" -v jobs="$jobs" -v build="${BUILD:-}" -v dir="$chunkdir" '
   {
     key = ((build != "") ? build : $2) " " $3 " " $4
     if (!(key in size)) keys[nkeys++] = key
@@ -189,47 +196,62 @@ awk -v heavy="$heavy_tops" -v jobs="$jobs" -v build="${BUILD:-}" -v dir="$chunkd
   END {
     for (k = 0; k < nkeys; k++) {
       key = keys[k]
-      per = (top[key] ~ heavy) ? 1 : int((size[key] + jobs - 1) / jobs)
+      kind = (top[key] ~ heavy) ? "h" : (top[key] ~ long) ? "a" : (top[key] ~ medium) ? "b" : "l"
+      per = (kind != "l") ? 1 : int((size[key] + jobs - 1) / jobs)
       for (i = 0; i < size[key]; i++) {
-        if (i % per == 0) {
-          file = sprintf("%s/%s%04d", dir, (top[key] ~ heavy) ? "h" : "l", nchunks++)
-        }
+        split(member[key, i], field, " ")
+        first = (kind == "b" && field[1] ~ longest) ? "0" : kind
+        if (i % per == 0) file = sprintf("%s/%s%04d", dir, first, nchunks++)
         print member[key, i] >> file
         close(file)
       }
     }
   }' "$selected"
 
-# The large simulations are the longest: two start first and the rest are spread among the others,
-# so that a job waiting for a large slot rarely holds up the small ones
-ordered=$(mktemp)
-# The random tests of the three-tile top run longest of all, so their chunks start before any other
-first=$(mktemp)
-for chunk in $(find "$chunkdir" -maxdepth 1 -type f | sort); do
-  read -r _ _ chunk_top _ < "$chunk"
-  [[ ! $chunk_top =~ $long_tops ]] || echo "$chunk" >> "$first"
-done
-cp "$first" "$ordered"
-find "$chunkdir" -maxdepth 1 -type f | sort | { grep -vxF -f "$first" || true; } | awk '
-  $0 ~ /\/h[0-9]+$/ { big[nbig++] = $0; next }
-  { small[nsmall++] = $0 }
-  END {
-    first = (nbig < 2) ? nbig : 2
-    for (i = 0; i < first; i++) print big[i]
-    rest = nbig - first
-    step = (rest > 0) ? int(nsmall / (2 * (rest + 1))) : nsmall + 1
-    if (step < 1) step = 1
-    next_big = first
-    for (i = 0; i < nsmall; i++) {
-      print small[i]
-      if (next_big < nbig && (i + 1) % step == 0) print big[next_big++]
-    }
-    while (next_big < nbig) print big[next_big++]
-  }' >> "$ordered"
-rm -f "$first"
+# Every job takes the next chunk from a shared queue. Up to two jobs take the large simulations
+# first, so that at most two of those run at once, and then join the others on the rest.
+find "$chunkdir" -maxdepth 1 -type f -name 'h*' | sort > "$chunkdir.heavy"
+find "$chunkdir" -maxdepth 1 -type f ! -name 'h*' | sort > "$chunkdir.rest"
+lanes=0
+if [[ -s $chunkdir.heavy ]]; then
+  # A large simulation takes about 6 GB against the 4 GB budget of a job, so the second lane
+  # needs at least four jobs
+  lanes=2
+  [[ $jobs -ge 4 ]] || lanes=1
+fi
 
-xargs -P "$jobs" -I {} bash "$0" --chunk {} < "$ordered"
-rm -f "$ordered"
+pop_chunk() {
+  local queue=$1 chunk
+  {
+    flock 9
+    chunk=$(head -n 1 "$queue")
+    [[ -z $chunk ]] || sed -i 1d "$queue"
+  } 9> "$queue.lock"
+  printf '%s' "$chunk"
+}
+
+worker() {
+  local queue chunk
+  for queue in "$@"; do
+    while chunk=$(pop_chunk "$queue") && [[ -n $chunk ]]; do
+      bash "$0" --chunk "$chunk" < /dev/null
+    done
+  done
+}
+
+worker_pids=()
+for ((job = 0; job < jobs; job++)); do
+  if [[ $job -lt $lanes ]]; then
+    worker "$chunkdir.heavy" "$chunkdir.rest" &
+  else
+    worker "$chunkdir.rest" &
+  fi
+  worker_pids+=($!)
+done
+for pid in "${worker_pids[@]}"; do
+  wait "$pid"
+done
+rm -f "$chunkdir".heavy* "$chunkdir".rest*
 
 passed=0
 failed=0
