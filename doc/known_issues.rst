@@ -48,13 +48,6 @@ Failing tests
      - Reason
    * - ``perf_isolation_aggressor_small``
      - Missed target, above.
-   * - ``top_fault_cases``, ``top_fault_cases_small``
-     - Operations that follow a failing write on a handle can run on the line as it was before the
-       fault. A DEQ_PTR woken by an ENQ_PTR whose slot write then fails completes OK with a slot
-       that was never written, and a POOL_PUSH woken on a pool that is then faulted completes OK.
-       The queue manager sends the wake at its decision, before the write outcome is known. Also,
-       DESC_FLUSH of a faulted handle completes OK, where the Errors table gives MEM_ERROR for every
-       later operation.
    * - ``top_random_all_s2`` to ``_s4``, ``top_random_all_s1_small`` to ``_s4_small``,
        ``top_random_lists_s1``, ``top_random_lists_s2_small``
      - The random test over every command stops on the fault ordering above when SLVERR hits a
@@ -71,11 +64,36 @@ Failing tests
 Weaknesses
 ----------
 
-- The tracker, memory port, waiting-place reservation and pool top cache changes of this round
-  were specified before their RTL, but only the grant path and the pool top cache were worked
-  through by a review of cases (``doc/design_review.rst``).
+- The review of cases of the completion tracker, memory port slots, waiting-place holds and bulk
+  sink write IDs (``doc/design_review.rst``, rows C, M, W and D) was worked through the documents
+  only. Rows C1, M2, W1 to W4 and D2 are open, and most of these rows have no test that makes the
+  case (C1, C3, C4, M2, W1 to W4, D1, D2).
 - A DESC_INVALIDATE does not wait for tracked writes of its handle. A write error that returns
-  after the line is dropped still completes MEM_ERROR, but it faults nothing.
+  after the line is dropped completes MEM_ERROR, and it faults the line if software has filled it
+  again by then, which depends on timing (row C1). The late write can also land after software
+  has reused the old ring array.
+- Three reads that wait on overlapping writes fill a requester's read slots at the memory port, so
+  its next, unrelated read waits behind them (row M2). Every access issues one cycle later than
+  before the pick stage was added.
+- The take limit at admission (half the ordering table for commands that take a buffer or a slot)
+  is one count for all domains. Without quotas, an aggressor can hold every take entry, and a
+  victim's enqueue then waits at admission (row T5).
+- The queue manager's fence keeps a failed access for 64 cycles, so an operation that waits longer
+  than that between its line read and its decision can miss the fault (row Q4, no directed test).
+  An operation doomed by an earlier failing access completes MEM_ERROR, but its own line and memory
+  changes stay, and a doomed ENQ's first phase still moves its payload. The tracker's ready FIFO
+  head can wait for an earlier access of its own handle and hold other handles' results behind it.
+  The queue manager's proofs inject no memory errors.
+- While the bulk sink's error records wait for the register block, its responses wait in the
+  memory port, and once the mover's response buffers are full the port's response channels stop
+  for every requester until the log takes a record. This happens only in bursts of errors. The
+  sink passes on at most one record every two cycles.
+- GRANTs for the engine slot go to the graph unit without the idle-slot check, and a GRANT left
+  over from before a reset that meets a new command in the same slot is taken. When two traffic
+  classes receive a bad packet in the same cycle, the mesh receive side keeps one record and the
+  other is lost without being counted.
+- ``perf_isolation_weights`` keeps 3,000 grants, because at 1,000 grants one domain in Large
+  deviated by 5.3% from its weight.
 - A lone reset of an initiator tile with grants out leaves their bytes charged to the domain at
   the home until the home is reset.
 - Waiting places held for refused sources: a recorded core whose domain is held by its quota can
@@ -108,6 +126,7 @@ Weaknesses
   adapter to 24 cycles, the grant gap of admission to 16, the ordering table to 10 and the ring,
   pool and list proofs to 24 cycles.
 - The flat source arbiter grants one domain at most every other cycle.
-- Two mutants are waived as equivalent by argument, without an equivalence run
-  (``dv/mutants_waived.tsv``).
+- Mutant waivers are listed with their reasons in ``dv/mutants_waived.tsv``. The tracker's spare
+  slot row is waived on a bounded proof of its condition for the Tiny and Small builds, since no
+  equivalence run decided it.
 - Layout, equivalence of a routed netlist and the gate-level run of ``make pnr`` are not built.
