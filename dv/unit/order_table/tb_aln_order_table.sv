@@ -66,7 +66,7 @@ module tb_aln_order_table;
   logic free_tracked, free_take, vacate, vacate_take, track_room;
   logic queue_req_valid, queue_req_ready, mem_req_valid, mem_req_ready;
   aln_mem_req_t queue_req, mem_req;
-  logic mem_rsp_valid, mem_rsp_ready, queue_rsp_valid;
+  logic mem_rsp_valid, mem_rsp_ready, queue_rsp_valid, queue_rsp_ready;
   aln_mem_rsp_t mem_rsp, queue_rsp;
   logic fault_valid, err_valid;
   aln_gaddr_t fault_handle;
@@ -154,7 +154,7 @@ module tb_aln_order_table;
       .mem_rsp_ready_o    (mem_rsp_ready),
       .queue_rsp_valid_o  (queue_rsp_valid),
       .queue_rsp_o        (queue_rsp),
-      .queue_rsp_ready_i  (1'b1),
+      .queue_rsp_ready_i  (queue_rsp_ready),
       .fault_valid_o      (fault_valid),
       .fault_handle_o     (fault_handle),
       .err_valid_o        (err_valid),
@@ -229,7 +229,40 @@ module tb_aln_order_table;
   logic [MemTagWidth-1:0] mem_tag[$];
   longint mem_due[$];
   bit mem_error[$];
+  bit mem_plain[$];
+  logic mem_write[$];
   int response_order[$];
+
+  // Untracked accesses mixed in with the tracked writes: writes of operations that were not handed
+  // over and reads, both tagged by their entry, and read responses that carry tag bit 7. Each one
+  // is numbered, and its number rides in the response data.
+  typedef enum int {
+    PlainWrite,
+    PlainRead,
+    PlainReadBit7,
+    PlainKinds
+  } plain_kind_e;
+
+  typedef struct {
+    logic                   write;
+    logic [MemTagWidth-1:0] tag;
+    int                     number;
+  } plain_req_t;
+
+  localparam logic [31:0] PlainMark = 32'hc0de_0000;
+
+  bit mixed;
+  plain_req_t plain_req_q[$];
+  int plain_count = 0;
+  int plain_open = 0;
+  int plain_lost = 0;
+  int plain_passed[PlainKinds];
+  int plain_beside_tracked[PlainKinds];
+  bit req_open = 1'b0;
+  bit req_plain = 1'b0;
+  bit rsp_plain = 1'b0;
+  bit rsp_hold = 1'b0;
+  aln_mem_rsp_t held_rsp;
   aln_gaddr_t fault_expect[$];
   int park_quota = 0;
   int flood_limit;
@@ -337,6 +370,37 @@ module tb_aln_order_table;
 
   function automatic longint later(int low, int high);
     return cycle + longint'($urandom_range(high, low));
+  endfunction
+
+  function automatic plain_kind_e plain_kind(logic write, logic [MemTagWidth-1:0] tag);
+    if (write) return PlainWrite;
+    return tag[TrackTagBit] ? PlainReadBit7 : PlainRead;
+  endfunction
+
+  function automatic void plain_request(logic write, aln_ot_idx_t entry);
+    plain_req_t r;
+    r.write = write;
+    r.tag = MemTagWidth'(entry);
+    r.number = plain_count++;
+    plain_req_q.push_back(r);
+    plain_open++;
+  endfunction
+
+  // The memory's queue of accesses it will answer, tracked writes and untracked accesses alike
+  function automatic void memory_accept(int id, logic [MemTagWidth-1:0] tag, bit plain,
+                                        logic write);
+    mem_id.push_back(id);
+    mem_tag.push_back(tag);
+    mem_due.push_back(later(track_mem_min, track_mem_max));
+    mem_error.push_back($urandom_range(99) < track_error_pct);
+    mem_plain.push_back(plain);
+    mem_write.push_back(write);
+  endfunction
+
+  function automatic int tracked_out();
+    int n = 0;
+    foreach (mem_plain[k]) n += int'(!mem_plain[k]);
+    return n;
   endfunction
 
   // Token and order checks at dispatch
@@ -490,6 +554,8 @@ module tb_aln_order_table;
           op_state[id] = OpTracked;
           track_req_q.push_back(id);
           tracked++;
+        end else if (mixed && op_opcode[id] == OP_ENQ_PTR) begin
+          plain_request(1'b1, op_entry[id]);
         end
         resource[h]++;
         d.wake[(h<2)?WAIT_SEM : WAIT_DEQ] = 1'b1;
@@ -499,6 +565,9 @@ module tb_aln_order_table;
         if (resource[h] > 0) begin
           resource[h]--;
           finish(d, id, ST_OK, 64'(id), 64'(resource[h]));
+          if (mixed) begin
+            plain_request(1'b0, op_entry[id]);
+          end
         end else begin
           d.park = 1'b1;
           d.release_token = 1'b1;
@@ -686,9 +755,14 @@ module tb_aln_order_table;
     void'($value$plusargs("TRACK_ERRORS=%d", track_error_pct));
     void'($value$plusargs("TRACK_MEM_MIN=%d", track_mem_min));
     void'($value$plusargs("TRACK_MEM_MAX=%d", track_mem_max));
+    mixed = track && $test$plusargs("TRACK_MIXED");
     for (int k = 0; k < Domains; k++) begin
       tracked_frees[k] = 0;
       responded[k] = 0;
+    end
+    for (int k = 0; k < PlainKinds; k++) begin
+      plain_passed[k] = 0;
+      plain_beside_tracked[k] = 0;
     end
     // With a quota the flood runs in domain 0 on one handle, and a domain keeps quota for one
     // running entry, so at most quota - 1 of its dequeues wait
@@ -728,13 +802,14 @@ module tb_aln_order_table;
     mem_req_ready = 1'b0;
     mem_rsp_valid = 1'b0;
     mem_rsp = '0;
+    queue_rsp_ready = 1'b1;
     hold_start = 0;
     alloc_taken = 1'b0;
     #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    while (completed + dropped < total_ops || allocated < total_ops) begin
+    while (completed + dropped < total_ops || allocated < total_ops || plain_open != 0) begin
       @(negedge clk);
       cycle++;
       if (cycle == reset_at) begin
@@ -810,18 +885,25 @@ module tb_aln_order_table;
         $error("tracker error record %p", err);
         errors++;
       end
-      if (queue_rsp_valid) begin
-        $error("a tracked write response reached the unit");
-        errors++;
-      end
 
       done_valid = '0;
       move_done_valid = 1'b0;
       mem_rsp_valid = 1'b0;
 
-      // Tracked writes leave the unit in order, the memory answers them in any order
-      queue_req_valid = (track_req_q.size() != 0);
-      if (queue_req_valid) begin
+      // Tracked writes leave the unit in order, the memory answers them in any order. An untracked
+      // access can go ahead of a tracked write, and a request holds until it is taken.
+      if (!req_open) begin
+        req_plain = plain_req_q.size() != 0 && (track_req_q.size() == 0 || $urandom_range(1) == 0);
+        req_open  = req_plain || track_req_q.size() != 0;
+      end
+      queue_req_valid = req_open;
+      if (req_open && req_plain) begin
+        queue_req = '0;
+        queue_req.write = plain_req_q[0].write;
+        queue_req.addr = aln_maddr_t'(36'h4000 + 36'(plain_req_q[0].number) * 36'h8);
+        queue_req.bytes = MemLenWidth'(8);
+        queue_req.tag = plain_req_q[0].tag;
+      end else if (req_open) begin
         queue_req = '0;
         queue_req.write = 1'b1;
         queue_req.addr = aln_maddr_t'(handle_addr(op_handle[track_req_q[0]])) + 36'h800;
@@ -830,28 +912,49 @@ module tb_aln_order_table;
         queue_req.tag[TrackTagBit] = 1'b1;
       end
       mem_req_ready = ($urandom_range(99) < 70);
-      for (int k = 0; k < mem_due.size(); k++) begin
+
+      // Stray read responses with tag bit 7, which no request of the unit carries
+      if (mixed && allocated < total_ops && $urandom_range(99) < 2) begin
+        memory_accept(plain_count++, MemTagWidth'(1 << TrackTagBit)
+                      | MemTagWidth'($urandom_range(OtEntries - 1)), 1'b1, 1'b0);
+        plain_open++;
+      end
+
+      // An untracked response that was not taken is offered again
+      rsp_plain = rsp_hold;
+      if (rsp_hold) begin
+        mem_rsp_valid = 1'b1;
+        mem_rsp = held_rsp;
+      end
+      for (int k = 0; k < mem_due.size() && !rsp_hold; k++) begin
         if (mem_due[k] <= cycle && $urandom_range(2) == 0) begin
           mem_rsp_valid = 1'b1;
           mem_rsp = '0;
-          mem_rsp.write = 1'b1;
+          mem_rsp.write = mem_write[k];
           mem_rsp.tag = mem_tag[k];
           mem_rsp.last = 1'b1;
           mem_rsp.error = mem_error[k];
-          response_order.push_back(mem_id[k]);
-          responded[op_domain[mem_id[k]]]++;
-          if (mem_error[k]) begin
-            exp_status[mem_id[k]] = ST_MEM_ERROR;
-            exp_result0[mem_id[k]] = '0;
-            exp_result1[mem_id[k]] = '0;
-            fault_expect.push_back(handle_addr(op_handle[mem_id[k]]));
-            track_errors++;
+          rsp_plain = mem_plain[k];
+          if (mem_plain[k]) begin
+            mem_rsp.data = DataWidth'(PlainMark | 32'(mem_id[k]));
+          end else begin
+            response_order.push_back(mem_id[k]);
+            responded[op_domain[mem_id[k]]]++;
+            if (mem_error[k]) begin
+              exp_status[mem_id[k]] = ST_MEM_ERROR;
+              exp_result0[mem_id[k]] = '0;
+              exp_result1[mem_id[k]] = '0;
+              fault_expect.push_back(handle_addr(op_handle[mem_id[k]]));
+              track_errors++;
+            end
+            op_state[mem_id[k]] = OpFinished;
           end
-          op_state[mem_id[k]] = OpFinished;
           mem_id.delete(k);
           mem_tag.delete(k);
           mem_due.delete(k);
           mem_error.delete(k);
+          mem_plain.delete(k);
+          mem_write.delete(k);
           break;
         end
       end
@@ -990,24 +1093,70 @@ module tb_aln_order_table;
 
       disp_ready   = ($urandom_range(99) < ready_rate);
       result_ready = ($urandom_range(99) < ready_rate);
+      if (mixed) begin
+        queue_rsp_ready = ($urandom_range(99) < 75);
+      end
 
       // handshakes at the coming edge
       #1;
       alloc_taken = alloc_valid && alloc_ready;
       if (track && !track_room) track_full_cycles++;
-      if (mem_rsp_valid && !mem_rsp_ready) begin
+      if (mem_rsp_valid && !rsp_plain && !mem_rsp_ready) begin
         $error("tracked write response not taken");
         errors++;
       end
-      if (queue_req_valid && queue_req_ready) begin
-        if (!mem_req_valid || !mem_req_ready || !mem_req.tag[TrackTagBit]) begin
-          $error("tracked write accepted but not passed on");
+      if (queue_rsp_valid && !(mem_rsp_valid && rsp_plain)) begin
+        $error("a response the memory sent as tracked reached the queue manager side: %p",
+               queue_rsp);
+        errors++;
+      end
+
+      // An untracked response passes when the queue manager side takes it, and only then
+      if (mem_rsp_valid && rsp_plain) begin
+        plain_kind_e kind;
+        kind = plain_kind(mem_rsp.write, mem_rsp.tag);
+        if (!queue_rsp_valid || queue_rsp !== mem_rsp) begin
+          $error("untracked %s response %0d (tag %h) not passed to the queue manager side as sent",
+                 kind.name(), mem_rsp.data[31:0] & ~PlainMark, mem_rsp.tag);
           errors++;
         end
-        mem_id.push_back(track_req_q.pop_front());
-        mem_tag.push_back(mem_req.tag);
-        mem_due.push_back(later(track_mem_min, track_mem_max));
-        mem_error.push_back($urandom_range(99) < track_error_pct);
+        if (mem_rsp_ready != queue_rsp_ready) begin
+          $error("untracked %s response %0d (tag %h): memory ready %0b, queue ready %0b",
+                 kind.name(), mem_rsp.data[31:0] & ~PlainMark, mem_rsp.tag, mem_rsp_ready,
+                 queue_rsp_ready);
+          errors++;
+        end
+        if (mem_rsp_ready) begin
+          rsp_hold = 1'b0;
+          plain_open--;
+          if (queue_rsp_valid && queue_rsp_ready) begin
+            plain_passed[kind]++;
+            if (tracked_out() != 0) plain_beside_tracked[kind]++;
+          end else begin
+            plain_lost++;
+          end
+        end else begin
+          rsp_hold = 1'b1;
+          held_rsp = mem_rsp;
+        end
+      end
+
+      if (queue_req_valid && queue_req_ready) begin
+        req_open = 1'b0;
+        if (req_plain) begin
+          if (!mem_req_valid || !mem_req_ready || mem_req !== queue_req) begin
+            $error("untracked request %p not passed on unchanged", queue_req);
+            errors++;
+          end
+          memory_accept(plain_req_q[0].number, mem_req.tag, 1'b1, mem_req.write);
+          void'(plain_req_q.pop_front());
+        end else begin
+          if (!mem_req_valid || !mem_req_ready || !mem_req.tag[TrackTagBit]) begin
+            $error("tracked write accepted but not passed on");
+            errors++;
+          end
+          memory_accept(track_req_q.pop_front(), mem_req.tag, 1'b0, 1'b1);
+        end
       end
       if (result_valid && result_ready) begin
         check_result(result);
@@ -1086,6 +1235,24 @@ module tb_aln_order_table;
     end else if (track) begin
       $display("tracker: %0d tracked, %0d write errors, %0d vacated, %0d cycles full", tracked,
                track_errors, vacates, track_full_cycles);
+      if (mixed) begin
+        // Every kind of untracked access must have passed while a tracked write was out
+        for (int k = 0; k < PlainKinds; k++) begin
+          plain_kind_e kind;
+          kind = plain_kind_e'(k);
+          $display("untracked %s: %0d passed, %0d while a tracked write was out", kind.name(),
+                   plain_passed[k], plain_beside_tracked[k]);
+          if (plain_beside_tracked[k] == 0) begin
+            $error("untracked %s never passed while a tracked write was out", kind.name());
+            errors++;
+          end
+        end
+        if (plain_lost != 0 || plain_open != 0 || plain_req_q.size() != 0) begin
+          $error("untracked: %0d of %0d responses lost, %0d open", plain_lost, plain_count,
+                 plain_open);
+          errors++;
+        end
+      end
       if ($test$plusargs("TRACK_FULL") && track_full_cycles == 0) begin
         $error("tracker: never full, so its last slot was not used");
         errors++;
