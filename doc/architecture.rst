@@ -212,8 +212,8 @@ quota release with the result.
 The queue manager's write carries tag bit 7 and, in the low bits, its slot in the queue manager's
 fence (Queue manager, Fence). When the memory port takes it, the tracker keeps the fence slot and
 replaces the low tag bits by its own slot number, taken from a FIFO of slots in handover order,
-which is the order in which the queue manager issues its accesses. Responses with bit 7 set end in
-the tracker, which reports each one to the fence. A slot whose response has arrived joins a ready
+which is the order in which the queue manager issues its accesses. Write responses with bit 7 set
+end in the tracker, which reports each one to the fence. A slot whose response has arrived joins a ready
 FIFO, and the head of that FIFO leaves once the fence has settled its write, alternating with the
 table's own completions for the result queue. Tracked results therefore leave in the order of their
 write responses, except that a head can wait for an earlier access of its handle.
