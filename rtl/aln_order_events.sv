@@ -128,18 +128,19 @@ module aln_order_events
   end
 
   // Occupancy per domain
+  // The counts follow the registered events, one cycle behind the table, because a tracked
+  // result's pick arrives late in the cycle. They feed only the counters.
   aln_dom_occ_t occupancy_d, occupancy_q;
+  logic alloc_q;
+  aln_domain_t alloc_domain_q;
 
   always_comb begin
     occupancy_d = occupancy_q;
     for (int d = 0; d < Domains; d++) begin
-      if (alloc_i && alloc_domain_i == aln_domain_t'(d)) begin
+      if (alloc_q && alloc_domain_q == aln_domain_t'(d)) begin
         occupancy_d[d] = occupancy_d[d] + 1'b1;
       end
-      if (complete_pick_i && domain_i[complete_idx_i] == aln_domain_t'(d)) begin
-        occupancy_d[d] = occupancy_d[d] - 1'b1;
-      end
-      if (track_pick_i && track_domain_i == aln_domain_t'(d)) begin
+      if (free_valid_o && free_domain_o == aln_domain_t'(d)) begin
         occupancy_d[d] = occupancy_d[d] - 1'b1;
       end
     end
@@ -147,9 +148,13 @@ module aln_order_events
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      occupancy_q <= '0;
+      alloc_q        <= 1'b0;
+      alloc_domain_q <= '0;
+      occupancy_q    <= '0;
     end else begin
-      occupancy_q <= occupancy_d;
+      alloc_q        <= alloc_i;
+      alloc_domain_q <= alloc_domain_i;
+      occupancy_q    <= occupancy_d;
     end
   end
 

@@ -645,8 +645,9 @@ module aln_order_table
 
   `ALN_ASSERT(OneTokenPerHandle_A, !token_clash)
   `ALN_ASSERT(FirstPhaseInArrivalOrder_A, !order_break)
-  `ALN_ASSERT(FreeCountMatches_A, 32'($countones(is_free)
-              ) + occupancy_sum == Entries + 32'(track_busy_count))
+  // The occupancy counts run one cycle behind the table's state
+  `ALN_ASSERT(FreeCountMatches_A, 32'($past($countones(is_free))
+              ) + occupancy_sum == Entries + 32'($past(track_busy_count)))
   `ALN_ASSERT(
       TrackOnlyFromQueue_A,
       !(done_valid[0] && done[0].track) && !(done_valid[2] && done[2].track) && !(done_valid[3] && done[3].track) && !(done_valid[4] && done[4].track))
