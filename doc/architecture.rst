@@ -209,22 +209,17 @@ which admission can reuse at once, but the operation still counts against its do
 its result leaves. Admission therefore sees two events: a vacated entry at the handover and the
 quota release with the result.
 
-The queue manager's write carries tag bit 7 and, in the low bits, its slot in the queue manager's
-fence (Queue manager, Fence). When the memory port takes it, the tracker keeps the fence slot and
-replaces the low tag bits by its own slot number, taken from a FIFO of slots in handover order,
-which is the order in which the queue manager issues its accesses. Write responses with bit 7 set
-end in the tracker, which reports each one to the fence. A slot whose response has arrived joins a ready
-FIFO, and the head of that FIFO leaves once the fence has settled its write, alternating with the
-table's own completions for the result queue. Tracked results therefore leave in the order of their
-write responses, except that a head can wait for an earlier access of its handle.
+The queue manager's write carries tag bit 7. When the memory port takes it, the tracker replaces the
+low tag bits by the slot number, taken from a FIFO of slots in handover order, which is the order in
+which the queue manager issues its accesses. Write responses with bit 7 set end in the tracker. A slot
+whose response has arrived joins a ready FIFO, so tracked results leave in the order of their write
+responses, alternating with the table's own completions for the result queue.
 
 A write error turns the result into MEM_ERROR with zero result words, logs a memory write error and
-faults the handle. A result whose fence slot is doomed by an earlier failure of its handle also
-leaves as MEM_ERROR with zero result words, but logs and faults nothing more. The tracker sends the
-handle to the descriptor cache, which marks the line by a tag compare in the way it unpins idle
-handles. The line is still cached at that point, because the table treats a handle as busy while
-a tracker slot holds it: the idle check compares the handle with every live entry and every busy
-slot, and a tracked result leaving runs the check again. Note
+faults the handle. The tracker sends the handle to the descriptor cache, which marks the line by a
+tag compare in the way it unpins idle handles. The line is still cached at that point, because the
+table treats a handle as busy while a tracker slot holds it: the idle check compares the handle
+with every live entry and every busy slot, and a tracked result leaving runs the check again. Note
 that a DESC_INVALIDATE does not wait for tracked writes of its handle, in the same way as it never
 waited for operations that had released the token. A write error that returns after such an
 invalidate has dropped the line still completes MEM_ERROR but faults nothing.
@@ -284,58 +279,6 @@ A held link read keeps its descriptor cache write window open until the response
 admits new line operations only while every open window can still find a forwarding entry, so a
 few lists dequeuing at once can slow the dispatch of other line operations for the length of a
 read.
-
-Fence
-^^^^^
-
-The token leaves the queue manager at the decision, while the operation's access is still out, so
-the next operation on the handle runs on a line that a late error can still fault. A DEQ_PTR woken
-by an ENQ_PTR reads the slot before the slot write has answered, and a POOL_PUSH woken by a
-POOL_POP pushes while the pop's read can still fail. Every operation after the failing one must
-complete MEM_ERROR, so the fence keeps the open accesses of each handle in order and holds back the
-completions that depend on them. Nothing waits at the decision, so the hot queue keeps its rate of
-7.0 cycles per ENQ_PTR in both builds (``make test TESTS=perf_hot_queue,perf_hot_queue_small``).
-
-The fence has one slot per open outcome, 64 in Large and 32 in Small (twice the tracker). The
-decision stage takes a slot for every operation that issues an access or injects an element, and
-for a completion that has to wait. The new slot is linked behind the newest open slot of its
-handle. That slot is found in the stage before the decision by comparing the handle with every
-live slot, and the operation decided in the same cycle is added by a bypass. A slot is answered
-when its own access is. The response side reports reads and untracked writes by their entry, and
-the tracker reports tracked writes by the fence slot carried in the tag. A slot settles once it is
-answered and its predecessor has settled. It is doomed when its own access faulted the handle or
-its predecessor is doomed. Both follow the chain one link per cycle. A failed link read of a list
-dequeue does not doom, because the dequeue held the token.
-
-=================================  ====================  =====================  ===============
-Completion                         Predecessor settled   Predecessor open       Doomed
-=================================  ====================  =====================  ===============
-Decision (no access, for example   as decided            held in the fence,     MEM_ERROR at
-a list ENQ_PTR on an empty list)                         line and token go now  once
-Response (DEQ_PTR, POOL_POP, an    as decided            held in the fence,     MEM_ERROR
-untracked write, a list dequeue)                         line and token go now
-Tracked write                      the tracker sends it  waits in the tracker   MEM_ERROR from
-                                                                                the tracker
-=================================  ====================  =====================  ===============
-
-A held completion waits in a RAM by fence slot and goes out through the done port once its slot
-has settled, after responses and ahead of new decisions. A completion that is MEM_ERROR already
-goes out at once. Parks and waits for a second phase are not held, because the woken operation and
-the second phase pass the decision again and take slots of their own. A doomed operation has
-already changed the line and memory as it decided. The handle is faulted by then, so these changes
-show only in the line that DESC_INVALIDATE writes back.
-
-A failed slot stays for 64 cycles after its error even when it has settled, so that an operation
-that read the line just before the descriptor cache marked the fault still finds it. Operations
-that read the line later see the fault in the line.
-
-For example, take an empty ring with a DEQ_PTR D parked on it. ENQ_PTR E writes slot 0, is tracked
-and takes fence slot 5, and its done wakes D. D reads slot 0 and takes fence slot 6 behind 5. The
-memory port holds the read until the write has answered. The write answers SLVERR, so slot 5
-settles doomed, the tracker faults the handle and sends E's MEM_ERROR, and the read returns the old
-word of slot 0. Slot 6 is doomed through its link, and D completes MEM_ERROR instead of OK with a
-slot that was never written. Where the later access does not overlap the failing one, its response
-can come first, and the completion then waits in the fence until the earlier access has answered.
 
 Pool top cache
 ^^^^^^^^^^^^^^

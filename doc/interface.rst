@@ -764,12 +764,10 @@ Invalidate then rewrite
   reads the rewritten line.
 
 Results
-  A RESULT is sent only after every memory write of the operation has been acknowledged, and after
-  every access of an earlier operation on the same handle that could fault the handle has been
-  answered (Errors). Results of different operations may leave the home in any order, also on one
-  handle, while the operations still take effect in admission order. For example, two ENQ_PTRs of
-  one ring publish in admission order, and the second may complete first, but not before the slot
-  write of the first has been acknowledged.
+  A RESULT is sent only after every memory write of the operation has been acknowledged. Results of
+  different operations may leave the home in any order, also on one handle, while the operations
+  still take effect in admission order. For example, two ENQ_PTRs of one ring publish in admission
+  order, but the second may complete first when its slot write is acknowledged first.
 
 Graph receive on an empty pool
   GRAPH_RECV on an empty destination pool answers EMPTY and sends no GRANT, so the graph copy ends
@@ -881,13 +879,6 @@ again, and always completes MEM_ERROR. A DESC_FLUSH of a faulted handle writes a
 like any flush but keeps it cached and faulted, and completes MEM_ERROR. A write error on the slot of an ENQ_PTR consumes the slot
 (the tail advances) and faults the handle. A write error at a DEQ destination on the initiator
 completes the DEQ with MEM_ERROR, after the element has left the queue.
-
-An operation that takes effect after the failing one is a later operation even when it ran before
-the error was known, and so is an operation woken by the failing one. Such an operation completes
-MEM_ERROR, although its own accesses may have been performed. For example, a DEQ_PTR parked on an
-empty ring and woken by an ENQ_PTR whose slot write then fails completes MEM_ERROR, and so does a
-POOL_PUSH woken by a POOL_POP whose array read fails. An operation that parked while the failing
-access was still out stays parked, and completes TIMEOUT or CANCELLED, or MEM_ERROR if it is woken.
 
 Mesh link
 ---------

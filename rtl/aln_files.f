@@ -41,7 +41,6 @@ rtl/aln_desc_lookup.sv
 rtl/aln_desc_cache.sv
 rtl/aln_atomic_decide.sv
 rtl/aln_atomic_seq.sv
-rtl/aln_queue_fence.sv
 rtl/aln_queue_rsp.sv
 rtl/aln_queue_decide.sv
 rtl/aln_queue_mgr.sv

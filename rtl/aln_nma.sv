@@ -157,8 +157,6 @@ module aln_nma
   logic                                                 ot_vacate;
   logic                                                 ot_vacate_take;
   logic                                                 ot_track_room;
-  aln_fence_t                                           qm_fence;
-  aln_outcome_t                                         ot_fence;
   logic                                                 ot_fault_valid;
   aln_gaddr_t                                           ot_fault_handle;
   logic                                                 qm_req_valid;
@@ -489,8 +487,6 @@ module aln_nma
       .result_o           (ot_result),
       .result_ready_i     (ot_result_ready),
       .track_room_o       (ot_track_room),
-      .fence_i            (qm_fence),
-      .fence_o            (ot_fence),
       .queue_req_valid_i  (qm_req_valid),
       .queue_req_i        (qm_req),
       .queue_req_ready_o  (qm_req_ready),
@@ -592,8 +588,6 @@ module aln_nma
       .done_valid_o     (queue_done_valid),
       .done_o           (queue_done),
       .track_room_i     (ot_track_room),
-      .fence_o          (qm_fence),
-      .fence_i          (ot_fence),
       .move_valid_o     (queue_move_valid),
       .move_o           (queue_move),
       .move_ready_i     (queue_move_ready),

@@ -37,9 +37,6 @@ module aln_order_result
     input  aln_gaddr_t                    probe_handle_i,
     output logic                          probe_hit_o,
 
-    input  aln_fence_t   fence_i,
-    output aln_outcome_t fence_o,
-
     input  logic         queue_req_valid_i,
     input  aln_mem_req_t queue_req_i,
     output logic         queue_req_ready_o,
@@ -124,8 +121,6 @@ module aln_order_result
       .fault_handle_o(fault_handle_o),
       .err_valid_o   (err_valid_o),
       .err_o         (err_o),
-      .fence_i       (fence_i),
-      .fence_o       (fence_o),
       .busy_count_o  (track_busy_count_o)
   );
 

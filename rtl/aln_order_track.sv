@@ -4,9 +4,7 @@
 // and takes a slot here with its finished result. We give its write the slot number as memory tag
 // when the queue manager issues it, and the slot's result goes out once the write response is back,
 // in the order the responses arrive. A write error turns the result into MEM_ERROR and faults the
-// handle in the descriptor cache, whose line stays pinned while the slot is busy. A result also
-// waits until the queue manager's fence has settled the write's fence slot, and leaves as MEM_ERROR
-// when an earlier access of its handle failed.
+// handle in the descriptor cache, whose line stays pinned while the slot is busy.
 module aln_order_track
   import aln_pkg::*;
 (
@@ -46,9 +44,6 @@ module aln_order_track
     output logic       err_valid_o,
     output aln_err_t   err_o,
 
-    input  aln_fence_t   fence_i,
-    output aln_outcome_t fence_o,
-
     output logic [TrackIdxWidth:0] busy_count_o
 );
 
@@ -67,7 +62,6 @@ module aln_order_track
   // Slot state
   logic [Slots-1:0] busy_q, busy_d;
   logic [Slots-1:0] error_q;
-  aln_fence_idx_t [Slots-1:0] fence_idx_q;
   aln_gaddr_t [Slots-1:0] handle_q;
   aln_domain_t [Slots-1:0] domain_q;
   logic free_any_q;
@@ -132,15 +126,6 @@ module aln_order_track
     if (take) begin
       handle_q[free_idx_q] <= take_handle_i;
       domain_q[free_idx_q] <= take_domain_i;
-    end
-  end
-
-  // Fence slot of each write, from the tag the queue manager gave it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fence_idx_q <= '0;
-    end else if (req_take) begin
-      fence_idx_q[order_head] <= req_i.tag[FenceIdxWidth-1:0];
     end
   end
 
@@ -216,13 +201,12 @@ module aln_order_track
       .count_o()
   );
 
-  assign ready_o = !ready_empty && fence_i.settled[fence_idx_q[ready_head]];
+  assign ready_o = !ready_empty;
   assign ready_domain_o = domain_q[ready_head];
   assign ready_handle_o = handle_q[ready_head];
 
   // Result stage. An error clears the result words, as for every MEM_ERROR.
   logic out_error_q;
-  logic out_doomed_q;
   aln_gaddr_t out_handle_q;
   logic out_valid_q;
 
@@ -230,13 +214,11 @@ module aln_order_track
     if (!rst_ni) begin
       out_valid_q  <= 1'b0;
       out_error_q  <= 1'b0;
-      out_doomed_q <= 1'b0;
       out_handle_q <= '0;
     end else begin
       out_valid_q <= pick_i;
       if (pick_i) begin
         out_error_q  <= error_q[ready_head];
-        out_doomed_q <= fence_i.doomed[fence_idx_q[ready_head]];
         out_handle_q <= handle_q[ready_head];
       end
     end
@@ -244,7 +226,7 @@ module aln_order_track
 
   always_comb begin
     result_o = ram_rdata;
-    if (out_error_q || out_doomed_q) begin
+    if (out_error_q) begin
       result_o.status  = ST_MEM_ERROR;
       result_o.result0 = '0;
       result_o.result1 = '0;
@@ -269,15 +251,6 @@ module aln_order_track
       fault_handle_o <= handle_q[rsp_slot];
     end
   end
-
-  // Fence events: the write's outcome, and the result leaving
-  assign fence_o = '{
-          answer: rsp_take,
-          failed: rsp_i.error,
-          answer_idx: fence_idx_q[rsp_slot],
-          retire: pick_i,
-          retire_idx: fence_idx_q[ready_head]
-      };
 
   // Busy slots of one handle
   always_comb begin
@@ -308,13 +281,11 @@ module aln_order_track
   `ALN_ASSERT(SingleBeatRsp_A, rsp_take |-> rsp_i.last)
   `ALN_ASSERT(PickReady_A, pick_i |-> !ready_empty && acked_q[ready_head])
   `ALN_ASSERT(OrderNeverFull_A, take |-> !order_full)
-  `ALN_ASSERT(PickSettled_A, pick_i |-> fence_i.settled[fence_idx_q[ready_head]])
   `ALN_ASSERT(ReadyNeverFull_A, rsp_take |-> !ready_full)
   `ALN_ASSERT(TrackedReqIsWrite_A, req_valid_i && req_i.tag[TrackTagBit] |-> req_i.write)
   `ALN_ASSERT_KNOWN(ControlKnown_A, {req_valid_o, rsp_valid_o, ready_o, fault_valid_o, room_o})
   `ALN_COVER(TrackedWriteError_C, rsp_take && rsp_i.error)
   `ALN_COVER(TrackerFull_C, busy_q == '1)
-  `ALN_COVER(DoomedResult_C, out_valid_q && out_doomed_q && !out_error_q)
   `ALN_COVER(RequestWaitsForSlot_C, req_valid_i && req_track && order_empty)
 
 endmodule

@@ -83,9 +83,6 @@ package aln_pkg;
   localparam int unsigned TrackEntries = WriteMax;
   localparam int unsigned TrackIdxWidth = (TrackEntries > 1) ? $clog2(TrackEntries) : 1;
   localparam int unsigned TrackTagBit = MemTagWidth - 1;
-  // Queue manager fence: one slot per access or held completion whose outcome is still open
-  localparam int unsigned FenceSlots = 2 * TrackEntries;
-  localparam int unsigned FenceIdxWidth = $clog2(FenceSlots);
   localparam int unsigned MemLenWidth = 9;
   localparam int unsigned MaxBurstBytes = 256;
   localparam int unsigned MaxChunkBytes = 512;
@@ -207,22 +204,6 @@ package aln_pkg;
     logic [63:0]          result0;
     logic [63:0]          result1;
   } aln_result_t;
-
-  // Fence of the queue manager as the completion tracker sees it
-  typedef logic [FenceIdxWidth-1:0] aln_fence_idx_t;
-
-  typedef struct packed {
-    logic [FenceSlots-1:0] settled;
-    logic [FenceSlots-1:0] doomed;
-  } aln_fence_t;
-
-  typedef struct packed {
-    logic           answer;
-    logic           failed;
-    aln_fence_idx_t answer_idx;
-    logic           retire;
-    aln_fence_idx_t retire_idx;
-  } aln_outcome_t;
 
   // Home grants one chunk of a payload to the sender
   typedef struct packed {

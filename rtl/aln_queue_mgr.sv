@@ -18,14 +18,12 @@ module aln_queue_mgr
     input aln_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input  logic         exec_valid_i,
-    input  aln_exec_t    exec_i,
-    output logic         exec_ready_o,
-    output logic         done_valid_o,
-    output aln_done_t    done_o,
-    input  logic         track_room_i,
-    input  aln_outcome_t fence_i,
-    output aln_fence_t   fence_o,
+    input  logic      exec_valid_i,
+    input  aln_exec_t exec_i,
+    output logic      exec_ready_o,
+    output logic      done_valid_o,
+    output aln_done_t done_o,
+    input  logic      track_room_i,
 
     output logic           move_valid_o,
     output aln_move_t      move_o,
@@ -60,79 +58,56 @@ module aln_queue_mgr
   qm_stage_a_t a_d, a_q;
   qm_stage_b_t b_d, b_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      stall;
-  logic                                      advance;
+  logic                                   stall;
+  logic                                   advance;
 
   // Buffer held by each entry between its phases
-  aln_gaddr_t     [           OtEntries-1:0] buffer_q;
-  logic                                      buffer_we;
-  aln_ot_idx_t                               buffer_entry;
-  aln_gaddr_t                                buffer_value;
+  aln_gaddr_t  [           OtEntries-1:0] buffer_q;
+  logic                                   buffer_we;
+  aln_ot_idx_t                            buffer_entry;
+  aln_gaddr_t                             buffer_value;
 
   // Decision stage outputs
-  aln_done_t                                 c_done;
-  logic                                      c_issue;
-  logic                                      c_inject;
-  logic                                      c_action;
-  logic           [                    63:0] c_inject_word;
-  logic                                      c_write;
-  aln_maddr_t                                c_addr;
-  logic           [                    63:0] c_wdata;
-  qm_ctx_t                                   c_ctx;
-  logic                                      c_wm;
-  logic                                      c_err_valid;
-  aln_err_t                                  c_err;
-  logic                                      c_fire;
+  aln_done_t                              c_done;
+  logic                                   c_issue;
+  logic                                   c_inject;
+  logic                                   c_action;
+  logic        [                    63:0] c_inject_word;
+  logic                                   c_write;
+  aln_maddr_t                             c_addr;
+  logic        [                    63:0] c_wdata;
+  qm_ctx_t                                c_ctx;
+  logic                                   c_wm;
+  logic                                   c_err_valid;
+  aln_err_t                               c_err;
+  logic                                   c_fire;
 
   // Response side
-  logic                                      rsp_done_valid;
-  aln_done_t                                 rsp_done;
-  logic                                      rsp_err_valid;
-  aln_err_t                                  rsp_err;
-  logic                                      rsp_busy;
-  logic                                      inject_busy;
-  logic                                      rsp_resolve;
-  aln_ot_idx_t                               rsp_resolve_entry;
-  logic                                      rsp_resolve_fail;
-
-  // Fence
-  logic                                      fence_room;
-  logic                                      fence_pred_open;
-  logic                                      fence_pred_doomed;
-  aln_fence_idx_t                            fence_idx;
-  logic                                      fence_rsp_open;
-  logic                                      fence_rsp_doomed;
-  logic                                      fence_alloc;
-  logic                                      c_completes;
-  logic                                      c_hold;
-  aln_done_t                                 c_done_out;
-  logic                                      c_action_out;
-  logic                                      rsp_completes;
-  logic                                      rsp_hold;
-  aln_done_t                                 rsp_done_out;
-  logic                                      rsp_done_valid_out;
-  logic                                      release_valid;
-  aln_done_t                                 release_done;
-  logic                                      release_fire;
+  logic                                   rsp_done_valid;
+  aln_done_t                              rsp_done;
+  logic                                   rsp_err_valid;
+  aln_err_t                               rsp_err;
+  logic                                   rsp_busy;
+  logic                                   inject_busy;
 
   // Memory issue queue
-  logic                                      issue_full;
-  logic                                      issue_empty;
-  qm_issue_t                                 issue_in;
-  qm_issue_t                                 issue_head;
-  logic                                      issue_pop;
-  logic                                      wdata_owed_q;
+  logic                                   issue_full;
+  logic                                   issue_empty;
+  qm_issue_t                              issue_in;
+  qm_issue_t                              issue_head;
+  logic                                   issue_pop;
+  logic                                   wdata_owed_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [$clog2(IssueDepth+1)-1:0] issue_count;
+  logic        [$clog2(IssueDepth+1)-1:0] issue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                      done_valid_q;
-  aln_done_t                                 done_q;
-  logic                                      err_valid_q;
-  aln_err_t                                  err_q;
-  logic                                      wm_valid_q;
-  logic           [        CoreIdxWidth-1:0] wm_core_q;
-  aln_gaddr_t                                wm_handle_q;
+  logic                                   done_valid_q;
+  aln_done_t                              done_q;
+  logic                                   err_valid_q;
+  aln_err_t                               err_q;
+  logic                                   wm_valid_q;
+  logic        [        CoreIdxWidth-1:0] wm_core_q;
+  aln_gaddr_t                             wm_handle_q;
 
   // Pipeline control
   assign stall = b_valid_q && !c_fire;
@@ -328,100 +303,12 @@ module aln_queue_mgr
       .err_o        (c_err)
   );
 
-  // The decision stage waits while a response, a held completion or the invalidate slot holds the
-  // done port, and while the fence has no free slot
-  assign c_fire = b_valid_q && !rsp_busy && !release_valid && fence_room
-      && !(c_issue && issue_full) && !(c_inject && inject_busy);
+  // The decision stage waits while a response or the invalidate slot holds the done port
+  assign c_fire = b_valid_q && !rsp_busy && !(c_issue && issue_full) && !(c_inject && inject_busy);
 
   // A list dequeue that keeps its token answers only from the response side
   assign c_action = c_done.complete || c_done.park || c_done.await_second || c_done.line_write
       || c_done.release_token;
-
-  // Completions behind an open access of the handle wait in the fence, and those behind a failed
-  // one complete MEM_ERROR. A held completion keeps the token unless its done also releases it.
-  assign c_completes = c_done.complete && !c_done.track && c_done.status != ST_MEM_ERROR;
-  assign c_hold = c_completes && fence_pred_open && !fence_pred_doomed;
-  assign fence_alloc = c_fire && (c_issue || c_inject || c_hold);
-
-  always_comb begin
-    c_done_out = c_done;
-    if (c_hold) begin
-      c_done_out.complete = 1'b0;
-    end else if (c_completes && fence_pred_doomed) begin
-      c_done_out.status  = ST_MEM_ERROR;
-      c_done_out.result0 = '0;
-      c_done_out.result1 = '0;
-    end
-  end
-
-  assign c_action_out = c_action && !(c_hold && !(c_done.park || c_done.await_second
-      || c_done.line_write || c_done.release_token));
-
-  aln_queue_fence u_fence (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .load_i(advance),
-      .load_handle_i(a_q.op.cmd.handle),
-      .load_same_i(b_valid_q && a_q.op.cmd.handle == b_q.a.op.cmd.handle),
-      .room_o(fence_room),
-      .pred_open_o(fence_pred_open),
-      .pred_doomed_o(fence_pred_doomed),
-      .alloc_i(fence_alloc),
-      .alloc_handle_i(b_q.a.op.cmd.handle),
-      .alloc_entry_i(b_q.a.op.entry),
-      .alloc_response_i((c_issue && !c_done.track) || c_inject),
-      .alloc_track_i(c_issue && c_done.track),
-      .alloc_hold_i(c_fire && c_hold),
-      .alloc_held_i(
-      '{
-          entry: c_done.entry,
-          status: c_done.status,
-          result0: c_done.result0,
-          result1: c_done.result1
-      }
-      ),
-      .alloc_idx_o(fence_idx),
-      .rsp_entry_i(rsp_resolve_entry),
-      .rsp_open_o(fence_rsp_open),
-      .rsp_doomed_o(fence_rsp_doomed),
-      .rsp_resolve_i(rsp_resolve),
-      .rsp_fail_i(rsp_resolve_fail),
-      .rsp_hold_i(rsp_hold),
-      .rsp_held_i(
-      '{
-          entry: rsp_done.entry,
-          status: rsp_done.status,
-          result0: rsp_done.result0,
-          result1: rsp_done.result1
-      }
-      ),
-      .track_i(fence_i),
-      .state_o(fence_o),
-      .release_valid_o(release_valid),
-      .release_done_o(release_done),
-      .release_ready_i(!rsp_done_valid)
-  );
-
-  assign release_fire = release_valid && !rsp_done_valid;
-
-  // Response completions follow the same rule
-  assign rsp_completes = rsp_done_valid && rsp_resolve && rsp_done.complete
-      && rsp_done.status != ST_MEM_ERROR;
-  assign rsp_hold = rsp_completes && fence_rsp_open && !fence_rsp_doomed;
-
-  always_comb begin
-    rsp_done_out = rsp_done;
-    if (rsp_hold) begin
-      rsp_done_out.complete = 1'b0;
-    end else if (rsp_completes && fence_rsp_doomed) begin
-      rsp_done_out.status  = ST_MEM_ERROR;
-      rsp_done_out.result0 = '0;
-      rsp_done_out.result1 = '0;
-    end
-  end
-
-  assign rsp_done_valid_out = rsp_done_valid && (rsp_done_out.complete || rsp_done_out.park
-      || rsp_done_out.await_second || rsp_done_out.line_write || rsp_done_out.release_token);
 
   // Entry records for the response side
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -436,15 +323,7 @@ module aln_queue_mgr
   assign issue_in = '{
           write: c_write,
           addr: c_addr,
-          tag:
-          c_done.track
-          ?
-          MemTagWidth'(fence_idx) | (MemTagWidth'(1) << TrackTagBit)
-          :
-          MemTagWidth
-          '(
-          b_q.a.op.entry
-          ),
+          tag: MemTagWidth'(b_q.a.op.entry) | (MemTagWidth'(c_done.track) << TrackTagBit),
           data: c_wdata
       };
 
@@ -505,9 +384,6 @@ module aln_queue_mgr
       .inject_busy_o  (inject_busy),
       .done_valid_o   (rsp_done_valid),
       .done_o         (rsp_done),
-      .resolve_valid_o(rsp_resolve),
-      .resolve_entry_o(rsp_resolve_entry),
-      .resolve_fail_o (rsp_resolve_fail),
       .err_valid_o    (rsp_err_valid),
       .err_o          (rsp_err),
       .buffer_we_o    (buffer_we),
@@ -536,20 +412,12 @@ module aln_queue_mgr
       wm_core_q    <= '0;
       wm_handle_q  <= '0;
     end else begin
-      done_valid_q <= rsp_done_valid_out || release_fire || (c_fire && c_action_out);
+      done_valid_q <= rsp_done_valid || (c_fire && c_action);
       err_valid_q  <= rsp_done_valid ? rsp_err_valid : c_fire && c_err_valid;
       wm_valid_q   <= c_fire && c_wm;
-      if (rsp_done_valid || release_fire || c_fire) begin
-        if (rsp_done_valid) begin
-          done_q <= rsp_done_out;
-        end else if (release_fire) begin
-          done_q <= release_done;
-        end else begin
-          done_q <= c_done_out;
-        end
-      end
       if (rsp_done_valid || c_fire) begin
-        err_q <= rsp_done_valid ? rsp_err : c_err;
+        done_q <= rsp_done_valid ? rsp_done : c_done;
+        err_q  <= rsp_done_valid ? rsp_err : c_err;
       end
       if (c_fire) begin
         wm_core_q   <= pool_view(b_q.a.line).event_core;
@@ -569,8 +437,7 @@ module aln_queue_mgr
   // Assertions
   `ALN_ASSERT(NoDoneCollision_A, !(rsp_done_valid && c_fire))
   `ALN_ASSERT(OneAccessOrInject_A, c_fire |-> !(c_issue && c_inject))
-  `ALN_ASSERT(QuietDecisionHasRead_A, c_fire && !c_action_out |-> (c_issue && !c_write) || c_hold)
-  `ALN_ASSERT(NoReleaseCollision_A, release_fire |-> !c_fire)
+  `ALN_ASSERT(QuietDecisionHasRead_A, c_fire && !c_action |-> c_issue && !c_write)
   `ALN_ASSERT(LineWithRelease_A,
               done_valid_o && done_o.line_write && !done_o.faulted |-> done_o.release_token)
   `ALN_ASSERT(

@@ -60,14 +60,6 @@ package aln_queue_pkg;
     aln_line_t               line;
   } qm_ctx_t;
 
-  // Completion held by the fence until the accesses before it have answered
-  typedef struct packed {
-    aln_ot_idx_t entry;
-    aln_status_e status;
-    logic [63:0] result0;
-    logic [63:0] result1;
-  } qm_held_t;
-
   typedef struct packed {
     logic                   write;
     aln_maddr_t             addr;

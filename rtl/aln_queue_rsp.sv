@@ -26,9 +26,6 @@ module aln_queue_rsp
 
     output logic        done_valid_o,
     output aln_done_t   done_o,
-    output logic        resolve_valid_o,
-    output aln_ot_idx_t resolve_entry_o,
-    output logic        resolve_fail_o,
     output logic        err_valid_o,
     output aln_err_t    err_o,
     output logic        buffer_we_o,
@@ -373,11 +370,6 @@ module aln_queue_rsp
   end
 
   assign done_valid_o = maint_move_fire || (s_go && !need_maint);
-
-  // Outcome of the entry's access for the fence. A failed link read leaves the list as it was.
-  assign resolve_valid_o = s_go;
-  assign resolve_entry_o = s_entry;
-  assign resolve_fail_o = s_failed && s_ctx.kind != CTX_LIST_NEXT;
 
   // Buffer kept for the second phase
   assign buffer_we_o = s_go && !s_failed && (s_ctx.kind inside {CTX_ENQ_BUFFER, CTX_DEQ_SLOT,

@@ -1245,17 +1245,6 @@ package aln_tb_pkg;
         end
       end
       foreach (handles[i]) failures += check_handle(handles[i], label);
-      // A push or pointer enqueue that completed MEM_ERROR behind a failed access of its handle
-      // may still have written its entry or slot
-      foreach (records[i]) begin
-        if (records[i].status == ST_MEM_ERROR && records[i].opcode == OP_ENQ_PTR) begin
-          model.note_slot(records[i].handle, records[i].operand0);
-        end
-        if (records[i].status == ST_MEM_ERROR && records[i].opcode == OP_POOL_PUSH
-            && model.pool_values.exists(records[i].handle)) begin
-          model.pool_values[records[i].handle][records[i].operand0] = 1'b1;
-        end
-      end
       foreach (records[i]) begin
         if (!model.pool_values.exists(records[i].handle) || records[i].status != ST_OK) continue;
         if (records[i].opcode == OP_POOL_PUSH) begin

@@ -117,8 +117,6 @@ module aln_order_table_fv
       .result_o           (result),
       .result_ready_i     (result_ready_i),
       .track_room_o       (),
-      .fence_i            ('{settled: '1, doomed: '0}),
-      .fence_o            (),
       .queue_req_valid_i  (1'b0),
       .queue_req_i        ('0),
       .queue_req_ready_o  (),

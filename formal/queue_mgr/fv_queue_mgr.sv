@@ -85,8 +85,6 @@ module fv_queue_mgr
     .done_valid_o      (done_valid),
     .done_o            (done),
     .track_room_i      (1'b0),
-    .fence_i           ('0),
-    .fence_o           (),
     .move_valid_o      (move_valid),
     .move_o            (move),
     .move_ready_i      (1'b1),
@@ -166,7 +164,6 @@ module fv_queue_mgr
   logic [2:0] in_flight_pops;
   logic [Nodes-1:0] node_held_q;
   logic [OtEntries-1:0] node_taken_q;
-  logic [OtEntries-1:0] node_out_q;
 
   // First free place for a buffer handed to the harness
   logic [1:0] held_slot;
@@ -209,7 +206,6 @@ module fv_queue_mgr
       held_valid_q <= '0;
       expect_valid_q <= '0;
       node_held_q <= '1;
-      node_out_q <= '0;
     end else begin
       if (exec_valid && exec_ready) begin
         exec_valid <= 1'b0;
@@ -258,13 +254,6 @@ module fv_queue_mgr
         begin
           node_held_q[done.result0[4:3]] <= 1'b1;
         end
-
-        // A dequeue whose completion waits behind an open access has taken its node already
-        if (List && opcode_q[done.entry] == OP_DEQ_PTR && done.line_write && done.release_token
-            && !done.complete) begin
-          node_out_q[done.entry] <= 1'b1;
-        end
-        if (done.complete) node_out_q[done.entry] <= 1'b0;
         if (List && opcode_q[done.entry] == OP_ENQ_PTR && done.line_write && done.release_token)
         begin
           node_taken_q[done.entry] <= 1'b1;
@@ -405,9 +394,7 @@ module fv_queue_mgr
   ListDequeueOrder_A: assert property (@(posedge clk_i)
       !(rst_ni && List && done_valid && done.complete && opcode_q[done.entry] == OP_DEQ_PTR)
       || (done.status == ST_OK && done.line_write && done.release_token && fifo_count_q != '0
-      && done.result0 == fifo_q[0]) || (done.status == ST_EMPTY && fifo_count_q == '0)
-      || (done.status == ST_OK && !done.line_write && expect_valid_q[done.entry]
-      && done.result0 == expect_q[done.entry]));
+      && done.result0 == fifo_q[0]) || (done.status == ST_EMPTY && fifo_count_q == '0));
 
   // The list holds exactly the nodes the shadow holds, and no node is lost or held twice
   ListCount_A: assert property (@(posedge clk_i)
@@ -415,7 +402,7 @@ module fv_queue_mgr
 
   NodesConserved_A: assert property (@(posedge clk_i)
       !rst_ni || !List || token_busy_q || 32'(fifo_count_q) + 32'($countones(node_held_q))
-      + 32'($countones(node_out_q)) == Nodes);
+      == Nodes);
 
   ListEnds_A: assert property (@(posedge clk_i)
       !rst_ni || !List || token_busy_q || fifo_count_q == '0

@@ -9,7 +9,7 @@ bmc: depth 24
 bmc: smtbmc bitwuzla
 
 [script]
-read_slang -DALN_TINY -DSYNTHESIS -DFORMAL -I. aln_pkg.sv aln_fifo.sv aln_ram_1r1w.sv aln_queue_pkg.sv aln_queue_fence.sv aln_queue_rsp.sv aln_queue_decide.sv aln_queue_mgr.sv fv_queue_mgr.sv --top fv_queue_mgr
+read_slang -DALN_TINY -DSYNTHESIS -DFORMAL -I. aln_pkg.sv aln_fifo.sv aln_ram_1r1w.sv aln_queue_pkg.sv aln_queue_rsp.sv aln_queue_decide.sv aln_queue_mgr.sv fv_queue_mgr.sv --top fv_queue_mgr
 prep -top fv_queue_mgr
 async2sync
 dffunmap
@@ -20,7 +20,6 @@ dffunmap
 ../../rtl/common/aln_fifo.sv
 ../../rtl/common/aln_ram_1r1w.sv
 ../../rtl/aln_queue_pkg.sv
-../../rtl/aln_queue_fence.sv
 ../../rtl/aln_queue_rsp.sv
 ../../rtl/aln_queue_decide.sv
 ../../rtl/aln_queue_mgr.sv

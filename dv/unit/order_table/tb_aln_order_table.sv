@@ -141,8 +141,6 @@ module tb_aln_order_table;
       .result_o           (result),
       .result_ready_i     (result_ready),
       .track_room_o       (track_room),
-      .fence_i            ('{settled: '1, doomed: '0}),
-      .fence_o            (),
       .queue_req_valid_i  (queue_req_valid),
       .queue_req_i        (queue_req),
       .queue_req_ready_o  (queue_req_ready),

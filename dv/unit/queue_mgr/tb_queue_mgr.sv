@@ -54,7 +54,6 @@ module tb_queue_mgr;
     bit            link_failed;
     aln_gaddr_t    element;
     bit            faulted_at_dispatch;
-    bit            doomed;
     logic [63:0]   saved_head;
     logic [3:0]    saved_armed;
     aln_wait_e     parked_list;
@@ -102,8 +101,6 @@ module tb_queue_mgr;
     .done_valid_o      (done_valid),
     .done_o            (done),
     .track_room_i      (1'b0),
-    .fence_i           ('0),
-    .fence_o           (),
     .move_valid_o      (move_valid),
     .move_o            (move),
     .move_ready_i      (move_ready),
@@ -147,8 +144,6 @@ module tb_queue_mgr;
   aln_line_t line_of[Handles];
   bit faulted_of[Handles];
   bit poisoned[Handles];
-  // A pointer fault is on its way: every later operation on the handle completes MEM_ERROR
-  bit doom_pending[Handles];
   int token_holder[Handles];
   longint ready_at[Handles];
   int second_queue[Handles][$];
@@ -157,7 +152,6 @@ module tb_queue_mgr;
   int wait_lists[Handles][5][$];
   int wake_queue[Handles][$];
   int unsigned woken_ok = 0, woken_total = 0, expired = 0, pointer_faults = 0;
-  int unsigned doomed_completions = 0;
 
   // Reference model
   int unsigned ref_head[Handles], ref_tail[Handles], ref_pending[Handles], ref_top[Handles];
@@ -1024,10 +1018,6 @@ module tb_queue_mgr;
       last_hot_dispatch = cycle;
     end
     ref_execute(e);
-    entries[e].doomed = doom_pending[h];
-    if (entries[e].expect_fault) begin
-      doom_pending[h] = 1'b1;
-    end
     // Link writes fail only late in the run, because a failed one faults its handle
     if ((entries[e].link_read || (link_write(e) && entries[e].status == ST_OK
         && ref_list[h].size() > 1 && ops_issued > ops_total * 9 / 10))
@@ -1198,13 +1188,6 @@ module tb_queue_mgr;
         injected[e] = 1'b0;
       end else if (poisoned[h]) begin
         // Results after an injected error on the same handle are not predicted
-      end else if (entries[e].doomed) begin
-        doomed_completions++;
-        if (done.status != ST_MEM_ERROR) begin
-          $error("entry %0d %s behind a pointer fault completed %s", e,
-                 entries[e].cmd.opcode.name(), done.status.name());
-          errors++;
-        end
       end else if (done.status != entries[e].status
           || (entries[e].check_result0 && done.result0 != entries[e].result0)
           || (entries[e].check_result1 && done.result1 != entries[e].result1)) begin
@@ -1406,7 +1389,6 @@ module tb_queue_mgr;
       ready_at[h] = 0;
       faulted_of[h] = 1'b0;
       poisoned[h] = 1'b0;
-      doom_pending[h] = 1'b0;
       wm_expected[h] = 0;
       wm_seen[h] = 0;
     end
@@ -1443,7 +1425,6 @@ module tb_queue_mgr;
     $display("DENIED %0d, buffers outside the windows %0d, woken %0d of which OK %0d, timed out %0d",
              status_count[ST_DENIED], pointer_faults, woken_total, woken_ok, expired);
     $display("enqueues that found the pool top cache valid %0d", cache_hits);
-    $display("completions behind a pointer fault %0d", doomed_completions);
     if (list_mode != 0) begin
       $display("list elements published %0d, taken %0d, link reads %0d, failed link reads %0d",
                list_published, list_taken, link_reads, link_read_errors);
