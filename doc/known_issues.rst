@@ -48,6 +48,16 @@ Failing tests
      - Reason
    * - ``perf_isolation_aggressor_small``
      - Missed target, above.
+   * - ``top_fault_cases``, ``top_fault_cases_small``
+     - Operations that follow a failing write on a handle can run on the line as it was before the
+       fault. A DEQ_PTR woken by an ENQ_PTR whose slot write then fails completes OK with a slot
+       that was never written, and a POOL_PUSH woken on a pool that is then faulted completes OK,
+       because the queue manager sends the wake at its decision, before the write outcome is known.
+       A fence that held every completion of a handle until the earlier accesses of that handle had
+       answered, and completed it MEM_ERROR when one of them failed, passed both tests, but it
+       held ENQ completions and their ordering table entries longer and cut ``perf_payload`` from
+       89.0% to 83.5% of the link rate, so it was taken back. DESC_FLUSH of a faulted handle now
+       completes MEM_ERROR.
    * - ``top_random_all_s2`` to ``_s4``, ``top_random_all_s1_small`` to ``_s4_small``,
        ``top_random_lists_s1``, ``top_random_lists_s2_small``
      - The random test over every command stops on the fault ordering above when SLVERR hits a
