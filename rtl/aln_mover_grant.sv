@@ -196,10 +196,19 @@ module aln_mover_grant
   aln_ot_idx_t pick_entry;
   logic pick_buffer, pick_last, pop;
 
-  assign pick_bytes = chunk[pick_domain];
-  assign pick_entry = head_entry_q[pick_domain];
+  assign pick_bytes  = chunk[pick_domain];
+  assign pick_entry  = head_entry_q[pick_domain];
   assign pick_buffer = head_buffer_q[pick_domain];
-  assign pick_last = pick_buffer || (head_left_q[pick_domain] == xfer_len_t'(pick_bytes));
+  // Each domain's last-chunk test runs beside the pick, so only the grant's select follows it
+  logic [Domains-1:0] chunk_last;
+
+  always_comb begin
+    for (int d = 0; d < Domains; d++) begin
+      chunk_last[d] = head_buffer_q[d] || (head_left_q[d] == xfer_len_t'(chunk[d]));
+    end
+  end
+
+  assign pick_last = (pick_grant & chunk_last) != '0;
   assign pop = pick && pick_last;
 
   // Head and second loads, one domain per cycle. The second transfer of a FIFO waits in a register
@@ -239,7 +248,7 @@ module aln_mover_grant
       end
     end
     // A second that is loaded while its head leaves becomes the head at once
-    load_head  = !head_valid_q[load_domain] || (pop && pick_domain == load_domain);
+    load_head  = !head_valid_q[load_domain] || (pop && ((pick_grant & load_grant) != '0));
     load_entry = head_valid_q[load_domain] ? next_q[head_q[load_domain]] : head_q[load_domain];
   end
 
