@@ -47,12 +47,14 @@ protection.
   byte-deficit weighted pick, and DATA of different domains interleaved per packet.
 - Graph copy through a software-defined type table, with pointer rewrite, cycles and shared objects,
   a visited table that spills to a hash in memory, a worklist that spills to memory, and outputs up
-  to 256 KB.
+  to 256 KB that move in chunks of at most 512 bytes under the domain's share of the grant budget.
 - Range and per-object L2 writeback and invalidate.
 - Admission with one entry per source core, domain windows and rights, weighted round-robin over
-  domains, a flat round-robin over sources, and per-domain quotas.
+  domains, a flat round-robin over sources, per-domain quotas, and a limit on the ordering table
+  entries that commands taking a buffer or a ring slot may hold.
 - Per-core completion queues with count and timeout interrupt coalescing and bounded write
-  retries, an error log and per-domain counters.
+  retries, an error log whose records name the core, opcode and address of every logged error
+  (payload writes included), and per-domain counters.
 - Write-completion tracking, so an operation that only waits for write responses leaves the
   ordering table.
 
@@ -114,6 +116,5 @@ target that measured it.
 
 ## Status
 
-Every feature of the requirements has RTL in the top, except that graph receives are not yet paced
-under the grant budget. Layout (`make pnr`) is not built. Known issues, missed targets and failing
+Every feature of the requirements has RTL in the top. Layout (`make pnr`) is not built. Known issues, missed targets and failing
 tests are listed in `doc/known_issues.rst`.
