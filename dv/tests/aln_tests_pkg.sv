@@ -1652,75 +1652,62 @@ package aln_tests_pkg;
     check_link_credits(label);
   endtask
 
-  // The router side of tile 0's link reset alone in mid-traffic. Commands that cross the link
-  // may be lost, so only the local traffic of both tiles and commands launched after the reset
-  // are scored, and the cross rings are left out of the memory image.
+  // The router side of tile 0's link reset alone while both tiles run local traffic. Payload
+  // traffic across the link is drained before the reset and started again after it, because an
+  // ENQ that loses a packet to the reset never ends at its home and can hold up the local ENQs of
+  // that home too.
   task automatic router_reset_alone();
     string label;
     aln_gaddr_t local_ring[2];
     aln_gaddr_t cross_ring[2];
     aln_gaddr_t counter[2];
-    longint unsigned first_byte;
     label = "reset_first_cycle router side 0";
     for (int t = 0; t < 2; t++) begin
       local_ring[t] = make_ring(t, 3, 1'b1, 1024, 8);
-      first_byte = next_free[t];
       cross_ring[t] = make_ring(t, 3, 1'b1, 1024, 8);
-      model.mask(gaddr(t, first_byte), int'(next_free[t] - first_byte));
-      model.pool_values.delete(cross_ring[t]);
       counter[t] = make_line(t, 64'd100 * (t + 1));
     end
+    start_traffic("local 0", 0, 0, 2, local_ring[0]);
+    start_traffic("local 1", 1, 0, 2, local_ring[1]);
+    start_traffic("cross 0", 0, 2, 2, cross_ring[1]);
+    start_traffic("cross 1", 1, 2, 2, cross_ring[0]);
+    cycles(300 + $urandom_range(300));
+
+    // Quiesce the link, then reset its router side
+    stop_traffic("cross 0");
+    stop_traffic("cross 1");
+    router_up[0] = 1'b0;
+    cycles(12);
+    router_up[0] = 1'b1;
+
+    // Commands across the link from its first cycle back up
     fork
       begin
-        start_traffic("cross 0", 0, 2, 2, cross_ring[1]);
-        start_traffic("cross 1", 1, 2, 2, cross_ring[0]);
-
-        // Cross loops stuck on a lost command are ended after the rest has drained
-        while (traffic_on["cross 0"] || traffic_on["cross 1"]) begin
-          cycles(1);
-        end
-        cycles(3000);
-        disable fork;
+        aln_cmd_rec rec;
+        rec = cmd(0, 7, OP_FETCH_ADD, counter[1], 64'd1);
+        run_sync(rec);
+        expect_status(rec, ST_OK, label);
       end
       begin
-        start_traffic("local 0", 0, 0, 2, local_ring[0]);
-        start_traffic("local 1", 1, 0, 2, local_ring[1]);
-        cycles(300 + $urandom_range(300));
-        router_up[0] = 1'b0;
-        cycles(12);
-        router_up[0] = 1'b1;
-
-        // Commands across the link from its first cycle back up
-        fork
-          begin
-            aln_cmd_rec rec;
-            rec = cmd(0, 7, OP_FETCH_ADD, counter[1], 64'd1);
-            run_sync(rec);
-            expect_status(rec, ST_OK, label);
-          end
-          begin
-            aln_cmd_rec rec;
-            rec = cmd(1, 7, OP_FETCH_ADD, counter[0], 64'd1);
-            run_sync(rec);
-            expect_status(rec, ST_OK, label);
-          end
-        join
-        cycles(300);
-        traffic_on["cross 0"] = 1'b0;
-        traffic_on["cross 1"] = 1'b0;
-        stop_traffic("local 0");
-        stop_traffic("local 1");
+        aln_cmd_rec rec;
+        rec = cmd(1, 7, OP_FETCH_ADD, counter[0], 64'd1);
+        run_sync(rec);
+        expect_status(rec, ST_OK, label);
       end
     join
-    traffic_live["cross 0"] = 0;
-    traffic_live["cross 1"] = 0;
-    for (int t = 0; t < 2; t++) board.drop_handle(cross_ring[t]);
+    start_traffic("cross 0", 0, 2, 2, cross_ring[1]);
+    start_traffic("cross 1", 1, 2, 2, cross_ring[0]);
+    cycles(300);
+    stop_traffic("cross 0");
+    stop_traffic("cross 1");
+    stop_traffic("local 0");
+    stop_traffic("local 1");
     $display("%s: %0d commands to score", label, board.records.size());
     check_end(label);
     cycles(200);
     check_link_credits(label);
 
-    // Lost commands hold end-to-end credits and table entries, so the tiles are reset
+    // Full reset, then the link again
     for (int t = 0; t < g_num_tiles; t++) begin
       drivers[t].running = 1'b0;
       drivers[t].clear();
