@@ -585,8 +585,9 @@ Cases for the bulk sink
        lone router-side reset but not what happens to commands and transfers in flight. It must
        state either that software quiesces traffic over a link before its router side is reset
        alone, as for a tile, or a way for the home to end such a transfer.
-     - None. ``top_reset_first_cycle`` resets the router side of tile 0's link in mid-traffic, but
-       leaves the cross rings out of its scoring and ends with a full reset.
+     - None for a lost packet. ``top_reset_first_cycle`` follows the stated rule: it stops the
+       payload traffic across tile 0's link before resetting its router side alone, keeps the local
+       traffic running, and scores the cross rings after the link comes back.
 
 Cases for the descriptor cache faults
 -------------------------------------

@@ -120,6 +120,10 @@ Weaknesses
   graph unit with the read code and the root address, and one from the stream, which names the
   chunk's address where the specification asks for SCRATCH_BASE.
 - The paced graph receive has not been through a review of cases like rows G1 to G6.
+- In an earlier form of ``top_reset_first_cycle`` that reset the router side of a link while
+  payload traffic crossed it (which the specification now rules out), two enqueues that lost
+  packets never ended, as row D4 states, and local enqueues of the home on a different queue then
+  stalled too. That second stall was not traced.
 - The bulk sink's write IDs never run out only while the memory port holds at most its write
   limit plus seven sink writes (assertion ``IdLeft_A``). Bursts of write errors make the sink's
   header stage wait while two or more records are queued.
