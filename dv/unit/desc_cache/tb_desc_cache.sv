@@ -224,6 +224,8 @@ module tb_desc_cache;
   int unsigned start_cycle[MaxHandles];
   bit release_dispatch = 1'b0;
   bit burst_mode = 1'b0;
+  // Rate mode dispatches whenever it can, keeps exec_ready high and holds every done
+  bit rate_mode = 1'b0;
   int unsigned burst_period = 24;
   int unsigned completed = 0, issued = 0;
   int unsigned fast_execs = 0, line_execs = 0, max_latency = 0;
@@ -263,7 +265,7 @@ module tb_desc_cache;
           int h;
           h = (rr + k) % handle_count;
           if (!busy[h] && !idle_pending[h] && script[h].size() != 0 && cycle >= start_cycle[h]
-              && (release_dispatch || $urandom_range(
+              && (release_dispatch || rate_mode || $urandom_range(
                   3
               ) != 0)) begin
             step_t step;
@@ -342,7 +344,7 @@ module tb_desc_cache;
 
   always @(posedge clk) begin
     if (!rst_n) exec_ready <= 1'b0;
-    else exec_ready <= ($urandom_range(7) != 0);
+    else exec_ready <= rate_mode || ($urandom_range(7) != 0);
   end
 
   always @(posedge clk) begin
@@ -394,6 +396,7 @@ module tb_desc_cache;
       // Burst mode holds every done until the next period boundary, so both units then
       // write a line every cycle
       if (burst_mode) item.due = (cycle / burst_period + 1) * burst_period;
+      if (rate_mode) item.due = '1;
       if (unit_of(exec.op.cmd.opcode) == UNIT_ATOMIC) atomic_q.push_back(item);
       else queue_q.push_back(item);
     end
@@ -742,6 +745,68 @@ module tb_desc_cache;
     $display("forward burst: %0d ops", completed);
   endtask
 
+  // Lookup rate monitor
+  int unsigned rate_disp = 0, rate_disp_first = 0, rate_disp_last = 0;
+  int unsigned rate_exec = 0, rate_exec_first = 0, rate_exec_last = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rate_mode && disp_valid && disp_ready) begin
+      if (rate_disp == 0) rate_disp_first = cycle;
+      rate_disp_last = cycle;
+      rate_disp++;
+    end
+    if (rst_n && rate_mode && exec_valid && exec_ready) begin
+      if (rate_exec == 0) rate_exec_first = cycle;
+      rate_exec_last = cycle;
+      rate_exec++;
+    end
+  end
+
+  // Resident lines of distinct handles on distinct sets are dispatched back to back. The ordering
+  // table dispatches distinct handles one per cycle (Alnilam-NMA microarchitecture, Ordering
+  // table), and the tag stage and the hit decision each take one cycle (same document, the loop
+  // of a hot queue), so the cache must accept and deliver one lookup per cycle.
+  // The window is three lookups because the cache sends out at most ForwardEntries - 1 line
+  // operations whose line write is still to come, and the dones are held here.
+  task automatic case_rate();
+    int unsigned lookups, fillers;
+    lookups = ForwardEntries - 1;
+    fillers = ForwardEntries;
+    for (int k = 0; k < lookups + fillers; k++) add_handle(set_handle(k, 90));
+
+    // Warm up, then push the window's lines out of the forwarding entries
+    for (int round = 0; round < 4; round++) begin
+      for (int h = 0; h < lookups; h++) script[h].push_back(op_step(random_line_op()));
+      wait_drained();
+      for (int h = lookups; h < lookups + fillers; h++) begin
+        script[h].push_back(op_step(random_line_op()));
+      end
+      wait_drained();
+
+      rate_disp = 0;
+      rate_exec = 0;
+      rate_mode = 1'b1;
+      for (int h = 0; h < lookups; h++) script[h].push_back(op_step(random_line_op()));
+      repeat (lookups + 40) @(posedge clk);
+      rate_mode = 1'b0;
+      foreach (atomic_q[i]) atomic_q[i].due = cycle;
+      foreach (queue_q[i]) queue_q[i].due = cycle;
+      wait_drained();
+
+      $display("rate: %0d lookups accepted in %0d cycles, delivered in %0d cycles", rate_disp,
+               rate_disp_last - rate_disp_first + 1, rate_exec_last - rate_exec_first + 1);
+      if (rate_disp != lookups || rate_disp_last - rate_disp_first + 1 != lookups) begin
+        $error("%0d back-to-back lookups were accepted over %0d cycles, expected one per cycle",
+               rate_disp, rate_disp_last - rate_disp_first + 1);
+      end
+      if (rate_exec != lookups || rate_exec_last - rate_exec_first + 1 != lookups) begin
+        $error("%0d back-to-back hits were delivered over %0d cycles, expected one per cycle",
+               rate_exec, rate_exec_last - rate_exec_first + 1);
+      end
+    end
+    flush_all_check();
+  endtask
+
   // Sweep rate monitor. The sweep steps to the next line in every cycle except while the line
   // under it is dirty and not yet taken for writeback, so a sweep lasts DcLines + 1 cycles (the
   // spare line last) plus those stalls.
@@ -866,6 +931,10 @@ module tb_desc_cache;
     if (test_case == "forward_burst" || test_case == "all") begin
       handle_count = 0;
       case_forward_burst();
+    end
+    if (test_case == "rate") begin
+      handle_count = 0;
+      case_rate();
     end
     if (test_case == "sweep_rate") begin
       handle_count = 0;
