@@ -148,6 +148,19 @@ module tb_graph_copy;
     mem_wdata_ready <= ($urandom_range(3) != 0);
   end
 
+  // Paired mode holds the read that carries the SLVERR until the next type word read, then
+  // answers the two pair_gap cycles apart
+  localparam longint HeldDue = 64'h3fff_ffff_ffff_ffff;
+  bit pair_mode = 1'b0;
+  bit pair_held = 1'b0;
+  bit pair_done = 1'b0;
+  int unsigned pair_gap = 0;
+  longint pair_since = 0;
+
+  function automatic bit covers_error(aln_mem_req_t req);
+    return !req.write && error_word >= req.addr / 8 && error_word < (req.addr + req.bytes + 7) / 8;
+  endfunction
+
   always @(posedge clk_i) begin
     if (rst_ni && mem_req_valid && mem_req_ready) begin
       if (mem_req.bytes == 0 || mem_req.bytes > 256
@@ -158,13 +171,27 @@ module tb_graph_copy;
         write_q.push_back(mem_req);
         writes_accepted++;
       end else begin
-        reads.push_back('{
-            req: mem_req,
-            due: cycle + $urandom_range(mem_max, mem_min),
-            need: writes_accepted,
-            error: 1'b0
-        });
+        longint due;
+        due = cycle + $urandom_range(mem_max, mem_min);
+        if (pair_mode && !pair_held && !pair_done && covers_error(mem_req)) begin
+          pair_held  = 1'b1;
+          pair_since = cycle;
+          due = HeldDue;
+        end else if (pair_held && is_object_start(mem_req)) begin
+          foreach (reads[k]) if (covers_error(reads[k].req)) reads[k].due = cycle + 2;
+          due = cycle + 2 + pair_gap;
+          pair_held = 1'b0;
+          pair_done = 1'b1;
+        end
+        reads.push_back('{req: mem_req, due: due, need: writes_accepted, error: 1'b0});
       end
+    end
+
+    // Nothing fetched a type word in time, so the held read goes out with its own latency
+    if (pair_held && cycle - pair_since > 400) begin
+      foreach (reads[k]) if (covers_error(reads[k].req)) reads[k].due = cycle;
+      pair_held = 1'b0;
+      pair_done = 1'b1;
     end
   end
 
@@ -493,6 +520,13 @@ module tb_graph_copy;
 
   // Objects: address, type, pointer targets by list index
   longint unsigned obj_addr  [$];
+
+  function automatic bit is_object_start(aln_mem_req_t req);
+    if (req.write || req.bytes != 8) return 1'b0;
+    foreach (obj_addr[i]) if (obj_addr[i] == 64'(req.addr)) return 1'b1;
+    return 1'b0;
+  endfunction
+
   longint unsigned next_free;
 
   function automatic aln_gaddr_t global_addr(longint unsigned local_addr);
@@ -985,6 +1019,24 @@ module tb_graph_copy;
     dst_mem.delete();
   endtask
 
+  // Failures that arrive while the walk waits for a type word. The probe only counts the timing
+  // that a copy met, and the checks stay on the ports.
+  localparam int unsigned TypeWaitBound = 5000;
+  localparam int unsigned TypeWaitTrials = 420;
+  localparam logic [4:0] WalkTypeWait = 5'd9;
+  int unsigned type_wait_hits = 0, type_wait_late = 0;
+  bit type_wait_armed = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (type_wait_armed && dut.u_walk.head_type_valid) type_wait_late++;
+    type_wait_armed = 1'b0;
+    if (rst_ni && dut.u_walk.state_q == WalkTypeWait && dut.u_walk.failure
+        && !dut.u_walk.error_q && !dut.u_walk.head_type_valid) begin
+      type_wait_hits++;
+      type_wait_armed = 1'b1;
+    end
+  end
+
   // Sequence
   string test_case;
   aln_done_t result;
@@ -1296,6 +1348,57 @@ module tb_graph_copy;
       if (aborts != 5) begin
         `TB_ERROR(("%0d aborted transfers, expected 5", aborts));
       end
+    end else if (test_case == "type_wait") begin
+      int unsigned bits;
+      int unsigned first_hits;
+      first_hits = type_wait_hits;
+
+      // The first probe of a spilled key fails with SLVERR. Its response comes after the root's
+      // body, while the walk fetches a later object. Writeback first keeps the object heads from
+      // reading ahead, so every object waits for its type word, and the latency moves the error
+      // around that wait.
+      cfg = make_cfg(32'h1000);
+      bits = hash_bits_of(32'h1000);
+      build_collide(bits);
+      error_word = (hash_base_of(ScratchBase, 32'h1000) >> 3) + home_slot(hot_keys[0], bits);
+      pair_mode = 1'b1;
+      for (int trial = 0; trial < TypeWaitTrials; trial++) begin
+        longint start;
+        mem_min = 1 + trial % 4;
+        mem_max = mem_min + 4 * ((trial / 4) % 6);
+        pair_gap = trial % 7;
+        pair_done = 1'b0;
+        launch(OP_GRAPH_COPY, obj_addr[collide_root], 1'b1);
+        start = cycle;
+        while (completions.size() == 0) begin
+          @(posedge clk_i);
+          if (cycle - start > TypeWaitBound) begin
+            $fatal(1, "watchdog: copy %0d did not end within %0d cycles of its launch",
+                   trial, TypeWaitBound);
+          end
+        end
+        result = completions.pop_front();
+        if (result.status != ST_MEM_ERROR) begin
+          `TB_ERROR(("copy %0d: status %s, expected MEM_ERROR", trial, result.status.name()));
+        end
+        expect_log(ERR_MEM_READ, cfg.scratch_base, $sformatf("probe read error, copy %0d", trial));
+      end
+      error_word = '1;
+      pair_mode = 1'b0;
+      mem_min = 1;
+      mem_max = 20;
+
+      $display("type wait: %0d failures during the wait, %0d with the type word a cycle later",
+               type_wait_hits - first_hits, type_wait_late);
+      if (type_wait_late == 0) begin
+        `TB_ERROR(("no failure met the walk a cycle before its type word"));
+      end
+
+      clear_dst();
+      launch(OP_GRAPH_COPY, obj_addr[shared_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_OK, "copy after the type wait failures");
+      check_copy(obj_addr[shared_root], result);
     end else begin
       $fatal(1, "unknown case %s", test_case);
     end
