@@ -54,6 +54,26 @@ PY
   IFS=, read -r -a tests <<< "$test"
   : > "$root/$number.log"
   for test in "${tests[@]}"; do
+    # A proof under formal/ can be a row's test: only a failed property is a kill
+    if [[ $test == formal/*.sby ]]; then
+      if [[ ! -f $test ]]; then
+        echo "NO-TEST $number $file:$line ($test is missing)"
+        echo notest > "$root/$number.result"
+        return 0
+      fi
+      local proof_dir
+      proof_dir=$(pwd)/$copy/build/proof
+      (cd "$copy/$(dirname "$test")" && sby -f -d "$proof_dir" "$(basename "$test")") \
+        >> "$root/$number.log" 2>&1 || true
+      if grep -q 'DONE (FAIL' "$root/$number.log"; then
+        result=killed
+        break
+      elif ! grep -q 'DONE (PASS' "$root/$number.log"; then
+        result=timeout
+        break
+      fi
+      continue
+    fi
     entry=$(awk -v n="$test" '$1 == n' dv/tests.list)
     if [[ -z $entry ]]; then
       echo "NO-TEST $number $file:$line ($test is not in dv/tests.list)"
