@@ -62,14 +62,19 @@ Failing tests
        ``top_random_lists_s1``, ``top_random_lists_s2_small``
      - The random test over every command stops on the fault ordering above when SLVERR hits a
        structure write (a pool top one below the model's, no legal order for the completions on a
-       handle).
+       handle). With the fence in place, ``top_random_all_s2`` and ``top_random_all_s2_small``
+       passed, and ``top_random_lists_s1`` still ended with 1,946 bytes that differ from the model
+       in several blocks after a round with a lone engine reset and 40 operations that completed
+       MEM_ERROR. Whether the model or the design is wrong there has not been traced, so it stands
+       as possible data corruption.
    * - ``top_random_all_s1``
-     - The descriptor cache's assertion ``MissProgress_A`` fires on tile 0: a miss register makes no
-       progress within its bound. The case has not been traced, so it stands as a possible hang of
-       a descriptor miss under the random mix. Three runs also ended with one block of payload bytes (58 to 100 bytes)
-       that differs from the model, in a payload buffer or a dequeue destination. The cause has
-       not been traced, so it may be a gap in the model or a dequeue that reads a buffer before its
-       data landed. Until it is found this stands as possible data corruption.
+     - The descriptor cache's assertion ``MissProgress_A`` fired on tile 0 in one run: a miss
+       register made no progress within its bound. It was not reproduced. On a loaded machine the
+       run stops in its third round, a fault round, when the scoreboard's search for a legal order
+       of completions exhausts the simulator's heap, and the first three rounds run alone pass with
+       no miss older than 4,000 cycles. It stands as a possible hang of a descriptor miss. Earlier
+       runs also ended with one block of payload bytes (58 to 100 bytes) that differs from the
+       model, which was not traced either.
 
 Weaknesses
 ----------
@@ -124,6 +129,9 @@ Weaknesses
   payload traffic crossed it (which the specification now rules out), two enqueues that lost
   packets never ended, as row D4 states, and local enqueues of the home on a different queue then
   stalled too. That second stall was not traced.
+- Back-to-back lookups of distinct resident handles are taken one per cycle only in bursts: with
+  execute results returning a cycle after each execution, 12 lookups took 20 cycles, because the
+  forward unit's write credits let at most three line operations wait for their line write.
 - The bulk sink's write IDs never run out only while the memory port holds at most its write
   limit plus seven sink writes (assertion ``IdLeft_A``). Bursts of write errors make the sink's
   header stage wait while two or more records are queued.
