@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Draws one-line faults in the unit RTL and appends them to dv/mutants.tsv
-# Usage: scripts/mutants_draw.sh [COUNT [BASE]]; half of the lines come from control logic, and with
-# BASE only lines added since that revision are drawn
+# Usage: scripts/mutants_draw.sh [COUNT [BASE [FILE...]]]; half of the lines come from control logic,
+# with BASE only lines added since that revision are drawn, and FILE limits the draw to those files
 set -euo pipefail
 
 count=${1:-30}
@@ -12,9 +12,14 @@ graph_copy cache_maint mem_port notify regs"
 
 shopt -s nullglob
 files=()
-for file in rtl/aln_*.sv; do
-  case $file in rtl/aln_nma.sv | rtl/*_pkg.sv) ;; *) files+=("$file") ;; esac
+for file in "${@:3}"; do
+  files+=("$file")
 done
+if [[ ${#files[@]} -eq 0 ]]; then
+  for file in rtl/aln_*.sv; do
+    case $file in rtl/aln_nma.sv | rtl/*_pkg.sv) ;; *) files+=("$file") ;; esac
+  done
+fi
 [[ ${#files[@]} -gt 0 ]] || { echo "error: no unit RTL in rtl/"; exit 1; }
 [[ -f $table ]] || printf 'unit\tfile\tline\told\tnew\ttest\n' > "$table"
 
