@@ -27,15 +27,6 @@ Missed targets
        two on the grant path (a share held for 2,048 cycles after a domain's last transfer, then
        chunks shrunk to the room left in a share) and one on the home pipeline (the take limit at
        admission, which met the Small payload and fairness targets but left this figure as it was).
-   * - Clock, full design (``make synth``)
-     - 1,739 ps at the slow corner
-     - missed by 168 ps (1,061,072 cells)
-     - The first run of this round missed by 221 ps in the notification unit's room check, which
-       was split into two stages. The worst path is now in the memory port's issue stage, from the
-       write order FIFO's count through the slot choice and the requester pick to the clearing of
-       the slots that wait on the issuing access. Every unit met the clock when synthesized alone,
-       but the estimate of the whole design adds the wires between them. The following paths have
-       not been looked at.
 
 Failing tests
 -------------

@@ -111,7 +111,7 @@ target that measured it.
 | weighted shares 1:2:4:8 | within 5% | within 1.7% (Large), 0.8% (Small) | `perf_isolation_weights`, `_small` |
 | aggressor against victim p99 | at most 1.2 times solo | 1.14 times (Large), 1.89 times (Small, missed) | `perf_isolation_aggressor`, `_small` |
 | payload rate | at least 85% of the link | 89.0% (Large), 51.0% (Small, missed) | `perf_payload`, `perf_payload_small` |
-| clock, slow corner, Large | 1,739 ps | missed by 168 ps, 1,061,072 cells | `make synth` |
+| clock, slow corner, Large | 1,739 ps | met with 14 ps to spare, 1,130,766 cells (layout estimate) | `make synth` |
 | line and branch coverage | 90% | 95.7% lines, 96.9% branches from the 172 tests that passed in Verilator; the run failed (`doc/coverage.rst`) | `make coverage` |
 
 ## Status
