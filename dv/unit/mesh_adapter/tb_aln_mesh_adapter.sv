@@ -363,8 +363,10 @@ module tb_aln_mesh_adapter;
         rx_valid[dst] <= 1'b1;
         rx_flit[dst]  <= flit;
         if (flit.vc == VC_RSP) begin
+          aln_route_hdr_t route;
+          route = aln_route_hdr_t'(flit.data[RouteHdrWidth-1:0]);
           rsp_mid[dir] <= !flit.last;
-          if (!rsp_mid[dir] && aln_route_hdr_t'(flit.data[RouteHdrWidth-1:0]).msg == MSG_CREDIT
+          if (!rsp_mid[dir] && route.msg == MSG_CREDIT
               && flit.data[MsgBodyLsb] && core0_out[dst] != 0) begin
             core0_out[dst]--;
           end
