@@ -49,14 +49,14 @@ Failing tests
        held ENQ completions and their ordering table entries longer and cut ``perf_payload`` from
        89.0% to 83.5% of the link rate, so it was taken back. DESC_FLUSH of a faulted handle now
        completes MEM_ERROR.
-   * - ``top_pool_wait_limit``
-     - The test fills the Large home's waiting places (64 entries less 16 domains less one, so 47)
-       with payload enqueues on an empty pool and expects four more to complete EMPTY. Since the
-       take limit at admission, at most 32 enqueues, pool pops and pointer enqueues from cores
-       hold ordering table entries, so the enqueues past 32 wait at admission as the Admission
-       section states, and the run ends with 51 not done and none EMPTY. The test predates that
-       rule and must reach the waiting limit with a mix of takes and dequeues. The Small build's
-       version passes.
+   * - ``top_pool_wait_limit``, ``top_pool_wait_limit_small``
+     - The test fills the home's waiting places (entries less domains less one, 47 in Large and 11
+       in Small) with payload enqueues on an empty pool and expects four more to complete EMPTY.
+       Since the take limit at admission, at most half the ordering table (32 and 8) holds
+       enqueues, pool pops and pointer enqueues from cores, so the later enqueues wait at
+       admission as the Admission section of the specification states, and the Large run ends
+       with 51 not done and none EMPTY. The test predates that rule and must reach the waiting
+       limit with a mix of takes and dequeues.
    * - ``top_random_all_s2`` to ``_s4``, ``top_random_all_s1_small`` to ``_s4_small``,
        ``top_random_lists_s1``, ``top_random_lists_s2_small``
      - The random test over every command stops on the fault ordering above when SLVERR hits a
