@@ -19,8 +19,8 @@ Missed targets
      - Reason
    * - Isolation, aggressor, Small (``perf_isolation_aggressor_small``, ``make test``)
      - victim p99 at most 1.2 times solo
-     - 1.89 times (829 cycles solo, 1,570 loaded)
-     - Large meets the target at 1.14 times (``perf_isolation_aggressor``). The stage breakdown
+     - 1.84 times (861 cycles solo, 1,586 loaded)
+     - Large meets the target at 1.05 times (``perf_isolation_aggressor``). The stage breakdown
        that the test prints puts the loaded tail in the grant wait, from the pool read to the GRANT
        leaving the home (largest 1,590 cycles loaded against 504 solo), while admission and the
        first phase barely move (48.9 cycles on average solo, 50.5 loaded). Three attempts were made:

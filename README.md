@@ -105,12 +105,11 @@ target that measured it.
 | target | required | measured | by |
 |---|---|---|---|
 | hot queue, Large and Small | at most 8 cycles per enqueue | 7.0 cycles in both | `perf_hot_queue`, `perf_hot_queue_small` |
-| fair sharing, Large, 1, 4 and 15 producer tiles, 4 to 2,048 bytes | Jain's index at least 0.99 | 0.9990 or more | `perf_fair_t1_*`, `perf_fair_t4_*`, `perf_fair_t15_*` |
-| fair sharing, Small, 1 and 4 producer tiles, 128 bytes | Jain's index at least 0.99 | 0.9976 and 0.9997 | `perf_fair_t1_128_small`, `perf_fair_t4_128_small` |
-| fair sharing, Small, 15 producer tiles | Jain's index at least 0.99 | no full window within the test's limit (listed) | `perf_fair_t15_128_small` |
-| weighted shares 1:2:4:8 | within 5% | within 1.7% (Large), 0.8% (Small) | `perf_isolation_weights`, `_small` |
-| aggressor against victim p99 | at most 1.2 times solo | 1.14 times (Large), 1.89 times (Small, missed) | `perf_isolation_aggressor`, `_small` |
-| payload rate | at least 85% of the link | 89.0% (Large), 51.0% (Small, missed) | `perf_payload`, `perf_payload_small` |
+| fair sharing, Large, 1, 4 and 15 producer tiles, 4, 128 and 2,048 bytes | Jain's index at least 0.99 | 0.9978 or more (lowest at 15 tiles, 4 bytes) | `perf_fair_t1_*`, `perf_fair_t4_*`, `perf_fair_t15_*` |
+| fair sharing, Small, 1, 4 and 15 producer tiles, 128 bytes | Jain's index at least 0.99 | 0.9984, 0.9999 and 0.9990 | `perf_fair_t1_128_small`, `perf_fair_t4_128_small`, `perf_fair_t15_128_small` |
+| weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
+| aggressor against victim p99 | at most 1.2 times solo | 1.05 times (Large), 1.84 times (Small, missed) | `perf_isolation_aggressor`, `_small` |
+| payload rate | at least 85% of the link | 89.0% (Large), 88.4% (Small) | `perf_payload`, `perf_payload_small` |
 | clock, slow corner, Large | 1,739 ps | met with 14 ps to spare, 1,130,766 cells (layout estimate) | `make synth` |
 | line and branch coverage | 90% | 95.7% lines, 96.9% branches from the 172 tests that passed in Verilator; the run failed (`doc/coverage.rst`) | `make coverage` |
 
