@@ -21,9 +21,10 @@ Missed targets
      - victim p99 at most 1.2 times solo
      - 1.84 times (861 cycles solo, 1,586 loaded)
      - Large meets the target at 1.05 times (``perf_isolation_aggressor``). The stage breakdown
-       that the test prints puts the loaded tail in the grant wait, from the pool read to the GRANT
-       leaving the home (largest 1,590 cycles loaded against 504 solo), while admission and the
-       first phase barely move (48.9 cycles on average solo, 50.5 loaded). Three attempts were made:
+       that the test printed in a run at 1.89 times puts the loaded tail in the grant wait, from
+       the pool read to the GRANT leaving the home (largest 1,590 cycles loaded against 504 solo),
+       while admission and the first phase barely move (48.9 cycles on average solo, 50.5 loaded).
+       Three attempts were made:
        two on the grant path (a share held for 2,048 cycles after a domain's last transfer, then
        chunks shrunk to the room left in a share) and one on the home pipeline (the take limit at
        admission, which met the Small payload and fairness targets but left this figure as it was).
