@@ -79,49 +79,51 @@ None. Every point in ``rtl/`` counts.
 Results
 -------
 
-The last ``make coverage`` ran 213 test lines of the tree before this round's last fixes, in 59
-minutes with three jobs, and failed. 172 tests passed in Verilator. 35 failed: the 19 queue manager
-unit tests, whose testbench did not build (a cast followed by a field select, since rewritten), the
-two admission unit tests, whose binary was missing from the run, the ten random tests and
-``top_fault_cases`` of both builds, which fail in the simulator too (``doc/known_issues.rst``), and
-``top_graph_large`` of both builds, which ran into the 1,200-second limit. ``top_reset_first_cycle``
-still failed in Verilator with two traffic loops of group "local 1" that never finished, after the
-loops were changed to name their group by index. Three lines of the test list were merge markers
-and did not run.
+The last ``make coverage`` ran the test list of this round's tree before its last two fixes, in 69
+minutes with three jobs, and failed. 215 tests passed in Verilator and were merged. It failed on:
 
-The script stopped before its merge, so the merge and the report were run by hand on the coverage
-files of the 172 tests, with the same commands. The figures below are therefore those of the tests
-that passed, and the queue manager and admission units are covered only through the top-level
-tests. A "line" is one of Verilator's statement blocks.
+* the two mesh adapter unit testbenches, which did not build in Verilator (a cast followed by a
+  field select, since rewritten), so their eight tests did not run;
+* ``top_pool_wait_limit`` of both builds, which fails in the simulator too and is listed
+  (``doc/known_issues.rst``);
+* ``top_graph_large`` of both builds, which ran into the 1,200-second limit;
+* ``mover_grant_graph`` of both builds, which passes in the simulator but failed its check on a
+  grant past the domain's share in Verilator ("domain 1 granted 512 bytes with 512 out, share
+  546"). It has not been traced.
+
+The ten random tests and ``top_fault_cases`` of both builds failed as listed. The figures below are
+those of the 215 tests that passed, so the mesh adapter is covered only through the top-level tests.
+A "line" is one of Verilator's statement blocks.
 
 ===============  =============  ========  ===============  ========
 Unit             Lines          %         Branches         %
 ===============  =============  ========  ===============  ========
-common           43/43          100.0     82/82            100.0
-mesh_adapter     71/83          85.5      180/194          92.8
+common           46/46          100.0     87/88            98.9
+mesh_adapter     73/82          89.0      193/208          92.8
 core_fe          101/106        95.3      136/144          94.4
-admission        80/80          100.0     142/142          100.0
-order_table      138/142        97.2      214/218          98.2
-desc_cache       132/136        97.1      277/288          96.2
+admission        83/83          100.0     160/160          100.0
+order_table      138/142        97.2      212/216          98.1
+desc_cache       132/136        97.1      278/288          96.5
 atomic_seq       48/61          78.7      56/56            100.0
-queue_mgr        116/122        95.1      143/152          94.1
-payload_mover    139/142        97.9      249/252          98.8
-graph_copy       190/196        96.9      373/388          96.1
+queue_mgr        117/122        95.9      151/152          99.3
+payload_mover    159/162        98.1      302/304          99.3
+graph_copy       194/201        96.5      401/416          96.4
 cache_maint      17/18          94.4      25/26            96.2
-mem_port         56/56          100.0     92/92            100.0
+mem_port         60/60          100.0     88/88            100.0
 notify           43/43          100.0     89/90            98.9
 regs             74/75          98.7      73/76            96.1
 top              5/6            83.3      0/0              100.0
-Total            1253/1309      95.7      2131/2200        96.9
+Total            1290/1343      96.1      2251/2312        97.4
 ===============  =============  ========  ===============  ========
 
 Both totals reach 90%, and no point is excluded. The mesh adapter and the atomic sequencer are below
-90% of lines on their own. Of 215 testbench cover points, 141 were hit. Of the 74 not hit, 38 are FIFO-full points of units
-whose neighbours never back up in these tests (the core front end's launch and completion FIFOs,
-the memory port's write order FIFO, the mesh adapter's grant buffer, the mover's grant output and
-sink decision FIFOs, the graph copy's output and hash request FIFOs, and most FIFOs of the
-top-level tiles). The others include the mesh adapter's cut and bad packets, the graph copy's
-spill, refill, collision and wrap points at the top level (the large graph test did not finish in
-Verilator), the mover's held domain share and range drops, the waiting-place reservation at the top
-level, and two errors in one cycle at the error log. ``build/coverage/summary.txt`` lists all of
-them by name.
+90% of lines on their own. Of 252 cover points, 188 were hit. Of the 64 not hit, 25 are FIFO-full
+points of units whose neighbours never back up in these tests, even in ``top_backpressure``, which
+slows every port model at once (the core front end's launch and completion FIFOs, the memory port's
+write order FIFO, the mover's grant output and sink decision FIFOs, the graph copy's output
+FIFOs). The others include the graph copy's spill, refill, hash slot and queue points at the top
+level (``top_graph_large`` did not finish in Verilator), the sink's two- and three-record queue
+points (errors never met in one cycle at the top), the mover's held domain share and stray length
+notice, the waiting-place reservation at the top level (its tests make holds only in the
+simulator's runs of the perf workloads, which coverage leaves out), the tracker full, and the queue
+manager's maintenance move wait. ``build/coverage/summary.txt`` lists all of them by name.

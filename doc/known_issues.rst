@@ -58,6 +58,10 @@ Failing tests
        admission as the Admission section of the specification states, and the Large run ends
        with 51 not done and none EMPTY. The test predates that rule and must reach the waiting
        limit with a mix of takes and dequeues.
+   * - ``mover_grant_graph``, ``mover_grant_graph_small`` under Verilator (``make coverage``)
+     - Both pass in the simulator but failed in the coverage run's Verilator build on the bench's
+       share check ("domain 1 granted 512 bytes with 512 out, share 546"). Whether the bench or
+       the grant scheduler depends on evaluation order has not been traced.
    * - ``top_random_all_s2`` to ``_s4``, ``top_random_all_s1_small`` to ``_s4_small``,
        ``top_random_lists_s1``, ``top_random_lists_s2_small``
      - The random test over every command stops on the fault ordering above when SLVERR hits a
