@@ -124,6 +124,6 @@ write order FIFO, the mover's grant output and sink decision FIFOs, the graph co
 FIFOs). The others include the graph copy's spill, refill, hash slot and queue points at the top
 level (``top_graph_large`` did not finish in Verilator), the sink's two- and three-record queue
 points (errors never met in one cycle at the top), the mover's held domain share and stray length
-notice, the waiting-place reservation at the top level (its tests make holds only in the
-simulator's runs of the perf workloads, which coverage leaves out), the tracker full, and the queue
-manager's maintenance move wait. ``build/coverage/summary.txt`` lists all of them by name.
+notice, the waiting-place reservation points at the top level, the tracker full, and the queue
+manager's maintenance move wait. Why the last four groups are not reached has not been traced.
+``build/coverage/summary.txt`` lists all of them by name.
