@@ -701,8 +701,7 @@ Commands that take a buffer or a ring slot may hold at most half of the ordering
        refuses early.
      - ``order_table_park_quota`` and ``order_table_park_quota_small``
 
-Cases for bad packets
----------------------
+
 
 .. list-table::
    :header-rows: 1
@@ -713,23 +712,38 @@ Cases for bad packets
      - Severity
      - Answer of the design
      - Covered by
-   * - B1
-     - A GRANT for a core slot with nothing in flight (left over from before a reset) was passed
-       to the payload mover, which read the named source and sent a DATA packet to the home tile.
+   * - Q1
+     - A DEQ_PTR parked on an empty ring is woken by an ENQ_PTR whose tracked slot write then fails.
+       The woken read returns the old slot word and completed OK.
      - high
-     - The receive side keeps one bit per local core slot, set when the slot's CMD leaves on the
-       link and cleared when its RESULT arrives. A GRANT for a local core whose bit is clear is
-       dropped with its credits returned and logged as a bad packet (this tile, the core it names,
-       ENQ). The check sits in the same cycle as the grant's other checks and adds no cycle to the
-       grant path. Grants for the engine slot go to the graph unit unchecked, and a leftover GRANT for
-       a slot that has a new command out is still taken.
-     - ``top_bad_packets``, ``top_bad_packets_small``
-   * - B2
-     - A CMD whose route header counts one flit more than arrives was logged with core 0 and an
-       unknown opcode and handle, read from a partly filled packet register that is not reset.
+     - The dequeue's fence slot is linked behind the write's. Its completion waits until the write
+       has answered and leaves as MEM_ERROR because the link is doomed.
+     - ``queue_fence``, ``queue_fence_small`` (read answered before the write, with and without
+       SLVERR), ``top_fault_cases``
+   * - Q2
+     - A POOL_POP woken by a POOL_PUSH whose array write fails, and a second push whose own write
+       passes, completed OK on a faulted pool.
+     - high
+     - Both are linked behind the failing push. The pop is held in the fence and the second push
+       waits in the tracker, and both complete MEM_ERROR.
+     - ``queue_fence``, ``queue_fence_small``
+   * - Q3
+     - A POOL_PUSH woken by a POOL_POP whose array read fails completed OK.
+     - high
+     - The push's tracked write is linked behind the pop's read, which the response side reports
+       as failed, so the tracker sends the push as MEM_ERROR.
+     - ``top_fault_cases``, ``top_fault_cases_small``
+   * - Q4
+     - An operation that read the line just before the fault was marked in the descriptor cache
+       is decided after the error has been answered, so it finds no open access.
      - medium
-     - A faulty request packet is still dropped up to its last flit, but its record is written
-       when the packet ends (or is cut by a link reset), from the flits that did arrive. A field
-       whose flit never came is logged as 0. The same holds for a CMD one flit longer than its
-       header says.
-     - ``top_bad_packets``, ``top_bad_packets_small``
+     - A failed fence slot stays for 64 cycles after its error. An operation that waits longer
+       than that between its line read and its decision is not covered.
+     - No directed test.
+   * - Q5
+     - The pointer ring of a hot queue chains every ENQ_PTR behind the one before, so a result can
+       wait for earlier writes of the handle.
+     - medium
+     - Nothing waits at the decision, so the token loop keeps its length. Results of one handle
+       leave no earlier than the writes before them answer.
+     - ``perf_hot_queue``, ``perf_hot_queue_small`` (7.0 cycles per ENQ_PTR in both)
