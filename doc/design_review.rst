@@ -700,50 +700,3 @@ Commands that take a buffer or a ring slot may hold at most half of the ordering
        at the earliest, and an assertion checks that no park is pending then. A late unpark only
        refuses early.
      - ``order_table_park_quota`` and ``order_table_park_quota_small``
-
-
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 34 7 30 25
-
-   * - #
-     - Case
-     - Severity
-     - Answer of the design
-     - Covered by
-   * - Q1
-     - A DEQ_PTR parked on an empty ring is woken by an ENQ_PTR whose tracked slot write then fails.
-       The woken read returns the old slot word and completed OK.
-     - high
-     - The dequeue's fence slot is linked behind the write's. Its completion waits until the write
-       has answered and leaves as MEM_ERROR because the link is doomed.
-     - ``queue_fence``, ``queue_fence_small`` (read answered before the write, with and without
-       SLVERR), ``top_fault_cases``
-   * - Q2
-     - A POOL_POP woken by a POOL_PUSH whose array write fails, and a second push whose own write
-       passes, completed OK on a faulted pool.
-     - high
-     - Both are linked behind the failing push. The pop is held in the fence and the second push
-       waits in the tracker, and both complete MEM_ERROR.
-     - ``queue_fence``, ``queue_fence_small``
-   * - Q3
-     - A POOL_PUSH woken by a POOL_POP whose array read fails completed OK.
-     - high
-     - The push's tracked write is linked behind the pop's read, which the response side reports
-       as failed, so the tracker sends the push as MEM_ERROR.
-     - ``top_fault_cases``, ``top_fault_cases_small``
-   * - Q4
-     - An operation that read the line just before the fault was marked in the descriptor cache
-       is decided after the error has been answered, so it finds no open access.
-     - medium
-     - A failed fence slot stays for 64 cycles after its error. An operation that waits longer
-       than that between its line read and its decision is not covered.
-     - No directed test.
-   * - Q5
-     - The pointer ring of a hot queue chains every ENQ_PTR behind the one before, so a result can
-       wait for earlier writes of the handle.
-     - medium
-     - Nothing waits at the decision, so the token loop keeps its length. Results of one handle
-       leave no earlier than the writes before them answer.
-     - ``perf_hot_queue``, ``perf_hot_queue_small`` (7.0 cycles per ENQ_PTR in both)
