@@ -58,6 +58,13 @@ Failing tests
        admission as the Admission section of the specification states, and the Large run ends
        with 51 not done and none EMPTY. The test predates that rule and must reach the waiting
        limit with a mix of takes and dequeues.
+   * - ``top_bad_packets``, ``top_bad_packets_small``
+     - A GRANT for a core slot with no command out is acted on (the tile sends DATA for it, which
+       the home logs as code 10) instead of being dropped and logged as a bad packet, and a cut
+       CMD is logged with an opcode and address read from a partly assembled packet (X in the
+       simulator). A fix in the mesh receive side (a bit per core slot with a command out, and the
+       record built from the flits that came) passed both tests and the mesh adapter tests, but its
+       bench change let mutant row 5 of the mesh adapter survive, so it was taken back with it.
    * - ``mover_grant_graph``, ``mover_grant_graph_small`` under Verilator (``make coverage``)
      - Both pass in the simulator but failed in the coverage run's Verilator build on the bench's
        share check ("domain 1 granted 512 bytes with 512 out, share 546"). Whether the bench or
