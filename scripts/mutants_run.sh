@@ -61,14 +61,16 @@ PY
         echo notest > "$root/$number.result"
         return 0
       fi
-      local proof_dir
+      local proof_dir proof_log
       proof_dir=$(pwd)/$copy/build/proof
+      proof_log=$root/$number.proof.log
       (cd "$copy/$(dirname "$test")" && sby -f -d "$proof_dir" "$(basename "$test")") \
-        >> "$root/$number.log" 2>&1 || true
-      if grep -q 'DONE (FAIL' "$root/$number.log"; then
+        > "$proof_log" 2>&1 || true
+      cat "$proof_log" >> "$root/$number.log"
+      if grep -q 'DONE (FAIL' "$proof_log"; then
         result=killed
         break
-      elif ! grep -q 'DONE (PASS' "$root/$number.log"; then
+      elif ! grep -q 'DONE (PASS' "$proof_log"; then
         result=timeout
         break
       fi
