@@ -700,3 +700,36 @@ Commands that take a buffer or a ring slot may hold at most half of the ordering
        at the earliest, and an assertion checks that no park is pending then. A late unpark only
        refuses early.
      - ``order_table_park_quota`` and ``order_table_park_quota_small``
+
+Cases for bad packets
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Case
+     - Severity
+     - Answer of the design
+     - Covered by
+   * - B1
+     - A GRANT for a core slot with nothing in flight (left over from before a reset) was passed
+       to the payload mover, which read the named source and sent a DATA packet to the home tile.
+     - high
+     - The receive side keeps one bit per local core slot, set when the slot's CMD leaves on the
+       link and cleared when its RESULT arrives. A GRANT for a local core whose bit is clear is
+       dropped with its credits returned and logged as a bad packet (this tile, the core it names,
+       ENQ). The check sits in the same cycle as the grant's other checks and adds no cycle to the
+       grant path. Grants for the engine slot go to the graph unit unchecked, and a leftover GRANT for
+       a slot that has a new command out is still taken.
+     - ``top_bad_packets``, ``top_bad_packets_small``
+   * - B2
+     - A CMD whose route header counts one flit more than arrives was logged with core 0 and an
+       unknown opcode and handle, read from a partly filled packet register that is not reset.
+     - medium
+     - A faulty request packet is still dropped up to its last flit, but its record is written
+       when the packet ends (or is cut by a link reset), from the flits that did arrive. A field
+       whose flit never came is logged as 0. The same holds for a CMD one flit longer than its
+       header says.
+     - ``top_bad_packets``, ``top_bad_packets_small``

@@ -269,8 +269,10 @@ Code  Error
 Word 1 of a record names the core that launched the failing command (index 8 for the engine's own
 commands) and the command's opcode. A descriptor writeback names the command that caused it (the
 flush or invalidate, or the command whose miss evicted the line). A bad packet names the tile it
-came from and, for a CMD, the core and opcode it carries. A RESULT or payload completion that finds
-its slot idle names the local core and the opcode it was for. A DATA packet dropped out of range
+came from and, for a CMD, the core and opcode it carries. A field of a CMD whose flit never arrived
+(a packet cut short) is logged as 0. A RESULT or payload completion that finds its slot idle names
+the local core and the opcode it was for. A GRANT for a core slot that has no command out on the
+link names this tile, the core it was sent to and ENQ. A DATA packet dropped out of range
 names the transfer it belongs to, and when it names no live transfer, tile 0 core 0 and the opcode
 of its kind (ENQ, DEQ or GRAPH_RECV). Word 0 is a global address, which depends on the code.
 
@@ -280,7 +282,8 @@ Code         Address in word 0
 1, 11        HANDLE of the refused launch
 2            OPERAND0, the buffer that failed the windows
 3, 7, 8      The command's handle
-4            The handle of a bad CMD, otherwise 0
+4            The handle of a bad CMD (0 if the flit that carries it never arrived),
+             otherwise 0
 5, 6         The command's handle for a descriptor or structure access. The address of the
              packet's first byte for payload data, read at the source or written at the
              destination. The entry's address for a completion queue write. The object, type
@@ -1028,7 +1031,10 @@ A reset of the router side of one link alone is seen by the engine as ``mesh_lin
 The engine then sets its transmit credits for that link to zero, sends nothing more, and when
 ``mesh_link_up_i`` rises again it returns one credit for every receive buffer that is free, and the
 others as they drain. Packets that the engine receives for a slot that has nothing in flight (a
-RESULT or GRANT left over from before a reset) are dropped and logged as bad packets. A GRANT or
+RESULT or GRANT left over from before a reset) are dropped and logged as bad packets. A GRANT for
+a local core is expected while its core slot has a command out on the link whose RESULT has not
+arrived. A leftover GRANT that meets a new command of its slot is therefore taken, and the DATA it
+sends is checked at its home like any other. A GRANT or
 DATA packet that such a reset drops is not sent again, so the transfer it belonged to never ends
 at its home and its queue waits as after an initiator reset. Software therefore quiesces payload
 traffic over a link before it resets the router side alone.

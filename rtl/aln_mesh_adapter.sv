@@ -88,6 +88,9 @@ module aln_mesh_adapter
 
   logic loop_cmd_valid;
   aln_cmd_t loop_cmd;
+  logic link_cmd_valid;
+  logic [CoreIdxWidth-1:0] link_cmd_core;
+  logic [SlotWidth-1:0] link_cmd_slot;
   logic rx_cmd_valid;
   aln_cmd_t rx_cmd;
   logic adm_cmd_valid_q;
@@ -158,6 +161,9 @@ module aln_mesh_adapter
       .loop_cmd_valid_o      (loop_cmd_valid),
       .loop_cmd_o            (loop_cmd),
       .loop_cmd_free_i       (!rx_cmd_valid),
+      .link_cmd_valid_o      (link_cmd_valid),
+      .link_cmd_core_o       (link_cmd_core),
+      .link_cmd_slot_o       (link_cmd_slot),
       .credit_rx_valid_i     (rx_credit_valid),
       .credit_rx_i           (rx_credit),
       .adm_credit_valid_i    (adm_credit_valid_i),
@@ -199,6 +205,9 @@ module aln_mesh_adapter
       .tile_id_i        (tile_id_i),
       .link_ready_i     (link_ready_q),
       .link_up_i        (mesh_link_up_i),
+      .link_cmd_valid_i (link_cmd_valid),
+      .link_cmd_core_i  (link_cmd_core),
+      .link_cmd_slot_i  (link_cmd_slot),
       .mesh_rx_valid_i  (mesh_rx_valid_i),
       .mesh_rx_flit_i   (mesh_rx_flit_i),
       .mesh_rx_credit_o (mesh_rx_credit_o),

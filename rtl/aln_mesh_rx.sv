@@ -16,6 +16,11 @@ module aln_mesh_rx
     input logic      link_ready_i,
     input logic      link_up_i,
 
+    // Commands sent on the link, whose slots may take grants
+    input logic                    link_cmd_valid_i,
+    input logic [CoreIdxWidth-1:0] link_cmd_core_i,
+    input logic [   SlotWidth-1:0] link_cmd_slot_i,
+
     // Link
     input  logic                    mesh_rx_valid_i,
     input  aln_flit_t               mesh_rx_flit_i,
@@ -64,6 +69,8 @@ module aln_mesh_rx
   localparam int unsigned BufferWidth = FlitWidth + 1;
   localparam int unsigned BufferCountWidth = $clog2(RxBufferFlits + 1);
   localparam int unsigned GrantCountWidth = $clog2(GrantDepth + 1);
+  localparam int unsigned SlotCount = 2 ** SlotWidth;
+  localparam int unsigned LocalCoreWidth = $clog2(LocalCores);
 
   function automatic logic [BeatCountWidth-1:0] beat_count(logic [LaneWidth-1:0] lane,
                                                            logic [ChunkLenWidth-1:0] bytes);
@@ -112,7 +119,13 @@ module aln_mesh_rx
   aln_route_hdr_t req_route_d, req_route_q;
   logic [CmdPktBits-1:0] req_asm_d, req_asm_q, req_pkt;
   aln_cmd_t req_cmd;
-  logic req_bad;
+  // The record reads only a few fields of what has arrived
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CmdPktBits-1:0] req_seen;
+  aln_cmd_t req_seen_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic req_bad, req_fault;
+  aln_err_t req_rec;
   logic cmd_valid_d, cmd_valid_q;
   aln_cmd_t cmd_d, cmd_q;
 
@@ -133,6 +146,8 @@ module aln_mesh_rx
   logic credit_valid_d, credit_valid_q;
   aln_credit_t credit_d, credit_q;
   logic grant_push, grant_full, grant_empty, grant_pop;
+  logic grant_local_core, grant_expected, grant_idle;
+  logic [LocalCores-1:0][SlotCount-1:0] slot_out_d, slot_out_q;
   logic [GrantCountWidth-1:0] grant_count;
 
   // Bulk class
@@ -183,16 +198,33 @@ module aln_mesh_rx
 
   always_comb begin
     req_pkt = req_asm_q;
-    req_pkt[req_idx_q*FlitWidth+:FlitWidth] = head_data[VC_REQ];
+    if (req_idx_q < FlitCountWidth'(CmdFlits)) begin
+      req_pkt[req_idx_q*FlitWidth+:FlitWidth] = head_data[VC_REQ];
+    end
   end
 
   assign req_cmd = aln_cmd_t'(req_pkt[MsgBodyLsb+:CmdBits]);
+
+  // A faulty command is dropped up to its last flit and logged when it ends, so that its record
+  // can carry the fields of every flit that came. Fields of flits that never came read as 0.
+  always_comb begin
+    req_seen = req_pkt;
+    for (int f = 0; f < CmdFlits; f++) begin
+      if (FlitCountWidth'(f) > req_idx_q
+          || (FlitCountWidth'(f) == req_idx_q && !buf_pop[VC_REQ])) begin
+        req_seen[f*FlitWidth+:FlitWidth] = '0;
+      end
+    end
+  end
+
+  assign req_seen_cmd = aln_cmd_t'(req_seen[MsgBodyLsb+:CmdBits]);
 
   always_comb begin
     req_idx_d   = req_idx_q;
     req_drop_d  = req_drop_q;
     req_route_d = req_route_q;
     req_asm_d   = req_asm_q;
+    req_fault   = req_drop_q;
     req_bad     = 1'b0;
     cmd_valid_d = 1'b0;
     cmd_d       = req_cmd;
@@ -204,35 +236,46 @@ module aln_mesh_rx
 
     if (buf_pop[VC_REQ]) begin
       req_asm_d = req_pkt;
-      if (req_drop_q) begin
-        req_drop_d = !head_last[VC_REQ];
-      end else if (req_idx_q == '0) begin
+
+      // Header checks
+      if (req_idx_q == '0) begin
         req_route_d = head_route[VC_REQ];
         if (head_route[VC_REQ].msg != MSG_CMD || head_route[VC_REQ].dst_tile != tile_id_i
-            || head_route[VC_REQ].flits != 9'(CmdFlits) || head_last[VC_REQ]) begin
-          req_bad    = 1'b1;
-          req_drop_d = !head_last[VC_REQ];
-        end else begin
-          req_idx_d = FlitCountWidth'(1);
+            || head_route[VC_REQ].flits != 9'(CmdFlits)) begin
+          req_fault = 1'b1;
         end
-      end else if (req_idx_q == FlitCountWidth'(CmdFlits - 1)) begin
-        req_idx_d = '0;
-        if (!head_last[VC_REQ]) begin
-          req_bad    = 1'b1;
-          req_drop_d = 1'b1;
-        end else if (req_cmd.src.tile != req_route_q.src_tile
-                     || 32'(req_cmd.src.core) >= CoreSlots) begin
+      end
+      if (req_idx_q == FlitCountWidth'(CmdFlits - 1) && !head_last[VC_REQ]) begin
+        req_fault = 1'b1;
+      end
+
+      // Packet end
+      if (head_last[VC_REQ]) begin
+        req_idx_d  = '0;
+        req_drop_d = 1'b0;
+        if (req_fault || req_idx_q != FlitCountWidth'(CmdFlits - 1)
+            || req_cmd.src.tile != req_route_d.src_tile || 32'(req_cmd.src.core) >= CoreSlots) begin
           req_bad = 1'b1;
         end else begin
           cmd_valid_d = 1'b1;
         end
       end else begin
-        req_idx_d = req_idx_q + 1'b1;
-        if (head_last[VC_REQ]) begin
-          req_bad   = 1'b1;
-          req_idx_d = '0;
+        req_drop_d = req_fault;
+        if (req_idx_q != FlitCountWidth'(CmdFlits)) begin
+          req_idx_d = req_idx_q + 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    req_rec          = '0;
+    req_rec.code     = ERR_BAD_PACKET;
+    req_rec.src.tile = req_route_d.src_tile;
+    if (req_route_d.msg == MSG_CMD) begin
+      req_rec.src.core = req_seen_cmd.src.core;
+      req_rec.opcode   = req_seen_cmd.opcode;
+      req_rec.addr     = req_seen_cmd.handle;
     end
   end
 
@@ -262,6 +305,7 @@ module aln_mesh_rx
     credit_valid_d = 1'b0;
     credit_d       = rsp_credit;
     grant_push     = 1'b0;
+    grant_idle     = 1'b0;
     rsp_ret_add    = '0;
 
     if (rsp_abandon) begin
@@ -302,7 +346,8 @@ module aln_mesh_rx
                 credit_valid_d = !rsp_bad;
               end
               default: begin
-                rsp_bad    = rsp_grant.dst.tile != tile_id_i;
+                grant_idle = rsp_grant.dst.tile == tile_id_i && grant_local_core && !grant_expected;
+                rsp_bad = rsp_grant.dst.tile != tile_id_i || !grant_expected;
                 grant_push = !rsp_bad;
               end
             endcase
@@ -329,6 +374,24 @@ module aln_mesh_rx
 
     if (grant_pop) begin
       rsp_ret_add = rsp_ret_add + 3'(GrantFlits);
+    end
+  end
+
+  // Slots waiting for grants
+  assign grant_local_core = 32'(rsp_grant.dst.core) < LocalCores;
+  assign grant_expected = 32'(rsp_grant.dst.core) == EngineSlot
+                          || (grant_local_core
+                              && slot_out_q[rsp_grant.dst.core[LocalCoreWidth-1:0]][rsp_grant.slot]);
+
+  // A GRANT is taken only for a core slot whose command went out on the link and whose RESULT has
+  // not come back. Engine grants are left to the graph unit.
+  always_comb begin
+    slot_out_d = slot_out_q;
+    if (result_valid_d && 32'(result_d.dst.core) < LocalCores) begin
+      slot_out_d[result_d.dst.core[LocalCoreWidth-1:0]][result_d.slot] = 1'b0;
+    end
+    if (link_cmd_valid_i && 32'(link_cmd_core_i) < LocalCores) begin
+      slot_out_d[link_cmd_core_i[LocalCoreWidth-1:0]][link_cmd_slot_i] = 1'b1;
     end
   end
 
@@ -473,10 +536,10 @@ module aln_mesh_rx
     assign abandon[c] = cut_q[c] && stale_q[c] == '0;
   end
 
-  assign req_abandon = abandon[VC_REQ] && (req_idx_q != '0 || req_drop_q);
+  assign req_abandon = abandon[VC_REQ] && req_idx_q != '0;
   assign rsp_abandon = abandon[VC_RSP] && (rsp_idx_q != '0 || rsp_drop_q);
   assign bulk_abandon = abandon[VC_BULK] && !bulk_pad_q && (bulk_left_q != '0 || bulk_drop_q);
-  assign abandon_bad  = (req_abandon && req_idx_q != '0) || (rsp_abandon && rsp_idx_q != '0)
+  assign abandon_bad  = req_abandon || (rsp_abandon && rsp_idx_q != '0)
                         || (bulk_abandon && bulk_left_q != '0);
 
   assign mesh_rx_credit_o = ret_pulse;
@@ -487,18 +550,20 @@ module aln_mesh_rx
     err_d       = '0;
     err_d.code  = ERR_BAD_PACKET;
     if (req_bad) begin
-      err_d.src.tile = req_route_d.src_tile;
-      err_d.opcode   = req_cmd.opcode;
-      err_d.addr     = req_cmd.handle;
+      err_d = req_rec;
+    end else if (grant_idle) begin
+      err_d.src    = '{tile: tile_id_i, core: rsp_grant.dst.core};
+      err_d.opcode = OP_ENQ;
     end else if (rsp_bad) begin
       err_d.src.tile = rsp_route_d.src_tile;
     end else if (bulk_bad || bulk_frame_bad) begin
       err_d.src.tile = bulk_src_d;
     end else if (bad_vc || overrun) begin
       err_d.src.tile = in_src_tile;
+    end else if (req_abandon) begin
+      err_d = req_rec;
     end else if (abandon_bad) begin
-      err_d.src.tile = req_abandon ? req_route_q.src_tile
-                     : (rsp_abandon ? rsp_route_q.src_tile : bulk_src_q);
+      err_d.src.tile = rsp_abandon ? rsp_route_q.src_tile : bulk_src_q;
     end else begin
       err_valid_d = 1'b0;
     end
@@ -522,6 +587,7 @@ module aln_mesh_rx
       bulk_pad_q       <= 1'b0;
       stale_q          <= '0;
       cut_q            <= '0;
+      slot_out_q       <= '0;
       err_valid_q      <= 1'b0;
     end else begin
       ret_q            <= ret_d;
@@ -540,6 +606,7 @@ module aln_mesh_rx
       bulk_pad_q       <= bulk_pad_d;
       stale_q          <= stale_d;
       cut_q            <= cut_d;
+      slot_out_q       <= slot_out_d;
       err_valid_q      <= err_valid_d;
     end
   end
@@ -589,11 +656,17 @@ module aln_mesh_rx
   `ALN_ASSERT_STABLE(DataHdrStable_A, data_hdr_valid_o, data_hdr_ready_i, data_hdr_o)
   `ALN_ASSERT_STABLE(DataBeatStable_A, data_beat_valid_o, data_beat_ready_i, data_beat_o)
   `ALN_ASSERT_STABLE(GrantStable_A, grant_valid_o, grant_ready_i, grant_o)
+  `ALN_ASSERT(
+      GrantOnlyToWaitingSlot_A,
+      grant_push && grant_local_core |-> slot_out_q[rsp_grant.dst.core[LocalCoreWidth-1:0]][rsp_grant.slot])
+  `ALN_ASSERT(FaultOnlyMidPacket_A, req_drop_q |-> req_idx_q != '0)
   `ALN_ASSERT(PadOnlyInBeats_A, bulk_pad_q |-> bulk_left_q != '0 && !bulk_drop_q)
   `ALN_COVER(PacketCut_C, abandon_bad)
   `ALN_COVER(DataPadded_C, bulk_pad_q && data_beat_valid_o && data_beat_ready_i)
   `ALN_COVER(GrantBufferFull_C, grant_full)
   `ALN_COVER(BadPacket_C, err_valid_q)
+  `ALN_COVER(GrantToIdleSlot_C, grant_idle)
+  `ALN_COVER(CommandCutShort_C, req_bad && req_idx_q < FlitCountWidth'(CmdFlits - 1))
 
 `ifdef FORMAL
   always_comb begin

@@ -47,12 +47,15 @@ module aln_mesh_tx
     input  logic      [VcCount-1:0] mesh_tx_credit_i,
 
     // Commands from the core slots
-    input  logic     [CoreSlots-1:0] fe_cmd_valid_i,
-    input  aln_cmd_t [CoreSlots-1:0] fe_cmd_i,
-    output logic     [CoreSlots-1:0] fe_cmd_ready_o,
-    output logic                     loop_cmd_valid_o,
-    output aln_cmd_t                 loop_cmd_o,
-    input  logic                     loop_cmd_free_i,
+    input  logic     [   CoreSlots-1:0] fe_cmd_valid_i,
+    input  aln_cmd_t [   CoreSlots-1:0] fe_cmd_i,
+    output logic     [   CoreSlots-1:0] fe_cmd_ready_o,
+    output logic                        loop_cmd_valid_o,
+    output aln_cmd_t                    loop_cmd_o,
+    input  logic                        loop_cmd_free_i,
+    output logic                        link_cmd_valid_o,
+    output logic     [CoreIdxWidth-1:0] link_cmd_core_o,
+    output logic     [   SlotWidth-1:0] link_cmd_slot_o,
 
     // Request credits
     input  logic         credit_rx_valid_i,
@@ -239,6 +242,9 @@ module aln_mesh_tx
   assign loop_cmd_valid_o = cmd_take && cmd_sel_local;
   assign loop_cmd_o       = cmd_sel;
   assign req_load         = cmd_take && !cmd_sel_local;
+  assign link_cmd_valid_o = req_load;
+  assign link_cmd_core_o  = CoreIdxWidth'(cmd_sel_slot);
+  assign link_cmd_slot_o  = cmd_sel.slot;
 
   // Request credit table
   assign adm_credit_local = adm_credit_i.tile == tile_id_i;

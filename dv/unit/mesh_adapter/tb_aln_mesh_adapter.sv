@@ -133,6 +133,15 @@ module tb_aln_mesh_adapter;
   int unsigned data_sent[Sides];
   int unsigned received, errors_seen, bad_injected, failures;
   int unsigned cycle;
+
+  // Core slots of each side with a command out on the link. Only slots 8 to 15 are armed, and
+  // results name slots 0 to 7, so an armed slot stays out and may take grants for the whole run.
+  bit slot_armed[Sides][LocalCores][16];
+
+  // A stray CREDIT for core slot 0 is only seen as one while that slot's credit is home, so it is
+  // injected only then, and the slot sends nothing until it has been logged
+  int unsigned core0_out[Sides];
+  int unsigned credit_probe_wait[Sides];
   int unsigned rx_data_src[Sides];
   logic rx_data_busy[Sides];
 
@@ -354,7 +363,13 @@ module tb_aln_mesh_adapter;
         rx_valid[dst] <= 1'b1;
         rx_flit[dst]  <= flit;
         if (flit.vc == VC_RSP) begin
+          aln_route_hdr_t route;
+          route = aln_route_hdr_t'(flit.data[RouteHdrWidth-1:0]);
           rsp_mid[dir] <= !flit.last;
+          if (!rsp_mid[dir] && route.msg == MSG_CREDIT
+              && flit.data[MsgBodyLsb] && core0_out[dst] != 0) begin
+            core0_out[dst]--;
+          end
         end
       end else if (bad_injected < BadPackets && cycle > 200 && $urandom_range(
               40
@@ -371,11 +386,13 @@ module tb_aln_mesh_adapter;
         flit.data = FlitWidth'(route);
         // Every third one is a CREDIT for a credit that is already home, which only a run
         // without resets can be sure of until it lands
-        if (bad_injected % 3 == 2 && mid_reset_cycle == 0 && link_reset_cycle == 0) begin
+        if (bad_injected % 3 == 2 && mid_reset_cycle == 0 && link_reset_cycle == 0
+            && core0_out[dst] == 0 && !fe_cmd_valid[dst][0]) begin
           route.msg = MSG_CREDIT;
           credit.tile = tile_id[dir];
           credit.cores = CoreSlots'(1);
           flit.data = FlitWidth'({credit, 6'b0, route});
+          credit_probe_wait[dst] = 32;
         end
         flit.last = 1'b1;
         flit.vc = VC_RSP;
@@ -384,6 +401,9 @@ module tb_aln_mesh_adapter;
         bad_injected++;
         rx_valid[dst] <= 1'b1;
         rx_flit[dst]  <= flit;
+      end
+      if (credit_probe_wait[dst] != 0) begin
+        credit_probe_wait[dst]--;
       end
       for (int c = 0; c < VcCount; c++) begin
         if (rx_credit[dst][c]) begin
@@ -418,14 +438,25 @@ module tb_aln_mesh_adapter;
         eng_grant_ready[i]  <= 1'b0;
         drx_hdr_ready[i]    <= 1'b0;
         drx_beat_ready[i]   <= 1'b0;
+        for (int c = 0; c < LocalCores; c++) begin
+          for (int n = 0; n < 16; n++) slot_armed[i][c][n] = 1'b0;
+        end
       end else begin
         // Commands
         for (int s = 0; s < CoreSlots; s++) begin
           if (fe_cmd_valid[i][s] && fe_cmd_ready[i][s]) begin
             cmd_expect[i][side_of(home_of(fe_cmd[i][s].handle))][s].push_back(fe_cmd[i][s]);
+            if (side_of(home_of(fe_cmd[i][s].handle)) != i && s < LocalCores
+                && fe_cmd[i][s].slot[3]) begin
+              slot_armed[i][s][fe_cmd[i][s].slot] = 1'b1;
+            end
+            if (side_of(home_of(fe_cmd[i][s].handle)) != i && s == 0) begin
+              core0_out[i]++;
+            end
             fe_cmd_valid[i][s] <= 1'b0;
           end
           if ((!fe_cmd_valid[i][s] || fe_cmd_ready[i][s]) && cmds_sent[i][s] < CmdsPerSlot && !lossy
+              && !(s == 0 && credit_probe_wait[i] != 0)
               && $urandom_range(
                   3
               ) == 0) begin
@@ -483,6 +514,7 @@ module tb_aln_mesh_adapter;
             result = {$urandom, $urandom, $urandom, $urandom, $urandom};
             result.dst.tile = tile_id[$urandom_range(1)];
             result.dst.core = 4'($urandom_range(CoreSlots - 1));
+            result.slot[3] = 1'b0;
             result.result0[63:56] = 8'(i * Streams + t);
             res_valid[i][t] <= 1'b1;
             res[i][t]       <= result;
@@ -502,13 +534,35 @@ module tb_aln_mesh_adapter;
                 3
             ) == 0) begin
           aln_grant_t grant;
+          bit held;
           grant = {$urandom, $urandom, $urandom, $urandom, $urandom};
           grant.dst.tile = tile_id[$urandom_range(1)];
           grant.dst.core = 4'($urandom_range(CoreSlots - 1));
+          held = 1'b0;
+          // A grant to a core of the other side names an armed slot, and waits for one
+          if (side_of(grant.dst.tile) != i && 32'(grant.dst.core) < LocalCores) begin
+            int unsigned armed[$];
+            armed.delete();
+            for (int c = 0; c < LocalCores; c++) begin
+              for (int n = 0; n < 16; n++) begin
+                if (slot_armed[1-i][c][n]) armed.push_back(16 * c + n);
+              end
+            end
+            if (armed.size() == 0) begin
+              held = 1'b1;
+            end else begin
+              int unsigned pick;
+              pick = armed[$urandom_range(armed.size() - 1)];
+              grant.dst.core = 4'(pick / 16);
+              grant.slot = 4'(pick % 16);
+            end
+          end
           grant.xfer_id[8] = 1'(i);
-          grant_tx_valid[i] <= 1'b1;
-          grant_tx[i]       <= grant;
-          grants_sent[i]++;
+          if (!held) begin
+            grant_tx_valid[i] <= 1'b1;
+            grant_tx[i]       <= grant;
+            grants_sent[i]++;
+          end
         end
 
         // Data sent by the mover, header then beats
