@@ -16,6 +16,7 @@ module tb_aln_mesh_adapter;
   localparam int unsigned GrantsPerSide = 200;
   localparam int unsigned DataPerSide = 60;
   localparam int unsigned BadPackets = 8;
+  localparam int unsigned RateGrants = 6;
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned LaneWidth = $clog2(DataBytes);
 
@@ -134,9 +135,19 @@ module tb_aln_mesh_adapter;
   int unsigned received, errors_seen, bad_injected, failures;
   int unsigned cycle;
 
-  // Core slots of each side with a command out on the link. Only slots 8 to 15 are armed, and
-  // results name slots 0 to 7, so an armed slot stays out and may take grants for the whole run.
-  bit slot_armed[Sides][LocalCores][16];
+  // Core slots of each side with a command out on the link, the engine slot included. Only slots
+  // 8 to 15 are armed, and results name slots 0 to 7, so an armed slot stays out and may take
+  // grants for the whole run.
+  bit slot_armed[Sides][CoreSlots][16];
+
+  // Grant bursts of the rate check: grants still to send, their side and core, and the grant
+  // sinks' ready held at a fixed value
+  int unsigned rate_left[Sides];
+  int unsigned rate_dst[Sides];
+  int unsigned rate_core[Sides];
+  logic rate_hold[Sides];
+  logic rate_ready[Sides];
+  logic rate_cmd[Sides];
 
   // A stray CREDIT for core slot 0 is only seen as one while that slot's credit is home, so it is
   // injected only then, and the slot sends nothing until it has been logged
@@ -328,6 +339,12 @@ module tb_aln_mesh_adapter;
 
   initial begin
     link_up_delay = '0;
+    for (int i = 0; i < Sides; i++) begin
+      rate_left[i]  = 0;
+      rate_hold[i]  = 1'b0;
+      rate_ready[i] = 1'b0;
+      rate_cmd[i]   = 1'b0;
+    end
     rsp_mid = '0;
     rx_valid = '0;
     tx_credit = '0;
@@ -438,7 +455,7 @@ module tb_aln_mesh_adapter;
         eng_grant_ready[i]  <= 1'b0;
         drx_hdr_ready[i]    <= 1'b0;
         drx_beat_ready[i]   <= 1'b0;
-        for (int c = 0; c < LocalCores; c++) begin
+        for (int c = 0; c < CoreSlots; c++) begin
           for (int n = 0; n < 16; n++) slot_armed[i][c][n] = 1'b0;
         end
       end else begin
@@ -446,8 +463,7 @@ module tb_aln_mesh_adapter;
         for (int s = 0; s < CoreSlots; s++) begin
           if (fe_cmd_valid[i][s] && fe_cmd_ready[i][s]) begin
             cmd_expect[i][side_of(home_of(fe_cmd[i][s].handle))][s].push_back(fe_cmd[i][s]);
-            if (side_of(home_of(fe_cmd[i][s].handle)) != i && s < LocalCores
-                && fe_cmd[i][s].slot[3]) begin
+            if (side_of(home_of(fe_cmd[i][s].handle)) != i && fe_cmd[i][s].slot[3]) begin
               slot_armed[i][s][fe_cmd[i][s].slot] = 1'b1;
             end
             if (side_of(home_of(fe_cmd[i][s].handle)) != i && s == 0) begin
@@ -463,6 +479,15 @@ module tb_aln_mesh_adapter;
             fe_cmd_valid[i][s] <= 1'b1;
             fe_cmd[i][s]       <= random_cmd(i, s);
             cmds_sent[i][s]++;
+          end else if (s == EngineSlot && rate_cmd[i] && !fe_cmd_valid[i][s]) begin
+            // An engine command to the other side, so that the engine slot may take grants
+            aln_cmd_t cmd;
+            cmd = random_cmd(i, s);
+            cmd.handle = addr_on(1 - i);
+            cmd.slot = 4'hf;
+            fe_cmd_valid[i][s] <= 1'b1;
+            fe_cmd[i][s]       <= cmd;
+            rate_cmd[i] = 1'b0;
           end
         end
 
@@ -529,39 +554,40 @@ module tb_aln_mesh_adapter;
           grant_expect[i][side_of(grant_tx[i].dst.tile)][eng].push_back(grant_tx[i]);
           grant_tx_valid[i] <= 1'b0;
         end
-        if ((!grant_tx_valid[i] || grant_tx_ready[i]) && grants_sent[i] < GrantsPerSide
-            && $urandom_range(
+        if ((!grant_tx_valid[i] || grant_tx_ready[i]) && (rate_left[i] != 0
+            || (grants_sent[i] < GrantsPerSide && $urandom_range(
                 3
-            ) == 0) begin
+            ) == 0))) begin
           aln_grant_t grant;
-          bit held;
+          bit held, rate;
           grant = {$urandom, $urandom, $urandom, $urandom, $urandom};
           grant.dst.tile = tile_id[$urandom_range(1)];
           grant.dst.core = 4'($urandom_range(CoreSlots - 1));
           held = 1'b0;
-          // A grant to a core of the other side names an armed slot, and waits for one
-          if (side_of(grant.dst.tile) != i && 32'(grant.dst.core) < LocalCores) begin
+          rate = rate_left[i] != 0;
+          if (rate) begin
+            grant.dst.tile = tile_id[rate_dst[i]];
+            grant.dst.core = 4'(rate_core[i]);
+            grant.slot = 4'hf;
+            rate_left[i]--;
+          end else if (side_of(grant.dst.tile) != i) begin
+            // A grant to the other side names an armed slot of its core, and waits for one
             int unsigned armed[$];
             armed.delete();
-            for (int c = 0; c < LocalCores; c++) begin
-              for (int n = 0; n < 16; n++) begin
-                if (slot_armed[1-i][c][n]) armed.push_back(16 * c + n);
-              end
+            for (int n = 0; n < 16; n++) begin
+              if (slot_armed[1-i][grant.dst.core][n]) armed.push_back(n);
             end
             if (armed.size() == 0) begin
               held = 1'b1;
             end else begin
-              int unsigned pick;
-              pick = armed[$urandom_range(armed.size() - 1)];
-              grant.dst.core = 4'(pick / 16);
-              grant.slot = 4'(pick % 16);
+              grant.slot = 4'(armed[$urandom_range(armed.size() - 1)]);
             end
           end
           grant.xfer_id[8] = 1'(i);
           if (!held) begin
             grant_tx_valid[i] <= 1'b1;
             grant_tx[i]       <= grant;
-            grants_sent[i]++;
+            if (!rate) grants_sent[i]++;
           end
         end
 
@@ -616,8 +642,8 @@ module tb_aln_mesh_adapter;
         end
 
         // Grant and data sinks with random backpressure
-        grant_rx_ready[i]  <= $urandom_range(2) != 0;
-        eng_grant_ready[i] <= $urandom_range(3) == 0;
+        grant_rx_ready[i]  <= rate_hold[i] ? rate_ready[i] : $urandom_range(2) != 0;
+        eng_grant_ready[i] <= rate_hold[i] ? rate_ready[i] : $urandom_range(3) == 0;
         drx_hdr_ready[i]   <= $urandom_range(2) != 0;
         drx_beat_ready[i]  <= $urandom_range(3) != 0;
       end
@@ -743,6 +769,74 @@ module tb_aln_mesh_adapter;
     received++;
   endtask
 
+  // Grant rate. The graph unit and the mover each take one grant per cycle while they are ready,
+  // which is the rate at which one-flit grants arrive on the link, so a burst of back-to-back
+  // grants must leave its output register in consecutive cycles. A burst over the link first
+  // fills the receiving side's grant buffer while its sink is not ready.
+  task automatic grant_burst(int unsigned src, int unsigned dst, int unsigned core);
+    int unsigned taken, first, last, waited;
+    string label;
+    label = $sformatf("grant burst from side %0d to side %0d core %0d", src, dst, core);
+    first = 0;
+    last = 0;
+    if (src != dst) begin
+      rate_cmd[dst] = 1'b1;
+      waited = 0;
+      while (!slot_armed[dst][core][15] && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!slot_armed[dst][core][15]) begin
+        fail($sformatf("%s: the slot's command did not leave", label));
+        return;
+      end
+    end
+    rate_hold[dst]  = 1'b1;
+    rate_ready[dst] = src == dst;
+    repeat (2) @(negedge clk);
+    rate_dst[src]  = dst;
+    rate_core[src] = core;
+    rate_left[src] = RateGrants;
+    if (src != dst) begin
+      wait (rate_left[src] == 0 && !grant_tx_valid[src]);
+      repeat (300) @(negedge clk);
+      rate_ready[dst] = 1'b1;
+    end
+    taken  = 0;
+    waited = 0;
+    while (taken < RateGrants && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+      if (core == EngineSlot ? eng_grant_valid[dst] && eng_grant_ready[dst]
+                             : grant_rx_valid[dst] && grant_rx_ready[dst]) begin
+        if (taken == 0) first = waited;
+        last = waited;
+        taken++;
+      end
+    end
+    if (taken < RateGrants) begin
+      fail($sformatf("%s: %0d of %0d grants taken", label, taken, RateGrants));
+    end else if (last - first + 1 != RateGrants) begin
+      fail($sformatf("%s: %0d grants took %0d cycles", label, RateGrants, last - first + 1));
+    end else begin
+      $display("%s: %0d grants in %0d cycles", label, RateGrants, last - first + 1);
+    end
+    rate_hold[dst] = 1'b0;
+  endtask
+
+  // A command or CREDIT lost with the link keeps its request credit away, so the bursts over the
+  // link, which need an engine command out, run only without a link reset
+  task automatic grant_rates();
+    for (int i = 0; i < Sides; i++) begin
+      grant_burst(i, i, EngineSlot);
+      grant_burst(i, i, 0);
+    end
+    if (!lossy) begin
+      grant_burst(1, 0, EngineSlot);
+      grant_burst(0, 1, EngineSlot);
+    end
+  endtask
+
   // End of test: every message delivered and every credit back home
   function automatic int unsigned outstanding();
     int unsigned count;
@@ -798,6 +892,15 @@ module tb_aln_mesh_adapter;
           lost_wait = 0;
         end
       end
+    end
+    grant_rates();
+    idle = 0;
+    while (idle < 300) begin
+      @(posedge clk);
+      if (cycle > Watchdog) begin
+        $fatal(1, "watchdog: %0d messages outstanding after the grant bursts", outstanding());
+      end
+      idle = (outstanding() == 0) ? idle + 1 : 0;
     end
     if (lossy ? errors_seen < bad_injected : errors_seen != bad_injected) begin
       failures++;
