@@ -271,8 +271,9 @@ commands) and the command's opcode. A descriptor writeback names the command tha
 flush or invalidate, or the command whose miss evicted the line). A bad packet names the tile it
 came from and, for a CMD, the core and opcode it carries. A field of a CMD whose flit never arrived
 (a packet cut short) is logged as 0. A RESULT or payload completion that finds its slot idle names
-the local core and the opcode it was for. A GRANT for a core slot that has no command out on the
-link names this tile, the core it was sent to and ENQ. A DATA packet dropped out of range
+the local core and the opcode it was for. A GRANT for a slot that has no command out on the link
+names this tile, the core slot it was sent to and ENQ (GRAPH_RECV for the engine slot). A DATA
+packet dropped out of range
 names the transfer it belongs to, and when it names no live transfer, tile 0 core 0 and the opcode
 of its kind (ENQ, DEQ or GRAPH_RECV). Word 0 is a global address, which depends on the code.
 
@@ -1032,8 +1033,8 @@ The engine then sets its transmit credits for that link to zero, sends nothing m
 ``mesh_link_up_i`` rises again it returns one credit for every receive buffer that is free, and the
 others as they drain. Packets that the engine receives for a slot that has nothing in flight (a
 RESULT or GRANT left over from before a reset) are dropped and logged as bad packets. A GRANT for
-a local core is expected while its core slot has a command out on the link whose RESULT has not
-arrived. A leftover GRANT that meets a new command of its slot is therefore taken, and the DATA it
+a local core or for the engine slot is expected while its slot has a command out on the link whose
+RESULT has not arrived. A leftover GRANT that meets a new command of its slot is therefore taken, and the DATA it
 sends is checked at its home like any other. A GRANT or
 DATA packet that such a reset drops is not sent again, so the transfer it belonged to never ends
 at its home and its queue waits as after an initiator reset. Software therefore quiesces payload

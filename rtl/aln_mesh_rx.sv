@@ -70,7 +70,6 @@ module aln_mesh_rx
   localparam int unsigned BufferCountWidth = $clog2(RxBufferFlits + 1);
   localparam int unsigned GrantCountWidth = $clog2(GrantDepth + 1);
   localparam int unsigned SlotCount = 2 ** SlotWidth;
-  localparam int unsigned LocalCoreWidth = $clog2(LocalCores);
 
   function automatic logic [BeatCountWidth-1:0] beat_count(logic [LaneWidth-1:0] lane,
                                                            logic [ChunkLenWidth-1:0] bytes);
@@ -146,8 +145,8 @@ module aln_mesh_rx
   logic credit_valid_d, credit_valid_q;
   aln_credit_t credit_d, credit_q;
   logic grant_push, grant_full, grant_empty, grant_pop;
-  logic grant_local_core, grant_expected, grant_idle;
-  logic [LocalCores-1:0][SlotCount-1:0] slot_out_d, slot_out_q;
+  logic grant_slot_core, grant_expected, grant_idle;
+  logic [CoreSlots-1:0][SlotCount-1:0] slot_out_d, slot_out_q;
   logic [GrantCountWidth-1:0] grant_count;
 
   // Bulk class
@@ -346,7 +345,7 @@ module aln_mesh_rx
                 credit_valid_d = !rsp_bad;
               end
               default: begin
-                grant_idle = rsp_grant.dst.tile == tile_id_i && grant_local_core && !grant_expected;
+                grant_idle = rsp_grant.dst.tile == tile_id_i && grant_slot_core && !grant_expected;
                 rsp_bad = rsp_grant.dst.tile != tile_id_i || !grant_expected;
                 grant_push = !rsp_bad;
               end
@@ -378,20 +377,19 @@ module aln_mesh_rx
   end
 
   // Slots waiting for grants
-  assign grant_local_core = 32'(rsp_grant.dst.core) < LocalCores;
-  assign grant_expected = 32'(rsp_grant.dst.core) == EngineSlot
-                          || (grant_local_core
-                              && slot_out_q[rsp_grant.dst.core[LocalCoreWidth-1:0]][rsp_grant.slot]);
+  assign grant_slot_core = 32'(rsp_grant.dst.core) < CoreSlots;
+  assign grant_expected  = grant_slot_core && slot_out_q[rsp_grant.dst.core][rsp_grant.slot];
 
   // A GRANT is taken only for a core slot whose command went out on the link and whose RESULT has
-  // not come back. Engine grants are left to the graph unit.
+  // not come back. The engine slot counts as a core slot here, because its GRAPH_RECV gets grants
+  // the same way.
   always_comb begin
     slot_out_d = slot_out_q;
-    if (result_valid_d && 32'(result_d.dst.core) < LocalCores) begin
-      slot_out_d[result_d.dst.core[LocalCoreWidth-1:0]][result_d.slot] = 1'b0;
+    if (result_valid_d && 32'(result_d.dst.core) < CoreSlots) begin
+      slot_out_d[result_d.dst.core][result_d.slot] = 1'b0;
     end
-    if (link_cmd_valid_i && 32'(link_cmd_core_i) < LocalCores) begin
-      slot_out_d[link_cmd_core_i[LocalCoreWidth-1:0]][link_cmd_slot_i] = 1'b1;
+    if (link_cmd_valid_i && 32'(link_cmd_core_i) < CoreSlots) begin
+      slot_out_d[link_cmd_core_i][link_cmd_slot_i] = 1'b1;
     end
   end
 
@@ -553,7 +551,7 @@ module aln_mesh_rx
       err_d = req_rec;
     end else if (grant_idle) begin
       err_d.src    = '{tile: tile_id_i, core: rsp_grant.dst.core};
-      err_d.opcode = OP_ENQ;
+      err_d.opcode = (32'(rsp_grant.dst.core) == EngineSlot) ? OP_GRAPH_RECV : OP_ENQ;
     end else if (rsp_bad) begin
       err_d.src.tile = rsp_route_d.src_tile;
     end else if (bulk_bad || bulk_frame_bad) begin
@@ -656,9 +654,8 @@ module aln_mesh_rx
   `ALN_ASSERT_STABLE(DataHdrStable_A, data_hdr_valid_o, data_hdr_ready_i, data_hdr_o)
   `ALN_ASSERT_STABLE(DataBeatStable_A, data_beat_valid_o, data_beat_ready_i, data_beat_o)
   `ALN_ASSERT_STABLE(GrantStable_A, grant_valid_o, grant_ready_i, grant_o)
-  `ALN_ASSERT(
-      GrantOnlyToWaitingSlot_A,
-      grant_push && grant_local_core |-> slot_out_q[rsp_grant.dst.core[LocalCoreWidth-1:0]][rsp_grant.slot])
+  `ALN_ASSERT(GrantOnlyToWaitingSlot_A,
+              grant_push |-> grant_slot_core && slot_out_q[rsp_grant.dst.core][rsp_grant.slot])
   `ALN_ASSERT(FaultOnlyMidPacket_A, req_drop_q |-> req_idx_q != '0)
   `ALN_ASSERT(PadOnlyInBeats_A, bulk_pad_q |-> bulk_left_q != '0 && !bulk_drop_q)
   `ALN_COVER(PacketCut_C, abandon_bad)

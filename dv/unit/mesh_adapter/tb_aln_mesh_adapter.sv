@@ -15,7 +15,10 @@ module tb_aln_mesh_adapter;
   localparam int unsigned ResultsPerStream = 200;
   localparam int unsigned GrantsPerSide = 200;
   localparam int unsigned DataPerSide = 60;
-  localparam int unsigned BadPackets = 8;
+  localparam int unsigned BadPackets = 12;
+  localparam int unsigned GrantFlits = (MsgBodyLsb + $bits(aln_grant_t) + FlitWidth - 1) / FlitWidth;
+  // No command uses this slot, so a grant for it always finds the slot idle
+  localparam logic [SlotWidth-1:0] IdleSlot = 4'he;
   localparam int unsigned RateGrants = 6;
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned LaneWidth = $clog2(DataBytes);
@@ -153,6 +156,13 @@ module tb_aln_mesh_adapter;
   // injected only then, and the slot sends nothing until it has been logged
   int unsigned core0_out[Sides];
   int unsigned credit_probe_wait[Sides];
+
+  // GRANTs for an idle slot, put on the link by the link model: the second flit of one in Small,
+  // and per receiving side the grants injected and the records that name them
+  aln_flit_t inject_next[Sides];
+  logic inject_next_valid[Sides];
+  int unsigned idle_grants[Sides];
+  int unsigned idle_logged[Sides];
   int unsigned rx_data_src[Sides];
   logic rx_data_busy[Sides];
 
@@ -195,6 +205,7 @@ module tb_aln_mesh_adapter;
     cmd.handle = addr_on($urandom_range(1));
     cmd.src.tile = tile_id[side];
     cmd.src.core = 4'(slot);
+    if (cmd.slot == IdleSlot) cmd.slot = 4'hd;
     return cmd;
   endfunction
 
@@ -340,6 +351,9 @@ module tb_aln_mesh_adapter;
   initial begin
     link_up_delay = '0;
     for (int i = 0; i < Sides; i++) begin
+      inject_next_valid[i] = 1'b0;
+      idle_grants[i] = 0;
+      idle_logged[i] = 0;
       rate_left[i]  = 0;
       rate_hold[i]  = 1'b0;
       rate_ready[i] = 1'b0;
@@ -363,6 +377,7 @@ module tb_aln_mesh_adapter;
       int unsigned dst;
       dst = 1 - dir;
       if (link_down) begin
+        inject_next_valid[dir] = 1'b0;
         link_queue[dir].delete();
         for (int c = 0; c < VcCount; c++) credit_pending[dir][c] = 0;
         rsp_mid[dir] <= 1'b0;
@@ -374,7 +389,11 @@ module tb_aln_mesh_adapter;
         link_queue[dir].push_back(tx_flit[dir]);
       end
       rx_valid[dst] <= 1'b0;
-      if (link_queue[dir].size() != 0 && $urandom_range(99) >= hold_percent) begin
+      if (inject_next_valid[dir]) begin
+        rx_valid[dst] <= 1'b1;
+        rx_flit[dst]  <= inject_next[dir];
+        inject_next_valid[dir] = 1'b0;
+      end else if (link_queue[dir].size() != 0 && $urandom_range(99) >= hold_percent) begin
         aln_flit_t flit;
         flit = link_queue[dir].pop_front();
         rx_valid[dst] <= 1'b1;
@@ -401,6 +420,8 @@ module tb_aln_mesh_adapter;
         route.src_tile = tile_id[dir];
         route.dst_tile = tile_id[dst];
         flit.data = FlitWidth'(route);
+        flit.last = 1'b1;
+        flit.vc = VC_RSP;
         // Every third one is a CREDIT for a credit that is already home, which only a run
         // without resets can be sure of until it lands
         if (bad_injected % 3 == 2 && mid_reset_cycle == 0 && link_reset_cycle == 0
@@ -410,9 +431,28 @@ module tb_aln_mesh_adapter;
           credit.cores = CoreSlots'(1);
           flit.data = FlitWidth'({credit, 6'b0, route});
           credit_probe_wait[dst] = 32;
+        end else if (bad_injected % 4 == 3 && credit_pending[dir][VC_RSP] >= GrantFlits) begin
+          // A GRANT for the idle slot of the engine or of a core
+          aln_grant_t grant;
+          logic [2*FlitWidth-1:0] packet;
+          grant = {$urandom, $urandom, $urandom, $urandom, $urandom};
+          grant.dst.tile = tile_id[dst];
+          grant.dst.core = (bad_injected % 8 == 3) ? 4'(EngineSlot) : 4'($urandom_range(LocalCores - 1));
+          grant.slot = IdleSlot;
+          route.msg = MSG_GRANT;
+          route.flits = 9'(GrantFlits);
+          packet = (2 * FlitWidth)'({grant, 6'b0, route});
+          flit.data = packet[FlitWidth-1:0];
+          if (GrantFlits > 1) begin
+            flit.last = 1'b0;
+            inject_next[dir].data = packet[FlitWidth+:FlitWidth];
+            inject_next[dir].last = 1'b1;
+            inject_next[dir].vc = VC_RSP;
+            inject_next_valid[dir] = 1'b1;
+          end
+          credit_pending[dir][VC_RSP] -= GrantFlits - 1;
+          idle_grants[dst]++;
         end
-        flit.last = 1'b1;
-        flit.vc = VC_RSP;
         // An injected packet spends a credit that the sender would otherwise get back
         credit_pending[dir][VC_RSP]--;
         bad_injected++;
@@ -427,11 +467,11 @@ module tb_aln_mesh_adapter;
           credit_pending[dir][c]++;
         end
         tx_credit[dir][c] <= 1'b0;
-        // The last response credit stays back while bad packets are still to be injected, so
-        // that even a fast link leaves one for them
+        // The last response credits, enough for a GRANT, stay back while bad packets are still
+        // to be injected, so that even a fast link leaves room for them
         if (credit_pending[dir][c] != 0 && $urandom_range(
                 99
-            ) >= hold_percent && !(c == VC_RSP && credit_pending[dir][c] == 1 &&
+            ) >= hold_percent && !(c == VC_RSP && credit_pending[dir][c] <= GrantFlits &&
                                    bad_injected < BadPackets && cycle > 200)) begin
           tx_credit[dir][c] <= 1'b1;
           credit_pending[dir][c]--;
@@ -725,6 +765,15 @@ module tb_aln_mesh_adapter;
             failures++;
             $error("side %0d: wrong error code", i);
           end
+          // Only a grant for an idle slot is logged with this tile as its source
+          if (err[i].src.tile == tile_id[i]) begin
+            if (err[i].addr != '0 || err[i].opcode != (32'(err[i].src.core) == EngineSlot
+                                                       ? OP_GRAPH_RECV : OP_ENQ)) begin
+              fail($sformatf("side %0d: record of a grant for an idle slot core %0d opcode %h address %h",
+                             i, err[i].src.core, err[i].opcode, err[i].addr));
+            end
+            idle_logged[i]++;
+          end
           errors_seen++;
         end
       end
@@ -910,6 +959,13 @@ module tb_aln_mesh_adapter;
       failures++;
       $error("no bad packet was injected");
     end
+    for (int i = 0; i < Sides; i++) begin
+      if (idle_logged[i] != idle_grants[i]) begin
+        fail($sformatf("side %0d: %0d grants for idle slots injected, %0d logged", i,
+                       idle_grants[i], idle_logged[i]));
+      end
+    end
+    if (idle_grants[0] + idle_grants[1] == 0) fail("no grant for an idle slot was injected");
     if (gen_side[0].u_adapter.u_tx.link_credit_q != {VcCount{5'(RxBufferFlits)}}
         || gen_side[1].u_adapter.u_tx.link_credit_q != {VcCount{5'(RxBufferFlits)}}) begin
       failures++;
@@ -930,8 +986,8 @@ module tb_aln_mesh_adapter;
       $display("link reset: %0d beats made up, %0d cut transfers closed", padded_beats,
                padded_closed);
     end
-    $display("received %0d messages, %0d bad packets dropped, reset gap %0d", received,
-             errors_seen, gap);
+    $display("received %0d messages, %0d bad packets dropped (%0d grants for idle slots), reset gap %0d",
+             received, errors_seen, idle_logged[0] + idle_logged[1], gap);
     if (failures == 0) begin
       $display("TEST PASSED");
     end
