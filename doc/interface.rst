@@ -946,6 +946,14 @@ only when every byte of it lies inside the transfer that asked for it. Otherwise
 dropped whole, logged, and the transfer fails, and its bytes never count toward the transfer. A
 malformed or unexpected packet is dropped whole and logged.
 
+A DATA packet whose ``last`` flag comes before or after the flit count of its header is found out
+only after some of its beats have been passed on. From the flit that disagrees on, the receiver
+writes no byte. It makes up the beats still owed with no byte enabled, drops any flits beyond the
+count up to the one marked last, and then passes on an empty DATA packet with the error flag, so
+that the transfer fails. The packet is logged once. A packet arrives like this when the router
+side of the sender's link resets in its middle, because the router ends it with a zero flit marked
+last.
+
 A CMD is sent only with the issuing core's end-to-end request credit for that home (one for every
 local core and home tile, plus one for the engine slot). The home returns the credit when the
 command leaves its admission entry, in a CREDIT message. DATA moves only where the receiver asked

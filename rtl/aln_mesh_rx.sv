@@ -79,6 +79,17 @@ module aln_mesh_rx
     return BeatCountWidth'(span >> LaneWidth);
   endfunction
 
+  // The empty packet with the error flag that closes a transfer whose packet was cut
+  function automatic aln_data_hdr_t closing_hdr(aln_data_hdr_t hdr);
+    aln_data_hdr_t closing;
+    closing                         = hdr;
+    closing.bytes                   = '0;
+    closing.error                   = 1'b1;
+    closing.last                    = 1'b0;
+    closing.dst_addr[LaneWidth-1:0] = '0;
+    return closing;
+  endfunction
+
   function automatic logic [FlitCountWidth-1:0] rsp_flits(aln_msg_e msg);
     unique case (msg)
       MSG_RESULT: return FlitCountWidth'(ResultFlits);
@@ -157,7 +168,7 @@ module aln_mesh_rx
   logic bulk_first_d, bulk_first_q;
   logic [DataBytes-1:0] first_strb_d, first_strb_q, last_strb_d, last_strb_q;
   logic [LaneWidth-1:0] head_end_lane;
-  logic bulk_bad, bulk_frame_bad;
+  logic bulk_bad, bulk_frame_bad, beat_misframed;
   aln_tile_t bulk_src_d, bulk_src_q;
 
   logic err_valid_d, err_valid_q;
@@ -420,13 +431,17 @@ module aln_mesh_rx
   assign data_hdr_valid_o = bulk_hdr_valid_q;
   assign data_hdr_o = bulk_hdr_q;
   // The beats of a packet cut by a link reset are made up with no byte enabled, and an empty
-  // packet with the error flag follows, so the transfer fails instead of counting missing bytes
+  // packet with the error flag follows, so the transfer fails instead of counting missing bytes.
+  // A flit whose last flag disagrees with the header's count is the router's filler after a cut
+  // at the sender, so it is passed on the same way and the packet ends there.
+  assign beat_misframed = head_last[VC_BULK] != (bulk_left_q == BeatCountWidth'(1));
   assign data_beat_valid_o = !bulk_drop_q && !bulk_hdr_valid_q && bulk_left_q != '0
                              && (bulk_pad_q || !buf_empty[VC_BULK]);
   assign data_beat_o.data = bulk_pad_q ? '0 : head_data[VC_BULK];
   assign data_beat_o.last = bulk_left_q == BeatCountWidth'(1);
-  assign data_beat_o.strb  = bulk_pad_q ? '0 : (bulk_first_q ? first_strb_q : '1)
-                             & ((bulk_left_q == BeatCountWidth'(1)) ? last_strb_q : '1);
+  assign data_beat_o.strb  = (bulk_pad_q || beat_misframed) ? '0
+                             : (bulk_first_q ? first_strb_q : '1)
+                               & ((bulk_left_q == BeatCountWidth'(1)) ? last_strb_q : '1);
 
   always_comb begin
     bulk_left_d      = bulk_left_q;
@@ -461,24 +476,27 @@ module aln_mesh_rx
         bulk_left_d  = bulk_left_q - 1'b1;
         bulk_first_d = 1'b0;
         if (bulk_left_q == BeatCountWidth'(1)) begin
-          bulk_pad_d                         = 1'b0;
-          bulk_hdr_valid_d                   = 1'b1;
-          bulk_hdr_d.bytes                   = '0;
-          bulk_hdr_d.error                   = 1'b1;
-          bulk_hdr_d.last                    = 1'b0;
-          bulk_hdr_d.dst_addr[LaneWidth-1:0] = '0;
+          bulk_pad_d       = 1'b0;
+          bulk_hdr_valid_d = 1'b1;
+          bulk_hdr_d       = closing_hdr(bulk_hdr_q);
         end
       end
     end else if (bulk_left_q != '0) begin
       bulk_pop = data_beat_valid_o && data_beat_ready_i;
       if (bulk_pop) begin
-        bulk_left_d = bulk_left_q - 1'b1;
-        bulk_first_d = 1'b0;
-        // Framing follows the header's count. A last flag that disagrees is only logged, because
-        // the earlier beats have already been handed on.
-        bulk_frame_bad = head_last[VC_BULK] != (bulk_left_q == BeatCountWidth'(1));
-        if (bulk_frame_bad && !head_last[VC_BULK] && bulk_left_q == BeatCountWidth'(1)) begin
-          bulk_drop_d = 1'b1;
+        bulk_left_d    = bulk_left_q - 1'b1;
+        bulk_first_d   = 1'b0;
+        bulk_frame_bad = beat_misframed;
+
+        // Misframed packet: an early last flag leaves beats to make up, a late one leaves flits
+        // to drop. Either way the transfer is closed with the error flag and logged once.
+        if (beat_misframed && bulk_left_q != BeatCountWidth'(1)) begin
+          bulk_pad_d = 1'b1;
+        end
+        if (beat_misframed && bulk_left_q == BeatCountWidth'(1)) begin
+          bulk_drop_d      = 1'b1;
+          bulk_hdr_valid_d = 1'b1;
+          bulk_hdr_d       = closing_hdr(bulk_hdr_q);
         end
       end
     end else if (!buf_empty[VC_BULK] && !bulk_abandon) begin
@@ -660,6 +678,8 @@ module aln_mesh_rx
   `ALN_ASSERT(PadOnlyInBeats_A, bulk_pad_q |-> bulk_left_q != '0 && !bulk_drop_q)
   `ALN_COVER(PacketCut_C, abandon_bad)
   `ALN_COVER(DataPadded_C, bulk_pad_q && data_beat_valid_o && data_beat_ready_i)
+  `ALN_COVER(DataEndsEarly_C, bulk_frame_bad && head_last[VC_BULK])
+  `ALN_COVER(DataEndsLate_C, bulk_frame_bad && !head_last[VC_BULK])
   `ALN_COVER(GrantBufferFull_C, grant_full)
   `ALN_COVER(BadPacket_C, err_valid_q)
   `ALN_COVER(GrantToIdleSlot_C, grant_idle)

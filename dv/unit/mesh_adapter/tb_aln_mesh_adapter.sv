@@ -135,7 +135,7 @@ module tb_aln_mesh_adapter;
   int unsigned results_sent[Sides][Streams];
   int unsigned grants_sent[Sides];
   int unsigned data_sent[Sides];
-  int unsigned received, errors_seen, bad_injected, failures;
+  int unsigned received, errors_seen, bad_injected, cuts_made, failures;
   int unsigned cycle;
 
   // Core slots of each side with a command out on the link, the engine slot included. Only slots
@@ -160,6 +160,22 @@ module tb_aln_mesh_adapter;
   // GRANTs for an idle slot, put on the link by the link model: the second flit of one in Small,
   // and per receiving side the grants injected and the records that name them
   aln_flit_t inject_next[Sides];
+
+  // A DATA packet from side 0 cut the way a router cuts one whose sender's link resets. With
+  // +cut_data the first packet of three beats or more after that cycle is ended by a zero flit
+  // marked last after its first beat, and its other flits are dropped by the link. With +cut_late
+  // its last beat is replaced by a zero flit and a zero flit marked last follows.
+  typedef enum int unsigned {
+    CutWait,
+    CutBeats,
+    CutDrop,
+    CutDone
+  } cut_state_e;
+  int unsigned cut_cycle;
+  logic cut_late, cut_open, cut_active, cut_close_wait;
+  cut_state_e cut_state;
+  int unsigned cut_passed, cut_beats, cut_beat_idx;
+  aln_data_hdr_t cut_hdr;
   logic inject_next_valid[Sides];
   int unsigned idle_grants[Sides];
   int unsigned idle_logged[Sides];
@@ -251,6 +267,56 @@ module tb_aln_mesh_adapter;
     first_access(!first_side);
   endtask
 
+  // The late cut adds a flit, which needs a link credit on its way back to side 0
+  function automatic logic cut_hold(aln_flit_t flit);
+    return cut_state == CutBeats && cut_late && flit.vc == VC_BULK && flit.last
+           && credit_pending[0][VC_BULK] == 0;
+  endfunction
+
+  task automatic cut_step(inout aln_flit_t flit, inout logic deliver);
+    aln_route_hdr_t route;
+    aln_flit_t filler;
+    filler = '0;
+    filler.vc = VC_BULK;
+    route = aln_route_hdr_t'(flit.data[RouteHdrWidth-1:0]);
+    unique case (cut_state)
+      CutWait: begin
+        if (cut_cycle != 0 && cycle >= cut_cycle && !cut_open && route.flits >= 9'd4) begin
+          cut_hdr    = aln_data_hdr_t'(flit.data[MsgBodyLsb+:$bits(aln_data_hdr_t)]);
+          cut_beats  = 32'(route.flits) - 1;
+          cut_passed = 0;
+          cut_state  = CutBeats;
+        end
+      end
+      CutBeats: begin
+        if (!cut_late && cut_passed == 1) begin
+          filler.last = 1'b1;
+          flit = filler;
+          cut_state = CutDrop;
+          cuts_made++;
+        end else if (cut_late && flit.last) begin
+          flit = filler;
+          filler.last = 1'b1;
+          inject_next[0] = filler;
+          inject_next_valid[0] = 1'b1;
+          credit_pending[0][VC_BULK]--;
+          cut_state = CutDone;
+          cuts_made++;
+        end else begin
+          cut_passed++;
+        end
+      end
+      CutDrop: begin
+        // The rest of the packet is lost with the router, which gives its buffers back
+        deliver = 1'b0;
+        credit_pending[0][VC_BULK]++;
+        if (flit.last) cut_state = CutDone;
+      end
+      default: ;
+    endcase
+    if (deliver) cut_open = !flit.last;
+  endtask
+
   // Messages in flight are lost with the reset, so the scoreboards and the link start empty
   task automatic flush();
     for (int i = 0; i < Sides; i++) begin
@@ -305,6 +371,8 @@ module tb_aln_mesh_adapter;
     if (!$value$plusargs("first_side=%d", first_side_arg)) first_side_arg = $urandom_range(1);
     if (!$value$plusargs("mid_reset=%d", mid_reset_cycle)) mid_reset_cycle = 0;
     if (!$value$plusargs("link_reset=%d", link_reset_cycle)) link_reset_cycle = 0;
+    if (!$value$plusargs("cut_data=%d", cut_cycle)) cut_cycle = 0;
+    cut_late = $test$plusargs("cut_late");
     link_down = 1'b0;
     lossy = 1'b0;
     first_side = 1'(first_side_arg);
@@ -350,6 +418,10 @@ module tb_aln_mesh_adapter;
 
   initial begin
     link_up_delay = '0;
+    cut_state = CutWait;
+    cut_open = 1'b0;
+    cut_active = 1'b0;
+    cut_close_wait = 1'b0;
     for (int i = 0; i < Sides; i++) begin
       inject_next_valid[i] = 1'b0;
       idle_grants[i] = 0;
@@ -393,10 +465,16 @@ module tb_aln_mesh_adapter;
         rx_valid[dst] <= 1'b1;
         rx_flit[dst]  <= inject_next[dir];
         inject_next_valid[dir] = 1'b0;
-      end else if (link_queue[dir].size() != 0 && $urandom_range(99) >= hold_percent) begin
+      end else if (link_queue[dir].size() != 0 && $urandom_range(99) >= hold_percent
+                   && !(dir == 0 && cut_hold(link_queue[dir][0]))) begin
         aln_flit_t flit;
+        logic deliver;
         flit = link_queue[dir].pop_front();
-        rx_valid[dst] <= 1'b1;
+        deliver = 1'b1;
+        if (dir == 0 && flit.vc == VC_BULK) begin
+          cut_step(flit, deliver);
+        end
+        rx_valid[dst] <= deliver;
         rx_flit[dst]  <= flit;
         if (flit.vc == VC_RSP) begin
           aln_route_hdr_t route;
@@ -728,7 +806,13 @@ module tb_aln_mesh_adapter;
             $error("side %0d: data header inside a packet", i);
           end
           if (lossy) skip_data(src, i, drx_hdr[i]);
-          if (lossy && drx_hdr[i].bytes == '0 && drx_hdr[i].error && !drx_hdr[i].last
+          if (i == 1 && cut_close_wait) begin
+            // The empty packet with the error flag that closes the cut packet
+            if (drx_hdr[i] != closing_hdr(cut_hdr)) begin
+              fail("side 1: the cut data packet is not closed by an empty packet with the error flag");
+            end
+            cut_close_wait = 1'b0;
+          end else if (lossy && drx_hdr[i].bytes == '0 && drx_hdr[i].error && !drx_hdr[i].last
               && drx_hdr[i].dst_addr[LaneWidth-1:0] == '0
               && (data_hdr_expect[src][i].size() == 0 || data_hdr_expect[src][i][0] != drx_hdr[i])) begin
             // The empty packet that closes a transfer cut by the link reset
@@ -740,6 +824,10 @@ module tb_aln_mesh_adapter;
             failures++;
             $error("side %0d: data header mismatch from %0d", i, src);
           end
+          if (i == 1 && cut_state != CutWait && !cut_active && drx_hdr[i] == cut_hdr) begin
+            cut_active   = 1'b1;
+            cut_beat_idx = 0;
+          end
           rx_data_src[i]  = src;
           rx_data_busy[i] = (32'(drx_hdr[i].dst_addr[LaneWidth-1:0]) + 32'(drx_hdr[i].bytes)) != 0;
           received++;
@@ -748,6 +836,14 @@ module tb_aln_mesh_adapter;
           if (!rx_data_busy[i] || data_beat_expect[rx_data_src[i]][i].size() == 0) begin
             failures++;
             $error("side %0d: unexpected data beat", i);
+          end else if (i == 1 && cut_active && (cut_late ? cut_beat_idx == cut_beats - 1
+                                                         : cut_beat_idx >= 1)) begin
+            // Beats from the zero flit on are passed with no byte enabled
+            void'(data_beat_expect[rx_data_src[i]][i].pop_front());
+            if (drx_beat[i].strb != '0 || drx_beat[i].last != (cut_beat_idx == cut_beats - 1)) begin
+              fail($sformatf("side 1: beat %0d of the cut packet has strobes %h last %0d", cut_beat_idx,
+                             drx_beat[i].strb, drx_beat[i].last));
+            end
           end else if (lossy && drx_beat[i].strb == '0
                        && data_beat_expect[rx_data_src[i]][i][0] != drx_beat[i]) begin
             void'(data_beat_expect[rx_data_src[i]][i].pop_front());
@@ -755,6 +851,13 @@ module tb_aln_mesh_adapter;
           end else if (data_beat_expect[rx_data_src[i]][i].pop_front() != drx_beat[i]) begin
             failures++;
             $error("side %0d: data beat mismatch from %0d", i, rx_data_src[i]);
+          end
+          if (i == 1 && cut_active) begin
+            cut_beat_idx++;
+            if (drx_beat[i].last) begin
+              cut_active     = 1'b0;
+              cut_close_wait = 1'b1;
+            end
           end
           if (drx_beat[i].last) begin
             rx_data_busy[i] = 1'b0;
@@ -781,6 +884,16 @@ module tb_aln_mesh_adapter;
   end
 
   int unsigned padded_beats, padded_closed;
+
+  function automatic aln_data_hdr_t closing_hdr(aln_data_hdr_t hdr);
+    aln_data_hdr_t closing;
+    closing = hdr;
+    closing.bytes = '0;
+    closing.error = 1'b1;
+    closing.last = 1'b0;
+    closing.dst_addr[LaneWidth-1:0] = '0;
+    return closing;
+  endfunction
 
   // Packets lost with the link are skipped, each header with its beats
   function automatic int unsigned beats_of(aln_data_hdr_t hdr);
@@ -951,9 +1064,14 @@ module tb_aln_mesh_adapter;
       end
       idle = (outstanding() == 0) ? idle + 1 : 0;
     end
-    if (lossy ? errors_seen < bad_injected : errors_seen != bad_injected) begin
+    if (lossy ? errors_seen < bad_injected : errors_seen != bad_injected + cuts_made) begin
       failures++;
-      $error("bad packets: %0d injected, %0d logged", bad_injected, errors_seen);
+      $error("bad packets: %0d injected and %0d cut, %0d logged", bad_injected, cuts_made,
+             errors_seen);
+    end
+    if (cut_cycle != 0 && (cut_state != CutDone || cut_active || cut_close_wait)) begin
+      fail($sformatf("cut data packet: cut %0d, beats still due %0d, close still due %0d",
+                     cut_state == CutDone, cut_active, cut_close_wait));
     end
     if (bad_injected == 0) begin
       failures++;
@@ -981,6 +1099,9 @@ module tb_aln_mesh_adapter;
     if (lossy && received < received_at_link_reset + 500) begin
       failures++;
       $error("only %0d messages after the link reset", received - received_at_link_reset);
+    end
+    if (cut_cycle != 0) begin
+      $display("cut data packet of %0d beats, %s", cut_beats, cut_late ? "late" : "early");
     end
     if (lossy) begin
       $display("link reset: %0d beats made up, %0d cut transfers closed", padded_beats,
