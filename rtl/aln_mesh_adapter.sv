@@ -66,7 +66,8 @@ module aln_mesh_adapter
     input  logic           data_rx_beat_ready_i,
 
     output logic     err_valid_o,
-    output aln_err_t err_o
+    output aln_err_t err_o,
+    input  logic     err_ready_i
 );
 
   `include "aln_assert.svh"
@@ -81,10 +82,6 @@ module aln_mesh_adapter
 
   logic link_up_q, link_ready_q;
   logic credit_dup;
-  logic rx_err_valid;
-  aln_err_t rx_err;
-  logic dup_err_d, dup_err_q;
-  aln_tile_t dup_tile_q;
 
   logic loop_cmd_valid;
   aln_cmd_t loop_cmd;
@@ -226,36 +223,11 @@ module aln_mesh_adapter
       .data_beat_valid_o(rx_beat_valid),
       .data_beat_o      (rx_beat),
       .data_beat_ready_i(rx_beat_ready),
-      .err_valid_o      (rx_err_valid),
-      .err_o            (rx_err)
+      .credit_dup_i     (credit_dup),
+      .err_valid_o      (err_valid_o),
+      .err_o            (err_o),
+      .err_ready_i      (err_ready_i)
   );
-
-  // Error log: a duplicate CREDIT waits while the receive side logs a packet in the same cycle
-  assign dup_err_d = credit_dup || (dup_err_q && rx_err_valid);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dup_err_q <= 1'b0;
-    end else begin
-      dup_err_q <= dup_err_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (credit_dup) begin
-      dup_tile_q <= rx_credit.tile;
-    end
-  end
-
-  always_comb begin
-    err_valid_o = rx_err_valid || dup_err_q;
-    err_o       = rx_err;
-    if (!rx_err_valid) begin
-      err_o          = '0;
-      err_o.code     = ERR_BAD_PACKET;
-      err_o.src.tile = dup_tile_q;
-    end
-  end
 
   // Every ready is closed while in reset, so no transfer is taken by logic that is held
   assign fe_cmd_ready_o       = rst_ni ? tx_cmd_ready : '0;

@@ -407,7 +407,8 @@ module aln_nma
       .data_rx_beat_o      (pm_data_rx_beat),
       .data_rx_beat_ready_i(pm_data_rx_beat_ready),
       .err_valid_o         (err_valid[1]),
-      .err_o               (err[1])
+      .err_o               (err[1]),
+      .err_ready_i         (err_ready[1])
   );
 
   // Admission and protection

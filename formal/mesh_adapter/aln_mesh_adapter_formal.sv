@@ -25,7 +25,8 @@ module aln_mesh_adapter_formal
     input logic                           data_tx_beat_valid_i,
     input aln_data_beat_t                 data_tx_beat_i,
     input logic                           data_rx_hdr_ready_i,
-    input logic                           data_rx_beat_ready_i
+    input logic                           data_rx_beat_ready_i,
+    input logic                           err_ready_i
 );
 
   localparam int unsigned CountWidth = 6;
@@ -86,7 +87,8 @@ module aln_mesh_adapter_formal
       .data_rx_beat_o      (),
       .data_rx_beat_ready_i(data_rx_beat_ready_i),
       .err_valid_o         (),
-      .err_o               ()
+      .err_o               (),
+      .err_ready_i         (err_ready_i)
   );
 
   // Proofs start in reset

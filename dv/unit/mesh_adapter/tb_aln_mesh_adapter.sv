@@ -59,7 +59,7 @@ module tb_aln_mesh_adapter;
   logic [Sides-1:0] drx_hdr_valid, drx_hdr_ready, drx_beat_valid, drx_beat_ready;
   aln_data_hdr_t  [Sides-1:0] drx_hdr;
   aln_data_beat_t [Sides-1:0] drx_beat;
-  logic           [Sides-1:0] err_valid;
+  logic           [Sides-1:0] err_valid, err_ready;
   aln_err_t       [Sides-1:0] err;
 
   initial clk = 1'b0;
@@ -116,7 +116,8 @@ module tb_aln_mesh_adapter;
         .data_rx_beat_o      (drx_beat[i]),
         .data_rx_beat_ready_i(drx_beat_ready[i]),
         .err_valid_o         (err_valid[i]),
-        .err_o               (err[i])
+        .err_o               (err[i]),
+        .err_ready_i         (err_ready[i])
     );
   end
 
@@ -179,6 +180,12 @@ module tb_aln_mesh_adapter;
   logic inject_next_valid[Sides];
   int unsigned idle_grants[Sides];
   int unsigned idle_logged[Sides];
+
+  // Classes of each direction with a packet partly delivered. Each one open when the link goes
+  // down is logged once by its receiver, and with +link_open=N the link goes down only once N
+  // classes of one direction are open together, so that their records meet.
+  logic class_open[Sides][VcCount];
+  int unsigned link_open, link_cuts;
   int unsigned rx_data_src[Sides];
   logic rx_data_busy[Sides];
 
@@ -223,6 +230,18 @@ module tb_aln_mesh_adapter;
     cmd.src.core = 4'(slot);
     if (cmd.slot == IdleSlot) cmd.slot = 4'hd;
     return cmd;
+  endfunction
+
+  function automatic int unsigned most_open();
+    int unsigned most;
+    most = 0;
+    for (int i = 0; i < Sides; i++) begin
+      int unsigned open;
+      open = 0;
+      for (int c = 0; c < VcCount; c++) open += 32'(class_open[i][c]);
+      if (open > most) most = open;
+    end
+    return most;
   endfunction
 
   function automatic logic [DataBytes-1:0] strb_of(aln_data_hdr_t hdr, int unsigned beat);
@@ -332,6 +351,7 @@ module tb_aln_mesh_adapter;
       link_queue[i].delete();
       for (int c = 0; c < VcCount; c++) credit_pending[i][c] = 0;
       rsp_mid[i] = 1'b0;
+      for (int c = 0; c < VcCount; c++) class_open[i][c] = 1'b0;
       rx_data_busy[i] = 1'b0;
       tx_beats_left[i] = 0;
     end
@@ -372,6 +392,7 @@ module tb_aln_mesh_adapter;
     if (!$value$plusargs("mid_reset=%d", mid_reset_cycle)) mid_reset_cycle = 0;
     if (!$value$plusargs("link_reset=%d", link_reset_cycle)) link_reset_cycle = 0;
     if (!$value$plusargs("cut_data=%d", cut_cycle)) cut_cycle = 0;
+    if (!$value$plusargs("link_open=%d", link_open)) link_open = 0;
     cut_late = $test$plusargs("cut_late");
     link_down = 1'b0;
     lossy = 1'b0;
@@ -401,9 +422,21 @@ module tb_aln_mesh_adapter;
     end
 
     if (link_reset_cycle != 0) begin
+      int unsigned open_wait;
       wait (cycle >= link_reset_cycle);
       @(negedge clk);
+      open_wait = 0;
+      while (most_open() < link_open && open_wait < 20000) begin
+        @(negedge clk);
+        open_wait++;
+      end
+      if (most_open() < link_open) fail($sformatf("never %0d classes open at once", link_open));
       if (outstanding() == 0 || cycles_done()) fail("link reset came after the traffic");
+      link_cuts = 0;
+      for (int i = 0; i < Sides; i++) begin
+        for (int c = 0; c < VcCount; c++) link_cuts += 32'(class_open[i][c]);
+      end
+      $display("link reset at cycle %0d with %0d packets open", cycle, link_cuts);
       link_down = 1'b1;
       lossy = 1'b1;
       received_at_link_reset = received;
@@ -420,6 +453,10 @@ module tb_aln_mesh_adapter;
     link_up_delay = '0;
     cut_state = CutWait;
     cut_open = 1'b0;
+    link_cuts = 0;
+    for (int i = 0; i < Sides; i++) begin
+      for (int c = 0; c < VcCount; c++) class_open[i][c] = 1'b0;
+    end
     cut_active = 1'b0;
     cut_close_wait = 1'b0;
     for (int i = 0; i < Sides; i++) begin
@@ -450,6 +487,7 @@ module tb_aln_mesh_adapter;
       dst = 1 - dir;
       if (link_down) begin
         inject_next_valid[dir] = 1'b0;
+        for (int c = 0; c < VcCount; c++) class_open[dir][c] = 1'b0;
         link_queue[dir].delete();
         for (int c = 0; c < VcCount; c++) credit_pending[dir][c] = 0;
         rsp_mid[dir] <= 1'b0;
@@ -464,6 +502,7 @@ module tb_aln_mesh_adapter;
       if (inject_next_valid[dir]) begin
         rx_valid[dst] <= 1'b1;
         rx_flit[dst]  <= inject_next[dir];
+        class_open[dir][inject_next[dir].vc] = !inject_next[dir].last;
         inject_next_valid[dir] = 1'b0;
       end else if (link_queue[dir].size() != 0 && $urandom_range(99) >= hold_percent
                    && !(dir == 0 && cut_hold(link_queue[dir][0]))) begin
@@ -476,6 +515,7 @@ module tb_aln_mesh_adapter;
         end
         rx_valid[dst] <= deliver;
         rx_flit[dst]  <= flit;
+        if (deliver) class_open[dir][flit.vc] = !flit.last;
         if (flit.vc == VC_RSP) begin
           aln_route_hdr_t route;
           route = aln_route_hdr_t'(flit.data[RouteHdrWidth-1:0]);
@@ -536,6 +576,7 @@ module tb_aln_mesh_adapter;
         bad_injected++;
         rx_valid[dst] <= 1'b1;
         rx_flit[dst]  <= flit;
+        class_open[dir][VC_RSP] = !flit.last;
       end
       if (credit_probe_wait[dst] != 0) begin
         credit_probe_wait[dst]--;
@@ -573,6 +614,7 @@ module tb_aln_mesh_adapter;
         eng_grant_ready[i]  <= 1'b0;
         drx_hdr_ready[i]    <= 1'b0;
         drx_beat_ready[i]   <= 1'b0;
+        err_ready[i]        <= 1'b0;
         for (int c = 0; c < CoreSlots; c++) begin
           for (int n = 0; n < 16; n++) slot_armed[i][c][n] = 1'b0;
         end
@@ -764,6 +806,7 @@ module tb_aln_mesh_adapter;
         eng_grant_ready[i] <= rate_hold[i] ? rate_ready[i] : $urandom_range(3) == 0;
         drx_hdr_ready[i]   <= $urandom_range(2) != 0;
         drx_beat_ready[i]  <= $urandom_range(3) != 0;
+        err_ready[i]       <= $urandom_range(3) != 0;
       end
     end
   end
@@ -1064,10 +1107,10 @@ module tb_aln_mesh_adapter;
       end
       idle = (outstanding() == 0) ? idle + 1 : 0;
     end
-    if (lossy ? errors_seen < bad_injected : errors_seen != bad_injected + cuts_made) begin
+    if (errors_seen != bad_injected + cuts_made + link_cuts) begin
       failures++;
-      $error("bad packets: %0d injected and %0d cut, %0d logged", bad_injected, cuts_made,
-             errors_seen);
+      $error("bad packets: %0d injected, %0d cut and %0d open at the link reset, %0d logged",
+             bad_injected, cuts_made, link_cuts, errors_seen);
     end
     if (cut_cycle != 0 && (cut_state != CutDone || cut_active || cut_close_wait)) begin
       fail($sformatf("cut data packet: cut %0d, beats still due %0d, close still due %0d",
