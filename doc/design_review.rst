@@ -721,8 +721,8 @@ Cases for bad packets
        link and cleared when its RESULT arrives. A GRANT for a local core whose bit is clear is
        dropped with its credits returned and logged as a bad packet (this tile, the core it names,
        ENQ). The check sits in the same cycle as the grant's other checks and adds no cycle to the
-       grant path. Grants for the engine slot go to the graph unit unchecked, and a leftover GRANT for
-       a slot that has a new command out is still taken.
+       grant path. The engine slot has its own bits and is checked the same way (case B3). A
+       leftover GRANT for a slot that has a new command out is still taken.
      - ``top_bad_packets``, ``top_bad_packets_small``
    * - B2
      - A CMD whose route header counts one flit more than arrives was logged with core 0 and an
@@ -733,3 +733,59 @@ Cases for bad packets
        whose flit never came is logged as 0. The same holds for a CMD one flit longer than its
        header says.
      - ``top_bad_packets``, ``top_bad_packets_small``
+
+Cases for the mesh receive side
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Case
+     - Severity
+     - Answer of the design
+     - Covered by
+   * - B3
+     - A GRANT for the engine slot was passed to the graph unit whether or not a GRAPH_RECV of
+       that slot was out. A leftover buffer grant could then meet a graph copy in a state that the
+       graph unit's assertion on buffer grants does not allow.
+     - high
+     - The bits of B1 cover the engine slot too. A GRANT for it with no command out is dropped and
+       logged with core 8 and GRAPH_RECV.
+     - ``mesh_adapter`` and the other mesh adapter tests (a GRANT for slot 14 of the engine or of a
+       core, which no command uses, must be logged and never delivered)
+   * - B4
+     - When the router side of the sending tile's link resets in the middle of a DATA packet, the
+       router ends the packet with a zero flit marked last. The receiver logged the early last
+       flag, passed the zero flit on as data, and then took the flits of the next packet as the
+       rest of the cut one, so they were written into the cut packet's range and a second record
+       followed (``top_partner_reset``, a cut one cycle after the head was routed).
+     - high
+     - From the flit whose last flag disagrees with the header's count, no byte is written. The
+       beats still owed are made up with no byte enabled, flits past the count are dropped up to
+       the one marked last, and an empty packet with the error flag closes the transfer. The
+       packet is logged once.
+     - ``mesh_adapter_cut_data`` and ``mesh_adapter_cut_data_late`` in both builds,
+       ``top_partner_reset``, ``top_partner_reset_small``
+   * - B5
+     - The receive side wrote one error record per cycle by a fixed priority, so when two classes
+       found a bad packet in the same cycle (for example packets of several classes cut by one
+       link reset), all but one record were lost without being counted.
+     - medium
+     - Each class keeps one waiting record and pops no flit while it waits. The records leave by
+       round-robin through a register that the error log takes only while its holding register
+       for the adapter is free. Duplicate CREDITs wait in a FIFO of two, and the response class
+       stops while one waits. A flit refused at the link input (class 3 or no credit) still has
+       only one waiting record, because the link input cannot be stopped.
+     - ``mesh_adapter_link_reset_open`` (two classes open at the link reset) and
+       ``mesh_adapter_link_reset_open_small`` (three), which count every record exactly
+   * - B6
+     - No test checked that the engine's GRANT register takes the next grant in the cycle the graph
+       unit takes the current one. A register refilled only after it empties halves the rate of
+       back-to-back chunk grants, below the link's flit rate, and the mesh adapter tests passed
+       with such a register.
+     - medium
+     - The register is refilled in the same cycle. The bench sends bursts of six grants to the engine and to a core, looped back and over the link
+       into a full grant buffer, and requires each burst to leave in six consecutive cycles.
+     - ``mesh_adapter``, ``mesh_adapter_small`` and the other mesh adapter tests
