@@ -186,6 +186,12 @@ module tb_aln_mesh_adapter;
   // classes of one direction are open together, so that their records meet.
   logic class_open[Sides][VcCount];
   int unsigned link_open, link_cuts;
+
+  // Bad packets of every class put on an idle link while the receiver's error log is not ready,
+  // and the link credits their flits take from the sender, kept back as the receiver returns them
+  aln_flit_t burst_flits[Sides][$];
+  int unsigned credit_debt[Sides][VcCount];
+  logic err_hold[Sides];
   int unsigned rx_data_src[Sides];
   logic rx_data_busy[Sides];
 
@@ -460,6 +466,8 @@ module tb_aln_mesh_adapter;
     cut_active = 1'b0;
     cut_close_wait = 1'b0;
     for (int i = 0; i < Sides; i++) begin
+      err_hold[i] = 1'b0;
+      for (int c = 0; c < VcCount; c++) credit_debt[i][c] = 0;
       inject_next_valid[i] = 1'b0;
       idle_grants[i] = 0;
       idle_logged[i] = 0;
@@ -504,6 +512,9 @@ module tb_aln_mesh_adapter;
         rx_flit[dst]  <= inject_next[dir];
         class_open[dir][inject_next[dir].vc] = !inject_next[dir].last;
         inject_next_valid[dir] = 1'b0;
+      end else if (burst_flits[dir].size() != 0) begin
+        rx_valid[dst] <= 1'b1;
+        rx_flit[dst]  <= burst_flits[dir].pop_front();
       end else if (link_queue[dir].size() != 0 && $urandom_range(99) >= hold_percent
                    && !(dir == 0 && cut_hold(link_queue[dir][0]))) begin
         aln_flit_t flit;
@@ -582,7 +593,9 @@ module tb_aln_mesh_adapter;
         credit_probe_wait[dst]--;
       end
       for (int c = 0; c < VcCount; c++) begin
-        if (rx_credit[dst][c]) begin
+        if (rx_credit[dst][c] && credit_debt[dir][c] != 0) begin
+          credit_debt[dir][c]--;
+        end else if (rx_credit[dst][c]) begin
           credit_pending[dir][c]++;
         end
         tx_credit[dir][c] <= 1'b0;
@@ -806,7 +819,7 @@ module tb_aln_mesh_adapter;
         eng_grant_ready[i] <= rate_hold[i] ? rate_ready[i] : $urandom_range(3) == 0;
         drx_hdr_ready[i]   <= $urandom_range(2) != 0;
         drx_beat_ready[i]  <= $urandom_range(3) != 0;
-        err_ready[i]       <= $urandom_range(3) != 0;
+        err_ready[i]       <= !err_hold[i] && $urandom_range(3) != 0;
       end
     end
   end
@@ -1042,6 +1055,57 @@ module tb_aln_mesh_adapter;
     end
   endtask
 
+  // While a record waits for the log, its class must take no further packet, and duplicate
+  // CREDITs beyond the two that fit behind the output register must wait, so every one of these
+  // is logged once the log is ready again. Duplicates are
+  // sure only where every request credit is home, which a link reset does not leave.
+  task automatic record_burst(int unsigned dir);
+    int unsigned dst;
+    aln_route_hdr_t route;
+    aln_credit_t credit;
+    aln_flit_t flit;
+    dst = 1 - dir;
+    err_hold[dst] = 1'b1;
+    repeat (4) @(negedge clk);
+    route = '0;
+    route.src_tile = tile_id[dir];
+    route.dst_tile = tile_id[dst];
+    route.flits = 9'd1;
+    flit = '0;
+    flit.last = 1'b1;
+    for (int k = 0; k < 10; k++) begin
+      if (k < 4 && lossy) continue;
+      if (k < 4) begin
+        route.msg = MSG_CREDIT;
+        credit.tile = tile_id[dir];
+        credit.cores = CoreSlots'(1);
+        flit.data = FlitWidth'({credit, 6'b0, route});
+        flit.vc = VC_RSP;
+      end else if (k < 6) begin
+        route.msg = aln_msg_e'(3'd7);
+        flit.data = FlitWidth'(route);
+        flit.vc = VC_RSP;
+      end else if (k < 8) begin
+        route.msg = MSG_CMD;
+        flit.data = FlitWidth'(route);
+        flit.vc = VC_REQ;
+      end else begin
+        // A DATA head addressed to the sending tile itself
+        route.msg = MSG_DATA;
+        route.dst_tile = tile_id[dir];
+        flit.data = FlitWidth'(route);
+        flit.vc = VC_BULK;
+      end
+      burst_flits[dir].push_back(flit);
+      credit_debt[dir][flit.vc]++;
+      bad_injected++;
+    end
+    wait (burst_flits[dir].size() == 0);
+    repeat (100) @(negedge clk);
+    err_hold[dst] = 1'b0;
+    repeat (200) @(negedge clk);
+  endtask
+
   // End of test: every message delivered and every credit back home
   function automatic int unsigned outstanding();
     int unsigned count;
@@ -1099,6 +1163,8 @@ module tb_aln_mesh_adapter;
       end
     end
     grant_rates();
+    record_burst(0);
+    record_burst(1);
     idle = 0;
     while (idle < 300) begin
       @(posedge clk);
