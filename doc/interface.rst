@@ -954,10 +954,10 @@ that the transfer fails. The packet is logged once. A packet arrives like this w
 side of the sender's link resets in its middle, because the router ends it with a zero flit marked
 last.
 
-Each class of the receiver holds at most one bad packet record that waits for the error log, and
-takes no further flit until the log has taken it, so bad packets of different classes that end in
-the same cycle are all logged. A flit of class 3, or one sent without a credit, is dropped at the
-link input and logged. While that record waits, further such flits are dropped without a record.
+A class of the receiver whose bad packet record still waits for the error log starts no further
+packet until the log has taken it, so bad packets of different classes that end in the same cycle
+are all logged. A flit of class 3, or one sent without a credit, is dropped at the link input and
+logged. While that record waits, further such flits are dropped without a record.
 
 A CMD is sent only with the issuing core's end-to-end request credit for that home (one for every
 local core and home tile, plus one for the engine slot). The home returns the credit when the
