@@ -58,13 +58,6 @@ Failing tests
        admission as the Admission section of the specification states, and the Large run ends
        with 51 not done and none EMPTY. The test predates that rule and must reach the waiting
        limit with a mix of takes and dequeues.
-   * - ``top_bad_packets``, ``top_bad_packets_small``
-     - A GRANT for a core slot with no command out is acted on (the tile sends DATA for it, which
-       the home logs as code 10) instead of being dropped and logged as a bad packet, and a cut
-       CMD is logged with an opcode and address read from a partly assembled packet (X in the
-       simulator). A fix in the mesh receive side (a bit per core slot with a command out, and the
-       record built from the flits that came) passed both tests and the mesh adapter tests, but its
-       bench change let mutant row 5 of the mesh adapter survive, so it was taken back with it.
    * - ``mover_grant_graph``, ``mover_grant_graph_small`` under Verilator (``make coverage``)
      - Both pass in the simulator but failed in the coverage run's Verilator build on the bench's
        share check ("domain 1 granted 512 bytes with 512 out, share 546"). Whether the bench or
@@ -114,10 +107,11 @@ Weaknesses
   memory port, and once the mover's response buffers are full the port's response channels stop
   for every requester until the log takes a record. This happens only in bursts of errors. The
   sink passes on at most one record every two cycles.
-- GRANTs for the engine slot go to the graph unit without the idle-slot check, and a GRANT left
-  over from before a reset that meets a new command in the same slot is taken. When two traffic
-  classes receive a bad packet in the same cycle, the mesh receive side keeps one record and the
-  other is lost without being counted.
+- A GRANT left over from before a reset that meets a new command in the same slot is taken, as
+  the Reset section of the specification allows. While a class of the mesh receive side holds a
+  waiting bad packet record, further flits of that class that came without a credit are dropped
+  without a record, because the link input cannot be stopped. The receive side's stall while it
+  abandons a cut packet is reached by no test.
 - ``perf_isolation_weights`` keeps 3,000 grants, because at 1,000 grants one domain in Large
   deviated by 5.3% from its weight.
 - A lone reset of an initiator tile with grants out leaves their bytes charged to the domain at
