@@ -329,22 +329,23 @@ The output then leaves in chunks as the destination grants them (see Graph recei
 Payload mover). Writeback and invalidate run only the first
 pass. The unit is split as follows.
 
-====================  =========================================================================
-Module                Role
-====================  =========================================================================
-``aln_graph_copy``    Operation queue, GRAPH_RECV, buffer grant, length notice, chunk grants and
-                      completion
-``aln_graph_head``    Object records and type words, fetched one object ahead of the walk
-``aln_graph_type``    The two type entries read last, and the read and window check of others
-``aln_graph_walk``    Size and window checks of the object, maintenance, sequencing
-``aln_graph_body``    Body reads into a staging buffer and the word scan
-``aln_graph_visit``   Lookup pipeline over the on-chip visited table, reorder buffer, offsets
-``aln_graph_hash``    Probe entries of the in-memory hash
-``aln_graph_list``    Object list: on-chip ring, spill and refill
-``aln_graph_pack``    Output packing and its writes
-``aln_graph_port``    Round-robin of the four memory sources onto the unit's memory requester
-``aln_graph_layout``  Scratch layout from SCRATCH_BASE and SCRATCH_SIZE
-====================  =========================================================================
+=====================  =========================================================================
+Module                 Role
+=====================  =========================================================================
+``aln_graph_copy``     Operation queue, GRAPH_RECV, buffer grant, length notice, chunk grants and
+                       completion
+``aln_graph_head``     Object records and type words, fetched one object ahead of the walk
+``aln_graph_type``     The two type entries read last, and the read and window check of others
+``aln_graph_walk``     Unit instances, the word feed of the visited table, memory sources
+``aln_graph_control``  Object sequencing, size and window checks, maintenance, first error
+``aln_graph_body``     Body reads into a staging buffer and the word scan
+``aln_graph_visit``    Lookup pipeline over the on-chip visited table, reorder buffer, offsets
+``aln_graph_hash``     Probe entries of the in-memory hash
+``aln_graph_list``     Object list: on-chip ring, spill and refill
+``aln_graph_pack``     Output packing and its writes
+``aln_graph_port``     Round-robin of the four memory sources onto the unit's memory requester
+``aln_graph_layout``   Scratch layout from SCRATCH_BASE and SCRATCH_SIZE
+=====================  =========================================================================
 
 For each object the walk needs the type word, then the 128-byte type entry, unless the entry is one
 of the two it read last in this pass, and then the body in bursts of up to 256 bytes. The type entry

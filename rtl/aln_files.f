@@ -60,6 +60,7 @@ rtl/aln_graph_port.sv
 rtl/aln_graph_body.sv
 rtl/aln_graph_head.sv
 rtl/aln_graph_type.sv
+rtl/aln_graph_control.sv
 rtl/aln_graph_walk.sv
 rtl/aln_graph_copy.sv
 rtl/aln_cache_maint.sv

@@ -65,50 +65,17 @@ module aln_graph_walk
   localparam int unsigned CountWidth = 6;
   localparam int unsigned Sources = 6;
 
-  typedef enum logic [4:0] {
-    W_IDLE          = 5'd0,
-    W_SWEEP         = 5'd1,
-    W_ROOT          = 5'd2,
-    W_NEXT          = 5'd3,
-    W_LIST          = 5'd4,
-    W_WB_FIRST      = 5'd6,
-    W_WB_FIRST_WAIT = 5'd7,
-    W_TYPE_WAIT     = 5'd9,
-    W_ENTRY         = 5'd10,
-    W_ENTRY_WAIT    = 5'd11,
-    W_SIZE          = 5'd12,
-    W_RANGE         = 5'd13,
-    W_RANGE_DONE    = 5'd14,
-    W_MAINT         = 5'd15,
-    W_MAINT_WAIT    = 5'd16,
-    W_BODY_SETUP    = 5'd17,
-    W_BODY          = 5'd18,
-    W_DRAIN         = 5'd19,
-    W_DONE          = 5'd20
-  } walk_state_e;
-
-  walk_state_e state_q, state_d;
-  logic rewrite_q;
-  aln_gaddr_t root_q, table_q, dst_base_q;
-  logic writeback_first_q, maint_each_q;
-  aln_l2_op_e maint_op_q;
-  aln_ot_idx_t entry_q;
-
-  logic [31:0] index_q;
-  aln_graph_record_t record_q;
-  aln_maddr_t obj_addr_q, obj_end_q;
-  logic [SizeWidth-1:0] obj_size_q;
-  logic [TypeIdxWidth-1:0] type_index_q;
-  logic type_bad_q;
-  logic [PtrMapBits-1:0] map_q;
-  logic [31:0] bump_q, lines_q;
-
-  // Errors, first one wins
-  logic error_q;
-  aln_status_e status_q;
-  logic read_error_q;
-  aln_gaddr_t fault_addr_q;
-  logic write_error_q;
+  // Object sequencer
+  logic walk_busy, rewrite, walk_error, read_error;
+  aln_gaddr_t root, dst_base;
+  aln_maddr_t type_table;
+  aln_graph_record_t record;
+  aln_maddr_t obj_addr;
+  logic [SizeWidth-1:0] obj_size;
+  logic [TypeIdxWidth-1:0] type_index;
+  logic [PtrMapBits-1:0] obj_map;
+  logic [31:0] used_bytes;
+  logic root_valid, type_wait, body_setup, body_active;
 
   // Scratch layout
   aln_graph_layout_t layout_q;
@@ -139,8 +106,8 @@ module aln_graph_walk
   aln_mem_req_t   [Sources-1:0] src_req;
   aln_mem_wdata_t [Sources-1:0] src_wdata;
 
-  assign visit_start = (state_q == W_IDLE) && start_i && !rewrite_i;
-  assign visit_pass  = (state_q == W_IDLE) && start_i;
+  assign visit_start = !walk_busy && start_i && !rewrite_i;
+  assign visit_pass  = !walk_busy && start_i;
 
   aln_graph_visit u_visit (
       .clk_i            (clk_i),
@@ -150,10 +117,10 @@ module aln_graph_walk
       .start_i          (visit_start),
       .pass_i           (visit_pass),
       .ready_o          (visit_ready),
-      .rewrite_i        (rewrite_q),
-      .abort_i          (error_q),
+      .rewrite_i        (rewrite),
+      .abort_i          (walk_error),
       .layout_i         (layout_q),
-      .dst_base_i       (dst_base_q),
+      .dst_base_i       (dst_base),
       .idle_o           (visit_idle),
       .space_error_o    (visit_space_error),
       .addr_error_o     (visit_addr_error),
@@ -170,8 +137,8 @@ module aln_graph_walk
       .rec_o            (rec),
       .rec_ready_i      (rec_ready),
       .offset_we_i      (offset_we),
-      .offset_record_i  (record_q),
-      .offset_wdata_i   (aln_graph_offset_t'(bump_q)),
+      .offset_record_i  (record),
+      .offset_wdata_i   (aln_graph_offset_t'(used_bytes)),
       .offset_ready_o   (offset_ready),
       .mem_req_valid_o  (src_req_valid[2]),
       .mem_req_o        (src_req[2]),
@@ -193,8 +160,8 @@ module aln_graph_walk
       .rst_ni           (rst_ni),
       .start_i          (visit_start),
       .pass_i           (visit_pass),
-      .rewrite_i        (rewrite_q),
-      .abort_i          (error_q),
+      .rewrite_i        (rewrite),
+      .abort_i          (walk_error),
       .layout_i         (layout_q),
       .idle_o           (list_idle),
       .mem_error_o      (list_mem_error),
@@ -227,7 +194,7 @@ module aln_graph_walk
       .rst_ni         (rst_ni),
       .start_i        (visit_pass),
       .ahead_i        (!(writeback_first_i && !rewrite_i)),
-      .abort_i        (error_q),
+      .abort_i        (walk_error),
       .count_i        (list_count),
       .get_o          (list_get),
       .index_o        (list_index),
@@ -235,7 +202,7 @@ module aln_graph_walk
       .rec_i          (list_rec),
       .rec_valid_o    (head_rec_valid),
       .rec_o          (head_rec),
-      .type_go_i      (state_q == W_TYPE_WAIT),
+      .type_go_i      (type_wait),
       .type_valid_o   (head_type_valid),
       .type_word_o    (type_word),
       .type_error_o   (head_type_error),
@@ -250,7 +217,6 @@ module aln_graph_walk
 
   assign src_wdata_valid[4] = 1'b0;
   assign src_wdata[4] = '0;
-  assign head_take = (state_q == W_TYPE_WAIT) && head_type_valid;
 
   // Type entries
   logic type_hit, type_miss, type_done, type_addr_error, type_read_error, type_idle;
@@ -258,7 +224,6 @@ module aln_graph_walk
   logic [SizeWidth-1:0] type_size;
   logic [PtrMapBits-1:0] type_map;
 
-  assign type_miss = (state_q == W_ENTRY) && !type_bad_q && !type_hit;
 
   aln_graph_type u_type (
       .clk_i          (clk_i),
@@ -266,8 +231,8 @@ module aln_graph_walk
       .tile_id_i      (tile_id_i),
       .windows_i      (windows_i),
       .clear_i        (visit_pass),
-      .table_i        (table_q[MemAddrWidth-1:0]),
-      .index_i        (type_index_q),
+      .table_i        (type_table),
+      .index_i        (type_index),
       .hit_o          (type_hit),
       .miss_i         (type_miss),
       .done_o         (type_done),
@@ -287,26 +252,6 @@ module aln_graph_walk
   assign src_wdata_valid[5] = 1'b0;
   assign src_wdata[5] = '0;
 
-  // Window check of the whole object
-  logic [WindowsPerDomain-1:0] range_low_ok_q, range_high_ok_q, range_right_q;
-  logic range_ok;
-
-  assign range_ok = |(range_low_ok_q & range_high_ok_q & range_right_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      range_low_ok_q  <= '0;
-      range_high_ok_q <= '0;
-      range_right_q   <= '0;
-    end else if (state_q == W_RANGE) begin
-      for (int w = 0; w < WindowsPerDomain; w++) begin
-        range_low_ok_q[w]  <= windows_i[w].base <= {5'b0, tile_id_i, obj_addr_q};
-        range_high_ok_q[w] <= {5'b0, tile_id_i, obj_end_q} <= windows_i[w].limit;
-        range_right_q[w]   <= windows_i[w].rights.copy || windows_i[w].rights.read;
-      end
-    end
-  end
-
   // Body reads and scan
   logic rd_valid, rd_ready;
   logic [CountWidth-1:0] reads_out_q;
@@ -315,17 +260,17 @@ module aln_graph_walk
   logic [63:0] body_word;
   logic [7:0] out_count;
 
-  assign scan_credit = !rewrite_q || (32'(out_count) + 32'(OutSlack) <= 32'(OutBeats));
+  assign scan_credit = !rewrite || (32'(out_count) + 32'(OutSlack) <= 32'(OutBeats));
 
   aln_graph_body u_body (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .setup_i        (state_q == W_BODY_SETUP),
-      .active_i       (state_q == W_BODY),
-      .obj_addr_i     (obj_addr_q),
-      .obj_size_i     (obj_size_q),
-      .map_i          (map_q),
-      .credit_i       (scan_credit && !read_error_q),
+      .setup_i        (body_setup),
+      .active_i       (body_active),
+      .obj_addr_i     (obj_addr),
+      .obj_size_i     (obj_size),
+      .map_i          (obj_map),
+      .credit_i       (scan_credit && !read_error),
       .rd_valid_o     (body_rd_valid),
       .rd_req_o       (body_rd_req),
       .rd_ready_i     (rd_ready),
@@ -342,7 +287,7 @@ module aln_graph_walk
   // Body reads
   aln_mem_req_t rd_req;
 
-  assign rd_valid = (state_q == W_BODY) && body_rd_valid;
+  assign rd_valid = body_active && body_rd_valid;
   assign rd_req   = body_rd_req;
 
   // Body responses, type words and entries go to their own units
@@ -357,12 +302,12 @@ module aln_graph_walk
     word = body_word;
     word_ptr = body_word_ptr;
     word_root = 1'b0;
-    if (state_q == W_ROOT) begin
+    if (root_valid) begin
       word_valid = 1'b1;
-      word = {16'h0, root_q};
+      word = {16'h0, root};
       word_ptr = 1'b1;
       word_root = 1'b1;
-    end else if (state_q == W_BODY) begin
+    end else if (body_active) begin
       word_valid = body_word_valid;
     end
   end
@@ -374,10 +319,10 @@ module aln_graph_walk
   aln_graph_pack u_pack (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .clear_i          (state_q == W_IDLE),
+      .clear_i          (!walk_busy),
       .base_i           (scratch_base_i[MemAddrWidth-1:0]),
-      .total_i          (bump_q),
-      .error_i          (error_q),
+      .total_i          (used_bytes),
+      .error_i          (walk_error),
       .word_valid_i     (out_valid),
       .word_i           (out_word),
       .bytes_o          (pack_bytes),
@@ -419,235 +364,89 @@ module aln_graph_walk
       .mem_wdata_ready_i(mem_wdata_ready_i)
   );
 
-  // Maintenance requests, one in flight
-  logic maint_out_q;
-  logic [31:0] obj_lines;
+  // Sequencing, maintenance and errors
+  logic units_idle;
 
-  assign obj_lines = 32'(obj_end_q[MemAddrWidth-1:LineOffsetWidth])
-                     - 32'(obj_addr_q[MemAddrWidth-1:LineOffsetWidth]) + 32'd1;
+  assign units_idle = (reads_out_q == '0) && visit_idle && pack_idle && list_idle && head_idle
+                      && type_idle;
 
-  always_comb begin
-    maint_valid_o = 1'b0;
-    maint_o = '{op: L2_WRITEBACK, addr: obj_addr_q, bytes: 32'd8, entry: entry_q};
-    if (state_q == W_WB_FIRST) begin
-      maint_valid_o = 1'b1;
-    end else if (state_q == W_MAINT && !maint_out_q) begin
-      maint_valid_o = 1'b1;
-      maint_o.op = maint_each_q ? maint_op_q : L2_WRITEBACK;
-      maint_o.bytes = 32'(obj_size_q);
-    end
-  end
-
-  // Walk sequencing
-  logic pass_end, walk_idle, failure;
-
-  assign failure = visit_space_error || visit_addr_error || visit_miss_error || visit_mem_error
-                   || list_space_error || list_mem_error;
-
-  assign pass_end = (index_q == list_count) && visit_idle;
-  assign walk_idle = (reads_out_q == '0) && visit_idle && !maint_out_q && pack_idle && list_idle
-                     && head_idle && type_idle;
-
-  always_comb begin
-    state_d = state_q;
-    unique case (state_q)
-      W_IDLE: begin
-        if (start_i) begin
-          state_d = rewrite_i ? W_NEXT : W_SWEEP;
-        end
-      end
-      W_SWEEP: begin
-        if (visit_ready) begin
-          state_d = W_ROOT;
-        end
-      end
-      W_ROOT: begin
-        if (word_ready) begin
-          state_d = W_NEXT;
-        end
-      end
-      W_NEXT: begin
-        if (error_q || failure) begin
-          state_d = W_DRAIN;
-        end else if (rewrite_q ? (index_q == list_count) : pass_end) begin
-          state_d = W_DRAIN;
-        end else if (index_q < list_count) begin
-          state_d = W_LIST;
-        end
-      end
-      W_LIST: begin
-        if (error_q || failure) begin
-          state_d = W_DRAIN;
-        end else if (head_rec_valid) begin
-          state_d = writeback_first_q ? W_WB_FIRST : W_TYPE_WAIT;
-        end
-      end
-      W_WB_FIRST: begin
-        if (maint_ready_i) begin
-          state_d = W_WB_FIRST_WAIT;
-        end
-      end
-      W_WB_FIRST_WAIT: begin
-        if (maint_done_i) begin
-          state_d = W_TYPE_WAIT;
-        end
-      end
-      W_TYPE_WAIT: begin
-        if (head_type_valid) begin
-          state_d = head_type_error ? W_DRAIN : W_ENTRY;
-        end else if (error_q || failure) begin
-          state_d = W_DRAIN;
-        end
-      end
-      W_ENTRY: begin
-        if (type_bad_q) begin
-          state_d = W_DRAIN;
-        end else if (type_hit) begin
-          state_d = rewrite_q ? W_BODY_SETUP : W_SIZE;
-        end else begin
-          state_d = W_ENTRY_WAIT;
-        end
-      end
-      W_ENTRY_WAIT: begin
-        if (type_done) begin
-          if (type_addr_error || type_read_error || read_error_q) begin
-            state_d = W_DRAIN;
-          end else begin
-            state_d = rewrite_q ? W_BODY_SETUP : W_SIZE;
-          end
-        end
-      end
-      W_SIZE: begin
-        if (obj_size_q == '0 || obj_size_q > SizeWidth'(MaxObjectBytes)
-            || obj_size_q[2:0] != '0) begin
-          state_d = W_DRAIN;
-        end else begin
-          state_d = W_RANGE;
-        end
-      end
-      W_RANGE: state_d = W_RANGE_DONE;
-      W_RANGE_DONE: begin
-        if (!range_ok || (33'(bump_q) + 33'(obj_size_q) > layout_q.out_limit)) begin
-          state_d = W_DRAIN;
-        end else if (!offset_ready) begin
-          state_d = W_RANGE_DONE;
-        end else if (writeback_first_q || maint_each_q) begin
-          state_d = W_MAINT;
-        end else begin
-          state_d = W_BODY_SETUP;
-        end
-      end
-      W_MAINT: begin
-        if (maint_valid_o && maint_ready_i) begin
-          state_d = writeback_first_q ? W_MAINT_WAIT : W_BODY_SETUP;
-        end
-      end
-      W_MAINT_WAIT: begin
-        if (maint_done_i) begin
-          state_d = W_BODY_SETUP;
-        end
-      end
-      W_BODY_SETUP: state_d = W_BODY;
-      W_BODY: begin
-        if (read_error_q && body_drained) begin
-          state_d = W_DRAIN;
-        end else if (body_last) begin
-          state_d = W_NEXT;
-        end
-      end
-      W_DRAIN: begin
-        if (walk_idle && (error_q || !rewrite_q || pack_bytes == bump_q)) begin
-          state_d = W_DONE;
-        end
-      end
-      W_DONE: state_d = W_IDLE;
-      default: state_d = W_IDLE;
-    endcase
-  end
-
-  assign offset_we = (state_q == W_RANGE_DONE) && (state_d != W_DRAIN) && (state_d != W_RANGE_DONE);
-
-  // Walk registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= W_IDLE;
-      rewrite_q <= 1'b0;
-      root_q <= '0;
-      table_q <= '0;
-      dst_base_q <= '0;
-      writeback_first_q <= 1'b0;
-      maint_each_q <= 1'b0;
-      maint_op_q <= L2_WRITEBACK;
-      entry_q <= '0;
-      index_q <= '0;
-      record_q <= '0;
-      obj_addr_q <= '0;
-      obj_end_q <= '0;
-      obj_size_q <= '0;
-      type_index_q <= '0;
-      type_bad_q <= 1'b0;
-      map_q <= '0;
-      bump_q <= '0;
-      lines_q <= '0;
-      maint_out_q <= 1'b0;
-    end else begin
-      state_q <= state_d;
-
-      if (state_q == W_IDLE && start_i) begin
-        rewrite_q <= rewrite_i;
-        root_q <= root_i;
-        table_q <= table_i;
-        dst_base_q <= dst_base_i;
-        writeback_first_q <= writeback_first_i && !rewrite_i;
-        maint_each_q <= maint_each_i && !rewrite_i;
-        maint_op_q <= maint_op_i;
-        entry_q <= entry_i;
-        index_q <= '0;
-        if (!rewrite_i) begin
-          bump_q  <= '0;
-          lines_q <= '0;
-        end
-      end
-
-      if (state_q == W_LIST && head_rec_valid) begin
-        obj_addr_q <= {head_rec.key, 3'b0};
-        record_q   <= head_rec;
-      end
-
-      if (head_take) begin
-        type_index_q <= type_word[TypeIdxWidth-1:0];
-        type_bad_q <= (type_word[15:TypeIdxWidth] != '0) || (table_q[6:0] != '0) || (home_of(
-            table_q
-        ) != tile_id_i);
-      end
-      if (state_q == W_LIST) begin
-        type_bad_q <= 1'b0;
-      end
-
-      if ((state_q == W_ENTRY && !type_bad_q && type_hit) || (state_q == W_ENTRY_WAIT && type_done))
-      begin
-        obj_size_q <= type_size;
-        map_q <= type_map;
-      end
-
-      if (state_q == W_SIZE) begin
-        obj_end_q <= obj_addr_q + MemAddrWidth'(obj_size_q) - MemAddrWidth'(1);
-      end
-
-      if (offset_we) begin
-        bump_q <= bump_q + 32'(obj_size_q);
-      end
-      if (state_q == W_MAINT && maint_valid_o && maint_ready_i && maint_each_q) begin
-        lines_q <= lines_q + obj_lines;
-      end
-      if (body_last) begin
-        index_q <= index_q + 1'b1;
-      end
-
-      maint_out_q <= maint_out_q ? !maint_done_i
-                                 : (state_q == W_MAINT && maint_valid_o && maint_ready_i);
-    end
-  end
+  aln_graph_control u_control (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .tile_id_i          (tile_id_i),
+      .scratch_base_i     (scratch_base_i),
+      .windows_i          (windows_i),
+      .out_limit_i        (layout_q.out_limit),
+      .start_i            (start_i),
+      .rewrite_i          (rewrite_i),
+      .root_i             (root_i),
+      .table_i            (table_i),
+      .dst_base_i         (dst_base_i),
+      .writeback_first_i  (writeback_first_i),
+      .maint_each_i       (maint_each_i),
+      .maint_op_i         (maint_op_i),
+      .entry_i            (entry_i),
+      .busy_o             (walk_busy),
+      .done_o             (done_o),
+      .status_o           (status_o),
+      .used_o             (used_bytes),
+      .lines_o            (lines_o),
+      .fault_addr_o       (fault_addr_o),
+      .write_error_o      (write_error_o),
+      .maint_valid_o      (maint_valid_o),
+      .maint_o            (maint_o),
+      .maint_ready_i      (maint_ready_i),
+      .maint_done_i       (maint_done_i),
+      .rewrite_o          (rewrite),
+      .root_o             (root),
+      .table_o            (type_table),
+      .dst_base_o         (dst_base),
+      .record_o           (record),
+      .obj_addr_o         (obj_addr),
+      .obj_size_o         (obj_size),
+      .map_o              (obj_map),
+      .type_index_o       (type_index),
+      .error_o            (walk_error),
+      .read_error_o       (read_error),
+      .root_valid_o       (root_valid),
+      .type_wait_o        (type_wait),
+      .type_take_o        (head_take),
+      .type_miss_o        (type_miss),
+      .body_setup_o       (body_setup),
+      .body_active_o      (body_active),
+      .offset_we_o        (offset_we),
+      .visit_ready_i      (visit_ready),
+      .visit_idle_i       (visit_idle),
+      .visit_space_error_i(visit_space_error),
+      .visit_addr_error_i (visit_addr_error),
+      .visit_miss_error_i (visit_miss_error),
+      .visit_mem_error_i  (visit_mem_error),
+      .list_count_i       (list_count),
+      .list_get_ready_i   (list_get_ready),
+      .list_space_error_i (list_space_error),
+      .list_mem_error_i   (list_mem_error),
+      .word_ready_i       (word_ready),
+      .head_rec_valid_i   (head_rec_valid),
+      .head_rec_i         (head_rec),
+      .head_type_valid_i  (head_type_valid),
+      .head_type_error_i  (head_type_error),
+      .type_word_i        (type_word),
+      .type_hit_i         (type_hit),
+      .type_done_i        (type_done),
+      .type_addr_error_i  (type_addr_error),
+      .type_read_error_i  (type_read_error),
+      .entry_addr_i       (entry_addr),
+      .type_size_i        (type_size),
+      .type_map_i         (type_map),
+      .offset_ready_i     (offset_ready),
+      .body_last_i        (body_last),
+      .body_drained_i     (body_drained),
+      .units_idle_i       (units_idle),
+      .pack_bytes_i       (pack_bytes),
+      .rsp_read_i         (rsp_read),
+      .rsp_read_error_i   (rsp_read && mem_rsp_i.error),
+      .rsp_write_error_i  (mem_rsp_valid_i && mem_rsp_i.write && mem_rsp_i.error)
+  );
 
   // Reads in flight
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -659,78 +458,15 @@ module aln_graph_walk
     end
   end
 
-  // Errors
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_q <= 1'b0;
-      status_q <= ST_OK;
-      read_error_q <= 1'b0;
-      fault_addr_q <= '0;
-      write_error_q <= 1'b0;
-    end else begin
-      if (state_q == W_IDLE && start_i) begin
-        error_q <= 1'b0;
-        status_q <= ST_OK;
-        read_error_q <= 1'b0;
-        fault_addr_q <= root_i;
-        write_error_q <= 1'b0;
-      end else if (!error_q) begin
-        if ((rsp_read && mem_rsp_i.error) || (head_take && head_type_error)
-            || (type_done && type_read_error)) begin
-          error_q <= 1'b1;
-          read_error_q <= 1'b1;
-          status_q <= ST_MEM_ERROR;
-          fault_addr_q <= {5'b0, tile_id_i, obj_addr_q};
-        end else if ((mem_rsp_valid_i && mem_rsp_i.write && mem_rsp_i.error) || visit_mem_error
-                     || list_mem_error) begin
-          error_q <= 1'b1;
-          status_q <= ST_MEM_ERROR;
-          fault_addr_q <= scratch_base_i;
-          write_error_q <= mem_rsp_valid_i && mem_rsp_i.write && mem_rsp_i.error;
-        end else if (visit_addr_error) begin
-          error_q  <= 1'b1;
-          status_q <= ST_GRAPH_ADDR;
-        end else if (visit_space_error || visit_miss_error || list_space_error) begin
-          error_q  <= 1'b1;
-          status_q <= ST_GRAPH_SPACE;
-        end else if (type_done && type_addr_error) begin
-          error_q <= 1'b1;
-          status_q <= ST_GRAPH_ADDR;
-          fault_addr_q <= {5'b0, tile_id_i, entry_addr};
-        end else if ((state_q == W_ENTRY && type_bad_q)
-                     || (state_q == W_SIZE && state_d == W_DRAIN)) begin
-          error_q <= 1'b1;
-          status_q <= ST_GRAPH_TYPE;
-          fault_addr_q <= {5'b0, tile_id_i, obj_addr_q};
-        end else if (state_q == W_RANGE_DONE && state_d == W_DRAIN) begin
-          error_q <= 1'b1;
-          status_q <= range_ok ? ST_GRAPH_SPACE : ST_GRAPH_ADDR;
-          fault_addr_q <= {5'b0, tile_id_i, obj_addr_q};
-        end
-      end
-    end
-  end
-
-  assign busy_o = (state_q != W_IDLE);
-  assign done_o = (state_q == W_DONE);
-  assign status_o = status_q;
-  assign used_o = bump_q;
-  assign lines_o = lines_q;
-  assign fault_addr_o = fault_addr_q;
-  assign write_error_o = write_error_q;
+  assign busy_o = walk_busy;
+  assign used_o = used_bytes;
 
   // Checks
-  `ALN_ASSERT(StartIdle_A, start_i |-> state_q == W_IDLE)
-  `ALN_ASSERT(OutOnlyRewrite_A, out_valid |-> rewrite_q)
-  `ALN_ASSERT(OneMaint_A, maint_valid_o && maint_ready_i |-> !maint_out_q)
+  `ALN_ASSERT(OutOnlyRewrite_A, out_valid |-> rewrite)
   `ALN_ASSERT(ReadsBound_A, reads_out_q <= CountWidth'(Bursts))
-  `ALN_ASSERT(BodyTag_A,
-              rsp_read && mem_rsp_i.tag < TagType |-> state_q == W_BODY || state_q == W_DRAIN)
   `ALN_ASSERT(RequestNoCross_A,
               mem_req_valid_o |-> (mem_req_o.addr[11:0] + 13'(mem_req_o.bytes)) <= 13'h1000)
-  `ALN_ASSERT_STABLE(MaintStable_A, maint_valid_o, maint_ready_i, maint_o)
   `ALN_ASSERT_KNOWN(ReqValidKnown_A, mem_req_valid_o)
-  `ALN_COVER(PointerDense_C, state_q == W_BODY && word_valid && word_ptr && !word_ready)
-  `ALN_COVER(ListWait_C, state_q == W_LIST && !list_get_ready)
+  `ALN_COVER(PointerDense_C, body_active && word_valid && word_ptr && !word_ready)
 
 endmodule

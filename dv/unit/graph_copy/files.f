@@ -13,6 +13,7 @@ rtl/aln_graph_port.sv
 rtl/aln_graph_body.sv
 rtl/aln_graph_head.sv
 rtl/aln_graph_type.sv
+rtl/aln_graph_control.sv
 rtl/aln_graph_walk.sv
 rtl/aln_graph_copy.sv
 dv/unit/graph_copy/tb_graph_copy.sv

@@ -1030,8 +1030,8 @@ module tb_graph_copy;
   always @(posedge clk_i) begin
     if (type_wait_armed && dut.u_walk.head_type_valid) type_wait_late++;
     type_wait_armed = 1'b0;
-    if (rst_ni && dut.u_walk.state_q == WalkTypeWait && dut.u_walk.failure
-        && !dut.u_walk.error_q && !dut.u_walk.head_type_valid) begin
+    if (rst_ni && dut.u_walk.u_control.state_q == WalkTypeWait && dut.u_walk.u_control.failure
+        && !dut.u_walk.u_control.error_q && !dut.u_walk.head_type_valid) begin
       type_wait_hits++;
       type_wait_armed = 1'b1;
     end
