@@ -121,6 +121,30 @@ module tb_aln_mover_grant;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Shares as the scheduler may have seen them at a pick. A receive reaches the scheduler a cycle
+  // after the bench lists it and the shares follow within four more cycles, so a pick is allowed
+  // the largest share of the current and the last five cycles. Its grant may then wait in the
+  // output FIFO for as long as the link holds it back, so the share is queued at the pick and
+  // checked when the grant comes out.
+  localparam int unsigned ShareLag = 5;
+  longint unsigned share_history[ShareLag][TestDomains];
+  longint unsigned pick_share[$];
+
+  function automatic longint unsigned recent_share(int unsigned d);
+    longint unsigned most;
+    most = share_of(d);
+    for (int unsigned k = 0; k < ShareLag; k++) begin
+      if (share_history[k][d] > most) most = share_history[k][d];
+    end
+    return most;
+  endfunction
+
+  task automatic track_shares();
+    if (u_dut.s1_valid_q) pick_share.push_back(recent_share(xfer[u_dut.s1_entry_q].domain));
+    for (int unsigned k = ShareLag - 1; k > 0; k--) share_history[k] = share_history[k-1];
+    for (int unsigned d = 0; d < TestDomains; d++) share_history[0][d] = share_of(d);
+  endtask
+
   typedef struct {
     longint unsigned due;
     int unsigned     entry;
@@ -132,6 +156,12 @@ module tb_aln_mover_grant;
 
   // Grants: checked against the transfer, counted, and answered by an arrival later
   always @(posedge clk) begin
+    automatic longint unsigned share = 0;
+    if (rst_n && grant_valid && grant_ready) begin
+      if (pick_share.size() == 0) fail("a grant came out that was never picked");
+      else share = pick_share.pop_front();
+    end
+    if (rst_n) track_shares();
     if (rst_n && grant_valid && grant_ready) begin
       automatic int unsigned e = int'(grant.xfer_id);
       automatic int unsigned d = xfer[e].domain;
@@ -170,10 +200,10 @@ module tb_aln_mover_grant;
           fail($sformatf("grant entry %0d: %0d bytes last %0b total %0d, expected %0d of %0d at %0d",
                          e, grant.bytes, grant.last, grant.total, want, length, xfer[e].granted));
         end
-        if (checking && check_shares && out_bytes[d] != 0
-            && out_bytes[d] + grant.bytes > share_of(d)) begin
-          fail($sformatf("domain %0d granted %0d bytes with %0d out, share %0d", d, grant.bytes,
-                         out_bytes[d], share_of(d)));
+        if (checking && check_shares && out_bytes[d] != 0 && out_bytes[d] + grant.bytes > share)
+        begin
+          fail($sformatf("domain %0d granted %0d bytes with %0d out, share %0d when picked", d,
+                         grant.bytes, out_bytes[d], share));
         end
         xfer[e].granted += grant.bytes;
         out_bytes[d] += grant.bytes;
