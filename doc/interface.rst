@@ -720,7 +720,10 @@ error flag, and the destination returns the buffer to its pool. A read error on 
 area while a chunk is sent, or a write error in the destination buffer, ends the copy MEM_ERROR in
 the same way once every granted chunk has arrived. The error log records the object's
 address for a failure on an object and SCRATCH_BASE for an error in the scratch region, with the
-memory write error code for a failed write and the memory read error code for a failed read.
+memory write error code for a failed write and the memory read error code for a failed read. A
+failure after the chunks have left is logged once per failed packet where it happens: a chunk read
+by the sending tile with SCRATCH_BASE, a write in the destination buffer by the destination with
+the address of the packet's first byte. The copy then adds no record of its own.
 
 Ordering and concurrency
 ------------------------

@@ -127,6 +127,7 @@ module aln_graph_copy
   /* verilator lint_on UNUSEDSIGNAL */
   logic abort_q;
   aln_status_e status_q;
+  logic remote_q;
   logic [31:0] used_q, lines_q;
   aln_gaddr_t fault_addr_q;
 
@@ -257,6 +258,7 @@ module aln_graph_copy
       result_q <= '0;
       abort_q <= 1'b0;
       status_q <= ST_OK;
+      remote_q <= 1'b0;
       used_q <= '0;
       lines_q <= '0;
       fault_addr_q <= '0;
@@ -272,6 +274,7 @@ module aln_graph_copy
         result_seen_q <= 1'b0;
         abort_q <= 1'b0;
         status_q <= ST_OK;
+        remote_q <= 1'b0;
         write_error_q <= 1'b0;
       end else if (cmd_pending_q && eng_cmd_ready_i) begin
         cmd_pending_q <= 1'b0;
@@ -314,8 +317,11 @@ module aln_graph_copy
           && status_q == ST_OK) begin
         status_q <= ST_MEM_ERROR;
       end
+      // A failure after the chunks left was logged where it happened, by the stream that read the
+      // chunk or by the destination that wrote it, so we take its status without a record of our own
       if (state_q == C_WAIT_RESULT && result_seen_q && status_q == ST_OK) begin
         status_q <= result_q.status;
+        remote_q <= 1'b1;
       end
     end
   end
@@ -414,7 +420,7 @@ module aln_graph_copy
       err_valid_o <= 1'b0;
       err_o <= '0;
     end else begin
-      err_valid_o <= finish && status_q != ST_OK && status_q != ST_EMPTY;
+      err_valid_o <= finish && status_q != ST_OK && status_q != ST_EMPTY && !remote_q;
       err_o.code <= (status_q != ST_MEM_ERROR) ? ERR_GRAPH
                     : write_error_q ? ERR_MEM_WRITE : ERR_MEM_READ;
       err_o.src <= op_q.cmd.src;

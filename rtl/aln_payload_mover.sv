@@ -319,7 +319,16 @@ module aln_payload_mover
   aln_ot_idx_t arrival_entry;
   logic [ChunkLenWidth-1:0] arrival_bytes;
   logic sink_err_valid, stream_err_valid;
-  aln_err_t sink_err, stream_err;
+  aln_err_t sink_err, stream_err, stream_record;
+
+  // A graph chunk is read from the copy's scratch output area, so its read error names
+  // SCRATCH_BASE like the copy's other scratch errors
+  always_comb begin
+    stream_record = stream_err;
+    if (stream_err.opcode == OP_GRAPH_COPY) begin
+      stream_record.addr = cfg_i.scratch_base;
+    end
+  end
 
   aln_mover_grant u_grant (
       .clk_i          (clk_i),
@@ -374,7 +383,7 @@ module aln_payload_mover
       .arrival_entry_o    (arrival_entry),
       .arrival_bytes_o    (arrival_bytes),
       .stream_err_valid_i (stream_err_valid),
-      .stream_err_i       (stream_err),
+      .stream_err_i       (stream_record),
       .err_valid_o        (sink_err_valid),
       .err_o              (sink_err),
       .err_ready_i        (err_ready_i)

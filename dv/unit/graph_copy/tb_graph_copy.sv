@@ -692,9 +692,13 @@ module tb_graph_copy;
 
   // Last error log record
   aln_err_t last_err;
+  int unsigned err_records = 0;
 
   always @(posedge clk_i) begin
-    if (rst_ni && err_valid) last_err = err;
+    if (rst_ni && err_valid) begin
+      last_err = err;
+      err_records++;
+    end
   end
 
   task automatic expect_log(aln_err_code_e code, aln_gaddr_t addr, string name);
@@ -1319,10 +1323,12 @@ module tb_graph_copy;
       error_word = '1;
 
       // SLVERR on a write into the destination buffer: the home answers MEM_ERROR after the last
-      // chunk, and the copy publishes nothing
+      // chunk, and the copy publishes nothing. The home logs the write, so the unit logs nothing.
       begin
         int unsigned jobs_before;
+        int unsigned records_before;
         jobs_before = chunk_jobs;
+        records_before = err_records;
         dst_write_error = 1;
         buffer_bytes = XferMaxBytes;
         launch(OP_GRAPH_COPY, obj_addr[tree_first], 1'b0);
@@ -1335,6 +1341,11 @@ module tb_graph_copy;
         if (chunk_jobs - jobs_before < 2) begin
           `TB_ERROR(("the copy with a destination write error sent %0d chunks",
                      chunk_jobs - jobs_before));
+        end
+        repeat (3) @(posedge clk_i);
+        if (err_records != records_before) begin
+          `TB_ERROR(("the copy with a destination write error logged %0d records, the last %s at %h",
+                     err_records - records_before, last_err.code.name(), last_err.addr));
         end
         dst_write_error = 0;
         buffer_bytes = 4096;

@@ -654,6 +654,7 @@ module tb_aln_payload_mover;
       end
       if (err_valid) begin
         errors_logged++;
+        last_err = err;
         if (err.code == ERR_DATA_RANGE) begin
           range_logged++;
         end
@@ -663,6 +664,7 @@ module tb_aln_payload_mover;
 
   // Transfer launch
   int unsigned launched = 0;
+  aln_err_t last_err;
 
   task automatic launch(kind_e kind, int unsigned length, bit error, int unsigned src_lane,
                         int unsigned dst_lane, bit hold, longint unsigned src_at = 0,
@@ -1097,6 +1099,23 @@ module tb_aln_payload_mover;
         end
       end
       $display("graph copy with a write error done at cycle %0d", cycle);
+    end
+
+    // Read error on the last chunk of the scratch output area: one record with the read code and
+    // SCRATCH_BASE
+    begin
+      automatic int unsigned errors_before = errors_logged;
+      cfg.scratch_base = aln_gaddr_t'(to_global(GraphBase));
+      launch(T_GRAPH, 1200, 1'b1, 0, 0, 1'b0, PoisonBase - 1024, 64'h00f4_0000);
+      wait_quiet();
+      if (errors_logged != errors_before + 1) begin
+        fail($sformatf("the graph chunk read error logged %0d records, not 1",
+                       errors_logged - errors_before));
+      end else if (last_err.code != ERR_MEM_READ || last_err.addr != cfg.scratch_base) begin
+        fail($sformatf("the graph chunk read error logged %s at %h, expected %s at %h",
+                       last_err.code.name(), last_err.addr, ERR_MEM_READ.name(), cfg.scratch_base));
+      end
+      $display("graph copy with a chunk read error done at cycle %0d", cycle);
     end
   endtask
 
