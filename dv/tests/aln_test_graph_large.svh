@@ -72,6 +72,8 @@
       end
       check_graph(root, rec.result0[47:0], int'(rec.result1), types, low, high);
     end
+    $display("graph_large: copy took %0d cycles, done at cycle %0d",
+             rec.complete_time - rec.launch_time, g_cycle);
 
     // Writeback and invalidate of every line of every object
     for (int k = 0; k < 2; k++) begin
@@ -89,6 +91,8 @@
         tb_error($sformatf("graph_large: %s result 0 is %0d, %0d lines were issued",
                            opcode.name(), rec.result0, issued));
       end
+      $display("graph_large: %s took %0d cycles, done at cycle %0d", opcode.name(),
+               rec.complete_time - rec.launch_time, g_cycle);
     end
 
     // A flushing copy with every line dirty: each line is written back before the walk reads it
@@ -105,6 +109,8 @@
     end
     if (rec.status == ST_OK) check_graph(root, rec.result0[47:0], int'(rec.result1), types, low,
                                          high);
+    $display("graph_large: flushing copy took %0d cycles, done at cycle %0d",
+             rec.complete_time - rec.launch_time, g_cycle);
 
     // A copy paced against a payload stream into the same destination tile
     ring = make_ring(1, 4, 1'b1, 2048, 16);
@@ -140,5 +146,6 @@
                                           low, high);
     $display("graph_large: paced copy took %0d cycles, slowest 2,048-byte enqueue beside it %0d",
              copy.complete_time - copy.launch_time, worst);
+    $display("graph_large: done at cycle %0d", g_cycle);
     check_end("graph_large");
   endtask
