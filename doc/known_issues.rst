@@ -58,10 +58,6 @@ Failing tests
        admission as the Admission section of the specification states, and the Large run ends
        with 51 not done and none EMPTY. The test predates that rule and must reach the waiting
        limit with a mix of takes and dequeues.
-   * - ``mover_grant_graph``, ``mover_grant_graph_small`` under Verilator (``make coverage``)
-     - Both pass in the simulator but failed in the coverage run's Verilator build on the bench's
-       share check ("domain 1 granted 512 bytes with 512 out, share 546"). Whether the bench or
-       the grant scheduler depends on evaluation order has not been traced.
    * - ``top_random_all_s2`` to ``_s4``, ``top_random_all_s1_small`` to ``_s4_small``,
        ``top_random_lists_s1``, ``top_random_lists_s2_small``
      - The random test over every command stops on the fault ordering above when SLVERR hits a
@@ -126,9 +122,11 @@ Weaknesses
 - By reasoning, untested: a stray last DATA packet with a small ``total`` could end a live graph
   receive early, and a stray length notice for a graph receive whose buffer grant has left is taken
   with the length it carries.
-- A graph copy that fails at the destination or on a chunk read gets two records, one from the
-  graph unit with the read code and the root address, and one from the stream, which names the
-  chunk's address where the specification asks for SCRATCH_BASE.
+- A graph copy whose destination fails before it grants the buffer (with any status but EMPTY)
+  still gets a record from the graph unit beside the destination's own, because the specification
+  gives no rule for that case.
+- The graph walk takes about 89 cycles per object, and writeback and invalidate keep one
+  maintenance request in flight (about 47 cycles per object).
 - The paced graph receive has not been through a review of cases like rows G1 to G6.
 - In an earlier form of ``top_reset_first_cycle`` that reset the router side of a link while
   payload traffic crossed it (which the specification now rules out), two enqueues that lost
