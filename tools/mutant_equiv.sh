@@ -5,6 +5,8 @@
 #             against itself, which checks the setup
 #   FILELIST  the unit's sources, defines and include folders, with the original file of the row
 #   TOP       top module; a wrapper that keeps the unit's input rules may stand around the unit
+# With EQUIV_MACROS=1 the RAM wrapper's arrays over 4,096 bits become fakeregfile macros, which
+# eqcheck compares at their pins, so that a unit with large buffers stays small enough to search.
 # The original RTL is written as the reference, the mutated copy is synthesized, and eqcheck
 # compares the two from reset with every port of TOP as a compare point. Exit 0 only when they
 # are proved equivalent.
@@ -26,6 +28,14 @@ for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
   libs+=(--lib "$libdir/asap7sc7p5t_$group")
   liberty+=("'$libdir/asap7sc7p5t_$group'")
 done
+defines=()
+if [[ ${EQUIV_MACROS:-0} == 1 ]]; then
+  defines=(+define+ALN_ASAP7_MACROS)
+  for macro in fakeregfile_64x64 fakeregfile_128x64; do
+    libs+=(--lib "$libdir/$macro.lib")
+    liberty+=("'$libdir/$macro.lib'")
+  done
+fi
 
 rm -rf "$outdir"
 mkdir -p "$outdir/mutant" "$outdir/run/in"
@@ -54,10 +64,10 @@ fi
 
 # Reference of the original and netlist of the candidate; the unit's RAMs stay flops
 gatesyn ref --top "$top" -o "$outdir/run/in/ref.v" --findings "$outdir/findings.txt" \
-  -f "$outdir/golden.f" > "$outdir/ref.log" 2>&1
+  "${libs[@]}" "${defines[@]}" -f "$outdir/golden.f" > "$outdir/ref.log" 2>&1
 gatesyn --top "$top" "${libs[@]}" --threads 2 --mem-max-bits 65536 \
   --dont-use 'SDF*' --dont-use 'ICG*' --sdc syn/aln_nma.sdc --stages "$outdir/run/in/stages" \
-  -o "$outdir/run/in/net.v" -f "$outdir/candidate.f" > "$outdir/synth.log" 2>&1
+  -o "$outdir/run/in/net.v" "${defines[@]}" -f "$outdir/candidate.f" > "$outdir/synth.log" 2>&1
 
 cat > "$outdir/run/job.yaml" <<JOB
 input_paths:
