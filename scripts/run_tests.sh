@@ -7,15 +7,14 @@ set -euo pipefail
 
 list=dv/tests.list
 known=dv/known_issues.list
+seconds=scripts/test_seconds.txt
 logdir=${TEST_LOG_DIR:-build/test}
 # A two-tile simulation takes up to about 4 GB, so the job count also follows the free memory.
-# Sixteen-tile simulations take about 6 GB, and at most two of them run at once.
 memory_jobs=$(awk '/MemAvailable/ { print int($2 / 4194304) }' /proc/meminfo)
 heavy_tops='^(tb_perf16|tb_hot)$'
 long_tops='^tb_top3$'
 medium_tops='^tb_perf[0-9]+$'
-# The aggressor runs measure twice, 400 victim ENQs each time, and take longest of all
-longest_tests='^perf_isolation_aggressor'
+toplevel_tops='^tb_(top|mesh_model|ref_model)$'
 jobs=${JOBS:-$(nproc)}
 # With less than one job's memory free we still run one job rather than all of them
 [[ $memory_jobs -ge 1 ]] || memory_jobs=1
@@ -53,19 +52,6 @@ judge() {
   echo "$result" > "$logdir/$name.result"
 }
 
-take_heavy_slot() {
-  slot=
-  while [[ -z $slot ]]; do
-    for candidate in 0 1; do
-      if mkdir "$logdir/.heavy$candidate" 2> /dev/null; then
-        slot=$candidate
-        break
-      fi
-    done
-    [[ -n $slot ]] || sleep 5
-  done
-}
-
 run_one() {
   local name=$1 build=$2 top=$3 filelist=$4
   shift 4
@@ -76,21 +62,18 @@ run_one() {
     return 0
   fi
 
-  local status=0 slot=
-  [[ ! $top =~ $heavy_tops ]] || take_heavy_slot
+  local status=0
   # Wall and processor seconds of the run, because the simulator runs several threads
   local TIMEFORMAT='%0R s, %0U+%0S s CPU'
   # shellcheck disable=SC2086
   { time timeout "$timeout_s" $SIM_CMD +incdir+rtl/include "${defines[@]}" -f "$filelist" \
     --top "$top" "$@" > "$logdir/$name.log" 2>&1 || status=$?; } 2> "$logdir/$name.time"
-  # Another run in the same folder may have cleared the slot already
-  [[ -z $slot ]] || rmdir "$logdir/.heavy$slot" 2> /dev/null || true
   judge "$name" "$status" "$(tail -n 1 "$logdir/$name.time")"
 }
 
-# Tests of one build and top from a single build of the testbench, one after the other
+# Tests of one build and top from a single build of the testbench, up to ROWS of them at once
 run_chunk() {
-  local chunk=$1
+  local chunk=$1 rows=$2
   local count
   count=$(wc -l < "$chunk")
   if [[ $count -eq 1 || -z $SIM_BATCH_CMD ]]; then
@@ -119,27 +102,34 @@ run_chunk() {
          if (line == "") line = " +run=" $1
          print substr(line, 2) }' "$chunk" > "$lanes"
   local TIMEFORMAT='%0R s, %0U+%0S s CPU'
+  local rounds=$(((count + rows - 1) / rows))
+  local start
+  start=$(date +%s)
   # shellcheck disable=SC2086
-  { time timeout $((timeout_s * count + 600)) $SIM_BATCH_CMD "$dir" "$timeout_s" "$lanes" \
-    +incdir+rtl/include "${defines[@]}" -f "$filelist" --top "$top" < /dev/null > /dev/null 2>&1 \
-    || true; } 2> "$chunk.time"
-  local took row=0 status
-  took="$(tail -n 1 "$chunk.time") for $count tests of one build"
+  { time SIM_BATCH_ROWS=$rows timeout $((timeout_s * rounds + 600)) $SIM_BATCH_CMD "$dir" \
+    "$timeout_s" "$lanes" +incdir+rtl/include "${defines[@]}" -f "$filelist" --top "$top" \
+    < /dev/null > /dev/null 2>&1 || true; } 2> "$chunk.time"
+  local took row=0 status ended
+  took="$(tail -n 1 "$chunk.time") for $count tests of one build, $rows at once"
   while read -r name _; do
     if [[ -f $dir/$row.rc ]]; then
       status=$(cat "$dir/$row.rc")
+      # The log is written up to the run's end, so its time tells when the run ended
+      ended=$(($(stat -c %Y "$dir/$row.log") - start))
       mv "$dir/$row.log" "$logdir/$name.log"
+      echo "ended ${ended} s into a batch of $took" > "$logdir/$name.time"
     else
       status=1
+      ended=$(($(date +%s) - start))
       echo "no result from the batch run in $dir" > "$logdir/$name.log"
     fi
-    judge "$name" "$status" "$took"
+    judge "$name" "$status" "ended at ${ended} s of $took"
     row=$((row + 1))
   done < "$chunk"
 }
 
 if [[ ${1:-} == --chunk ]]; then
-  run_chunk "$2"
+  run_chunk "$2" "$3"
   exit 0
 fi
 if [[ ${1:-} == --one ]]; then
@@ -180,13 +170,17 @@ fi
 while read -r name _; do
   rm -f "$logdir/$name.result"
 done < "$selected"
-rmdir "$logdir"/.heavy* 2> /dev/null || true
-
-# Chunks: the tests of one build, top and filelist are split into about as many chunks as there
-# are jobs, and each chunk builds its testbench once. A test of a long top is a chunk of its own,
-# so that the long runs proceed side by side instead of one after the other in one chunk.
+# Chunks: the tests of one build, top and filelist run from one build of the testbench, several
+# at once, each forked from that build. A key whose tests would take much longer than a chunk's
+# aim is split into chunks of tests of about equal length. The large simulations of one key stay
+# in one chunk, because one build and its forks take less memory than two builds.
+# Each line of the plan is: expected seconds, runs at once, large or not, chunk file.
+heavy_rows=3
+[[ $jobs -ge 4 ]] || heavy_rows=1
 awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" \
-  -v longest="$longest_tests" -v jobs="$jobs" -v build="${BUILD:-}" -v dir="$chunkdir" '
+  -v toplevel="$toplevel_tops" -v jobs="$jobs" -v heavy_rows="$heavy_rows" \
+  -v build="${BUILD:-}" -v dir="$chunkdir" -v batch="${SIM_BATCH_CMD:+1}" '
+  FILENAME == ARGV[1] { if ($0 !~ /^[[:space:]]*#/ && NF == 2) expected[$1] = $2; next }
   {
     key = ((build != "") ? build : $2) " " $3 " " $4
     if (!(key in size)) keys[nkeys++] = key
@@ -194,64 +188,103 @@ awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" \
     top[key] = $3
   }
   END {
+    aim = 300
     for (k = 0; k < nkeys; k++) {
       key = keys[k]
-      kind = (top[key] ~ heavy) ? "h" : (top[key] ~ long) ? "a" : (top[key] ~ medium) ? "b" : "l"
-      per = (kind != "l") ? 1 : int((size[key] + jobs - 1) / jobs)
-      for (i = 0; i < size[key]; i++) {
+      n = size[key]
+      is_heavy = (top[key] ~ heavy)
+      guess = is_heavy ? 300 : (top[key] ~ long) ? 200 : (top[key] ~ medium) ? 60 \
+              : (top[key] ~ toplevel) ? 20 : 5
+      cap = is_heavy ? heavy_rows : (top[key] ~ long || top[key] ~ medium) ? 3 : 4
+      if (batch == "") cap = 1
+      if (cap > jobs) cap = jobs
+      # Tests of the key, longest first
+      total = 0
+      for (i = 0; i < n; i++) {
         split(member[key, i], field, " ")
-        first = (kind == "b" && field[1] ~ longest) ? "0" : kind
-        if (i % per == 0) file = sprintf("%s/%s%04d", dir, first, nchunks++)
-        print member[key, i] >> file
-        close(file)
+        t = (field[1] in expected) ? expected[field[1]] : guess
+        order[i] = i
+        length_of[i] = t
+        total += t
       }
+      for (i = 1; i < n; i++) {
+        for (j = i; j > 0 && length_of[order[j]] > length_of[order[j - 1]]; j--) {
+          swap = order[j]; order[j] = order[j - 1]; order[j - 1] = swap
+        }
+      }
+      chunks = is_heavy ? 1 : int((total + cap * aim - 1) / (cap * aim))
+      if (chunks < 1) chunks = 1
+      if (chunks > n) chunks = n
+      # Dealt out in turn, so that every chunk gets long and short tests alike
+      for (c = 0; c < chunks; c++) {
+        file[c] = sprintf("%s/c%04d", dir, nchunks + c)
+        count[c] = 0; sum[c] = 0; longest[c] = 0
+      }
+      for (i = 0; i < n; i++) {
+        c = i % chunks
+        print member[key, order[i]] >> file[c]
+        count[c]++
+        sum[c] += length_of[order[i]]
+        if (length_of[order[i]] > longest[c]) longest[c] = length_of[order[i]]
+      }
+      # Enough runs at once that the longest test sets the length of the chunk
+      for (c = 0; c < chunks; c++) {
+        close(file[c])
+        rows = int((sum[c] + longest[c] - 1) / longest[c])
+        if (rows > cap) rows = cap
+        if (rows > count[c]) rows = count[c]
+        span = sum[c] / rows
+        if (span < longest[c]) span = longest[c]
+        printf "%d %d %d %s\n", span, rows, is_heavy, file[c]
+      }
+      nchunks += chunks
     }
-  }' "$selected"
+  }' "$seconds" "$selected" | sort -k1,1nr > "$chunkdir.plan"
 
-# Every job takes the next chunk from a shared queue. Up to two jobs take the large simulations
-# first, so that at most two of those run at once, and then join the others on the rest.
-find "$chunkdir" -maxdepth 1 -type f -name 'h*' | sort > "$chunkdir.heavy"
-find "$chunkdir" -maxdepth 1 -type f ! -name 'h*' | sort > "$chunkdir.rest"
-lanes=0
-if [[ -s $chunkdir.heavy ]]; then
-  # A large simulation takes about 6 GB against the 4 GB budget of a job, so the second lane
-  # needs at least four jobs
-  lanes=2
-  [[ $jobs -ge 4 ]] || lanes=1
-fi
-
-pop_chunk() {
-  local queue=$1 chunk
-  {
-    flock 9
-    chunk=$(head -n 1 "$queue")
-    [[ -z $chunk ]] || sed -i 1d "$queue"
-  } 9> "$queue.lock"
-  printf '%s' "$chunk"
-}
-
-worker() {
-  local queue chunk
-  for queue in "$@"; do
-    while chunk=$(pop_chunk "$queue") && [[ -n $chunk ]]; do
-      bash "$0" --chunk "$chunk" < /dev/null
-    done
+# Chunks start longest first, each holding as many job slots as it runs tests at once. A chunk
+# that finds fewer slots free starts with fewer runs at once if it gets at least half of them;
+# otherwise it waits, and so do the chunks behind it, so that short chunks cannot hold back a long
+# one. At most two chunks of large simulations run at once, since each takes several gigabytes,
+# and a chunk held back only by that rule is passed over.
+heavy_lanes=2
+[[ $jobs -ge 4 ]] || heavy_lanes=1
+mapfile -t plan < "$chunkdir.plan"
+declare -A slots_of large_of
+free=$jobs
+large_running=0
+running=0
+while [[ ${#plan[@]} -gt 0 || $running -gt 0 ]]; do
+  waiting=()
+  blocked=0
+  for entry in "${plan[@]}"; do
+    read -r _ rows large chunk <<< "$entry"
+    if [[ $blocked -eq 1 || ($large -eq 1 && $large_running -ge $heavy_lanes) ]]; then
+      waiting+=("$entry")
+      continue
+    fi
+    if [[ $free -lt $(((rows + 1) / 2)) ]]; then
+      blocked=1
+      waiting+=("$entry")
+      continue
+    fi
+    [[ $rows -le $free ]] || rows=$free
+    bash "$0" --chunk "$chunk" "$rows" < /dev/null &
+    slots_of[$!]=$rows
+    large_of[$!]=$large
+    free=$((free - rows))
+    large_running=$((large_running + large))
+    running=$((running + 1))
   done
-}
-
-worker_pids=()
-for ((job = 0; job < jobs; job++)); do
-  if [[ $job -lt $lanes ]]; then
-    worker "$chunkdir.heavy" "$chunkdir.rest" &
-  else
-    worker "$chunkdir.rest" &
+  plan=("${waiting[@]}")
+  if [[ $running -gt 0 ]]; then
+    finished=
+    wait -n -p finished || true
+    free=$((free + slots_of[$finished]))
+    large_running=$((large_running - large_of[$finished]))
+    running=$((running - 1))
   fi
-  worker_pids+=($!)
 done
-for pid in "${worker_pids[@]}"; do
-  wait "$pid"
-done
-rm -f "$chunkdir".heavy* "$chunkdir".rest*
+rm -f "$chunkdir.plan"
 
 passed=0
 failed=0
