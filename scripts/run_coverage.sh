@@ -1,20 +1,28 @@
 #!/usr/bin/env bash
 # Line and branch coverage of rtl/ from the tests of dv/tests.list, built and run in Verilator
-# Environment: TESTS (comma list, empty for all but perf_* and top_hot_queue), JOBS (3 by default),
-# COV_DIR (build folder), COV_THRESHOLD (percent), TEST_TIMEOUT (seconds per test)
+# Environment: TESTS (comma list, empty for all but perf_* and top_hot_queue), JOBS (runs at once,
+# all cores by default), COV_DIR (build folder), COV_THRESHOLD (percent), TEST_TIMEOUT (seconds per
+# test)
 set -euo pipefail
 
 list=dv/tests.list
 known=dv/known_issues.list
 covdir=${COV_DIR:-build/coverage}
 threshold=${COV_THRESHOLD:-90}
-timeout_s=${TEST_TIMEOUT:-1200}
-jobs=${JOBS:-3}
-# Verilating a top-level model takes up to about 2.5 GB, a run far less
-memory_jobs=$(awk '/MemAvailable/ { print int($2 / 2621440) }' /proc/meminfo)
-# With less than one job's memory free we still run one job rather than all of them
-[[ $memory_jobs -ge 1 ]] || memory_jobs=1
-[[ $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
+timeout_s=${TEST_TIMEOUT:-2400}
+jobs=${JOBS:-$(nproc)}
+
+# Jobs that the free memory allows at the given tenths of a gigabyte each, at least one
+memory_jobs() {
+  awk -v tenths="$1" '/MemAvailable/ { n = int($2 / (tenths * 104857.6)); print (n < 1) ? 1 : n }' \
+    /proc/meminfo
+}
+
+# A compiler job of a coverage build takes about 1.5 GB, a top-level run up to about 2 GB
+build_jobs=$(memory_jobs 15)
+[[ $build_jobs -lt $jobs ]] || build_jobs=$jobs
+run_jobs=$(memory_jobs 20)
+[[ $run_jobs -lt $jobs ]] || run_jobs=$jobs
 
 # The C++ is compiled without optimization and loops are unrolled only when short, because a
 # top-level model then builds in about three minutes rather than twenty.
@@ -48,7 +56,7 @@ run_one() {
   local key=${top}_${build}_$(basename "$(dirname "$filelist")")_$(basename "$filelist" .f)
   local binary=$covdir/obj/$key/V$top
   local log=$covdir/log/$name.log
-  local status=0 result=fail
+  local status=0 result=fail start
   rm -f "$covdir/dat/$name.dat"
 
   # A missing model fails the test even when it is a listed failure
@@ -59,17 +67,24 @@ run_one() {
     return 0
   fi
 
+  start=$(date +%s)
   timeout "$timeout_s" "$binary" +verilator+seed+1 \
     "+verilator+coverage+file+$covdir/dat/$name.dat" "$@" > "$log" 2>&1 || status=$?
+  local took=$(($(date +%s) - start))
   [[ $status -eq 0 ]] && grep -q 'TEST PASSED' "$log" && result=pass
 
+  # A run cut off by the limit never reached its checks, so the known-issue list does not excuse it
   if [[ $result == pass ]]; then
-    echo "PASS $name"
+    echo "PASS $name ($took s)"
+  elif [[ $status -eq 124 ]]; then
+    echo "run stopped by the ${timeout_s}-second limit" >> "$log"
+    echo "TIMEOUT $name ($took s, $log)"
+    result=timeout
   elif grep -qE "^$name([[:space:]]|$)" "$known" 2>/dev/null; then
-    echo "KNOWN-FAIL $name (exit $status)"
+    echo "KNOWN-FAIL $name ($took s, exit $status)"
     result=known
   else
-    echo "FAIL $name (exit $status, $log)"
+    echo "FAIL $name ($took s, exit $status, $log)"
   fi
   echo "$result" > "$covdir/log/$name.result"
 }
@@ -104,10 +119,10 @@ awk '{ f = $4; n = split(f, p, "/"); d = p[n - 1]; sub(/\.f$/, "", p[n]);
        print $3 "_" $2 "_" d "_" p[n], $2, $3, $4 }' "$selected" | sort -u > "$covdir/builds.list"
 rm -f "$covdir"/log/*.result
 while read -r key build top filelist; do
-  build_one "$key" "$build" "$top" "$filelist" "$jobs"
+  build_one "$key" "$build" "$top" "$filelist" "$build_jobs"
 done < <(grep -E ' tb_(top|hot)[0-9]* ' "$covdir/builds.list")
 { grep -vE ' tb_(top|hot)[0-9]* ' "$covdir/builds.list" || true; } \
-  | xargs -r -P "$jobs" -L 1 bash "$0" --build
+  | xargs -r -P "$build_jobs" -L 1 bash "$0" --build
 
 missing=0
 while read -r key _ top _; do
@@ -117,13 +132,17 @@ while read -r key _ top _; do
   fi
 done < "$covdir/builds.list"
 
-# The three-tile random tests run longest, then the other top-level tests, so they start first
-awk '{ rank = ($3 ~ /^tb_top3$/) ? 0 : ($3 ~ /^tb_(top|hot|mesh_model|ref_model)$/) ? 1 : 2
+# The large graph copies and the three-tile random tests run longest, then the other top-level
+# tests, so they start first
+echo "runs: $run_jobs at once, ${timeout_s} s each at most"
+awk '{ rank = ($1 ~ /^top_graph_large/ || $3 ~ /^tb_top3$/) ? 0 \
+              : ($3 ~ /^tb_(top|hot|mesh_model|ref_model)$/) ? 1 : 2
        print rank, NR, $0 }' "$selected" | sort -k1,1n -k2,2n | cut -d' ' -f3- \
-  | xargs -P "$jobs" -L 1 bash "$0" --run
+  | xargs -P "$run_jobs" -L 1 bash "$0" --run
 
 passed=0
 failed=0
+timed_out=0
 known_failed=0
 passed_dats=()
 while read -r name _; do
@@ -133,10 +152,11 @@ while read -r name _; do
       passed_dats+=("$covdir/dat/$name.dat")
       ;;
     known) known_failed=$((known_failed + 1)) ;;
+    timeout) timed_out=$((timed_out + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
 done < "$selected"
-echo "$passed passed, $failed failed, $known_failed listed in $known"
+echo "$passed passed, $failed failed, $timed_out timed out, $known_failed listed in $known"
 
 # Merge the tests that passed, annotate and report rtl/ only
 [[ ${#passed_dats[@]} -gt 0 ]] || { echo "error: no test passed, so there is no coverage"; exit 1; }
@@ -150,7 +170,8 @@ verilator_coverage --annotate "$covdir/annotate" --annotate-points "$covdir/merg
   >> "$covdir/merge.log" 2>&1 || { cat "$covdir/merge.log"; echo "error: annotation failed"; exit 1; }
 report_status=0
 {
-  echo "tests: $passed passed and merged, $failed failed, $known_failed listed failures"
+  echo "tests: $passed passed and merged, $failed failed, $timed_out timed out," \
+    "$known_failed listed failures"
   python3 scripts/coverage_report.py --threshold "$threshold" --missed "$covdir/missed.txt" \
     "$covdir/merged.dat"
 } | tee "$covdir/summary.txt" || report_status=$?
@@ -158,5 +179,6 @@ echo "missed points in $covdir/missed.txt, annotated sources in $covdir/annotate
 
 [[ $missing -eq 0 ]] || echo "error: $missing models were not built"
 [[ $failed -eq 0 ]] || echo "error: $failed tests failed that are not listed in $known"
+[[ $timed_out -eq 0 ]] || echo "error: $timed_out tests ran into the ${timeout_s}-second limit"
 [[ $report_status -eq 0 ]] || echo "error: the coverage report failed"
-[[ $missing -eq 0 && $failed -eq 0 && $report_status -eq 0 ]]
+[[ $missing -eq 0 && $failed -eq 0 && $timed_out -eq 0 && $report_status -eq 0 ]]
