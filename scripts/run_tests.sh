@@ -9,16 +9,13 @@ list=dv/tests.list
 known=dv/known_issues.list
 seconds=scripts/test_seconds.txt
 logdir=${TEST_LOG_DIR:-build/test}
-# A two-tile simulation takes up to about 4 GB, so the job count also follows the free memory.
-memory_jobs=$(awk '/MemAvailable/ { print int($2 / 4194304) }' /proc/meminfo)
 heavy_tops='^(tb_perf16|tb_hot)$'
 long_tops='^tb_top3$'
 medium_tops='^tb_perf[0-9]+$'
 toplevel_tops='^tb_(top|mesh_model|ref_model)$'
 jobs=${JOBS:-$(nproc)}
-# With less than one job's memory free we still run one job rather than all of them
-[[ $memory_jobs -ge 1 ]] || memory_jobs=1
-[[ $memory_jobs -lt $jobs ]] && jobs=$memory_jobs
+# Chunks are started while their expected memory fits in what was free at the start, less 1 GB
+memory_mb=$(awk '/MemAvailable/ { print int($2 / 1024) - 1024 }' /proc/meminfo)
 timeout_s=${TEST_TIMEOUT:-1800}
 : "${SIM_CMD:?SIM_CMD names the simulator command}"
 SIM_BATCH_CMD=${SIM_BATCH_CMD:-}
@@ -174,7 +171,10 @@ done < "$selected"
 # at once, each forked from that build. A key whose tests would take much longer than a chunk's
 # aim is split into chunks of tests of about equal length. The large simulations of one key stay
 # in one chunk, because one build and its forks take less memory than two builds.
-# Each line of the plan is: expected seconds, runs at once, large or not, chunk file.
+# Each line of the plan is: expected seconds, runs at once, large or not, megabytes of the build
+# and of each run, chunk file. The sizes are the largest seen of each kind of testbench, with
+# room for growth: a sixteen-tile run grows to about 2.7 GB, a three-tile random run to about
+# 3 GB in Large, a two- or five-tile run to about 2.6 GB and a two-tile one to about 1.2 GB.
 heavy_rows=3
 [[ $jobs -ge 4 ]] || heavy_rows=1
 awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" \
@@ -195,6 +195,9 @@ awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" \
       is_heavy = (top[key] ~ heavy)
       guess = is_heavy ? 300 : (top[key] ~ long) ? 200 : (top[key] ~ medium) ? 60 \
               : (top[key] ~ toplevel) ? 20 : 5
+      row_mb = is_heavy ? 3000 : (top[key] ~ long) ? 3500 : (top[key] ~ medium) ? 2800 \
+               : (top[key] ~ toplevel) ? 1300 : 300
+      base_mb = is_heavy ? 1500 : 500
       cap = is_heavy ? heavy_rows : (top[key] ~ long || top[key] ~ medium) ? 3 : 4
       if (batch == "") cap = 1
       if (cap > jobs) cap = jobs
@@ -235,43 +238,51 @@ awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" \
         if (rows > count[c]) rows = count[c]
         span = sum[c] / rows
         if (span < longest[c]) span = longest[c]
-        printf "%d %d %d %s\n", span, rows, is_heavy, file[c]
+        printf "%d %d %d %d %d %s\n", span, rows, is_heavy, base_mb, row_mb, file[c]
       }
       nchunks += chunks
     }
   }' "$seconds" "$selected" | sort -k1,1nr > "$chunkdir.plan"
 
-# Chunks start longest first, each holding as many job slots as it runs tests at once. A chunk
-# that finds fewer slots free starts with fewer runs at once if it gets at least half of them;
-# otherwise it waits, and so do the chunks behind it, so that short chunks cannot hold back a long
-# one. At most two chunks of large simulations run at once, since each takes several gigabytes,
-# and a chunk held back only by that rule is passed over.
+# Chunks start longest first, each holding a job slot and its expected memory for every test it
+# runs at once. A chunk that finds less free starts with fewer tests at once if it gets at least
+# half of them; otherwise it waits, and only chunks of a minute or less may pass it. At most two
+# chunks of large simulations run at once, and a chunk held back only by that rule is passed over.
+# With nothing running the first chunk starts anyway, with one test at a time if need be.
 heavy_lanes=2
 [[ $jobs -ge 4 ]] || heavy_lanes=1
 mapfile -t plan < "$chunkdir.plan"
-declare -A slots_of large_of
+declare -A slots_of memory_of large_of
 free=$jobs
+memory_free=$memory_mb
 large_running=0
 running=0
 while [[ ${#plan[@]} -gt 0 || $running -gt 0 ]]; do
   waiting=()
   blocked=0
   for entry in "${plan[@]}"; do
-    read -r _ rows large chunk <<< "$entry"
-    if [[ $blocked -eq 1 || ($large -eq 1 && $large_running -ge $heavy_lanes) ]]; then
+    read -r span rows large base_mb row_mb chunk <<< "$entry"
+    if [[ $large -eq 1 && $large_running -ge $heavy_lanes ]] \
+      || [[ $blocked -eq 1 && $span -gt 60 ]]; then
       waiting+=("$entry")
       continue
     fi
-    if [[ $free -lt $(((rows + 1) / 2)) ]]; then
+    fit=$(((memory_free - base_mb) / row_mb))
+    [[ $fit -le $free ]] || fit=$free
+    [[ $fit -le $rows ]] || fit=$rows
+    if [[ $running -eq 0 ]]; then
+      [[ $fit -ge 1 ]] || fit=1
+    elif [[ $fit -lt $(((rows + 1) / 2)) || $fit -lt 1 ]]; then
       blocked=1
       waiting+=("$entry")
       continue
     fi
-    [[ $rows -le $free ]] || rows=$free
-    bash "$0" --chunk "$chunk" "$rows" < /dev/null &
-    slots_of[$!]=$rows
+    bash "$0" --chunk "$chunk" "$fit" < /dev/null &
+    slots_of[$!]=$fit
+    memory_of[$!]=$((base_mb + fit * row_mb))
     large_of[$!]=$large
-    free=$((free - rows))
+    free=$((free - fit))
+    memory_free=$((memory_free - base_mb - fit * row_mb))
     large_running=$((large_running + large))
     running=$((running + 1))
   done
@@ -280,6 +291,7 @@ while [[ ${#plan[@]} -gt 0 || $running -gt 0 ]]; do
     finished=
     wait -n -p finished || true
     free=$((free + slots_of[$finished]))
+    memory_free=$((memory_free + memory_of[$finished]))
     large_running=$((large_running - large_of[$finished]))
     running=$((running - 1))
   fi
