@@ -173,9 +173,9 @@ done < "$selected"
 # in one chunk, because one build and its forks take less memory than two builds.
 # Each line of the plan is: expected seconds, runs at once, large or not, megabytes of the build
 # and of each run, chunk file. The sizes are the largest seen of each kind of testbench, with
-# room for growth: a sixteen-tile run grows to about 2.7 GB, a three-tile random run to about
-# 3 GB in Large, a two- or five-tile run to about 2.6 GB and a two-tile one to about 1.2 GB.
-heavy_rows=3
+# some room: two sixteen-tile runs and their build took 6.5 GB together, a three-tile random run
+# about 3 GB, a five-tile run about 2.6 GB and a two-tile one about 1.1 GB.
+heavy_rows=2
 [[ $jobs -ge 4 ]] || heavy_rows=1
 awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" \
   -v toplevel="$toplevel_tops" -v jobs="$jobs" -v heavy_rows="$heavy_rows" \
@@ -194,9 +194,9 @@ awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" \
       n = size[key]
       is_heavy = (top[key] ~ heavy)
       guess = is_heavy ? 300 : (top[key] ~ long) ? 200 : (top[key] ~ medium) ? 60 \
-              : (top[key] ~ toplevel) ? 20 : 5
+              : (top[key] ~ toplevel) ? 10 : 2
       row_mb = is_heavy ? 3000 : (top[key] ~ long) ? 3500 : (top[key] ~ medium) ? 2800 \
-               : (top[key] ~ toplevel) ? 1300 : 300
+               : (top[key] ~ toplevel) ? 1200 : 300
       base_mb = is_heavy ? 1500 : 500
       cap = is_heavy ? heavy_rows : (top[key] ~ long || top[key] ~ medium) ? 3 : 4
       if (batch == "") cap = 1
@@ -246,7 +246,7 @@ awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" \
 
 # Chunks start longest first, each holding a job slot and its expected memory for every test it
 # runs at once. A chunk that finds less free starts with fewer tests at once if it gets at least
-# half of them; otherwise it waits, and only chunks of a minute or less may pass it. At most two
+# half of them; otherwise it waits, and only chunks of four minutes or less may pass it. At most two
 # chunks of large simulations run at once, and a chunk held back only by that rule is passed over.
 # With nothing running the first chunk starts anyway, with one test at a time if need be.
 heavy_lanes=2
@@ -263,7 +263,7 @@ while [[ ${#plan[@]} -gt 0 || $running -gt 0 ]]; do
   for entry in "${plan[@]}"; do
     read -r span rows large base_mb row_mb chunk <<< "$entry"
     if [[ $large -eq 1 && $large_running -ge $heavy_lanes ]] \
-      || [[ $blocked -eq 1 && $span -gt 60 ]]; then
+      || [[ $blocked -eq 1 && $span -gt 240 ]]; then
       waiting+=("$entry")
       continue
     fi
