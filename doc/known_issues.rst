@@ -153,7 +153,9 @@ Weaknesses
 - The flat source arbiter grants one domain at most every other cycle.
 - Two mutants are waived, with their reasons in ``dv/mutants_waived.tsv``. The tracker's spare
   slot row rests on a bounded proof of its condition for the Tiny and Small builds, since no
-  equivalence run decided it. The graph walk's type-wait row differs from the product only in the
-  cycle in which the walk drains, which no specified outcome shows. The draw script can pick lines
+  equivalence run decided it (the Small run gave no answer in 2,472 s). The graph walk's type-wait
+  row differs from the product only in the cycle in which the walk drains, which no specified
+  outcome shows, and its equivalence runs gave no answer either (Small in 1,914 s, Tiny in
+  1,500 s). The draw script can pick lines
   of the proof-only lemma blocks in the RTL; such a row is run against its proof.
 - Layout, equivalence of a routed netlist and the gate-level run of ``make pnr`` are not built.
