@@ -16,6 +16,7 @@ rtl/common/aln_lowest_free.sv
 rtl/common/aln_ram_1p.sv
 rtl/common/aln_ram_1r1w.sv
 rtl/aln_mesh_tx.sv
+rtl/aln_mesh_rx_log.sv
 rtl/aln_mesh_rx.sv
 rtl/aln_mesh_adapter.sv
 rtl/aln_core_fe_write.sv

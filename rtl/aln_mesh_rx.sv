@@ -76,13 +76,6 @@ module aln_mesh_rx
   localparam int unsigned BufferCountWidth = $clog2(RxBufferFlits + 1);
   localparam int unsigned GrantCountWidth = $clog2(GrantDepth + 1);
   localparam int unsigned SlotCount = 2 ** SlotWidth;
-  localparam int unsigned RecReq = 32'(VC_REQ);
-  localparam int unsigned RecRsp = 32'(VC_RSP);
-  localparam int unsigned RecBulk = 32'(VC_BULK);
-  localparam int unsigned RecIntake = VcCount;
-  localparam int unsigned RecDup = VcCount + 1;
-  localparam int unsigned RecSources = VcCount + 2;
-  localparam int unsigned DupDepth = 2;
 
   function automatic logic [BeatCountWidth-1:0] beat_count(logic [LaneWidth-1:0] lane,
                                                            logic [ChunkLenWidth-1:0] bytes);
@@ -185,19 +178,8 @@ module aln_mesh_rx
   aln_tile_t bulk_src_d, bulk_src_q;
 
   // Error records
-  logic [RecSources-1:0] rec_new, rec_req, rec_pick;
-  aln_err_t [RecDup-1:0] rec_new_err;
-  logic [RecDup-1:0] rec_valid_d, rec_valid_q, rec_taken;
-  aln_err_t [RecDup-1:0] rec_q;
-  logic dup_full, dup_empty;
-  // The duplicate FIFO's fill level is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(DupDepth+1)-1:0] dup_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  aln_tile_t dup_tile;
-  aln_err_t dup_rec;
-  logic out_load, out_valid_d, out_valid_q;
-  aln_err_t out_d, out_q;
+  logic [VcCount-1:0] rec_waiting;
+  logic dup_waiting;
 
   // Class buffers
   assign bad_vc = mesh_rx_valid_i && mesh_rx_flit_i.vc == 2'd3;
@@ -229,7 +211,7 @@ module aln_mesh_rx
   assign overrun = mesh_rx_valid_i && !bad_vc && buf_full[mesh_rx_flit_i.vc];
 
   // Commands
-  assign buf_pop[VC_REQ] = !buf_empty[VC_REQ] && !req_abandon && !rec_valid_q[RecReq];
+  assign buf_pop[VC_REQ] = !buf_empty[VC_REQ] && !req_abandon && !rec_waiting[VC_REQ];
 
   always_comb begin
     req_pkt = req_asm_q;
@@ -316,8 +298,8 @@ module aln_mesh_rx
 
   // Results, credits and grants
   // Each CREDIT popped while a duplicate waits may be another one, so none is popped then
-  assign buf_pop[VC_RSP] = !buf_empty[VC_RSP] && !rsp_abandon && !rec_valid_q[RecRsp] && dup_empty;
-  assign rsp_msg    = (rsp_idx_q == '0) ? head_route[VC_RSP].msg : rsp_route_q.msg;
+  assign buf_pop[VC_RSP] = !buf_empty[VC_RSP] && !rsp_abandon && !rec_waiting[VC_RSP] && !dup_waiting;
+  assign rsp_msg = (rsp_idx_q == '0) ? head_route[VC_RSP].msg : rsp_route_q.msg;
   assign rsp_expect = rsp_flits(rsp_msg);
 
   always_comb begin
@@ -463,7 +445,7 @@ module aln_mesh_rx
   assign beat_misframed = head_last[VC_BULK] != (bulk_left_q == BeatCountWidth'(1));
   assign data_beat_valid_o = !bulk_drop_q && !bulk_hdr_valid_q && bulk_left_q != '0
                              && (bulk_pad_q || (!buf_empty[VC_BULK] && !abandon_due[VC_BULK]
-                                                && !rec_valid_q[RecBulk]));
+                                                && !rec_waiting[VC_BULK]));
   assign data_beat_o.data = bulk_pad_q ? '0 : head_data[VC_BULK];
   assign data_beat_o.last = bulk_left_q == BeatCountWidth'(1);
   assign data_beat_o.strb  = (bulk_pad_q || beat_misframed) ? '0
@@ -526,7 +508,7 @@ module aln_mesh_rx
           bulk_hdr_d       = closing_hdr(bulk_hdr_q);
         end
       end
-    end else if (!buf_empty[VC_BULK] && !abandon_due[VC_BULK] && !rec_valid_q[RecBulk]) begin
+    end else if (!buf_empty[VC_BULK] && !abandon_due[VC_BULK] && !rec_waiting[VC_BULK]) begin
       bulk_pop   = 1'b1;
       bulk_src_d = head_route[VC_BULK].src_tile;
       if (head_route[VC_BULK].msg != MSG_DATA || head_route[VC_BULK].dst_tile != tile_id_i
@@ -576,7 +558,7 @@ module aln_mesh_rx
                                      - BufferCountWidth'(buf_pop[c])
                                    : stale_q[c] - BufferCountWidth'(buf_pop[c] && stale_q[c] != '0);
     assign abandon_due[c] = cut_q[c] && stale_q[c] == '0;
-    assign abandon[c] = abandon_due[c] && !rec_valid_q[c];
+    assign abandon[c] = abandon_due[c] && !rec_waiting[c];
     assign cut_d[c] = !link_up_i || (cut_q[c] && !abandon[c]);
   end
 
@@ -588,114 +570,33 @@ module aln_mesh_rx
 
   assign mesh_rx_credit_o = ret_pulse;
 
-  // Records of this cycle, at most one per class
-  always_comb begin
-    rec_new     = '0;
-    rec_new_err = '0;
-    for (int r = 0; r < RecDup; r++) begin
-      rec_new_err[r].code = ERR_BAD_PACKET;
-    end
-
-    if (req_bad || req_abandon) begin
-      rec_new[RecReq]     = 1'b1;
-      rec_new_err[RecReq] = req_rec;
-    end
-
-    if (grant_idle) begin
-      rec_new[RecRsp] = 1'b1;
-      rec_new_err[RecRsp].src = '{tile: tile_id_i, core: rsp_grant.dst.core};
-      rec_new_err[RecRsp].opcode = (32'(rsp_grant.dst.core) == EngineSlot) ? OP_GRAPH_RECV : OP_ENQ;
-    end else if (rsp_bad) begin
-      rec_new[RecRsp]              = 1'b1;
-      rec_new_err[RecRsp].src.tile = rsp_route_d.src_tile;
-    end else if (rsp_abandon && rsp_idx_q != '0) begin
-      rec_new[RecRsp]              = 1'b1;
-      rec_new_err[RecRsp].src.tile = rsp_route_q.src_tile;
-    end
-
-    if (bulk_bad || bulk_frame_bad) begin
-      rec_new[RecBulk]              = 1'b1;
-      rec_new_err[RecBulk].src.tile = bulk_src_d;
-    end else if (bulk_abandon && bulk_left_q != '0) begin
-      rec_new[RecBulk]              = 1'b1;
-      rec_new_err[RecBulk].src.tile = bulk_src_q;
-    end
-
-    if (bad_vc || overrun) begin
-      rec_new[RecIntake]              = 1'b1;
-      rec_new_err[RecIntake].src.tile = in_src_tile;
-    end
-
-    rec_new[RecDup] = credit_dup_i;
-  end
-
-  // Duplicate CREDITs can come in two cycles running before the first one stops the class, so
-  // they wait in a FIFO of two
-  aln_fifo #(
-      .Width(TileWidth),
-      .Depth(DupDepth)
-  ) u_dup_records (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (credit_dup_i),
-      .data_i (credit_q.tile),
-      .full_o (dup_full),
-      .pop_i  (out_load && rec_pick[RecDup]),
-      .data_o (dup_tile),
-      .empty_o(dup_empty),
-      .count_o(dup_count)
+  // Bad packet records
+  aln_mesh_rx_log u_log (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_id_i      (tile_id_i),
+      .req_bad_i      (req_bad || req_abandon),
+      .req_rec_i      (req_rec),
+      .grant_idle_i   (grant_idle),
+      .grant_core_i   (rsp_grant.dst.core),
+      .rsp_bad_i      (rsp_bad),
+      .rsp_bad_tile_i (rsp_route_d.src_tile),
+      .rsp_cut_i      (rsp_abandon && rsp_idx_q != '0),
+      .rsp_cut_tile_i (rsp_route_q.src_tile),
+      .bulk_bad_i     (bulk_bad || bulk_frame_bad),
+      .bulk_bad_tile_i(bulk_src_d),
+      .bulk_cut_i     (bulk_abandon && bulk_left_q != '0),
+      .bulk_cut_tile_i(bulk_src_q),
+      .intake_bad_i   (bad_vc || overrun),
+      .intake_tile_i  (in_src_tile),
+      .dup_i          (credit_dup_i),
+      .dup_tile_i     (credit_q.tile),
+      .class_waiting_o(rec_waiting),
+      .dup_waiting_o  (dup_waiting),
+      .err_valid_o    (err_valid_o),
+      .err_o          (err_o),
+      .err_ready_i    (err_ready_i)
   );
-
-  // One waiting record per class and one for the link input. A flit refused at the input while
-  // that record still waits is not logged, because the input cannot be stopped.
-  assign rec_req  = {!dup_empty, rec_valid_q};
-  assign out_load = (rec_req != '0) && (!out_valid_q || err_ready_i);
-
-  aln_rr_arb #(
-      .Width(RecSources)
-  ) u_rec_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rec_req),
-      .grant_o  (rec_pick),
-      .advance_i(out_load)
-  );
-
-  assign rec_taken = out_load ? rec_pick[RecDup-1:0] : '0;
-
-  always_comb begin
-    for (int r = 0; r < RecDup; r++) begin
-      rec_valid_d[r] = (rec_valid_q[r] && !rec_taken[r]) || rec_new[r];
-    end
-  end
-
-  always_comb begin
-    dup_rec          = '0;
-    dup_rec.code     = ERR_BAD_PACKET;
-    dup_rec.src.tile = dup_tile;
-  end
-
-  always_comb begin
-    out_d = dup_rec;
-    for (int r = 0; r < RecDup; r++) begin
-      if (rec_pick[r]) begin
-        out_d = rec_q[r];
-      end
-    end
-  end
-
-  assign out_valid_d = out_load || (out_valid_q && !err_ready_i);
-
-  always_ff @(posedge clk_i) begin
-    for (int r = 0; r < RecDup; r++) begin
-      if (rec_new[r] && (!rec_valid_q[r] || rec_taken[r])) begin
-        rec_q[r] <= rec_new_err[r];
-      end
-    end
-    if (out_load) begin
-      out_q <= out_d;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -716,8 +617,6 @@ module aln_mesh_rx
       stale_q          <= '0;
       cut_q            <= '0;
       slot_out_q       <= '0;
-      rec_valid_q      <= '0;
-      out_valid_q      <= 1'b0;
     end else begin
       ret_q            <= ret_d;
       req_idx_q        <= req_idx_d;
@@ -736,8 +635,6 @@ module aln_mesh_rx
       stale_q          <= stale_d;
       cut_q            <= cut_d;
       slot_out_q       <= slot_out_d;
-      rec_valid_q      <= rec_valid_d;
-      out_valid_q      <= out_valid_d;
     end
   end
 
@@ -762,8 +659,6 @@ module aln_mesh_rx
   assign result_o       = result_q;
   assign credit_valid_o = credit_valid_q;
   assign credit_o       = credit_q;
-  assign err_valid_o    = out_valid_q && err_ready_i;
-  assign err_o          = out_q;
 
   // Assertions
   for (genvar c = 0; c < VcCount; c++) begin : gen_return_assert
@@ -789,18 +684,11 @@ module aln_mesh_rx
               grant_push |-> grant_slot_core && slot_out_q[rsp_grant.dst.core][rsp_grant.slot])
   `ALN_ASSERT(FaultOnlyMidPacket_A, req_drop_q |-> req_idx_q != '0)
   `ALN_ASSERT(PadOnlyInBeats_A, bulk_pad_q |-> bulk_left_q != '0 && !bulk_drop_q)
-  for (genvar c = 0; c < VcCount; c++) begin : gen_record_assert
-    `ALN_ASSERT(ClassRecordKept_A, rec_new[c] |-> !rec_valid_q[c])
-  end
   `ALN_COVER(PacketCut_C, abandon_bad)
   `ALN_COVER(DataPadded_C, bulk_pad_q && data_beat_valid_o && data_beat_ready_i)
   `ALN_COVER(DataEndsEarly_C, bulk_frame_bad && head_last[VC_BULK])
   `ALN_COVER(DataEndsLate_C, bulk_frame_bad && !head_last[VC_BULK])
   `ALN_COVER(GrantBufferFull_C, grant_full)
-  `ALN_COVER(BadPacket_C, err_valid_o)
-  `ALN_COVER(RecordsSameCycle_C, $countones(rec_new) > 1)
-  `ALN_COVER(RecordWaitsForLog_C, out_valid_q && !err_ready_i)
-  `ALN_ASSERT(DupRecordKept_A, credit_dup_i |-> !dup_full)
   `ALN_ASSERT(DupOnlyWithCredit_A, credit_dup_i |-> credit_valid_q)
   `ALN_COVER(GrantToIdleSlot_C, grant_idle)
   `ALN_COVER(CommandCutShort_C, req_bad && req_idx_q < FlitCountWidth'(CmdFlits - 1))

@@ -4,6 +4,7 @@ rtl/common/aln_fifo.sv
 rtl/common/aln_ram_1r1w.sv
 rtl/common/aln_rr_arb.sv
 rtl/aln_mesh_tx.sv
+rtl/aln_mesh_rx_log.sv
 rtl/aln_mesh_rx.sv
 rtl/aln_mesh_adapter.sv
 dv/unit/mesh_adapter/tb_aln_mesh_adapter.sv
