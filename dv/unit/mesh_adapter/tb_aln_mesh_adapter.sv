@@ -195,6 +195,12 @@ module tb_aln_mesh_adapter;
   int unsigned rx_data_src[Sides];
   logic rx_data_busy[Sides];
 
+  // With +stall_cut a bad DATA packet of side 0 is cut by the link reset while its record waits
+  // for side 1's log, and the cycles in which side 1 owes the bulk class an abandon but must wait
+  // for that record are counted
+  logic stall_cut, stall_hold;
+  int unsigned stall_cycles;
+
   aln_data_hdr_t tx_hdr_cur[Sides];
   int unsigned tx_beats_left[Sides];
   int unsigned tx_beat_idx[Sides];
@@ -400,6 +406,7 @@ module tb_aln_mesh_adapter;
     if (!$value$plusargs("cut_data=%d", cut_cycle)) cut_cycle = 0;
     if (!$value$plusargs("link_open=%d", link_open)) link_open = 0;
     cut_late = $test$plusargs("cut_late");
+    stall_cut = $test$plusargs("stall_cut");
     link_down = 1'b0;
     lossy = 1'b0;
     first_side = 1'(first_side_arg);
@@ -437,6 +444,7 @@ module tb_aln_mesh_adapter;
         open_wait++;
       end
       if (most_open() < link_open) fail($sformatf("never %0d classes open at once", link_open));
+      if (stall_cut) cut_behind_record();
       if (outstanding() == 0 || cycles_done()) fail("link reset came after the traffic");
       link_cuts = 0;
       for (int i = 0; i < Sides; i++) begin
@@ -449,6 +457,10 @@ module tb_aln_mesh_adapter;
       repeat ($urandom_range(3, 30)) @(negedge clk);
       link_down = 1'b0;
       $display("link down at cycle %0d", link_reset_cycle);
+      if (stall_cut) begin
+        repeat (200) @(negedge clk);
+        err_hold[1] = 1'b0;
+      end
     end
   end
 
@@ -457,6 +469,8 @@ module tb_aln_mesh_adapter;
 
   initial begin
     link_up_delay = '0;
+    stall_cycles = 0;
+    stall_hold = 1'b0;
     cut_state = CutWait;
     cut_open = 1'b0;
     link_cuts = 0;
@@ -604,7 +618,8 @@ module tb_aln_mesh_adapter;
         if (credit_pending[dir][c] != 0 && $urandom_range(
                 99
             ) >= hold_percent && !(c == VC_RSP && credit_pending[dir][c] <= GrantFlits &&
-                                   bad_injected < BadPackets && cycle > 200)) begin
+                                   bad_injected < BadPackets && cycle > 200)
+            && !(stall_hold && dir == 0 && c != VC_REQ && credit_pending[dir][c] == 1)) begin
           tx_credit[dir][c] <= 1'b1;
           credit_pending[dir][c]--;
         end
@@ -1055,6 +1070,62 @@ module tb_aln_mesh_adapter;
     end
   endtask
 
+  // Side 1's log is held not ready, a bad one-flit response fills its output register, and the
+  // head of a three-flit DATA packet addressed to its own sender is the last flit before the link
+  // goes down. Side 1 drops that packet and logs it from its head, and once the flits from before
+  // the reset are gone it must give the packet up without a second record, whenever the log takes
+  // the first one.
+  task automatic cut_behind_record();
+    aln_route_hdr_t route;
+    aln_flit_t flit;
+    int unsigned waited;
+    err_hold[1] = 1'b1;
+    // One response and one bulk credit of side 0 are kept back for the two flits
+    stall_hold  = 1'b1;
+    repeat (4) @(negedge clk);
+    waited = 0;
+    while ((class_open[0][VC_BULK] || class_open[0][VC_RSP] || rsp_mid[0] || inject_next_valid[0]
+            || credit_pending[0][VC_BULK] == 0 || credit_pending[0][VC_RSP] == 0)
+           && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    stall_hold = 1'b0;
+    if (waited == 5000) begin
+      fail("side 0 never had both classes closed and a credit of each for the cut packet");
+      return;
+    end
+    route = '0;
+    route.src_tile = tile_id[0];
+    route.dst_tile = tile_id[1];
+    route.flits = 9'd1;
+    route.msg = aln_msg_e'(3'd7);
+    flit = '0;
+    flit.last = 1'b1;
+    flit.vc = VC_RSP;
+    flit.data = FlitWidth'(route);
+    burst_flits[0].push_back(flit);
+    route.dst_tile = tile_id[0];
+    route.flits = 9'd3;
+    route.msg = MSG_DATA;
+    flit.last = 1'b0;
+    flit.vc = VC_BULK;
+    flit.data = FlitWidth'(route);
+    burst_flits[0].push_back(flit);
+    credit_pending[0][VC_RSP]--;
+    credit_pending[0][VC_BULK]--;
+    bad_injected += 2;
+    wait (burst_flits[0].size() == 0);
+    @(negedge clk);
+  endtask
+
+  always @(posedge clk) begin
+    if (stall_cut && gen_side[1].u_adapter.u_rx.abandon_due[VC_BULK]
+        && gen_side[1].u_adapter.u_rx.rec_waiting[VC_BULK]) begin
+      stall_cycles++;
+    end
+  end
+
   // While a record waits for the log, its class must take no further packet, and duplicate
   // CREDITs beyond the two that fit behind the output register must wait, so every one of these
   // is logged once the log is ready again. Duplicates are
@@ -1182,6 +1253,9 @@ module tb_aln_mesh_adapter;
       fail($sformatf("cut data packet: cut %0d, beats still due %0d, close still due %0d",
                      cut_state == CutDone, cut_active, cut_close_wait));
     end
+    if (stall_cut && stall_cycles == 0) begin
+      fail("side 1 never had to wait with the cut packet for its record");
+    end
     if (bad_injected == 0) begin
       failures++;
       $error("no bad packet was injected");
@@ -1215,6 +1289,9 @@ module tb_aln_mesh_adapter;
     if (lossy) begin
       $display("link reset: %0d beats made up, %0d cut transfers closed", padded_beats,
                padded_closed);
+    end
+    if (stall_cut) begin
+      $display("cut packet behind its record: the abandon waited %0d cycles", stall_cycles);
     end
     $display("received %0d messages, %0d bad packets dropped (%0d grants for idle slots), reset gap %0d",
              received, errors_seen, idle_logged[0] + idle_logged[1], gap);
