@@ -85,6 +85,30 @@ credits count the partner's free flit buffers per class. The request credits, on
 slot and home tile, live here too, so a core whose credit for a home is out never blocks another
 core. Results, grants and data for this tile are looped back without the link.
 
+The receive side takes a GRANT only for a slot that has a command out on the link. It keeps one
+bit per core slot, the engine slot included, which is set when the slot's CMD leaves on the link
+and cleared when its RESULT arrives. A GRANT whose bit is clear, usually one left over from before
+a reset, is dropped with its credits returned and logged with this tile, the core it names and
+ENQ (GRAPH_RECV for the engine slot). The check sits in the same cycle as the grant's other
+checks, so the grant path keeps its length. A leftover GRANT that meets a new command of its slot
+is still taken, and the DATA it causes is checked at its home like any other.
+
+When the router side of a sender's link resets in the middle of a DATA packet, the router ends the
+packet with a zero flit marked last, so the last flag and the header's flit count disagree. We
+only see this after some beats have gone to the payload mover. From the flit that disagrees on,
+we write no byte: the beats still owed are made up with no byte enabled, any flits beyond the
+count are dropped up to the one marked last, and an empty packet with the error flag closes the
+transfer. For example, a packet of four beats cut after its first beat reaches the mover as one
+real beat, three beats without strobes and the closing packet. The packet is logged once.
+
+Bad packet records sit in their own module (``aln_mesh_rx_log``). Each class keeps one waiting
+record and the link input keeps one more, and a round-robin passes them through one register to
+the error log. A class whose record waits pops nothing more, and a packet cut by a link reset is
+given up only after that record has left, so bad packets of several classes that end in the same
+cycle are all logged. Duplicate CREDITs from the transmit side wait in a FIFO of two, and the
+response class stops while one waits. A flit refused at the link input while its record waits is
+dropped without a record, because the input cannot be stopped.
+
 Core front end
 ~~~~~~~~~~~~~~
 
