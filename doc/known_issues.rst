@@ -107,7 +107,9 @@ Weaknesses
   the Reset section of the specification allows. While a class of the mesh receive side holds a
   waiting bad packet record, further flits of that class that came without a credit are dropped
   without a record, because the link input cannot be stopped. The receive side's stall while it
-  abandons a cut packet is reached by no test.
+  abandons a cut packet is reached by ``mesh_adapter_link_reset_stall``, but a copy without it
+  passes every test, since by reasoning it only delays the class by one cycle after its record
+  leaves.
 - ``perf_isolation_weights`` keeps 3,000 grants, because at 1,000 grants one domain in Large
   deviated by 5.3% from its weight.
 - A lone reset of an initiator tile with grants out leaves their bytes charged to the domain at
