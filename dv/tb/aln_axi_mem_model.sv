@@ -222,7 +222,7 @@ module aln_axi_mem_model
 
       // Write responses, any ID order
       if (bvalid_o && bready_i) bvalid_o <= 1'b0;
-      if ((!bvalid_o || bready_i)
+      if ((!bvalid_o || bready_i) && !g_mem_hold[Tile] && !g_bresp_hold[Tile]
           && (g_bresp_percent >= 100 || $urandom_range(99) < g_bresp_percent)) begin
         index = pick(writes_done);
         if (index >= 0) begin
@@ -247,7 +247,7 @@ module aln_axi_mem_model
           rlast_o <= (read_beat == read_burst.beats - 1);
         end
       end
-      if (!read_active && $urandom_range(99) < g_ready_percent) begin
+      if (!read_active && !g_mem_hold[Tile] && $urandom_range(99) < g_ready_percent) begin
         index = pick(reads);
         if (index >= 0) begin
           read_burst = reads[index];
@@ -263,9 +263,9 @@ module aln_axi_mem_model
         end
       end
 
-      awready_o <= ($urandom_range(99) < g_ready_percent);
-      wready_o <= ($urandom_range(99) < g_ready_percent);
-      arready_o <= ($urandom_range(99) < g_ready_percent);
+      awready_o <= !g_mem_hold[Tile] && ($urandom_range(99) < g_ready_percent);
+      wready_o <= !g_mem_hold[Tile] && ($urandom_range(99) < g_ready_percent);
+      arready_o <= !g_mem_hold[Tile] && ($urandom_range(99) < g_ready_percent);
     end
   end
 

@@ -84,8 +84,8 @@ package aln_core_pkg;
           r_beats[int'(vif.rid)].push_back(beat);
         end
         if (vif.rst_ni && vif.bvalid && vif.bready) b_resps[int'(vif.bid)].push_back(vif.bresp);
-        vif.rready <= ($urandom_range(99) < g_ready_percent);
-        vif.bready <= ($urandom_range(99) < g_ready_percent);
+        vif.rready <= !g_core_hold[tile] && ($urandom_range(99) < g_ready_percent);
+        vif.bready <= !g_core_hold[tile] && ($urandom_range(99) < g_ready_percent);
       end
     endtask
 

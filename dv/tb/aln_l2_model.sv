@@ -49,7 +49,7 @@ module aln_l2_model
         entry.id = aln_tests_pkg::l2_accept(Tile, req_i.op, line);
         pending.push_back(entry);
       end
-      if (pending.size() > 0 && pending[0].due <= now) begin
+      if (pending.size() > 0 && pending[0].due <= now && !g_l2_hold[Tile]) begin
         entry = pending.pop_front();
         line = gaddr(Tile, longint'(entry.req.line) << LineOffsetWidth) >> LineOffsetWidth;
         if (entry.req.op inside {L2_WRITEBACK, L2_WB_INV}) begin

@@ -288,7 +288,8 @@ module aln_mesh_model
         for (int c = 0; c < VcCount; c++) begin
           if (out_q[t][c].size() > 0 && credits[t][c] > 0) ready_vcs.push_back(c);
         end
-        if (ready_vcs.size() > 0 && $urandom_range(99) < g_ready_percent + 10) begin
+        if (ready_vcs.size() > 0 && !g_mesh_hold[t] && $urandom_range(99) < g_ready_percent + 10)
+        begin
           v = ready_vcs[$urandom_range(ready_vcs.size() - 1)];
           rx_flit_o[t] <= out_q[t][v].pop_front();
           rx_valid_o[t] <= 1'b1;

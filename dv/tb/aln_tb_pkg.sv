@@ -24,6 +24,14 @@ package aln_tb_pkg;
   int g_credit_percent = 100;
   int g_bresp_percent = 100;
   int g_valid_delay_max = 0;
+  // Port models of a tile held back by a test: the memory takes no request and answers nothing
+  // or answers no write, the L2 acknowledges nothing, the cores take no read data or write
+  // response, and the mesh delivers nothing to the tile
+  bit g_mem_hold[128];
+  bit g_bresp_hold[128];
+  bit g_l2_hold[128];
+  bit g_core_hold[128];
+  bit g_mesh_hold[128];
   // Seed of the port models' random streams from +seed, 0 keeps the simulator's own
   int g_seed = 0;
   longint unsigned g_cycle;
