@@ -1,0 +1,355 @@
+// Top-level tests of held-back port models, dropped events, the full error log and waiting holds
+package aln_cover_tests_pkg;
+  import aln_pkg::*;
+  import aln_tb_pkg::*;
+  import aln_core_pkg::*;
+  import aln_tests_pkg::*;
+  import aln_notify_tests_pkg::*;
+
+  localparam logic [3:0] CodeDenied = 4'd3;
+  localparam logic [3:0] CodeEventDropped = 4'd13;
+  localparam int unsigned LogDepth = 16;
+  localparam int unsigned HoldCycles = 3000;
+
+  // Commands of one core on structures of its own at the home and on one shared counter
+  task automatic hold_stream(int tile, int core, int home, aln_gaddr_t counter, int rounds);
+    aln_gaddr_t ring;
+    aln_gaddr_t payload;
+    aln_gaddr_t line;
+    aln_gaddr_t source;
+    aln_cmd_rec rec;
+    ring = make_ring(home, 3, 1'b0, 8, 0);
+    payload = make_ring(home, 3, 1'b1, 2048, 4);
+    line = make_line(home);
+    source = alloc(tile, 2048 + 64) + aln_gaddr_t'(core);
+    poke_random(source, 2048);
+    for (int i = 0; i < rounds; i++) begin
+      launch_async(cmd(tile, core, OP_FETCH_ADD, counter, 64'(i + 1)));
+      launch_async(cmd(tile, core, OP_ENQ_PTR, ring, 64'(tile * 4096 + core * 256 + i + 1)));
+      launch_async(cmd(tile, core, OP_FETCH_ADD, line, 64'd1, 64'(i % 8)));
+      launch_async(cmd(tile, core, OP_ENQ, payload, 64'(source), '0, '0, i % 2 ? 128 : 2048));
+      launch_async(cmd(tile, core, OP_DEQ_PTR, ring));
+      launch_async(cmd(tile, core, OP_DEQ, payload, 64'(alloc(tile, 2048 + 64) + 5), '0, '0,
+                       2048));
+    end
+  endtask
+
+  task automatic all_cores_stream(int home, aln_gaddr_t counter, int rounds, int tiles = 2);
+    for (int t = 0; t < tiles; t++) begin
+      for (int c = 0; c < LocalCores; c++) begin
+        automatic int tile = t;
+        automatic int core = c;
+        fork
+          hold_stream(tile, core, home, counter, rounds);
+        join_none
+      end
+    end
+  endtask
+
+  // The home's memory takes nothing for a while, then answers no write for a while
+  task automatic test_mem_hold();
+    aln_gaddr_t counter;
+    counter = make_line(1);
+    g_mem_hold[1] = 1'b1;
+    all_cores_stream(1, counter, 2);
+    cycles(HoldCycles);
+    g_mem_hold[1] = 1'b0;
+    wait fork;
+    wait_all_done(400000);
+    check_end("mem_hold");
+
+    // Tile 0's completion entries must not wait for the held responses, so only its cores run
+    g_bresp_hold[1] = 1'b1;
+    all_cores_stream(1, counter, 3, 1);
+    cycles(HoldCycles);
+    g_bresp_hold[1] = 1'b0;
+    wait fork;
+    wait_all_done(400000);
+    check_end("mem_hold write responses");
+  endtask
+
+  // Both tiles' links deliver nothing for a while, so every class of both senders stalls
+  task automatic test_mesh_hold();
+    aln_gaddr_t counter[2];
+    for (int t = 0; t < 2; t++) counter[t] = make_line(t);
+    g_mesh_hold[0] = 1'b1;
+    g_mesh_hold[1] = 1'b1;
+    for (int t = 0; t < 2; t++) begin
+      for (int c = 0; c < LocalCores; c++) begin
+        automatic int tile = t;
+        automatic int core = c;
+        fork
+          hold_stream(tile, core, 1 - tile, counter[1 - tile], 2);
+        join_none
+      end
+    end
+    cycles(HoldCycles);
+    g_mesh_hold[0] = 1'b0;
+    g_mesh_hold[1] = 1'b0;
+    wait fork;
+    wait_all_done(400000);
+    check_end("mesh_hold");
+    check_link_credits("mesh_hold");
+  endtask
+
+  // Sync commands of every core of tile 0 complete while the cores take no read data
+  task automatic test_core_hold();
+    aln_gaddr_t counter;
+    aln_cmd_rec recs[LocalCores];
+    logic [1:0] resp;
+    counter = make_line(1);
+    for (int c = 0; c < LocalCores; c++) begin
+      recs[c] = cmd(0, c, OP_FETCH_ADD, counter, 64'(c + 1));
+      recs[c].async = 1'b0;
+      drivers[0].launch(recs[c], resp);
+      if (resp != RESP_OKAY) tb_error($sformatf("core_hold: launch answered %0d", resp));
+      board.add(recs[c]);
+    end
+    g_core_hold[0] = 1'b1;
+    for (int c = 0; c < LocalCores; c++) begin
+      automatic int core = c;
+      fork
+        drivers[0].sync_wait(recs[core]);
+      join_none
+    end
+    for (int c = 0; c < LocalCores; c++) begin
+      automatic int core = c;
+      fork
+        begin
+          logic [63:0] value;
+          page_rd(0, core, PG_SLOT_BUSY, value);
+        end
+      join_none
+    end
+    cycles(1500);
+    for (int c = 0; c < LocalCores; c++) begin
+      if (recs[c].done) tb_error($sformatf("core_hold: %s done while reads were held",
+                                           recs[c].describe()));
+    end
+    g_core_hold[0] = 1'b0;
+    wait fork;
+    foreach (recs[c]) expect_status(recs[c], ST_OK, "core_hold");
+    check_end("core_hold");
+  endtask
+
+  // A writeback of many lines while the L2 holds its acknowledgements
+  task automatic test_l2_hold();
+    aln_gaddr_t region;
+    region = alloc(0, 8192, 4096);
+    fork
+      range_case("l2_hold", 0, 3, OP_RANGE_WRITEBACK, region + 24, 8000, ST_OK);
+      begin
+        cycles(20);
+        g_l2_hold[0] = 1'b1;
+        cycles(1500);
+        g_l2_hold[0] = 1'b0;
+      end
+    join
+    check_end("l2_hold");
+  endtask
+
+  // A watermark event for a core above 7 is dropped, counted and logged
+  task automatic test_watermark_drop();
+    aln_gaddr_t pool;
+    aln_pool_desc_t desc;
+    aln_cmd_rec rec;
+    logic [63:0] drops;
+    log_count[1] = 0;
+    pool = make_pool(1, 8, 4, 64);
+    desc = aln_pool_desc_t'(model.rd_line(pool));
+    desc.event_core = 4'd9;
+    desc.pool_low = 16'd3;
+    desc.armed = 4'b0111;
+    poke_line(pool, aln_line_t'(desc));
+
+    // The pop that leaves two buffers crosses the low watermark
+    for (int i = 0; i < 2; i++) begin
+      rec = cmd(0, 2, OP_POOL_POP, pool);
+      run_sync(rec);
+      expect_status(rec, ST_OK, "watermark_drop");
+    end
+    expect_record(1, "watermark_drop", CodeEventDropped, 64'(pool), 0, 1, 9, 6'h0, 1'b0);
+    priv_rd(1, PRIV_EVENT_DROPS, drops);
+    if (drops[31:0] != 32'd1) begin
+      tb_error($sformatf("watermark_drop: EVENT_DROPS is %0d, expected 1", drops[31:0]));
+    end
+
+    // No second event until the level is back inside the band
+    rec = cmd(0, 2, OP_POOL_POP, pool);
+    run_sync(rec);
+    expect_no_record(1, "watermark_drop disarmed");
+    priv_wr(1, PRIV_ERR_CLEAR, 64'd1);
+    log_count[1] = 0;
+    priv_rd(1, PRIV_EVENT_DROPS, drops);
+    if (drops[31:0] != 32'd0) begin
+      tb_error($sformatf("watermark_drop: EVENT_DROPS is %0d after ERR_CLEAR", drops[31:0]));
+    end
+    check_end("watermark_drop");
+  endtask
+
+  // Denied commands of four cores at once, more than the log keeps
+  task automatic test_log_wrap();
+    aln_gaddr_t foreign;
+    aln_log_rec_t rec;
+    int count;
+    int extra;
+    longint unsigned overflow;
+    logic [63:0] handles[$];
+    set_domain_one(4, aln_rights_t'(AllRights), gaddr(1, 64'h0_f000_0000),
+                   gaddr(1, 64'h0_f000_ffff));
+    foreign = make_line(1);
+    extra = 7;
+    log_count[1] = 0;
+    for (int c = 4; c < LocalCores; c++) begin
+      automatic int core = c;
+      fork
+        for (int i = 0; i < (LogDepth + extra + 3) / 4; i++) begin
+          aln_cmd_rec denied;
+          denied = cmd(core % 2, core, OP_FETCH_ADD, foreign + aln_gaddr_t'(64 * 0), 64'd1);
+          run_sync(denied);
+          expect_status(denied, ST_DENIED, "log_wrap");
+        end
+      join_none
+    end
+    wait fork;
+    cycles(300);
+    read_status(1, count, overflow);
+    extra = 4 * ((LogDepth + extra + 3) / 4) - LogDepth;
+    if (count != LogDepth || overflow != longint'(extra)) begin
+      tb_error($sformatf("log_wrap: %0d records and %0d lost, expected %0d and %0d", count,
+                         overflow, LogDepth, extra));
+    end
+    for (int i = 0; i < count && i < LogDepth; i++) begin
+      read_record(1, i, rec);
+      if (rec.code != CodeDenied || rec.address != 64'(foreign) || rec.core < 4
+          || rec.opcode != 6'(OP_FETCH_ADD)) begin
+        tb_error($sformatf("log_wrap: record %0d code %0d core %0d opcode %h address %h", i,
+                           rec.code, rec.core, rec.opcode, rec.address));
+      end
+    end
+    priv_wr(1, PRIV_ERR_CLEAR, 64'd1);
+    read_status(1, count, overflow);
+    if (count != 0 || overflow != 0) begin
+      tb_error($sformatf("log_wrap: %0d records and %0d lost after ERR_CLEAR", count, overflow));
+    end
+    log_count[1] = 0;
+    check_end("log_wrap");
+  endtask
+
+  // Waiting places held for refused sources, the example of the specification
+  task automatic test_wait_holds();
+    int limit;
+    aln_gaddr_t ring;
+    aln_cmd_rec waiters[$];
+    aln_cmd_rec rec;
+    aln_cmd_rec retry;
+    aln_cmd_rec late;
+    aln_ring_desc_t desc;
+    int value;
+    bit seen[logic [63:0]];
+    limit = OtEntries - Domains - 1;
+    ring = make_ring(1, 6, 1'b0, 8, 0, 255);
+    for (int i = 0; i < limit; i++) begin
+      rec = cmd(i % 2, (i / 2) % 6, OP_DEQ_PTR, ring, '0, '0, '0, 0, 60000);
+      waiters.push_back(rec);
+      launch_async(rec);
+      cycles(20);
+    end
+    cycles(1000);
+
+    // A and then B are refused by the limit
+    rec = cmd(1, 6, OP_DEQ_PTR, ring, '0, '0, '0, 0, 60000);
+    run_sync(rec);
+    expect_status(rec, ST_EMPTY, "wait_holds A refused");
+    rec = cmd(1, 7, OP_DEQ_PTR, ring, '0, '0, '0, 0, 60000);
+    run_sync(rec);
+    expect_status(rec, ST_EMPTY, "wait_holds B refused");
+
+    // The place a woken waiter frees is held for A, not for B or a new source C
+    value = 1;
+    rec = cmd(0, 6, OP_ENQ_PTR, ring, 64'(value++));
+    run_sync(rec);
+    expect_status(rec, ST_OK, "wait_holds");
+    rec = cmd(0, 7, OP_DEQ_PTR, ring, '0, '0, '0, 0, 60000);
+    run_sync(rec);
+    expect_status(rec, ST_EMPTY, "wait_holds C held off");
+    rec = cmd(1, 7, OP_DEQ_PTR, ring, '0, '0, '0, 0, 60000);
+    run_sync(rec);
+    expect_status(rec, ST_EMPTY, "wait_holds B held off");
+    retry = cmd(1, 6, OP_DEQ_PTR, ring, '0, '0, '0, 0, 60000);
+    launch_async(retry);
+    cycles(600);
+    if (retry.done) begin
+      tb_error($sformatf("wait_holds: A's retry completed %s instead of waiting",
+                         retry.status.name()));
+    end
+
+    // The next place is held for B, whose hold runs out after 2,048 cycles with a place free
+    rec = cmd(0, 6, OP_ENQ_PTR, ring, 64'(value++));
+    run_sync(rec);
+    expect_status(rec, ST_OK, "wait_holds");
+    cycles(2600);
+    late = cmd(0, 7, OP_DEQ_PTR, ring, '0, '0, '0, 0, 60000);
+    launch_async(late);
+    cycles(600);
+    if (late.done) begin
+      tb_error($sformatf("wait_holds: C completed %s after B's hold ran out", late.status.name()));
+    end
+
+    // Release every waiter
+    waiters.push_back(retry);
+    waiters.push_back(late);
+    for (int i = 0; i < limit; i++) begin
+      rec = cmd(0, 6, OP_ENQ_PTR, ring, 64'(value++));
+      run_sync(rec);
+      expect_status(rec, ST_OK, "wait_holds release");
+    end
+    wait_all_done(100000);
+    foreach (waiters[i]) begin
+      if (!waiters[i].done) continue;
+      expect_status(waiters[i], ST_OK, "wait_holds woken");
+      if (seen.exists(waiters[i].result0)) begin
+        tb_error($sformatf("wait_holds: %h taken twice", waiters[i].result0));
+      end
+      seen[waiters[i].result0] = 1'b1;
+    end
+    board.drop_handle(ring);
+    model.ring_values.delete(ring);
+    model.mask(ring, LineBytes);
+    desc = aln_ring_desc_t'(mem_line(ring));
+    model.mask(desc.ring_base, 8 << 6);
+    check_end("wait_holds");
+  endtask
+
+  // Registration with the dispatch of the top-level tests
+
+  class aln_cover_group extends aln_test_group;
+    virtual function bit owns(string name);
+      return name inside {"mem_hold", "mesh_hold", "core_hold", "l2_hold", "watermark_drop",
+                          "log_wrap", "wait_holds"};
+    endfunction
+
+    virtual task run_test(string name);
+      case (name)
+        "mem_hold": test_mem_hold();
+        "mesh_hold": test_mesh_hold();
+        "core_hold": test_core_hold();
+        "l2_hold": test_l2_hold();
+        "watermark_drop": test_watermark_drop();
+        "log_wrap": test_log_wrap();
+        "wait_holds": test_wait_holds();
+        default: tb_error($sformatf("unknown test %s", name));
+      endcase
+    endtask
+  endclass
+
+  function automatic bit register_group();
+    aln_cover_group group;
+    group = new();
+    test_groups.push_back(group);
+    return 1'b1;
+  endfunction
+
+  bit registered = register_group();
+
+endpackage
