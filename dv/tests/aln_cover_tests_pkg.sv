@@ -321,12 +321,105 @@ package aln_cover_tests_pkg;
     check_end("wait_holds");
   endtask
 
+  task automatic expect_cq_tail(int tile, int core, int tail, string label);
+    logic [63:0] value;
+    page_rd(tile, core, PG_CQ_TAIL, value);
+    if (value[31:0] != 32'(tail)) begin
+      tb_error($sformatf("%s: core %0d CQ_TAIL is %0d, expected %0d", label, core, value[31:0],
+                         tail));
+    end
+  endtask
+
+  // Completions wait for room in their own core's queue only, and a queue disabled while they
+  // wait drops them
+  task automatic test_cq_full();
+    aln_gaddr_t counter;
+    aln_gaddr_t lost_counter;
+    aln_cmd_rec held[$];
+    aln_cmd_rec others[$];
+    aln_cmd_rec rec;
+    aln_log_rec_t record;
+    logic [1:0] resp;
+    logic [63:0] value;
+    int count;
+    int waited;
+    longint unsigned overflow;
+    counter = make_line(1);
+    lost_counter = raw_line(1);
+    take_over(0);
+    set_queue(0, 5, 1, 1, 64, DRAIN_HELD);
+    set_queue(0, 4, 1, 1, 64, DRAIN_HELD);
+
+    // Two entries fill core 5's queue and three completions wait in their tags
+    for (int i = 0; i < 5; i++) begin
+      rec = cmd(0, 5, OP_FETCH_ADD, counter, 64'(i + 1));
+      held.push_back(rec);
+      launch_async(rec);
+    end
+    cycles(600);
+    expect_cq_tail(0, 5, 2, "cq_full");
+    page_rd(0, 5, PG_SLOT_BUSY, value);
+    if ($countones(value[7:0]) != 3) begin
+      tb_error($sformatf("cq_full: core 5 SLOT_BUSY %h, expected three tags", value[8:0]));
+    end
+
+    // Core 6's completions are written meanwhile
+    for (int i = 0; i < 3; i++) begin
+      rec = cmd(0, 6, OP_FETCH_ADD, counter, 64'(100 + i));
+      others.push_back(rec);
+      launch_async(rec);
+    end
+    wait_records_done(others, 4000);
+    expect_cq_tail(0, 5, 2, "cq_full while core 6 ran");
+
+    // Room in core 5's queue lets the rest through
+    drain_to(0, 5, 5);
+    wait_records_done(held, 4000);
+
+    // Core 4's queue is disabled while two completions wait for room
+    for (int i = 0; i < 4; i++) begin
+      rec = cmd(0, 4, OP_FETCH_ADD, lost_counter, 64'd1);
+      launch_raw(rec, 1'b1, i, resp);
+      if (resp != RESP_OKAY) tb_error($sformatf("cq_full: launch answered %0d", resp));
+    end
+    cycles(600);
+    expect_cq_tail(0, 4, 2, "cq_full core 4");
+    log_count[0] = 0;
+    disable_queue(0, 4, 1, 1, 64);
+    waited = 0;
+    do begin
+      cycles(16);
+      waited += 16;
+      read_status(0, count, overflow);
+    end while (count < 2 && waited < 2000);
+    cycles(200);
+    read_status(0, count, overflow);
+    if (count != 2) begin
+      tb_error($sformatf("cq_full: %0d records for two dropped completions", count));
+    end
+    for (int i = 0; i < count && i < 2; i++) begin
+      read_record(0, i, record);
+      if (record.code != 4'd12 || record.address != '0 || record.tile != 0 || record.core != 4
+          || record.opcode != 6'(OP_FETCH_ADD)) begin
+        tb_error($sformatf("cq_full: record code %0d t%0d.c%0d opcode %h address %h",
+                           record.code, record.tile, record.core, record.opcode,
+                           record.address));
+      end
+    end
+    expect_cq_tail(0, 4, 2, "cq_full core 4 disabled");
+    expect_slot_busy(0, 4, '0, "cq_full core 4 disabled");
+    for (int i = 0; i < 4; i++) forget_tag(0, 4, i);
+    priv_wr(0, PRIV_ERR_CLEAR, 64'd1);
+    log_count[0] = 0;
+    check_end("cq_full");
+  endtask
+
   // Registration with the dispatch of the top-level tests
 
   class aln_cover_group extends aln_test_group;
     virtual function bit owns(string name);
       return name inside {"mem_hold", "mesh_hold", "core_hold", "l2_hold", "watermark_drop",
-                          "log_wrap", "wait_holds"};
+                          "log_wrap", "wait_holds", "cq_full"};
     endfunction
 
     virtual task run_test(string name);
@@ -338,6 +431,7 @@ package aln_cover_tests_pkg;
         "watermark_drop": test_watermark_drop();
         "log_wrap": test_log_wrap();
         "wait_holds": test_wait_holds();
+        "cq_full": test_cq_full();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask
