@@ -5,9 +5,11 @@ package aln_cover_tests_pkg;
   import aln_core_pkg::*;
   import aln_tests_pkg::*;
   import aln_notify_tests_pkg::*;
+  import aln_error_tests_pkg::*;
 
   localparam logic [3:0] CodeDenied = 4'd3;
   localparam logic [3:0] CodeEventDropped = 4'd13;
+  localparam logic [3:0] CodeWriteError = 4'd6;
   localparam int unsigned LogDepth = 16;
   localparam int unsigned HoldCycles = 3000;
 
@@ -66,6 +68,15 @@ package aln_cover_tests_pkg;
     wait fork;
     wait_all_done(400000);
     check_end("mem_hold write responses");
+
+    // The initiators' memory is held, so the home's grants wait for their source reads
+    g_mem_hold[0] = 1'b1;
+    all_cores_stream(1, counter, 2, 1);
+    cycles(HoldCycles);
+    g_mem_hold[0] = 1'b0;
+    wait fork;
+    wait_all_done(400000);
+    check_end("mem_hold initiator");
   endtask
 
   // Both tiles' links deliver nothing for a while, so every class of both senders stalls
@@ -414,12 +425,154 @@ package aln_cover_tests_pkg;
     check_end("cq_full");
   endtask
 
+  // A RESULT whose header promises a flit more than arrive is dropped whole and logged, and the
+  // link carries traffic afterwards
+  task automatic test_cut_packets();
+    aln_route_hdr_t hdr;
+    aln_log_rec_t record;
+    aln_gaddr_t counter[2];
+    aln_cmd_rec rec;
+    bit found;
+    for (int t = 0; t < 2; t++) counter[t] = make_line(t, 64'd100);
+    for (int dst = 0; dst < 2; dst++) begin
+      log_count[dst] = 0;
+      hdr = '0;
+      hdr.msg = MSG_RESULT;
+      inject(dst, 1 - dst, hdr, 1, result_body(dst, 2, 3, 6'(OP_FETCH_ADD)), ResultBodyBits, 1);
+      next_record(dst, "cut_packets", record, found, 1'b0);
+      if (found && (record.code != CodeBadPacket || record.address != '0
+                    || record.tile != 1 - dst)) begin
+        tb_error($sformatf("cut_packets: record code %0d tile %0d address %h at tile %0d, %s",
+                           record.code, record.tile, record.address, dst,
+                           "expected code 4 from the other tile with address 0"));
+      end
+      for (int c = 0; c < LocalCores; c++) begin
+        rec = cmd(dst, c, OP_FETCH_ADD, counter[1 - dst], 64'd1);
+        run_sync(rec);
+        expect_status(rec, ST_OK, "cut_packets after the cut packet");
+      end
+    end
+    cycles(500);
+    check_link_credits("cut_packets");
+    check_end("cut_packets");
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+  endtask
+
+  // Payload enqueues of four domains with weights 1:2:4:8 into one home with a small budget
+  task automatic test_domain_shares();
+    logic [63:0] domains;
+    aln_gaddr_t rings[LocalCores];
+    aln_gaddr_t source;
+    aln_cmd_rec rec;
+    domains = '0;
+    for (int c = 0; c < LocalCores; c++) domains[4*c+:4] = 4'(c % 4);
+    for (int d = 1; d < 4; d++) model.add_window(d, '0, 48'hffff_ffff_ffff, aln_rights_t'(AllRights));
+    for (int t = 0; t < 2; t++) begin
+      for (int c = 0; c < LocalCores; c++) model.core_domain[t * CoreSlots + c] = c % 4;
+      drivers[t].priv_write(PrivPage, PRIV_CORE_DOMAIN, domains);
+      drivers[t].priv_write(PrivPage, PRIV_DOM_WEIGHT, 64'h8421);
+      for (int d = 1; d < 4; d++) begin
+        drivers[t].priv_write(WindowPage, 12'(d * WindowsPerDomain * WindowStride), 64'h0);
+        drivers[t].priv_write(WindowPage, 12'(d * WindowsPerDomain * WindowStride + 8),
+                              64'h0000_ffff_ffff_ffff);
+        drivers[t].priv_write(WindowPage, 12'(d * WindowsPerDomain * WindowStride + 16),
+                              AllRights);
+      end
+    end
+    drivers[1].priv_write(PrivPage, PRIV_GRANT_BUDGET, 64'd1024);
+    source = alloc(0, 4096 + 64) + 3;
+    poke_random(source, 4096);
+    for (int c = 0; c < LocalCores; c++) rings[c] = make_ring(1, 3, 1'b1, 4096, 4);
+    for (int c = 0; c < LocalCores; c++) begin
+      automatic int core = c;
+      fork
+        for (int i = 0; i < 3; i++) begin
+          aln_cmd_rec enq;
+          enq = cmd(0, core, OP_ENQ, rings[core], 64'(source + aln_gaddr_t'(core)), '0, '0,
+                    i == 1 ? 700 : 4000);
+          launch_async(enq);
+        end
+      join_none
+    end
+    wait fork;
+    wait_all_done(400000);
+    for (int c = 0; c < LocalCores; c++) begin
+      rec = cmd(1, c, OP_DEQ, rings[c], 64'(alloc(1, 4096 + 64) + 1), '0, '0, 4096);
+      run_sync(rec);
+      expect_status(rec, ST_OK, "domain_shares");
+    end
+    check_end("domain_shares");
+  endtask
+
+  // DEQs of every core of tile 0 whose destinations refuse every write
+  task automatic test_sink_errors();
+    aln_gaddr_t rings[LocalCores];
+    aln_gaddr_t destinations[LocalCores];
+    aln_gaddr_t source;
+    aln_cmd_rec deqs[LocalCores];
+    aln_cmd_rec rec;
+    aln_log_rec_t record;
+    int count[2];
+    longint unsigned overflow[2];
+    int home_of_record;
+    int total;
+    source = alloc(1, 2048 + 64) + 5;
+    poke_random(source, 2048);
+    for (int c = 0; c < LocalCores; c++) begin
+      rings[c] = make_ring(1, 2, 1'b1, 2048, 2);
+      rec = cmd(1, c, OP_ENQ, rings[c], 64'(source), '0, '0, 2048);
+      run_sync(rec);
+      expect_status(rec, ST_OK, "sink_errors");
+      destinations[c] = alloc(0, 2048 + 64) + aln_gaddr_t'(c);
+      for (int b = 0; b < 2048 + 64; b += 64) g_write_err[line_of(destinations[c] + b)] = 1'b1;
+    end
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+    for (int c = 0; c < LocalCores; c++) begin
+      deqs[c] = cmd(0, c, OP_DEQ, rings[c], 64'(destinations[c]), '0, '0, 2048);
+    end
+    for (int c = 0; c < LocalCores; c++) launch_async(deqs[c]);
+    wait_all_done(100000);
+    g_write_err.delete();
+    foreach (deqs[c]) expect_status(deqs[c], ST_MEM_ERROR, "sink_errors");
+
+    // Every record names a failed packet inside the destination of the core it names
+    cycles(500);
+    total = 0;
+    for (int t = 0; t < 2; t++) begin
+      read_status(t, count[t], overflow[t]);
+      total += count[t] + int'(overflow[t]);
+      for (int i = 0; i < count[t] && i < LogDepth; i++) begin
+        read_record(t, i, record);
+        if (record.code != CodeWriteError || record.tile != 0 || record.core >= LocalCores
+            || record.opcode != 6'(OP_DEQ) || record.address < 64'(destinations[record.core % 8])
+            || record.address >= 64'(destinations[record.core % 8]) + 2048) begin
+          tb_error($sformatf("sink_errors: tile %0d record %0d code %0d t%0d.c%0d %h at %h", t, i,
+                             record.code, record.tile, record.core, record.opcode,
+                             record.address));
+        end
+      end
+    end
+    if (total < LocalCores) begin
+      tb_error($sformatf("sink_errors: %0d records for %0d failed dequeues", total, LocalCores));
+    end
+    $display("sink_errors: %0d and %0d records, %0d and %0d lost", count[0], count[1], overflow[0],
+             overflow[1]);
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+    for (int c = 0; c < LocalCores; c++) begin
+      rec = cmd(0, c, OP_DEQ_PTR, rings[c]);
+      run_sync(rec);
+      expect_status(rec, ST_EMPTY, "sink_errors element gone");
+    end
+    check_end("sink_errors");
+  endtask
+
   // Registration with the dispatch of the top-level tests
 
   class aln_cover_group extends aln_test_group;
     virtual function bit owns(string name);
       return name inside {"mem_hold", "mesh_hold", "core_hold", "l2_hold", "watermark_drop",
-                          "log_wrap", "wait_holds", "cq_full"};
+                          "log_wrap", "wait_holds", "cq_full", "cut_packets", "domain_shares",
+                          "sink_errors"};
     endfunction
 
     virtual task run_test(string name);
@@ -432,6 +585,9 @@ package aln_cover_tests_pkg;
         "log_wrap": test_log_wrap();
         "wait_holds": test_wait_holds();
         "cq_full": test_cq_full();
+        "cut_packets": test_cut_packets();
+        "domain_shares": test_domain_shares();
+        "sink_errors": test_sink_errors();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask
