@@ -201,6 +201,7 @@ package aln_cover_tests_pkg;
   // Denied commands of four cores at once, more than the log keeps
   task automatic test_log_wrap();
     aln_gaddr_t foreign;
+    aln_gaddr_t counter;
     aln_log_rec_t rec;
     int count;
     int extra;
@@ -209,8 +210,17 @@ package aln_cover_tests_pkg;
     set_domain_one(4, aln_rights_t'(AllRights), gaddr(1, 64'h0_f000_0000),
                    gaddr(1, 64'h0_f000_ffff));
     foreign = make_line(1);
+    counter = make_line(1);
     extra = 7;
     log_count[1] = 0;
+
+    // Granted commands of domain 0 run beside the denied ones
+    for (int c = 0; c < 4; c++) begin
+      automatic int core = c;
+      fork
+        for (int i = 0; i < 8; i++) launch_async(cmd(core % 2, core, OP_FETCH_ADD, counter, 64'd1));
+      join_none
+    end
     for (int c = 4; c < LocalCores; c++) begin
       automatic int core = c;
       fork
@@ -223,6 +233,7 @@ package aln_cover_tests_pkg;
       join_none
     end
     wait fork;
+    wait_all_done();
     cycles(300);
     read_status(1, count, overflow);
     extra = 4 * ((LogDepth + extra + 3) / 4) - LogDepth;
@@ -566,13 +577,38 @@ package aln_cover_tests_pkg;
     check_end("sink_errors");
   endtask
 
+  // Register writes and reads in flight together read back only written values
+  task automatic test_reg_both();
+    bit written[logic [63:0]];
+    logic [63:0] last;
+    written[ScratchBytes] = 1'b1;
+    for (int i = 0; i < 64; i++) written[64'h1000 * (i + 1)] = 1'b1;
+    fork
+      for (int i = 0; i < 64; i++) begin
+        drivers[0].priv_write(PrivPage, PRIV_SCRATCH_SIZE, 64'h1000 * (i + 1));
+      end
+      for (int i = 0; i < 96; i++) begin
+        logic [63:0] value;
+        drivers[0].priv_read(PrivPage, PRIV_SCRATCH_SIZE, value);
+        if (!written.exists(value)) begin
+          tb_error($sformatf("reg_both: SCRATCH_SIZE read %h, never written", value));
+        end
+      end
+    join
+    drivers[0].priv_read(PrivPage, PRIV_SCRATCH_SIZE, last);
+    if (last != 64'h40000) begin
+      tb_error($sformatf("reg_both: SCRATCH_SIZE is %h after the last write of 40000", last));
+    end
+    drivers[0].priv_write(PrivPage, PRIV_SCRATCH_SIZE, ScratchBytes);
+  endtask
+
   // Registration with the dispatch of the top-level tests
 
   class aln_cover_group extends aln_test_group;
     virtual function bit owns(string name);
       return name inside {"mem_hold", "mesh_hold", "core_hold", "l2_hold", "watermark_drop",
                           "log_wrap", "wait_holds", "cq_full", "cut_packets", "domain_shares",
-                          "sink_errors"};
+                          "sink_errors", "reg_both"};
     endfunction
 
     virtual task run_test(string name);
@@ -588,6 +624,7 @@ package aln_cover_tests_pkg;
         "cut_packets": test_cut_packets();
         "domain_shares": test_domain_shares();
         "sink_errors": test_sink_errors();
+        "reg_both": test_reg_both();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask
