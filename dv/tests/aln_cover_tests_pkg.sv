@@ -602,13 +602,56 @@ package aln_cover_tests_pkg;
     drivers[0].priv_write(PrivPage, PRIV_SCRATCH_SIZE, ScratchBytes);
   endtask
 
+  // A DATA packet of a 2,048-byte remote DEQ moved 1 MB past the destination is dropped whole,
+  // logged with the address it named, and the DEQ fails after the element left the queue
+  task automatic test_data_range();
+    aln_gaddr_t ring;
+    aln_gaddr_t source;
+    aln_gaddr_t destination;
+    aln_gaddr_t buffers[$];
+    aln_cmd_rec rec;
+    ring = raw_payload_ring(1, 2048, 2, buffers);
+    source = alloc(1, 2048 + 64) + 3;
+    poke_random(source, 2048);
+    rec = cmd(1, 2, OP_ENQ, ring, 64'(source), '0, '0, 2048);
+    run_direct(rec);
+    expect_status(rec, ST_OK, "data_range enqueue");
+    destination = alloc(0, 2048 + 64) + 9;
+    fill(destination, 2048, 8'h6b);
+    fill(destination + 64'h10_0000, 2048, 8'h6b);
+    log_count[0] = 0;
+    g_data_rewritten.delete();
+    g_data_rewrite_tile = 1;
+    g_data_shift = 64'h10_0000;
+    g_data_rewrites = 1;
+    rec = cmd(0, 3, OP_DEQ, ring, 64'(destination), '0, '0, 2048);
+    run_direct(rec);
+    g_data_rewrites = 0;
+    expect_status(rec, ST_MEM_ERROR, "data_range dequeue");
+    if (g_data_rewritten.size() != 1) begin
+      tb_error($sformatf("data_range: %0d DATA heads moved, expected 1", g_data_rewritten.size()));
+    end else begin
+      expect_record(0, "data_range", CodeDataRange, 64'(g_data_rewritten[0]), 0, 0, 3,
+                    6'(OP_DEQ));
+    end
+    if (!all_bytes(destination + 64'h10_0000, 2048, 8'h6b)) begin
+      tb_error("data_range: the dropped packet was written where it pointed");
+    end
+    rec = cmd(0, 3, OP_DEQ_PTR, ring);
+    run_direct(rec);
+    expect_status(rec, ST_EMPTY, "data_range element gone");
+    priv_wr(0, PRIV_ERR_CLEAR, 64'd1);
+    log_count[0] = 0;
+    board.records.delete();
+  endtask
+
   // Registration with the dispatch of the top-level tests
 
   class aln_cover_group extends aln_test_group;
     virtual function bit owns(string name);
       return name inside {"mem_hold", "mesh_hold", "core_hold", "l2_hold", "watermark_drop",
                           "log_wrap", "wait_holds", "cq_full", "cut_packets", "domain_shares",
-                          "sink_errors", "reg_both"};
+                          "sink_errors", "reg_both", "data_range"};
     endfunction
 
     virtual task run_test(string name);
@@ -625,6 +668,7 @@ package aln_cover_tests_pkg;
         "domain_shares": test_domain_shares();
         "sink_errors": test_sink_errors();
         "reg_both": test_reg_both();
+        "data_range": test_data_range();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask
