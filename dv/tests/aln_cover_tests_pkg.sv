@@ -1,0 +1,686 @@
+// Top-level tests of held-back port models, dropped events, the full error log and waiting holds
+package aln_cover_tests_pkg;
+  import aln_pkg::*;
+  import aln_tb_pkg::*;
+  import aln_core_pkg::*;
+  import aln_tests_pkg::*;
+  import aln_notify_tests_pkg::*;
+  import aln_error_tests_pkg::*;
+
+  localparam logic [3:0] CodeDenied = 4'd3;
+  localparam logic [3:0] CodeEventDropped = 4'd13;
+  localparam logic [3:0] CodeWriteError = 4'd6;
+  localparam int unsigned LogDepth = 16;
+  localparam int unsigned HoldCycles = 3000;
+
+  // Commands of one core on structures of its own at the home and on one shared counter
+  task automatic hold_stream(int tile, int core, int home, aln_gaddr_t counter, int rounds);
+    aln_gaddr_t ring;
+    aln_gaddr_t payload;
+    aln_gaddr_t line;
+    aln_gaddr_t source;
+    aln_cmd_rec rec;
+    ring = make_ring(home, 3, 1'b0, 8, 0);
+    payload = make_ring(home, 3, 1'b1, 2048, 4);
+    line = make_line(home);
+    source = alloc(tile, 2048 + 64) + aln_gaddr_t'(core);
+    poke_random(source, 2048);
+    for (int i = 0; i < rounds; i++) begin
+      launch_async(cmd(tile, core, OP_FETCH_ADD, counter, 64'(i + 1)));
+      launch_async(cmd(tile, core, OP_ENQ_PTR, ring, 64'(tile * 4096 + core * 256 + i + 1)));
+      launch_async(cmd(tile, core, OP_FETCH_ADD, line, 64'd1, 64'(i % 8)));
+      launch_async(cmd(tile, core, OP_ENQ, payload, 64'(source), '0, '0, i % 2 ? 128 : 2048));
+      launch_async(cmd(tile, core, OP_DEQ_PTR, ring));
+      launch_async(cmd(tile, core, OP_DEQ, payload, 64'(alloc(tile, 2048 + 64) + 5), '0, '0,
+                       2048));
+    end
+  endtask
+
+  task automatic all_cores_stream(int home, aln_gaddr_t counter, int rounds, int tiles = 2);
+    for (int t = 0; t < tiles; t++) begin
+      for (int c = 0; c < LocalCores; c++) begin
+        automatic int tile = t;
+        automatic int core = c;
+        fork
+          hold_stream(tile, core, home, counter, rounds);
+        join_none
+      end
+    end
+  endtask
+
+  // The home's memory takes nothing for a while, then answers no write for a while
+  task automatic test_mem_hold();
+    aln_gaddr_t counter;
+    counter = make_line(1);
+    g_mem_hold[1] = 1'b1;
+    all_cores_stream(1, counter, 2);
+    cycles(HoldCycles);
+    g_mem_hold[1] = 1'b0;
+    wait fork;
+    wait_all_done(400000);
+    check_end("mem_hold");
+
+    // Tile 0's completion entries must not wait for the held responses, so only its cores run
+    g_bresp_hold[1] = 1'b1;
+    all_cores_stream(1, counter, 3, 1);
+    cycles(HoldCycles);
+    g_bresp_hold[1] = 1'b0;
+    wait fork;
+    wait_all_done(400000);
+    check_end("mem_hold write responses");
+
+    // The initiators' memory is held, so the home's grants wait for their source reads
+    g_mem_hold[0] = 1'b1;
+    all_cores_stream(1, counter, 2, 1);
+    cycles(HoldCycles);
+    g_mem_hold[0] = 1'b0;
+    wait fork;
+    wait_all_done(400000);
+    check_end("mem_hold initiator");
+  endtask
+
+  // Both tiles' links deliver nothing for a while, so every class of both senders stalls
+  task automatic test_mesh_hold();
+    aln_gaddr_t counter[2];
+    for (int t = 0; t < 2; t++) counter[t] = make_line(t);
+    g_mesh_hold[0] = 1'b1;
+    g_mesh_hold[1] = 1'b1;
+    for (int t = 0; t < 2; t++) begin
+      for (int c = 0; c < LocalCores; c++) begin
+        automatic int tile = t;
+        automatic int core = c;
+        fork
+          hold_stream(tile, core, 1 - tile, counter[1 - tile], 2);
+        join_none
+      end
+    end
+    cycles(HoldCycles);
+    g_mesh_hold[0] = 1'b0;
+    g_mesh_hold[1] = 1'b0;
+    wait fork;
+    wait_all_done(400000);
+    check_end("mesh_hold");
+    check_link_credits("mesh_hold");
+  endtask
+
+  // Sync commands of every core of tile 0 complete while the cores take no read data
+  task automatic test_core_hold();
+    aln_gaddr_t counter;
+    aln_cmd_rec recs[LocalCores];
+    logic [1:0] resp;
+    counter = make_line(1);
+    for (int c = 0; c < LocalCores; c++) begin
+      recs[c] = cmd(0, c, OP_FETCH_ADD, counter, 64'(c + 1));
+      recs[c].async = 1'b0;
+      drivers[0].launch(recs[c], resp);
+      if (resp != RESP_OKAY) tb_error($sformatf("core_hold: launch answered %0d", resp));
+      board.add(recs[c]);
+    end
+    g_core_hold[0] = 1'b1;
+    for (int c = 0; c < LocalCores; c++) begin
+      automatic int core = c;
+      fork
+        drivers[0].sync_wait(recs[core]);
+      join_none
+    end
+    for (int c = 0; c < LocalCores; c++) begin
+      automatic int core = c;
+      fork
+        begin
+          logic [63:0] value;
+          page_rd(0, core, PG_SLOT_BUSY, value);
+        end
+      join_none
+    end
+    cycles(1500);
+    for (int c = 0; c < LocalCores; c++) begin
+      if (recs[c].done) tb_error($sformatf("core_hold: %s done while reads were held",
+                                           recs[c].describe()));
+    end
+    g_core_hold[0] = 1'b0;
+    wait fork;
+    foreach (recs[c]) expect_status(recs[c], ST_OK, "core_hold");
+    check_end("core_hold");
+  endtask
+
+  // A writeback of many lines while the L2 holds its acknowledgements
+  task automatic test_l2_hold();
+    aln_gaddr_t region;
+    region = alloc(0, 8192, 4096);
+    fork
+      range_case("l2_hold", 0, 3, OP_RANGE_WRITEBACK, region + 24, 8000, ST_OK);
+      begin
+        cycles(20);
+        g_l2_hold[0] = 1'b1;
+        cycles(1500);
+        g_l2_hold[0] = 1'b0;
+      end
+    join
+    check_end("l2_hold");
+  endtask
+
+  // A watermark event for a core above 7 is dropped, counted and logged
+  task automatic test_watermark_drop();
+    aln_gaddr_t pool;
+    aln_pool_desc_t desc;
+    aln_cmd_rec rec;
+    logic [63:0] drops;
+    log_count[1] = 0;
+    pool = make_pool(1, 8, 4, 64);
+    desc = aln_pool_desc_t'(model.rd_line(pool));
+    desc.event_core = 4'd9;
+    desc.pool_low = 16'd3;
+    desc.armed = 4'b0111;
+    poke_line(pool, aln_line_t'(desc));
+
+    // The pop that leaves two buffers crosses the low watermark
+    for (int i = 0; i < 2; i++) begin
+      rec = cmd(0, 2, OP_POOL_POP, pool);
+      run_sync(rec);
+      expect_status(rec, ST_OK, "watermark_drop");
+    end
+    expect_record(1, "watermark_drop", CodeEventDropped, 64'(pool), 0, 1, 9, 6'h0, 1'b0);
+    priv_rd(1, PRIV_EVENT_DROPS, drops);
+    if (drops[31:0] != 32'd1) begin
+      tb_error($sformatf("watermark_drop: EVENT_DROPS is %0d, expected 1", drops[31:0]));
+    end
+
+    // No second event until the level is back inside the band
+    rec = cmd(0, 2, OP_POOL_POP, pool);
+    run_sync(rec);
+    expect_no_record(1, "watermark_drop disarmed");
+    priv_wr(1, PRIV_ERR_CLEAR, 64'd1);
+    log_count[1] = 0;
+    priv_rd(1, PRIV_EVENT_DROPS, drops);
+    if (drops[31:0] != 32'd0) begin
+      tb_error($sformatf("watermark_drop: EVENT_DROPS is %0d after ERR_CLEAR", drops[31:0]));
+    end
+    check_end("watermark_drop");
+  endtask
+
+  // Denied commands of four cores at once, more than the log keeps
+  task automatic test_log_wrap();
+    aln_gaddr_t foreign;
+    aln_gaddr_t counter;
+    aln_log_rec_t rec;
+    int count;
+    int extra;
+    longint unsigned overflow;
+    logic [63:0] handles[$];
+    set_domain_one(4, aln_rights_t'(AllRights), gaddr(1, 64'h0_f000_0000),
+                   gaddr(1, 64'h0_f000_ffff));
+    foreign = make_line(1);
+    counter = make_line(1);
+    extra = 7;
+    log_count[1] = 0;
+
+    // Granted commands of domain 0 run beside the denied ones
+    for (int c = 0; c < 4; c++) begin
+      automatic int core = c;
+      fork
+        for (int i = 0; i < 8; i++) launch_async(cmd(core % 2, core, OP_FETCH_ADD, counter, 64'd1));
+      join_none
+    end
+    for (int c = 4; c < LocalCores; c++) begin
+      automatic int core = c;
+      fork
+        for (int i = 0; i < (LogDepth + extra + 3) / 4; i++) begin
+          aln_cmd_rec denied;
+          denied = cmd(core % 2, core, OP_FETCH_ADD, foreign + aln_gaddr_t'(64 * 0), 64'd1);
+          run_sync(denied);
+          expect_status(denied, ST_DENIED, "log_wrap");
+        end
+      join_none
+    end
+    wait fork;
+    wait_all_done();
+    cycles(300);
+    read_status(1, count, overflow);
+    extra = 4 * ((LogDepth + extra + 3) / 4) - LogDepth;
+    if (count != LogDepth || overflow != longint'(extra)) begin
+      tb_error($sformatf("log_wrap: %0d records and %0d lost, expected %0d and %0d", count,
+                         overflow, LogDepth, extra));
+    end
+    for (int i = 0; i < count && i < LogDepth; i++) begin
+      read_record(1, i, rec);
+      if (rec.code != CodeDenied || rec.address != 64'(foreign) || rec.core < 4
+          || rec.opcode != 6'(OP_FETCH_ADD)) begin
+        tb_error($sformatf("log_wrap: record %0d code %0d core %0d opcode %h address %h", i,
+                           rec.code, rec.core, rec.opcode, rec.address));
+      end
+    end
+    priv_wr(1, PRIV_ERR_CLEAR, 64'd1);
+    read_status(1, count, overflow);
+    if (count != 0 || overflow != 0) begin
+      tb_error($sformatf("log_wrap: %0d records and %0d lost after ERR_CLEAR", count, overflow));
+    end
+    log_count[1] = 0;
+    check_end("log_wrap");
+  endtask
+
+  // Waiting places held for refused sources, the example of the specification
+  task automatic test_wait_holds();
+    int limit;
+    aln_gaddr_t ring;
+    aln_cmd_rec waiters[$];
+    aln_cmd_rec rec;
+    aln_cmd_rec retry;
+    aln_cmd_rec late;
+    aln_ring_desc_t desc;
+    int value;
+    bit seen[logic [63:0]];
+    limit = OtEntries - Domains - 1;
+    ring = make_ring(1, 6, 1'b0, 8, 0, 255);
+    for (int i = 0; i < limit; i++) begin
+      rec = cmd(i % 2, (i / 2) % 6, OP_DEQ_PTR, ring, '0, '0, '0, 0, 60000);
+      waiters.push_back(rec);
+      launch_async(rec);
+      cycles(20);
+    end
+    cycles(1000);
+
+    // A and then B are refused by the limit
+    rec = cmd(1, 6, OP_DEQ_PTR, ring, '0, '0, '0, 0, 60000);
+    run_sync(rec);
+    expect_status(rec, ST_EMPTY, "wait_holds A refused");
+    rec = cmd(1, 7, OP_DEQ_PTR, ring, '0, '0, '0, 0, 60000);
+    run_sync(rec);
+    expect_status(rec, ST_EMPTY, "wait_holds B refused");
+
+    // The place a woken waiter frees is held for A, not for B or a new source C
+    value = 1;
+    rec = cmd(0, 6, OP_ENQ_PTR, ring, 64'(value++));
+    run_sync(rec);
+    expect_status(rec, ST_OK, "wait_holds");
+    rec = cmd(0, 7, OP_DEQ_PTR, ring, '0, '0, '0, 0, 60000);
+    run_sync(rec);
+    expect_status(rec, ST_EMPTY, "wait_holds C held off");
+    rec = cmd(1, 7, OP_DEQ_PTR, ring, '0, '0, '0, 0, 60000);
+    run_sync(rec);
+    expect_status(rec, ST_EMPTY, "wait_holds B held off");
+    retry = cmd(1, 6, OP_DEQ_PTR, ring, '0, '0, '0, 0, 60000);
+    launch_async(retry);
+    cycles(600);
+    if (retry.done) begin
+      tb_error($sformatf("wait_holds: A's retry completed %s instead of waiting",
+                         retry.status.name()));
+    end
+
+    // The next place is held for B, whose hold runs out after 2,048 cycles with a place free
+    rec = cmd(0, 6, OP_ENQ_PTR, ring, 64'(value++));
+    run_sync(rec);
+    expect_status(rec, ST_OK, "wait_holds");
+    cycles(2600);
+    late = cmd(0, 7, OP_DEQ_PTR, ring, '0, '0, '0, 0, 60000);
+    launch_async(late);
+    cycles(600);
+    if (late.done) begin
+      tb_error($sformatf("wait_holds: C completed %s after B's hold ran out", late.status.name()));
+    end
+
+    // Release every waiter
+    waiters.push_back(retry);
+    waiters.push_back(late);
+    for (int i = 0; i < limit; i++) begin
+      rec = cmd(0, 6, OP_ENQ_PTR, ring, 64'(value++));
+      run_sync(rec);
+      expect_status(rec, ST_OK, "wait_holds release");
+    end
+    wait_all_done(100000);
+    foreach (waiters[i]) begin
+      if (!waiters[i].done) continue;
+      expect_status(waiters[i], ST_OK, "wait_holds woken");
+      if (seen.exists(waiters[i].result0)) begin
+        tb_error($sformatf("wait_holds: %h taken twice", waiters[i].result0));
+      end
+      seen[waiters[i].result0] = 1'b1;
+    end
+    board.drop_handle(ring);
+    model.ring_values.delete(ring);
+    model.mask(ring, LineBytes);
+    desc = aln_ring_desc_t'(mem_line(ring));
+    model.mask(desc.ring_base, 8 << 6);
+    check_end("wait_holds");
+  endtask
+
+  task automatic expect_cq_tail(int tile, int core, int tail, string label);
+    logic [63:0] value;
+    page_rd(tile, core, PG_CQ_TAIL, value);
+    if (value[31:0] != 32'(tail)) begin
+      tb_error($sformatf("%s: core %0d CQ_TAIL is %0d, expected %0d", label, core, value[31:0],
+                         tail));
+    end
+  endtask
+
+  // Completions wait for room in their own core's queue only, and a queue disabled while they
+  // wait drops them
+  task automatic test_cq_full();
+    aln_gaddr_t counter;
+    aln_gaddr_t lost_counter;
+    aln_cmd_rec held[$];
+    aln_cmd_rec others[$];
+    aln_cmd_rec rec;
+    aln_log_rec_t record;
+    logic [1:0] resp;
+    logic [63:0] value;
+    int count;
+    int waited;
+    longint unsigned overflow;
+    counter = make_line(1);
+    lost_counter = raw_line(1);
+    take_over(0);
+    set_queue(0, 5, 1, 1, 64, DRAIN_HELD);
+    set_queue(0, 4, 1, 1, 64, DRAIN_HELD);
+
+    // Two entries fill core 5's queue and three completions wait in their tags
+    for (int i = 0; i < 5; i++) begin
+      rec = cmd(0, 5, OP_FETCH_ADD, counter, 64'(i + 1));
+      held.push_back(rec);
+      launch_async(rec);
+    end
+    cycles(600);
+    expect_cq_tail(0, 5, 2, "cq_full");
+    page_rd(0, 5, PG_SLOT_BUSY, value);
+    if ($countones(value[7:0]) != 3) begin
+      tb_error($sformatf("cq_full: core 5 SLOT_BUSY %h, expected three tags", value[8:0]));
+    end
+
+    // Core 6's completions are written meanwhile
+    for (int i = 0; i < 3; i++) begin
+      rec = cmd(0, 6, OP_FETCH_ADD, counter, 64'(100 + i));
+      others.push_back(rec);
+      launch_async(rec);
+    end
+    wait_records_done(others, 4000);
+    expect_cq_tail(0, 5, 2, "cq_full while core 6 ran");
+
+    // Room in core 5's queue lets the rest through
+    drain_to(0, 5, 5);
+    wait_records_done(held, 4000);
+
+    // Core 4's queue is disabled while two completions wait for room
+    for (int i = 0; i < 4; i++) begin
+      rec = cmd(0, 4, OP_FETCH_ADD, lost_counter, 64'd1);
+      launch_raw(rec, 1'b1, i, resp);
+      if (resp != RESP_OKAY) tb_error($sformatf("cq_full: launch answered %0d", resp));
+    end
+    cycles(600);
+    expect_cq_tail(0, 4, 2, "cq_full core 4");
+    log_count[0] = 0;
+    disable_queue(0, 4, 1, 1, 64);
+    waited = 0;
+    do begin
+      cycles(16);
+      waited += 16;
+      read_status(0, count, overflow);
+    end while (count < 2 && waited < 2000);
+    cycles(200);
+    read_status(0, count, overflow);
+    if (count != 2) begin
+      tb_error($sformatf("cq_full: %0d records for two dropped completions", count));
+    end
+    for (int i = 0; i < count && i < 2; i++) begin
+      read_record(0, i, record);
+      if (record.code != 4'd12 || record.address != '0 || record.tile != 0 || record.core != 4
+          || record.opcode != 6'(OP_FETCH_ADD)) begin
+        tb_error($sformatf("cq_full: record code %0d t%0d.c%0d opcode %h address %h",
+                           record.code, record.tile, record.core, record.opcode,
+                           record.address));
+      end
+    end
+    expect_cq_tail(0, 4, 2, "cq_full core 4 disabled");
+    expect_slot_busy(0, 4, '0, "cq_full core 4 disabled");
+    for (int i = 0; i < 4; i++) forget_tag(0, 4, i);
+    priv_wr(0, PRIV_ERR_CLEAR, 64'd1);
+    log_count[0] = 0;
+    check_end("cq_full");
+  endtask
+
+  // A RESULT whose header promises a flit more than arrive is dropped whole and logged, and the
+  // link carries traffic afterwards
+  task automatic test_cut_packets();
+    aln_route_hdr_t hdr;
+    aln_log_rec_t record;
+    aln_gaddr_t counter[2];
+    aln_cmd_rec rec;
+    bit found;
+    for (int t = 0; t < 2; t++) counter[t] = make_line(t, 64'd100);
+    for (int dst = 0; dst < 2; dst++) begin
+      log_count[dst] = 0;
+      hdr = '0;
+      hdr.msg = MSG_RESULT;
+      inject(dst, 1 - dst, hdr, 1, result_body(dst, 2, 3, 6'(OP_FETCH_ADD)), ResultBodyBits, 1);
+      next_record(dst, "cut_packets", record, found, 1'b0);
+      if (found && (record.code != CodeBadPacket || record.address != '0
+                    || record.tile != 1 - dst)) begin
+        tb_error($sformatf("cut_packets: record code %0d tile %0d address %h at tile %0d, %s",
+                           record.code, record.tile, record.address, dst,
+                           "expected code 4 from the other tile with address 0"));
+      end
+      for (int c = 0; c < LocalCores; c++) begin
+        rec = cmd(dst, c, OP_FETCH_ADD, counter[1 - dst], 64'd1);
+        run_sync(rec);
+        expect_status(rec, ST_OK, "cut_packets after the cut packet");
+      end
+    end
+    cycles(500);
+    check_link_credits("cut_packets");
+    check_end("cut_packets");
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+  endtask
+
+  // Payload enqueues of four domains with weights 1:2:4:8 into one home with a small budget
+  task automatic test_domain_shares();
+    logic [63:0] domains;
+    aln_gaddr_t rings[LocalCores];
+    aln_gaddr_t source;
+    aln_cmd_rec rec;
+    domains = '0;
+    for (int c = 0; c < LocalCores; c++) domains[4*c+:4] = 4'(c % 4);
+    for (int d = 1; d < 4; d++) model.add_window(d, '0, 48'hffff_ffff_ffff, aln_rights_t'(AllRights));
+    for (int t = 0; t < 2; t++) begin
+      for (int c = 0; c < LocalCores; c++) model.core_domain[t * CoreSlots + c] = c % 4;
+      drivers[t].priv_write(PrivPage, PRIV_CORE_DOMAIN, domains);
+      drivers[t].priv_write(PrivPage, PRIV_DOM_WEIGHT, 64'h8421);
+      for (int d = 1; d < 4; d++) begin
+        drivers[t].priv_write(WindowPage, 12'(d * WindowsPerDomain * WindowStride), 64'h0);
+        drivers[t].priv_write(WindowPage, 12'(d * WindowsPerDomain * WindowStride + 8),
+                              64'h0000_ffff_ffff_ffff);
+        drivers[t].priv_write(WindowPage, 12'(d * WindowsPerDomain * WindowStride + 16),
+                              AllRights);
+      end
+    end
+    drivers[1].priv_write(PrivPage, PRIV_GRANT_BUDGET, 64'd1024);
+    source = alloc(0, 4096 + 64) + 3;
+    poke_random(source, 4096);
+    for (int c = 0; c < LocalCores; c++) rings[c] = make_ring(1, 3, 1'b1, 4096, 4);
+    for (int c = 0; c < LocalCores; c++) begin
+      automatic int core = c;
+      fork
+        for (int i = 0; i < 3; i++) begin
+          aln_cmd_rec enq;
+          enq = cmd(0, core, OP_ENQ, rings[core], 64'(source + aln_gaddr_t'(core)), '0, '0,
+                    i == 1 ? 700 : 4000);
+          launch_async(enq);
+        end
+      join_none
+    end
+    wait fork;
+    wait_all_done(400000);
+    for (int c = 0; c < LocalCores; c++) begin
+      rec = cmd(1, c, OP_DEQ, rings[c], 64'(alloc(1, 4096 + 64) + 1), '0, '0, 4096);
+      run_sync(rec);
+      expect_status(rec, ST_OK, "domain_shares");
+    end
+    check_end("domain_shares");
+  endtask
+
+  // DEQs of every core of tile 0 whose destinations refuse every write
+  task automatic test_sink_errors();
+    aln_gaddr_t rings[LocalCores];
+    aln_gaddr_t destinations[LocalCores];
+    aln_gaddr_t source;
+    aln_cmd_rec deqs[LocalCores];
+    aln_cmd_rec rec;
+    aln_log_rec_t record;
+    int count[2];
+    longint unsigned overflow[2];
+    int home_of_record;
+    int total;
+    source = alloc(1, 2048 + 64) + 5;
+    poke_random(source, 2048);
+    for (int c = 0; c < LocalCores; c++) begin
+      rings[c] = make_ring(1, 2, 1'b1, 2048, 2);
+      rec = cmd(1, c, OP_ENQ, rings[c], 64'(source), '0, '0, 2048);
+      run_sync(rec);
+      expect_status(rec, ST_OK, "sink_errors");
+      destinations[c] = alloc(0, 2048 + 64) + aln_gaddr_t'(c);
+      for (int b = 0; b < 2048 + 64; b += 64) g_write_err[line_of(destinations[c] + b)] = 1'b1;
+    end
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+    for (int c = 0; c < LocalCores; c++) begin
+      deqs[c] = cmd(0, c, OP_DEQ, rings[c], 64'(destinations[c]), '0, '0, 2048);
+    end
+    for (int c = 0; c < LocalCores; c++) launch_async(deqs[c]);
+    wait_all_done(100000);
+    g_write_err.delete();
+    foreach (deqs[c]) expect_status(deqs[c], ST_MEM_ERROR, "sink_errors");
+
+    // Every record names a failed packet inside the destination of the core it names
+    cycles(500);
+    total = 0;
+    for (int t = 0; t < 2; t++) begin
+      read_status(t, count[t], overflow[t]);
+      total += count[t] + int'(overflow[t]);
+      for (int i = 0; i < count[t] && i < LogDepth; i++) begin
+        read_record(t, i, record);
+        if (record.code != CodeWriteError || record.tile != 0 || record.core >= LocalCores
+            || record.opcode != 6'(OP_DEQ) || record.address < 64'(destinations[record.core % 8])
+            || record.address >= 64'(destinations[record.core % 8]) + 2048) begin
+          tb_error($sformatf("sink_errors: tile %0d record %0d code %0d t%0d.c%0d %h at %h", t, i,
+                             record.code, record.tile, record.core, record.opcode,
+                             record.address));
+        end
+      end
+    end
+    if (total < LocalCores) begin
+      tb_error($sformatf("sink_errors: %0d records for %0d failed dequeues", total, LocalCores));
+    end
+    $display("sink_errors: %0d and %0d records, %0d and %0d lost", count[0], count[1], overflow[0],
+             overflow[1]);
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+    for (int c = 0; c < LocalCores; c++) begin
+      rec = cmd(0, c, OP_DEQ_PTR, rings[c]);
+      run_sync(rec);
+      expect_status(rec, ST_EMPTY, "sink_errors element gone");
+    end
+    check_end("sink_errors");
+  endtask
+
+  // Register writes and reads in flight together read back only written values
+  task automatic test_reg_both();
+    bit written[logic [63:0]];
+    logic [63:0] last;
+    written[ScratchBytes] = 1'b1;
+    for (int i = 0; i < 64; i++) written[64'h1000 * (i + 1)] = 1'b1;
+    fork
+      for (int i = 0; i < 64; i++) begin
+        drivers[0].priv_write(PrivPage, PRIV_SCRATCH_SIZE, 64'h1000 * (i + 1));
+      end
+      for (int i = 0; i < 96; i++) begin
+        logic [63:0] value;
+        drivers[0].priv_read(PrivPage, PRIV_SCRATCH_SIZE, value);
+        if (!written.exists(value)) begin
+          tb_error($sformatf("reg_both: SCRATCH_SIZE read %h, never written", value));
+        end
+      end
+    join
+    drivers[0].priv_read(PrivPage, PRIV_SCRATCH_SIZE, last);
+    if (last != 64'h40000) begin
+      tb_error($sformatf("reg_both: SCRATCH_SIZE is %h after the last write of 40000", last));
+    end
+    drivers[0].priv_write(PrivPage, PRIV_SCRATCH_SIZE, ScratchBytes);
+  endtask
+
+  // A DATA packet of a 2,048-byte remote DEQ moved 1 MB past the destination is dropped whole,
+  // logged with the address it named, and the DEQ fails after the element left the queue
+  task automatic test_data_range();
+    aln_gaddr_t ring;
+    aln_gaddr_t source;
+    aln_gaddr_t destination;
+    aln_gaddr_t buffers[$];
+    aln_cmd_rec rec;
+    ring = raw_payload_ring(1, 2048, 2, buffers);
+    source = alloc(1, 2048 + 64) + 3;
+    poke_random(source, 2048);
+    rec = cmd(1, 2, OP_ENQ, ring, 64'(source), '0, '0, 2048);
+    run_direct(rec);
+    expect_status(rec, ST_OK, "data_range enqueue");
+    destination = alloc(0, 2048 + 64) + 9;
+    fill(destination, 2048, 8'h6b);
+    fill(destination + 64'h10_0000, 2048, 8'h6b);
+    log_count[0] = 0;
+    g_data_rewritten.delete();
+    g_data_rewrite_tile = 1;
+    g_data_shift = 64'h10_0000;
+    g_data_rewrites = 1;
+    rec = cmd(0, 3, OP_DEQ, ring, 64'(destination), '0, '0, 2048);
+    run_direct(rec);
+    g_data_rewrites = 0;
+    expect_status(rec, ST_MEM_ERROR, "data_range dequeue");
+    if (g_data_rewritten.size() != 1) begin
+      tb_error($sformatf("data_range: %0d DATA heads moved, expected 1", g_data_rewritten.size()));
+    end else begin
+      expect_record(0, "data_range", CodeDataRange, 64'(g_data_rewritten[0]), 0, 0, 3,
+                    6'(OP_DEQ));
+    end
+    if (!all_bytes(destination + 64'h10_0000, 2048, 8'h6b)) begin
+      tb_error("data_range: the dropped packet was written where it pointed");
+    end
+    rec = cmd(0, 3, OP_DEQ_PTR, ring);
+    run_direct(rec);
+    expect_status(rec, ST_EMPTY, "data_range element gone");
+    priv_wr(0, PRIV_ERR_CLEAR, 64'd1);
+    log_count[0] = 0;
+    board.records.delete();
+  endtask
+
+  // Registration with the dispatch of the top-level tests
+
+  class aln_cover_group extends aln_test_group;
+    virtual function bit owns(string name);
+      return name inside {"mem_hold", "mesh_hold", "core_hold", "l2_hold", "watermark_drop",
+                          "log_wrap", "wait_holds", "cq_full", "cut_packets", "domain_shares",
+                          "sink_errors", "reg_both", "data_range"};
+    endfunction
+
+    virtual task run_test(string name);
+      case (name)
+        "mem_hold": test_mem_hold();
+        "mesh_hold": test_mesh_hold();
+        "core_hold": test_core_hold();
+        "l2_hold": test_l2_hold();
+        "watermark_drop": test_watermark_drop();
+        "log_wrap": test_log_wrap();
+        "wait_holds": test_wait_holds();
+        "cq_full": test_cq_full();
+        "cut_packets": test_cut_packets();
+        "domain_shares": test_domain_shares();
+        "sink_errors": test_sink_errors();
+        "reg_both": test_reg_both();
+        "data_range": test_data_range();
+        default: tb_error($sformatf("unknown test %s", name));
+      endcase
+    endtask
+  endclass
+
+  function automatic bit register_group();
+    aln_cover_group group;
+    group = new();
+    test_groups.push_back(group);
+    return 1'b1;
+  endfunction
+
+  bit registered = register_group();
+
+endpackage
