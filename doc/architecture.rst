@@ -515,7 +515,7 @@ FIFO, so the domain's later transfers go on while the sending tile lays out and 
 
 Once the rewritten copy is in its scratch output area, the graph unit answers the buffer grant with
 a length notice, a DATA packet of 0 bytes whose ``total`` is the copy's length and whose ``last``
-and error flags are clear. The mover at the home sees the notice as its header arrives, and the
+and error flags are clear. The sink checks the notice against its receive, and the
 scheduler lists the transfer again, at the tail of its domain's FIFO, with that length. From then
 on the transfer is granted like an ENQ, in chunks of at most 512 bytes that are each fitted into
 the domain's share and picked by the deficit round-robin, with ``src_addr`` the scratch output
@@ -540,9 +540,15 @@ other domains keep their shares. In ``make test TESTS=top_graph_large`` the copy
 is made while four cores of the same domain run synchronous 2,048-byte ENQs to the same home. The
 copy took 471,369 cycles, and the slowest of those ENQs 6,000 cycles.
 
-A notice names its transfer by number, like every DATA packet. The scheduler takes it only for a
-graph receive whose buffer grant has left and that has not been listed again, so a repeated or
-stray notice cannot link an entry into a FIFO twice.
+A notice names its transfer by number, like every DATA packet, so the sink keeps two phase bits
+for each graph receive. The first is set when the buffer grant leaves the home's output FIFO and
+the second when the sink takes the notice, which also stores the notice's ``total`` in the
+receive. The header stage compares each packet with these, and a packet that does not fit the phase
+(a notice before the grant or after the first one, a chunk whose ``total`` differs, an empty last
+packet after the notice) is dropped and logged but counts neither as seen nor as last. A stray last
+packet with a small ``total`` thus cannot end a live copy early. Only notices that the sink has
+taken reach the scheduler, which still lists a receive again only while it is parked, so a
+repeated notice cannot link an entry into a FIFO twice.
 
 **Streams at the initiator.** A GRANT becomes a job on a free stream context, as do the pushes of a
 dequeue's payload and of a graph copy. A context reads its packet's source bytes into its region of

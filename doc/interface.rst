@@ -974,8 +974,20 @@ packet of 0 bytes, the length notice or the failed last packet. After a length n
 the home grants the copy like an ENQ of *N* bytes from the sending tile's scratch output area
 (``src_addr`` is SCRATCH_BASE plus the offset), counted against the command domain's share, and
 the grant and the packet of the last chunk have ``last`` set. A graph receive ends when its last
-packet has arrived and the bytes that arrived or were dropped make up that packet's ``total``. A
-home splits GRANT_BUDGET among
+packet has arrived and the bytes that arrived or were dropped make up that packet's ``total``.
+
+The home takes a DATA packet for a graph receive only when it fits the receive's phase. Before the
+buffer grant has left, no packet fits. After it, only the length notice and the failed last packet
+fit, and only with ``dst_addr`` in the buffer's first data beat, the notice with a ``total`` of 1
+up to the buffer's size and the failed packet with a ``total`` of 0. After the notice, a packet
+fits only when it carries the notice's ``total`` and has bytes, or is the empty packet with the
+error flag and ``last`` clear that closes a cut packet. Any other packet that names the receive
+(a second notice, a last packet with a smaller ``total``, a chunk before the notice) is a stray. A
+stray is dropped whole and logged as data out of range, naming the receive, and the receive
+neither counts its bytes nor fails. A stray that fits the phase in every one of these fields cannot
+be told from the sending tile's own packet and is taken.
+
+A home splits GRANT_BUDGET among
 the domains that have had a transfer listed or bytes granted but not yet arrived within the last
 2,048 cycles. A domain of weight *w* gets ``max(512, floor(B * w / W))`` bytes, with *B* the budget
 and *W* the sum of those domains' weights (a weight of 0 counts as 1), and its bytes granted but not

@@ -20,6 +20,8 @@ module aln_mover_sink
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        expect_valid_i,
     input aln_expect_t expect_i,
+    input logic        buffer_sent_valid_i,
+    input aln_ot_idx_t buffer_sent_entry_i,
 
     input  logic           hdr_valid_i,
     input  aln_data_hdr_t  hdr_i,
@@ -52,6 +54,9 @@ module aln_mover_sink
     output logic                            arrival_valid_o,
     output aln_ot_idx_t                     arrival_entry_o,
     output logic        [ChunkLenWidth-1:0] arrival_bytes_o,
+    output logic                            notice_valid_o,
+    output aln_ot_idx_t                     notice_entry_o,
+    output logic        [ XferLenWidth-1:0] notice_bytes_o,
 
     input  logic     stream_err_valid_i,
     input  aln_err_t stream_err_i,
@@ -87,6 +92,7 @@ module aln_mover_sink
 
   // Receive and expectation tables
   logic [Recvs-1:0] recv_valid_q, recv_graph_q, recv_error_q, recv_last_q;
+  logic [Recvs-1:0] recv_granted_q, recv_noticed_q;
   aln_maddr_t [Recvs-1:0] recv_base_q;
   logic [Recvs-1:0][XferLenWidth-1:0] recv_length_q, recv_count_q, recv_seen_q, recv_total_q;
   logic [Recvs-1:0][SegCountWidth-1:0] recv_pend_q;
@@ -132,6 +138,7 @@ module aln_mover_sink
   aln_data_hdr_t h1_hdr_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic h1_deq_q, h1_known_q, h1_tile_ok_q;
+  logic h1_granted_q, h1_noticed_q, h1_total_same_q, h1_at_base_q;
   index_t h1_index_q;
   logic [MemAddrWidth:0] h1_diff_q;
   logic [XferLenWidth-1:0] h1_length_q;
@@ -140,6 +147,9 @@ module aln_mover_sink
   aln_maddr_t lookup_base;
   logic [XferLenWidth-1:0] lookup_length;
   aln_core_id_t lookup_src;
+  logic lookup_granted, lookup_noticed;
+  logic [XferLenWidth-1:0] lookup_total;
+  logic notice_take;
 
   always_comb begin
     if (h0_deq_q) begin
@@ -153,6 +163,14 @@ module aln_mover_sink
       lookup_base = recv_base_q[h0_index_q[OtIdxWidth-1:0]];
       lookup_length = recv_length_q[h0_index_q[OtIdxWidth-1:0]];
       lookup_src = recv_src_q[h0_index_q[OtIdxWidth-1:0]];
+    end
+    lookup_granted = recv_granted_q[h0_index_q[OtIdxWidth-1:0]];
+    lookup_noticed = recv_noticed_q[h0_index_q[OtIdxWidth-1:0]];
+    lookup_total   = recv_total_q[h0_index_q[OtIdxWidth-1:0]];
+    // A notice taken in stage 2 in this cycle is not yet in the table
+    if (notice_take && h1_index_q == h0_index_q) begin
+      lookup_noticed = 1'b1;
+      lookup_total   = h1_hdr_q.total;
     end
   end
 
@@ -174,15 +192,34 @@ module aln_mover_sink
   aln_data_beat_t beat_head;
   /* verilator lint_on UNUSEDSIGNAL */
   decision_t decision_in, decision_head;
-  logic in_range;
+  logic in_range, expected, graph_packet, notice_shape, abort_shape;
   logic [OffsetWidth:0] range_end;
   logic [SegCountWidth-1:0] h1_segs;
   logic [BurstOffsetWidth+ChunkLenWidth:0] seg_span;
 
+  // Graph receive phases. Before its notice, a graph receive whose buffer grant has left takes only
+  // the notice or the failed last packet, both naming the buffer's beat. After the notice every
+  // packet must carry the noticed total, and an empty one is only the error marker of a cut packet.
+  // Anything else is a stray, dropped and logged without touching the receive.
+  always_comb begin
+    graph_packet = !h1_deq_q && (h1_hdr_q.kind == XFER_GRAPH);
+    notice_shape = (h1_hdr_q.bytes == '0) && !h1_hdr_q.last && !h1_hdr_q.error;
+    abort_shape  = (h1_hdr_q.bytes == '0) && h1_hdr_q.last && h1_hdr_q.error;
+    if (!graph_packet) begin
+      expected = 1'b1;
+    end else if (!h1_noticed_q) begin
+      expected = h1_granted_q && h1_at_base_q
+                 && ((notice_shape && (h1_hdr_q.total != '0) && (h1_hdr_q.total <= h1_length_q))
+                     || (abort_shape && (h1_hdr_q.total == '0)));
+    end else begin
+      expected = h1_total_same_q && ((h1_hdr_q.bytes != '0) || (h1_hdr_q.error && !h1_hdr_q.last));
+    end
+  end
+
   always_comb begin
     range_end = (OffsetWidth + 1)'(h1_diff_q[OffsetWidth-1:0]) + (OffsetWidth + 1)'(h1_hdr_q.bytes);
     // A packet without bytes writes nothing, so only its transfer is checked
-    in_range = h1_known_q && h1_tile_ok_q
+    in_range = h1_known_q && h1_tile_ok_q && expected
                && ((h1_hdr_q.bytes == '0)
                    || (!h1_diff_q[MemAddrWidth] && (h1_diff_q[MemAddrWidth-1:OffsetWidth] == '0)
                        && (range_end <= (OffsetWidth + 1)'(h1_length_q))));
@@ -206,20 +243,24 @@ module aln_mover_sink
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      h0_valid_q   <= 1'b0;
-      h0_hdr_q     <= '0;
-      h0_deq_q     <= 1'b0;
-      h0_named_q   <= 1'b0;
-      h0_index_q   <= '0;
-      h1_valid_q   <= 1'b0;
-      h1_hdr_q     <= '0;
-      h1_deq_q     <= 1'b0;
-      h1_known_q   <= 1'b0;
-      h1_tile_ok_q <= 1'b0;
-      h1_index_q   <= '0;
-      h1_diff_q    <= '0;
-      h1_length_q  <= '0;
-      h1_src_q     <= '0;
+      h0_valid_q      <= 1'b0;
+      h0_hdr_q        <= '0;
+      h0_deq_q        <= 1'b0;
+      h0_named_q      <= 1'b0;
+      h0_index_q      <= '0;
+      h1_valid_q      <= 1'b0;
+      h1_hdr_q        <= '0;
+      h1_deq_q        <= 1'b0;
+      h1_known_q      <= 1'b0;
+      h1_tile_ok_q    <= 1'b0;
+      h1_index_q      <= '0;
+      h1_diff_q       <= '0;
+      h1_length_q     <= '0;
+      h1_src_q        <= '0;
+      h1_granted_q    <= 1'b0;
+      h1_noticed_q    <= 1'b0;
+      h1_total_same_q <= 1'b0;
+      h1_at_base_q    <= 1'b0;
     end else begin
       if (hdr_ready_o) begin
         h0_valid_q <= hdr_valid_i;
@@ -229,15 +270,21 @@ module aln_mover_sink
         h0_index_q <= h0_index;
       end
       if (h0_move) begin
-        h1_valid_q   <= 1'b1;
-        h1_hdr_q     <= h0_hdr_q;
-        h1_deq_q     <= h0_deq_q;
-        h1_known_q   <= lookup_known;
+        h1_valid_q <= 1'b1;
+        h1_hdr_q <= h0_hdr_q;
+        h1_deq_q <= h0_deq_q;
+        h1_known_q <= lookup_known;
         h1_tile_ok_q <= (home_of(h0_hdr_q.dst_addr) == tile_id_i);
-        h1_index_q   <= h0_index_q;
-        h1_diff_q    <= {1'b0, h0_hdr_q.dst_addr[MemAddrWidth-1:0]} - {1'b0, lookup_base};
-        h1_length_q  <= lookup_length;
-        h1_src_q     <= lookup_known ? lookup_src : '0;
+        h1_index_q <= h0_index_q;
+        h1_diff_q <= {1'b0, h0_hdr_q.dst_addr[MemAddrWidth-1:0]} - {1'b0, lookup_base};
+        h1_length_q <= lookup_length;
+        h1_src_q <= lookup_known ? lookup_src : '0;
+        h1_granted_q <= lookup_granted;
+        h1_noticed_q <= lookup_noticed;
+        h1_total_same_q <= (h0_hdr_q.total == lookup_total);
+        // An empty packet is sent from the start of its beat
+        h1_at_base_q    <= (h0_hdr_q.dst_addr[MemAddrWidth-1:BeatOffsetWidth]
+                            == lookup_base[MemAddrWidth-1:BeatOffsetWidth]);
       end else if (h1_move) begin
         h1_valid_q <= 1'b0;
       end
@@ -427,7 +474,9 @@ module aln_mover_sink
   logic [Recvs-1:0] recv_hit, recv_rsp_hit;
   logic [Expects-1:0] exp_hit, exp_rsp_hit;
 
-  assign h1_count = h1_move && h1_known_q;
+  // A stray packet counts toward nothing, so it can neither end nor stall its receive
+  assign h1_count = h1_move && h1_known_q && expected;
+  assign notice_take = h1_move && in_range && graph_packet && notice_shape && !h1_noticed_q;
 
   always_comb begin
     for (int e = 0; e < Recvs; e++) begin
@@ -446,6 +495,8 @@ module aln_mover_sink
       recv_graph_q  <= '0;
       recv_error_q  <= '0;
       recv_last_q   <= '0;
+      recv_granted_q <= '0;
+      recv_noticed_q <= '0;
       recv_base_q   <= '0;
       recv_length_q <= '0;
       recv_count_q  <= '0;
@@ -483,6 +534,13 @@ module aln_mover_sink
         if (recv_rsp_hit[e] && rsp_error) begin
           recv_error_q[e] <= 1'b1;
         end
+        if (buffer_sent_valid_i && buffer_sent_entry_i == aln_ot_idx_t'(e)) begin
+          recv_granted_q[e] <= 1'b1;
+        end
+        if (notice_take && h1_index_q == index_t'(e)) begin
+          recv_noticed_q[e] <= 1'b1;
+          recv_total_q[e]   <= h1_hdr_q.total;
+        end
         if (recv_report && recv_report_index == aln_ot_idx_t'(e)) begin
           recv_valid_q[e] <= 1'b0;
         end
@@ -492,6 +550,8 @@ module aln_mover_sink
           recv_src_q[e]    <= recv_i.initiator;
           recv_error_q[e]  <= 1'b0;
           recv_last_q[e]   <= 1'b0;
+          recv_granted_q[e] <= 1'b0;
+          recv_noticed_q[e] <= 1'b0;
           recv_base_q[e]   <= recv_i.dst_addr[MemAddrWidth-1:0];
           recv_length_q[e] <= recv_i.length;
           recv_count_q[e]  <= '0;
@@ -607,9 +667,14 @@ module aln_mover_sink
 
   // Arrivals release grant budget. A packet that names no live receive releases nothing, because
   // the grant scheduler takes back whatever a transfer still has out when the receive ends.
-  assign arrival_valid_o = h1_move && !h1_deq_q && h1_known_q;
+  assign arrival_valid_o = h1_count && !h1_deq_q;
   assign arrival_entry_o = h1_index_q[OtIdxWidth-1:0];
   assign arrival_bytes_o = h1_hdr_q.bytes;
+
+  // Length notices go on to the grant scheduler
+  assign notice_valid_o  = notice_take;
+  assign notice_entry_o  = h1_index_q[OtIdxWidth-1:0];
+  assign notice_bytes_o  = h1_hdr_q.total;
 
   // Error records
   logic drop_valid;
@@ -678,6 +743,10 @@ module aln_mover_sink
       RecordXferLive_A,
       rsp_valid && rsp_error |-> (rsp_xfer.deq ? exp_valid_q[rsp_xfer.index] : recv_valid_q[rsp_xfer.index[OtIdxWidth-1:0]]))
   `ALN_ASSERT(RecvFree_A, recv_valid_i |-> !recv_valid_q[recv_i.entry])
+  `ALN_ASSERT(
+      BufferSentLive_A,
+      buffer_sent_valid_i |-> recv_valid_q[buffer_sent_entry_i] && recv_graph_q[buffer_sent_entry_i] && !recv_granted_q[buffer_sent_entry_i])
+  `ALN_ASSERT(NoticeOnce_A, notice_take |-> !recv_noticed_q[h1_index_q[OtIdxWidth-1:0]])
   `ALN_ASSERT(SegBeats_A, !seg_empty |-> seg_head.beats != '0)
   `ALN_ASSERT(PieceFits_A, gen_active_q |-> gen_beats_q <= PacketBeatWidth'(PieceBeats))
   `ALN_ASSERT(AvailBound_A, avail_q <= $signed(AvailWidth'(BeatDepth)))
@@ -686,6 +755,7 @@ module aln_mover_sink
   `ALN_ASSERT_KNOWN(HdrReadyKnown_A, {hdr_ready_o, beat_ready_o})
   `ALN_COVER(RangeDrop_C, h1_move && !in_range)
   `ALN_COVER(RangeDropLive_C, h1_move && h1_known_q && !in_range)
+  `ALN_COVER(GraphStray_C, h1_move && h1_known_q && graph_packet && !expected)
   `ALN_COVER(
       EmptyGraphError_C,
       h1_move && h1_known_q && h1_hdr_q.kind == XFER_GRAPH && h1_hdr_q.bytes == '0 && h1_hdr_q.error)

@@ -294,10 +294,14 @@ module aln_payload_mover
 
   assign expect_ready_o = active_q;
 
-  // Length notices of graph receives, taken from the header as the sink accepts it
-  logic notice_valid_q;
-  aln_ot_idx_t notice_entry_q;
-  logic [XferLenWidth-1:0] notice_bytes_q;
+  // Length notices of graph receives, once the sink has checked them against their receive. The
+  // sink learns from the buffer grant leaving which graph receives may take a notice.
+  logic buffer_sent;
+  logic sink_notice_valid, notice_valid_q;
+  aln_ot_idx_t sink_notice_entry, notice_entry_q;
+  logic [XferLenWidth-1:0] sink_notice_bytes, notice_bytes_q;
+
+  assign buffer_sent = grant_tx_valid_o && grant_tx_ready_i && grant_tx_o.bytes == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -305,12 +309,9 @@ module aln_payload_mover
       notice_entry_q <= '0;
       notice_bytes_q <= '0;
     end else begin
-      notice_valid_q <= data_rx_hdr_valid && data_rx_hdr_ready_o
-                        && data_rx_hdr_i.kind == XFER_GRAPH && data_rx_hdr_i.bytes == '0
-                        && !data_rx_hdr_i.last && !data_rx_hdr_i.error
-                        && data_rx_hdr_i.xfer_id < XferIdWidth'(OtEntries);
-      notice_entry_q <= aln_ot_idx_t'(data_rx_hdr_i.xfer_id);
-      notice_bytes_q <= data_rx_hdr_i.total;
+      notice_valid_q <= sink_notice_valid;
+      notice_entry_q <= sink_notice_entry;
+      notice_bytes_q <= sink_notice_bytes;
     end
   end
 
@@ -358,6 +359,8 @@ module aln_payload_mover
       .recv_i             (queue_move_i),
       .expect_valid_i     (expect_valid),
       .expect_i           (expect_i),
+      .buffer_sent_valid_i(buffer_sent),
+      .buffer_sent_entry_i(aln_ot_idx_t'(grant_tx_o.xfer_id)),
       .hdr_valid_i        (data_rx_hdr_valid),
       .hdr_i              (data_rx_hdr_i),
       .hdr_ready_o        (sink_hdr_ready),
@@ -382,6 +385,9 @@ module aln_payload_mover
       .arrival_valid_o    (arrival_valid),
       .arrival_entry_o    (arrival_entry),
       .arrival_bytes_o    (arrival_bytes),
+      .notice_valid_o     (sink_notice_valid),
+      .notice_entry_o     (sink_notice_entry),
+      .notice_bytes_o     (sink_notice_bytes),
       .stream_err_valid_i (stream_err_valid),
       .stream_err_i       (stream_record),
       .err_valid_o        (sink_err_valid),

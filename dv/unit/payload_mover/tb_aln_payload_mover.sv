@@ -350,6 +350,9 @@ module tb_aln_payload_mover;
   int unsigned graph_chunks = 0;
   bit graph_in_order = 1'b1;
   int unsigned graph_granted[int];
+  // Jobs of a held graph copy wait here, and a stalled link keeps every grant in the mover
+  aln_graph_job_t graph_held[$];
+  bit grant_stall = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -374,7 +377,11 @@ module tb_aln_payload_mover;
           j.grant.last = t.abort;
           j.grant.xfer_id = grant_tx.xfer_id;
           graph_granted[int'(t.entry)] = 0;
-          graph_script.push_back(j);
+          if (t.hold) begin
+            graph_held.push_back(j);
+          end else begin
+            graph_script.push_back(j);
+          end
         end else if (grant_tx.dst.core == CoreIdxWidth'(EngineSlot)) begin
           automatic aln_graph_job_t j = '0;
           automatic int unsigned offset = graph_granted[int'(t.entry)];
@@ -390,7 +397,11 @@ module tb_aln_payload_mover;
           graph_chunks++;
           j.domain = t.domain;
           j.grant = grant_tx;
-          graph_script.push_back(j);
+          if (t.hold) begin
+            graph_held.push_back(j);
+          end else begin
+            graph_script.push_back(j);
+          end
         end else if (t.hold) begin
           held.push_back(grant_tx);
         end else begin
@@ -410,7 +421,7 @@ module tb_aln_payload_mover;
           grant_rx <= grant_loop[0];
         end
       end
-      grant_tx_ready <= ($urandom % 100) < link_pct;
+      grant_tx_ready <= ($urandom % 100) < link_pct && !grant_stall;
     end
   end
 
@@ -1119,6 +1130,126 @@ module tb_aln_payload_mover;
     end
   endtask
 
+  // Stray packets at a graph receive are dropped and logged naming the receive, and neither end it
+  // nor count toward it
+  task automatic inject_stray(transfer t, aln_data_hdr_t h, string what);
+    automatic int unsigned range_before = range_logged;
+    // The stray's bytes never count toward the copy
+    graph_rx_bytes[int'(t.entry)] -= int'(h.bytes);
+    inject(h);
+    repeat (200) @(posedge clk);
+    if (range_logged != range_before + 1) begin
+      fail($sformatf("%s: %0d records, not 1", what, range_logged - range_before));
+    end else if (last_err.code != ERR_DATA_RANGE || last_err.opcode != OP_GRAPH_RECV
+                 || last_err.src.tile != Tile || last_err.src.core != CoreIdxWidth'(EngineSlot)
+                 || last_err.addr != h.dst_addr) begin
+      fail($sformatf("%s: logged %s for %0d.%0d %s at %h", what, last_err.code.name(),
+                     last_err.src.tile, last_err.src.core, last_err.opcode.name(), last_err.addr));
+    end
+    if (t.recv_done) begin
+      fail($sformatf("%s ended the graph receive", what));
+    end
+    if (mem_read(t.dst) == 8'hee || mem_read(t.dst + 64) == 8'hee) begin
+      fail($sformatf("%s was written", what));
+    end
+  endtask
+
+  task automatic release_graph(transfer t);
+    t.hold = 1'b0;
+    while (graph_held.size() != 0) begin
+      graph_script.push_back(graph_held.pop_front());
+    end
+  endtask
+
+  task automatic finish_graph(transfer t, string what);
+    wait_quiet();
+    check_images();
+    if (!t.recv_done || !t.push_done) begin
+      fail($sformatf("the graph copy with %s did not finish", what));
+    end
+    $display("graph copy with %s done at cycle %0d", what, cycle);
+  endtask
+
+  // Stray last packets, before the notice and while the copy's chunks are out
+  task automatic run_graph_stray_last();
+    automatic transfer t;
+    automatic aln_data_hdr_t h = '0;
+    launch(T_GRAPH, 3000, 1'b0, 0, 0, 1'b1, 64'h00d4_0000, 64'h00e0_0000);
+    t = all[$];
+    t.used = 3000;
+    while (graph_held.size() != 1) begin
+      @(posedge clk);
+    end
+    h.kind = XFER_GRAPH;
+    h.xfer_id = XferIdWidth'(t.entry);
+    h.dst_addr = to_global(t.dst);
+    h.last = 1'b1;
+    inject_stray(t, h, "an empty last packet before the notice");
+    h.bytes = 64;
+    h.total = 64;
+    inject_stray(t, h, "a last packet before the notice");
+
+    graph_script.push_back(graph_held.pop_front());
+    while (graph_held.size() == 0) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    inject_stray(t, h, "a last packet with a small total");
+    h.dst_addr = to_global(t.dst + 64);
+    inject_stray(t, h, "a last packet with a small total at an offset");
+    h.dst_addr = to_global(t.dst);
+    h.bytes = 0;
+    h.total = XferLenWidth'(t.used);
+    inject_stray(t, h, "an empty last packet after the notice");
+    release_graph(t);
+    finish_graph(t, "stray last packets");
+  endtask
+
+  // Stray notices: before the buffer grant left, naming another buffer or too many bytes, and a
+  // second notice after the real one
+  task automatic run_graph_stray_notice();
+    automatic transfer t;
+    automatic aln_data_hdr_t h = '0;
+    automatic int unsigned chunks_before = graph_chunks;
+    grant_stall = 1'b1;
+    launch(T_GRAPH, 2000, 1'b0, 0, 0, 1'b1, 64'h00d6_0000, 64'h00e8_0000);
+    t = all[$];
+    t.used = 2000;
+    while (move_script.size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    h.kind = XFER_GRAPH;
+    h.xfer_id = XferIdWidth'(t.entry);
+    h.dst_addr = to_global(t.dst);
+    h.total = 1000;
+    inject_stray(t, h, "a notice before the buffer grant left");
+    grant_stall = 1'b0;
+
+    while (graph_held.size() != 1) begin
+      @(posedge clk);
+    end
+    h.dst_addr = to_global(t.dst + 64);
+    inject_stray(t, h, "a notice naming another buffer");
+    h.dst_addr = to_global(t.dst);
+    h.total = XferLenWidth'(t.length + 1);
+    inject_stray(t, h, "a notice beyond the buffer");
+    h.total = 0;
+    inject_stray(t, h, "a notice of no bytes");
+    if (graph_chunks != chunks_before) begin
+      fail("a stray notice was taken");
+    end
+
+    graph_script.push_back(graph_held.pop_front());
+    while (graph_held.size() == 0) begin
+      @(posedge clk);
+    end
+    h.total = 1000;
+    inject_stray(t, h, "a second notice");
+    release_graph(t);
+    finish_graph(t, "stray notices");
+  endtask
+
   initial begin
     queue_move_valid = 1'b0;
     graph_move_valid = 1'b0;
@@ -1161,6 +1292,8 @@ module tb_aln_payload_mover;
         "done_pairs":   run_done_pairs();
         "interleave":   run_interleave();
         "graph":        run_graph();
+        "graph_stray_last": run_graph_stray_last();
+        "graph_stray_notice": run_graph_stray_notice();
         default: fail($sformatf("unknown case %s", test_case));
       endcase
       if (fails == 0) begin
