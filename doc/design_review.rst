@@ -789,3 +789,98 @@ Cases for the mesh receive side
      - The register is refilled in the same cycle. The bench sends bursts of six grants to the engine and to a core, looped back and over the link
        into a full grant buffer, and requires each burst to leave in six consecutive cycles.
      - ``mesh_adapter``, ``mesh_adapter_small`` and the other mesh adapter tests
+
+Cases for the paced graph receive
+---------------------------------
+
+The graph receive that is granted chunk by chunk after its length notice (``doc/architecture.rst``,
+Graph receives) was worked through for the cases below, against that description and the RTL of
+the grant scheduler, the bulk sink and the graph unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Case
+     - Severity
+     - Answer of the design
+     - Covered by
+   * - H1
+     - The length notice arrives while another domain has filled the whole budget with its own
+       chunks, none of them answered yet.
+     - medium
+     - The copy is listed again at the tail of its own domain's FIFO. Its domain becomes active,
+       so the shares are split within four cycles, and the copy is fitted against its own share
+       only, because the other domain's bytes out never enter the fit test. With a budget of 4,096
+       bytes and equal weights the copy has 2,048 bytes out right after its notice, while the
+       other domain keeps its 4,096 bytes counted and gets no new grant until its arrivals bring
+       it under its new share.
+     - ``mover_grant_graph_late``, ``mover_grant_graph_late_small``
+   * - H2
+     - The initiator tile (the tile that runs the copy) resets alone while chunks of its copy are
+       granted and unanswered.
+     - high
+     - As the specification states for any payload transfer, the receive never ends at the home.
+       The buffer stays popped, the GRAPH_RECV never completes, and the granted bytes stay counted
+       against the domain's share there until the home resets too. The scheduler keeps granting
+       the copy's later chunks while they fit the share, and the reset tile drops each of them as
+       a bad packet (core 8, GRAPH_RECV) because its engine slot has no command out. The copy stays
+       at the head of its domain's FIFO, so that domain's later transfers at this home are never
+       granted. A leftover chunk grant that meets a new GRAPH_RECV of the same engine queue slot is
+       taken, as the specification allows, and then breaks the graph unit's assertion
+       ``ChunkAfterNotice_A``. Without assertions the graph unit would send that chunk from its new
+       scratch output area into the old buffer.
+     - No test
+   * - H3
+     - A chunk write at the destination is answered with SLVERR while later chunks are still
+       granted or on the link.
+     - high
+     - The write response marks the receive failed. The receive still ends only once its last
+       packet has arrived, the bytes seen make up the noticed total and every write has been
+       answered, so no late chunk can land in the next owner of the buffer. The queue manager then
+       returns the buffer to its pool and GRAPH_RECV completes MEM_ERROR. The home logs the write
+       error with the address of the packet's first byte, and the graph unit takes MEM_ERROR from
+       the RESULT without a record of its own.
+     - ``payload_mover_graph`` (SLVERR in the middle of the second chunk, the receive ends after
+       every chunk, with the error and a record), ``graph_copy_errors`` (the copy completes
+       MEM_ERROR, publishes nothing and logs nothing). No top-level test injects this SLVERR.
+   * - H4
+     - The copy's output is smaller than one chunk (for example 224 bytes).
+     - low
+     - The notice lists the receive again with 224 bytes. It is granted in one chunk of 224 bytes
+       with ``last`` set once it fits the domain's share, and the single DATA packet carries
+       ``last`` and a ``total`` of 224, so the receive ends on it.
+     - ``top_graph`` (a copy of 224 bytes), ``payload_mover`` (random copies from 4 bytes),
+       ``payload_mover_done_pairs`` (copies of 64 bytes)
+   * - H5
+     - A weight changes while chunks of the copy are out.
+     - medium
+     - Only the shares follow the weight, within four cycles, and the bytes already counted stay
+       as they are. A larger share lets the copy be granted up to it at once. A share below the
+       copy's bytes out grants nothing more until arrivals bring the copy back under it. In the
+       test the copy goes from 2,048 to 3,072 bytes out when its weight goes from 1 to 3, keeps
+       3,072 with no new grant when the weights become 1 and 3 the other way round, and ends with
+       every count back at zero.
+     - ``mover_grant_graph_late``, ``mover_grant_graph_late_small``
+   * - H6
+     - A stray last DATA packet with a small ``total`` names a live graph receive, either before
+       its notice or while its chunks are out.
+     - high
+     - Before this change the sink took the packet's ``last`` and ``total`` and ended the receive
+       as soon as the bytes seen reached that total, with chunks still granted, and wrote its
+       bytes when they lay in the buffer. The sink now keeps the receive's phase (buffer grant
+       sent, notice taken) and the noticed total, and drops and logs any packet that does not fit
+       the phase. A stray counts neither as seen nor as last and does not fail the receive.
+     - ``payload_mover_graph_stray_last``, ``payload_mover_graph_stray_last_small``
+   * - H7
+     - A stray length notice names a graph receive whose buffer grant has left, or one whose
+       buffer grant has not left yet, or one that already had its notice.
+     - high
+     - Before this change the first notice of a parked receive was taken with the length it
+       carried, and notices that the scheduler ignored were not logged. The sink now passes on only
+       a notice that comes after the buffer grant and before any other notice, in the buffer's
+       first data beat, with a total of 1 up to the buffer's size. Others are dropped and logged. A
+       stray notice that fits in all of these is still taken, because nothing in the packet tells
+       it from the sending tile's own.
+     - ``payload_mover_graph_stray_notice``, ``payload_mover_graph_stray_notice_small``

@@ -611,6 +611,60 @@ module tb_aln_mover_grant;
     drain();
   endtask
 
+  // A graph copy whose notice comes after another domain filled the whole budget, then weight
+  // changes while its chunks are out
+  task automatic case_graph_late();
+    longint unsigned start;
+    int unsigned graph_entry, granted_before;
+    for (int unsigned d = 0; d < TestDomains; d++) cfg.weight[d] = 4'd1;
+    cfg.grant_budget = 16'd4096;
+    arrival_latency = 1000000;
+    checking = 1'b1;
+    post(1, 65536);
+    start = cycle;
+    while (out_bytes[1] < 4096 && cycle < start + 100) @(posedge clk);
+    if (out_bytes[1] != 4096) fail($sformatf("domain 1 alone has %0d bytes out", out_bytes[1]));
+
+    // The copy's chunks fill its own share at once, and domain 1 gets nothing more
+    graph_entry = free_entries[0][0];
+    post(0, 65536, 20004);
+    start = cycle;
+    while (xfer[graph_entry].granted < 2048 && cycle < start + 200) @(posedge clk);
+    wait_cycles(20);
+    $display("graph late: copy granted %0d bytes %0d cycles after the receive, domain 1 has %0d out",
+             xfer[graph_entry].granted, cycle - start, out_bytes[1]);
+    if (out_bytes[0] != 2048) fail($sformatf("the late copy has %0d bytes out, not 2048",
+                                             out_bytes[0]));
+    if (out_bytes[1] != 4096) fail("domain 1 was granted past its share");
+
+    // A larger weight lets the copy fill its new share of 3,072 bytes
+    cfg.weight[0] = 4'd3;
+    wait_cycles(40);
+    if (out_bytes[0] != 3072) fail($sformatf("after weight 3 the copy has %0d bytes out",
+                                             out_bytes[0]));
+    if (u_dut.out_domain_q[0] != 3072) fail("the scheduler's count of the copy is off");
+
+    // A smaller one grants nothing until arrivals bring it back within its share
+    cfg.weight[0] = 4'd1;
+    cfg.weight[1] = 4'd3;
+    granted_before = xfer[graph_entry].granted;
+    wait_cycles(60);
+    if (xfer[graph_entry].granted != granted_before) fail("the copy was granted past its new share");
+    if (u_dut.out_domain_q[0] != 3072 || u_dut.out_domain_q[1] != 4096) begin
+      fail($sformatf("a weight change moved the counts to %0d and %0d", u_dut.out_domain_q[0],
+                     u_dut.out_domain_q[1]));
+    end
+    $display("graph late: after weights 1:3 the copy keeps %0d bytes out and waits",
+             u_dut.out_domain_q[0]);
+
+    arrival_latency = 3;
+    foreach (arrivals[i]) arrivals[i].due = cycle;
+    start = cycle;
+    while (xfer[graph_entry].live && cycle < start + 5000) @(posedge clk);
+    if (xfer[graph_entry].live) fail("the late graph copy did not finish");
+    drain();
+  endtask
+
   initial begin
     string test_case;
     cfg = '0;
@@ -636,6 +690,7 @@ module tb_aln_mover_grant;
       "weights": case_weights();
       "rate": case_rate();
       "graph": case_graph();
+      "graph_late": case_graph_late();
       default: fail($sformatf("unknown case %s", test_case));
     endcase
     if (fails == 0) $display("TEST PASSED");
