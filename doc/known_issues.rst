@@ -121,15 +121,20 @@ Weaknesses
   holds back its own domain's later transfers there (the slowest 2,048-byte ENQ beside the copy of
   ``top_graph_large`` took 6,000 cycles). The whole rewrite finishes before the first chunk is
   granted.
-- By reasoning, untested: a stray last DATA packet with a small ``total`` could end a live graph
-  receive early, and a stray length notice for a graph receive whose buffer grant has left is taken
-  with the length it carries.
+- A stray length notice that matches a graph receive in every checked field (after its buffer
+  grant, for the right buffer, with a total that fits) cannot be told from the real one and is
+  taken, as the specification states. ENQ receives and DEQ expectations do not check ``total``, so
+  a stray last DATA packet can end them early, and a stray packet in range is written.
+- A chunk grant left over from before a reset that meets a new GRAPH_RECV in the same engine slot
+  trips the assertion ``ChunkAfterNotice_A``. Without assertions the chunk would be sent from the
+  new scratch area into the old buffer. No test makes this case.
 - A graph copy whose destination fails before it grants the buffer (with any status but EMPTY)
   still gets a record from the graph unit beside the destination's own, because the specification
   gives no rule for that case.
 - The graph walk takes about 89 cycles per object, and writeback and invalidate keep one
   maintenance request in flight (about 47 cycles per object).
-- The paced graph receive has not been through a review of cases like rows G1 to G6.
+- The paced graph receive's review of cases (rows H1 to H7) has no top-level test for a lone
+  reset of the initiator with chunks granted (H2) or for SLVERR on a chunk write (H3).
 - In an earlier form of ``top_reset_first_cycle`` that reset the router side of a link while
   payload traffic crossed it (which the specification now rules out), two enqueues that lost
   packets never ended, as row D4 states, and local enqueues of the home on a different queue then
