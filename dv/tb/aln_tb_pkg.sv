@@ -1171,24 +1171,31 @@ package aln_tb_pkg;
     int second_queue[$];
     int parked[$];
     bit resolved[$];
-    string key;
+    longint unsigned key;
   endclass
 
   // Checks the completions of each handle against some legal order of its operations. The
   // order per core follows launch order, a command launched after another completed comes after
   // it, and enqueues publish in arrival order.
+  // The search is bounded per handle: at most search_budget moves, and states that led nowhere
+  // are kept as 64-bit hashes, at most dead_limit of them. A handle that runs out of moves
+  // fails as undecided.
   class aln_scoreboard;
     aln_ref_model model;
     aln_cmd_rec records[$];
     int epoch;
     int next_id;
-    int search_budget = 2000000;
+    int search_budget = 200000;
+    int dead_limit = 200000;
+    longint unsigned total_steps;
+    int largest_steps;
     int checked;
     int outcome_count[string];
     int wakes;
 
     function new(aln_ref_model ref_model);
       model = ref_model;
+      void'($value$plusargs("search_budget=%d", search_budget));
     endfunction
 
     function aln_cmd_rec create();
@@ -1272,7 +1279,12 @@ package aln_tb_pkg;
       int key;
       int found;
       bit progress;
-      bit dead[string];
+      bit dead[longint unsigned];
+      int deepest;
+      int depth_resolved;
+      aln_move_kind_e deepest_kind[$];
+      int deepest_arg[$];
+      bit deepest_resolved[$];
 
       foreach (records[i]) begin
         if (records[i].launched && records[i].done && records[i].handle == handle) begin
@@ -1316,9 +1328,25 @@ package aln_tb_pkg;
       build_moves(frame, cmds, source_cmds, prior);
       frames.push_back(frame);
       steps = 0;
+      deepest = -1;
 
       while (frames.size() > 0) begin
         top = frames[$];
+
+        // Deepest partial order, for the report of a handle that fails
+        depth_resolved = 0;
+        foreach (top.resolved[i]) depth_resolved += int'(top.resolved[i]);
+        if (depth_resolved > deepest) begin
+          deepest = depth_resolved;
+          deepest_resolved = top.resolved;
+          deepest_kind.delete();
+          deepest_arg.delete();
+          for (int i = 1; i < frames.size(); i++) begin
+            deepest_kind.push_back(frames[i - 1].move_kind[frames[i - 1].choice - 1]);
+            deepest_arg.push_back(frames[i - 1].move_arg[frames[i - 1].choice - 1]);
+          end
+        end
+
         if (all_resolved(top)) begin
           if ($test$plusargs("show_handles")) begin
             model.undo_to(frames[0].mark);
@@ -1339,14 +1367,16 @@ package aln_tb_pkg;
           foreach (frames[i]) begin
             if (i > 0 && frames[i - 1].move_kind[frames[i - 1].choice - 1] == MV_WAKE) wakes++;
           end
+          note_steps(steps);
           return 0;
         end
         steps++;
         if (steps > search_budget) begin
           tb_error($sformatf("%s: no decision on handle %h after %0d steps (%0d commands)", label,
                              handle, steps, total));
+          note_steps(steps);
           model.undo_to(frames[0].mark);
-          show_handle(handle, cmds);
+          show_failure(handle, cmds, deepest_kind, deepest_arg, deepest_resolved);
           return 1;
         end
         progress = 1'b0;
@@ -1355,7 +1385,7 @@ package aln_tb_pkg;
           top.choice++;
           if (frame != null) begin
             // A state reached before by another order, which led nowhere, is not searched again
-            frame.key = state_key(handle, frame, cmds);
+            frame.key = state_hash(handle, frame, cmds);
             if (dead.exists(frame.key)) begin
               model.undo_to(frame.mark);
               continue;
@@ -1368,65 +1398,117 @@ package aln_tb_pkg;
         if (!progress) begin
           void'(frames.pop_back());
           model.undo_to(top.mark);
-          dead[top.key] = 1'b1;
+          if (dead.size() < dead_limit) dead[top.key] = 1'b1;
         end
       end
       tb_error($sformatf("%s: no legal order explains the completions on handle %h", label,
                          handle));
-      show_handle(handle, cmds);
+      note_steps(steps);
+      show_failure(handle, cmds, deepest_kind, deepest_arg, deepest_resolved);
       return 1;
     endfunction
 
-    // Everything that decides the rest of a search: the commands still open, the handle's
-    // line, its live slots, pool entries or node chain, and the buffers of open second phases
-    function string state_key(aln_gaddr_t handle, aln_search_frame frame, ref aln_cmd_rec cmds[$]);
-      string key;
+    function void note_steps(int steps);
+      total_steps += longint'(steps);
+      if (steps > largest_steps) largest_steps = steps;
+    endfunction
+
+    // A failing handle as a short case: the state before its commands, the longest prefix of a
+    // legal order that the search found, and the commands that no move after it explains,
+    // earliest completion first
+    function void show_failure(aln_gaddr_t handle, ref aln_cmd_rec cmds[$],
+                               ref aln_move_kind_e kinds[$], ref int args[$],
+                               ref bit resolved[$]);
+      int open[$];
+      if (g_quiet) return;
+      show_handle(handle, cmds);
+      $display("  longest legal prefix, %0d moves:", kinds.size());
+      foreach (kinds[i]) begin
+        $display("    %s %s", kinds[i].name(), cmds[args[i]].describe());
+      end
+      foreach (cmds[i]) if (i >= resolved.size() || !resolved[i]) open.push_back(i);
+      open.sort() with (cmds[item].complete_time);
+      $display("  not explained after that prefix, earliest completion first:");
+      foreach (open[i]) begin
+        if (i >= 8) break;
+        $display("    %s -> %s r0=%h r1=%h launch=%0d done=%0d", cmds[open[i]].describe(),
+                 cmds[open[i]].status.name(), cmds[open[i]].result0, cmds[open[i]].result1,
+                 cmds[open[i]].launch_time, cmds[open[i]].complete_time);
+      end
+    endfunction
+
+    // Everything that decides the rest of a search, folded into 64 bits: the commands still
+    // open, the handle's line, its live slots, pool entries or node chain, and the buffers of
+    // open second phases
+    function longint unsigned mix(longint unsigned hash, logic [63:0] value);
+      hash = (hash ^ longint'(value)) * 64'h0000_0100_0000_01b3;
+      return hash ^ (hash >> 29);
+    endfunction
+
+    function longint unsigned state_hash(aln_gaddr_t handle, aln_search_frame frame,
+                                         ref aln_cmd_rec cmds[$]);
+      longint unsigned hash;
       aln_line_t line;
       aln_ring_desc_t ring;
       aln_gaddr_t base;
       aln_gaddr_t node;
       logic [31:0] top;
       logic [31:0] capacity;
+      logic [63:0] bits;
       bit ok;
+      hash = 64'hcbf2_9ce4_8422_2325;
       line = model.rd_line(handle);
-      key = $sformatf("%h %0d ", line, model.faulted(handle));
-      foreach (frame.resolved[i]) key = {key, frame.resolved[i] ? "1" : "0"};
-      foreach (frame.next_index[i]) key = {key, $sformatf(",%0d", frame.next_index[i])};
-      key = {key, " s"};
-      foreach (frame.second_queue[i]) begin
-        key = {key, $sformatf(",%0d:%h:%0d", frame.second_queue[i],
-                              cmds[frame.second_queue[i]].model_buffer,
-                              cmds[frame.second_queue[i]].model_bytes)};
+      for (int w = 0; w < WordsPerLine; w++) hash = mix(hash, line[64*w+:64]);
+      hash = mix(hash, 64'(model.faulted(handle)));
+
+      // Open commands and where each source stands
+      bits = '0;
+      foreach (frame.resolved[i]) begin
+        bits[i%64] = frame.resolved[i];
+        if (i % 64 == 63) begin
+          hash = mix(hash, bits);
+          bits = '0;
+        end
       end
-      key = {key, " p"};
-      foreach (frame.parked[i]) key = {key, $sformatf(",%0d", frame.parked[i])};
-      key = {key, " m"};
+      hash = mix(hash, bits);
+      foreach (frame.next_index[i]) hash = mix(hash, 64'(frame.next_index[i]));
+      hash = mix(hash, 64'h5);
+      foreach (frame.second_queue[i]) begin
+        hash = mix(hash, 64'(frame.second_queue[i]));
+        hash = mix(hash, 64'(cmds[frame.second_queue[i]].model_buffer));
+        hash = mix(hash, 64'(cmds[frame.second_queue[i]].model_bytes));
+      end
+      hash = mix(hash, 64'h7);
+      foreach (frame.parked[i]) hash = mix(hash, 64'(frame.parked[i]));
+      hash = mix(hash, 64'hb);
+
+      // Memory behind the line
       ring = aln_ring_desc_t'(line);
       model.pool_fields(line, base, top, capacity, ok);
       if (model.ring_ok(ring)) begin
         for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
-          key = {key, $sformatf(",%h", model.rd64(model.slot_addr(ring, i)))};
+          hash = mix(hash, model.rd64(model.slot_addr(ring, i)));
         end
       end
       if (ok && capacity != 0) begin
         for (int i = 0; i < int'(top) && i < 1024; i++) begin
-          key = {key, $sformatf(",%h", model.rd64(base + aln_gaddr_t'(8 * i)))};
+          hash = mix(hash, model.rd64(base + aln_gaddr_t'(8 * i)));
         end
       end
       if (line[7:4] == DESC_LIST) begin
         node = line[111:64];
         for (int i = 0; i < int'(line[224+:32]) && i < 64; i++) begin
-          key = {key, $sformatf(",%h", model.rd64(node))};
+          hash = mix(hash, model.rd64(node));
           node = model.rd64(node);
         end
       end else if (!model.ring_ok(ring) && !(ok && capacity != 0)) begin
         node = line[47:0];
         for (int i = 0; i < 64 && node != 0; i++) begin
           node = model.rd64(node);
-          key = {key, $sformatf(",%h", node)};
+          hash = mix(hash, 64'(node));
         end
       end
-      return key;
+      return hash;
     endfunction
 
     // The model's view of the handle before these commands, and the commands
@@ -1693,7 +1775,8 @@ package aln_tb_pkg;
       return next;
     endfunction
     function void report();
-      $display("scoreboard: %0d commands checked, %0d wakes", checked, wakes);
+      $display("scoreboard: %0d commands checked, %0d wakes, %0d search moves (%0d on one handle)",
+               checked, wakes, total_steps, largest_steps);
       foreach (outcome_count[name]) $display("  %s: %0d", name, outcome_count[name]);
     endfunction
   endclass

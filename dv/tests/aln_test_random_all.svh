@@ -1,4 +1,7 @@
-// Random traffic over every command, included in aln_tests_pkg
+// Random traffic over every command, included in aln_tests_pkg. Per handle the scoreboard may
+// order the commands of different cores freely, but keeps each core's launch order, puts a command
+// launched after another completed behind it, publishes enqueues in admission order and lets
+// results leave in any order. A failing write faults the handle until DESC_INVALIDATE.
 
   // Structures of each home tile
   aln_gaddr_t ra_counter[int];
@@ -48,8 +51,23 @@
   int ra_live;
   int ra_involving[int];
   int ra_blocked = -1;
-  int ra_issued[string];
   int ra_seq;
+
+  // Reach: commands by class, sync or async, outcome and payload length, by core, and the
+  // errors injected
+  int ra_issued[string];
+  int ra_async[string];
+  int ra_outcomes[string][aln_status_e];
+  int ra_lengths[string][int];
+  int ra_core_ops[int];
+  int ra_injected[string];
+  bit ra_reset_seen;
+
+  // Commands of the test in flight by id. A command open longer than ra_stall_cycles ends the
+  // run, with every open command listed.
+  aln_cmd_rec ra_watch[int];
+  bit ra_watching;
+  int ra_stall_cycles = 40000;
   // Rounds with errors on shared structures leave out DESC_INVALIDATE, whose place among
   // failing operations would leave the end state open, and DESC_FLUSH, whose outcome on a
   // faulted handle is tested on its own
@@ -58,6 +76,69 @@
   function automatic int ra_key(int tile, int core);
     return tile * CoreSlots + core;
   endfunction
+
+  function automatic bit ra_on_list(aln_gaddr_t handle);
+    foreach (ra_pay_list[home]) if (ra_pay_list[home] == handle) return 1'b1;
+    foreach (ra_node_list[home]) if (ra_node_list[home] == handle) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic string ra_class(aln_cmd_rec rec);
+    if (rec.opcode inside {OP_ENQ, OP_DEQ, OP_ENQ_PTR, OP_DEQ_PTR}) begin
+      return {rec.opcode.name(), ra_on_list(rec.handle) ? " list" : " ring"};
+    end
+    if (rec.opcode == OP_GRAPH_COPY && rec.operand2[0]) return "OP_GRAPH_COPY flushing";
+    if (rec.opcode inside {OP_FETCH_ADD, OP_CAS, OP_SEM_WAIT, OP_SEM_POST, OP_STACK_PUSH,
+                           OP_STACK_POP, OP_LIST_ENQ, OP_LIST_DEQ, OP_POOL_POP, OP_POOL_PUSH,
+                           OP_GRAPH_COPY, OP_GRAPH_WRITEBACK, OP_GRAPH_INVALIDATE,
+                           OP_RANGE_WRITEBACK, OP_RANGE_INVALIDATE, OP_DESC_FLUSH,
+                           OP_DESC_INVALIDATE, OP_FLUSH_ALL}) begin
+      return rec.opcode.name();
+    end
+    return "unknown opcode";
+  endfunction
+
+  // One command issued under a class name, counted once it has completed or been refused
+  function automatic void ra_count(string name, aln_cmd_rec rec);
+    ra_issued[name]++;
+    if (rec.async) ra_async[name]++;
+    if (rec.opcode inside {OP_ENQ, OP_DEQ}) ra_lengths[name][rec.length] = 1;
+    if (rec.done) ra_outcomes[name][rec.status]++;
+  endfunction
+
+  task automatic ra_watch_stalls();
+    aln_cmd_rec open[$];
+    while (ra_watching) begin
+      cycles(256);
+      open.delete();
+      // A launch refused with SLVERR is never launched and leaves after the bound. A launch
+      // that hangs is left to the bench's watchdog.
+      foreach (ra_watch[id]) begin
+        if (ra_watch[id].done) continue;
+        if (!ra_watch[id].launched
+            && g_cycle - ra_watch[id].launch_time > longint'(ra_stall_cycles)) continue;
+        open.push_back(ra_watch[id]);
+      end
+      ra_watch.delete();
+      foreach (open[i]) ra_watch[open[i].id] = open[i];
+      foreach (open[i]) begin
+        if (open[i].launched && g_cycle - open[i].launch_time > longint'(ra_stall_cycles)) begin
+          tb_error($sformatf("random_all seed %0d: %s launched at cycle %0d still open at %0d",
+                             g_seed, open[i].describe(), open[i].launch_time, g_cycle));
+          open.sort() with (item.launch_time);
+          foreach (open[k]) begin
+            $display("  open since %0d: %s", open[k].launch_time, open[k].describe());
+          end
+          $fatal(1, "random_all: a command made no progress in %0d cycles", ra_stall_cycles);
+        end
+      end
+    end
+  endtask
+
+  task automatic ra_watched(aln_cmd_rec rec);
+    rec.launch_time = g_cycle;
+    ra_watch[rec.id] = rec;
+  endtask
 
   function automatic void ra_set_watermarks(aln_gaddr_t handle, bit ring, int low, int high,
                                             int queue_high, int core);
@@ -228,15 +309,23 @@
     if (!ra_error_round) return;
     desc = aln_ring_desc_t'(model.rd_line(ra_ptr_ring[home]));
     unique case ($urandom_range(3))
-      0: g_read_err[line_of(desc.ring_base) + aln_gaddr_t'($urandom_range(1))] = 1'b1;
-      1: g_write_err[line_of(desc.ring_base) + aln_gaddr_t'($urandom_range(1))] = 1'b1;
+      0: begin
+        g_read_err[line_of(desc.ring_base) + aln_gaddr_t'($urandom_range(1))] = 1'b1;
+        ra_injected["read error on a ring slot line"]++;
+      end
+      1: begin
+        g_write_err[line_of(desc.ring_base) + aln_gaddr_t'($urandom_range(1))] = 1'b1;
+        ra_injected["write error on a ring slot line"]++;
+      end
       default: ;
     endcase
     if ($urandom_range(2) == 0) begin
       pool = aln_pool_desc_t'(model.rd_line(ra_pool[home]));
       g_read_err[line_of(pool.base)] = 1'b1;
+      ra_injected["read error on a pool array"]++;
     end
     if ($urandom_range(2) == 0) begin
+      ra_injected["write error on a payload buffer"]++;
       desc = aln_ring_desc_t'(model.rd_line(ra_pay_ring[home]));
       g_write_err[line_of(aln_gaddr_t'(model.rd64(desc.pool_base
                                                  + aln_gaddr_t'(8 * $urandom_range(7)))))
@@ -248,6 +337,7 @@
   task automatic ra_run_side(aln_cmd_rec rec, bit async);
     logic [1:0] resp;
     int tag;
+    ra_watched(rec);
     if (!async) begin
       run_direct(rec);
       return;
@@ -270,6 +360,7 @@
 
   // Scored command, sync or async, waited for
   task automatic ra_run(aln_cmd_rec rec, bit async);
+    ra_watched(rec);
     if (!async) begin
       run_sync(rec);
       return;
@@ -317,6 +408,7 @@
     label = $sformatf("random_all copy of graph %0d.%0d to %0d", home, which, destination);
     ra_involving[destination]++;
     ra_run_side(rec, async);
+    ra_count(ra_class(rec), rec);
     ra_involving[destination]--;
     if (which == 1) begin
       foreach (ra_graph[home][1].lines[line]) begin
@@ -362,6 +454,7 @@
     first_id = l2_next;
     rec = cmd(tile, core, opcode, ra_graph[home][0].root, '0, 64'(ra_graph[home][0].types));
     ra_run_side(rec, async);
+    ra_count(ra_class(rec), rec);
     if (!rec.done) return;
     expect_status(rec, ST_OK, label);
     if (rec.status != ST_OK) return;
@@ -407,6 +500,7 @@
     first_id = l2_next;
     rec = cmd(tile, core, opcode, start, 64'(bytes));
     ra_run_side(rec, async);
+    ra_count(ra_class(rec), rec);
     if (rec.done) begin
       expect_status(rec, ST_OK, label);
       ra_check_l2(label, rec, first_id, home, op, lines);
@@ -493,6 +587,7 @@
         poke_random(source, length);
         if ($urandom_range(9) == 0) begin
           g_read_err[line_of(source + aln_gaddr_t'($urandom_range(length - 1)))] = 1'b1;
+          ra_injected["read error on an ENQ source"]++;
         end
         rec = cmd(tile, core, OP_ENQ, ra_pay_ring[home], 64'(source), '0, '0, length,
                   ra_wait_budget());
@@ -504,6 +599,7 @@
         poke_random(destination, length);
         if ($urandom_range(9) == 0) begin
           g_write_err[line_of(destination + aln_gaddr_t'($urandom_range(length - 1)))] = 1'b1;
+          ra_injected["write error on a DEQ destination"]++;
         end
         rec = cmd(tile, core, OP_DEQ, ra_pay_ring[home], 64'(destination), '0, '0, length,
                   ra_wait_budget());
@@ -520,12 +616,10 @@
       15: rec = cmd(tile, core, OP_DEQ_PTR, ra_pay_ring[home], '0, '0, '0, 0, ra_wait_budget());
       16, 18: begin
         ra_graph_copy(tile, core, home, pick == 18, async);
-        ra_issued[pick == 18 ? "GRAPH_COPY flushing dirty lines" : "GRAPH_COPY"]++;
         return;
       end
       17: begin
         ra_graph_maint(tile, core, home, async);
-        ra_issued["GRAPH_WRITEBACK or GRAPH_INVALIDATE"]++;
         return;
       end
       19: begin
@@ -533,7 +627,6 @@
         ra_range_busy[ra_key(tile, core)] = 1'b1;
         ra_range(tile, core, home, async);
         ra_range_busy[ra_key(tile, core)] = 1'b0;
-        ra_issued["RANGE"]++;
         return;
       end
       20: begin
@@ -552,6 +645,7 @@
         poke_random(source, length);
         if ($urandom_range(9) == 0) begin
           g_read_err[line_of(source + aln_gaddr_t'($urandom_range(length - 1)))] = 1'b1;
+          ra_injected["read error on an ENQ source"]++;
         end
         rec = cmd(tile, core, OP_ENQ, ra_pay_list[home], 64'(source), '0, '0, length,
                   ra_wait_budget());
@@ -586,8 +680,9 @@
         endcase
       end
     endcase
-    ra_issued[$sformatf("%s %02h", rec.opcode.name(), rec.opcode)]++;
     ra_run(rec, async);
+    ra_count(pick == 14 ? "OP_POOL_POP of a queue buffer"
+             : pick == 15 ? "OP_DEQ_PTR ring taking a buffer" : ra_class(rec), rec);
     if (!rec.done) return;
 
     // Follow-ups of the core that owns what it took
@@ -614,23 +709,30 @@
           length = lengths[$urandom_range(6)];
           publish = cmd(tile, core, OP_ENQ_PTR, ra_pay_ring[home],
                         (64'(length) << SlotLengthLsb) | 64'(buffer));
-          ra_issued["ENQ_PTR of a popped buffer"]++;
           ra_run(publish, concurrent);
+          ra_count("OP_ENQ_PTR ring publishing a popped buffer", publish);
           if (publish.done && publish.status != ST_OK) begin
-            ra_run(cmd(tile, core, OP_POOL_PUSH, ra_pay_ring[home], 64'(buffer)), concurrent);
+            aln_cmd_rec back;
+            back = cmd(tile, core, OP_POOL_PUSH, ra_pay_ring[home], 64'(buffer));
+            ra_run(back, concurrent);
+            ra_count("OP_POOL_PUSH returning a buffer", back);
           end
         end
       end
       15: begin
         if (rec.status == ST_OK) begin
-          ra_issued["POOL_PUSH of a taken buffer"]++;
-          ra_run(cmd(tile, core, OP_POOL_PUSH, ra_pay_ring[home], 64'(rec.result0[47:0])),
-                 concurrent);
+          aln_cmd_rec back;
+          back = cmd(tile, core, OP_POOL_PUSH, ra_pay_ring[home], 64'(rec.result0[47:0]));
+          ra_run(back, concurrent);
+          ra_count("OP_POOL_PUSH returning a buffer", back);
         end
       end
       12: begin
         if (rec.status == ST_OK && $urandom_range(1) == 0) begin
-          ra_run(cmd(tile, core, OP_POOL_PUSH, ra_pool[home], rec.result0), concurrent);
+          aln_cmd_rec back;
+          back = cmd(tile, core, OP_POOL_PUSH, ra_pool[home], rec.result0);
+          ra_run(back, concurrent);
+          ra_count(ra_class(back), back);
         end
       end
       default: ;
@@ -643,11 +745,20 @@
     return home;
   endfunction
 
+  int ra_cores_running;
+  bit ra_reset_running;
+
+  task automatic ra_wait_cores();
+    while (ra_cores_running > 0 || ra_reset_running) cycles(8);
+  endtask
+
   task automatic ra_core(int tile, int core, int operations);
+    ra_cores_running++;
     for (int i = 0; i < operations; i++) begin
       automatic int home;
       while (ra_blocked == tile) cycles(8);
       home = ra_pick_home();
+      ra_core_ops[ra_key(tile, core)]++;
       ra_live++;
       ra_involving[tile]++;
       ra_involving[home]++;
@@ -669,6 +780,7 @@
       end
       cycles($urandom_range(12));
     end
+    ra_cores_running--;
   endtask
 
   // One tile's engine reset alone while the others keep working among themselves
@@ -683,21 +795,28 @@
     end
     if (ra_involving[which] > 0) begin
       tb_error($sformatf("%s: tile %0d never went quiet", label, which));
+      ra_blocked = -1;
+      ra_reset_running = 1'b0;
       return;
     end
 
     // Its lines back in memory and out of the cache, then the reset
     for (int i = 0; i < ra_handles[which].size(); i++) begin
-      run_sync(cmd(which, 0, OP_DESC_INVALIDATE, ra_handles[which][i]));
+      aln_cmd_rec rec;
+      rec = cmd(which, 0, OP_DESC_INVALIDATE, ra_handles[which][i]);
+      ra_watched(rec);
+      run_sync(rec);
     end
     begin
       aln_cmd_rec rec;
       rec = cmd(which, 0, OP_DESC_INVALIDATE, ra_copy_pool[which]);
+      ra_watched(rec);
       run_direct(rec);
       expect_status(rec, ST_OK, label);
     end
     cycles(50);
     $display("%s: engine of tile %0d reset alone at cycle %0d", label, which, g_cycle);
+    ra_reset_seen = 1'b1;
     drivers[which].running = 1'b0;
     tile_reset_n[which] = 1'b0;
     cycles(1);
@@ -710,12 +829,19 @@
     wait fork;
     reconfigure(which);
     ra_blocked = -1;
+    ra_reset_running = 1'b0;
   endtask
+
+  // Progress by cycle, and with +wall the time of day, to see where a run spends its time
+  function automatic void ra_stamp(string label);
+    $display("%s done at cycle %0d, search moves %0d", label, g_cycle, board.total_steps);
+    if ($test$plusargs("wall")) void'($system("date '+  wall clock %T'"));
+  endfunction
 
   task automatic ra_settle(string label);
     int waited;
     waited = 0;
-    while (ra_live > 0 && waited < 400000) begin
+    while (ra_live > 0 && waited < ra_stall_cycles) begin
       cycles(16);
       waited += 16;
     end
@@ -744,6 +870,84 @@
     end
   endtask
 
+  // Every class with its sync and async counts, outcomes and payload lengths, then the reach
+  // checks: each class issued both ways, payloads of several lengths, every core busy, errors
+  // injected on reads and writes and the lone reset made
+  function automatic void ra_report();
+    string required[$];
+    required = '{"OP_FETCH_ADD", "OP_CAS", "OP_SEM_WAIT", "OP_SEM_POST", "OP_STACK_PUSH",
+                 "OP_STACK_POP", "OP_LIST_ENQ", "OP_LIST_DEQ", "OP_ENQ ring", "OP_DEQ ring",
+                 "OP_ENQ_PTR ring", "OP_DEQ_PTR ring", "OP_POOL_POP", "OP_POOL_PUSH",
+                 "OP_POOL_POP of a queue buffer", "OP_ENQ_PTR ring publishing a popped buffer",
+                 "OP_DEQ_PTR ring taking a buffer", "OP_POOL_PUSH returning a buffer",
+                 "OP_GRAPH_COPY", "OP_GRAPH_COPY flushing", "OP_GRAPH_WRITEBACK",
+                 "OP_GRAPH_INVALIDATE", "OP_RANGE_WRITEBACK", "OP_RANGE_INVALIDATE",
+                 "OP_DESC_FLUSH", "OP_DESC_INVALIDATE", "OP_FLUSH_ALL", "unknown opcode"};
+    if (ra_lists) begin
+      required.push_back("OP_ENQ list");
+      required.push_back("OP_DEQ list");
+      required.push_back("OP_ENQ_PTR list");
+      required.push_back("OP_DEQ_PTR list");
+    end
+    $display("random_all reach, seed %0d:", g_seed);
+    foreach (ra_issued[name]) begin
+      string line;
+      int counts[aln_status_e];
+      line = $sformatf("  %s: %0d issued, %0d async", name, ra_issued[name],
+                       ra_async.exists(name) ? ra_async[name] : 0);
+      if (ra_lengths.exists(name)) begin
+        line = {line, $sformatf(", %0d lengths", ra_lengths[name].size())};
+      end
+      if (ra_outcomes.exists(name)) counts = ra_outcomes[name];
+      foreach (counts[status]) line = {line, $sformatf(", %s %0d", status.name(), counts[status])};
+      $display("%s", line);
+    end
+    foreach (ra_injected[name]) $display("  injected %s: %0d", name, ra_injected[name]);
+
+    foreach (required[i]) begin
+      string name;
+      int async_count;
+      name = required[i];
+      if (!ra_issued.exists(name)) begin
+        tb_error($sformatf("random_all: %s was never issued", name));
+        continue;
+      end
+      async_count = ra_async.exists(name) ? ra_async[name] : 0;
+      if (async_count == 0 || async_count == ra_issued[name]) begin
+        tb_error($sformatf("random_all: %s was issued only %s", name,
+                           async_count == 0 ? "sync" : "async"));
+      end
+    end
+    foreach (ra_lengths[name]) begin
+      if (name.substr(name.len() - 4, name.len() - 1) inside {"ring", "list"}
+          && ra_lengths[name].size() < 3) begin
+        tb_error($sformatf("random_all: %s ran with %0d payload lengths", name,
+                           ra_lengths[name].size()));
+      end
+    end
+    for (int t = 0; t < g_num_tiles; t++) begin
+      for (int c = 0; c < LocalCores; c++) begin
+        if (!ra_core_ops.exists(ra_key(t, c))) begin
+          tb_error($sformatf("random_all: core %0d of tile %0d issued nothing", c, t));
+        end
+      end
+    end
+    if (!ra_reset_seen) tb_error("random_all: the lone engine reset was not made");
+    begin
+      int reads;
+      int writes;
+      reads = 0;
+      writes = 0;
+      foreach (ra_injected[name]) begin
+        if (name.substr(0, 3) == "read") reads += ra_injected[name];
+        else writes += ra_injected[name];
+      end
+      if (reads == 0 || writes == 0) begin
+        tb_error($sformatf("random_all: %0d read and %0d write errors injected", reads, writes));
+      end
+    end
+  endfunction
+
   task automatic test_random_all(int rounds, int operations);
     int seed;
     int reset_round;
@@ -756,8 +960,13 @@
     ra_lists = $test$plusargs("lists");
     $display("random_all: seed %0d, %0d rounds of %0d operations per core", g_seed, rounds,
              operations);
+    void'($value$plusargs("stall_cycles=%d", ra_stall_cycles));
     if (g_num_tiles < 3) tb_error("random_all needs at least three tiles");
     for (int home = 0; home < g_num_tiles; home++) ra_build(home);
+    ra_watching = 1'b1;
+    fork
+      ra_watch_stalls();
+    join_none
     g_ready_percent = 60;
     g_credit_percent = 50;
     g_bresp_percent = 60;
@@ -782,13 +991,17 @@
       end
       if (round == reset_round) begin
         automatic int which = $urandom_range(g_num_tiles - 1);
+        ra_reset_running = 1'b1;
         fork
           ra_lone_reset(which, label);
         join_none
       end
-      wait fork;
+      ra_wait_cores();
+      ra_stamp($sformatf("%s traffic", label));
       ra_settle(label);
+      ra_stamp($sformatf("%s checked", label));
     end
+    ra_watching = 1'b0;
 
     // Every line back in memory, then the image compared
     for (int home = 0; home < g_num_tiles; home++) begin
@@ -798,7 +1011,7 @@
     end
     void'(board.check_all("random_all end"));
     void'(model.compare_memory("random_all end"));
-    foreach (ra_issued[name]) $display("  issued %s: %0d", name, ra_issued[name]);
+    ra_report();
     for (int t = 0; t < g_num_tiles; t++) begin
       for (int c = 0; c < LocalCores; c++) begin
         if (drivers[t].events[c] > 0) begin

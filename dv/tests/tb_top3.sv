@@ -2,6 +2,6 @@
 module tb_top3;
   tb_top #(
     .NumTiles(3),
-    .WatchdogCycles(3000000)
+    .WatchdogCycles(600000)
   ) u_top ();
 endmodule
