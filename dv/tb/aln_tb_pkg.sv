@@ -1372,11 +1372,11 @@ package aln_tb_pkg;
         end
         steps++;
         if (steps > search_budget) begin
-          tb_error($sformatf("%s: no decision on handle %h after %0d steps (%0d commands)", label,
-                             handle, steps, total));
           note_steps(steps);
           model.undo_to(frames[0].mark);
           show_failure(handle, cmds, deepest_kind, deepest_arg, deepest_resolved);
+          tb_error($sformatf("%s: no decision on handle %h after %0d steps (%0d commands)", label,
+                             handle, steps, total));
           return 1;
         end
         progress = 1'b0;
@@ -1401,10 +1401,10 @@ package aln_tb_pkg;
           if (dead.size() < dead_limit) dead[top.key] = 1'b1;
         end
       end
-      tb_error($sformatf("%s: no legal order explains the completions on handle %h", label,
-                         handle));
       note_steps(steps);
       show_failure(handle, cmds, deepest_kind, deepest_arg, deepest_resolved);
+      tb_error($sformatf("%s: no legal order explains the completions on handle %h", label,
+                         handle));
       return 1;
     endfunction
 

@@ -123,12 +123,14 @@
       foreach (open[i]) ra_watch[open[i].id] = open[i];
       foreach (open[i]) begin
         if (open[i].launched && g_cycle - open[i].launch_time > longint'(ra_stall_cycles)) begin
-          tb_error($sformatf("random_all seed %0d: %s launched at cycle %0d still open at %0d",
-                             g_seed, open[i].describe(), open[i].launch_time, g_cycle));
+          aln_cmd_rec stuck;
+          stuck = open[i];
           open.sort() with (item.launch_time);
           foreach (open[k]) begin
             $display("  open since %0d: %s", open[k].launch_time, open[k].describe());
           end
+          tb_error($sformatf("random_all seed %0d: %s launched at cycle %0d still open at %0d",
+                             g_seed, stuck.describe(), stuck.launch_time, g_cycle));
           $fatal(1, "random_all: a command made no progress in %0d cycles", ra_stall_cycles);
         end
       end
@@ -752,8 +754,8 @@
     while (ra_cores_running > 0 || ra_reset_running) cycles(8);
   endtask
 
+  // The caller counts the core in ra_cores_running before it forks it
   task automatic ra_core(int tile, int core, int operations);
-    ra_cores_running++;
     for (int i = 0; i < operations; i++) begin
       automatic int home;
       while (ra_blocked == tile) cycles(8);
@@ -832,6 +834,48 @@
     ra_reset_running = 1'b0;
   endtask
 
+  // Commands of the round, kept for the report of a memory difference
+  aln_cmd_rec ra_round_records[$];
+
+  // The first byte that differs outside the pool and ring arrays, and the commands of the round
+  // that named its line as handle, operand or result. It is printed ahead of the compare because
+  // the simulator may stop at the first error.
+  function automatic void ra_show_difference(string label);
+    aln_gaddr_t first;
+    aln_gaddr_t line;
+    bit found;
+    bit skip[aln_gaddr_t];
+    found = 1'b0;
+    g_quiet = 1'b1;
+    void'(model.compare_pools(label, skip));
+    void'(model.compare_rings(label, skip));
+    g_quiet = 1'b0;
+    foreach (model.image[addr]) begin
+      if (addr[47] || model.no_compare.exists(addr) || skip.exists(addr)) continue;
+      if (mem_byte(addr) == model.image[addr]) continue;
+      first = addr;
+      found = 1'b1;
+      break;
+    end
+    if (!found) return;
+    line = line_of(first);
+    $display("%s: first difference at %h (memory %h, model %h), commands on its line:", label,
+             first, mem_byte(first), model.image[first]);
+    foreach (ra_round_records[i]) begin
+      aln_cmd_rec rec;
+      rec = ra_round_records[i];
+      if (line_of(rec.handle) == line || line_of(rec.operand0[47:0]) == line
+          || line_of(rec.result0[47:0]) == line
+          || rec.opcode inside {OP_ENQ, OP_DEQ} && rec.length > 0
+             && line_of(rec.operand0[47:0]) <= line
+             && line_of(rec.operand0[47:0] + aln_gaddr_t'(rec.length - 1)) >= line) begin
+        $display("  %s -> %s r0=%h r1=%h launch=%0d done=%0d", rec.describe(),
+                 rec.done ? rec.status.name() : "open", rec.result0, rec.result1,
+                 rec.launch_time, rec.complete_time);
+      end
+    end
+  endfunction
+
   // Progress by cycle, and with +wall the time of day, to see where a run spends its time
   function automatic void ra_stamp(string label);
     $display("%s done at cycle %0d, search moves %0d", label, g_cycle, board.total_steps);
@@ -849,6 +893,7 @@
     wait_all_done();
     g_read_err.delete();
     g_write_err.delete();
+    ra_round_records = board.records;
     void'(board.check_all(label));
 
     // Every handle invalidated, so that faulted ones work again in the next round. Orders
@@ -865,6 +910,10 @@
       void'(model.adopt_chain(label, ra_stack[home]));
       void'(model.adopt_chain(label, ra_list[home]));
     end
+
+    // Memory compared in every round, so that a difference names the round that made it
+    ra_show_difference(label);
+    void'(model.compare_memory(label));
     for (int home = 0; home < g_num_tiles; home++) begin
       for (int i = 0; i < ra_handles[home].size(); i++) model.adopt_handle(ra_handles[home][i]);
     end
@@ -984,6 +1033,7 @@
         for (int c = 0; c < LocalCores; c++) begin
           automatic int tile = t;
           automatic int core = c;
+          ra_cores_running++;
           fork
             ra_core(tile, core, operations);
           join_none
