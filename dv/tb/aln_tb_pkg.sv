@@ -357,11 +357,33 @@ package aln_tb_pkg;
       return (ring.kind inside {DESC_RING, DESC_LIST}) ? ring.wait_bound : pool.wait_bound;
     endfunction
 
-    // Bytes that the model cannot predict stay unpredictable where they are copied
+    // Bytes that the model cannot predict stay unpredictable where they are copied, and a known
+    // byte copied over an unpredictable one is compared again
     function void copy_bytes(aln_gaddr_t src, aln_gaddr_t dst, int bytes);
       for (int i = 0; i < bytes; i++) begin
         wr8(dst + aln_gaddr_t'(i), rd8(src + aln_gaddr_t'(i)));
         if (no_compare.exists(src + aln_gaddr_t'(i))) no_compare[dst + aln_gaddr_t'(i)] = 1'b1;
+        else no_compare.delete(dst + aln_gaddr_t'(i));
+      end
+    endfunction
+
+    // A failing payload ENQ may have written into another free buffer than the model's order
+    // gave it, and its results do not name the buffer, so the bytes it may have written are
+    // masked in its own buffer and in every buffer of the pool below top. Call it before the
+    // buffer is pushed back.
+    function void mask_failed_enq(aln_cmd_rec rec, int offset);
+      aln_gaddr_t base;
+      logic [31:0] top;
+      logic [31:0] capacity;
+      logic [63:0] value;
+      bit ok;
+      mask(rec.model_buffer + aln_gaddr_t'(offset), rec.length);
+      pool_fields(rd_line(rec.handle), base, top, capacity, ok);
+      if (!ok) return;
+      for (int i = 0; i < int'(top) && i < 1024; i++) begin
+        value = rd64(base + aln_gaddr_t'(8 * i));
+        if (value == 0 || value[63:48] != 0) continue;
+        mask(aln_gaddr_t'(value) + aln_gaddr_t'(offset), rec.length);
       end
     endfunction
 
@@ -808,10 +830,10 @@ package aln_tb_pkg;
         list_words(line, head_link, tail, pending, count, limit);
         if (range_hits(rec.read_err, rec.operand0[47:0], rec.length)
             || range_hits(rec.write_err, rec.model_buffer + 8, rec.length)) begin
+          mask_failed_enq(rec, 8);
           wr64(base + aln_gaddr_t'(top * 8), 64'(rec.model_buffer));
           wr_line(rec.handle, pool_set_top(line, top + 1));
           list_store(rec.handle, head_link, tail, pending - 1, count);
-          mask(rec.model_buffer + 8, rec.length);
           status = ST_MEM_ERROR;
           check_results = 1'b0;
           return;
@@ -859,14 +881,13 @@ package aln_tb_pkg;
         source = rec.operand0[47:0];
         if (range_hits(rec.read_err, source, rec.length)
             || range_hits(rec.write_err, rec.model_buffer, rec.length)) begin
+          mask_failed_enq(rec, 0);
           wr64(ring.pool_base + aln_gaddr_t'(ring.pool_top * 8), 64'(rec.model_buffer));
           ring.pool_top = ring.pool_top + 1;
           ring.pending = ring.pending - 1;
           wr_line(rec.handle, aln_line_t'(ring));
           status = ST_MEM_ERROR;
           check_results = 1'b0;
-          // The popped buffer may hold any part of the payload
-          mask(rec.model_buffer, rec.length);
           return;
         end
         copy_bytes(source, rec.model_buffer, rec.length);
@@ -1252,8 +1273,13 @@ package aln_tb_pkg;
         end
       end
       foreach (handles[i]) failures += check_handle(handles[i], label);
+      // A push that completed MEM_ERROR on a faulted pool may still have written its entry
       foreach (records[i]) begin
-        if (!model.pool_values.exists(records[i].handle) || records[i].status != ST_OK) continue;
+        if (!model.pool_values.exists(records[i].handle)) continue;
+        if (records[i].opcode == OP_POOL_PUSH && records[i].status == ST_MEM_ERROR) begin
+          model.pool_values[records[i].handle][records[i].operand0] = 1'b1;
+        end
+        if (records[i].status != ST_OK) continue;
         if (records[i].opcode == OP_POOL_PUSH) begin
           model.pool_values[records[i].handle][records[i].operand0] = 1'b1;
         end else if (records[i].opcode inside {OP_ENQ, OP_DEQ}) begin

@@ -19,6 +19,8 @@
   aln_gaddr_t ra_node_free[int][$];
   aln_gaddr_t ra_stack_free[int][$];
   aln_gaddr_t ra_list_free[int][$];
+  // Every node or buffer of a linked structure, by handle
+  bit ra_members[aln_gaddr_t][aln_gaddr_t];
   logic [63:0] ra_last_word[aln_gaddr_t];
 
   // Graph copy destinations, not in the model: pool handle and its buffers
@@ -288,12 +290,22 @@
     ra_pool[home] = make_pool(home, 8, 4, 128, 4);
     ra_set_watermarks(ra_pay_ring[home], 1'b1, 3, 7, 4, $urandom_range(LocalCores - 1));
     ra_set_watermarks(ra_pool[home], 1'b0, 2, 6, 0, $urandom_range(LocalCores - 1));
+    for (int i = 0; i < 12; i++) begin
+      ra_members[ra_stack[home]][ra_stack_free[home][i]] = 1'b1;
+      ra_members[ra_list[home]][ra_list_free[home][i]] = 1'b1;
+    end
     ra_handles[home] = '{ra_counter[home], ra_sem[home], ra_stack[home], ra_list[home],
                          ra_ptr_ring[home], ra_pay_ring[home], ra_pool[home]};
     if (ra_lists) begin
       ra_pay_list[home] = make_list(home, 1'b1, 2048, 8, 0, 4);
       ra_node_list[home] = make_list(home, 1'b0, 8, 0, 8, 4);
       for (int i = 0; i < 12; i++) ra_node_free[home].push_back(make_node(home));
+      for (int i = 0; i < 12; i++) ra_members[ra_node_list[home]][ra_node_free[home][i]] = 1'b1;
+      begin
+        bit values[logic [63:0]];
+        values = model.pool_values[ra_pay_list[home]];
+        foreach (values[value]) if (value != 0) ra_members[ra_pay_list[home]][value[47:0]] = 1'b1;
+      end
       ra_handles[home].push_back(ra_pay_list[home]);
       ra_handles[home].push_back(ra_node_list[home]);
     end
@@ -834,6 +846,52 @@
     ra_reset_running = 1'b0;
   endtask
 
+  // The link word of a node or buffer that has left its chain keeps what the order of the round
+  // left there, and the chain of a list queue takes an order that no result may show. Each link
+  // must be 0 or name a member of the same structure, the chain of a list queue must hold the
+  // model's elements, and the words are then taken from memory.
+  function automatic int ra_adopt_links(string label, aln_gaddr_t handle);
+    int failures;
+    int count[aln_gaddr_t];
+    bit members[aln_gaddr_t];
+    aln_line_t line;
+    failures = 0;
+    line = model.rd_line(handle);
+    if (line[7:4] == DESC_LIST && line[3:0] == 4'h0) begin
+      aln_gaddr_t element;
+      element = line[111:64];
+      for (int i = 0; i < int'(line[224+:32]) && i < 64; i++) begin
+        count[element]++;
+        element = model.rd64(element);
+      end
+      element = mem_read64(handle + 8);
+      for (int i = 0; i < int'(mem_read64(handle + 24) >> 32) && i < 64; i++) begin
+        count[element]--;
+        element = mem_read64(element);
+      end
+      foreach (count[value]) begin
+        if (count[value] != 0) begin
+          tb_error($sformatf("%s: list %h holds %h %0d times less than the model", label, handle,
+                             value, count[value]));
+          failures++;
+        end
+      end
+    end
+    members = ra_members[handle];
+    foreach (members[member]) begin
+      logic [63:0] link;
+      link = mem_read64(member);
+      if (link[47:0] != 0 && !members.exists(link[47:0])) begin
+        tb_error($sformatf("%s: node %h of %h links to %h, not a member", label, member, handle,
+                           link));
+        failures++;
+      end
+    end
+    if (failures != 0) return failures;
+    foreach (members[member]) model.wr64(member, mem_read64(member));
+    return 0;
+  endfunction
+
   // Commands of the round, kept for the report of a memory difference
   aln_cmd_rec ra_round_records[$];
 
@@ -910,6 +968,8 @@
       void'(model.adopt_chain(label, ra_stack[home]));
       void'(model.adopt_chain(label, ra_list[home]));
     end
+
+    foreach (ra_members[handle]) void'(ra_adopt_links(label, handle));
 
     // Memory compared in every round, so that a difference names the round that made it
     ra_show_difference(label);
