@@ -19,8 +19,9 @@
   aln_gaddr_t ra_node_free[int][$];
   aln_gaddr_t ra_stack_free[int][$];
   aln_gaddr_t ra_list_free[int][$];
-  // Every node or buffer of a linked structure, by handle
+  // Every node or buffer of a linked structure by handle, with the link word it started with
   bit ra_members[aln_gaddr_t][aln_gaddr_t];
+  logic [63:0] ra_first_link[aln_gaddr_t];
   logic [63:0] ra_last_word[aln_gaddr_t];
 
   // Graph copy destinations, not in the model: pool handle and its buffers
@@ -881,7 +882,7 @@
     foreach (members[member]) begin
       logic [63:0] link;
       link = mem_read64(member);
-      if (link[47:0] != 0 && !members.exists(link[47:0])) begin
+      if (link[47:0] != 0 && !members.exists(link[47:0]) && link != ra_first_link[member]) begin
         tb_error($sformatf("%s: node %h of %h links to %h, not a member", label, member, handle,
                            link));
         failures++;
@@ -916,9 +917,26 @@
       break;
     end
     if (!found) return;
+    // A pool entry or ring slot stands for its handle
     line = line_of(first);
-    $display("%s: first difference at %h (memory %h, model %h), commands on its line:", label,
-             first, mem_byte(first), model.image[first]);
+    foreach (model.pool_values[handle]) begin
+      aln_gaddr_t base;
+      logic [31:0] top;
+      logic [31:0] capacity;
+      bit ok;
+      model.pool_fields(model.rd_line(handle), base, top, capacity, ok);
+      if (ok && first >= base && first < base + aln_gaddr_t'(8 * capacity)) line = line_of(handle);
+    end
+    foreach (model.ring_values[handle]) begin
+      aln_ring_desc_t ring;
+      ring = aln_ring_desc_t'(model.rd_line(handle));
+      if (model.ring_ok(ring) && first >= ring.ring_base
+          && first < ring.ring_base + (aln_gaddr_t'(8) << ring.slots_log2)) begin
+        line = line_of(handle);
+      end
+    end
+    $display("%s: first difference at %h (memory %h, model %h), commands on line %h:", label,
+             first, mem_byte(first), model.image[first], line << LineOffsetWidth);
     foreach (ra_round_records[i]) begin
       aln_cmd_rec rec;
       rec = ra_round_records[i];
@@ -963,16 +981,15 @@
       end
     end
     void'(board.check_all(label));
-    void'(model.adopt_orders(label));
     for (int home = 0; home < g_num_tiles; home++) begin
       void'(model.adopt_chain(label, ra_stack[home]));
       void'(model.adopt_chain(label, ra_list[home]));
     end
-
     foreach (ra_members[handle]) void'(ra_adopt_links(label, handle));
 
     // Memory compared in every round, so that a difference names the round that made it
     ra_show_difference(label);
+    void'(model.adopt_orders(label));
     void'(model.compare_memory(label));
     for (int home = 0; home < g_num_tiles; home++) begin
       for (int i = 0; i < ra_handles[home].size(); i++) model.adopt_handle(ra_handles[home][i]);
@@ -1072,6 +1089,11 @@
     void'($value$plusargs("stall_cycles=%d", ra_stall_cycles));
     if (g_num_tiles < 3) tb_error("random_all needs at least three tiles");
     for (int home = 0; home < g_num_tiles; home++) ra_build(home);
+    foreach (ra_members[handle]) begin
+      bit members[aln_gaddr_t];
+      members = ra_members[handle];
+      foreach (members[member]) ra_first_link[member] = model.rd64(member);
+    end
     ra_watching = 1'b1;
     fork
       ra_watch_stalls();
