@@ -370,7 +370,9 @@ package aln_tb_pkg;
     // A failing payload ENQ may have written into another free buffer than the model's order
     // gave it, and its results do not name the buffer, so the bytes it may have written are
     // masked in its own buffer and in every buffer of the pool below top. Call it before the
-    // buffer is pushed back.
+    // buffer is pushed back. The engine names the buffer in result 0 although the specification
+    // leaves that field open on MEM_ERROR, so a value there that the pool has held is masked
+    // too; it only ever widens the mask.
     function void mask_failed_enq(aln_cmd_rec rec, int offset);
       aln_gaddr_t base;
       logic [31:0] top;
@@ -378,6 +380,10 @@ package aln_tb_pkg;
       logic [63:0] value;
       bit ok;
       mask(rec.model_buffer + aln_gaddr_t'(offset), rec.length);
+      if (pool_values.exists(rec.handle) && rec.result0 != 0
+          && pool_values[rec.handle].exists(rec.result0)) begin
+        mask(rec.result0[47:0] + aln_gaddr_t'(offset), rec.length);
+      end
       pool_fields(rd_line(rec.handle), base, top, capacity, ok);
       if (!ok) return;
       for (int i = 0; i < int'(top) && i < 1024; i++) begin

@@ -948,6 +948,20 @@
         $display("  %s -> %s r0=%h r1=%h launch=%0d done=%0d", rec.describe(),
                  rec.done ? rec.status.name() : "open", rec.result0, rec.result1,
                  rec.launch_time, rec.complete_time);
+
+        // Whether memory holds this ENQ's source bytes there, also past its length
+        if (rec.opcode == OP_ENQ && first >= rec.result0[47:0]
+            && first < rec.result0[47:0] + 64'd2112) begin
+          aln_gaddr_t offset;
+          string text;
+          offset = first - rec.result0[47:0] - (ra_on_list(rec.handle) ? 8 : 0);
+          text = "";
+          for (int b = 0; b < 8; b++) begin
+            text = {text, $sformatf(" %h/%h", mem_byte(first + aln_gaddr_t'(b)),
+                                    model.rd8(rec.operand0[47:0] + offset + aln_gaddr_t'(b)))};
+          end
+          $display("    memory/source at offset %0d:%s", offset, text);
+        end
       end
     end
   endfunction
