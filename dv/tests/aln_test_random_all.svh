@@ -407,13 +407,11 @@
   // GRAPH_COPY of graph 0, or a flushing copy of graph 1 with every line dirty in the L2,
   // whose dirty data equals memory so that the copy is the same either way. The memory model
   // fails a read of a dirty line, so every line must be written back before the walk reads it.
-  task automatic ra_graph_copy(int tile, int core, int home, int which, bit async);
+  task automatic ra_graph_copy(int tile, int core, int home, int which, bit flush, bit async);
     aln_cmd_rec rec;
     int destination;
-    bit flush;
     string label;
     do destination = $urandom_range(g_num_tiles - 1); while (destination == ra_blocked);
-    flush = (which == 1) ? 1'b1 : 1'($urandom_range(1));
     if (which == 1) begin
       ra_graph_lock[home].get(1);
       foreach (ra_graph[home][1].lines[line]) g_l2_dirty[line] = mem_line(line << LineOffsetWidth);
@@ -457,13 +455,11 @@
   endtask
 
   // GRAPH_WRITEBACK or GRAPH_INVALIDATE of graph 0
-  task automatic ra_graph_maint(int tile, int core, int home, bit async);
+  task automatic ra_graph_maint(int tile, int core, int home, aln_opcode_e opcode, bit async);
     aln_cmd_rec rec;
-    aln_opcode_e opcode;
     aln_l2_op_e op;
     int first_id;
     string label;
-    opcode = $urandom_range(1) ? OP_GRAPH_WRITEBACK : OP_GRAPH_INVALIDATE;
     op = (opcode == OP_GRAPH_WRITEBACK) ? L2_WRITEBACK : L2_INVALIDATE;
     label = $sformatf("random_all %s of graph %0d.0", opcode.name(), home);
     first_id = l2_next;
@@ -481,10 +477,9 @@
   endtask
 
   // A range of the core's own region on the home, with one line either side also dirty
-  task automatic ra_range(int tile, int core, int home, bit async);
+  task automatic ra_range(int tile, int core, int home, aln_opcode_e opcode, bit async);
     int sizes[8] = '{0, 1, 8, 63, 64, 200, 1000, 3000};
     aln_cmd_rec rec;
-    aln_opcode_e opcode;
     aln_l2_op_e op;
     aln_gaddr_t region;
     aln_gaddr_t start;
@@ -501,7 +496,6 @@
     region = ra_region[ra_key(tile, core) * 128 + home];
     bytes = longint'(sizes[$urandom_range(7)]);
     start = region + aln_gaddr_t'($urandom_range(4096 - int'(bytes)));
-    opcode = $urandom_range(1) ? OP_RANGE_WRITEBACK : OP_RANGE_INVALIDATE;
     op = (opcode == OP_RANGE_WRITEBACK) ? L2_WRITEBACK : L2_INVALIDATE;
     label = $sformatf("random_all %s %0d bytes", opcode.name(), bytes);
     add_lines(lines, start, bytes);
@@ -537,6 +531,17 @@
     end
   endtask
 
+  // Sync or async: forced while a variant has not been issued both ways, random after that. A
+  // command that runs beside the core's next ones is async.
+  bit ra_tried[string];
+
+  function automatic bit ra_choose_async(string key, bit concurrent);
+    if (concurrent) return 1'b1;
+    if (!ra_tried.exists({key, " sync"})) return 1'b0;
+    if (!ra_tried.exists({key, " async"})) return 1'b1;
+    return 1'($urandom_range(1));
+  endfunction
+
   function automatic int ra_wait_budget();
     return ($urandom_range(1) == 0) ? 0 : $urandom_range(150, 20);
   endfunction
@@ -550,6 +555,8 @@
                         4, 4, 3, 3};
     int total;
     int pick;
+    int variant;
+    string key;
     bit async;
     aln_cmd_rec rec;
     aln_gaddr_t node;
@@ -566,7 +573,16 @@
       end
       pick -= weights[i];
     end
-    async = concurrent || $urandom_range(1);
+    // Variants of a pick, so that each class is issued both sync and async
+    unique case (pick)
+      16, 17, 19: variant = $urandom_range(1);
+      23: variant = ra_tried.exists("23.2 sync") && ra_tried.exists("23.2 async")
+                    ? $urandom_range(2) : 2;
+      default: variant = 0;
+    endcase
+    key = $sformatf("%0d.%0d", pick, variant);
+    async = ra_choose_async(key, concurrent);
+    key = {key, async ? " async" : " sync"};
     unique case (pick)
       0: rec = cmd(tile, core, OP_FETCH_ADD, ra_counter[home], 64'($urandom_range(9, 1)),
                    64'($urandom_range(3)));
@@ -630,17 +646,21 @@
       14: rec = cmd(tile, core, OP_POOL_POP, ra_pay_ring[home]);
       15: rec = cmd(tile, core, OP_DEQ_PTR, ra_pay_ring[home], '0, '0, '0, 0, ra_wait_budget());
       16, 18: begin
-        ra_graph_copy(tile, core, home, pick == 18, async);
+        ra_tried[key] = 1'b1;
+        ra_graph_copy(tile, core, home, pick == 18, pick == 18 || variant == 1, async);
         return;
       end
       17: begin
-        ra_graph_maint(tile, core, home, async);
+        ra_tried[key] = 1'b1;
+        ra_graph_maint(tile, core, home, variant ? OP_GRAPH_WRITEBACK : OP_GRAPH_INVALIDATE,
+                       async);
         return;
       end
       19: begin
         if (ra_range_busy.exists(ra_key(tile, core)) && ra_range_busy[ra_key(tile, core)]) return;
         ra_range_busy[ra_key(tile, core)] = 1'b1;
-        ra_range(tile, core, home, async);
+        ra_tried[key] = 1'b1;
+        ra_range(tile, core, home, variant ? OP_RANGE_WRITEBACK : OP_RANGE_INVALIDATE, async);
         ra_range_busy[ra_key(tile, core)] = 1'b0;
         return;
       end
@@ -682,7 +702,7 @@
       end
       27: rec = cmd(tile, core, OP_DEQ_PTR, ra_node_list[home], '0, '0, '0, 0, ra_wait_budget());
       default: begin
-        unique case ($urandom_range(2))
+        unique case (variant)
           0: begin
             aln_gaddr_t source;
             length = $urandom_range(1) ? 2 : 3000;
@@ -695,6 +715,7 @@
         endcase
       end
     endcase
+    ra_tried[key] = 1'b1;
     ra_run(rec, async);
     ra_count(pick == 14 ? "OP_POOL_POP of a queue buffer"
              : pick == 15 ? "OP_DEQ_PTR ring taking a buffer" : ra_class(rec), rec);
