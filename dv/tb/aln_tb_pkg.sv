@@ -1110,6 +1110,8 @@ package aln_tb_pkg;
       if (ring.kind == DESC_RING) begin
         mask(handle + 56, 8);
         mask(handle + 49, 1);
+      end else if (ring.kind == DESC_LIST) begin
+        mask(handle + 49, 1);
       end else if (ring.kind == DESC_POOL) begin
         mask(handle + 27, 1);
       end

@@ -985,6 +985,17 @@
         end
       end
     end
+    $display("  payload ENQs of the round on tile %0d that did not complete OK:",
+             home_of(first));
+    foreach (ra_round_records[i]) begin
+      aln_cmd_rec rec;
+      rec = ra_round_records[i];
+      if (rec.opcode != OP_ENQ || home_of(rec.handle) != home_of(first)) continue;
+      if (rec.done && rec.status == ST_OK) continue;
+      $display("  %s -> %s r0=%h launch=%0d done=%0d", rec.describe(),
+               rec.done ? rec.status.name() : "open", rec.result0, rec.launch_time,
+               rec.complete_time);
+    end
   endfunction
 
   // Progress by cycle, and with +wall the time of day, to see where a run spends its time
