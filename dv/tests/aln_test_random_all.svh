@@ -1033,6 +1033,17 @@
     end
     foreach (ra_members[handle]) void'(ra_adopt_links(label, handle));
 
+    // A failing ENQ's partial payload may have landed after a copy that the model placed later,
+    // so its buffer is masked again once the round is over
+    foreach (ra_round_records[i]) begin
+      aln_cmd_rec rec;
+      rec = ra_round_records[i];
+      if (rec.opcode != OP_ENQ || !rec.done || rec.status != ST_MEM_ERROR) continue;
+      if (!model.pool_values.exists(rec.handle)) continue;
+      if (!model.pool_values[rec.handle].exists(rec.result0)) continue;
+      model.mask(rec.result0[47:0] + (ra_on_list(rec.handle) ? 8 : 0), rec.length);
+    end
+
     // Memory compared in every round, so that a difference names the round that made it
     ra_show_difference(label);
     void'(model.adopt_orders(label));
