@@ -1268,6 +1268,8 @@ package aln_tb_pkg;
       bit seen[aln_gaddr_t];
       int failures;
       failures = 0;
+      // Nothing is undone past a check, so the model's undo log starts again here
+      model.undo_log.delete();
       foreach (records[i]) begin
         if (!records[i].launched) continue;
         if (!records[i].done) begin
