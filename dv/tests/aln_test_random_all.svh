@@ -985,6 +985,25 @@
         end
       end
     end
+    // The ENQ of the round whose source holds the eight bytes that memory shows there
+    foreach (ra_round_records[i]) begin
+      aln_cmd_rec rec;
+      rec = ra_round_records[i];
+      if (rec.opcode != OP_ENQ || rec.length < 8) continue;
+      for (int offset = 0; offset <= rec.length - 8; offset++) begin
+        bit same;
+        same = 1'b1;
+        for (int b = 0; b < 8 && same; b++) begin
+          same = mem_byte(first + aln_gaddr_t'(b))
+              == model.rd8(rec.operand0[47:0] + aln_gaddr_t'(offset + b));
+        end
+        if (same) begin
+          $display("  memory there holds the source bytes of %s at offset %0d -> %s r0=%h",
+                   rec.describe(), offset, rec.done ? rec.status.name() : "open", rec.result0);
+          break;
+        end
+      end
+    end
     $display("  payload ENQs of the round on tile %0d that did not complete OK:",
              home_of(first));
     foreach (ra_round_records[i]) begin
