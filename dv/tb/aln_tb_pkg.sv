@@ -1404,6 +1404,7 @@ package aln_tb_pkg;
             if (i > 0 && frames[i - 1].move_kind[frames[i - 1].choice - 1] == MV_WAKE) wakes++;
           end
           note_steps(steps);
+          note_long_search(handle, steps, total, label);
           return 0;
         end
         steps++;
@@ -1447,6 +1448,14 @@ package aln_tb_pkg;
     function void note_steps(int steps);
       total_steps += longint'(steps);
       if (steps > largest_steps) largest_steps = steps;
+    endfunction
+
+    // Searches that come near the budget are named, so that a budget in use can be judged
+    function void note_long_search(aln_gaddr_t handle, int steps, int total, string label);
+      if (steps > search_budget / 10) begin
+        $display("%s: handle %h took %0d search moves for %0d commands", label, handle, steps,
+                 total);
+      end
     endfunction
 
     // A failing handle as a short case: the state before its commands, the longest prefix of a
