@@ -1004,6 +1004,36 @@
         end
       end
     end
+    // Anywhere else in the model's image that holds those eight bytes
+    begin
+      int shown;
+      shown = 0;
+      foreach (model.image[addr]) begin
+        bit same;
+        if (addr[47] || shown >= 4 || (addr >= first - 64 && addr <= first + 64)) continue;
+        same = 1'b1;
+        for (int b = 0; b < 8 && same; b++) begin
+          same = model.rd8(addr + aln_gaddr_t'(b)) == mem_byte(first + aln_gaddr_t'(b));
+        end
+        if (same) begin
+          $display("  the model holds those bytes at %h", addr);
+          shown++;
+        end
+      end
+      shown = 0;
+      foreach (g_mem[addr]) begin
+        bit same;
+        if (shown >= 4 || (addr >= first - 64 && addr <= first + 64)) continue;
+        same = 1'b1;
+        for (int b = 0; b < 8 && same; b++) begin
+          same = mem_byte(addr + aln_gaddr_t'(b)) == mem_byte(first + aln_gaddr_t'(b));
+        end
+        if (same) begin
+          $display("  memory holds those bytes also at %h", addr);
+          shown++;
+        end
+      end
+    end
     $display("  payload ENQs of the round on tile %0d that did not complete OK:",
              home_of(first));
     foreach (ra_round_records[i]) begin
