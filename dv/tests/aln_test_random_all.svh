@@ -948,6 +948,14 @@
       model.pool_fields(model.rd_line(handle), base, top, capacity, ok);
       if (ok && first >= base && first < base + aln_gaddr_t'(8 * capacity)) line = line_of(handle);
     end
+    foreach (model.pool_values[handle]) begin
+      bit values[logic [63:0]];
+      values = model.pool_values[handle];
+      foreach (values[value]) begin
+        if (value == 0 || value[63:48] != 0) continue;
+        if (first >= value[47:0] && first < value[47:0] + 64'd2112) line = line_of(value[47:0]);
+      end
+    end
     foreach (model.ring_values[handle]) begin
       aln_ring_desc_t ring;
       ring = aln_ring_desc_t'(model.rd_line(handle));
