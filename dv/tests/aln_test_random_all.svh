@@ -1090,15 +1090,27 @@
     end
     foreach (ra_members[handle]) void'(ra_adopt_links(label, handle));
 
-    // A failing ENQ's partial payload may have landed after a copy that the model placed later,
-    // so its buffer is masked again once the round is over
-    foreach (ra_round_records[i]) begin
-      aln_cmd_rec rec;
-      rec = ra_round_records[i];
-      if (rec.opcode != OP_ENQ || !rec.done || rec.status != ST_MEM_ERROR) continue;
-      if (!model.pool_values.exists(rec.handle)) continue;
-      if (!model.pool_values[rec.handle].exists(rec.result0)) continue;
-      model.mask(rec.result0[47:0] + (ra_on_list(rec.handle) ? 8 : 0), rec.length);
+    // A failing ENQ's partial payload may have landed after a copy that the model placed
+    // earlier, so its buffer is masked again once the round is over, and so is every DEQ
+    // destination of the round that was filled from that buffer
+    begin
+      bit failed[aln_gaddr_t];
+      foreach (ra_round_records[i]) begin
+        aln_cmd_rec rec;
+        rec = ra_round_records[i];
+        if (rec.opcode != OP_ENQ || !rec.done || rec.status != ST_MEM_ERROR) continue;
+        if (!model.pool_values.exists(rec.handle)) continue;
+        if (!model.pool_values[rec.handle].exists(rec.result0)) continue;
+        model.mask(rec.result0[47:0] + (ra_on_list(rec.handle) ? 8 : 0), rec.length);
+        failed[rec.result0[47:0]] = 1'b1;
+      end
+      foreach (ra_round_records[i]) begin
+        aln_cmd_rec rec;
+        rec = ra_round_records[i];
+        if (rec.opcode != OP_DEQ || !rec.done || rec.status != ST_OK) continue;
+        if (!failed.exists(rec.result0[47:0])) continue;
+        model.mask(rec.operand0[47:0], int'(rec.result1[31:0]));
+      end
     end
 
     // Memory compared in every round, so that a difference names the round that made it
