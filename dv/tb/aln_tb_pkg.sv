@@ -1206,16 +1206,18 @@ package aln_tb_pkg;
   // Checks the completions of each handle against some legal order of its operations. The
   // order per core follows launch order, a command launched after another completed comes after
   // it, and enqueues publish in arrival order.
-  // The search is bounded per handle: at most search_budget moves, and states that led nowhere
-  // are kept as 64-bit hashes, at most dead_limit of them. A handle that runs out of moves
-  // fails as undecided.
+  // The search is bounded per handle: at most search_budget moves, and fewer on a handle with
+  // many commands, because a move costs time in proportion to them (work_budget is moves times
+  // commands). States that led nowhere are kept as 64-bit hashes, at most dead_limit of them. A
+  // handle that runs out of moves fails as undecided.
   class aln_scoreboard;
     aln_ref_model model;
     aln_cmd_rec records[$];
     int epoch;
     int next_id;
-    int search_budget = 500000;
-    int dead_limit = 500000;
+    int search_budget = 200000;
+    longint work_budget = 20000000;
+    int dead_limit = 200000;
     longint unsigned total_steps;
     int largest_steps;
     int checked;
@@ -1408,7 +1410,7 @@ package aln_tb_pkg;
           return 0;
         end
         steps++;
-        if (steps > search_budget) begin
+        if (steps > search_budget || longint'(steps) * longint'(total) > work_budget) begin
           note_steps(steps);
           model.undo_to(frames[0].mark);
           show_failure(handle, cmds, deepest_kind, deepest_arg, deepest_resolved);
