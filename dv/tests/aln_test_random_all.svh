@@ -914,8 +914,12 @@
     return 0;
   endfunction
 
-  // Commands of the round, kept for the report of a memory difference
+  // Commands of the round, kept for the report of a memory difference, and every payload ENQ
+  // of the run with the round it ran in
   aln_cmd_rec ra_round_records[$];
+  aln_cmd_rec ra_all_enqs[$];
+  int ra_enq_round[int];
+  int ra_round;
 
   // The first byte that differs outside the pool and ring arrays, and the commands of the round
   // that named its line as handle, operand or result. It is printed ahead of the compare because
@@ -993,11 +997,11 @@
         end
       end
     end
-    // The ENQ of the round whose source holds the eight bytes that memory shows there
-    foreach (ra_round_records[i]) begin
+    // The ENQ of the run whose source holds the eight bytes that memory shows there
+    foreach (ra_all_enqs[i]) begin
       aln_cmd_rec rec;
-      rec = ra_round_records[i];
-      if (rec.opcode != OP_ENQ || rec.length < 8) continue;
+      rec = ra_all_enqs[i];
+      if (rec.length < 8) continue;
       for (int offset = 0; offset <= rec.length - 8; offset++) begin
         bit same;
         same = 1'b1;
@@ -1006,8 +1010,10 @@
               == model.rd8(rec.operand0[47:0] + aln_gaddr_t'(offset + b));
         end
         if (same) begin
-          $display("  memory there holds the source bytes of %s at offset %0d -> %s r0=%h",
-                   rec.describe(), offset, rec.done ? rec.status.name() : "open", rec.result0);
+          $display("  memory there holds the source bytes of %s at offset %0d, round %0d -> %s r0=%h",
+                   rec.describe(), offset, ra_enq_round[rec.id],
+                   rec.done ? rec.status.name() : "open", rec.result0);
+          $display("    launch=%0d done=%0d", rec.launch_time, rec.complete_time);
           break;
         end
       end
@@ -1073,6 +1079,11 @@
     g_read_err.delete();
     g_write_err.delete();
     ra_round_records = board.records;
+    foreach (board.records[i]) begin
+      if (board.records[i].opcode != OP_ENQ) continue;
+      ra_all_enqs.push_back(board.records[i]);
+      ra_enq_round[board.records[i].id] = ra_round;
+    end
     void'(board.check_all(label));
 
     // Every handle invalidated, so that faulted ones work again in the next round. Orders
@@ -1236,6 +1247,7 @@
       string label;
       label = $sformatf("random_all round %0d", round);
       ra_error_round = round % 2 == 1;
+      ra_round = round;
       for (int home = 0; home < g_num_tiles; home++) ra_round_errors(home);
       for (int t = 0; t < g_num_tiles; t++) begin
         for (int c = 0; c < LocalCores; c++) begin
