@@ -367,30 +367,11 @@ package aln_tb_pkg;
       end
     endfunction
 
-    // A failing payload ENQ may have written into another free buffer than the model's order
-    // gave it, and its results do not name the buffer, so the bytes it may have written are
-    // masked in its own buffer and in every buffer of the pool below top. Call it before the
-    // buffer is pushed back. The engine names the buffer in result 0 although the specification
-    // leaves that field open on MEM_ERROR, so a value there that the pool has held is masked
-    // too; it only ever widens the mask.
+    // A failing payload ENQ may have written any part of its payload into the buffer it
+    // popped. The random test also masks the buffer that the engine names in result 0, once
+    // the round is over, because the search must stay cheap.
     function void mask_failed_enq(aln_cmd_rec rec, int offset);
-      aln_gaddr_t base;
-      logic [31:0] top;
-      logic [31:0] capacity;
-      logic [63:0] value;
-      bit ok;
       mask(rec.model_buffer + aln_gaddr_t'(offset), rec.length);
-      if (pool_values.exists(rec.handle) && rec.result0 != 0
-          && pool_values[rec.handle].exists(rec.result0)) begin
-        mask(rec.result0[47:0] + aln_gaddr_t'(offset), rec.length);
-      end
-      pool_fields(rd_line(rec.handle), base, top, capacity, ok);
-      if (!ok) return;
-      for (int i = 0; i < int'(top) && i < 1024; i++) begin
-        value = rd64(base + aln_gaddr_t'(8 * i));
-        if (value == 0 || value[63:48] != 0) continue;
-        mask(aln_gaddr_t'(value) + aln_gaddr_t'(offset), rec.length);
-      end
     endfunction
 
     // First phase (or a retry of a waiter). allow_park chooses the waiting branch where the
@@ -1331,6 +1312,9 @@ package aln_tb_pkg;
       end
       total = cmds.size();
       if (total == 0) return 0;
+      if ($test$plusargs("show_search")) begin
+        $display("%s: searching handle %h, %0d commands", label, handle, total);
+      end
 
       // Group by source in launch order
       foreach (cmds[i]) begin
