@@ -666,13 +666,16 @@
       end
       20: begin
         if (ra_error_round) return;
-        rec = cmd(tile, core, OP_DESC_FLUSH, ra_handles[home][$urandom_range(ra_handles[home].size() - 1)]);
+        rec = cmd(tile, core, OP_DESC_FLUSH,
+                  ra_handles[home][$urandom_range(ra_handles[home].size() - 1)]);
       end
       21: begin
         if (ra_error_round) return;
-        rec = cmd(tile, core, OP_DESC_INVALIDATE, ra_handles[home][$urandom_range(ra_handles[home].size() - 1)]);
+        rec = cmd(tile, core, OP_DESC_INVALIDATE,
+                  ra_handles[home][$urandom_range(ra_handles[home].size() - 1)]);
       end
-      22: rec = cmd(tile, core, OP_FLUSH_ALL, ra_handles[home][$urandom_range(ra_handles[home].size() - 1)]);
+      22: rec = cmd(tile, core, OP_FLUSH_ALL,
+                    ra_handles[home][$urandom_range(ra_handles[home].size() - 1)]);
       24: begin
         aln_gaddr_t source;
         length = lengths[$urandom_range(6)];
@@ -1010,9 +1013,9 @@
               == model.rd8(rec.operand0[47:0] + aln_gaddr_t'(offset + b));
         end
         if (same) begin
-          $display("  memory there holds the source bytes of %s at offset %0d, round %0d -> %s r0=%h",
-                   rec.describe(), offset, ra_enq_round[rec.id],
-                   rec.done ? rec.status.name() : "open", rec.result0);
+          $display("  memory there holds the source bytes of %s at offset %0d, round %0d",
+                   rec.describe(), offset, ra_enq_round[rec.id]);
+          $display("    -> %s r0=%h", rec.done ? rec.status.name() : "open", rec.result0);
           $display("    launch=%0d done=%0d", rec.launch_time, rec.complete_time);
           break;
         end
