@@ -305,6 +305,17 @@ package aln_tb_pkg;
       return desc.kind == DESC_RING && desc.version == 4'h0;
     endfunction
 
+    // A line that only looks like a ring or pool (a counter word, a node address) can hold any
+    // head, tail or top, so walks over its slots and entries are taken only when they fit
+    function bit ring_walk_ok(aln_ring_desc_t desc);
+      return ring_ok(desc) && desc.tail - desc.head <= (32'd1 << desc.slots_log2)
+          && desc.tail - desc.head <= 32'd4096;
+    endfunction
+
+    function bit pool_walk_ok(logic [31:0] top, logic [31:0] capacity);
+      return capacity != 0 && capacity <= 32'd65536 && top <= capacity;
+    endfunction
+
     function aln_gaddr_t slot_addr(aln_ring_desc_t desc, logic [31:0] index);
       logic [31:0] mask_bits;
       mask_bits = (32'd1 << desc.slots_log2) - 1;
@@ -1076,13 +1087,13 @@ package aln_tb_pkg;
       end
       wr_line(handle, line);
       ring = aln_ring_desc_t'(line);
-      if (ring_ok(ring)) begin
+      if (ring_walk_ok(ring)) begin
         for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
           wr64(slot_addr(ring, i), mem_read64(slot_addr(ring, i)));
         end
       end
       pool_fields(line, base, top, capacity, ok);
-      if (ok && capacity != 0) begin
+      if (ok && pool_walk_ok(top, capacity)) begin
         for (int i = 0; i < int'(top); i++) begin
           wr64(base + aln_gaddr_t'(8 * i), mem_read64(base + aln_gaddr_t'(8 * i)));
         end
@@ -1516,13 +1527,13 @@ package aln_tb_pkg;
       // Memory behind the line
       ring = aln_ring_desc_t'(line);
       model.pool_fields(line, base, top, capacity, ok);
-      if (model.ring_ok(ring)) begin
+      if (model.ring_walk_ok(ring)) begin
         for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
           hash = mix(hash, model.rd64(model.slot_addr(ring, i)));
         end
       end
-      if (ok && capacity != 0) begin
-        for (int i = 0; i < int'(top) && i < 1024; i++) begin
+      if (ok && model.pool_walk_ok(top, capacity)) begin
+        for (int i = 0; i < int'(top) && i < 4096; i++) begin
           hash = mix(hash, model.rd64(base + aln_gaddr_t'(8 * i)));
         end
       end
@@ -1555,7 +1566,7 @@ package aln_tb_pkg;
       ring = aln_ring_desc_t'(line);
       $display("  model: words %h %h, faulted %0d", line[63:0], line[127:64],
                model.faulted(handle));
-      if (model.ring_ok(ring)) begin
+      if (model.ring_walk_ok(ring)) begin
         $display("  ring: head %0d tail %0d pending %0d", ring.head, ring.tail, ring.pending);
         for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
           $display("    slot %0d: %h", i, model.rd64(model.slot_addr(ring, i)));
@@ -1570,7 +1581,7 @@ package aln_tb_pkg;
         end
       end
       model.pool_fields(line, base, top, capacity, ok);
-      if (ok && capacity != 0) begin
+      if (ok && model.pool_walk_ok(top, capacity)) begin
         $display("  pool: top %0d of %0d", top, capacity);
         for (int i = 0; i < int'(top); i++) $display("    %0d: %h", i,
                                                     model.rd64(base + aln_gaddr_t'(8 * i)));
