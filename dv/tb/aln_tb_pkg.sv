@@ -313,7 +313,7 @@ package aln_tb_pkg;
     endfunction
 
     function bit pool_walk_ok(logic [31:0] top, logic [31:0] capacity);
-      return capacity != 0 && capacity <= 32'd65536 && top <= capacity;
+      return capacity != 0 && capacity <= 32'd4096 && top <= capacity;
     endfunction
 
     function aln_gaddr_t slot_addr(aln_ring_desc_t desc, logic [31:0] index);
