@@ -368,13 +368,13 @@ package aln_tb_pkg;
       return (ring.kind inside {DESC_RING, DESC_LIST}) ? ring.wait_bound : pool.wait_bound;
     endfunction
 
-    // Bytes that the model cannot predict stay unpredictable where they are copied, and a known
-    // byte copied over an unpredictable one is compared again
+    // Bytes that the model cannot predict stay unpredictable where they are copied. A masked byte
+    // stays masked when a known one is copied over it, because the search does not undo masks
+    // and may have tried that copy in an order it then dropped.
     function void copy_bytes(aln_gaddr_t src, aln_gaddr_t dst, int bytes);
       for (int i = 0; i < bytes; i++) begin
         wr8(dst + aln_gaddr_t'(i), rd8(src + aln_gaddr_t'(i)));
         if (no_compare.exists(src + aln_gaddr_t'(i))) no_compare[dst + aln_gaddr_t'(i)] = 1'b1;
-        else no_compare.delete(dst + aln_gaddr_t'(i));
       end
     endfunction
 
