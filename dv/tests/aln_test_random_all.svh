@@ -914,6 +914,18 @@
     end
     if (failures != 0) return failures;
     foreach (members[member]) model.wr64(member, mem_read64(member));
+
+    // The head link and tail of a list queue follow the order of its last publishes
+    if (line[7:4] == DESC_LIST && line[3:0] == 4'h0) begin
+      aln_gaddr_t tail;
+      tail = mem_read64(handle + 16);
+      if (tail != 0 && !members.exists(tail)) begin
+        tb_error($sformatf("%s: list %h has tail %h, not a member", label, handle, tail));
+        return 1;
+      end
+      model.wr64(handle + 8, mem_read64(handle + 8));
+      model.wr64(handle + 16, 64'(tail));
+    end
     return 0;
   endfunction
 
