@@ -313,6 +313,17 @@ package aln_tb_pkg;
       return desc.kind == DESC_RING && desc.version == 4'h0;
     endfunction
 
+    // A line that only looks like a ring or pool (a counter word, a node address) can hold any
+    // head, tail or top, so walks over its slots and entries are taken only when they fit
+    function bit ring_walk_ok(aln_ring_desc_t desc);
+      return ring_ok(desc) && desc.tail - desc.head <= (32'd1 << desc.slots_log2)
+          && desc.tail - desc.head <= 32'd4096;
+    endfunction
+
+    function bit pool_walk_ok(logic [31:0] top, logic [31:0] capacity);
+      return capacity != 0 && capacity <= 32'd4096 && top <= capacity;
+    endfunction
+
     function aln_gaddr_t slot_addr(aln_ring_desc_t desc, logic [31:0] index);
       logic [31:0] mask_bits;
       mask_bits = (32'd1 << desc.slots_log2) - 1;
@@ -365,12 +376,21 @@ package aln_tb_pkg;
       return (ring.kind inside {DESC_RING, DESC_LIST}) ? ring.wait_bound : pool.wait_bound;
     endfunction
 
-    // Bytes that the model cannot predict stay unpredictable where they are copied
+    // Bytes that the model cannot predict stay unpredictable where they are copied. A masked byte
+    // stays masked when a known one is copied over it, because the search does not undo masks
+    // and may have tried that copy in an order it then dropped.
     function void copy_bytes(aln_gaddr_t src, aln_gaddr_t dst, int bytes);
       for (int i = 0; i < bytes; i++) begin
         wr8(dst + aln_gaddr_t'(i), rd8(src + aln_gaddr_t'(i)));
         if (no_compare.exists(src + aln_gaddr_t'(i))) no_compare[dst + aln_gaddr_t'(i)] = 1'b1;
       end
+    endfunction
+
+    // A failing payload ENQ may have written any part of its payload into the buffer it
+    // popped. The random test also masks the buffer that the engine names in result 0, once
+    // the round is over, because the search must stay cheap.
+    function void mask_failed_enq(aln_cmd_rec rec, int offset);
+      mask(rec.model_buffer + aln_gaddr_t'(offset), rec.length);
     endfunction
 
     // First phase (or a retry of a waiter). allow_park chooses the waiting branch where the
@@ -816,10 +836,10 @@ package aln_tb_pkg;
         list_words(line, head_link, tail, pending, count, limit);
         if (range_hits(rec.read_err, rec.operand0[47:0], rec.length)
             || range_hits(rec.write_err, rec.model_buffer + 8, rec.length)) begin
+          mask_failed_enq(rec, 8);
           wr64(base + aln_gaddr_t'(top * 8), 64'(rec.model_buffer));
           wr_line(rec.handle, pool_set_top(line, top + 1));
           list_store(rec.handle, head_link, tail, pending - 1, count);
-          mask(rec.model_buffer + 8, rec.length);
           status = ST_MEM_ERROR;
           check_results = 1'b0;
           return;
@@ -867,14 +887,13 @@ package aln_tb_pkg;
         source = rec.operand0[47:0];
         if (range_hits(rec.read_err, source, rec.length)
             || range_hits(rec.write_err, rec.model_buffer, rec.length)) begin
+          mask_failed_enq(rec, 0);
           wr64(ring.pool_base + aln_gaddr_t'(ring.pool_top * 8), 64'(rec.model_buffer));
           ring.pool_top = ring.pool_top + 1;
           ring.pending = ring.pending - 1;
           wr_line(rec.handle, aln_line_t'(ring));
           status = ST_MEM_ERROR;
           check_results = 1'b0;
-          // The popped buffer may hold any part of the payload
-          mask(rec.model_buffer, rec.length);
           return;
         end
         copy_bytes(source, rec.model_buffer, rec.length);
@@ -1076,13 +1095,13 @@ package aln_tb_pkg;
       end
       wr_line(handle, line);
       ring = aln_ring_desc_t'(line);
-      if (ring_ok(ring)) begin
+      if (ring_walk_ok(ring)) begin
         for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
           wr64(slot_addr(ring, i), mem_read64(slot_addr(ring, i)));
         end
       end
       pool_fields(line, base, top, capacity, ok);
-      if (ok && capacity != 0) begin
+      if (ok && pool_walk_ok(top, capacity)) begin
         for (int i = 0; i < int'(top); i++) begin
           wr64(base + aln_gaddr_t'(8 * i), mem_read64(base + aln_gaddr_t'(8 * i)));
         end
@@ -1090,6 +1109,8 @@ package aln_tb_pkg;
       for (int i = 0; i < LineBytes; i++) no_compare.delete(handle + aln_gaddr_t'(i));
       if (ring.kind == DESC_RING) begin
         mask(handle + 56, 8);
+        mask(handle + 49, 1);
+      end else if (ring.kind == DESC_LIST) begin
         mask(handle + 49, 1);
       end else if (ring.kind == DESC_POOL) begin
         mask(handle + 27, 1);
@@ -1179,24 +1200,33 @@ package aln_tb_pkg;
     int second_queue[$];
     int parked[$];
     bit resolved[$];
-    string key;
+    longint unsigned key;
   endclass
 
   // Checks the completions of each handle against some legal order of its operations. The
   // order per core follows launch order, a command launched after another completed comes after
   // it, and enqueues publish in arrival order.
+  // The search is bounded per handle: at most search_budget moves, and fewer on a handle with
+  // many commands, because a move costs time in proportion to them (work_budget is moves times
+  // commands). States that led nowhere are kept as 64-bit hashes, at most dead_limit of them. A
+  // handle that runs out of moves fails as undecided.
   class aln_scoreboard;
     aln_ref_model model;
     aln_cmd_rec records[$];
     int epoch;
     int next_id;
-    int search_budget = 2000000;
+    int search_budget = 200000;
+    longint work_budget = 20000000;
+    int dead_limit = 200000;
+    longint unsigned total_steps;
+    int largest_steps;
     int checked;
     int outcome_count[string];
     int wakes;
 
     function new(aln_ref_model ref_model);
       model = ref_model;
+      void'($value$plusargs("search_budget=%d", search_budget));
     endfunction
 
     function aln_cmd_rec create();
@@ -1240,6 +1270,8 @@ package aln_tb_pkg;
       bit seen[aln_gaddr_t];
       int failures;
       failures = 0;
+      // Nothing is undone past a check, so the model's undo log starts again here
+      model.undo_log.delete();
       foreach (records[i]) begin
         if (!records[i].launched) continue;
         if (!records[i].done) begin
@@ -1253,8 +1285,13 @@ package aln_tb_pkg;
         end
       end
       foreach (handles[i]) failures += check_handle(handles[i], label);
+      // A push that completed MEM_ERROR on a faulted pool may still have written its entry
       foreach (records[i]) begin
-        if (!model.pool_values.exists(records[i].handle) || records[i].status != ST_OK) continue;
+        if (!model.pool_values.exists(records[i].handle)) continue;
+        if (records[i].opcode == OP_POOL_PUSH && records[i].status == ST_MEM_ERROR) begin
+          model.pool_values[records[i].handle][records[i].operand0] = 1'b1;
+        end
+        if (records[i].status != ST_OK) continue;
         if (records[i].opcode == OP_POOL_PUSH) begin
           model.pool_values[records[i].handle][records[i].operand0] = 1'b1;
         end else if (records[i].opcode inside {OP_ENQ, OP_DEQ}) begin
@@ -1280,7 +1317,12 @@ package aln_tb_pkg;
       int key;
       int found;
       bit progress;
-      bit dead[string];
+      bit dead[longint unsigned];
+      int deepest;
+      int depth_resolved;
+      aln_move_kind_e deepest_kind[$];
+      int deepest_arg[$];
+      bit deepest_resolved[$];
 
       foreach (records[i]) begin
         if (records[i].launched && records[i].done && records[i].handle == handle) begin
@@ -1289,6 +1331,9 @@ package aln_tb_pkg;
       end
       total = cmds.size();
       if (total == 0) return 0;
+      if ($test$plusargs("show_search")) begin
+        $display("%s: searching handle %h, %0d commands", label, handle, total);
+      end
 
       // Group by source in launch order
       foreach (cmds[i]) begin
@@ -1324,9 +1369,25 @@ package aln_tb_pkg;
       build_moves(frame, cmds, source_cmds, prior);
       frames.push_back(frame);
       steps = 0;
+      deepest = -1;
 
       while (frames.size() > 0) begin
         top = frames[$];
+
+        // Deepest partial order, for the report of a handle that fails
+        depth_resolved = 0;
+        foreach (top.resolved[i]) depth_resolved += int'(top.resolved[i]);
+        if (depth_resolved > deepest) begin
+          deepest = depth_resolved;
+          deepest_resolved = top.resolved;
+          deepest_kind.delete();
+          deepest_arg.delete();
+          for (int i = 1; i < frames.size(); i++) begin
+            deepest_kind.push_back(frames[i - 1].move_kind[frames[i - 1].choice - 1]);
+            deepest_arg.push_back(frames[i - 1].move_arg[frames[i - 1].choice - 1]);
+          end
+        end
+
         if (all_resolved(top)) begin
           if ($test$plusargs("show_handles")) begin
             model.undo_to(frames[0].mark);
@@ -1347,14 +1408,17 @@ package aln_tb_pkg;
           foreach (frames[i]) begin
             if (i > 0 && frames[i - 1].move_kind[frames[i - 1].choice - 1] == MV_WAKE) wakes++;
           end
+          note_steps(steps);
+          note_long_search(handle, steps, total, label);
           return 0;
         end
         steps++;
-        if (steps > search_budget) begin
+        if (steps > search_budget || longint'(steps) * longint'(total) > work_budget) begin
+          note_steps(steps);
+          model.undo_to(frames[0].mark);
+          show_failure(handle, cmds, deepest_kind, deepest_arg, deepest_resolved);
           tb_error($sformatf("%s: no decision on handle %h after %0d steps (%0d commands)", label,
                              handle, steps, total));
-          model.undo_to(frames[0].mark);
-          show_handle(handle, cmds);
           return 1;
         end
         progress = 1'b0;
@@ -1363,7 +1427,7 @@ package aln_tb_pkg;
           top.choice++;
           if (frame != null) begin
             // A state reached before by another order, which led nowhere, is not searched again
-            frame.key = state_key(handle, frame, cmds);
+            frame.key = state_hash(handle, frame, cmds);
             if (dead.exists(frame.key)) begin
               model.undo_to(frame.mark);
               continue;
@@ -1376,65 +1440,125 @@ package aln_tb_pkg;
         if (!progress) begin
           void'(frames.pop_back());
           model.undo_to(top.mark);
-          dead[top.key] = 1'b1;
+          if (dead.size() < dead_limit) dead[top.key] = 1'b1;
         end
       end
+      note_steps(steps);
+      show_failure(handle, cmds, deepest_kind, deepest_arg, deepest_resolved);
       tb_error($sformatf("%s: no legal order explains the completions on handle %h", label,
                          handle));
-      show_handle(handle, cmds);
       return 1;
     endfunction
 
-    // Everything that decides the rest of a search: the commands still open, the handle's
-    // line, its live slots, pool entries or node chain, and the buffers of open second phases
-    function string state_key(aln_gaddr_t handle, aln_search_frame frame, ref aln_cmd_rec cmds[$]);
-      string key;
+    function void note_steps(int steps);
+      total_steps += longint'(steps);
+      if (steps > largest_steps) largest_steps = steps;
+    endfunction
+
+    // Searches that come near the budget are named, so that a budget in use can be judged
+    function void note_long_search(aln_gaddr_t handle, int steps, int total, string label);
+      if (steps > search_budget / 10) begin
+        $display("%s: handle %h took %0d search moves for %0d commands", label, handle, steps,
+                 total);
+      end
+    endfunction
+
+    // A failing handle as a short case: the state before its commands, the longest prefix of a
+    // legal order that the search found, and the commands that no move after it explains,
+    // earliest completion first
+    function void show_failure(aln_gaddr_t handle, ref aln_cmd_rec cmds[$],
+                               ref aln_move_kind_e kinds[$], ref int args[$],
+                               ref bit resolved[$]);
+      int open[$];
+      if (g_quiet) return;
+      show_handle(handle, cmds);
+      $display("  longest legal prefix, %0d moves:", kinds.size());
+      foreach (kinds[i]) begin
+        $display("    %s %s", kinds[i].name(), cmds[args[i]].describe());
+      end
+      foreach (cmds[i]) if (i >= resolved.size() || !resolved[i]) open.push_back(i);
+      open.sort() with (cmds[item].complete_time);
+      $display("  not explained after that prefix, earliest completion first:");
+      foreach (open[i]) begin
+        if (i >= 8) break;
+        $display("    %s -> %s r0=%h r1=%h launch=%0d done=%0d", cmds[open[i]].describe(),
+                 cmds[open[i]].status.name(), cmds[open[i]].result0, cmds[open[i]].result1,
+                 cmds[open[i]].launch_time, cmds[open[i]].complete_time);
+      end
+    endfunction
+
+    // Everything that decides the rest of a search, folded into 64 bits: the commands still
+    // open, the handle's line, its live slots, pool entries or node chain, and the buffers of
+    // open second phases
+    function longint unsigned mix(longint unsigned hash, logic [63:0] value);
+      hash = (hash ^ longint'(value)) * 64'h0000_0100_0000_01b3;
+      return hash ^ (hash >> 29);
+    endfunction
+
+    function longint unsigned state_hash(aln_gaddr_t handle, aln_search_frame frame,
+                                         ref aln_cmd_rec cmds[$]);
+      longint unsigned hash;
       aln_line_t line;
       aln_ring_desc_t ring;
       aln_gaddr_t base;
       aln_gaddr_t node;
       logic [31:0] top;
       logic [31:0] capacity;
+      logic [63:0] bits;
       bit ok;
+      hash = 64'hcbf2_9ce4_8422_2325;
       line = model.rd_line(handle);
-      key = $sformatf("%h %0d ", line, model.faulted(handle));
-      foreach (frame.resolved[i]) key = {key, frame.resolved[i] ? "1" : "0"};
-      foreach (frame.next_index[i]) key = {key, $sformatf(",%0d", frame.next_index[i])};
-      key = {key, " s"};
-      foreach (frame.second_queue[i]) begin
-        key = {key, $sformatf(",%0d:%h:%0d", frame.second_queue[i],
-                              cmds[frame.second_queue[i]].model_buffer,
-                              cmds[frame.second_queue[i]].model_bytes)};
-      end
-      key = {key, " p"};
-      foreach (frame.parked[i]) key = {key, $sformatf(",%0d", frame.parked[i])};
-      key = {key, " m"};
-      ring = aln_ring_desc_t'(line);
-      model.pool_fields(line, base, top, capacity, ok);
-      if (model.ring_ok(ring)) begin
-        for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
-          key = {key, $sformatf(",%h", model.rd64(model.slot_addr(ring, i)))};
+      for (int w = 0; w < WordsPerLine; w++) hash = mix(hash, line[64*w+:64]);
+      hash = mix(hash, 64'(model.faulted(handle)));
+
+      // Open commands and where each source stands
+      bits = '0;
+      foreach (frame.resolved[i]) begin
+        bits[i%64] = frame.resolved[i];
+        if (i % 64 == 63) begin
+          hash = mix(hash, bits);
+          bits = '0;
         end
       end
-      if (ok && capacity != 0) begin
-        for (int i = 0; i < int'(top) && i < 1024; i++) begin
-          key = {key, $sformatf(",%h", model.rd64(base + aln_gaddr_t'(8 * i)))};
+      hash = mix(hash, bits);
+      foreach (frame.next_index[i]) hash = mix(hash, 64'(frame.next_index[i]));
+      hash = mix(hash, 64'h5);
+      foreach (frame.second_queue[i]) begin
+        hash = mix(hash, 64'(frame.second_queue[i]));
+        hash = mix(hash, 64'(cmds[frame.second_queue[i]].model_buffer));
+        hash = mix(hash, 64'(cmds[frame.second_queue[i]].model_bytes));
+      end
+      hash = mix(hash, 64'h7);
+      foreach (frame.parked[i]) hash = mix(hash, 64'(frame.parked[i]));
+      hash = mix(hash, 64'hb);
+
+      // Memory behind the line
+      ring = aln_ring_desc_t'(line);
+      model.pool_fields(line, base, top, capacity, ok);
+      if (model.ring_walk_ok(ring)) begin
+        for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
+          hash = mix(hash, model.rd64(model.slot_addr(ring, i)));
+        end
+      end
+      if (ok && model.pool_walk_ok(top, capacity)) begin
+        for (int i = 0; i < int'(top) && i < 4096; i++) begin
+          hash = mix(hash, model.rd64(base + aln_gaddr_t'(8 * i)));
         end
       end
       if (line[7:4] == DESC_LIST) begin
         node = line[111:64];
         for (int i = 0; i < int'(line[224+:32]) && i < 64; i++) begin
-          key = {key, $sformatf(",%h", model.rd64(node))};
+          hash = mix(hash, model.rd64(node));
           node = model.rd64(node);
         end
       end else if (!model.ring_ok(ring) && !(ok && capacity != 0)) begin
         node = line[47:0];
         for (int i = 0; i < 64 && node != 0; i++) begin
           node = model.rd64(node);
-          key = {key, $sformatf(",%h", node)};
+          hash = mix(hash, 64'(node));
         end
       end
-      return key;
+      return hash;
     endfunction
 
     // The model's view of the handle before these commands, and the commands
@@ -1450,7 +1574,7 @@ package aln_tb_pkg;
       ring = aln_ring_desc_t'(line);
       $display("  model: words %h %h, faulted %0d", line[63:0], line[127:64],
                model.faulted(handle));
-      if (model.ring_ok(ring)) begin
+      if (model.ring_walk_ok(ring)) begin
         $display("  ring: head %0d tail %0d pending %0d", ring.head, ring.tail, ring.pending);
         for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
           $display("    slot %0d: %h", i, model.rd64(model.slot_addr(ring, i)));
@@ -1465,7 +1589,7 @@ package aln_tb_pkg;
         end
       end
       model.pool_fields(line, base, top, capacity, ok);
-      if (ok && capacity != 0) begin
+      if (ok && model.pool_walk_ok(top, capacity)) begin
         $display("  pool: top %0d of %0d", top, capacity);
         for (int i = 0; i < int'(top); i++) $display("    %0d: %h", i,
                                                     model.rd64(base + aln_gaddr_t'(8 * i)));
@@ -1701,7 +1825,8 @@ package aln_tb_pkg;
       return next;
     endfunction
     function void report();
-      $display("scoreboard: %0d commands checked, %0d wakes", checked, wakes);
+      $display("scoreboard: %0d commands checked, %0d wakes, %0d search moves (%0d on one handle)",
+               checked, wakes, total_steps, largest_steps);
       foreach (outcome_count[name]) $display("  %s: %0d", name, outcome_count[name]);
     endfunction
   endclass

@@ -1,4 +1,7 @@
-// Random traffic over every command, included in aln_tests_pkg
+// Random traffic over every command, included in aln_tests_pkg. Per handle the scoreboard may
+// order the commands of different cores freely, but keeps each core's launch order, puts a command
+// launched after another completed behind it, publishes enqueues in admission order and lets
+// results leave in any order. A failing write faults the handle until DESC_INVALIDATE.
 
   // Structures of each home tile
   aln_gaddr_t ra_counter[int];
@@ -16,6 +19,9 @@
   aln_gaddr_t ra_node_free[int][$];
   aln_gaddr_t ra_stack_free[int][$];
   aln_gaddr_t ra_list_free[int][$];
+  // Every node or buffer of a linked structure by handle, with the link word it started with
+  bit ra_members[aln_gaddr_t][aln_gaddr_t];
+  logic [63:0] ra_first_link[aln_gaddr_t];
   logic [63:0] ra_last_word[aln_gaddr_t];
 
   // Graph copy destinations, not in the model: pool handle and its buffers
@@ -48,8 +54,23 @@
   int ra_live;
   int ra_involving[int];
   int ra_blocked = -1;
-  int ra_issued[string];
   int ra_seq;
+
+  // Reach: commands by class, sync or async, outcome and payload length, by core, and the
+  // errors injected
+  int ra_issued[string];
+  int ra_async[string];
+  int ra_outcomes[string][aln_status_e];
+  int ra_lengths[string][int];
+  int ra_core_ops[int];
+  int ra_injected[string];
+  bit ra_reset_seen;
+
+  // Commands of the test in flight by id. A command open longer than ra_stall_cycles ends the
+  // run, with every open command listed.
+  aln_cmd_rec ra_watch[int];
+  bit ra_watching;
+  int ra_stall_cycles = 40000;
   // Rounds with errors on shared structures leave out DESC_INVALIDATE, whose place among
   // failing operations would leave the end state open, and DESC_FLUSH, whose outcome on a
   // faulted handle is tested on its own
@@ -58,6 +79,71 @@
   function automatic int ra_key(int tile, int core);
     return tile * CoreSlots + core;
   endfunction
+
+  function automatic bit ra_on_list(aln_gaddr_t handle);
+    foreach (ra_pay_list[home]) if (ra_pay_list[home] == handle) return 1'b1;
+    foreach (ra_node_list[home]) if (ra_node_list[home] == handle) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic string ra_class(aln_cmd_rec rec);
+    if (rec.opcode inside {OP_ENQ, OP_DEQ, OP_ENQ_PTR, OP_DEQ_PTR}) begin
+      return {rec.opcode.name(), ra_on_list(rec.handle) ? " list" : " ring"};
+    end
+    if (rec.opcode == OP_GRAPH_COPY && rec.operand2[0]) return "OP_GRAPH_COPY flushing";
+    if (rec.opcode inside {OP_FETCH_ADD, OP_CAS, OP_SEM_WAIT, OP_SEM_POST, OP_STACK_PUSH,
+                           OP_STACK_POP, OP_LIST_ENQ, OP_LIST_DEQ, OP_POOL_POP, OP_POOL_PUSH,
+                           OP_GRAPH_COPY, OP_GRAPH_WRITEBACK, OP_GRAPH_INVALIDATE,
+                           OP_RANGE_WRITEBACK, OP_RANGE_INVALIDATE, OP_DESC_FLUSH,
+                           OP_DESC_INVALIDATE, OP_FLUSH_ALL}) begin
+      return rec.opcode.name();
+    end
+    return "unknown opcode";
+  endfunction
+
+  // One command issued under a class name, counted once it has completed or been refused
+  function automatic void ra_count(string name, aln_cmd_rec rec);
+    ra_issued[name]++;
+    if (rec.async) ra_async[name]++;
+    if (rec.opcode inside {OP_ENQ, OP_DEQ}) ra_lengths[name][rec.length] = 1;
+    if (rec.done) ra_outcomes[name][rec.status]++;
+  endfunction
+
+  task automatic ra_watch_stalls();
+    aln_cmd_rec open[$];
+    while (ra_watching) begin
+      cycles(256);
+      open.delete();
+      // A launch refused with SLVERR is never launched and leaves after the bound. A launch
+      // that hangs is left to the bench's watchdog.
+      foreach (ra_watch[id]) begin
+        if (ra_watch[id].done) continue;
+        if (!ra_watch[id].launched
+            && g_cycle - ra_watch[id].launch_time > longint'(ra_stall_cycles)) continue;
+        open.push_back(ra_watch[id]);
+      end
+      ra_watch.delete();
+      foreach (open[i]) ra_watch[open[i].id] = open[i];
+      foreach (open[i]) begin
+        if (open[i].launched && g_cycle - open[i].launch_time > longint'(ra_stall_cycles)) begin
+          aln_cmd_rec stuck;
+          stuck = open[i];
+          open.sort() with (item.launch_time);
+          foreach (open[k]) begin
+            $display("  open since %0d: %s", open[k].launch_time, open[k].describe());
+          end
+          tb_error($sformatf("random_all seed %0d: %s launched at cycle %0d still open at %0d",
+                             g_seed, stuck.describe(), stuck.launch_time, g_cycle));
+          $fatal(1, "random_all: a command made no progress in %0d cycles", ra_stall_cycles);
+        end
+      end
+    end
+  endtask
+
+  task automatic ra_watched(aln_cmd_rec rec);
+    rec.launch_time = g_cycle;
+    ra_watch[rec.id] = rec;
+  endtask
 
   function automatic void ra_set_watermarks(aln_gaddr_t handle, bit ring, int low, int high,
                                             int queue_high, int core);
@@ -205,12 +291,22 @@
     ra_pool[home] = make_pool(home, 8, 4, 128, 4);
     ra_set_watermarks(ra_pay_ring[home], 1'b1, 3, 7, 4, $urandom_range(LocalCores - 1));
     ra_set_watermarks(ra_pool[home], 1'b0, 2, 6, 0, $urandom_range(LocalCores - 1));
+    for (int i = 0; i < 12; i++) begin
+      ra_members[ra_stack[home]][ra_stack_free[home][i]] = 1'b1;
+      ra_members[ra_list[home]][ra_list_free[home][i]] = 1'b1;
+    end
     ra_handles[home] = '{ra_counter[home], ra_sem[home], ra_stack[home], ra_list[home],
                          ra_ptr_ring[home], ra_pay_ring[home], ra_pool[home]};
     if (ra_lists) begin
       ra_pay_list[home] = make_list(home, 1'b1, 2048, 8, 0, 4);
       ra_node_list[home] = make_list(home, 1'b0, 8, 0, 8, 4);
       for (int i = 0; i < 12; i++) ra_node_free[home].push_back(make_node(home));
+      for (int i = 0; i < 12; i++) ra_members[ra_node_list[home]][ra_node_free[home][i]] = 1'b1;
+      begin
+        bit values[logic [63:0]];
+        values = model.pool_values[ra_pay_list[home]];
+        foreach (values[value]) if (value != 0) ra_members[ra_pay_list[home]][value[47:0]] = 1'b1;
+      end
       ra_handles[home].push_back(ra_pay_list[home]);
       ra_handles[home].push_back(ra_node_list[home]);
     end
@@ -228,15 +324,23 @@
     if (!ra_error_round) return;
     desc = aln_ring_desc_t'(model.rd_line(ra_ptr_ring[home]));
     unique case ($urandom_range(3))
-      0: g_read_err[line_of(desc.ring_base) + aln_gaddr_t'($urandom_range(1))] = 1'b1;
-      1: g_write_err[line_of(desc.ring_base) + aln_gaddr_t'($urandom_range(1))] = 1'b1;
+      0: begin
+        g_read_err[line_of(desc.ring_base) + aln_gaddr_t'($urandom_range(1))] = 1'b1;
+        ra_injected["read error on a ring slot line"]++;
+      end
+      1: begin
+        g_write_err[line_of(desc.ring_base) + aln_gaddr_t'($urandom_range(1))] = 1'b1;
+        ra_injected["write error on a ring slot line"]++;
+      end
       default: ;
     endcase
     if ($urandom_range(2) == 0) begin
       pool = aln_pool_desc_t'(model.rd_line(ra_pool[home]));
       g_read_err[line_of(pool.base)] = 1'b1;
+      ra_injected["read error on a pool array"]++;
     end
     if ($urandom_range(2) == 0) begin
+      ra_injected["write error on a payload buffer"]++;
       desc = aln_ring_desc_t'(model.rd_line(ra_pay_ring[home]));
       g_write_err[line_of(aln_gaddr_t'(model.rd64(desc.pool_base
                                                  + aln_gaddr_t'(8 * $urandom_range(7)))))
@@ -248,6 +352,7 @@
   task automatic ra_run_side(aln_cmd_rec rec, bit async);
     logic [1:0] resp;
     int tag;
+    ra_watched(rec);
     if (!async) begin
       run_direct(rec);
       return;
@@ -270,6 +375,7 @@
 
   // Scored command, sync or async, waited for
   task automatic ra_run(aln_cmd_rec rec, bit async);
+    ra_watched(rec);
     if (!async) begin
       run_sync(rec);
       return;
@@ -301,13 +407,11 @@
   // GRAPH_COPY of graph 0, or a flushing copy of graph 1 with every line dirty in the L2,
   // whose dirty data equals memory so that the copy is the same either way. The memory model
   // fails a read of a dirty line, so every line must be written back before the walk reads it.
-  task automatic ra_graph_copy(int tile, int core, int home, int which, bit async);
+  task automatic ra_graph_copy(int tile, int core, int home, int which, bit flush, bit async);
     aln_cmd_rec rec;
     int destination;
-    bit flush;
     string label;
     do destination = $urandom_range(g_num_tiles - 1); while (destination == ra_blocked);
-    flush = (which == 1) ? 1'b1 : 1'($urandom_range(1));
     if (which == 1) begin
       ra_graph_lock[home].get(1);
       foreach (ra_graph[home][1].lines[line]) g_l2_dirty[line] = mem_line(line << LineOffsetWidth);
@@ -317,6 +421,7 @@
     label = $sformatf("random_all copy of graph %0d.%0d to %0d", home, which, destination);
     ra_involving[destination]++;
     ra_run_side(rec, async);
+    ra_count(ra_class(rec), rec);
     ra_involving[destination]--;
     if (which == 1) begin
       foreach (ra_graph[home][1].lines[line]) begin
@@ -350,18 +455,17 @@
   endtask
 
   // GRAPH_WRITEBACK or GRAPH_INVALIDATE of graph 0
-  task automatic ra_graph_maint(int tile, int core, int home, bit async);
+  task automatic ra_graph_maint(int tile, int core, int home, aln_opcode_e opcode, bit async);
     aln_cmd_rec rec;
-    aln_opcode_e opcode;
     aln_l2_op_e op;
     int first_id;
     string label;
-    opcode = $urandom_range(1) ? OP_GRAPH_WRITEBACK : OP_GRAPH_INVALIDATE;
     op = (opcode == OP_GRAPH_WRITEBACK) ? L2_WRITEBACK : L2_INVALIDATE;
     label = $sformatf("random_all %s of graph %0d.0", opcode.name(), home);
     first_id = l2_next;
     rec = cmd(tile, core, opcode, ra_graph[home][0].root, '0, 64'(ra_graph[home][0].types));
     ra_run_side(rec, async);
+    ra_count(ra_class(rec), rec);
     if (!rec.done) return;
     expect_status(rec, ST_OK, label);
     if (rec.status != ST_OK) return;
@@ -373,10 +477,9 @@
   endtask
 
   // A range of the core's own region on the home, with one line either side also dirty
-  task automatic ra_range(int tile, int core, int home, bit async);
+  task automatic ra_range(int tile, int core, int home, aln_opcode_e opcode, bit async);
     int sizes[8] = '{0, 1, 8, 63, 64, 200, 1000, 3000};
     aln_cmd_rec rec;
-    aln_opcode_e opcode;
     aln_l2_op_e op;
     aln_gaddr_t region;
     aln_gaddr_t start;
@@ -393,7 +496,6 @@
     region = ra_region[ra_key(tile, core) * 128 + home];
     bytes = longint'(sizes[$urandom_range(7)]);
     start = region + aln_gaddr_t'($urandom_range(4096 - int'(bytes)));
-    opcode = $urandom_range(1) ? OP_RANGE_WRITEBACK : OP_RANGE_INVALIDATE;
     op = (opcode == OP_RANGE_WRITEBACK) ? L2_WRITEBACK : L2_INVALIDATE;
     label = $sformatf("random_all %s %0d bytes", opcode.name(), bytes);
     add_lines(lines, start, bytes);
@@ -407,6 +509,7 @@
     first_id = l2_next;
     rec = cmd(tile, core, opcode, start, 64'(bytes));
     ra_run_side(rec, async);
+    ra_count(ra_class(rec), rec);
     if (rec.done) begin
       expect_status(rec, ST_OK, label);
       ra_check_l2(label, rec, first_id, home, op, lines);
@@ -428,6 +531,17 @@
     end
   endtask
 
+  // Sync or async: forced while a variant has not been issued both ways, random after that. A
+  // command that runs beside the core's next ones is async.
+  bit ra_tried[string];
+
+  function automatic bit ra_choose_async(string key, bit concurrent);
+    if (concurrent) return 1'b1;
+    if (!ra_tried.exists({key, " sync"})) return 1'b0;
+    if (!ra_tried.exists({key, " async"})) return 1'b1;
+    return 1'($urandom_range(1));
+  endfunction
+
   function automatic int ra_wait_budget();
     return ($urandom_range(1) == 0) ? 0 : $urandom_range(150, 20);
   endfunction
@@ -441,6 +555,8 @@
                         4, 4, 3, 3};
     int total;
     int pick;
+    int variant;
+    string key;
     bit async;
     aln_cmd_rec rec;
     aln_gaddr_t node;
@@ -457,7 +573,16 @@
       end
       pick -= weights[i];
     end
-    async = concurrent || $urandom_range(1);
+    // Variants of a pick, so that each class is issued both sync and async
+    unique case (pick)
+      16, 17, 19: variant = $urandom_range(1);
+      23: variant = ra_tried.exists("23.2 sync") && ra_tried.exists("23.2 async")
+                    ? $urandom_range(2) : 2;
+      default: variant = 0;
+    endcase
+    key = $sformatf("%0d.%0d", pick, variant);
+    async = ra_choose_async(key, concurrent);
+    key = {key, async ? " async" : " sync"};
     unique case (pick)
       0: rec = cmd(tile, core, OP_FETCH_ADD, ra_counter[home], 64'($urandom_range(9, 1)),
                    64'($urandom_range(3)));
@@ -493,6 +618,7 @@
         poke_random(source, length);
         if ($urandom_range(9) == 0) begin
           g_read_err[line_of(source + aln_gaddr_t'($urandom_range(length - 1)))] = 1'b1;
+          ra_injected["read error on an ENQ source"]++;
         end
         rec = cmd(tile, core, OP_ENQ, ra_pay_ring[home], 64'(source), '0, '0, length,
                   ra_wait_budget());
@@ -504,6 +630,7 @@
         poke_random(destination, length);
         if ($urandom_range(9) == 0) begin
           g_write_err[line_of(destination + aln_gaddr_t'($urandom_range(length - 1)))] = 1'b1;
+          ra_injected["write error on a DEQ destination"]++;
         end
         rec = cmd(tile, core, OP_DEQ, ra_pay_ring[home], 64'(destination), '0, '0, length,
                   ra_wait_budget());
@@ -519,32 +646,36 @@
       14: rec = cmd(tile, core, OP_POOL_POP, ra_pay_ring[home]);
       15: rec = cmd(tile, core, OP_DEQ_PTR, ra_pay_ring[home], '0, '0, '0, 0, ra_wait_budget());
       16, 18: begin
-        ra_graph_copy(tile, core, home, pick == 18, async);
-        ra_issued[pick == 18 ? "GRAPH_COPY flushing dirty lines" : "GRAPH_COPY"]++;
+        ra_tried[key] = 1'b1;
+        ra_graph_copy(tile, core, home, pick == 18, pick == 18 || variant == 1, async);
         return;
       end
       17: begin
-        ra_graph_maint(tile, core, home, async);
-        ra_issued["GRAPH_WRITEBACK or GRAPH_INVALIDATE"]++;
+        ra_tried[key] = 1'b1;
+        ra_graph_maint(tile, core, home, variant ? OP_GRAPH_WRITEBACK : OP_GRAPH_INVALIDATE,
+                       async);
         return;
       end
       19: begin
         if (ra_range_busy.exists(ra_key(tile, core)) && ra_range_busy[ra_key(tile, core)]) return;
         ra_range_busy[ra_key(tile, core)] = 1'b1;
-        ra_range(tile, core, home, async);
+        ra_tried[key] = 1'b1;
+        ra_range(tile, core, home, variant ? OP_RANGE_WRITEBACK : OP_RANGE_INVALIDATE, async);
         ra_range_busy[ra_key(tile, core)] = 1'b0;
-        ra_issued["RANGE"]++;
         return;
       end
       20: begin
         if (ra_error_round) return;
-        rec = cmd(tile, core, OP_DESC_FLUSH, ra_handles[home][$urandom_range(ra_handles[home].size() - 1)]);
+        rec = cmd(tile, core, OP_DESC_FLUSH,
+                  ra_handles[home][$urandom_range(ra_handles[home].size() - 1)]);
       end
       21: begin
         if (ra_error_round) return;
-        rec = cmd(tile, core, OP_DESC_INVALIDATE, ra_handles[home][$urandom_range(ra_handles[home].size() - 1)]);
+        rec = cmd(tile, core, OP_DESC_INVALIDATE,
+                  ra_handles[home][$urandom_range(ra_handles[home].size() - 1)]);
       end
-      22: rec = cmd(tile, core, OP_FLUSH_ALL, ra_handles[home][$urandom_range(ra_handles[home].size() - 1)]);
+      22: rec = cmd(tile, core, OP_FLUSH_ALL,
+                    ra_handles[home][$urandom_range(ra_handles[home].size() - 1)]);
       24: begin
         aln_gaddr_t source;
         length = lengths[$urandom_range(6)];
@@ -552,6 +683,7 @@
         poke_random(source, length);
         if ($urandom_range(9) == 0) begin
           g_read_err[line_of(source + aln_gaddr_t'($urandom_range(length - 1)))] = 1'b1;
+          ra_injected["read error on an ENQ source"]++;
         end
         rec = cmd(tile, core, OP_ENQ, ra_pay_list[home], 64'(source), '0, '0, length,
                   ra_wait_budget());
@@ -573,7 +705,7 @@
       end
       27: rec = cmd(tile, core, OP_DEQ_PTR, ra_node_list[home], '0, '0, '0, 0, ra_wait_budget());
       default: begin
-        unique case ($urandom_range(2))
+        unique case (variant)
           0: begin
             aln_gaddr_t source;
             length = $urandom_range(1) ? 2 : 3000;
@@ -586,8 +718,10 @@
         endcase
       end
     endcase
-    ra_issued[$sformatf("%s %02h", rec.opcode.name(), rec.opcode)]++;
+    ra_tried[key] = 1'b1;
     ra_run(rec, async);
+    ra_count(pick == 14 ? "OP_POOL_POP of a queue buffer"
+             : pick == 15 ? "OP_DEQ_PTR ring taking a buffer" : ra_class(rec), rec);
     if (!rec.done) return;
 
     // Follow-ups of the core that owns what it took
@@ -614,23 +748,30 @@
           length = lengths[$urandom_range(6)];
           publish = cmd(tile, core, OP_ENQ_PTR, ra_pay_ring[home],
                         (64'(length) << SlotLengthLsb) | 64'(buffer));
-          ra_issued["ENQ_PTR of a popped buffer"]++;
           ra_run(publish, concurrent);
+          ra_count("OP_ENQ_PTR ring publishing a popped buffer", publish);
           if (publish.done && publish.status != ST_OK) begin
-            ra_run(cmd(tile, core, OP_POOL_PUSH, ra_pay_ring[home], 64'(buffer)), concurrent);
+            aln_cmd_rec back;
+            back = cmd(tile, core, OP_POOL_PUSH, ra_pay_ring[home], 64'(buffer));
+            ra_run(back, concurrent);
+            ra_count("OP_POOL_PUSH returning a buffer", back);
           end
         end
       end
       15: begin
         if (rec.status == ST_OK) begin
-          ra_issued["POOL_PUSH of a taken buffer"]++;
-          ra_run(cmd(tile, core, OP_POOL_PUSH, ra_pay_ring[home], 64'(rec.result0[47:0])),
-                 concurrent);
+          aln_cmd_rec back;
+          back = cmd(tile, core, OP_POOL_PUSH, ra_pay_ring[home], 64'(rec.result0[47:0]));
+          ra_run(back, concurrent);
+          ra_count("OP_POOL_PUSH returning a buffer", back);
         end
       end
       12: begin
         if (rec.status == ST_OK && $urandom_range(1) == 0) begin
-          ra_run(cmd(tile, core, OP_POOL_PUSH, ra_pool[home], rec.result0), concurrent);
+          aln_cmd_rec back;
+          back = cmd(tile, core, OP_POOL_PUSH, ra_pool[home], rec.result0);
+          ra_run(back, concurrent);
+          ra_count(ra_class(back), back);
         end
       end
       default: ;
@@ -643,11 +784,20 @@
     return home;
   endfunction
 
+  int ra_cores_running;
+  bit ra_reset_running;
+
+  task automatic ra_wait_cores();
+    while (ra_cores_running > 0 || ra_reset_running) cycles(8);
+  endtask
+
+  // The caller counts the core in ra_cores_running before it forks it
   task automatic ra_core(int tile, int core, int operations);
     for (int i = 0; i < operations; i++) begin
       automatic int home;
       while (ra_blocked == tile) cycles(8);
       home = ra_pick_home();
+      ra_core_ops[ra_key(tile, core)]++;
       ra_live++;
       ra_involving[tile]++;
       ra_involving[home]++;
@@ -669,6 +819,7 @@
       end
       cycles($urandom_range(12));
     end
+    ra_cores_running--;
   endtask
 
   // One tile's engine reset alone while the others keep working among themselves
@@ -683,21 +834,28 @@
     end
     if (ra_involving[which] > 0) begin
       tb_error($sformatf("%s: tile %0d never went quiet", label, which));
+      ra_blocked = -1;
+      ra_reset_running = 1'b0;
       return;
     end
 
     // Its lines back in memory and out of the cache, then the reset
     for (int i = 0; i < ra_handles[which].size(); i++) begin
-      run_sync(cmd(which, 0, OP_DESC_INVALIDATE, ra_handles[which][i]));
+      aln_cmd_rec rec;
+      rec = cmd(which, 0, OP_DESC_INVALIDATE, ra_handles[which][i]);
+      ra_watched(rec);
+      run_sync(rec);
     end
     begin
       aln_cmd_rec rec;
       rec = cmd(which, 0, OP_DESC_INVALIDATE, ra_copy_pool[which]);
+      ra_watched(rec);
       run_direct(rec);
       expect_status(rec, ST_OK, label);
     end
     cycles(50);
     $display("%s: engine of tile %0d reset alone at cycle %0d", label, which, g_cycle);
+    ra_reset_seen = 1'b1;
     drivers[which].running = 1'b0;
     tile_reset_n[which] = 1'b0;
     cycles(1);
@@ -710,12 +868,224 @@
     wait fork;
     reconfigure(which);
     ra_blocked = -1;
+    ra_reset_running = 1'b0;
   endtask
+
+  // The link word of a node or buffer that has left its chain keeps what the order of the round
+  // left there, and the chain of a list queue takes an order that no result may show. Each link
+  // must be 0 or name a member of the same structure, the chain of a list queue must hold the
+  // model's elements, and the words are then taken from memory.
+  function automatic int ra_adopt_links(string label, aln_gaddr_t handle);
+    int failures;
+    int count[aln_gaddr_t];
+    bit members[aln_gaddr_t];
+    aln_line_t line;
+    failures = 0;
+    line = model.rd_line(handle);
+    if (line[7:4] == DESC_LIST && line[3:0] == 4'h0) begin
+      aln_gaddr_t element;
+      element = line[111:64];
+      for (int i = 0; i < int'(line[224+:32]) && i < 64; i++) begin
+        count[element]++;
+        element = model.rd64(element);
+      end
+      element = mem_read64(handle + 8);
+      for (int i = 0; i < int'(mem_read64(handle + 24) >> 32) && i < 64; i++) begin
+        count[element]--;
+        element = mem_read64(element);
+      end
+      foreach (count[value]) begin
+        if (count[value] != 0) begin
+          tb_error($sformatf("%s: list %h holds %h %0d times less than the model", label, handle,
+                             value, count[value]));
+          failures++;
+        end
+      end
+    end
+    members = ra_members[handle];
+    foreach (members[member]) begin
+      logic [63:0] link;
+      link = mem_read64(member);
+      if (link[47:0] != 0 && !members.exists(link[47:0]) && link != ra_first_link[member]) begin
+        tb_error($sformatf("%s: node %h of %h links to %h, not a member", label, member, handle,
+                           link));
+        failures++;
+      end
+    end
+    if (failures != 0) return failures;
+    foreach (members[member]) model.wr64(member, mem_read64(member));
+
+    // The head link and tail of a list queue follow the order of its last publishes
+    if (line[7:4] == DESC_LIST && line[3:0] == 4'h0) begin
+      aln_gaddr_t tail;
+      tail = mem_read64(handle + 16);
+      if (tail != 0 && !members.exists(tail)) begin
+        tb_error($sformatf("%s: list %h has tail %h, not a member", label, handle, tail));
+        return 1;
+      end
+      model.wr64(handle + 8, mem_read64(handle + 8));
+      model.wr64(handle + 16, 64'(tail));
+    end
+    return 0;
+  endfunction
+
+  // Commands of the round, kept for the report of a memory difference, and every payload ENQ
+  // of the run with the round it ran in
+  aln_cmd_rec ra_round_records[$];
+  aln_cmd_rec ra_all_enqs[$];
+  int ra_enq_round[int];
+  int ra_round;
+
+  // The first byte that differs outside the pool and ring arrays, and the commands of the round
+  // that named its line as handle, operand or result. It is printed ahead of the compare because
+  // the simulator may stop at the first error.
+  function automatic void ra_show_difference(string label);
+    aln_gaddr_t first;
+    aln_gaddr_t line;
+    bit found;
+    bit skip[aln_gaddr_t];
+    found = 1'b0;
+    g_quiet = 1'b1;
+    void'(model.compare_pools(label, skip));
+    void'(model.compare_rings(label, skip));
+    g_quiet = 1'b0;
+    foreach (model.image[addr]) begin
+      if (addr[47] || model.no_compare.exists(addr) || skip.exists(addr)) continue;
+      if (mem_byte(addr) == model.image[addr]) continue;
+      first = addr;
+      found = 1'b1;
+      break;
+    end
+    if (!found) return;
+    // A pool entry or ring slot stands for its handle
+    line = line_of(first);
+    foreach (model.pool_values[handle]) begin
+      aln_gaddr_t base;
+      logic [31:0] top;
+      logic [31:0] capacity;
+      bit ok;
+      model.pool_fields(model.rd_line(handle), base, top, capacity, ok);
+      if (ok && first >= base && first < base + aln_gaddr_t'(8 * capacity)) line = line_of(handle);
+    end
+    foreach (model.pool_values[handle]) begin
+      bit values[logic [63:0]];
+      values = model.pool_values[handle];
+      foreach (values[value]) begin
+        if (value == 0 || value[63:48] != 0) continue;
+        if (first >= value[47:0] && first < value[47:0] + 64'd2112) line = line_of(value[47:0]);
+      end
+    end
+    foreach (model.ring_values[handle]) begin
+      aln_ring_desc_t ring;
+      ring = aln_ring_desc_t'(model.rd_line(handle));
+      if (model.ring_ok(ring) && first >= ring.ring_base
+          && first < ring.ring_base + (aln_gaddr_t'(8) << ring.slots_log2)) begin
+        line = line_of(handle);
+      end
+    end
+    $display("%s: first difference at %h (memory %h, model %h), commands on line %h:", label,
+             first, mem_byte(first), model.image[first], line << LineOffsetWidth);
+    foreach (ra_round_records[i]) begin
+      aln_cmd_rec rec;
+      rec = ra_round_records[i];
+      if (line_of(rec.handle) == line || line_of(rec.operand0[47:0]) == line
+          || line_of(rec.result0[47:0]) == line
+          || rec.opcode inside {OP_ENQ, OP_DEQ} && rec.length > 0
+             && line_of(rec.operand0[47:0]) <= line
+             && line_of(rec.operand0[47:0] + aln_gaddr_t'(rec.length - 1)) >= line) begin
+        $display("  %s -> %s r0=%h r1=%h launch=%0d done=%0d", rec.describe(),
+                 rec.done ? rec.status.name() : "open", rec.result0, rec.result1,
+                 rec.launch_time, rec.complete_time);
+
+        // Whether memory holds this ENQ's source bytes there, also past its length
+        if (rec.opcode == OP_ENQ && first >= rec.result0[47:0]
+            && first < rec.result0[47:0] + 64'd2112) begin
+          aln_gaddr_t offset;
+          string text;
+          offset = first - rec.result0[47:0] - (ra_on_list(rec.handle) ? 8 : 0);
+          text = "";
+          for (int b = 0; b < 8; b++) begin
+            text = {text, $sformatf(" %h/%h", mem_byte(first + aln_gaddr_t'(b)),
+                                    model.rd8(rec.operand0[47:0] + offset + aln_gaddr_t'(b)))};
+          end
+          $display("    memory/source at offset %0d:%s", offset, text);
+        end
+      end
+    end
+    // The ENQ of the run whose source holds the eight bytes that memory shows there
+    foreach (ra_all_enqs[i]) begin
+      aln_cmd_rec rec;
+      rec = ra_all_enqs[i];
+      if (rec.length < 8) continue;
+      for (int offset = 0; offset <= rec.length - 8; offset++) begin
+        bit same;
+        same = 1'b1;
+        for (int b = 0; b < 8 && same; b++) begin
+          same = mem_byte(first + aln_gaddr_t'(b))
+              == model.rd8(rec.operand0[47:0] + aln_gaddr_t'(offset + b));
+        end
+        if (same) begin
+          $display("  memory there holds the source bytes of %s at offset %0d, round %0d",
+                   rec.describe(), offset, ra_enq_round[rec.id]);
+          $display("    -> %s r0=%h", rec.done ? rec.status.name() : "open", rec.result0);
+          $display("    launch=%0d done=%0d", rec.launch_time, rec.complete_time);
+          break;
+        end
+      end
+    end
+    // Anywhere else in the model's image that holds those eight bytes
+    begin
+      int shown;
+      shown = 0;
+      foreach (model.image[addr]) begin
+        bit same;
+        if (addr[47] || shown >= 4 || (addr >= first - 64 && addr <= first + 64)) continue;
+        same = 1'b1;
+        for (int b = 0; b < 8 && same; b++) begin
+          same = model.rd8(addr + aln_gaddr_t'(b)) == mem_byte(first + aln_gaddr_t'(b));
+        end
+        if (same) begin
+          $display("  the model holds those bytes at %h", addr);
+          shown++;
+        end
+      end
+      shown = 0;
+      foreach (g_mem[addr]) begin
+        bit same;
+        if (shown >= 4 || (addr >= first - 64 && addr <= first + 64)) continue;
+        same = 1'b1;
+        for (int b = 0; b < 8 && same; b++) begin
+          same = mem_byte(addr + aln_gaddr_t'(b)) == mem_byte(first + aln_gaddr_t'(b));
+        end
+        if (same) begin
+          $display("  memory holds those bytes also at %h", addr);
+          shown++;
+        end
+      end
+    end
+    $display("  payload ENQs of the round on tile %0d that did not complete OK:",
+             home_of(first));
+    foreach (ra_round_records[i]) begin
+      aln_cmd_rec rec;
+      rec = ra_round_records[i];
+      if (rec.opcode != OP_ENQ || home_of(rec.handle) != home_of(first)) continue;
+      if (rec.done && rec.status == ST_OK) continue;
+      $display("  %s -> %s r0=%h launch=%0d done=%0d", rec.describe(),
+               rec.done ? rec.status.name() : "open", rec.result0, rec.launch_time,
+               rec.complete_time);
+    end
+  endfunction
+
+  // Progress by cycle, and with +wall the time of day, to see where a run spends its time
+  function automatic void ra_stamp(string label);
+    $display("%s done at cycle %0d, search moves %0d", label, g_cycle, board.total_steps);
+    if ($test$plusargs("wall")) void'($system("date '+  wall clock %T'"));
+  endfunction
 
   task automatic ra_settle(string label);
     int waited;
     waited = 0;
-    while (ra_live > 0 && waited < 400000) begin
+    while (ra_live > 0 && waited < ra_stall_cycles) begin
       cycles(16);
       waited += 16;
     end
@@ -723,6 +1093,12 @@
     wait_all_done();
     g_read_err.delete();
     g_write_err.delete();
+    ra_round_records = board.records;
+    foreach (board.records[i]) begin
+      if (board.records[i].opcode != OP_ENQ) continue;
+      ra_all_enqs.push_back(board.records[i]);
+      ra_enq_round[board.records[i].id] = ra_round;
+    end
     void'(board.check_all(label));
 
     // Every handle invalidated, so that faulted ones work again in the next round. Orders
@@ -734,15 +1110,121 @@
       end
     end
     void'(board.check_all(label));
-    void'(model.adopt_orders(label));
     for (int home = 0; home < g_num_tiles; home++) begin
       void'(model.adopt_chain(label, ra_stack[home]));
       void'(model.adopt_chain(label, ra_list[home]));
     end
+    foreach (ra_members[handle]) void'(ra_adopt_links(label, handle));
+
+    // A failing ENQ's partial payload may have landed after a copy that the model placed
+    // earlier, so its buffer is masked again once the round is over, and so is every DEQ
+    // destination of the round that was filled from that buffer
+    begin
+      bit failed[aln_gaddr_t];
+      foreach (ra_round_records[i]) begin
+        aln_cmd_rec rec;
+        rec = ra_round_records[i];
+        if (rec.opcode != OP_ENQ || !rec.done || rec.status != ST_MEM_ERROR) continue;
+        if (!model.pool_values.exists(rec.handle)) continue;
+        if (!model.pool_values[rec.handle].exists(rec.result0)) continue;
+        model.mask(rec.result0[47:0] + (ra_on_list(rec.handle) ? 8 : 0), rec.length);
+        failed[rec.result0[47:0]] = 1'b1;
+      end
+      foreach (ra_round_records[i]) begin
+        aln_cmd_rec rec;
+        rec = ra_round_records[i];
+        if (rec.opcode != OP_DEQ || !rec.done || rec.status != ST_OK) continue;
+        if (!failed.exists(rec.result0[47:0])) continue;
+        model.mask(rec.operand0[47:0], int'(rec.result1[31:0]));
+      end
+    end
+
+    // Memory compared in every round, so that a difference names the round that made it
+    ra_show_difference(label);
+    void'(model.adopt_orders(label));
+    void'(model.compare_memory(label));
     for (int home = 0; home < g_num_tiles; home++) begin
       for (int i = 0; i < ra_handles[home].size(); i++) model.adopt_handle(ra_handles[home][i]);
     end
   endtask
+
+  // Every class with its sync and async counts, outcomes and payload lengths, then the reach
+  // checks: each class issued both ways, payloads of several lengths, every core busy, errors
+  // injected on reads and writes and the lone reset made
+  function automatic void ra_report();
+    string required[$];
+    required = '{"OP_FETCH_ADD", "OP_CAS", "OP_SEM_WAIT", "OP_SEM_POST", "OP_STACK_PUSH",
+                 "OP_STACK_POP", "OP_LIST_ENQ", "OP_LIST_DEQ", "OP_ENQ ring", "OP_DEQ ring",
+                 "OP_ENQ_PTR ring", "OP_DEQ_PTR ring", "OP_POOL_POP", "OP_POOL_PUSH",
+                 "OP_POOL_POP of a queue buffer", "OP_ENQ_PTR ring publishing a popped buffer",
+                 "OP_DEQ_PTR ring taking a buffer", "OP_POOL_PUSH returning a buffer",
+                 "OP_GRAPH_COPY", "OP_GRAPH_COPY flushing", "OP_GRAPH_WRITEBACK",
+                 "OP_GRAPH_INVALIDATE", "OP_RANGE_WRITEBACK", "OP_RANGE_INVALIDATE",
+                 "OP_DESC_FLUSH", "OP_DESC_INVALIDATE", "OP_FLUSH_ALL", "unknown opcode"};
+    if (ra_lists) begin
+      required.push_back("OP_ENQ list");
+      required.push_back("OP_DEQ list");
+      required.push_back("OP_ENQ_PTR list");
+      required.push_back("OP_DEQ_PTR list");
+    end
+    $display("random_all reach, seed %0d:", g_seed);
+    foreach (ra_issued[name]) begin
+      string line;
+      int counts[aln_status_e];
+      line = $sformatf("  %s: %0d issued, %0d async", name, ra_issued[name],
+                       ra_async.exists(name) ? ra_async[name] : 0);
+      if (ra_lengths.exists(name)) begin
+        line = {line, $sformatf(", %0d lengths", ra_lengths[name].size())};
+      end
+      if (ra_outcomes.exists(name)) counts = ra_outcomes[name];
+      foreach (counts[status]) line = {line, $sformatf(", %s %0d", status.name(), counts[status])};
+      $display("%s", line);
+    end
+    foreach (ra_injected[name]) $display("  injected %s: %0d", name, ra_injected[name]);
+
+    foreach (required[i]) begin
+      string name;
+      int async_count;
+      name = required[i];
+      if (!ra_issued.exists(name)) begin
+        tb_error($sformatf("random_all: %s was never issued", name));
+        continue;
+      end
+      async_count = ra_async.exists(name) ? ra_async[name] : 0;
+      if (async_count == 0 || async_count == ra_issued[name]) begin
+        tb_error($sformatf("random_all: %s was issued only %s", name,
+                           async_count == 0 ? "sync" : "async"));
+      end
+    end
+    foreach (ra_lengths[name]) begin
+      if (name.substr(name.len() - 4, name.len() - 1) inside {"ring", "list"}
+          && ra_lengths[name].size() < 3) begin
+        tb_error($sformatf("random_all: %s ran with %0d payload lengths", name,
+                           ra_lengths[name].size()));
+      end
+    end
+    for (int t = 0; t < g_num_tiles; t++) begin
+      for (int c = 0; c < LocalCores; c++) begin
+        if (!ra_core_ops.exists(ra_key(t, c))) begin
+          tb_error($sformatf("random_all: core %0d of tile %0d issued nothing", c, t));
+        end
+      end
+    end
+    if (!ra_reset_seen) tb_error("random_all: the lone engine reset was not made");
+    begin
+      int reads;
+      int writes;
+      reads = 0;
+      writes = 0;
+      foreach (ra_injected[name]) begin
+        if (name.substr(0, 3) == "read") reads += ra_injected[name];
+        else writes += ra_injected[name];
+      end
+      if (reads == 0 || writes == 0) begin
+        tb_error($sformatf("random_all: %0d read and %0d write errors injected", reads, writes));
+      end
+    end
+  endfunction
 
   task automatic test_random_all(int rounds, int operations);
     int seed;
@@ -756,8 +1238,18 @@
     ra_lists = $test$plusargs("lists");
     $display("random_all: seed %0d, %0d rounds of %0d operations per core", g_seed, rounds,
              operations);
+    void'($value$plusargs("stall_cycles=%d", ra_stall_cycles));
     if (g_num_tiles < 3) tb_error("random_all needs at least three tiles");
     for (int home = 0; home < g_num_tiles; home++) ra_build(home);
+    foreach (ra_members[handle]) begin
+      bit members[aln_gaddr_t];
+      members = ra_members[handle];
+      foreach (members[member]) ra_first_link[member] = model.rd64(member);
+    end
+    ra_watching = 1'b1;
+    fork
+      ra_watch_stalls();
+    join_none
     g_ready_percent = 60;
     g_credit_percent = 50;
     g_bresp_percent = 60;
@@ -770,11 +1262,13 @@
       string label;
       label = $sformatf("random_all round %0d", round);
       ra_error_round = round % 2 == 1;
+      ra_round = round;
       for (int home = 0; home < g_num_tiles; home++) ra_round_errors(home);
       for (int t = 0; t < g_num_tiles; t++) begin
         for (int c = 0; c < LocalCores; c++) begin
           automatic int tile = t;
           automatic int core = c;
+          ra_cores_running++;
           fork
             ra_core(tile, core, operations);
           join_none
@@ -782,13 +1276,17 @@
       end
       if (round == reset_round) begin
         automatic int which = $urandom_range(g_num_tiles - 1);
+        ra_reset_running = 1'b1;
         fork
           ra_lone_reset(which, label);
         join_none
       end
-      wait fork;
+      ra_wait_cores();
+      ra_stamp($sformatf("%s traffic", label));
       ra_settle(label);
+      ra_stamp($sformatf("%s checked", label));
     end
+    ra_watching = 1'b0;
 
     // Every line back in memory, then the image compared
     for (int home = 0; home < g_num_tiles; home++) begin
@@ -798,7 +1296,7 @@
     end
     void'(board.check_all("random_all end"));
     void'(model.compare_memory("random_all end"));
-    foreach (ra_issued[name]) $display("  issued %s: %0d", name, ra_issued[name]);
+    ra_report();
     for (int t = 0; t < g_num_tiles; t++) begin
       for (int c = 0; c < LocalCores; c++) begin
         if (drivers[t].events[c] > 0) begin
