@@ -157,6 +157,9 @@ module aln_nma
   logic                                                 ot_vacate;
   logic                                                 ot_vacate_take;
   logic                                                 ot_track_room;
+  aln_gaddr_t                                           qm_watch_handle;
+  aln_track_watch_t                                     ot_watch;
+  aln_track_dep_t                                       qm_take_dep;
   logic                                                 ot_fault_valid;
   aln_gaddr_t                                           ot_fault_handle;
   logic                                                 qm_req_valid;
@@ -487,6 +490,9 @@ module aln_nma
       .result_o           (ot_result),
       .result_ready_i     (ot_result_ready),
       .track_room_o       (ot_track_room),
+      .watch_handle_i     (qm_watch_handle),
+      .watch_o            (ot_watch),
+      .take_dep_i         (qm_take_dep),
       .queue_req_valid_i  (qm_req_valid),
       .queue_req_i        (qm_req),
       .queue_req_ready_o  (qm_req_ready),
@@ -588,6 +594,9 @@ module aln_nma
       .done_valid_o     (queue_done_valid),
       .done_o           (queue_done),
       .track_room_i     (ot_track_room),
+      .watch_handle_o   (qm_watch_handle),
+      .watch_i          (ot_watch),
+      .take_dep_o       (qm_take_dep),
       .move_valid_o     (queue_move_valid),
       .move_o           (queue_move),
       .move_ready_i     (queue_move_ready),

@@ -4,7 +4,9 @@
 // and takes a slot here with its finished result. We give its write the slot number as memory tag
 // when the queue manager issues it, and the slot's result goes out once the write response is back,
 // in the order the responses arrive. A write error turns the result into MEM_ERROR and faults the
-// handle in the descriptor cache, whose line stays pinned while the slot is busy.
+// handle in the descriptor cache, whose line stays pinned while the slot is busy. A result also waits
+// for the earlier tracked writes of its handle that the queue manager saw open at its decision, and
+// leaves as MEM_ERROR when one of them failed.
 module aln_order_track
   import aln_pkg::*;
 (
@@ -16,6 +18,10 @@ module aln_order_track
     input  aln_domain_t take_domain_i,
     input  aln_gaddr_t  take_handle_i,
     output logic        room_o,
+
+    input  aln_gaddr_t       watch_handle_i,
+    output aln_track_watch_t watch_o,
+    input  aln_track_dep_t   take_dep_i,
 
     input  logic         req_valid_i,
     input  aln_mem_req_t req_i,
@@ -53,6 +59,10 @@ module aln_order_track
   localparam int unsigned CountWidth = TrackIdxWidth + 1;
   // Tracked done of the decision in flight and the one being decided, plus one spare
   localparam int unsigned RoomMargin = 3;
+  // A failed slot stays matchable this long after its result left, for operations that read the
+  // line before the descriptor cache marked the fault
+  localparam int unsigned LingerCycles = 64;
+  localparam int unsigned LingerWidth = $clog2(LingerCycles + 1);
 
   typedef logic [TrackIdxWidth-1:0] slot_idx_t;
 
@@ -62,11 +72,20 @@ module aln_order_track
   // Slot state
   logic [Slots-1:0] busy_q, busy_d;
   logic [Slots-1:0] error_q;
+  logic [Slots-1:0] answered_q;
+  logic [Slots-1:0] doomed_q;
+  logic [Slots-1:0] waiting_q;
+  logic [Slots-1:0][Slots-1:0] dep_q;
+  logic [Slots-1:0] linger_q;
+  logic [Slots-1:0][LingerWidth-1:0] linger_left_q;
+  logic [Slots-1:0] answer_vec;
+  logic [Slots-1:0] linger_done;
+  logic [Slots-1:0] linger_d;
+  logic [CountWidth-1:0] result_count_q;
   aln_gaddr_t [Slots-1:0] handle_q;
   aln_domain_t [Slots-1:0] domain_q;
   logic free_any_q;
   slot_idx_t free_idx_q;
-  logic [CountWidth-1:0] free_count_q;
   logic room_q;
 
   logic take, rsp_track, rsp_take, req_track, req_take;
@@ -82,24 +101,56 @@ module aln_order_track
 
   assign take = take_valid_i;
 
+  // A failed slot lingers after its pick instead of freeing
   always_comb begin
-    busy_d = busy_q;
+    for (int k = 0; k < Slots; k++) begin
+      linger_done[k] = linger_q[k] && linger_left_q[k] == '0;
+    end
+  end
+
+  always_comb begin
+    linger_d = linger_q & ~linger_done;
+    if (pick_i && error_q[ready_head]) begin
+      linger_d[ready_head] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    busy_d = busy_q & ~linger_done;
     if (take) begin
       busy_d[free_idx_q] = 1'b1;
     end
-    if (pick_i) begin
+    if (pick_i && !error_q[ready_head]) begin
       busy_d[ready_head] = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q       <= '0;
-      error_q      <= '0;
-      free_any_q   <= 1'b1;
-      free_idx_q   <= '0;
-      free_count_q <= CountWidth'(Slots);
-      room_q       <= 1'b0;
+      linger_q       <= '0;
+      linger_left_q  <= '0;
+      result_count_q <= '0;
+    end else begin
+      linger_q <= linger_d;
+      for (int k = 0; k < Slots; k++) begin
+        if (linger_q[k] && !linger_done[k]) begin
+          linger_left_q[k] <= linger_left_q[k] - 1'b1;
+        end
+      end
+      if (pick_i && error_q[ready_head]) begin
+        linger_left_q[ready_head] <= LingerWidth'(LingerCycles);
+      end
+      result_count_q <= CountWidth'($countones(busy_d & ~linger_d));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q     <= '0;
+      error_q    <= '0;
+      free_any_q <= 1'b1;
+      free_idx_q <= '0;
+      room_q     <= 1'b0;
     end else begin
       logic [CountWidth-1:0] free_count;
       busy_q <= busy_d;
@@ -110,7 +161,6 @@ module aln_order_track
         error_q[rsp_slot] <= 1'b1;
       end
       free_count = CountWidth'($countones(~busy_d));
-      free_count_q <= free_count;
       room_q <= free_count >= CountWidth'(RoomMargin);
       free_any_q <= (busy_d != '1);
       free_idx_q <= '0;
@@ -129,8 +179,58 @@ module aln_order_track
     end
   end
 
+  // Write outcomes and the earlier writes each result waits for
+  assign answer_vec = rsp_take ? (Slots'(1) << rsp_slot) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answered_q <= '0;
+      doomed_q   <= '0;
+      waiting_q  <= '0;
+      dep_q      <= '0;
+    end else begin
+      for (int k = 0; k < Slots; k++) begin
+        logic [Slots-1:0] dep_next;
+        dep_next = dep_q[k] & ~answer_vec;
+        if (rsp_take && rsp_i.error && dep_q[k][rsp_slot]) begin
+          doomed_q[k] <= 1'b1;
+        end
+        dep_q[k] <= dep_next;
+        waiting_q[k] <= dep_next != '0;
+      end
+      answered_q <= answered_q | answer_vec;
+      if (take) begin
+        logic [Slots-1:0] take_open;
+        take_open = take_dep_i.open & ~answer_vec;
+        answered_q[free_idx_q] <= 1'b0;
+        dep_q[free_idx_q] <= take_open;
+        waiting_q[free_idx_q] <= take_open != '0;
+        doomed_q[free_idx_q] <= take_dep_i.doomed
+            || (rsp_take && rsp_i.error && take_dep_i.open[rsp_slot]);
+      end
+    end
+  end
+
+  // Open writes of the handle in the queue manager's decision stage
+  always_comb begin
+    watch_o = '0;
+    for (int k = 0; k < Slots; k++) begin
+      if (busy_q[k] && handle_q[k] == watch_handle_i) begin
+        watch_o.open[k] = !answered_q[k] && !answer_vec[k];
+        if (error_q[k] || (answer_vec[k] && rsp_i.error)) begin
+          watch_o.failed = 1'b1;
+        end
+      end
+    end
+    watch_o.answer = rsp_take;
+    watch_o.answer_slot = rsp_slot;
+    watch_o.answer_error = rsp_i.error;
+    watch_o.take_slot = free_idx_q;
+  end
+
   assign room_o = room_q;
-  assign busy_count_o = CountWidth'(Slots) - free_count_q;
+  // Lingering slots hold no result and count against no quota
+  assign busy_count_o = result_count_q;
 
   // Result words, read when the slot's result leaves
   aln_result_t ram_rdata;
@@ -201,12 +301,13 @@ module aln_order_track
       .count_o()
   );
 
-  assign ready_o = !ready_empty;
+  assign ready_o = !ready_empty && !waiting_q[ready_head];
   assign ready_domain_o = domain_q[ready_head];
   assign ready_handle_o = handle_q[ready_head];
 
   // Result stage. An error clears the result words, as for every MEM_ERROR.
   logic out_error_q;
+  logic out_doomed_q;
   aln_gaddr_t out_handle_q;
   logic out_valid_q;
 
@@ -214,11 +315,13 @@ module aln_order_track
     if (!rst_ni) begin
       out_valid_q  <= 1'b0;
       out_error_q  <= 1'b0;
+      out_doomed_q <= 1'b0;
       out_handle_q <= '0;
     end else begin
       out_valid_q <= pick_i;
       if (pick_i) begin
         out_error_q  <= error_q[ready_head];
+        out_doomed_q <= doomed_q[ready_head];
         out_handle_q <= handle_q[ready_head];
       end
     end
@@ -226,7 +329,7 @@ module aln_order_track
 
   always_comb begin
     result_o = ram_rdata;
-    if (out_error_q) begin
+    if (out_error_q || out_doomed_q) begin
       result_o.status  = ST_MEM_ERROR;
       result_o.result0 = '0;
       result_o.result1 = '0;
@@ -261,31 +364,23 @@ module aln_order_track
   end
 
   // Assertions
-  logic [Slots-1:0] acked_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acked_q <= '0;
-    end else begin
-      if (take) begin
-        acked_q[free_idx_q] <= 1'b0;
-      end
-      if (rsp_take) begin
-        acked_q[rsp_slot] <= 1'b1;
-      end
-    end
-  end
-
   `ALN_ASSERT(TakeIntoFreeSlot_A, take |-> free_any_q && !busy_q[free_idx_q])
-  `ALN_ASSERT(RspForBusySlot_A, rsp_take |-> busy_q[rsp_slot] && !acked_q[rsp_slot])
+  `ALN_ASSERT(RspForBusySlot_A, rsp_take |-> busy_q[rsp_slot] && !answered_q[rsp_slot])
   `ALN_ASSERT(SingleBeatRsp_A, rsp_take |-> rsp_i.last)
-  `ALN_ASSERT(PickReady_A, pick_i |-> !ready_empty && acked_q[ready_head])
+  `ALN_ASSERT(PickReady_A,
+              pick_i |-> !ready_empty && answered_q[ready_head] && !waiting_q[ready_head])
+  `ALN_ASSERT(DepOnEarlierOpen_A, take |-> (take_dep_i.open & ~busy_q) == '0)
+  `ALN_ASSERT(DepNotSelf_A, take |-> !take_dep_i.open[free_idx_q])
+  `ALN_ASSERT(LingerOnlyFailed_A, (linger_q & ~error_q) == '0)
+  `ALN_ASSERT(LingerNotReady_A, pick_i |-> !linger_q[ready_head])
   `ALN_ASSERT(OrderNeverFull_A, take |-> !order_full)
   `ALN_ASSERT(ReadyNeverFull_A, rsp_take |-> !ready_full)
   `ALN_ASSERT(TrackedReqIsWrite_A, req_valid_i && req_i.tag[TrackTagBit] |-> req_i.write)
   `ALN_ASSERT_KNOWN(ControlKnown_A, {req_valid_o, rsp_valid_o, ready_o, fault_valid_o, room_o})
   `ALN_COVER(TrackedWriteError_C, rsp_take && rsp_i.error)
   `ALN_COVER(TrackerFull_C, busy_q == '1)
+  `ALN_COVER(ResultWaitsForEarlier_C, !ready_empty && waiting_q[ready_head])
+  `ALN_COVER(DoomedResult_C, out_valid_q && out_doomed_q && !out_error_q)
   `ALN_COVER(RequestWaitsForSlot_C, req_valid_i && req_track && order_empty)
 
 endmodule

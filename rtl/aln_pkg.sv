@@ -205,6 +205,22 @@ package aln_pkg;
     logic [63:0]          result1;
   } aln_result_t;
 
+  // Open tracked writes of the handle in the queue manager's decision stage
+  typedef struct packed {
+    logic [TrackEntries-1:0]  open;
+    logic                     failed;
+    logic                     answer;
+    logic [TrackIdxWidth-1:0] answer_slot;
+    logic                     answer_error;
+    logic [TrackIdxWidth-1:0] take_slot;
+  } aln_track_watch_t;
+
+  // Earlier tracked writes that a tracked result waits for
+  typedef struct packed {
+    logic [TrackEntries-1:0] open;
+    logic                    doomed;
+  } aln_track_dep_t;
+
   // Home grants one chunk of a payload to the sender
   typedef struct packed {
     aln_core_id_t             dst;

@@ -25,6 +25,10 @@ module aln_queue_mgr
     output aln_done_t done_o,
     input  logic      track_room_i,
 
+    output aln_gaddr_t       watch_handle_o,
+    input  aln_track_watch_t watch_i,
+    output aln_track_dep_t   take_dep_o,
+
     output logic           move_valid_o,
     output aln_move_t      move_o,
     input  logic           move_ready_i,
@@ -58,56 +62,68 @@ module aln_queue_mgr
   qm_stage_a_t a_d, a_q;
   qm_stage_b_t b_d, b_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                   stall;
-  logic                                   advance;
+  logic                                           stall;
+  logic                                           advance;
 
   // Buffer held by each entry between its phases
-  aln_gaddr_t  [           OtEntries-1:0] buffer_q;
-  logic                                   buffer_we;
-  aln_ot_idx_t                            buffer_entry;
-  aln_gaddr_t                             buffer_value;
+  aln_gaddr_t     [           OtEntries-1:0]      buffer_q;
+  logic                                           buffer_we;
+  aln_ot_idx_t                                    buffer_entry;
+  aln_gaddr_t                                     buffer_value;
 
   // Decision stage outputs
-  aln_done_t                              c_done;
-  logic                                   c_issue;
-  logic                                   c_inject;
-  logic                                   c_action;
-  logic        [                    63:0] c_inject_word;
-  logic                                   c_write;
-  aln_maddr_t                             c_addr;
-  logic        [                    63:0] c_wdata;
-  qm_ctx_t                                c_ctx;
-  logic                                   c_wm;
-  logic                                   c_err_valid;
-  aln_err_t                               c_err;
-  logic                                   c_fire;
+  aln_done_t                                      c_done;
+  logic                                           c_issue;
+  logic                                           c_inject;
+  logic                                           c_action;
+  logic           [                    63:0]      c_inject_word;
+  logic                                           c_write;
+  aln_maddr_t                                     c_addr;
+  logic           [                    63:0]      c_wdata;
+  qm_ctx_t                                        c_ctx;
+  logic                                           c_wm;
+  logic                                           c_err_valid;
+  aln_err_t                                       c_err;
+  logic                                           c_fire;
 
   // Response side
-  logic                                   rsp_done_valid;
-  aln_done_t                              rsp_done;
-  logic                                   rsp_err_valid;
-  aln_err_t                               rsp_err;
-  logic                                   rsp_busy;
-  logic                                   inject_busy;
+  logic                                           rsp_done_valid;
+  aln_done_t                                      rsp_done;
+  logic                                           rsp_err_valid;
+  aln_err_t                                       rsp_err;
+  logic                                           rsp_busy;
+  logic                                           inject_busy;
+  aln_mem_rsp_t                                   rsp_in;
+
+  // Order behind tracked writes, and wakes held until a read has answered
+  aln_track_dep_t                                 snapshot;
+  logic                                           take_now;
+  logic                                           rsp_doomed;
+  aln_gaddr_t                                     decided_handle_q;
+  aln_track_dep_t                                 take_dep_q;
+  logic                                           hold_wake;
+  logic           [           OtEntries-1:0][4:0] held_wake_q;
+  aln_done_t                                      c_done_out;
+  aln_done_t                                      rsp_done_out;
 
   // Memory issue queue
-  logic                                   issue_full;
-  logic                                   issue_empty;
-  qm_issue_t                              issue_in;
-  qm_issue_t                              issue_head;
-  logic                                   issue_pop;
-  logic                                   wdata_owed_q;
+  logic                                           issue_full;
+  logic                                           issue_empty;
+  qm_issue_t                                      issue_in;
+  qm_issue_t                                      issue_head;
+  logic                                           issue_pop;
+  logic                                           wdata_owed_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [$clog2(IssueDepth+1)-1:0] issue_count;
+  logic           [$clog2(IssueDepth+1)-1:0]      issue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                   done_valid_q;
-  aln_done_t                              done_q;
-  logic                                   err_valid_q;
-  aln_err_t                               err_q;
-  logic                                   wm_valid_q;
-  logic        [        CoreIdxWidth-1:0] wm_core_q;
-  aln_gaddr_t                             wm_handle_q;
+  logic                                           done_valid_q;
+  aln_done_t                                      done_q;
+  logic                                           err_valid_q;
+  aln_err_t                                       err_q;
+  logic                                           wm_valid_q;
+  logic           [        CoreIdxWidth-1:0]      wm_core_q;
+  aln_gaddr_t                                     wm_handle_q;
 
   // Pipeline control
   assign stall = b_valid_q && !c_fire;
@@ -310,6 +326,58 @@ module aln_queue_mgr
   assign c_action = c_done.complete || c_done.park || c_done.await_second || c_done.line_write
       || c_done.release_token;
 
+  // Tracked writes of the handle that are still out. The tracked done of the previous decision is
+  // being taken into the tracker in this cycle.
+  assign watch_handle_o = b_q.a.op.cmd.handle;
+  assign take_now = done_valid_q && done_q.complete && done_q.track
+      && decided_handle_q == b_q.a.op.cmd.handle;
+
+  aln_queue_mgr_watch u_watch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .watch_i       (watch_i),
+      .take_now_i    (take_now),
+      .snapshot_o    (snapshot),
+      .record_i      (c_fire && c_issue && !c_done.track),
+      .record_entry_i(b_q.a.op.entry),
+      .rsp_entry_i   (aln_ot_idx_t'(mem_rsp_i.tag)),
+      .rsp_doomed_o  (rsp_doomed)
+  );
+
+  // A response behind a failed write of its handle counts as failed
+  always_comb begin
+    rsp_in = mem_rsp_i;
+    if (rsp_doomed) begin
+      rsp_in.error = 1'b1;
+    end
+  end
+
+  // A read that can fault the handle sends its wakes with its response, so that a woken
+  // operation runs on the line as the read left it
+  assign hold_wake = c_issue && !c_write;
+
+  always_comb begin
+    c_done_out = c_done;
+    if (hold_wake) begin
+      c_done_out.wake = '0;
+    end
+    rsp_done_out = rsp_done;
+    rsp_done_out.wake = rsp_done.wake | held_wake_q[rsp_done.entry];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_wake_q <= '0;
+    end else begin
+      if (rsp_done_valid) begin
+        held_wake_q[rsp_done.entry] <= '0;
+      end
+      if (c_fire && (c_issue || c_inject)) begin
+        held_wake_q[b_q.a.op.entry] <= hold_wake ? c_done.wake : '0;
+      end
+    end
+  end
+
   // Entry records for the response side
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -397,30 +465,34 @@ module aln_queue_mgr
       .maint_ready_i  (maint_ready_i),
       .maint_done_i   (maint_done_i),
       .mem_rsp_valid_i(mem_rsp_valid_i),
-      .mem_rsp_i      (mem_rsp_i),
+      .mem_rsp_i      (rsp_in),
       .mem_rsp_ready_o(mem_rsp_ready_o)
   );
 
   // Output registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_valid_q <= 1'b0;
-      err_valid_q  <= 1'b0;
-      wm_valid_q   <= 1'b0;
-      done_q       <= '0;
-      err_q        <= '0;
-      wm_core_q    <= '0;
-      wm_handle_q  <= '0;
+      done_valid_q     <= 1'b0;
+      err_valid_q      <= 1'b0;
+      wm_valid_q       <= 1'b0;
+      done_q           <= '0;
+      err_q            <= '0;
+      wm_core_q        <= '0;
+      wm_handle_q      <= '0;
+      decided_handle_q <= '0;
+      take_dep_q       <= '0;
     end else begin
       done_valid_q <= rsp_done_valid || (c_fire && c_action);
       err_valid_q  <= rsp_done_valid ? rsp_err_valid : c_fire && c_err_valid;
       wm_valid_q   <= c_fire && c_wm;
       if (rsp_done_valid || c_fire) begin
-        done_q <= rsp_done_valid ? rsp_done : c_done;
+        done_q <= rsp_done_valid ? rsp_done_out : c_done_out;
         err_q  <= rsp_done_valid ? rsp_err : c_err;
       end
       if (c_fire) begin
-        wm_core_q   <= pool_view(b_q.a.line).event_core;
+        decided_handle_q <= b_q.a.op.cmd.handle;
+        take_dep_q <= snapshot;
+        wm_core_q <= pool_view(b_q.a.line).event_core;
         wm_handle_q <= b_q.a.op.cmd.handle;
       end
     end
@@ -428,6 +500,7 @@ module aln_queue_mgr
 
   assign done_valid_o = done_valid_q;
   assign done_o = done_q;
+  assign take_dep_o = take_dep_q;
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
   assign wm_valid_o = wm_valid_q;
@@ -436,6 +509,9 @@ module aln_queue_mgr
 
   // Assertions
   `ALN_ASSERT(NoDoneCollision_A, !(rsp_done_valid && c_fire))
+  `ALN_ASSERT(WakeHeldOnRead_A, c_fire && hold_wake |-> !c_done.track)
+  `ALN_COVER(WakeHeld_C, c_fire && hold_wake && c_done.wake != '0)
+  `ALN_COVER(DoomedResponse_C, mem_rsp_valid_i && rsp_doomed && !mem_rsp_i.error)
   `ALN_ASSERT(OneAccessOrInject_A, c_fire |-> !(c_issue && c_inject))
   `ALN_ASSERT(QuietDecisionHasRead_A, c_fire && !c_action |-> c_issue && !c_write)
   `ALN_ASSERT(LineWithRelease_A,

@@ -9,7 +9,7 @@ bmc: depth 24
 bmc: smtbmc bitwuzla
 
 [script]
-read_slang -DALN_TINY -DFV_LIST -DSYNTHESIS -DFORMAL -I. aln_pkg.sv aln_fifo.sv aln_ram_1r1w.sv aln_queue_pkg.sv aln_queue_rsp.sv aln_queue_decide.sv aln_queue_mgr.sv fv_queue_mgr.sv --top fv_queue_mgr
+read_slang -DALN_TINY -DFV_LIST -DSYNTHESIS -DFORMAL -I. aln_pkg.sv aln_fifo.sv aln_ram_1r1w.sv aln_queue_pkg.sv aln_queue_rsp.sv aln_queue_decide.sv aln_queue_mgr_watch.sv aln_queue_mgr.sv fv_queue_mgr.sv --top fv_queue_mgr
 prep -top fv_queue_mgr
 async2sync
 dffunmap
@@ -22,5 +22,6 @@ dffunmap
 ../../rtl/aln_queue_pkg.sv
 ../../rtl/aln_queue_rsp.sv
 ../../rtl/aln_queue_decide.sv
+../../rtl/aln_queue_mgr_watch.sv
 ../../rtl/aln_queue_mgr.sv
 fv_queue_mgr.sv

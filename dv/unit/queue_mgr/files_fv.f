@@ -5,6 +5,7 @@ rtl/common/aln_ram_1r1w.sv
 rtl/aln_queue_pkg.sv
 rtl/aln_queue_rsp.sv
 rtl/aln_queue_decide.sv
+rtl/aln_queue_mgr_watch.sv
 rtl/aln_queue_mgr.sv
 formal/queue_mgr/fv_queue_mgr.sv
 dv/unit/queue_mgr/tb_fv_queue_mgr.sv
