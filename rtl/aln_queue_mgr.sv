@@ -352,9 +352,9 @@ module aln_queue_mgr
     end
   end
 
-  // A read that can fault the handle sends its wakes with its response, so that a woken
-  // operation runs on the line as the read left it
-  assign hold_wake = c_issue && !c_write;
+  // An access answered here sends its wakes with its response, so that a woken operation runs on
+  // the line as the access left it
+  assign hold_wake = c_issue && !c_done.track;
 
   always_comb begin
     c_done_out = c_done;
@@ -509,7 +509,7 @@ module aln_queue_mgr
 
   // Assertions
   `ALN_ASSERT(NoDoneCollision_A, !(rsp_done_valid && c_fire))
-  `ALN_ASSERT(WakeHeldOnRead_A, c_fire && hold_wake |-> !c_done.track)
+  `ALN_ASSERT(NoWakeWithTrack_A, c_fire && c_done.track |-> !hold_wake)
   `ALN_COVER(WakeHeld_C, c_fire && hold_wake && c_done.wake != '0)
   `ALN_COVER(DoomedResponse_C, mem_rsp_valid_i && rsp_doomed && !mem_rsp_i.error)
   `ALN_ASSERT(OneAccessOrInject_A, c_fire |-> !(c_issue && c_inject))

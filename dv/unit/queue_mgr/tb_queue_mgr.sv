@@ -204,8 +204,9 @@ module tb_queue_mgr;
   );
 
   bit injected[OtEntries];
-  // Reads whose response has not completed yet. A read holds the wakes of its decision until then.
-  bit read_out[OtEntries];
+  // Accesses whose response has not completed yet. Such an access holds the wakes of its decision
+  // until then.
+  bit access_out[OtEntries];
 
   // Mover and maintenance models
   typedef struct {
@@ -1061,21 +1062,21 @@ module tb_queue_mgr;
     endcase
   endfunction
 
-  function automatic bit handle_read_out(int h);
+  function automatic bit handle_access_out(int h);
     for (int e = 0; e < OtEntries; e++) begin
-      if (read_out[e] && entries[e].valid && entries[e].handle == h) return 1'b1;
+      if (access_out[e] && entries[e].valid && entries[e].handle == h) return 1'b1;
     end
     return 1'b0;
   endfunction
 
-  // The table times waiters out. A head whose need is met while the handle is idle and no read of
+  // The table times waiters out. A head whose need is met while the handle is idle and no access of
   // the handle holds a wake was never woken, which is a lost wake.
   task automatic expire_waiters();
     for (int h = 0; h < Handles; h++) begin
       for (int list = 0; list < 5; list++) begin
         if (wait_lists[h][list].size() == 0) continue;
         if (!poisoned[h] && !faulted_of[h] && token_holder[h] < 0 && wake_queue[h].size() == 0
-            && second_queue[h].size() == 0 && need_met(h, list) && !handle_read_out(h)) begin
+            && second_queue[h].size() == 0 && need_met(h, list) && !handle_access_out(h)) begin
           $error("handle %0d list %0d: head entry %0d (%s) was never woken", h, list,
                  wait_lists[h][list][0], entries[wait_lists[h][list][0]].cmd.opcode.name());
           errors++;
@@ -1110,10 +1111,10 @@ module tb_queue_mgr;
       return;
     end
     if (done.complete || done.await_second) begin
-      read_out[e] = 1'b0;
-    end else if (done.release_token && !done.park && entries[e].phase != PHASE_SECOND
-        && entries[e].cmd.opcode inside {OP_DEQ_PTR, OP_POOL_POP, OP_DEQ, OP_ENQ}) begin
-      read_out[e] = 1'b1;
+      access_out[e] = 1'b0;
+    end else if (done.release_token && !done.park) begin
+      // Released ahead of its response, which will carry the decision's wakes
+      access_out[e] = 1'b1;
     end
     if (done.line_write) begin
       line_of[h] = done.line;
@@ -1250,8 +1251,8 @@ module tb_queue_mgr;
 
   // Memory step, then the handles of dropped writes and of failed responses
   task automatic memory_cycle();
-    if (mem_req_valid && mem_req_ready && !mem_req.write) begin
-      read_out[int'(aln_ot_idx_t'(mem_req.tag))] = 1'b1;
+    if (mem_req_valid && mem_req_ready) begin
+      access_out[int'(aln_ot_idx_t'(mem_req.tag))] = 1'b1;
     end
     u_mem.step();
     // A failed write leaves memory stale at once, so later reads on the handle are unpredicted
