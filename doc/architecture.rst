@@ -215,6 +215,13 @@ which the queue manager issues its accesses. Write responses with bit 7 set end 
 whose response has arrived joins a ready FIFO, so tracked results leave in the order of their write
 responses, alternating with the table's own completions for the result queue.
 
+A slot's result also waits for the earlier tracked writes of its handle. The queue manager takes a
+snapshot of them at the decision (Queue manager, Order after a failing write) and hands it over with
+the done, and the slot keeps it as a mask of slots that clears as their responses arrive. The head
+of the ready FIFO leaves only when its mask is empty. A response with an error sets the doomed flag
+of every slot whose mask holds it, and a doomed result leaves as MEM_ERROR with zero result words
+without logging or faulting anything more.
+
 A write error turns the result into MEM_ERROR with zero result words, logs a memory write error and
 faults the handle. The tracker sends the handle to the descriptor cache, which marks the line by a
 tag compare in the way it unpins idle handles. The line is still cached at that point, because the
@@ -279,6 +286,70 @@ A held link read keeps its descriptor cache write window open until the response
 admits new line operations only while every open window can still find a forwarding entry, so a
 few lists dequeuing at once can slow the dispatch of other line operations for the length of a
 read.
+
+Order after a failing write
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The token leaves at the decision, so the next operation on a handle can run while an earlier write
+of that handle is still out. When that write fails, the operations decided in between must not
+complete OK on data that was never written. We keep the waiting off the ordering table and the
+token loop, because a fence that held completions of a handle behind every open access of it cut
+``perf_payload`` from 89.0% to 83.5% of the link rate. The second phase of a 2,048-byte ENQ then
+took 296 cycles instead of 180, since its entry and result waited behind the reads and writes of
+the consumers on the same ring.
+
+The decision stage compares its handle with every busy tracker slot (the watch). The result is the
+set of tracked writes of the handle that have not been answered, plus the slot being taken in this
+cycle when the previous decision was a tracked write of the same handle, because that slot is not
+yet busy in the tracker. The watch also reports whether a slot of the handle has failed. What
+happens with the snapshot depends on the operation:
+
+==============================  ===================================================================
+Operation                       Use of the snapshot
+==============================  ===================================================================
+Tracked write                   handed to the tracker with the done, the result waits for the set
+Access answered here            kept by entry in ``aln_queue_mgr_watch``, a failure in the set
+                                dooms the entry
+Completion at the decision      not used
+==============================  ===================================================================
+
+A response whose entry is doomed enters the response stage with its error bit set, so it takes
+the existing paths for a failed read or write: MEM_ERROR, the handle faulted, no payload move. The
+overlapping-word rule of the memory port makes this exact for the case that matters. A DEQ_PTR
+that reads the slot of a failing ENQ_PTR is issued after the write has been answered, so its
+response always finds the entry doomed.
+
+Wakes are the other path. A decision that issues an access answered here (a read, or a write when
+the tracker has no room) keeps its wake bits by entry and sends them with the response's done
+instead. A POOL_PUSH parked on a full pool and woken by a POOL_POP whose read fails therefore runs
+after the fault is in the line and completes MEM_ERROR. Tracked writes still wake at the decision,
+because their woken readers are covered by the watch.
+
+The descriptor cache marks the fault a few cycles after the response. An operation that read the
+line before that but is decided later must still see the failure, so a failed slot lingers for 64
+cycles after its result has left. It is still busy then, so it pins the line and is matched by the
+watch, but it holds no result and is not counted in the tracker's busy count that admission uses.
+
+For the payload test the snapshot costs nothing measurable. ``make test TESTS=perf_payload`` gives
+the same stage breakdown of a 2,048-byte ENQ with and without it:
+
+==========================  ============  ==========  ===========
+Stage (mean cycles)         Before        With watch  Fence
+==========================  ============  ==========  ===========
+command to the home         20.0          20.0        19.8
+admission and first phase   82.4          82.4        113.8
+pool pop                    69.2          69.2        77.1
+grant wait                  418.8         418.8       323.7
+data                        212.6         212.6       214.6
+write responses             143.5         143.5       143.3
+second phase                179.7         179.7       296.4
+result to the core          21.9          21.9        22.1
+total                       1148.1        1148.1      1210.7
+link rate                   89.0%         89.0%       83.5%
+==========================  ============  ==========  ===========
+
+The producers' slot writes and the consumers' pool writes are answered in issue order at the fixed
+latency of that test, so a result never finds an earlier write of its handle still out.
 
 Pool top cache
 ^^^^^^^^^^^^^^

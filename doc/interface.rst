@@ -761,10 +761,19 @@ Invalidate then rewrite
   reads the rewritten line.
 
 Results
-  A RESULT is sent only after every memory write of the operation has been acknowledged. Results of
-  different operations may leave the home in any order, also on one handle, while the operations
-  still take effect in admission order. For example, two ENQ_PTRs of one ring publish in admission
-  order, but the second may complete first when its slot write is acknowledged first.
+  A RESULT is sent only after every memory write of the operation has been acknowledged. An
+  operation whose last work is a single write that it leaves to the completion tracker (ENQ_PTR,
+  POOL_PUSH, a list link write, the second phase of ENQ and DEQ) also waits for the tracked writes
+  of its handle that were still out when it was decided. Results of different operations may
+  otherwise leave the home in any order, also on one handle, while the operations still take effect
+  in admission order. For example, two ENQ_PTRs of one ring publish in admission order, and the
+  second may complete first, but not before the slot write of the first has been acknowledged.
+
+Wakes after a memory access
+  An operation whose memory access is answered by the queue manager (a DEQ_PTR or POOL_POP read,
+  the buffer or slot read of a payload ENQ or DEQ, a write that is not tracked) retries the waiters
+  that it makes ready only once that access has been answered. A waiter woken by a tracked write
+  can run before the write is answered.
 
 Graph receive on an empty pool
   GRAPH_RECV on an empty destination pool answers EMPTY and sends no GRANT, so the graph copy ends
@@ -876,6 +885,27 @@ again, and always completes MEM_ERROR. A DESC_FLUSH of a faulted handle writes a
 like any flush but keeps it cached and faulted, and completes MEM_ERROR. A write error on the slot of an ENQ_PTR consumes the slot
 (the tail advances) and faults the handle. A write error at a DEQ destination on the initiator
 completes the DEQ with MEM_ERROR, after the element has left the queue.
+
+An operation that is decided after a failing access of its handle but before the handle shows as
+faulted still completes MEM_ERROR in these cases:
+
+* It waits for the failing tracked write (Ordering and concurrency, Results). Its result words are
+  zero, nothing more is logged, and its own write stays performed.
+* It was decided while the failing tracked write was still out, and its own memory access is
+  answered after that write. The access is then handled as failed (a read error or a write error
+  of the operation, with its own error log record), although memory may have answered it.
+* It was woken by the failing operation. It then runs on the faulted line.
+
+For example, a DEQ_PTR parked on an empty ring and woken by an ENQ_PTR whose slot write then fails
+reads the slot after the write has answered and completes MEM_ERROR, and a POOL_PUSH woken by a
+POOL_POP whose array read fails is retried only after that read and completes MEM_ERROR. A failed
+tracked write is taken into account for 64 cycles after its own RESULT has left. Every other
+operation decided in that interval completes as decided. These are completions made without a
+memory access (EMPTY, FULL, a list enqueue onto an empty list, the dequeue of the last element of a
+list), accesses answered before the failing write, and operations that follow a failing read or an
+untracked write without being woken by it. Note that such an outcome need not match any admission
+order. For example, a POOL_PUSH that arrives without waiting on a full pool just after a POOL_POP
+whose read then fails completes OK.
 
 Mesh link
 ---------
