@@ -1,0 +1,335 @@
+// Completion tracker bench: results behind earlier tracked writes of their handle
+//
+// The bench plays the queue manager (a tracked write per decision on one of a few handles, the
+// snapshot of the handle's open writes taken from its own records, the take one cycle later and
+// the write in take order) and a memory that answers out of order with SLVERR on a share of the
+// writes. Every result is checked against the records: it leaves after its own write and after
+// every write of its handle that was open at its decision, and it is MEM_ERROR exactly when one
+// of those failed or a failed write of the handle was still held when it was decided.
+module tb_order_track;
+  import aln_pkg::*;
+
+  localparam int unsigned Handles = 3;
+  localparam int unsigned MaxOps = 8192;
+  localparam int unsigned IdBits = $bits(aln_core_id_t) + SlotWidth;
+  localparam longint LingerCycles = 64;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+
+  always #5 clk = !clk;
+
+  // DUT ports
+  logic take_valid;
+  aln_result_t take_result;
+  aln_domain_t take_domain;
+  aln_gaddr_t take_handle;
+  logic room;
+  aln_gaddr_t watch_handle;
+  aln_track_watch_t watch;
+  aln_track_dep_t take_dep;
+  logic req_valid_in, req_ready_out, req_valid_out, req_ready_in;
+  aln_mem_req_t req_in, req_out;
+  logic rsp_valid_in, rsp_ready_out, rsp_valid_out;
+  aln_mem_rsp_t rsp_in, rsp_out;
+  logic ready, pick;
+  aln_domain_t ready_domain;
+  aln_gaddr_t ready_handle;
+  aln_result_t result;
+  logic probe_hit;
+  logic fault_valid;
+  aln_gaddr_t fault_handle;
+  logic err_valid;
+  aln_err_t err;
+  logic [TrackIdxWidth:0] busy_count;
+
+  aln_order_track u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .take_valid_i  (take_valid),
+      .take_result_i (take_result),
+      .take_domain_i (take_domain),
+      .take_handle_i (take_handle),
+      .room_o        (room),
+      .watch_handle_i(watch_handle),
+      .watch_o       (watch),
+      .take_dep_i    (take_dep),
+      .req_valid_i   (req_valid_in),
+      .req_i         (req_in),
+      .req_ready_o   (req_ready_out),
+      .req_valid_o   (req_valid_out),
+      .req_o         (req_out),
+      .req_ready_i   (req_ready_in),
+      .rsp_valid_i   (rsp_valid_in),
+      .rsp_i         (rsp_in),
+      .rsp_ready_o   (rsp_ready_out),
+      .rsp_valid_o   (rsp_valid_out),
+      .rsp_o         (rsp_out),
+      .rsp_ready_i   (1'b1),
+      .ready_o       (ready),
+      .ready_domain_o(ready_domain),
+      .ready_handle_o(ready_handle),
+      .pick_i        (pick),
+      .result_o      (result),
+      .probe_handle_i('0),
+      .probe_hit_o   (probe_hit),
+      .fault_valid_o (fault_valid),
+      .fault_handle_o(fault_handle),
+      .err_valid_o   (err_valid),
+      .err_o         (err),
+      .busy_count_o  (busy_count)
+  );
+
+  // Records of the operations
+  int op_handle[MaxOps];
+  int op_slot[MaxOps];
+  bit op_taken[MaxOps];
+  bit op_answered[MaxOps];
+  bit op_failed[MaxOps];
+  bit op_done[MaxOps];
+  bit op_doomed[MaxOps];
+  longint op_picked_at[MaxOps];
+  int op_deps[MaxOps][$];
+
+  int slot_owner[TrackEntries];
+  int write_queue[$];
+  int ops = 0;
+  int total_ops = 2000;
+  int error_pct = 10;
+  int lat_min = 5;
+  int lat_max = 60;
+  int finished = 0;
+  int waited = 0;
+  int doomed = 0;
+  int faults_seen = 0;
+  int faults_expected = 0;
+
+  typedef struct {
+    int     slot;
+    longint due;
+  } mem_pending_t;
+  mem_pending_t mem_queue[$];
+
+  function automatic aln_gaddr_t handle_addr(int h);
+    return aln_gaddr_t'(48'h0010_0000_0040 + 48'(h) * 48'h40);
+  endfunction
+
+  function automatic int id_of(aln_result_t res);
+    return int'({res.dst, res.slot});
+  endfunction
+
+  // A failed write stays visible until LingerCycles after its result left
+  function automatic bit held_failure(int op);
+    return op_failed[op] && (!op_done[op] || cycle <= op_picked_at[op] + LingerCycles + 1);
+  endfunction
+
+  // Decision of the modelled queue manager, one cycle ahead of its take
+  bit decide_q = 1'b0;
+  int decided_op;
+  aln_track_dep_t decided_dep;
+  bit pick_q = 1'b0;
+
+  task automatic decide(int op);
+    int h;
+    aln_track_dep_t expected;
+    h = $urandom_range(Handles - 1);
+    op_handle[op] = h;
+    watch_handle = handle_addr(h);
+    #1;
+    expected = '0;
+    for (int k = 0; k < op; k++) begin
+      if (op_handle[k] != h || !op_taken[k]) continue;
+      if (take_valid && k == decided_op) begin
+        expected.open[watch.take_slot] = 1'b1;
+        op_deps[op].push_back(k);
+      end else if (!op_answered[k]) begin
+        expected.open[op_slot[k]] = 1'b1;
+        op_deps[op].push_back(k);
+      end
+      if (held_failure(k)) expected.doomed = 1'b1;
+    end
+    begin
+      logic [TrackEntries-1:0] seen;
+      seen = watch.open;
+      if (take_valid && op_handle[decided_op] == h) seen[watch.take_slot] = 1'b1;
+      if (seen != expected.open || watch.failed != expected.doomed) begin
+        $error("op %0d handle %0d: watch open %h failed %0d, expected %h %0d", op, h, seen,
+               watch.failed, expected.open, expected.doomed);
+        errors++;
+      end
+    end
+    op_doomed[op] = expected.doomed;
+    decided_dep = expected;
+  endtask
+
+  initial begin
+    void'($value$plusargs("OPS=%d", total_ops));
+    void'($value$plusargs("ERRORS=%d", error_pct));
+    void'($value$plusargs("MEM_MIN=%d", lat_min));
+    void'($value$plusargs("MEM_MAX=%d", lat_max));
+    if (total_ops > MaxOps) total_ops = MaxOps;
+    take_valid = 1'b0;
+    take_result = '0;
+    take_domain = '0;
+    take_handle = '0;
+    watch_handle = '0;
+    take_dep = '0;
+    req_valid_in = 1'b0;
+    req_in = '0;
+    req_ready_in = 1'b0;
+    rsp_valid_in = 1'b0;
+    rsp_in = '0;
+    pick = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    while ((finished < total_ops || mem_queue.size() > 0) && cycle < 400000) begin
+      bit room_seen;
+      @(negedge clk);
+      cycle++;
+
+      // Result of the previous cycle's pick
+      if (pick_q) begin
+        int op;
+        bit expect_error;
+        op = id_of(result);
+        expect_error = op_failed[op] || op_doomed[op];
+        if (!op_taken[op] || op_done[op]) begin
+          $error("result for op %0d that is not waiting", op);
+          errors++;
+        end
+        if (!op_answered[op]) begin
+          $error("op %0d left before its write was answered", op);
+          errors++;
+        end
+        for (int i = 0; i < op_deps[op].size(); i++) begin
+          if (!op_answered[op_deps[op][i]]) begin
+            $error("op %0d left before the earlier write of op %0d", op, op_deps[op][i]);
+            errors++;
+          end
+          if (op_failed[op_deps[op][i]]) expect_error = 1'b1;
+        end
+        if (expect_error != (result.status == ST_MEM_ERROR)) begin
+          $error("op %0d completed %s, expected error %0d", op, result.status.name(),
+                 expect_error);
+          errors++;
+        end
+        if (!expect_error && result.result0 != 64'(op)) begin
+          $error("op %0d completed with result %h", op, result.result0);
+          errors++;
+        end
+        if (err_valid != op_failed[op]) begin
+          $error("op %0d logged %0d, own error %0d", op, err_valid, op_failed[op]);
+          errors++;
+        end
+        if (op_deps[op].size() > 0) waited++;
+        if (expect_error && !op_failed[op]) doomed++;
+        op_done[op] = 1'b1;
+        op_picked_at[op] = cycle - 1;
+        finished++;
+      end
+      if (fault_valid) faults_seen++;
+
+      // Responses in any order once due
+      rsp_valid_in = 1'b0;
+      rsp_in = '0;
+      foreach (mem_queue[i]) begin
+        if (mem_queue[i].due <= cycle && $urandom_range(1) == 0) begin
+          int op;
+          op = slot_owner[mem_queue[i].slot];
+          rsp_valid_in = 1'b1;
+          rsp_in.write = 1'b1;
+          rsp_in.last = 1'b1;
+          rsp_in.tag = (MemTagWidth'(1) << TrackTagBit) | MemTagWidth'(mem_queue[i].slot);
+          rsp_in.error = $urandom_range(99) < error_pct;
+          op_answered[op] = 1'b1;
+          op_failed[op] = rsp_in.error;
+          if (rsp_in.error) faults_expected++;
+          mem_queue.delete(i);
+          break;
+        end
+      end
+
+      // Take of the previous decision
+      room_seen = room;
+      take_valid = 1'b0;
+      if (decide_q) begin
+        take_valid = 1'b1;
+        take_handle = handle_addr(op_handle[decided_op]);
+        take_domain = '0;
+        take_result = '0;
+        {take_result.dst, take_result.slot} = IdBits'(decided_op);
+        take_result.opcode = OP_ENQ_PTR;
+        take_result.status = ST_OK;
+        take_result.result0 = 64'(decided_op);
+        take_dep = decided_dep;
+      end
+      #1;
+      if (take_valid) begin
+        op_slot[decided_op] = int'(watch.take_slot);
+        op_taken[decided_op] = 1'b1;
+        slot_owner[watch.take_slot] = decided_op;
+        write_queue.push_back(decided_op);
+      end
+
+      // Next decision, while the tracker showed room
+      decide_q = 1'b0;
+      if (ops < total_ops && room_seen && $urandom_range(99) < 60) begin
+        decide(ops);
+        decided_op = ops;
+        decide_q = 1'b1;
+        ops++;
+      end
+
+      // Writes in take order
+      req_valid_in = write_queue.size() > 0 && $urandom_range(3) != 0;
+      req_in = '0;
+      if (req_valid_in) begin
+        req_in.write = 1'b1;
+        req_in.bytes = MemLenWidth'(8);
+        req_in.tag = MemTagWidth'(1) << TrackTagBit;
+      end
+      req_ready_in = $urandom_range(4) != 0;
+      #1;
+      if (req_valid_out && req_ready_in) begin
+        if (!req_out.tag[TrackTagBit] || int'(req_out.tag[TrackIdxWidth-1:0])
+            != op_slot[write_queue[0]]) begin
+          $error("write of op %0d went out with tag %h", write_queue[0], req_out.tag);
+          errors++;
+        end
+        mem_queue.push_back('{slot: op_slot[write_queue[0]],
+                              due: cycle + longint'($urandom_range(lat_max, lat_min))});
+        void'(write_queue.pop_front());
+      end
+
+      // Picks
+      pick = 1'b0;
+      #1;
+      if (ready && $urandom_range(2) != 0) pick = 1'b1;
+      pick_q = pick;
+    end
+
+    repeat (LingerCycles + 10) @(negedge clk);
+    if (fault_valid) faults_seen++;
+    if (finished != total_ops) begin
+      $error("%0d of %0d results came out", finished, total_ops);
+      errors++;
+    end
+    if (faults_seen != faults_expected) begin
+      $error("%0d faults sent for %0d failed writes", faults_seen, faults_expected);
+      errors++;
+    end
+    if (busy_count != '0 || room !== 1'b1) begin
+      $error("tracker not idle at the end: busy count %0d room %0d", busy_count, room);
+      errors++;
+    end
+    $display("ops %0d, %0d waited for earlier writes, %0d doomed, %0d failed writes", total_ops,
+             waited, doomed, faults_expected);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
