@@ -4,7 +4,8 @@
 // the tracker as a take one cycle later, so a take is legal only in the cycle after room_o was
 // high. The ordering table picks a result only while ready_o is high, the memory answers a tracked
 // write only after it went out, in one beat, and only writes carry the tracker's tag bit. Inputs
-// outside these rules are dropped here. The neighbours read each data output only with its valid,
+// outside these rules are dropped here, and a take may wait only for slots taken before it whose
+// write has not been answered. The neighbours read each data output only with its valid,
 // so the outputs are compared the same way.
 module aln_order_track_env
   import aln_pkg::*;
@@ -17,6 +18,10 @@ module aln_order_track_env
     input  aln_domain_t take_domain_i,
     input  aln_gaddr_t  take_handle_i,
     output logic        room_o,
+
+    input  aln_gaddr_t       watch_handle_i,
+    output aln_track_watch_t watch_o,
+    input  aln_track_dep_t   take_dep_i,
 
     input  logic         req_valid_i,
     input  aln_mem_req_t req_i,
@@ -52,6 +57,8 @@ module aln_order_track_env
 
   logic room_seen_q;
   logic [TrackEntries-1:0] issued_q;
+  logic [TrackEntries-1:0] owed_q;
+  aln_track_dep_t take_dep;
   logic result_valid_q;
   logic take;
   logic pick;
@@ -73,6 +80,11 @@ module aln_order_track_env
 
   // Legal stimulus
   assign take = take_valid_i && room_seen_q;
+
+  always_comb begin
+    take_dep = take_dep_i;
+    take_dep.open = take_dep_i.open & owed_q;
+  end
   assign pick = pick_i && track_ready;
   assign req_valid = req_valid_i && !(req_i.tag[TrackTagBit] && !req_i.write);
   assign req_slot = req_o.tag[TrackIdxWidth-1:0];
@@ -91,8 +103,15 @@ module aln_order_track_env
     if (!rst_ni) begin
       room_seen_q    <= 1'b0;
       issued_q       <= '0;
+      owed_q         <= '0;
       result_valid_q <= 1'b0;
     end else begin
+      if (rsp_valid && rsp_tracked) begin
+        owed_q[rsp_slot] <= 1'b0;
+      end
+      if (take) begin
+        owed_q[watch_o.take_slot] <= 1'b1;
+      end
       room_seen_q    <= room_o;
       result_valid_q <= pick;
       if (rsp_valid && rsp_tracked) begin
@@ -122,6 +141,9 @@ module aln_order_track_env
       .take_domain_i (take_domain_i),
       .take_handle_i (take_handle_i),
       .room_o        (room_o),
+      .watch_handle_i(watch_handle_i),
+      .watch_o       (watch_o),
+      .take_dep_i    (take_dep),
       .req_valid_i   (req_valid),
       .req_i         (req_i),
       .req_ready_o   (req_ready_o),

@@ -18,7 +18,9 @@ module aln_order_track_spare_fv
     input aln_mem_rsp_t rsp_i,
     input logic         rsp_ready_i,
     input logic         pick_i,
-    input aln_gaddr_t   probe_handle_i
+    input aln_gaddr_t   probe_handle_i,
+    input aln_gaddr_t     watch_handle_i,
+    input aln_track_dep_t take_dep_i
 );
 
   typedef logic [TrackIdxWidth-1:0] slot_idx_t;
@@ -40,6 +42,9 @@ module aln_order_track_spare_fv
       .take_domain_i (take_domain_i),
       .take_handle_i (take_handle_i),
       .room_o        (),
+      .watch_handle_i(watch_handle_i),
+      .watch_o       (),
+      .take_dep_i    (take_dep_i),
       .req_valid_i   (req_valid_i),
       .req_i         (req_i),
       .req_ready_o   (),
