@@ -628,6 +628,15 @@ package aln_tb_pkg;
             check_results = 1'b0;
             return OUT_COMPLETE;
           end
+          // A failed array write still moves the top and faults the pool, as a slot write does
+          if (range_hits(rec.write_err, base + aln_gaddr_t'(top * 8), 8)) begin
+            wr_line(rec.handle, pool_set_top(line, top + 1));
+            set_fault(rec.handle, 1'b1);
+            mask(rec.handle, LineBytes);
+            status = ST_MEM_ERROR;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
           wr64(base + aln_gaddr_t'(top * 8), rec.operand0);
           wr_line(rec.handle, pool_set_top(line, top + 1));
           check_results = 1'b0;
@@ -1245,6 +1254,17 @@ package aln_tb_pkg;
         end
       end
       foreach (handles[i]) failures += check_handle(handles[i], label);
+      // A push or pointer enqueue that completed MEM_ERROR behind a failed access of its handle
+      // may still have written its entry or slot
+      foreach (records[i]) begin
+        if (records[i].status == ST_MEM_ERROR && records[i].opcode == OP_ENQ_PTR) begin
+          model.note_slot(records[i].handle, records[i].operand0);
+        end
+        if (records[i].status == ST_MEM_ERROR && records[i].opcode == OP_POOL_PUSH
+            && model.pool_values.exists(records[i].handle)) begin
+          model.pool_values[records[i].handle][records[i].operand0] = 1'b1;
+        end
+      end
       foreach (records[i]) begin
         if (!model.pool_values.exists(records[i].handle) || records[i].status != ST_OK) continue;
         if (records[i].opcode == OP_POOL_PUSH) begin
