@@ -2118,6 +2118,7 @@ package aln_tests_pkg;
 
   `include "dv/tests/aln_test_list_queue.svh"
   `include "dv/tests/aln_test_random_all.svh"
+  `include "dv/tests/aln_test_fault_order.svh"
   `include "dv/tests/aln_test_graph_large.svh"
   `include "dv/tests/aln_pool_wait_test.svh"
 
@@ -2158,6 +2159,7 @@ package aln_tests_pkg;
       "graph_maint": test_graph_maint();
       "random_all": test_random_all(6, 6);
       "fault_cases": test_fault_cases();
+      "fault_order": test_fault_order();
       "park_quota": test_park_quota();
       "list_queue": test_list_queue();
       "graph_large": test_graph_large();

@@ -1,0 +1,66 @@
+  // Operations decided right behind a failing write on their handle, without waiting, complete
+  // MEM_ERROR: a second ENQ_PTR whose own slot write passes, a DEQ_PTR that reads the failed slot,
+  // and a POOL_POP that reads the word a failed POOL_PUSH was writing
+  task automatic test_fault_order();
+    aln_gaddr_t ring;
+    aln_gaddr_t pool;
+    aln_ring_desc_t desc;
+    aln_pool_desc_t pool_desc;
+    aln_cmd_rec first;
+    aln_cmd_rec second;
+    int split;
+
+    // Two ENQ_PTRs of one core, the first on the last slot of a failing line
+    ring = make_ring(1, 4, 1'b0, 8, 0);
+    desc = aln_ring_desc_t'(model.rd_line(ring));
+    split = 0;
+    while (line_of(desc.ring_base + aln_gaddr_t'(8 * split))
+           == line_of(desc.ring_base + aln_gaddr_t'(8 * (split + 1)))) begin
+      split++;
+    end
+    for (int i = 0; i < split; i++) begin
+      run_sync(cmd(0, 1, OP_ENQ_PTR, ring, 64'(i + 1)));
+      run_sync(cmd(0, 1, OP_DEQ_PTR, ring));
+    end
+    g_write_err[line_of(desc.ring_base + aln_gaddr_t'(8 * split))] = 1'b1;
+    first = cmd(0, 2, OP_ENQ_PTR, ring, 64'h51);
+    second = cmd(0, 2, OP_ENQ_PTR, ring, 64'h52);
+    launch_async(first);
+    launch_async(second);
+    wait_all_done();
+    expect_status(first, ST_MEM_ERROR, "fault_order failed slot write");
+    expect_status(second, ST_MEM_ERROR, "fault_order enqueue behind the failed write");
+    g_write_err.delete();
+    run_sync(cmd(1, 3, OP_DESC_INVALIDATE, ring));
+
+    // A DEQ_PTR right behind the ENQ_PTR that filled an empty ring reads the failed slot
+    ring = make_ring(1, 2, 1'b0, 8, 0);
+    desc = aln_ring_desc_t'(model.rd_line(ring));
+    g_write_err[line_of(desc.ring_base)] = 1'b1;
+    first = cmd(0, 4, OP_ENQ_PTR, ring, 64'h61);
+    second = cmd(0, 4, OP_DEQ_PTR, ring);
+    launch_async(first);
+    launch_async(second);
+    wait_all_done();
+    expect_status(first, ST_MEM_ERROR, "fault_order slot write before a dequeue");
+    expect_status(second, ST_MEM_ERROR, "fault_order dequeue of the failed slot");
+    g_write_err.delete();
+    run_sync(cmd(1, 3, OP_DESC_INVALIDATE, ring));
+
+    // A POOL_POP right behind a POOL_PUSH whose array write fails pops that word
+    pool = make_pool(1, 4, 1, 64);
+    pool_desc = aln_pool_desc_t'(model.rd_line(pool));
+    g_write_err[line_of(pool_desc.base)] = 1'b1;
+    first = cmd(0, 5, OP_POOL_PUSH, pool, 64'(gaddr(1, 64'h7100_0000)));
+    second = cmd(0, 5, OP_POOL_POP, pool);
+    launch_async(first);
+    launch_async(second);
+    wait_all_done();
+    expect_status(first, ST_MEM_ERROR, "fault_order failed push");
+    expect_status(second, ST_MEM_ERROR, "fault_order pop of the failed push");
+    g_write_err.delete();
+    run_sync(cmd(1, 3, OP_DESC_INVALIDATE, pool));
+
+    void'(board.check_all("fault_order"));
+    board.records.delete();
+  endtask
