@@ -306,6 +306,21 @@ module aln_order_table
   logic engine_wake;
   vec_t cancel_req;
 
+  // Invalidated handles for the tracker
+  logic track_drop_q;
+  aln_gaddr_t track_drop_handle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_drop_q        <= 1'b0;
+      track_drop_handle_q <= '0;
+    end else begin
+      track_drop_q <= done_ok[4] && done[4].complete
+          && (opcode_q[done[4].entry] == OP_DESC_INVALIDATE);
+      track_drop_handle_q <= handle_q[done[4].entry];
+    end
+  end
+
   always_comb begin
     cancel_req = '0;
     if (done_ok[4] && done[4].complete && (opcode_q[done[4].entry] == OP_DESC_INVALIDATE)) begin
@@ -378,6 +393,8 @@ module aln_order_table
       .watch_handle_i    (watch_handle_i),
       .watch_o           (watch_o),
       .take_dep_i        (take_dep_i),
+      .drop_valid_i      (track_drop_q),
+      .drop_handle_i     (track_drop_handle_q),
       .track_pick_o      (track_pick),
       .track_domain_o    (track_ready_domain),
       .track_handle_o    (track_ready_handle),

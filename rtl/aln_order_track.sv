@@ -22,6 +22,8 @@ module aln_order_track
     input  aln_gaddr_t       watch_handle_i,
     output aln_track_watch_t watch_o,
     input  aln_track_dep_t   take_dep_i,
+    input  logic             drop_valid_i,
+    input  aln_gaddr_t       drop_handle_i,
 
     input  logic         req_valid_i,
     input  aln_mem_req_t req_i,
@@ -101,10 +103,12 @@ module aln_order_track
 
   assign take = take_valid_i;
 
-  // A failed slot lingers after its pick instead of freeing
+  // A failed slot lingers after its pick instead of freeing. DESC_INVALIDATE of its handle ends
+  // the linger, so that operations on the refilled line are not taken for late ones.
   always_comb begin
     for (int k = 0; k < Slots; k++) begin
-      linger_done[k] = linger_q[k] && linger_left_q[k] == '0;
+      linger_done[k] = linger_q[k] && (linger_left_q[k] == '0
+          || (drop_valid_i && handle_q[k] == drop_handle_i));
     end
   end
 
@@ -381,6 +385,7 @@ module aln_order_track
   `ALN_COVER(TrackerFull_C, busy_q == '1)
   `ALN_COVER(ResultWaitsForEarlier_C, !ready_empty && waiting_q[ready_head])
   `ALN_COVER(DoomedResult_C, out_valid_q && out_doomed_q && !out_error_q)
+  `ALN_COVER(LingerDropped_C, drop_valid_i && linger_done != '0)
   `ALN_COVER(RequestWaitsForSlot_C, req_valid_i && req_track && order_empty)
 
 endmodule

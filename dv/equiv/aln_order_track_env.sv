@@ -22,6 +22,8 @@ module aln_order_track_env
     input  aln_gaddr_t       watch_handle_i,
     output aln_track_watch_t watch_o,
     input  aln_track_dep_t   take_dep_i,
+    input  logic             drop_valid_i,
+    input  aln_gaddr_t       drop_handle_i,
 
     input  logic         req_valid_i,
     input  aln_mem_req_t req_i,
@@ -144,6 +146,8 @@ module aln_order_track_env
       .watch_handle_i(watch_handle_i),
       .watch_o       (watch_o),
       .take_dep_i    (take_dep),
+      .drop_valid_i  (drop_valid_i),
+      .drop_handle_i (drop_handle_i),
       .req_valid_i   (req_valid),
       .req_i         (req_i),
       .req_ready_o   (req_ready_o),

@@ -20,7 +20,9 @@ module aln_order_track_spare_fv
     input logic         pick_i,
     input aln_gaddr_t   probe_handle_i,
     input aln_gaddr_t     watch_handle_i,
-    input aln_track_dep_t take_dep_i
+    input aln_track_dep_t take_dep_i,
+    input logic           drop_valid_i,
+    input aln_gaddr_t     drop_handle_i
 );
 
   typedef logic [TrackIdxWidth-1:0] slot_idx_t;
@@ -45,6 +47,8 @@ module aln_order_track_spare_fv
       .watch_handle_i(watch_handle_i),
       .watch_o       (),
       .take_dep_i    (take_dep_i),
+      .drop_valid_i  (drop_valid_i),
+      .drop_handle_i (drop_handle_i),
       .req_valid_i   (req_valid_i),
       .req_i         (req_i),
       .req_ready_o   (),

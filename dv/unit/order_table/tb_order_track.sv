@@ -44,6 +44,8 @@ module tb_order_track;
   logic err_valid;
   aln_err_t err;
   logic [TrackIdxWidth:0] busy_count;
+  logic drop_valid;
+  aln_gaddr_t drop_handle;
 
   aln_order_track u_dut (
       .clk_i         (clk),
@@ -56,6 +58,8 @@ module tb_order_track;
       .watch_handle_i(watch_handle),
       .watch_o       (watch),
       .take_dep_i    (take_dep),
+      .drop_valid_i  (drop_valid),
+      .drop_handle_i (drop_handle),
       .req_valid_i   (req_valid_in),
       .req_i         (req_in),
       .req_ready_o   (req_ready_out),
@@ -90,6 +94,7 @@ module tb_order_track;
   bit op_failed[MaxOps];
   bit op_done[MaxOps];
   bit op_doomed[MaxOps];
+  bit op_dropped[MaxOps];
   longint op_picked_at[MaxOps];
   int op_deps[MaxOps][$];
 
@@ -120,8 +125,10 @@ module tb_order_track;
     return int'({res.dst, res.slot});
   endfunction
 
-  // A failed write stays visible until LingerCycles after its result left
+  // A failed write stays visible until LingerCycles after its result left, or until its handle
+  // is invalidated
   function automatic bit held_failure(int op);
+    if (op_dropped[op]) return 1'b0;
     return op_failed[op] && (!op_done[op] || cycle <= op_picked_at[op] + LingerCycles + 1);
   endfunction
 
@@ -182,6 +189,8 @@ module tb_order_track;
     rsp_valid_in = 1'b0;
     rsp_in = '0;
     pick = 1'b0;
+    drop_valid = 1'b0;
+    drop_handle = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -281,6 +290,18 @@ module tb_order_track;
         decided_op = ops;
         decide_q = 1'b1;
         ops++;
+      end
+
+      // Invalidate of a handle now and then, which ends the linger of its failed writes
+      drop_valid = $urandom_range(199) == 0;
+      drop_handle = '0;
+      if (drop_valid) begin
+        int h;
+        h = $urandom_range(Handles - 1);
+        drop_handle = handle_addr(h);
+        for (int k = 0; k < ops; k++) begin
+          if (op_handle[k] == h && op_done[k]) op_dropped[k] = 1'b1;
+        end
       end
 
       // Writes in take order
