@@ -329,6 +329,8 @@ The descriptor cache marks the fault a few cycles after the response. An operati
 line before that but is decided later must still see the failure, so a failed slot lingers for 64
 cycles after its result has left. It is still busy then, so it pins the line and is matched by the
 watch, but it holds no result and is not counted in the tracker's busy count that admission uses.
+A DESC_INVALIDATE of the handle ends the linger when it completes, because the operations after
+it run on a refilled line and must not be taken for late ones.
 
 For the payload test the snapshot costs nothing measurable. ``make test TESTS=perf_payload`` gives
 the same stage breakdown of a 2,048-byte ENQ with and without it:

@@ -760,10 +760,11 @@ were run on it, and the row says where no test makes the case.
      - An operation read the line before the descriptor cache marked the fault and is decided
        after the failed slot's result has left.
      - medium
-     - A failed slot lingers for 64 cycles after its result, pinned and visible to the watch. An
-       operation that stalls longer than that between its line read and its decision is not
-       covered.
-     - ``order_track`` (the linger window of the watch). No top-level test.
+     - A failed slot lingers for 64 cycles after its result, pinned and visible to the watch, and
+       a completed DESC_INVALIDATE of the handle ends the linger. An operation that stalls longer
+       than that between its line read and its decision is not covered.
+     - ``order_track`` (the linger window of the watch, invalidates that end it). No top-level
+       test.
    * - W7
      - A completion made at the decision without an access (EMPTY, FULL, a list enqueue onto an
        empty list) while a write of the handle is out that then fails. Also a POOL_PUSH that

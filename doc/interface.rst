@@ -899,7 +899,8 @@ faulted still completes MEM_ERROR in these cases:
 For example, a DEQ_PTR parked on an empty ring and woken by an ENQ_PTR whose slot write then fails
 reads the slot after the write has answered and completes MEM_ERROR, and a POOL_PUSH woken by a
 POOL_POP whose array read fails is retried only after that read and completes MEM_ERROR. A failed
-tracked write is taken into account for 64 cycles after its own RESULT has left. Every other
+tracked write is taken into account for 64 cycles after its own RESULT has left, or until a
+DESC_INVALIDATE of the handle completes. Every other
 operation decided in that interval completes as decided. These are completions made without a
 memory access (EMPTY, FULL, a list enqueue onto an empty list, the dequeue of the last element of a
 list), accesses answered before the failing write, and operations that follow a failing read or an
