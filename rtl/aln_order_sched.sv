@@ -23,6 +23,7 @@ module aln_order_sched
     input  logic        [Entries-1:0]                   waiting_i,
     input  logic        [Entries-1:0]                   release_i,
     input  logic        [Entries-1:0]                   strict_i,
+    input  logic        [Entries-1:0]                   hold_i,
     input  logic        [Entries-1:0]                   xfer_error_i,
     input  logic        [Entries-1:0][XferLenWidth-1:0] xfer_bytes_i,
     input  logic                                        alloc_i,
@@ -78,13 +79,13 @@ module aln_order_sched
         end else if (woken_i[i] && !older_woken && !sec_ready) begin
           elig_d[i] = 1'b1;
           elig_phase_d[i] = PHASE_WAKE;
-        end else if (chain_i[i] && !older_chain && !any_woken && !sec_ready
+        end else if (chain_i[i] && !older_chain && !any_woken && !sec_ready && !hold_i[i]
                      && !(strict && ((same_i[i] & sec_pending) != '0))) begin
           elig_d[i] = 1'b1;
         end
       end
       // Next first phase of a handle whose holder still runs
-      next_d[i] = holder && quiet && chain_i[i] && !older_chain && !sec_ready
+      next_d[i] = holder && quiet && chain_i[i] && !older_chain && !sec_ready && !hold_i[i]
                   && !(strict && ((same_i[i] & sec_pending) != '0));
     end
   end

@@ -180,6 +180,59 @@ module aln_order_table
     end
   end
 
+  // DESC_INVALIDATE and DESC_FLUSH wait until the tracker holds no unanswered write of their
+  // handle. We probe one of them per cycle once no older entry of its handle is left, because
+  // from then on no new write of the handle can reach the tracker before it runs.
+  vec_t track_hold, hold_candidate, hold_grant, hold_clear_q;
+  logic hold_probe_q, hold_hit;
+  aln_ot_idx_t hold_probe_idx_q, hold_idx;
+  aln_gaddr_t hold_probe_handle_q;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      logic desc_maint, head;
+      desc_maint = opcode_q[i] inside {OP_DESC_INVALIDATE, OP_DESC_FLUSH};
+      head = (same_q[i] & older_col[i] & ~is_free) == '0;
+      track_hold[i] = desc_maint && !hold_clear_q[i];
+      hold_candidate[i] = is_chain[i] && desc_maint && head && !hold_clear_q[i];
+    end
+    hold_idx = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (hold_grant[i]) begin
+        hold_idx = aln_ot_idx_t'(i);
+      end
+    end
+  end
+
+  aln_rr_arb #(
+      .Width(Entries)
+  ) u_hold_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (hold_candidate),
+      .grant_o  (hold_grant),
+      .advance_i(1'b1)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_probe_q        <= 1'b0;
+      hold_probe_idx_q    <= '0;
+      hold_probe_handle_q <= '0;
+      hold_clear_q        <= '0;
+    end else begin
+      hold_probe_q        <= hold_candidate != '0;
+      hold_probe_idx_q    <= hold_idx;
+      hold_probe_handle_q <= handle_q[hold_idx];
+      if (hold_probe_q && !hold_hit && hold_candidate[hold_probe_idx_q]) begin
+        hold_clear_q[hold_probe_idx_q] <= 1'b1;
+      end
+      if (alloc) begin
+        hold_clear_q[free_idx] <= 1'b0;
+      end
+    end
+  end
+
   // Token eligibility and dispatch
   vec_t wake_flag, strict, token_release;
   logic pick, fire;
@@ -208,6 +261,7 @@ module aln_order_table
       .waiting_i     (is_parked | is_park_req | is_woken),
       .release_i     (token_release),
       .strict_i      (strict),
+      .hold_i        (track_hold),
       .xfer_error_i  (xfer_error_q),
       .xfer_bytes_i  (xfer_bytes_q),
       .alloc_i       (alloc),
@@ -395,6 +449,8 @@ module aln_order_table
       .take_dep_i        (take_dep_i),
       .drop_valid_i      (track_drop_q),
       .drop_handle_i     (track_drop_handle_q),
+      .hold_handle_i     (hold_probe_handle_q),
+      .hold_hit_o        (hold_hit),
       .track_pick_o      (track_pick),
       .track_domain_o    (track_ready_domain),
       .track_handle_o    (track_ready_handle),

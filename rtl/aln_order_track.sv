@@ -24,6 +24,8 @@ module aln_order_track
     input  aln_track_dep_t   take_dep_i,
     input  logic             drop_valid_i,
     input  aln_gaddr_t       drop_handle_i,
+    input  aln_gaddr_t       hold_handle_i,
+    output logic             hold_hit_o,
 
     input  logic         req_valid_i,
     input  aln_mem_req_t req_i,
@@ -212,6 +214,14 @@ module aln_order_track
         doomed_q[free_idx_q] <= take_dep_i.doomed
             || (rsp_take && rsp_i.error && take_dep_i.open[rsp_slot]);
       end
+    end
+  end
+
+  // Unanswered writes of a handle that a DESC_INVALIDATE or DESC_FLUSH waits for
+  always_comb begin
+    hold_hit_o = 1'b0;
+    for (int k = 0; k < Slots; k++) begin
+      hold_hit_o |= busy_q[k] && !answered_q[k] && handle_q[k] == hold_handle_i;
     end
   end
 

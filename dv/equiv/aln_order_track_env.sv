@@ -24,6 +24,8 @@ module aln_order_track_env
     input  aln_track_dep_t   take_dep_i,
     input  logic             drop_valid_i,
     input  aln_gaddr_t       drop_handle_i,
+    input  aln_gaddr_t       hold_handle_i,
+    output logic             hold_hit_o,
 
     input  logic         req_valid_i,
     input  aln_mem_req_t req_i,
@@ -148,6 +150,8 @@ module aln_order_track_env
       .take_dep_i    (take_dep),
       .drop_valid_i  (drop_valid_i),
       .drop_handle_i (drop_handle_i),
+      .hold_handle_i (hold_handle_i),
+      .hold_hit_o    (hold_hit_o),
       .req_valid_i   (req_valid),
       .req_i         (req_i),
       .req_ready_o   (req_ready_o),

@@ -22,7 +22,8 @@ module aln_order_track_spare_fv
     input aln_gaddr_t     watch_handle_i,
     input aln_track_dep_t take_dep_i,
     input logic           drop_valid_i,
-    input aln_gaddr_t     drop_handle_i
+    input aln_gaddr_t     drop_handle_i,
+    input aln_gaddr_t     hold_handle_i
 );
 
   typedef logic [TrackIdxWidth-1:0] slot_idx_t;
@@ -49,6 +50,8 @@ module aln_order_track_spare_fv
       .take_dep_i    (take_dep_i),
       .drop_valid_i  (drop_valid_i),
       .drop_handle_i (drop_handle_i),
+      .hold_handle_i (hold_handle_i),
+      .hold_hit_o    (),
       .req_valid_i   (req_valid_i),
       .req_i         (req_i),
       .req_ready_o   (),

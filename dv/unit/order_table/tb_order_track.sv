@@ -60,6 +60,8 @@ module tb_order_track;
       .take_dep_i    (take_dep),
       .drop_valid_i  (drop_valid),
       .drop_handle_i (drop_handle),
+      .hold_handle_i ('0),
+      .hold_hit_o    (),
       .req_valid_i   (req_valid_in),
       .req_i         (req_in),
       .req_ready_o   (req_ready_out),
