@@ -64,3 +64,67 @@
     void'(board.check_all("fault_order"));
     board.records.delete();
   endtask
+
+  // DESC_INVALIDATE waits for a slot write of its handle that is still out. The write fails, so
+  // the invalidate finds the ring faulted and drops it, and the refilled ring works.
+  task automatic test_invalidate_waits();
+    aln_gaddr_t ring;
+    aln_ring_desc_t desc;
+    aln_cmd_rec put;
+    aln_cmd_rec drop;
+    aln_cmd_rec again;
+    aln_cmd_rec take;
+    int split;
+
+    ring = make_ring(1, 4, 1'b0, 8, 0);
+    desc = aln_ring_desc_t'(model.rd_line(ring));
+    split = 0;
+    while (line_of(desc.ring_base + aln_gaddr_t'(8 * split))
+           == line_of(desc.ring_base + aln_gaddr_t'(8 * (split + 1)))) begin
+      split++;
+    end
+    for (int i = 0; i < split; i++) begin
+      run_sync(cmd(0, 1, OP_ENQ_PTR, ring, 64'(i + 1)));
+      run_sync(cmd(0, 1, OP_DEQ_PTR, ring));
+    end
+
+    // A slow failing slot write, then the invalidate from another core right behind it. Both
+    // wait synchronously, because a completion queue write would be as slow.
+    g_write_err[line_of(desc.ring_base + aln_gaddr_t'(8 * split))] = 1'b1;
+    g_mem_fixed_latency = 400;
+    put = cmd(0, 2, OP_ENQ_PTR, ring, 64'h71);
+    drop = cmd(0, 4, OP_DESC_INVALIDATE, ring);
+    fork
+      run_sync(put);
+      begin
+        cycles(20);
+        run_sync(drop);
+      end
+    join
+    g_mem_fixed_latency = 0;
+    g_write_err.delete();
+    expect_status(put, ST_MEM_ERROR, "invalidate_waits failed slot write");
+    expect_status(drop, ST_MEM_ERROR, "invalidate_waits invalidate of the faulted ring");
+    if (drop.complete_time + 100 < put.complete_time) begin
+      tb_error($sformatf("invalidate_waits: the invalidate completed at %0d, the write at %0d",
+                         drop.complete_time, put.complete_time));
+    end
+
+    // The ring is read again from memory and is not faulted by the late error. Its first slot is
+    // the one that the failed write consumed.
+    again = cmd(0, 3, OP_ENQ_PTR, ring, 64'h72);
+    run_sync(again);
+    expect_status(again, ST_OK, "invalidate_waits enqueue on the refilled ring");
+    take = cmd(0, 3, OP_DEQ_PTR, ring);
+    run_sync(take);
+    expect_status(take, ST_OK, "invalidate_waits dequeue of the consumed slot");
+    take = cmd(0, 3, OP_DEQ_PTR, ring);
+    run_sync(take);
+    expect_status(take, ST_OK, "invalidate_waits dequeue on the refilled ring");
+    if (take.result0 != 64'h72) begin
+      tb_error($sformatf("invalidate_waits: dequeued %h, expected 72", take.result0));
+    end
+    run_sync(cmd(1, 3, OP_DESC_INVALIDATE, ring));
+    void'(board.check_all("invalidate_waits"));
+    board.records.delete();
+  endtask
