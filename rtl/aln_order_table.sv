@@ -181,20 +181,23 @@ module aln_order_table
   end
 
   // DESC_INVALIDATE and DESC_FLUSH wait until the tracker holds no unanswered write of their
-  // handle. We probe one of them per cycle once no older entry of its handle is left, because
-  // from then on no new write of the handle can reach the tracker before it runs.
-  vec_t track_hold, hold_candidate, hold_grant, hold_clear_q;
+  // handle. We probe one of them per cycle once no older entry of its handle can still run, because
+  // from then on no new write of the handle can reach the tracker before it does. Parked entries
+  // do not count, since the invalidate cancels them, but a woken one takes the release back.
+  vec_t track_hold, hold_candidate, hold_grant, hold_clear_q, hold_head, hold_runs;
   logic hold_probe_q, hold_hit;
   aln_ot_idx_t hold_probe_idx_q, hold_idx;
   aln_gaddr_t hold_probe_handle_q;
 
+  assign hold_runs = ~is_free & ~is_parked & ~is_complete;
+
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      logic desc_maint, head;
+      logic desc_maint;
       desc_maint = opcode_q[i] inside {OP_DESC_INVALIDATE, OP_DESC_FLUSH};
-      head = (same_q[i] & older_col[i] & ~is_free) == '0;
+      hold_head[i] = (same_q[i] & older_col[i] & hold_runs) == '0;
       track_hold[i] = desc_maint && !hold_clear_q[i];
-      hold_candidate[i] = is_chain[i] && desc_maint && head && !hold_clear_q[i];
+      hold_candidate[i] = is_chain[i] && desc_maint && hold_head[i] && !hold_clear_q[i];
     end
     hold_idx = '0;
     for (int i = Entries - 1; i >= 0; i--) begin
@@ -224,6 +227,7 @@ module aln_order_table
       hold_probe_q        <= hold_candidate != '0;
       hold_probe_idx_q    <= hold_idx;
       hold_probe_handle_q <= handle_q[hold_idx];
+      hold_clear_q        <= hold_clear_q & hold_head;
       if (hold_probe_q && !hold_hit && hold_candidate[hold_probe_idx_q]) begin
         hold_clear_q[hold_probe_idx_q] <= 1'b1;
       end

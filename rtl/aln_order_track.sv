@@ -107,10 +107,21 @@ module aln_order_track
 
   // A failed slot lingers after its pick instead of freeing. DESC_INVALIDATE of its handle ends
   // the linger, so that operations on the refilled line are not taken for late ones.
+  logic [Slots-1:0] drop_match_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_match_q <= '0;
+    end else begin
+      for (int k = 0; k < Slots; k++) begin
+        drop_match_q[k] <= drop_valid_i && handle_q[k] == drop_handle_i;
+      end
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < Slots; k++) begin
-      linger_done[k] = linger_q[k] && (linger_left_q[k] == '0
-          || (drop_valid_i && handle_q[k] == drop_handle_i));
+      linger_done[k] = linger_q[k] && (linger_left_q[k] == '0 || drop_match_q[k]);
     end
   end
 
@@ -395,7 +406,7 @@ module aln_order_track
   `ALN_COVER(TrackerFull_C, busy_q == '1)
   `ALN_COVER(ResultWaitsForEarlier_C, !ready_empty && waiting_q[ready_head])
   `ALN_COVER(DoomedResult_C, out_valid_q && out_doomed_q && !out_error_q)
-  `ALN_COVER(LingerDropped_C, drop_valid_i && linger_done != '0)
+  `ALN_COVER(LingerDropped_C, (linger_q & drop_match_q) != '0)
   `ALN_COVER(RequestWaitsForSlot_C, req_valid_i && req_track && order_empty)
 
 endmodule

@@ -112,6 +112,7 @@ module tb_order_track;
   int doomed = 0;
   int faults_seen = 0;
   int faults_expected = 0;
+  int drop_pending = -1;
 
   typedef struct {
     int     slot;
@@ -294,16 +295,19 @@ module tb_order_track;
         ops++;
       end
 
-      // Invalidate of a handle now and then, which ends the linger of its failed writes
+      // Invalidate of a handle now and then, which ends the linger of its failed writes from the
+      // decision after next
+      if (drop_pending >= 0) begin
+        for (int k = 0; k < ops; k++) begin
+          if (op_handle[k] == drop_pending && op_done[k]) op_dropped[k] = 1'b1;
+        end
+      end
+      drop_pending = -1;
       drop_valid = $urandom_range(199) == 0;
       drop_handle = '0;
       if (drop_valid) begin
-        int h;
-        h = $urandom_range(Handles - 1);
-        drop_handle = handle_addr(h);
-        for (int k = 0; k < ops; k++) begin
-          if (op_handle[k] == h && op_done[k]) op_dropped[k] = 1'b1;
-        end
+        drop_pending = $urandom_range(Handles - 1);
+        drop_handle = handle_addr(drop_pending);
       end
 
       // Writes in take order
