@@ -226,10 +226,15 @@ A write error turns the result into MEM_ERROR with zero result words, logs a mem
 faults the handle. The tracker sends the handle to the descriptor cache, which marks the line by a
 tag compare in the way it unpins idle handles. The line is still cached at that point, because the
 table treats a handle as busy while a tracker slot holds it: the idle check compares the handle
-with every live entry and every busy slot, and a tracked result leaving runs the check again. Note
-that a DESC_INVALIDATE does not wait for tracked writes of its handle, in the same way as it never
-waited for operations that had released the token. A write error that returns after such an
-invalidate has dropped the line still completes MEM_ERROR but faults nothing.
+with every live entry and every busy slot, and a tracked result leaving runs the check again.
+
+A DESC_INVALIDATE or DESC_FLUSH waits in the table until the tracker holds no unanswered write of
+its handle. Otherwise a late write error would fault the line that the next operation refills, and a
+late slot write could land after software had reused the old ring array. The table probes one such
+entry per cycle (round-robin) once no older entry of its handle is left, because no new write of the
+handle can reach the tracker from then on. The probe compares the handle with every busy slot in
+the tracker, and an entry whose probe finds no open write is released to the scheduler for good.
+This costs an invalidate at least three cycles, and a write's latency when one is out.
 
 Descriptor cache
 ~~~~~~~~~~~~~~~~

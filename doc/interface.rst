@@ -746,6 +746,12 @@ Invalidate against a transfer in flight
   handle has finished its second phase. It then writes the line back, completes every operation
   waiting on the handle with CANCELLED and drops the line.
 
+Invalidate and flush against structure writes
+  DESC_INVALIDATE and DESC_FLUSH take effect only after every structure write of the operations
+  admitted before them on that handle has been acknowledged. A write error among them faults the
+  handle first, so the invalidate or flush completes MEM_ERROR, and no late error or late write
+  reaches a line that software has rewritten after the invalidate.
+
 Pool slot reuse
   A POOL_PUSH that follows a POOL_POP of the same slot writes the slot after the pop has read it.
   The engine orders its own memory accesses to one 8-byte word in issue order.
