@@ -231,8 +231,9 @@ with every live entry and every busy slot, and a tracked result leaving runs the
 A DESC_INVALIDATE or DESC_FLUSH waits in the table until the tracker holds no unanswered write of
 its handle. Otherwise a late write error would fault the line that the next operation refills, and a
 late slot write could land after software had reused the old ring array. The table probes one such
-entry per cycle (round-robin) once no older entry of its handle is left, because no new write of the
-handle can reach the tracker from then on. The probe compares the handle with every busy slot in
+entry per cycle (round-robin) once no older entry of its handle can still run, because no new write
+of the handle can reach the tracker from then on. Parked entries do not count, since the invalidate
+cancels them, and a waiter that is woken before the invalidate runs makes it probe again. The probe compares the handle with every busy slot in
 the tracker, and an entry whose probe finds no open write is released to the scheduler for good.
 This costs an invalidate at least three cycles, and a write's latency when one is out.
 

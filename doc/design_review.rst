@@ -801,3 +801,20 @@ were run on it, and the row says where no test makes the case.
      - The producers are retried about one memory latency later. The token loop of the hot queue
        has no read in it and keeps its length.
      - ``perf_hot_queue``, ``perf_hot_queue_small``
+   * - W12
+     - Row C1 of the completion tracker cases: an ENQ_PTR's slot write is still out when a
+       DESC_INVALIDATE of its ring runs, and the write fails after software has refilled the line.
+     - medium
+     - DESC_INVALIDATE and DESC_FLUSH now wait in the table until a probe of the tracker finds no
+       unanswered write of their handle. The write error therefore faults the old line, the
+       invalidate completes MEM_ERROR and drops it, and the refilled ring is clean.
+     - ``top_invalidate_waits``, ``top_invalidate_waits_small`` (400-cycle memory, fail before the
+       change). DESC_FLUSH takes the same path but has no directed test.
+   * - W13
+     - A DESC_INVALIDATE with waiters parked on its handle. Waiting for every older entry would
+       wait for the waiters, which only the invalidate can cancel.
+     - high
+     - Parked and completed entries do not hold back the probe. A waiter woken before the
+       invalidate runs clears the probe's release, so its write is waited for as well.
+     - ``top_list_queue`` (invalidate of a list with parked DEQ_PTRs, which timed out before
+       parked entries were left out), ``top_park_flush``
