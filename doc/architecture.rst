@@ -319,6 +319,9 @@ Access answered here            kept by entry in ``aln_queue_mgr_watch``, a fail
 Completion at the decision      not used
 ==============================  ===================================================================
 
+The per-entry sets take 2,048 flops in Large (64 entries by 32 slots) and 256 in Small, and they
+clear as the tracker reports write responses.
+
 A response whose entry is doomed enters the response stage with its error bit set, so it takes
 the existing paths for a failed read or write: MEM_ERROR, the handle faulted, no payload move. The
 overlapping-word rule of the memory port makes this exact for the case that matters. A DEQ_PTR
