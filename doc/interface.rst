@@ -896,11 +896,15 @@ An operation that is decided after a failing access of its handle but before the
 faulted still completes MEM_ERROR in these cases:
 
 * It waits for the failing tracked write (Ordering and concurrency, Results). Its result words are
-  zero, nothing more is logged, and its own write stays performed.
+  zero and nothing more is logged.
 * It was decided while the failing tracked write was still out, and its own memory access is
   answered after that write. The access is then handled as failed (a read error or a write error
   of the operation, with its own error log record), although memory may have answered it.
 * It was woken by the failing operation. It then runs on the faulted line.
+
+In the first two cases the operation's own changes to the line and to memory stay as it decided
+them (a pointer written into its slot, a pool top moved). The handle is faulted by then, so these
+changes show only in the line that DESC_INVALIDATE writes back.
 
 For example, a DEQ_PTR parked on an empty ring and woken by an ENQ_PTR whose slot write then fails
 reads the slot after the write has answered and completes MEM_ERROR, and a POOL_PUSH woken by a
