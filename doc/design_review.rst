@@ -718,7 +718,7 @@ were run on it, and the row says where no test makes the case.
      - Severity
      - Answer of the design
      - Covered by
-   * - W1
+   * - O1
      - A DEQ_PTR parked on an empty ring is woken by an ENQ_PTR whose tracked slot write then
        fails. The woken read returns the old slot word.
      - high
@@ -726,13 +726,13 @@ were run on it, and the row says where no test makes the case.
        port issues the read after the write has answered, so the entry is doomed by then and the
        response is handled as a read error: MEM_ERROR, no result word.
      - ``top_fault_cases``, ``top_fault_cases_small``
-   * - W2
+   * - O2
      - A POOL_PUSH parked on a full pool is woken by a POOL_POP whose array read then fails.
      - high
      - The pop's decision keeps its wake bits, and they leave with the pop's failed response,
        which also faults the line. The push runs after that and completes MEM_ERROR.
      - ``top_fault_cases``, ``top_fault_cases_small``
-   * - W3
+   * - O3
      - Two ENQ_PTRs of one core on one ring, the first on the last slot of a line that answers
        SLVERR and the second on the next line, whose write passes.
      - high
@@ -741,14 +741,14 @@ were run on it, and the row says where no test makes the case.
        memory after the invalidate.
      - ``top_fault_order``, ``top_fault_order_small``, ``order_track`` (results against the
        writes open at their decision, out-of-order answers)
-   * - W4
+   * - O4
      - A DEQ_PTR launched right behind an ENQ_PTR on an empty ring, not woken, reads the slot
        whose write fails. A POOL_POP right behind a failing POOL_PUSH pops the word it was writing.
      - high
-     - Same as W1 without the wake. Both reads overlap the failing write, so they are issued after
+     - Same as O1 without the wake. Both reads overlap the failing write, so they are issued after
        it has answered and find their entries doomed.
      - ``top_fault_order``, ``top_fault_order_small``
-   * - W5
+   * - O5
      - The previous decision was a tracked write of the same handle, and its take into the
        tracker happens in the cycle of the next decision, so the watch does not show it yet.
      - high
@@ -756,7 +756,7 @@ were run on it, and the row says where no test makes the case.
        of the same handle.
      - ``order_track`` (the bench takes its snapshots from its own records and compares them with
        the watch in every decision)
-   * - W6
+   * - O6
      - An operation read the line before the descriptor cache marked the fault and is decided
        after the failed slot's result has left.
      - medium
@@ -765,7 +765,7 @@ were run on it, and the row says where no test makes the case.
        than that between its line read and its decision is not covered.
      - ``order_track`` (the linger window of the watch, invalidates that end it). No top-level
        test.
-   * - W7
+   * - O7
      - A completion made at the decision without an access (EMPTY, FULL, a list enqueue onto an
        empty list) while a write of the handle is out that then fails. Also a POOL_PUSH that
        arrives on a full pool right after a POOL_POP whose read then fails, without having waited.
@@ -774,7 +774,7 @@ were run on it, and the row says where no test makes the case.
        push case completes OK although no admission order gives that outcome. Holding such
        completions is what the fence did, at the cost of the payload rate.
      - None.
-   * - W8
+   * - O8
      - The tracker is full, so an ENQ_PTR's slot write is answered by the queue manager, and it
        fails.
      - medium
@@ -782,26 +782,26 @@ were run on it, and the row says where no test makes the case.
        slot without having waited is not doomed, because the watch sees only tracked writes, and
        completes OK with the old slot word. Open.
      - None. ``queue_mgr`` checks only that wakes of untracked accesses arrive with the response.
-   * - W9
+   * - O9
      - A doomed read is reported like a failed one.
      - low
      - It adds a memory read error record to the error log although memory answered it, which
        the interface specification (Errors) states.
      - ``top_fault_order`` shows the records in its log but does not check them.
-   * - W10
+   * - O10
      - The payload fast path: the second phase of a 2,048-byte ENQ finds the slot writes and the
        pool writes of the ring still out in the tracker.
      - medium
      - Its result waits only for those, not for reads or table entries, and at the test's fixed
        memory latency they are answered before its own write. The stage breakdown is unchanged.
      - ``perf_payload`` (89.0%), ``perf_payload_small`` (88.4%)
-   * - W11
+   * - O11
      - A DEQ_PTR's wake for producers parked on a full ring now waits for its slot read.
      - low
      - The producers are retried about one memory latency later. The token loop of the hot queue
        has no read in it and keeps its length.
      - ``perf_hot_queue``, ``perf_hot_queue_small``
-   * - W12
+   * - O12
      - Row C1 of the completion tracker cases: an ENQ_PTR's slot write is still out when a
        DESC_INVALIDATE of its ring runs, and the write fails after software has refilled the line.
      - medium
@@ -810,7 +810,7 @@ were run on it, and the row says where no test makes the case.
        invalidate completes MEM_ERROR and drops it, and the refilled ring is clean.
      - ``top_invalidate_waits``, ``top_invalidate_waits_small`` (400-cycle memory, fail before the
        change). DESC_FLUSH takes the same path but has no directed test.
-   * - W13
+   * - O13
      - A DESC_INVALIDATE with waiters parked on its handle. Waiting for every older entry would
        wait for the waiters, which only the invalidate can cancel.
      - high
