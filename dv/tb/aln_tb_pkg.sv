@@ -155,6 +155,8 @@ package aln_tb_pkg;
   class aln_ref_model;
     byte unsigned image[aln_gaddr_t];
     bit no_compare[aln_gaddr_t];
+    // Handles faulted since the last adoption, whose written-back line may have moved further
+    bit faulted_since[aln_gaddr_t];
     aln_undo_t undo_log[$];
 
     // Windows as programmed (identical on every tile) and core domains per tile
@@ -229,6 +231,7 @@ package aln_tb_pkg;
     endfunction
 
     function void set_fault(aln_gaddr_t handle, bit value);
+      if (value) faulted_since[handle] = 1'b1;
       wr8(fault_key(handle), 8'(value));
       no_compare[fault_key(handle)] = 1'b1;
     endfunction
@@ -932,6 +935,7 @@ package aln_tb_pkg;
       failures = 0;
       foreach (pool_values[handle]) begin
         int earlier;
+        if (adopt && faulted_since.exists(handle)) continue;
         aln_gaddr_t base;
         aln_gaddr_t mem_base;
         logic [31:0] top;
@@ -1009,6 +1013,7 @@ package aln_tb_pkg;
       failures = 0;
       foreach (ring_values[handle]) begin
         int earlier;
+        if (adopt && faulted_since.exists(handle)) continue;
         aln_ring_desc_t ring;
         aln_ring_desc_t mem_ring;
         aln_line_t mem_line;
@@ -1134,9 +1139,14 @@ package aln_tb_pkg;
 
     // Between rounds of a random test: the orders that the results left open are taken from
     // memory. Every structure must be flushed first.
+    // A handle faulted in the round is left to adopt_handle, because operations under way when
+    // the fault was marked may have moved its line further.
     function int adopt_orders(string label);
       bit skip[aln_gaddr_t];
-      return compare_pools(label, skip, 1'b1) + compare_rings(label, skip, 1'b1);
+      int failures;
+      failures = compare_pools(label, skip, 1'b1) + compare_rings(label, skip, 1'b1);
+      faulted_since.delete();
+      return failures;
     endfunction
 
     // Compare the model image with the backing store
