@@ -935,7 +935,6 @@ package aln_tb_pkg;
       failures = 0;
       foreach (pool_values[handle]) begin
         int earlier;
-        if (adopt && faulted_since.exists(handle)) continue;
         aln_gaddr_t base;
         aln_gaddr_t mem_base;
         logic [31:0] top;
@@ -946,6 +945,7 @@ package aln_tb_pkg;
         bit ok;
         bit mem_ok;
         int count[logic [63:0]];
+        if (adopt && faulted_since.exists(handle)) continue;
         earlier = failures;
         pool_fields(rd_line(handle), base, top, capacity, ok);
         for (int w = 0; w < WordsPerLine; w++) begin
@@ -1013,12 +1013,12 @@ package aln_tb_pkg;
       failures = 0;
       foreach (ring_values[handle]) begin
         int earlier;
-        if (adopt && faulted_since.exists(handle)) continue;
         aln_ring_desc_t ring;
         aln_ring_desc_t mem_ring;
         aln_line_t mem_line;
         int count[logic [63:0]];
         int slots;
+        if (adopt && faulted_since.exists(handle)) continue;
         earlier = failures;
         if (no_compare.exists(handle)) continue;
         ring = aln_ring_desc_t'(rd_line(handle));
