@@ -231,12 +231,16 @@ Four ways, tags in flops and each way's data in its own single-port bank, so a d
 line write can proceed in one cycle. Four forwarding entries hold the most recently written lines,
 which serves a hot queue without touching the banks. A line is pinned while its handle has work in
 the ordering table and while any memory access for it is outstanding. A miss on a set whose ways
-are all pinned holds new operations on that set in the ordering table until a way unpins, and a
-miss that finds no free miss register waits in a queue of its own so that hits behind it go on. A
-bank write lands a cycle after its line is written, or later when a dispatch read holds the bank,
-so the forwarding entries are needed for correctness as well as speed. DESC_INVALIDATE also drops
-the handle's forwarding entry. A DESC_FLUSH or DESC_INVALIDATE of a faulted line completes
-MEM_ERROR even when its writeback passes, and only the invalidate drops the line.
+are all pinned holds new operations on that set in the ordering table until a way unpins. A held
+operation does not count as work of its handle, because the line it would keep pinned is what the
+hold waits for. For example, with four rings of one set each running a slow DEQ_PTR, a miss on a
+fifth ring of the set and one more command for each of the four, the four lines unpin as the
+DEQ_PTRs finish and the miss takes one of them. A miss that finds no free miss register waits in
+a queue of its own so that hits behind it go on. A bank write lands a cycle after its line is
+written, or later when a dispatch read holds the bank, so the forwarding entries are needed for
+correctness as well as speed. DESC_INVALIDATE also drops the handle's forwarding entry. A
+DESC_FLUSH or DESC_INVALIDATE of a faulted line completes MEM_ERROR even when its writeback passes,
+and only the invalidate drops the line.
 
 Execute units
 ~~~~~~~~~~~~~

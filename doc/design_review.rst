@@ -82,8 +82,11 @@ Findings of the first review
        operations kept those chains alive. In Small two such misses stopped every miss.
      - high
      - While such a miss waits, new operations on that set are held in the ordering table, and a
-       miss never blocks hits to other sets.
-     - ``desc_cache_one_set`` (Small build), ``desc_cache_pinned_small``, ``model/aln_order_pipe.m``
+       miss never blocks hits to other sets. A held operation does not keep its handle's line
+       pinned. It did at first, so a held command on each of the four handles kept every way
+       pinned and the miss waited for good.
+     - ``desc_cache_one_set`` (Small build), ``desc_cache_pinned_small``, ``model/aln_order_pipe.m``,
+       ``top_desc_hold_pinned``, ``top_desc_hold_pinned_small``
    * - R10
      - A failed writeback of an evicted line lost it, so the next fill read a stale pool top. A read
        error after the token was released left the structure moved with nothing flagged.

@@ -20,6 +20,7 @@ module aln_order_events
     input  logic                       alloc_i,
     input  aln_domain_t                alloc_domain_i,
     input  aln_gaddr_t                 alloc_handle_i,
+    input  logic                       alloc_held_i,
     input  logic                       complete_pick_i,
     input  aln_ot_idx_t                complete_idx_i,
     input  logic                       handover_i,
@@ -79,7 +80,7 @@ module aln_order_events
       idle_table_hit |= live_i[i] && (handle_i[i] == idle_handle_q);
     end
     idle_d = idle_check_q && !idle_table_hit && !probe_hit_i;
-    if (alloc_i && (alloc_handle_i == idle_handle_q)) begin
+    if (alloc_i && !alloc_held_i && (alloc_handle_i == idle_handle_q)) begin
       idle_d = 1'b0;
     end
   end

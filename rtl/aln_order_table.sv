@@ -177,6 +177,19 @@ module aln_order_table
     end
   end
 
+  // A held entry does not keep its handle busy for the idle check. The cache holds a set only
+  // when all its ways are pinned, and a held entry that kept its line pinned would wait for
+  // itself, so the line unpins once the last running entry of its handle leaves.
+  logic alloc_held;
+
+  always_comb begin
+    alloc_held = 1'b0;
+    for (int m = 0; m < MissRegs; m++) begin
+      alloc_held |= hold_valid_i[m] && (hold_set_i[m] == dc_set_of(alloc_i.handle));
+    end
+    alloc_held &= (unit_of(alloc_i.opcode) != UNIT_DESC);
+  end
+
   // Token eligibility and dispatch
   vec_t wake_flag, strict, token_release;
   logic pick, fire;
@@ -409,11 +422,12 @@ module aln_order_table
       .domain_i       (domain_q),
       .src_i          (src_q),
       .opcode_i       (opcode_q),
-      .live_i         (~(is_free | is_parked)),
+      .live_i         (~(is_free | is_parked | is_held)),
       .from_park_i    (from_park_q),
       .alloc_i        (alloc),
       .alloc_domain_i (alloc_i.domain),
       .alloc_handle_i (alloc_i.handle),
+      .alloc_held_i   (alloc_held),
       .complete_pick_i(complete_pick),
       .complete_idx_i (complete_idx),
       .handover_i     (track_take),

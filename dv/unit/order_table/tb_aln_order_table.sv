@@ -270,6 +270,15 @@ module tb_aln_order_table;
   int hold_cycles = 0;
   int live_per_domain[Domains];
   longint hold_start;
+  longint hold_last = -100;
+
+  // An op that has not been dispatched and was allocated around a hold on its set may sit held,
+  // and a held op does not keep its handle from going idle
+  function automatic bit maybe_held(int id);
+    return !op_first_sent[id] && unit_of(op_opcode[id]) != UNIT_DESC
+        && dc_set_of(handle_addr(op_handle[id])) == hold_set[0] && cycle - hold_last <= 3
+        && op_alloc_cycle[id] + 3 >= hold_start;
+  endfunction
 
   // Place reservations: a scripted sequence of dequeues and enqueues on one handle, each issued
   // once the table has been quiet for a while, with the status the reservation rule gives
@@ -827,6 +836,7 @@ module tb_aln_order_table;
       end
       if (hold_valid[0]) begin
         hold_cycles++;
+        hold_last = cycle;
       end
       if (park_valid) begin
         parks++;
@@ -850,7 +860,8 @@ module tb_aln_order_table;
         end else begin
           for (int k = 0; k < arrivals[h].size(); k++) begin
             if (op_state[arrivals[h][k]] inside {OpQueued, OpHolding, OpFlight, OpAwait, OpMoved,
-                                                 OpTracked}) begin
+                                                 OpTracked}
+                && !(op_state[arrivals[h][k]] == OpQueued && maybe_held(arrivals[h][k]))) begin
               $error("handle %0d idle while op %0d is in state %0d", h, arrivals[h][k],
                      op_state[arrivals[h][k]]);
               errors++;
