@@ -302,7 +302,7 @@ the pool top cache, the severity is that of the case, whether or not the design 
        token, writes the line back, drops it and completes. Software rewrites the descriptor, an
        ENQ_PTR on R fills the line again, and only then does the first slot write return SLVERR.
      - medium
-     - Open, the text is wrong for this order. The first ENQ_PTR completes MEM_ERROR and a memory
+     - Answered by row O12. Before that change: the first ENQ_PTR completes MEM_ERROR and a memory
        write error is logged, as required. The tracker then sends the handle to the descriptor
        cache, whose tag compare finds the refilled line and faults it, so the rewritten ring
        completes everything MEM_ERROR until the next DESC_INVALIDATE. Had the response come before

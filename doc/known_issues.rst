@@ -81,24 +81,29 @@ Weaknesses
 
 - The review of cases of the completion tracker, memory port slots, waiting-place holds and bulk
   sink write IDs (``doc/design_review.rst``, rows C, M, W and D) was worked through the documents
-  only. Rows C1, M2, W1 to W4 and D2 are open, and most of these rows have no test that makes the
-  case (C1, C3, C4, M2, W1 to W4, D1, D2).
-- A DESC_INVALIDATE does not wait for tracked writes of its handle. A write error that returns
-  after the line is dropped completes MEM_ERROR, and it faults the line if software has filled it
-  again by then, which depends on timing (row C1). The late write can also land after software
-  has reused the old ring array.
+  only. Rows M2, W1 to W4 and D2 are open, and most of these rows have no test that makes the
+  case (C3, C4, M2, W1 to W4, D1, D2). Row C1 is answered by row O12.
 - Three reads that wait on overlapping writes fill a requester's read slots at the memory port, so
   its next, unrelated read waits behind them (row M2). Every access issues one cycle later than
   before the pick stage was added.
 - The take limit at admission (half the ordering table for commands that take a buffer or a slot)
   is one count for all domains. Without quotas, an aggressor can hold every take entry, and a
   victim's enqueue then waits at admission (row T5).
-- The queue manager's fence keeps a failed access for 64 cycles, so an operation that waits longer
-  than that between its line read and its decision can miss the fault (row Q4, no directed test).
-  An operation doomed by an earlier failing access completes MEM_ERROR, but its own line and memory
-  changes stay, and a doomed ENQ's first phase still moves its payload. The tracker's ready FIFO
-  head can wait for an earlier access of its own handle and hold other handles' results behind it.
-  The queue manager's proofs inject no memory errors.
+- Order after a failing write (rows O6 to O9): completions made at the decision (EMPTY, FULL and
+  list operations) are not doomed by an earlier failing write of their handle. A write that goes
+  untracked because the tracker is full is not watched. A doomed read adds a read error record to
+  the log. A failed write stays matchable for 64 cycles after its result leaves, so a decision
+  that stalls longer can miss it (no directed test). An operation doomed by an earlier failing
+  access completes MEM_ERROR, but its own line and memory changes stay, as the specification
+  (Errors) now states, and a doomed ENQ's first phase still moves its payload. The tracker's ready
+  FIFO waits at its head while the head waits for earlier writes of its handle, which was not
+  measured under random memory latency. The queue manager's proofs tie the watch input to zero
+  and inject no memory errors, and the queue manager bench skips its lost-wake check for a handle
+  while an access of it is out.
+- A POOL_PUSH decided just after a failing POOL_POP's read (not woken by it) can complete OK, and
+  the pop's faulted line write then takes back its top change (case 4 of the random test, the pool
+  top one below the model's). Between rounds, the random test's scoreboard takes the line of a
+  handle faulted in the round from memory without its pool and ring order checks.
 - While the bulk sink's error records wait for the register block, its responses wait in the
   memory port, and once the mover's response buffers are full the port's response channels stop
   for every requester until the log takes a record. This happens only in bursts of errors. The
