@@ -59,6 +59,17 @@ package aln_mover_pkg;
     logic [MemTagWidth-2:0] index;
   } mv_wtag_t;
 
+  // Verdict of the sink's header check on one packet, with what its writes need
+  typedef struct packed {
+    logic                       accept;
+    aln_maddr_t                 addr;
+    logic [ChunkLenWidth-1:0]   bytes;
+    logic [ChunkLenWidth-1:0]   first;
+    logic [PacketBeatWidth-1:0] beats;
+    mv_wtag_t                   xfer;
+    logic [XferLenWidth-1:0]    offset;
+  } mv_decision_t;
+
   // Beats that cover bytes starting at lane offset
   function automatic logic [PacketBeatWidth-1:0] beats_of(logic [BeatOffsetWidth-1:0] offset,
                                                           logic [ChunkLenWidth-1:0] bytes);

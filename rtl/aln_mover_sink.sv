@@ -69,24 +69,19 @@ module aln_mover_sink
 
   // A move, response or header carries fields the sink has no use for
 
-  // No FIFO fill level is needed here
-  /* verilator lint_off PINCONNECTEMPTY */
-
   localparam int unsigned Recvs = OtEntries;
   localparam int unsigned Expects = ExpectEntries;
   localparam int unsigned IndexWidth = MemTagWidth - 1;
   localparam int unsigned OffsetWidth = XferLenWidth;
-  localparam int unsigned DecisionDepth = 4;
-  localparam int unsigned SegDepth = 4;
-  localparam int unsigned BeatDepth = 32;
-  localparam int unsigned PieceBeats = MaxBurstBytes / DataBytes;
-  localparam int unsigned AvailWidth = $clog2(BeatDepth + SegDepth * PacketBeats) + 1;
 
   typedef logic [IndexWidth-1:0] index_t;
 
   // Write IDs and records
   logic id_valid, drop_room;
   logic [MemTagWidth-1:0] write_id;
+  logic alloc;
+  mv_wtag_t alloc_xfer;
+  logic [XferLenWidth-1:0] alloc_offset;
   logic rsp_valid, rsp_error;
   mv_wtag_t rsp_xfer;
 
@@ -175,23 +170,8 @@ module aln_mover_sink
   end
 
   // Header stage 2: decide, account and queue the writes
-  typedef struct packed {
-    logic                       accept;
-    aln_maddr_t                 addr;
-    logic [ChunkLenWidth-1:0]   bytes;
-    logic [ChunkLenWidth-1:0]   first;
-    logic [PacketBeatWidth-1:0] beats;
-    mv_wtag_t                   xfer;
-    logic [OffsetWidth-1:0]     offset;
-  } decision_t;
-
-  logic decision_full, decision_empty;
-  logic gen_pop, beat_take, seg_last_beat;
-  // Beats are counted against their piece, so beat.last is not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  aln_data_beat_t beat_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  decision_t decision_in, decision_head;
+  logic decision_full;
+  mv_decision_t decision_in;
   logic in_range, expected, graph_packet, notice_shape, abort_shape;
   logic [OffsetWidth:0] range_end;
   logic [SegCountWidth-1:0] h1_segs;
@@ -291,177 +271,27 @@ module aln_mover_sink
     end
   end
 
-  aln_fifo #(
-      .Width($bits(decision_t)),
-      .Depth(DecisionDepth)
-  ) u_decision_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (h1_move),
-      .data_i (decision_in),
-      .full_o (decision_full),
-      .pop_i  (gen_pop),
-      .data_o (decision_head),
-      .empty_o(decision_empty),
-      .count_o()
+  aln_mover_sink_write u_write (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .decision_push_i(h1_move),
+      .decision_i     (decision_in),
+      .decision_full_o(decision_full),
+      .id_valid_i     (id_valid),
+      .id_i           (write_id),
+      .alloc_o        (alloc),
+      .alloc_xfer_o   (alloc_xfer),
+      .alloc_offset_o (alloc_offset),
+      .beat_valid_i   (beat_valid_i),
+      .beat_i         (beat_i),
+      .beat_ready_o   (beat_ready_o),
+      .wr_req_valid_o (wr_req_valid_o),
+      .wr_req_o       (wr_req_o),
+      .wr_req_ready_i (wr_req_ready_i),
+      .wdata_valid_o  (wdata_valid_o),
+      .wdata_o        (wdata_o),
+      .wdata_ready_i  (wdata_ready_i)
   );
-
-  // Write requests, one per piece
-  //
-  // A piece's request goes out only once all of its beats are in the beat queue. Otherwise the
-  // memory port would hold its write data channel for beats still on the link, and every other
-  // requester's writes would queue behind them.
-  typedef struct packed {
-    logic                       drop;
-    logic [PacketBeatWidth-1:0] beats;
-  } seg_t;
-
-  logic gen_active_q;
-  aln_maddr_t gen_addr_q;
-  logic [ChunkLenWidth-1:0] gen_left_q, gen_bytes_q, next_left, next_bytes;
-  logic [PacketBeatWidth-1:0] gen_beats_q, next_beats;
-  mv_wtag_t gen_xfer_q;
-  logic [OffsetWidth-1:0] gen_offset_q;
-  logic seg_full, seg_empty, seg_push;
-  seg_t seg_in, seg_head;
-  logic gen_drop, gen_req, beat_push;
-  logic signed [AvailWidth-1:0] avail_q, need, claim;
-
-  assign gen_drop = !gen_active_q && !decision_empty && !decision_head.accept;
-  assign need = AvailWidth'(gen_beats_q);
-  assign gen_req = gen_active_q && !seg_full && (!wr_req_valid_o || wr_req_ready_i)
-                   && (avail_q >= need) && id_valid;
-  assign gen_pop = !decision_empty && !gen_active_q && !seg_full;
-
-  // Pieces after the first start on a 256-byte boundary
-  always_comb begin
-    next_left = gen_left_q - gen_bytes_q;
-    next_bytes = (next_left < ChunkLenWidth'(MaxBurstBytes)) ? next_left
-                                                              : ChunkLenWidth'(MaxBurstBytes);
-    next_beats = PacketBeatWidth'(next_bytes >> BeatOffsetWidth)
-                 + PacketBeatWidth'(next_bytes[BeatOffsetWidth-1:0] != '0);
-  end
-
-  always_comb begin
-    seg_push = 1'b0;
-    seg_in   = '0;
-    if (gen_drop && !seg_full && decision_head.beats != '0) begin
-      seg_push = 1'b1;
-      seg_in.drop = 1'b1;
-      seg_in.beats = decision_head.beats;
-    end else if (gen_req) begin
-      seg_push = 1'b1;
-      seg_in.beats = gen_beats_q;
-    end
-  end
-
-  // Beats in the queue that no piece has claimed yet. A dropped packet claims its beats before
-  // they arrive, so the count can go below zero.
-  assign claim = seg_push ? AvailWidth'(seg_in.beats) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      avail_q <= '0;
-    end else begin
-      avail_q <= avail_q + AvailWidth'(beat_push) - claim;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_active_q   <= 1'b0;
-      gen_addr_q     <= '0;
-      gen_left_q     <= '0;
-      gen_bytes_q    <= '0;
-      gen_beats_q    <= '0;
-      gen_xfer_q     <= '0;
-      gen_offset_q   <= '0;
-      wr_req_valid_o <= 1'b0;
-      wr_req_o       <= '0;
-    end else begin
-      if (wr_req_valid_o && wr_req_ready_i) begin
-        wr_req_valid_o <= 1'b0;
-      end
-      if (gen_pop && decision_head.accept) begin
-        gen_active_q <= 1'b1;
-        gen_addr_q   <= decision_head.addr;
-        gen_left_q   <= decision_head.bytes;
-        gen_bytes_q  <= decision_head.first;
-        gen_beats_q  <= beats_of(decision_head.addr[BeatOffsetWidth-1:0], decision_head.first);
-        gen_xfer_q   <= decision_head.xfer;
-        gen_offset_q <= decision_head.offset;
-      end
-      if (gen_req) begin
-        wr_req_valid_o <= 1'b1;
-        wr_req_o.write <= 1'b1;
-        wr_req_o.addr  <= gen_addr_q;
-        wr_req_o.bytes <= MemLenWidth'(gen_bytes_q);
-        wr_req_o.tag   <= write_id;
-        gen_addr_q     <= gen_addr_q + MemAddrWidth'(gen_bytes_q);
-        gen_left_q     <= next_left;
-        gen_bytes_q    <= next_bytes;
-        gen_beats_q    <= next_beats;
-        if (next_left == '0) begin
-          gen_active_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  aln_fifo #(
-      .Width($bits(seg_t)),
-      .Depth(SegDepth)
-  ) u_seg_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (seg_push),
-      .data_i (seg_in),
-      .full_o (seg_full),
-      .pop_i  (beat_take && seg_last_beat),
-      .data_o (seg_head),
-      .empty_o(seg_empty),
-      .count_o()
-  );
-
-  // Beats wait here while their header is checked and until their piece is claimed. The queue
-  // holds a piece and most of the next, so the link keeps streaming while a piece is written.
-  logic beat_full, beat_empty, beat_pop;
-  logic [PacketBeatWidth-1:0] beat_count_q;
-
-  assign beat_ready_o = !beat_full;
-  assign beat_push = beat_valid_i && !beat_full;
-
-  aln_fifo #(
-      .Width($bits(aln_data_beat_t)),
-      .Depth(BeatDepth)
-  ) u_beat_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (beat_push),
-      .data_i (beat_i),
-      .full_o (beat_full),
-      .pop_i  (beat_pop),
-      .data_o (beat_head),
-      .empty_o(beat_empty),
-      .count_o()
-  );
-
-  // Beats follow their pieces, or are drained
-  assign seg_last_beat = (beat_count_q == seg_head.beats - 1'b1);
-  assign wdata_valid_o = !beat_empty && !seg_empty && !seg_head.drop;
-  assign wdata_o.data = beat_head.data;
-  assign wdata_o.strb = beat_head.strb;
-  assign wdata_o.last = seg_last_beat;
-  assign beat_take = !beat_empty && !seg_empty && (seg_head.drop || wdata_ready_i);
-  assign beat_pop = beat_take;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_count_q <= '0;
-    end else if (beat_take) begin
-      beat_count_q <= seg_last_beat ? '0 : beat_count_q + 1'b1;
-    end
-  end
 
   // Accounting
   logic h1_count;
@@ -709,9 +539,9 @@ module aln_mover_sink
       .tile_id_i         (tile_id_i),
       .id_valid_o        (id_valid),
       .id_o              (write_id),
-      .alloc_i           (gen_req),
-      .alloc_xfer_i      (gen_xfer_q),
-      .alloc_offset_i    (gen_offset_q),
+      .alloc_i           (alloc),
+      .alloc_xfer_i      (alloc_xfer),
+      .alloc_offset_i    (alloc_offset),
       .rsp_ready_o       (rsp_ready_o),
       .wr_rsp_valid_i    (wr_rsp_valid_i),
       .wr_rsp_i          (wr_rsp_i),
@@ -747,11 +577,6 @@ module aln_mover_sink
       BufferSentLive_A,
       buffer_sent_valid_i |-> recv_valid_q[buffer_sent_entry_i] && recv_graph_q[buffer_sent_entry_i] && !recv_granted_q[buffer_sent_entry_i])
   `ALN_ASSERT(NoticeOnce_A, notice_take |-> !recv_noticed_q[h1_index_q[OtIdxWidth-1:0]])
-  `ALN_ASSERT(SegBeats_A, !seg_empty |-> seg_head.beats != '0)
-  `ALN_ASSERT(PieceFits_A, gen_active_q |-> gen_beats_q <= PacketBeatWidth'(PieceBeats))
-  `ALN_ASSERT(AvailBound_A, avail_q <= $signed(AvailWidth'(BeatDepth)))
-  `ALN_ASSERT(PieceInBurst_A, wr_req_valid_o |-> wr_req_o.bytes <= MemLenWidth'(MaxBurstBytes))
-  `ALN_ASSERT_STABLE(WrReqStable_A, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `ALN_ASSERT_KNOWN(HdrReadyKnown_A, {hdr_ready_o, beat_ready_o})
   `ALN_COVER(RangeDrop_C, h1_move && !in_range)
   `ALN_COVER(RangeDropLive_C, h1_move && h1_known_q && !in_range)
