@@ -116,6 +116,7 @@ module aln_mesh_model
     end
     initial_given[t] = 1'b0;
     link_lost[t] = 1'b1;
+    g_cmd_open[t] = 1'b0;
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -162,6 +163,7 @@ module aln_mesh_model
               g_data_rewrites--;
             end
             tx_mid[t][v] = !tx_flit_i[t].last;
+            if (v == int'(VC_REQ)) g_cmd_open[t] = !tx_flit_i[t].last;
             in_q[t][v].push_back(entry);
           end
         end
@@ -303,10 +305,14 @@ module aln_mesh_model
         logic [VcCount-1:0] pulse;
         pulse = '0;
         for (int c = 0; c < VcCount; c++) begin
+          if (c == int'(VC_REQ) && t == g_request_cap_tile && g_request_credit_cap == 0) continue;
           if (owed[t][c] > 0
               && (g_credit_percent >= 100 || $urandom_range(99) < g_credit_percent)) begin
             pulse[c] = 1'b1;
             owed[t][c]--;
+            if (c == int'(VC_REQ) && t == g_request_cap_tile && g_request_credit_cap > 0) begin
+              g_request_credit_cap--;
+            end
           end
         end
         tx_credit_o[t] <= pulse;

@@ -48,6 +48,11 @@ package aln_tb_pkg;
   int g_data_rewrite_tile = 0;
   longint unsigned g_data_shift = 0;
   aln_gaddr_t g_data_rewritten[$];
+  // Request-class credits the mesh still returns to tile g_request_cap_tile, no limit while
+  // negative, and per tile whether its last request-class flit left a CMD open
+  int g_request_credit_cap = -1;
+  int g_request_cap_tile = 0;
+  bit g_cmd_open[128];
 
   function automatic aln_gaddr_t gaddr(int tile, longint unsigned offset);
     aln_gaddr_t addr;

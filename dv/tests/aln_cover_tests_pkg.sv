@@ -645,13 +645,102 @@ package aln_cover_tests_pkg;
     board.records.delete();
   endtask
 
+  // The router side of tile 0's link resets while a CMD toward tile 1 waits for the credit of its
+  // next flit, so the home receives the head and a zero flit marked last
+  task automatic test_cmd_cut();
+    aln_gaddr_t counters[LocalCores];
+    aln_cmd_rec cmds[$];
+    aln_cmd_rec cut;
+    aln_cmd_rec rec;
+    aln_log_rec_t record;
+    logic [63:0] busy;
+    bit found;
+    clear_log_count(0);
+    clear_log_count(1);
+    for (int c = 0; c < LocalCores; c++) counters[c] = make_line(1, 64'd10);
+    g_hop_max = 1;
+    cycles(200);
+
+    // No request credit comes back to tile 0 until one CMD is left open
+    g_request_cap_tile = 0;
+    g_request_credit_cap = 0;
+    cut = null;
+    for (int round = 0; round < 2 && cut == null; round++) begin
+      if (round == 1) begin
+        wait_all_done(20000);
+        g_request_credit_cap = 1;
+      end
+      for (int c = 0; c < LocalCores && cut == null; c++) begin
+        rec = cmd(0, c, OP_FETCH_ADD, counters[c], 64'd1);
+        launch_async(rec);
+        cmds.push_back(rec);
+        cycles(100);
+        if (g_cmd_open[0]) cut = rec;
+      end
+    end
+    if (cut == null) begin
+      tb_error("cmd_cut: no CMD was left open by the held credits");
+      g_request_credit_cap = -1;
+      return;
+    end
+    router_up[0] = 1'b0;
+    cycles(20);
+    g_request_credit_cap = -1;
+    router_up[0] = 1'b1;
+    g_hop_max = 12;
+
+    // The handle and opcode travel in flits that never arrived
+    next_record(1, "cmd_cut", record, found);
+    if (found && (record.code != CodeBadPacket || record.tile != 0 || record.core != cut.core
+                  || record.opcode != '0 || record.address != '0)) begin
+      tb_error($sformatf("cmd_cut: record code %0d t%0d.c%0d opcode %h address %h, %s",
+                         record.code, record.tile, record.core, record.opcode, record.address,
+                         $sformatf("expected code 4 from t0.c%0d with opcode and address 0",
+                                   cut.core)));
+    end
+    expect_no_record(0, "cmd_cut sender");
+
+    // Whether the sender sends a cut CMD again is not stated. A command that completes must do
+    // so once and OK, and a lost one keeps its tag busy.
+    cycles(3000);
+    if (cut.done) begin
+      expect_status(cut, ST_OK, "cmd_cut sent again");
+    end else begin
+      page_rd(0, cut.core, PG_SLOT_BUSY, busy);
+      if (!busy[cut.tag]) begin
+        tb_error($sformatf("cmd_cut: tag %0d of t0.c%0d was freed without a completion", cut.tag,
+                           cut.core));
+      end
+      forget_tag(0, cut.core, cut.tag);
+      foreach (board.records[i]) begin
+        if (board.records[i] == cut) begin
+          board.records.delete(i);
+          break;
+        end
+      end
+    end
+    $display("cmd_cut: t0.c%0d cut, %s", cut.core, cut.done ? "sent again" : "lost");
+    foreach (cmds[i]) if (cmds[i] != cut) expect_status(cmds[i], ST_OK, "cmd_cut before the cut");
+
+    // Every other core still reaches the home
+    for (int c = 0; c < LocalCores; c++) begin
+      if (c == cut.core) continue;
+      rec = cmd(0, c, OP_FETCH_ADD, counters[c], 64'd1);
+      run_sync(rec);
+      expect_status(rec, ST_OK, "cmd_cut after the cut");
+    end
+    check_link_credits("cmd_cut");
+    check_end("cmd_cut");
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+  endtask
+
   // Registration with the dispatch of the top-level tests
 
   class aln_cover_group extends aln_test_group;
     virtual function bit owns(string name);
       return name inside {"mem_hold", "mesh_hold", "core_hold", "l2_hold", "watermark_drop",
                           "log_wrap", "wait_holds", "cq_full", "cut_packets", "domain_shares",
-                          "sink_errors", "reg_both", "data_range"};
+                          "sink_errors", "reg_both", "data_range", "cmd_cut"};
     endfunction
 
     virtual task run_test(string name);
@@ -669,6 +758,7 @@ package aln_cover_tests_pkg;
         "sink_errors": test_sink_errors();
         "reg_both": test_reg_both();
         "data_range": test_data_range();
+        "cmd_cut": test_cmd_cut();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask
