@@ -734,13 +734,105 @@ package aln_cover_tests_pkg;
     for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
   endtask
 
+  // Tile 0 as a failing sink, a failing source and the target of moved DATA packets at once, so
+  // that its mover raises records of all three kinds in the same cycles
+  task automatic test_sink_burst();
+    localparam int Bytes = 2048;
+    localparam int Half = LocalCores / 2;
+    aln_gaddr_t rings[LocalCores];
+    aln_gaddr_t buffers[$];
+    aln_gaddr_t peer_source;
+    aln_gaddr_t sources[LocalCores];
+    aln_gaddr_t targets[LocalCores];
+    aln_cmd_rec cmds[LocalCores];
+    aln_cmd_rec rec;
+    aln_log_rec_t record;
+    int count[2];
+    longint unsigned overflow[2];
+    int total;
+    bit bad;
+
+    // Cores 0 to 3 dequeue into refused destinations, cores 4 to 7 enqueue refused sources
+    peer_source = alloc(1, Bytes + 64) + 7;
+    poke_random(peer_source, Bytes);
+    for (int c = 0; c < LocalCores; c++) begin
+      rings[c] = raw_payload_ring(1, Bytes, 2, buffers);
+      if (c < Half) begin
+        rec = cmd(1, c, OP_ENQ, rings[c], 64'(peer_source), '0, '0, Bytes);
+        run_direct(rec);
+        expect_status(rec, ST_OK, "sink_burst fill");
+        targets[c] = alloc(0, Bytes + 64) + aln_gaddr_t'(c);
+        for (int b = 0; b < Bytes + 64; b += 64) g_write_err[line_of(targets[c] + b)] = 1'b1;
+      end else begin
+        sources[c] = alloc(0, Bytes + 64) + aln_gaddr_t'(c);
+        poke_random(sources[c], Bytes);
+        for (int b = 0; b < Bytes + 64; b += 64) g_read_err[line_of(sources[c] + b)] = 1'b1;
+      end
+    end
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+
+    // Every DATA packet toward the dequeues lands 1 MB past its place
+    g_data_rewritten.delete();
+    g_data_rewrite_tile = 1;
+    g_data_shift = 64'h10_0000;
+    g_data_rewrites = 2 * Half;
+    for (int c = 0; c < LocalCores; c++) begin
+      if (c < Half) cmds[c] = cmd(0, c, OP_DEQ, rings[c], 64'(targets[c]), '0, '0, Bytes);
+      else cmds[c] = cmd(0, c, OP_ENQ, rings[c], 64'(sources[c]), '0, '0, Bytes);
+    end
+    for (int c = 0; c < LocalCores; c++) begin
+      automatic int core = c;
+      fork
+        run_direct(cmds[core]);
+      join_none
+    end
+    wait fork;
+    g_data_rewrites = 0;
+    g_write_err.delete();
+    g_read_err.delete();
+    foreach (cmds[c]) expect_status(cmds[c], ST_MEM_ERROR, "sink_burst");
+
+    // Records of tile 0 name the failing core with its opcode and a kind that fits it
+    cycles(500);
+    total = 0;
+    for (int t = 0; t < 2; t++) begin
+      read_status(t, count[t], overflow[t]);
+      total += count[t] + int'(overflow[t]);
+      for (int i = 0; i < count[t] && i < LogDepth; i++) begin
+        read_record(t, i, record);
+        if (record.tile != 0 || record.core >= LocalCores) bad = 1'b1;
+        else if (record.core < Half) bad = record.opcode != 6'(OP_DEQ)
+            || !(record.code inside {CodeWriteError, CodeDataRange});
+        else bad = record.opcode != 6'(OP_ENQ) || record.code != 4'd5;
+        if (bad) begin
+          tb_error($sformatf("sink_burst: tile %0d record %0d code %0d t%0d.c%0d opcode %h", t, i,
+                             record.code, record.tile, record.core, record.opcode));
+        end
+      end
+    end
+    if (total < LocalCores) begin
+      tb_error($sformatf("sink_burst: %0d records for %0d failed commands", total, LocalCores));
+    end
+    $display("sink_burst: %0d and %0d records, %0d and %0d lost, %0d packets moved", count[0],
+             count[1], overflow[0], overflow[1], g_data_rewritten.size());
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+    for (int c = 0; c < Half; c++) begin
+      rec = cmd(0, c, OP_DEQ_PTR, rings[c]);
+      run_direct(rec);
+      expect_status(rec, ST_EMPTY, "sink_burst element gone");
+    end
+    log_count[0] = 0;
+    log_count[1] = 0;
+  endtask
+
   // Registration with the dispatch of the top-level tests
 
   class aln_cover_group extends aln_test_group;
     virtual function bit owns(string name);
       return name inside {"mem_hold", "mesh_hold", "core_hold", "l2_hold", "watermark_drop",
                           "log_wrap", "wait_holds", "cq_full", "cut_packets", "domain_shares",
-                          "sink_errors", "reg_both", "data_range", "cmd_cut"};
+                          "sink_errors", "reg_both", "data_range", "cmd_cut",
+                          "sink_burst"};
     endfunction
 
     virtual task run_test(string name);
@@ -759,6 +851,7 @@ package aln_cover_tests_pkg;
         "reg_both": test_reg_both();
         "data_range": test_data_range();
         "cmd_cut": test_cmd_cut();
+        "sink_burst": test_sink_burst();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask
