@@ -825,6 +825,63 @@ package aln_cover_tests_pkg;
     log_count[1] = 0;
   endtask
 
+  // Length notices of graph transfers that tile 1 never asked for are dropped and logged, and
+  // payload traffic goes on
+  task automatic test_stray_notice();
+    localparam int NoticeBodyBits = 90;
+    aln_route_hdr_t hdr;
+    aln_data_hdr_t notice;
+    aln_log_rec_t record;
+    aln_gaddr_t ring;
+    aln_gaddr_t buffers[$];
+    aln_gaddr_t source;
+    aln_gaddr_t target;
+    aln_cmd_rec rec;
+    bit found;
+    clear_log_count(0);
+    clear_log_count(1);
+    target = alloc(1, 4096);
+    fill(target, 256, 8'h3c);
+    for (int id = 0; id < 4; id++) begin
+      notice = '0;
+      notice.kind = XFER_GRAPH;
+      notice.xfer_id = XferIdWidth'(id);
+      notice.dst_addr = target;
+      notice.last = 1'b1;
+      notice.total = XferLenWidth'(256);
+      hdr = '0;
+      hdr.msg = MSG_DATA;
+      inject(1, 0, hdr, int'(VC_BULK), 512'(notice), NoticeBodyBits);
+      next_record(1, $sformatf("stray_notice %0d", id), record, found);
+      // No live transfer is named, so a code-10 record carries tile 0 core 0 and GRAPH_RECV
+      if (found && !(record.code == CodeBadPacket
+                     || (record.code == CodeDataRange && record.tile == 0 && record.core == 0
+                         && record.opcode == 6'(OP_GRAPH_RECV) && record.address == 64'(target))))
+      begin
+        tb_error($sformatf("stray_notice %0d: record code %0d t%0d.c%0d opcode %h address %h", id,
+                           record.code, record.tile, record.core, record.opcode,
+                           record.address));
+      end
+    end
+    expect_no_record(0, "stray_notice sender");
+    if (!all_bytes(target, 256, 8'h3c)) tb_error("stray_notice: bytes written at the notice");
+
+    // A remote ENQ and DEQ through tile 1 afterwards
+    ring = raw_payload_ring(1, 512, 2, buffers);
+    source = alloc(0, 512 + 64) + 5;
+    poke_random(source, 512);
+    rec = cmd(0, 1, OP_ENQ, ring, 64'(source), '0, '0, 512);
+    run_direct(rec);
+    expect_status(rec, ST_OK, "stray_notice enqueue");
+    rec = cmd(0, 2, OP_DEQ, ring, 64'(alloc(0, 512 + 64) + 1), '0, '0, 512);
+    run_direct(rec);
+    expect_status(rec, ST_OK, "stray_notice dequeue");
+    check_link_credits("stray_notice");
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+    log_count[0] = 0;
+    log_count[1] = 0;
+  endtask
+
   // Registration with the dispatch of the top-level tests
 
   class aln_cover_group extends aln_test_group;
@@ -832,7 +889,7 @@ package aln_cover_tests_pkg;
       return name inside {"mem_hold", "mesh_hold", "core_hold", "l2_hold", "watermark_drop",
                           "log_wrap", "wait_holds", "cq_full", "cut_packets", "domain_shares",
                           "sink_errors", "reg_both", "data_range", "cmd_cut",
-                          "sink_burst"};
+                          "sink_burst", "stray_notice"};
     endfunction
 
     virtual task run_test(string name);
@@ -852,6 +909,7 @@ package aln_cover_tests_pkg;
         "data_range": test_data_range();
         "cmd_cut": test_cmd_cut();
         "sink_burst": test_sink_burst();
+        "stray_notice": test_stray_notice();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask
