@@ -162,6 +162,17 @@ module aln_mesh_model
               g_data_rewritten.push_back(entry.flit.data[DataAddrLsb+:GlobalAddrWidth]);
               g_data_rewrites--;
             end
+
+            // Buffer grants for tests that answer them a second time
+            hdr = aln_route_hdr_t'(tx_flit_i[t].data[RouteHdrWidth-1:0]);
+            if (v == int'(VC_RSP) && !tx_mid[t][v] && hdr.msg == MSG_GRANT
+                && tx_flit_i[t].data[32+29+:10] == '0) begin
+              g_buffer_grant_tile.push_back(t);
+              g_buffer_grant_xfer.push_back(int'(tx_flit_i[t].data[32+:XferIdWidth]));
+            end
+            if (v == int'(VC_BULK) && !tx_mid[t][v] && tx_flit_i[t].data[32+21+:10] == '0) begin
+              g_empty_data_seen++;
+            end
             tx_mid[t][v] = !tx_flit_i[t].last;
             if (v == int'(VC_REQ)) g_cmd_open[t] = !tx_flit_i[t].last;
             in_q[t][v].push_back(entry);

@@ -53,6 +53,11 @@ package aln_tb_pkg;
   int g_request_credit_cap = -1;
   int g_request_cap_tile = 0;
   bit g_cmd_open[128];
+  // Buffer grants (GRANTs of 0 bytes) seen on the link, as the home tile and the body's xfer_id
+  int g_buffer_grant_tile[$];
+  int g_buffer_grant_xfer[$];
+  // DATA packets of 0 bytes (length notices and failed last packets) the tiles sent
+  int g_empty_data_seen = 0;
 
   function automatic aln_gaddr_t gaddr(int tile, longint unsigned offset);
     aln_gaddr_t addr;

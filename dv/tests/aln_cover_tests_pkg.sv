@@ -882,6 +882,79 @@ package aln_cover_tests_pkg;
     log_count[1] = 0;
   endtask
 
+  // A second length notice for a graph copy whose first one has been taken. The copy is a chain
+  // of 64 objects, long enough that its chunks are still being granted when the notice arrives.
+  task automatic test_duplicate_notice();
+    localparam int Objects = 64;
+    localparam int NoticeBodyBits = 90;
+    aln_gaddr_t types;
+    aln_gaddr_t objects[$];
+    aln_gaddr_t pool;
+    aln_route_hdr_t hdr;
+    aln_data_hdr_t notice;
+    aln_log_rec_t record;
+    aln_cmd_rec rec;
+    bit found;
+    clear_log_count(0);
+    clear_log_count(1);
+    types = alloc(0, TypeEntryBytes, 128);
+    for (int w = 0; w < 16; w++) mem_write64(types + aln_gaddr_t'(8 * w), '0);
+    mem_write64(types, 64'd64);
+    mem_write64(types + 64, 64'b10);
+    for (int i = 0; i < Objects; i++) objects.push_back(alloc(0, 64, 64));
+    foreach (objects[i]) begin
+      mem_write64(objects[i], '0);
+      mem_write64(objects[i] + 8, i + 1 < Objects ? 64'(objects[i+1]) : '0);
+      for (int w = 2; w < 8; w++) mem_write64(objects[i] + aln_gaddr_t'(8 * w), 64'(i * 8 + w));
+    end
+    pool = make_pool(1, 4, 2, 8192);
+    g_buffer_grant_tile.delete();
+    g_buffer_grant_xfer.delete();
+    g_empty_data_seen = 0;
+    rec = cmd(0, 0, OP_GRAPH_COPY, objects[0], 64'(pool), 64'(types), 64'd0);
+    fork
+      run_direct(rec);
+    join_none
+
+    // The home names the transfer in its buffer grant, and the copy's own notice goes first
+    while (g_buffer_grant_xfer.size() == 0 && !rec.done) cycles(1);
+    if (g_buffer_grant_xfer.size() == 0) begin
+      tb_error("duplicate_notice: the copy ended without a buffer grant");
+    end else begin
+      if (g_buffer_grant_tile[0] != 1) begin
+        tb_error($sformatf("duplicate_notice: buffer grant from tile %0d", g_buffer_grant_tile[0]));
+      end
+      while (g_empty_data_seen == 0 && !rec.done) cycles(1);
+      cycles(20);
+      notice = '0;
+      notice.kind = XFER_GRAPH;
+      notice.xfer_id = XferIdWidth'(g_buffer_grant_xfer[0]);
+      notice.dst_addr = pool;
+      notice.last = 1'b1;
+      notice.total = XferLenWidth'(Objects * 64);
+      hdr = '0;
+      hdr.msg = MSG_DATA;
+      inject(1, 0, hdr, int'(VC_BULK), 512'(notice), NoticeBodyBits);
+      $display("duplicate_notice: notice for transfer %0d sent %s the copy ended",
+               g_buffer_grant_xfer[0], rec.done ? "after" : "before");
+    end
+    wait fork;
+
+    // The extra notice is dropped and logged, and the copy is whole
+    next_record(1, "duplicate_notice", record, found, 1'b0);
+    if (found && !(record.code inside {CodeBadPacket, CodeDataRange})) begin
+      tb_error($sformatf("duplicate_notice: record code %0d, expected 4 or 10", record.code));
+    end
+    expect_status(rec, ST_OK, "duplicate_notice copy");
+    if (rec.status == ST_OK) begin
+      check_graph(objects[0], rec.result0[47:0], int'(rec.result1), types, objects[0],
+                  objects[$] + 64);
+    end
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+    log_count[0] = 0;
+    log_count[1] = 0;
+  endtask
+
   // Registration with the dispatch of the top-level tests
 
   class aln_cover_group extends aln_test_group;
@@ -889,7 +962,8 @@ package aln_cover_tests_pkg;
       return name inside {"mem_hold", "mesh_hold", "core_hold", "l2_hold", "watermark_drop",
                           "log_wrap", "wait_holds", "cq_full", "cut_packets", "domain_shares",
                           "sink_errors", "reg_both", "data_range", "cmd_cut",
-                          "sink_burst", "stray_notice"};
+                          "sink_burst", "stray_notice",
+                          "duplicate_notice"};
     endfunction
 
     virtual task run_test(string name);
@@ -910,6 +984,7 @@ package aln_cover_tests_pkg;
         "cmd_cut": test_cmd_cut();
         "sink_burst": test_sink_burst();
         "stray_notice": test_stray_notice();
+        "duplicate_notice": test_duplicate_notice();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask
