@@ -303,6 +303,28 @@ top_graph_set_full       GRAPH_COPY from each tile of a 256-byte root of 31 poin
                          folds to the last slot of the hash, so a probe wraps to slot 0. A visited
                          set fills and keys go to the hash. The copy is checked isomorphic, 1,024
                          bytes used, and nothing is logged.
+top_cmd_cut              The mesh holds back tile 0's request credits until a CMD toward tile 1 has
+                         left its head and waits for the credit of its next flit, and then tile 0's
+                         router side is reset. Tile 1 must log exactly one code-4 record from the
+                         launching core of tile 0 with opcode 0 and address 0 (the handle and opcode
+                         travel in flits that never arrived) and tile 0 nothing. Every other core
+                         of tile 0 then completes a FETCH_ADD at tile 1, and every link credit is
+                         back.
+top_sink_burst           Four cores of tile 0 run 2,048-byte DEQs into destinations that refuse
+                         every write while the mesh moves their DATA packets 1 MB away, and four
+                         other cores run 2,048-byte ENQs from sources that refuse every read, all
+                         at once. Every command ends MEM_ERROR, each kept record names tile 0, the
+                         failing core, its opcode and a code that fits (6 or 10 for a DEQ, 5 for an
+                         ENQ), the records and lost count add up to at least eight, and the DEQs'
+                         elements have left their rings.
+top_stray_notice         Four length notices of graph transfers 0 to 3 that tile 1 never granted
+                         arrive there. Each is dropped, nothing is written at its address, and it
+                         is logged as code 4 or as code 10 naming tile 0, core 0, GRAPH_RECV and
+                         its address. A remote ENQ and DEQ through tile 1 then complete.
+top_duplicate_notice     GRAPH_COPY of a chain of 64 objects from tile 0 into a pool on tile 1. After
+                         the copy's own length notice has left, a second notice for the same
+                         transfer arrives at tile 1. It must be logged (code 4 or 10), and the
+                         copy must complete OK and be checked isomorphic.
 top_backpressure         Every port model slow at once: memory, core and L2 ready at 12%, mesh
                          delivery at 22%, mesh credit return at 20%, write responses at 50% and hops
                          up to 40 cycles. Every core of both tiles runs async payload ENQ and DEQ
@@ -401,6 +423,9 @@ payload record names tile 0 core 0, a destination write error records address 0,
 read error on the home tile records a local address without the tile bits. In top_partner_reset
 the record of a cut DATA packet carries the packet's destination address instead of 0.
 
+top_duplicate_notice fails in both builds. The second length notice is dropped without a record,
+while the copy itself completes OK and checks out.
+
 Cover points
 ------------
 
@@ -461,6 +486,10 @@ Dense pointer object, hash wrap     test                                       g
 Router side of a link reset alone   test                                       partner_reset
 Cut DATA packet at the receiver     test                                       partner_reset
 Visited set full, keys in the hash  test                                       graph_set_full
+CMD cut at its sender               test                                       cmd_cut
+Mover records of three kinds        test                                       sink_burst
+Notice for no or a listed transfer  test                                       stray_notice,
+                                                                               duplicate_notice
 Watermarks of a list queue          test                                       list_watermarks
 Every port model slow at once       test                                       backpressure
 ==================================  =========================================  ===================
@@ -505,5 +534,9 @@ The tests assume the following where the specification is silent, and change whe
 * The address of a code-9 record is stated as the object or type entry that failed. For GRAPH_SIZE
   and GRAPH_SPACE any object of the graph is accepted (and SCRATCH_BASE for GRAPH_SPACE), and for
   GRAPH_ADDR the object that holds the pointer or the pointer's target.
+* Whether a CMD cut by a reset of its sender's router side is sent again is not stated. A command
+  that completes must complete OK and once, and a lost one must keep its tag busy. The later
+  commands of the cut core to the same home are not checked, because its request credit for that
+  home may stay out.
 * The tile that keeps the record of a payload read or write error is not stated. The tests accept
   it at either end of the transfer but expect exactly one.
