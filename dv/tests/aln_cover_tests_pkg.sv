@@ -955,6 +955,38 @@ package aln_cover_tests_pkg;
     log_count[1] = 0;
   endtask
 
+  // Every core of both tiles pushes to pools and rings of its own at tile 1 while tile 1's write
+  // responses are held, so that tracked writes pile up behind the memory
+  task automatic test_tracker_fill();
+    aln_gaddr_t pools[2][LocalCores];
+    aln_gaddr_t rings[2][LocalCores];
+    for (int t = 0; t < 2; t++) begin
+      for (int c = 0; c < LocalCores; c++) begin
+        pools[t][c] = make_pool(1, 16, 0, 64);
+        rings[t][c] = make_ring(1, 4, 1'b0, 8, 0);
+      end
+    end
+    g_bresp_hold[1] = 1'b1;
+    for (int t = 0; t < 2; t++) begin
+      for (int c = 0; c < LocalCores; c++) begin
+        automatic int tile = t;
+        automatic int core = c;
+        fork
+          for (int i = 0; i < 4; i++) begin
+            launch_async(cmd(tile, core, OP_POOL_PUSH, pools[tile][core], 64'(alloc(1, 64))));
+            launch_async(cmd(tile, core, OP_ENQ_PTR, rings[tile][core],
+                             64'(tile * 4096 + core * 64 + i + 1)));
+          end
+        join_none
+      end
+    end
+    cycles(HoldCycles);
+    g_bresp_hold[1] = 1'b0;
+    wait fork;
+    wait_all_done(400000);
+    check_end("tracker_fill");
+  endtask
+
   // Registration with the dispatch of the top-level tests
 
   class aln_cover_group extends aln_test_group;
@@ -963,7 +995,7 @@ package aln_cover_tests_pkg;
                           "log_wrap", "wait_holds", "cq_full", "cut_packets", "domain_shares",
                           "sink_errors", "reg_both", "data_range", "cmd_cut",
                           "sink_burst", "stray_notice",
-                          "duplicate_notice"};
+                          "duplicate_notice", "tracker_fill"};
     endfunction
 
     virtual task run_test(string name);
@@ -985,6 +1017,7 @@ package aln_cover_tests_pkg;
         "sink_burst": test_sink_burst();
         "stray_notice": test_stray_notice();
         "duplicate_notice": test_duplicate_notice();
+        "tracker_fill": test_tracker_fill();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask
