@@ -987,6 +987,38 @@ package aln_cover_tests_pkg;
     check_end("tracker_fill");
   endtask
 
+  // Tile 0 enqueues to two homes with the largest budget while its own memory answers nothing,
+  // so grants from both homes wait at its receive side for stream contexts
+  task automatic test_grant_pile();
+    aln_gaddr_t rings[2][LocalCores];
+    aln_gaddr_t source;
+    if (g_num_tiles < 3) begin
+      tb_error("grant_pile: needs three tiles");
+      return;
+    end
+    source = alloc(0, 2048 + 64) + 3;
+    poke_random(source, 2048);
+    for (int h = 0; h < 2; h++) begin
+      priv_wr(h + 1, PRIV_GRANT_BUDGET, 64'hffff);
+      for (int c = 0; c < LocalCores; c++) rings[h][c] = make_ring(h + 1, 4, 1'b1, 2048, 8);
+    end
+    g_mem_hold[0] = 1'b1;
+    for (int c = 0; c < LocalCores; c++) begin
+      automatic int core = c;
+      fork
+        for (int i = 0; i < 4; i++) begin
+          launch_async(cmd(0, core, OP_ENQ, rings[i % 2][core], 64'(source + aln_gaddr_t'(i)),
+                           '0, '0, 2048));
+        end
+      join_none
+    end
+    cycles(HoldCycles);
+    g_mem_hold[0] = 1'b0;
+    wait fork;
+    wait_all_done(400000);
+    check_end("grant_pile");
+  endtask
+
   // Registration with the dispatch of the top-level tests
 
   class aln_cover_group extends aln_test_group;
@@ -995,7 +1027,7 @@ package aln_cover_tests_pkg;
                           "log_wrap", "wait_holds", "cq_full", "cut_packets", "domain_shares",
                           "sink_errors", "reg_both", "data_range", "cmd_cut",
                           "sink_burst", "stray_notice",
-                          "duplicate_notice", "tracker_fill"};
+                          "duplicate_notice", "tracker_fill", "grant_pile"};
     endfunction
 
     virtual task run_test(string name);
@@ -1018,6 +1050,7 @@ package aln_cover_tests_pkg;
         "stray_notice": test_stray_notice();
         "duplicate_notice": test_duplicate_notice();
         "tracker_fill": test_tracker_fill();
+        "grant_pile": test_grant_pile();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask
