@@ -325,6 +325,13 @@ top_duplicate_notice     GRAPH_COPY of a chain of 64 objects from tile 0 into a 
                          the copy's own length notice has left, a second notice for the same
                          transfer arrives at tile 1. It must be logged (code 4 or 10), and the
                          copy must complete OK and be checked isomorphic.
+top_tracker_fill         Tile 1's write responses are held for 3,000 cycles while every core of both
+                         tiles launches four POOL_PUSHes and four ENQ_PTRs to pools and rings of
+                         its own at tile 1. Every command must complete OK and be scored.
+top_grant_pile           On three tiles with GRANT_BUDGET 0xffff at both homes, tile 0's memory
+                         answers nothing for 3,000 cycles while every core of tile 0 launches four
+                         2,048-byte ENQs alternating between tiles 1 and 2. Every ENQ must complete
+                         OK and be scored.
 top_backpressure         Every port model slow at once: memory, core and L2 ready at 12%, mesh
                          delivery at 22%, mesh credit return at 20%, write responses at 50% and hops
                          up to 40 cycles. Every core of both tiles runs async payload ENQ and DEQ
@@ -425,6 +432,8 @@ the record of a cut DATA packet carries the packet's destination address instead
 
 top_duplicate_notice fails in both builds. The second length notice is dropped without a record,
 while the copy itself completes OK and checks out.
+In the Large build top_grant_pile stops when the descriptor cache's assertion
+``MissProgress_A`` fires on tile 1, whose own memory is never held. The Small build passes.
 
 Cover points
 ------------
