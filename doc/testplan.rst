@@ -499,6 +499,8 @@ CMD cut at its sender               test                                       c
 Mover records of three kinds        test                                       sink_burst
 Notice for no or a listed transfer  test                                       stray_notice,
                                                                                duplicate_notice
+Receive grant buffer full           ``GrantBufferFull_C``                      grant_pile (Small)
+Queue manager issue FIFO full       ``u_issue_fifo`` ``Full_C``                tracker_fill
 Watermarks of a list queue          test                                       list_watermarks
 Every port model slow at once       test                                       backpressure
 ==================================  =========================================  ===================
