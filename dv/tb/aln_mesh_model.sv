@@ -116,6 +116,7 @@ module aln_mesh_model
     end
     initial_given[t] = 1'b0;
     link_lost[t] = 1'b1;
+    g_cmd_open[t] = 1'b0;
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -161,7 +162,19 @@ module aln_mesh_model
               g_data_rewritten.push_back(entry.flit.data[DataAddrLsb+:GlobalAddrWidth]);
               g_data_rewrites--;
             end
+
+            // Buffer grants for tests that answer them a second time
+            hdr = aln_route_hdr_t'(tx_flit_i[t].data[RouteHdrWidth-1:0]);
+            if (v == int'(VC_RSP) && !tx_mid[t][v] && hdr.msg == MSG_GRANT
+                && tx_flit_i[t].data[32+29+:10] == '0) begin
+              g_buffer_grant_tile.push_back(t);
+              g_buffer_grant_xfer.push_back(int'(tx_flit_i[t].data[32+:XferIdWidth]));
+            end
+            if (v == int'(VC_BULK) && !tx_mid[t][v] && tx_flit_i[t].data[32+21+:10] == '0) begin
+              g_empty_data_seen++;
+            end
             tx_mid[t][v] = !tx_flit_i[t].last;
+            if (v == int'(VC_REQ)) g_cmd_open[t] = !tx_flit_i[t].last;
             in_q[t][v].push_back(entry);
           end
         end
@@ -303,10 +316,14 @@ module aln_mesh_model
         logic [VcCount-1:0] pulse;
         pulse = '0;
         for (int c = 0; c < VcCount; c++) begin
+          if (c == int'(VC_REQ) && t == g_request_cap_tile && g_request_credit_cap == 0) continue;
           if (owed[t][c] > 0
               && (g_credit_percent >= 100 || $urandom_range(99) < g_credit_percent)) begin
             pulse[c] = 1'b1;
             owed[t][c]--;
+            if (c == int'(VC_REQ) && t == g_request_cap_tile && g_request_credit_cap > 0) begin
+              g_request_credit_cap--;
+            end
           end
         end
         tx_credit_o[t] <= pulse;

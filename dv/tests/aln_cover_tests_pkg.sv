@@ -645,13 +645,389 @@ package aln_cover_tests_pkg;
     board.records.delete();
   endtask
 
+  // The router side of tile 0's link resets while a CMD toward tile 1 waits for the credit of its
+  // next flit, so the home receives the head and a zero flit marked last
+  task automatic test_cmd_cut();
+    aln_gaddr_t counters[LocalCores];
+    aln_cmd_rec cmds[$];
+    aln_cmd_rec cut;
+    aln_cmd_rec rec;
+    aln_log_rec_t record;
+    logic [63:0] busy;
+    bit found;
+    clear_log_count(0);
+    clear_log_count(1);
+    for (int c = 0; c < LocalCores; c++) counters[c] = make_line(1, 64'd10);
+    g_hop_max = 1;
+    cycles(200);
+
+    // No request credit comes back to tile 0 until one CMD is left open
+    g_request_cap_tile = 0;
+    g_request_credit_cap = 0;
+    cut = null;
+    for (int round = 0; round < 2 && cut == null; round++) begin
+      if (round == 1) begin
+        wait_all_done(20000);
+        g_request_credit_cap = 1;
+      end
+      for (int c = 0; c < LocalCores && cut == null; c++) begin
+        rec = cmd(0, c, OP_FETCH_ADD, counters[c], 64'd1);
+        launch_async(rec);
+        cmds.push_back(rec);
+        cycles(100);
+        if (g_cmd_open[0]) cut = rec;
+      end
+    end
+    if (cut == null) begin
+      tb_error("cmd_cut: no CMD was left open by the held credits");
+      g_request_credit_cap = -1;
+      return;
+    end
+    router_up[0] = 1'b0;
+    cycles(20);
+    g_request_credit_cap = -1;
+    router_up[0] = 1'b1;
+    g_hop_max = 12;
+
+    // The handle and opcode travel in flits that never arrived
+    next_record(1, "cmd_cut", record, found);
+    if (found && (record.code != CodeBadPacket || record.tile != 0 || record.core != cut.core
+                  || record.opcode != '0 || record.address != '0)) begin
+      tb_error($sformatf("cmd_cut: record code %0d t%0d.c%0d opcode %h address %h, %s",
+                         record.code, record.tile, record.core, record.opcode, record.address,
+                         $sformatf("expected code 4 from t0.c%0d with opcode and address 0",
+                                   cut.core)));
+    end
+    expect_no_record(0, "cmd_cut sender");
+
+    // Whether the sender sends a cut CMD again is not stated. A command that completes must do
+    // so once and OK, and a lost one keeps its tag busy.
+    cycles(3000);
+    if (cut.done) begin
+      expect_status(cut, ST_OK, "cmd_cut sent again");
+    end else begin
+      page_rd(0, cut.core, PG_SLOT_BUSY, busy);
+      if (!busy[cut.tag]) begin
+        tb_error($sformatf("cmd_cut: tag %0d of t0.c%0d was freed without a completion", cut.tag,
+                           cut.core));
+      end
+      forget_tag(0, cut.core, cut.tag);
+      foreach (board.records[i]) begin
+        if (board.records[i] == cut) begin
+          board.records.delete(i);
+          break;
+        end
+      end
+    end
+    $display("cmd_cut: t0.c%0d cut, %s", cut.core, cut.done ? "sent again" : "lost");
+    foreach (cmds[i]) if (cmds[i] != cut) expect_status(cmds[i], ST_OK, "cmd_cut before the cut");
+
+    // Every other core still reaches the home
+    for (int c = 0; c < LocalCores; c++) begin
+      if (c == cut.core) continue;
+      rec = cmd(0, c, OP_FETCH_ADD, counters[c], 64'd1);
+      run_sync(rec);
+      expect_status(rec, ST_OK, "cmd_cut after the cut");
+    end
+    check_link_credits("cmd_cut");
+    check_end("cmd_cut");
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+  endtask
+
+  // Tile 0 as a failing sink, a failing source and the target of moved DATA packets at once, so
+  // that its mover raises records of all three kinds in the same cycles
+  task automatic test_sink_burst();
+    localparam int Bytes = 2048;
+    localparam int Half = LocalCores / 2;
+    aln_gaddr_t rings[LocalCores];
+    aln_gaddr_t buffers[$];
+    aln_gaddr_t peer_source;
+    aln_gaddr_t sources[LocalCores];
+    aln_gaddr_t targets[LocalCores];
+    aln_cmd_rec cmds[LocalCores];
+    aln_cmd_rec rec;
+    aln_log_rec_t record;
+    int count[2];
+    longint unsigned overflow[2];
+    int total;
+    bit bad;
+
+    // Cores 0 to 3 dequeue into refused destinations, cores 4 to 7 enqueue refused sources
+    peer_source = alloc(1, Bytes + 64) + 7;
+    poke_random(peer_source, Bytes);
+    for (int c = 0; c < LocalCores; c++) begin
+      rings[c] = raw_payload_ring(1, Bytes, 2, buffers);
+      if (c < Half) begin
+        rec = cmd(1, c, OP_ENQ, rings[c], 64'(peer_source), '0, '0, Bytes);
+        run_direct(rec);
+        expect_status(rec, ST_OK, "sink_burst fill");
+        targets[c] = alloc(0, Bytes + 64) + aln_gaddr_t'(c);
+        for (int b = 0; b < Bytes + 64; b += 64) g_write_err[line_of(targets[c] + b)] = 1'b1;
+      end else begin
+        sources[c] = alloc(0, Bytes + 64) + aln_gaddr_t'(c);
+        poke_random(sources[c], Bytes);
+        for (int b = 0; b < Bytes + 64; b += 64) g_read_err[line_of(sources[c] + b)] = 1'b1;
+      end
+    end
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+
+    // Every DATA packet toward the dequeues lands 1 MB past its place
+    g_data_rewritten.delete();
+    g_data_rewrite_tile = 1;
+    g_data_shift = 64'h10_0000;
+    g_data_rewrites = 2 * Half;
+    for (int c = 0; c < LocalCores; c++) begin
+      if (c < Half) cmds[c] = cmd(0, c, OP_DEQ, rings[c], 64'(targets[c]), '0, '0, Bytes);
+      else cmds[c] = cmd(0, c, OP_ENQ, rings[c], 64'(sources[c]), '0, '0, Bytes);
+    end
+    for (int c = 0; c < LocalCores; c++) begin
+      automatic int core = c;
+      fork
+        run_direct(cmds[core]);
+      join_none
+    end
+    wait fork;
+    g_data_rewrites = 0;
+    g_write_err.delete();
+    g_read_err.delete();
+    foreach (cmds[c]) expect_status(cmds[c], ST_MEM_ERROR, "sink_burst");
+
+    // Records of tile 0 name the failing core with its opcode and a kind that fits it
+    cycles(500);
+    total = 0;
+    for (int t = 0; t < 2; t++) begin
+      read_status(t, count[t], overflow[t]);
+      total += count[t] + int'(overflow[t]);
+      for (int i = 0; i < count[t] && i < LogDepth; i++) begin
+        read_record(t, i, record);
+        if (record.tile != 0 || record.core >= LocalCores) bad = 1'b1;
+        else if (record.core < Half) bad = record.opcode != 6'(OP_DEQ)
+            || !(record.code inside {CodeWriteError, CodeDataRange});
+        else bad = record.opcode != 6'(OP_ENQ) || record.code != 4'd5;
+        if (bad) begin
+          tb_error($sformatf("sink_burst: tile %0d record %0d code %0d t%0d.c%0d opcode %h", t, i,
+                             record.code, record.tile, record.core, record.opcode));
+        end
+      end
+    end
+    if (total < LocalCores) begin
+      tb_error($sformatf("sink_burst: %0d records for %0d failed commands", total, LocalCores));
+    end
+    $display("sink_burst: %0d and %0d records, %0d and %0d lost, %0d packets moved", count[0],
+             count[1], overflow[0], overflow[1], g_data_rewritten.size());
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+    for (int c = 0; c < Half; c++) begin
+      rec = cmd(0, c, OP_DEQ_PTR, rings[c]);
+      run_direct(rec);
+      expect_status(rec, ST_EMPTY, "sink_burst element gone");
+    end
+    log_count[0] = 0;
+    log_count[1] = 0;
+  endtask
+
+  // Length notices of graph transfers that tile 1 never asked for are dropped and logged, and
+  // payload traffic goes on
+  task automatic test_stray_notice();
+    localparam int NoticeBodyBits = 90;
+    aln_route_hdr_t hdr;
+    aln_data_hdr_t notice;
+    aln_log_rec_t record;
+    aln_gaddr_t ring;
+    aln_gaddr_t buffers[$];
+    aln_gaddr_t source;
+    aln_gaddr_t target;
+    aln_cmd_rec rec;
+    bit found;
+    clear_log_count(0);
+    clear_log_count(1);
+    target = alloc(1, 4096);
+    fill(target, 256, 8'h3c);
+    for (int id = 0; id < 4; id++) begin
+      notice = '0;
+      notice.kind = XFER_GRAPH;
+      notice.xfer_id = XferIdWidth'(id);
+      notice.dst_addr = target;
+      notice.last = 1'b1;
+      notice.total = XferLenWidth'(256);
+      hdr = '0;
+      hdr.msg = MSG_DATA;
+      inject(1, 0, hdr, int'(VC_BULK), 512'(notice), NoticeBodyBits);
+      next_record(1, $sformatf("stray_notice %0d", id), record, found);
+      // No live transfer is named, so a code-10 record carries tile 0 core 0 and GRAPH_RECV
+      if (found && !(record.code == CodeBadPacket
+                     || (record.code == CodeDataRange && record.tile == 0 && record.core == 0
+                         && record.opcode == 6'(OP_GRAPH_RECV) && record.address == 64'(target))))
+      begin
+        tb_error($sformatf("stray_notice %0d: record code %0d t%0d.c%0d opcode %h address %h", id,
+                           record.code, record.tile, record.core, record.opcode,
+                           record.address));
+      end
+    end
+    expect_no_record(0, "stray_notice sender");
+    if (!all_bytes(target, 256, 8'h3c)) tb_error("stray_notice: bytes written at the notice");
+
+    // A remote ENQ and DEQ through tile 1 afterwards
+    ring = raw_payload_ring(1, 512, 2, buffers);
+    source = alloc(0, 512 + 64) + 5;
+    poke_random(source, 512);
+    rec = cmd(0, 1, OP_ENQ, ring, 64'(source), '0, '0, 512);
+    run_direct(rec);
+    expect_status(rec, ST_OK, "stray_notice enqueue");
+    rec = cmd(0, 2, OP_DEQ, ring, 64'(alloc(0, 512 + 64) + 1), '0, '0, 512);
+    run_direct(rec);
+    expect_status(rec, ST_OK, "stray_notice dequeue");
+    check_link_credits("stray_notice");
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+    log_count[0] = 0;
+    log_count[1] = 0;
+  endtask
+
+  // A second length notice for a graph copy whose first one has been taken. The copy is a chain
+  // of 64 objects, long enough that its chunks are still being granted when the notice arrives.
+  task automatic test_duplicate_notice();
+    localparam int Objects = 64;
+    localparam int NoticeBodyBits = 90;
+    aln_gaddr_t types;
+    aln_gaddr_t objects[$];
+    aln_gaddr_t pool;
+    aln_route_hdr_t hdr;
+    aln_data_hdr_t notice;
+    aln_log_rec_t record;
+    aln_cmd_rec rec;
+    bit found;
+    clear_log_count(0);
+    clear_log_count(1);
+    types = alloc(0, TypeEntryBytes, 128);
+    for (int w = 0; w < 16; w++) mem_write64(types + aln_gaddr_t'(8 * w), '0);
+    mem_write64(types, 64'd64);
+    mem_write64(types + 64, 64'b10);
+    for (int i = 0; i < Objects; i++) objects.push_back(alloc(0, 64, 64));
+    foreach (objects[i]) begin
+      mem_write64(objects[i], '0);
+      mem_write64(objects[i] + 8, i + 1 < Objects ? 64'(objects[i+1]) : '0);
+      for (int w = 2; w < 8; w++) mem_write64(objects[i] + aln_gaddr_t'(8 * w), 64'(i * 8 + w));
+    end
+    pool = make_pool(1, 4, 2, 8192);
+    g_buffer_grant_tile.delete();
+    g_buffer_grant_xfer.delete();
+    g_empty_data_seen = 0;
+    rec = cmd(0, 0, OP_GRAPH_COPY, objects[0], 64'(pool), 64'(types), 64'd0);
+    fork
+      run_direct(rec);
+    join_none
+
+    // The home names the transfer in its buffer grant, and the copy's own notice goes first
+    while (g_buffer_grant_xfer.size() == 0 && !rec.done) cycles(1);
+    if (g_buffer_grant_xfer.size() == 0) begin
+      tb_error("duplicate_notice: the copy ended without a buffer grant");
+    end else begin
+      if (g_buffer_grant_tile[0] != 1) begin
+        tb_error($sformatf("duplicate_notice: buffer grant from tile %0d", g_buffer_grant_tile[0]));
+      end
+      while (g_empty_data_seen == 0 && !rec.done) cycles(1);
+      cycles(20);
+      notice = '0;
+      notice.kind = XFER_GRAPH;
+      notice.xfer_id = XferIdWidth'(g_buffer_grant_xfer[0]);
+      notice.dst_addr = pool;
+      notice.last = 1'b1;
+      notice.total = XferLenWidth'(Objects * 64);
+      hdr = '0;
+      hdr.msg = MSG_DATA;
+      inject(1, 0, hdr, int'(VC_BULK), 512'(notice), NoticeBodyBits);
+      $display("duplicate_notice: notice for transfer %0d sent %s the copy ended",
+               g_buffer_grant_xfer[0], rec.done ? "after" : "before");
+    end
+    wait fork;
+
+    // The extra notice is dropped and logged, and the copy is whole
+    next_record(1, "duplicate_notice", record, found, 1'b0);
+    if (found && !(record.code inside {CodeBadPacket, CodeDataRange})) begin
+      tb_error($sformatf("duplicate_notice: record code %0d, expected 4 or 10", record.code));
+    end
+    expect_status(rec, ST_OK, "duplicate_notice copy");
+    if (rec.status == ST_OK) begin
+      check_graph(objects[0], rec.result0[47:0], int'(rec.result1), types, objects[0],
+                  objects[$] + 64);
+    end
+    for (int t = 0; t < 2; t++) priv_wr(t, PRIV_ERR_CLEAR, 64'd1);
+    log_count[0] = 0;
+    log_count[1] = 0;
+  endtask
+
+  // Every core of both tiles pushes to pools and rings of its own at tile 1 while tile 1's write
+  // responses are held, so that tracked writes pile up behind the memory
+  task automatic test_tracker_fill();
+    aln_gaddr_t pools[2][LocalCores];
+    aln_gaddr_t rings[2][LocalCores];
+    for (int t = 0; t < 2; t++) begin
+      for (int c = 0; c < LocalCores; c++) begin
+        pools[t][c] = make_pool(1, 16, 0, 64);
+        rings[t][c] = make_ring(1, 4, 1'b0, 8, 0);
+      end
+    end
+    g_bresp_hold[1] = 1'b1;
+    for (int t = 0; t < 2; t++) begin
+      for (int c = 0; c < LocalCores; c++) begin
+        automatic int tile = t;
+        automatic int core = c;
+        fork
+          for (int i = 0; i < 4; i++) begin
+            launch_async(cmd(tile, core, OP_POOL_PUSH, pools[tile][core], 64'(alloc(1, 64))));
+            launch_async(cmd(tile, core, OP_ENQ_PTR, rings[tile][core],
+                             64'(tile * 4096 + core * 64 + i + 1)));
+          end
+        join_none
+      end
+    end
+    cycles(HoldCycles);
+    g_bresp_hold[1] = 1'b0;
+    wait fork;
+    wait_all_done(400000);
+    check_end("tracker_fill");
+  endtask
+
+  // Tile 0 enqueues to two homes with the largest budget while its own memory answers nothing,
+  // so grants from both homes wait at its receive side for stream contexts
+  task automatic test_grant_pile();
+    aln_gaddr_t rings[2][LocalCores];
+    aln_gaddr_t source;
+    if (g_num_tiles < 3) begin
+      tb_error("grant_pile: needs three tiles");
+      return;
+    end
+    source = alloc(0, 2048 + 64) + 3;
+    poke_random(source, 2048);
+    for (int h = 0; h < 2; h++) begin
+      priv_wr(h + 1, PRIV_GRANT_BUDGET, 64'hffff);
+      for (int c = 0; c < LocalCores; c++) rings[h][c] = make_ring(h + 1, 4, 1'b1, 2048, 8);
+    end
+    g_mem_hold[0] = 1'b1;
+    for (int c = 0; c < LocalCores; c++) begin
+      automatic int core = c;
+      fork
+        for (int i = 0; i < 4; i++) begin
+          launch_async(cmd(0, core, OP_ENQ, rings[i % 2][core], 64'(source + aln_gaddr_t'(i)),
+                           '0, '0, 2048));
+        end
+      join_none
+    end
+    cycles(HoldCycles);
+    g_mem_hold[0] = 1'b0;
+    wait fork;
+    wait_all_done(400000);
+    check_end("grant_pile");
+  endtask
+
   // Registration with the dispatch of the top-level tests
 
   class aln_cover_group extends aln_test_group;
     virtual function bit owns(string name);
       return name inside {"mem_hold", "mesh_hold", "core_hold", "l2_hold", "watermark_drop",
                           "log_wrap", "wait_holds", "cq_full", "cut_packets", "domain_shares",
-                          "sink_errors", "reg_both", "data_range"};
+                          "sink_errors", "reg_both", "data_range", "cmd_cut",
+                          "sink_burst", "stray_notice",
+                          "duplicate_notice", "tracker_fill", "grant_pile"};
     endfunction
 
     virtual task run_test(string name);
@@ -669,6 +1045,12 @@ package aln_cover_tests_pkg;
         "sink_errors": test_sink_errors();
         "reg_both": test_reg_both();
         "data_range": test_data_range();
+        "cmd_cut": test_cmd_cut();
+        "sink_burst": test_sink_burst();
+        "stray_notice": test_stray_notice();
+        "duplicate_notice": test_duplicate_notice();
+        "tracker_fill": test_tracker_fill();
+        "grant_pile": test_grant_pile();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask
