@@ -1610,11 +1610,18 @@ package aln_tb_pkg;
       int enq_count[logic [63:0]];
       int deq_count[logic [63:0]];
       logic [63:0] values[$];
+      logic [63:0] published;
       foreach (cmds[i]) begin
         if (cmds[i].opcode == OP_ENQ_PTR && cmds[i].status == ST_OK) begin
           enq_count[cmds[i].operand0] = enq_count.exists(cmds[i].operand0)
               ? enq_count[cmds[i].operand0] + 1 : 1;
           enq_of[cmds[i].operand0] = i;
+        end
+        // A payload ENQ publishes the same slot word as an ENQ_PTR of its buffer and length, so
+        // a buffer that changed owners in the round can carry one value twice
+        if (cmds[i].opcode == OP_ENQ && cmds[i].status == ST_OK) begin
+          published = (64'(cmds[i].length) << SlotLengthLsb) | 64'(cmds[i].result0[47:0]);
+          enq_count[published] = enq_count.exists(published) ? enq_count[published] + 1 : 1;
         end
         if (cmds[i].opcode == OP_DEQ_PTR && cmds[i].status == ST_OK) begin
           deq_count[cmds[i].result0] = deq_count.exists(cmds[i].result0)
