@@ -55,6 +55,9 @@ Scoreboard                  Searches for an order of each handle's commands that
                             status and result seen. One core's commands follow launch order, a
                             command launched after another completed comes after it, and second
                             phases follow arrival order. Commands on distinct handles are free.
+                            A command launched within 64 cycles of the result that faulted its
+                            handle may also complete as it was decided before the fault showed,
+                            behind a failing write only with EMPTY, FULL or MEM_ERROR.
                             The memory image is compared after a DESC_FLUSH of every handle.
 ==========================  ==========================================================================
 

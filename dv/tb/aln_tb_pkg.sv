@@ -164,6 +164,8 @@ package aln_tb_pkg;
     byte unsigned image[aln_gaddr_t];
     bit no_compare[aln_gaddr_t];
     aln_undo_t undo_log[$];
+    // Set for one first phase that runs on the line as it was before the handle's fault
+    bit decide_unfaulted;
 
     // Windows as programmed (identical on every tile) and core domains per tile
     aln_window_t windows[int][$];
@@ -437,7 +439,8 @@ package aln_tb_pkg;
         return OUT_COMPLETE;
       end
 
-      if (faulted(rec.handle) || range_hits(rec.read_err, rec.handle, LineBytes)) begin
+      if ((faulted(rec.handle) && !decide_unfaulted)
+          || range_hits(rec.read_err, rec.handle, LineBytes)) begin
         status = ST_MEM_ERROR;
         check_results = 1'b0;
         return OUT_COMPLETE;
@@ -1188,7 +1191,8 @@ package aln_tb_pkg;
     MV_FIRST_PARK,
     MV_SECOND,
     MV_WAKE,
-    MV_TIMEOUT
+    MV_TIMEOUT,
+    MV_FIRST_DECIDED
   } aln_move_kind_e;
 
   class aln_search_frame;
@@ -1201,6 +1205,8 @@ package aln_tb_pkg;
     int parked[$];
     bit resolved[$];
     longint unsigned key;
+    longint unsigned fault_end;
+    bit fault_by_write;
   endclass
 
   // Checks the completions of each handle against some legal order of its operations. The
@@ -1510,6 +1516,8 @@ package aln_tb_pkg;
       line = model.rd_line(handle);
       for (int w = 0; w < WordsPerLine; w++) hash = mix(hash, line[64*w+:64]);
       hash = mix(hash, 64'(model.faulted(handle)));
+      hash = mix(hash, 64'(frame.fault_end));
+      hash = mix(hash, 64'(frame.fault_by_write));
 
       // Open commands and where each source stands
       bits = '0;
@@ -1708,6 +1716,13 @@ package aln_tb_pkg;
         kinds.push_back(MV_FIRST);
         args.push_back(index);
         keys.push_back(cmds[index].launch_time);
+        if (model.faulted(cmds[index].handle) && cmds[index].launch_time <= frame.fault_end
+            && !(cmds[index].opcode inside {OP_DESC_FLUSH, OP_FLUSH_ALL, OP_RANGE_WRITEBACK,
+                                            OP_RANGE_INVALIDATE, OP_DESC_INVALIDATE})) begin
+          kinds.push_back(MV_FIRST_DECIDED);
+          args.push_back(index);
+          keys.push_back(cmds[index].launch_time);
+        end
         if (cmds[index].wait_budget != 0) begin
           kinds.push_back(MV_FIRST_PARK);
           args.push_back(index);
@@ -1735,6 +1750,7 @@ package aln_tb_pkg;
       bit check_results;
       int index;
       int mark;
+      bit was_faulted;
       kind = top.move_kind[choice];
       index = top.move_arg[choice];
       rec = cmds[index];
@@ -1745,6 +1761,9 @@ package aln_tb_pkg;
       next.second_queue = top.second_queue;
       next.parked = top.parked;
       next.resolved = top.resolved;
+      next.fault_end = top.fault_end;
+      next.fault_by_write = top.fault_by_write;
+      was_faulted = model.faulted(rec.handle);
 
       unique case (kind)
         MV_FIRST, MV_FIRST_PARK: begin
@@ -1826,8 +1845,41 @@ package aln_tb_pkg;
           end
           next.resolved[index] = 1'b1;
         end
+
+        // Decided behind a failing access before the handle showed as faulted. It completes
+        // as decided, or MEM_ERROR with its changes kept when it met the failing write. Behind a
+        // failing write, only completions without a memory access may still be OK here, because
+        // the search cannot tell a read answered before that write from one answered after it.
+        MV_FIRST_DECIDED: begin
+          if (top.fault_by_write && !(rec.status inside {ST_MEM_ERROR, ST_EMPTY, ST_FULL})) begin
+            return null;
+          end
+          foreach (source_cmds[s]) begin
+            if (source_cmds[s].size() > next.next_index[s]
+                && source_cmds[s][next.next_index[s]] == index) next.next_index[s]++;
+          end
+          model.decide_unfaulted = 1'b1;
+          outcome = model.first_phase(rec, 1'b0, 1'b0, status, result0, result1, check_results);
+          model.decide_unfaulted = 1'b0;
+          if (outcome != OUT_COMPLETE) begin
+            model.undo_to(mark);
+            return null;
+          end
+          if (rec.status != ST_MEM_ERROR
+              && !results_match(rec, status, result0, result1, check_results)) begin
+            model.undo_to(mark);
+            return null;
+          end
+          next.resolved[index] = 1'b1;
+        end
         default: ;
       endcase
+
+      // A failing access is taken into account until 64 cycles after its own result
+      if (!was_faulted && model.faulted(rec.handle)) begin
+        next.fault_end = rec.complete_time + 64;
+        next.fault_by_write = !(rec.opcode inside {OP_DEQ_PTR, OP_DEQ, OP_POOL_POP});
+      end
       build_moves(next, cmds, source_cmds, prior);
       return next;
     endfunction
