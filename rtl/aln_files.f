@@ -44,10 +44,12 @@ rtl/aln_atomic_decide.sv
 rtl/aln_atomic_seq.sv
 rtl/aln_queue_rsp.sv
 rtl/aln_queue_decide.sv
+rtl/aln_queue_mgr_watch.sv
 rtl/aln_queue_mgr.sv
 rtl/aln_mover_share.sv
 rtl/aln_mover_grant.sv
 rtl/aln_mover_sink_log.sv
+rtl/aln_mover_sink_write.sv
 rtl/aln_mover_sink.sv
 rtl/aln_mover_pick.sv
 rtl/aln_mover_stream.sv

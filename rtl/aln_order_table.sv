@@ -8,63 +8,66 @@
 module aln_order_table
   import aln_pkg::*;
 (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic           [ Domains-1:0][QuotaWidth-1:0] quota_i,
-    input  logic                                          alloc_valid_i,
-    input  aln_cmd_t                                      alloc_i,
-    output logic                                          alloc_ready_o,
-    output logic                                          free_valid_o,
-    output aln_domain_t                                   free_domain_o,
-    output logic                                          free_engine_o,
-    output logic                                          free_tracked_o,
-    output logic                                          free_take_o,
-    output logic                                          vacate_o,
-    output logic                                          vacate_take_o,
-    output logic                                          park_valid_o,
-    output aln_domain_t                                   park_domain_o,
-    output logic                                          unpark_valid_o,
-    output aln_domain_t                                   unpark_domain_o,
-    output aln_dom_occ_t                                  occupancy_o,
-    output logic                                          disp_valid_o,
-    output aln_op_t                                       disp_o,
-    input  logic                                          disp_ready_i,
-    output logic                                          idle_valid_o,
-    output aln_gaddr_t                                    idle_handle_o,
-    input  logic           [MissRegs-1:0]                 hold_valid_i,
-    input  logic           [MissRegs-1:0][DcSetWidth-1:0] hold_set_i,
-    input  logic                                          atomic_done_valid_i,
-    input  aln_done_t                                     atomic_done_i,
-    input  logic                                          queue_done_valid_i,
-    input  aln_done_t                                     queue_done_i,
-    input  logic                                          graph_done_valid_i,
-    input  aln_done_t                                     graph_done_i,
-    input  logic                                          maint_done_valid_i,
-    input  aln_done_t                                     maint_done_i,
-    input  logic                                          desc_done_valid_i,
-    input  aln_done_t                                     desc_done_i,
-    input  logic                                          move_done_valid_i,
-    input  aln_move_done_t                                move_done_i,
-    output logic                                          result_valid_o,
-    output aln_result_t                                   result_o,
-    input  logic                                          result_ready_i,
-    output logic                                          track_room_o,
-    input  logic                                          queue_req_valid_i,
-    input  aln_mem_req_t                                  queue_req_i,
-    output logic                                          queue_req_ready_o,
-    output logic                                          mem_req_valid_o,
-    output aln_mem_req_t                                  mem_req_o,
-    input  logic                                          mem_req_ready_i,
-    input  logic                                          mem_rsp_valid_i,
-    input  aln_mem_rsp_t                                  mem_rsp_i,
-    output logic                                          mem_rsp_ready_o,
-    output logic                                          queue_rsp_valid_o,
-    output aln_mem_rsp_t                                  queue_rsp_o,
-    input  logic                                          queue_rsp_ready_i,
-    output logic                                          fault_valid_o,
-    output aln_gaddr_t                                    fault_handle_o,
-    output logic                                          err_valid_o,
-    output aln_err_t                                      err_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic             [ Domains-1:0][QuotaWidth-1:0] quota_i,
+    input  logic                                            alloc_valid_i,
+    input  aln_cmd_t                                        alloc_i,
+    output logic                                            alloc_ready_o,
+    output logic                                            free_valid_o,
+    output aln_domain_t                                     free_domain_o,
+    output logic                                            free_engine_o,
+    output logic                                            free_tracked_o,
+    output logic                                            free_take_o,
+    output logic                                            vacate_o,
+    output logic                                            vacate_take_o,
+    output logic                                            park_valid_o,
+    output aln_domain_t                                     park_domain_o,
+    output logic                                            unpark_valid_o,
+    output aln_domain_t                                     unpark_domain_o,
+    output aln_dom_occ_t                                    occupancy_o,
+    output logic                                            disp_valid_o,
+    output aln_op_t                                         disp_o,
+    input  logic                                            disp_ready_i,
+    output logic                                            idle_valid_o,
+    output aln_gaddr_t                                      idle_handle_o,
+    input  logic             [MissRegs-1:0]                 hold_valid_i,
+    input  logic             [MissRegs-1:0][DcSetWidth-1:0] hold_set_i,
+    input  logic                                            atomic_done_valid_i,
+    input  aln_done_t                                       atomic_done_i,
+    input  logic                                            queue_done_valid_i,
+    input  aln_done_t                                       queue_done_i,
+    input  logic                                            graph_done_valid_i,
+    input  aln_done_t                                       graph_done_i,
+    input  logic                                            maint_done_valid_i,
+    input  aln_done_t                                       maint_done_i,
+    input  logic                                            desc_done_valid_i,
+    input  aln_done_t                                       desc_done_i,
+    input  logic                                            move_done_valid_i,
+    input  aln_move_done_t                                  move_done_i,
+    output logic                                            result_valid_o,
+    output aln_result_t                                     result_o,
+    input  logic                                            result_ready_i,
+    output logic                                            track_room_o,
+    input  aln_gaddr_t                                      watch_handle_i,
+    output aln_track_watch_t                                watch_o,
+    input  aln_track_dep_t                                  take_dep_i,
+    input  logic                                            queue_req_valid_i,
+    input  aln_mem_req_t                                    queue_req_i,
+    output logic                                            queue_req_ready_o,
+    output logic                                            mem_req_valid_o,
+    output aln_mem_req_t                                    mem_req_o,
+    input  logic                                            mem_req_ready_i,
+    input  logic                                            mem_rsp_valid_i,
+    input  aln_mem_rsp_t                                    mem_rsp_i,
+    output logic                                            mem_rsp_ready_o,
+    output logic                                            queue_rsp_valid_o,
+    output aln_mem_rsp_t                                    queue_rsp_o,
+    input  logic                                            queue_rsp_ready_i,
+    output logic                                            fault_valid_o,
+    output aln_gaddr_t                                      fault_handle_o,
+    output logic                                            err_valid_o,
+    output aln_err_t                                        err_o
 );
 
   `include "aln_assert.svh"
@@ -177,6 +180,76 @@ module aln_order_table
     end
   end
 
+  // DESC_INVALIDATE and DESC_FLUSH wait until the tracker holds no unanswered write of their
+  // handle. We probe one of them per cycle once no older entry of its handle can still run, because
+  // from then on no new write of the handle can reach the tracker before it does. Parked entries
+  // do not count, since the invalidate cancels them, but a woken one takes the release back.
+  vec_t track_hold, hold_candidate, hold_grant, hold_clear_q, hold_head, hold_runs;
+  logic hold_probe_q, hold_hit;
+  aln_ot_idx_t hold_probe_idx_q, hold_idx;
+  aln_gaddr_t hold_probe_handle_q;
+
+  assign hold_runs = ~is_free & ~is_parked & ~is_complete;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      logic desc_maint;
+      desc_maint = opcode_q[i] inside {OP_DESC_INVALIDATE, OP_DESC_FLUSH};
+      hold_head[i] = (same_q[i] & older_col[i] & hold_runs) == '0;
+      track_hold[i] = desc_maint && !hold_clear_q[i];
+      hold_candidate[i] = is_chain[i] && desc_maint && hold_head[i] && !hold_clear_q[i];
+    end
+    hold_idx = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (hold_grant[i]) begin
+        hold_idx = aln_ot_idx_t'(i);
+      end
+    end
+  end
+
+  aln_rr_arb #(
+      .Width(Entries)
+  ) u_hold_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (hold_candidate),
+      .grant_o  (hold_grant),
+      .advance_i(1'b1)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_probe_q        <= 1'b0;
+      hold_probe_idx_q    <= '0;
+      hold_probe_handle_q <= '0;
+      hold_clear_q        <= '0;
+    end else begin
+      hold_probe_q        <= hold_candidate != '0;
+      hold_probe_idx_q    <= hold_idx;
+      hold_probe_handle_q <= handle_q[hold_idx];
+      hold_clear_q        <= hold_clear_q & hold_head;
+      if (hold_probe_q && !hold_hit && hold_candidate[hold_probe_idx_q]) begin
+        hold_clear_q[hold_probe_idx_q] <= 1'b1;
+      end
+      if (alloc) begin
+        hold_clear_q[free_idx] <= 1'b0;
+      end
+    end
+  end
+
+  // A held entry does not keep its handle busy for the idle check. The cache holds a set only
+  // when all its ways are pinned, and a held entry that kept its line pinned would wait for
+  // itself, so the line unpins once the last running entry of its handle leaves.
+  logic alloc_held;
+
+  always_comb begin
+    alloc_held = 1'b0;
+    for (int m = 0; m < MissRegs; m++) begin
+      alloc_held |= hold_valid_i[m] && (hold_set_i[m] == dc_set_of(alloc_i.handle));
+    end
+    alloc_held &= (unit_of(alloc_i.opcode) != UNIT_DESC);
+  end
+
   // Token eligibility and dispatch
   vec_t wake_flag, strict, token_release;
   logic pick, fire;
@@ -205,6 +278,7 @@ module aln_order_table
       .waiting_i     (is_parked | is_park_req | is_woken),
       .release_i     (token_release),
       .strict_i      (strict),
+      .hold_i        (track_hold),
       .xfer_error_i  (xfer_error_q),
       .xfer_bytes_i  (xfer_bytes_q),
       .alloc_i       (alloc),
@@ -303,6 +377,21 @@ module aln_order_table
   logic engine_wake;
   vec_t cancel_req;
 
+  // Invalidated handles for the tracker
+  logic track_drop_q;
+  aln_gaddr_t track_drop_handle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_drop_q        <= 1'b0;
+      track_drop_handle_q <= '0;
+    end else begin
+      track_drop_q <= done_ok[4] && done[4].complete
+          && (opcode_q[done[4].entry] == OP_DESC_INVALIDATE);
+      track_drop_handle_q <= handle_q[done[4].entry];
+    end
+  end
+
   always_comb begin
     cancel_req = '0;
     if (done_ok[4] && done[4].complete && (opcode_q[done[4].entry] == OP_DESC_INVALIDATE)) begin
@@ -372,6 +461,13 @@ module aln_order_table
       .take_domain_i     (domain_q[track_entry]),
       .take_handle_i     (handle_q[track_entry]),
       .track_room_o      (track_room_o),
+      .watch_handle_i    (watch_handle_i),
+      .watch_o           (watch_o),
+      .take_dep_i        (take_dep_i),
+      .drop_valid_i      (track_drop_q),
+      .drop_handle_i     (track_drop_handle_q),
+      .hold_handle_i     (hold_probe_handle_q),
+      .hold_hit_o        (hold_hit),
       .track_pick_o      (track_pick),
       .track_domain_o    (track_ready_domain),
       .track_handle_o    (track_ready_handle),
@@ -409,11 +505,12 @@ module aln_order_table
       .domain_i       (domain_q),
       .src_i          (src_q),
       .opcode_i       (opcode_q),
-      .live_i         (~(is_free | is_parked)),
+      .live_i         (~(is_free | is_parked | is_held)),
       .from_park_i    (from_park_q),
       .alloc_i        (alloc),
       .alloc_domain_i (alloc_i.domain),
       .alloc_handle_i (alloc_i.handle),
+      .alloc_held_i   (alloc_held),
       .complete_pick_i(complete_pick),
       .complete_idx_i (complete_idx),
       .handover_i     (track_take),

@@ -163,6 +163,8 @@ package aln_tb_pkg;
   class aln_ref_model;
     byte unsigned image[aln_gaddr_t];
     bit no_compare[aln_gaddr_t];
+    // Handles faulted since the last adoption, whose written-back line may have moved further
+    bit faulted_since[aln_gaddr_t];
     aln_undo_t undo_log[$];
     // Set for one first phase that runs on the line as it was before the handle's fault
     bit decide_unfaulted;
@@ -239,6 +241,7 @@ package aln_tb_pkg;
     endfunction
 
     function void set_fault(aln_gaddr_t handle, bit value);
+      if (value) faulted_since[handle] = 1'b1;
       wr8(fault_key(handle), 8'(value));
       no_compare[fault_key(handle)] = 1'b1;
     endfunction
@@ -659,6 +662,15 @@ package aln_tb_pkg;
             check_results = 1'b0;
             return OUT_COMPLETE;
           end
+          // A failed array write still moves the top and faults the pool, as a slot write does
+          if (range_hits(rec.write_err, base + aln_gaddr_t'(top * 8), 8)) begin
+            wr_line(rec.handle, pool_set_top(line, top + 1));
+            set_fault(rec.handle, 1'b1);
+            mask(rec.handle, LineBytes);
+            status = ST_MEM_ERROR;
+            check_results = 1'b0;
+            return OUT_COMPLETE;
+          end
           wr64(base + aln_gaddr_t'(top * 8), rec.operand0);
           wr_line(rec.handle, pool_set_top(line, top + 1));
           check_results = 1'b0;
@@ -963,6 +975,7 @@ package aln_tb_pkg;
         bit ok;
         bit mem_ok;
         int count[logic [63:0]];
+        if (adopt && faulted_since.exists(handle)) continue;
         earlier = failures;
         pool_fields(rd_line(handle), base, top, capacity, ok);
         for (int w = 0; w < WordsPerLine; w++) begin
@@ -1035,6 +1048,7 @@ package aln_tb_pkg;
         aln_line_t mem_line;
         int count[logic [63:0]];
         int slots;
+        if (adopt && faulted_since.exists(handle)) continue;
         earlier = failures;
         if (no_compare.exists(handle)) continue;
         ring = aln_ring_desc_t'(rd_line(handle));
@@ -1157,9 +1171,14 @@ package aln_tb_pkg;
 
     // Between rounds of a random test: the orders that the results left open are taken from
     // memory. Every structure must be flushed first.
+    // A handle faulted in the round is left to adopt_handle, because operations under way when
+    // the fault was marked may have moved its line further.
     function int adopt_orders(string label);
       bit skip[aln_gaddr_t];
-      return compare_pools(label, skip, 1'b1) + compare_rings(label, skip, 1'b1);
+      int failures;
+      failures = compare_pools(label, skip, 1'b1) + compare_rings(label, skip, 1'b1);
+      faulted_since.delete();
+      return failures;
     endfunction
 
     // Compare the model image with the backing store
@@ -1291,7 +1310,13 @@ package aln_tb_pkg;
         end
       end
       foreach (handles[i]) failures += check_handle(handles[i], label);
-      // A push that completed MEM_ERROR on a faulted pool may still have written its entry
+      // A push or pointer enqueue that completed MEM_ERROR behind a failed access of its handle
+      // may still have written its entry or slot
+      foreach (records[i]) begin
+        if (records[i].status == ST_MEM_ERROR && records[i].opcode == OP_ENQ_PTR) begin
+          model.note_slot(records[i].handle, records[i].operand0);
+        end
+      end
       foreach (records[i]) begin
         if (!model.pool_values.exists(records[i].handle)) continue;
         if (records[i].opcode == OP_POOL_PUSH && records[i].status == ST_MEM_ERROR) begin
