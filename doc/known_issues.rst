@@ -40,41 +40,30 @@ Failing tests
      - Reason
    * - ``perf_isolation_aggressor_small``
      - Missed target, above.
-   * - ``top_fault_cases``, ``top_fault_cases_small``
-     - Operations that follow a failing write on a handle can run on the line as it was before the
-       fault. A DEQ_PTR woken by an ENQ_PTR whose slot write then fails completes OK with a slot
-       that was never written, and a POOL_PUSH woken on a pool that is then faulted completes OK,
-       because the queue manager sends the wake at its decision, before the write outcome is known.
-       A fence that held every completion of a handle until the earlier accesses of that handle had
-       answered, and completed it MEM_ERROR when one of them failed, passed both tests, but it
-       held ENQ completions and their ordering table entries longer and cut ``perf_payload`` from
-       89.0% to 83.5% of the link rate, so it was taken back. DESC_FLUSH of a faulted handle now
-       completes MEM_ERROR.
    * - ``top_pool_wait_limit``, ``top_pool_wait_limit_small``
-     - The test fills the home's waiting places (entries less domains less one, 47 in Large and 11
-       in Small) with payload enqueues on an empty pool and expects four more to complete EMPTY.
-       Since the take limit at admission, at most half the ordering table (32 and 8) holds
-       enqueues, pool pops and pointer enqueues from cores, so the later enqueues wait at
-       admission as the Admission section of the specification states, and the Large run ends
-       with 51 not done and none EMPTY. The test predates that rule and must reach the waiting
-       limit with a mix of takes and dequeues.
-   * - ``top_random_all_s2`` to ``_s4``, ``top_random_all_s1_small`` to ``_s4_small``,
-       ``top_random_lists_s1``, ``top_random_lists_s2_small``
-     - The random test over every command stops on the fault ordering above when SLVERR hits a
-       structure write (a pool top one below the model's, no legal order for the completions on a
-       handle). With the fence in place, ``top_random_all_s2`` and ``top_random_all_s2_small``
-       passed, and ``top_random_lists_s1`` still ended with 1,946 bytes that differ from the model
-       in several blocks after a round with a lone engine reset and 40 operations that completed
-       MEM_ERROR. Whether the model or the design is wrong there has not been traced, so it stands
-       as possible data corruption.
-   * - ``top_random_all_s1``
-     - The descriptor cache's assertion ``MissProgress_A`` fired on tile 0 in one run: a miss
-       register made no progress within its bound. It was not reproduced. On a loaded machine the
-       run stops in its third round, a fault round, when the scoreboard's search for a legal order
-       of completions exhausts the simulator's heap, and the first three rounds run alone pass with
-       no miss older than 4,000 cycles. It stands as a possible hang of a descriptor miss. Earlier
-       runs also ended with one block of payload bytes (58 to 100 bytes) that differs from the
-       model, which was not traced either.
+     - The test reaches the waiting limit with takes and parked dequeues and passes every outcome
+       check, but the parked-waits counter counts one park too many for every POOL_PUSH that wakes
+       an ENQ except the last (78 instead of 47 in Large, 18 instead of 11 in Small).
+   * - ``top_random_all_s2``, ``top_random_all_s3``, ``top_random_all_s1_small`` to
+       ``_s3_small``, ``top_random_lists_s2_small``
+     - The random test over every command stops in a fault round. Most stops have one shape: a
+       POOL_POP fails its array read, a POOL_PUSH on the same pool decided just after it completes
+       OK, and the pop's faulted line write then takes back the push's top change, so the pool's
+       top ends one below the model's (``top_random_all_s3``, ``_s1_small``, ``_s2_small``,
+       ``top_random_lists_s2_small``). ``top_random_all_s2`` ends in its fifth round with one byte
+       of ring 0x1010000700's descriptor line (0x2f where the model has 0x2e) that no command of the
+       round explains, and ``top_random_all_s3_small`` with a buffer held once more by a pool than
+       the model allows. Neither is traced, so both stand as possible data corruption. The earlier
+       differences of 58 to 1,946 payload bytes were faults of the test's model (a failing ENQ may
+       leave its partial payload in the buffer it returns), now fixed.
+   * - ``top_duplicate_notice``, ``top_duplicate_notice_small``
+     - A second length notice during a live graph copy is dropped without a record, where the
+       specification (Errors) asks that an unexpected packet is dropped whole and logged. The copy
+       itself completes OK.
+   * - ``top_grant_pile``
+     - The descriptor cache's assertion ``MissProgress_A`` fires on tile 1 (the home) in Large
+       while only tile 0's memory is held back: a miss register makes no progress within its
+       bound. This reproduces the miss stall seen once in an earlier random run. Not traced.
 
 Weaknesses
 ----------
