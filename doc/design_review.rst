@@ -886,7 +886,9 @@ the grant scheduler, the bulk sink and the graph unit.
        first data beat, with a total of 1 up to the buffer's size. Others are dropped and logged. A
        stray notice that fits in all of these is still taken, because nothing in the packet tells
        it from the sending tile's own.
-     - ``payload_mover_graph_stray_notice``, ``payload_mover_graph_stray_notice_small``
+     - ``payload_mover_graph_stray_notice``, ``payload_mover_graph_stray_notice_small``,
+       ``payload_mover_graph_duplicate_notice``, ``payload_mover_graph_duplicate_notice_small``,
+       ``top_duplicate_notice``, ``top_duplicate_notice_small``
 
 Cases for the order after a failing write
 -----------------------------------------

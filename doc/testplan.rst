@@ -433,8 +433,6 @@ payload record names tile 0 core 0, a destination write error records address 0,
 read error on the home tile records a local address without the tile bits. In top_partner_reset
 the record of a cut DATA packet carries the packet's destination address instead of 0.
 
-top_duplicate_notice fails in both builds. The second length notice is dropped without a record,
-while the copy itself completes OK and checks out.
 In the Large build top_grant_pile stops when the descriptor cache's assertion
 ``MissProgress_A`` fires on tile 1, whose own memory is never held. The Small build passes.
 

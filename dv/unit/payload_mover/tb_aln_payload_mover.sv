@@ -292,6 +292,7 @@ module tb_aln_payload_mover;
   int unsigned free_expects[$];
   int unsigned errors_logged = 0;
   int unsigned range_logged = 0;
+  aln_err_t last_err;
 
   function automatic longint unsigned to_global(longint unsigned local_addr);
     return (longint'(Tile) << HomeTileLsb) | local_addr;
@@ -353,6 +354,8 @@ module tb_aln_payload_mover;
   // Jobs of a held graph copy wait here, and a stalled link keeps every grant in the mover
   aln_graph_job_t graph_held[$];
   bit grant_stall = 1'b0;
+  bit echo_notices = 1'b0;
+  int unsigned notices_echoed = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -504,6 +507,12 @@ module tb_aln_payload_mover;
         if (!drain_tx) begin
           pkt_hdr.push_back(h);
           pkt_beat_count.push_back(0);
+        end
+        // A copy of a length notice right behind it, as a link that delivers it twice would
+        if (!drain_tx && echo_notices && h.kind == XFER_GRAPH && !h.last && !h.error) begin
+          pkt_hdr.push_back(h);
+          pkt_beat_count.push_back(0);
+          notices_echoed++;
         end
       end
       tx_hdr_ready  <= ($urandom % 100) < link_pct;
@@ -675,7 +684,6 @@ module tb_aln_payload_mover;
 
   // Transfer launch
   int unsigned launched = 0;
-  aln_err_t last_err;
 
   task automatic launch(kind_e kind, int unsigned length, bit error, int unsigned src_lane,
                         int unsigned dst_lane, bit hold, longint unsigned src_at = 0,
@@ -1250,6 +1258,57 @@ module tb_aln_payload_mover;
     finish_graph(t, "stray notices");
   endtask
 
+  // Duplicate notices: a copy right behind the real one, a copy long after it, and an empty last
+  // packet with the copy's total
+  task automatic run_graph_duplicate_notice();
+    automatic transfer t;
+    automatic aln_data_hdr_t h = '0;
+    automatic int unsigned range_before;
+    automatic int unsigned chunks_before;
+    launch(T_GRAPH, 4096, 1'b0, 0, 0, 1'b1, 64'h00d8_0000, 64'h00f0_0000);
+    t = all[$];
+    t.used = 4096;
+    while (graph_held.size() != 1) begin
+      @(posedge clk);
+    end
+
+    range_before = range_logged;
+    echo_notices = 1'b1;
+    graph_script.push_back(graph_held.pop_front());
+    while (graph_held.size() == 0) begin
+      @(posedge clk);
+    end
+    echo_notices = 1'b0;
+    repeat (200) @(posedge clk);
+    if (notices_echoed != 1) begin
+      fail($sformatf("%0d notices echoed, not 1", notices_echoed));
+    end
+    if (range_logged != range_before + 1) begin
+      fail($sformatf("a notice right behind the real one: %0d records, not 1",
+                     range_logged - range_before));
+    end else if (last_err.code != ERR_DATA_RANGE || last_err.opcode != OP_GRAPH_RECV
+                 || last_err.src.tile != Tile || last_err.src.core != CoreIdxWidth'(EngineSlot)
+                 || last_err.addr != to_global(t.dst)) begin
+      fail($sformatf("a notice right behind the real one: logged %s for %0d.%0d %s at %h",
+                     last_err.code.name(), last_err.src.tile, last_err.src.core,
+                     last_err.opcode.name(), last_err.addr));
+    end
+
+    chunks_before = graph_chunks;
+    h.kind = XFER_GRAPH;
+    h.xfer_id = XferIdWidth'(t.entry);
+    h.dst_addr = to_global(t.dst);
+    h.total = XferLenWidth'(t.used);
+    inject_stray(t, h, "a copy of the notice");
+    h.last = 1'b1;
+    inject_stray(t, h, "an empty last packet with the notice's total");
+    if (graph_chunks != chunks_before) begin
+      fail("a duplicate notice was granted again");
+    end
+    release_graph(t);
+    finish_graph(t, "duplicate notices");
+  endtask
+
   initial begin
     queue_move_valid = 1'b0;
     graph_move_valid = 1'b0;
@@ -1294,6 +1353,7 @@ module tb_aln_payload_mover;
         "graph":        run_graph();
         "graph_stray_last": run_graph_stray_last();
         "graph_stray_notice": run_graph_stray_notice();
+        "graph_duplicate_notice": run_graph_duplicate_notice();
         default: fail($sformatf("unknown case %s", test_case));
       endcase
       if (fails == 0) begin
