@@ -56,10 +56,6 @@ Failing tests
        the model allows. Neither is traced, so both stand as possible data corruption. The earlier
        differences of 58 to 1,946 payload bytes were faults of the test's model (a failing ENQ may
        leave its partial payload in the buffer it returns), now fixed.
-   * - ``top_duplicate_notice``, ``top_duplicate_notice_small``
-     - A second length notice during a live graph copy is dropped without a record, where the
-       specification (Errors) asks that an unexpected packet is dropped whole and logged. The copy
-       itself completes OK.
    * - ``top_grant_pile``
      - The descriptor cache's assertion ``MissProgress_A`` fires on tile 1 (the home) in Large
        while only tile 0's memory is held back: a miss register makes no progress within its
