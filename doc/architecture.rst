@@ -351,7 +351,9 @@ The per-entry sets take 2,048 flops in Large (64 entries by 32 slots) and 256 in
 clear as the tracker reports write responses.
 
 A response whose entry is doomed enters the response stage with its error bit set, so it takes
-the existing paths for a failed read or write: MEM_ERROR, the handle faulted, no payload move. The
+the existing paths for a failed read or write: MEM_ERROR, the handle faulted, no payload move. A
+failed response sends only the fault to the descriptor cache and no line, because its decision
+already wrote the line and a later decision on the handle may have changed it since. The
 overlapping-word rule of the memory port makes this exact for the case that matters. A DEQ_PTR
 that reads the slot of a failing ENQ_PTR is issued after the write has been answered, so its
 response always finds the entry doomed.

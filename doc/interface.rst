@@ -925,6 +925,10 @@ untracked write without being woken by it. Note that such an outcome need not ma
 order. For example, a POOL_PUSH that arrives without waiting on a full pool just after a POOL_POP
 whose read then fails completes OK.
 
+The failing access only marks its handle faulted and does not write its line again, so the changes
+of operations decided after it stay in the line. For example, a POOL_POP at top 5 whose array read
+fails and a POOL_PUSH decided before that read is answered leave top 5, and the push completes OK.
+
 Mesh link
 ---------
 

@@ -233,6 +233,10 @@ top_error_records        The same, also checking the log record of each error fo
                          core, opcode and address as the record table of the specification gives
                          them, and a completion entry write error on tile 1 for its global
                          address.
+top_fault_pool_push      A POOL_POP whose array read fails, on a pool of capacity 8 at top 5, and
+                         a POOL_PUSH on that pool launched 0 to 128 cycles later (twelve pools).
+                         The pop completes MEM_ERROR, the push OK or MEM_ERROR, and the top that
+                         DESC_INVALIDATE writes back is 4 plus one for an OK push.
 top_graph_maint          GRAPH_WRITEBACK and GRAPH_INVALIDATE from each tile on a graph of four
                          objects (a cycle, a self-loop, a shared child, an object across three
                          lines, two objects in one line) with an unreachable object beside it.

@@ -323,12 +323,11 @@ module aln_queue_rsp
           err_o.code = ERR_DENIED;
         end
       end else if (s_failed) begin
-        // The line already moved on, so the handle is left faulted
+        // The decision already wrote its line, and a later decision on the handle may have
+        // changed it since, so we only mark the handle faulted and write no line.
         done_o.complete = 1'b1;
         done_o.status = ST_MEM_ERROR;
-        done_o.line_write = 1'b1;
         done_o.faulted = 1'b1;
-        done_o.line = s_ctx.line;
         err_valid_o = 1'b1;
         if (s_denied) begin
           err_o.code = ERR_DENIED;

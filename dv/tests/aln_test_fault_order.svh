@@ -128,3 +128,53 @@
     void'(board.check_all("invalidate_waits"));
     board.records.delete();
   endtask
+
+  // A POOL_POP whose array read fails, and a POOL_PUSH on the same pool launched a few cycles
+  // later. Whichever order they take, a push that completes OK keeps its top change, so the top
+  // in memory ends at the start value less one plus one for an OK push.
+  task automatic test_fault_pool_push();
+    localparam int Capacity = 8;
+    localparam int Filled = 5;
+    int delays[$] = '{0, 2, 4, 8, 12, 16, 24, 32, 48, 64, 96, 128};
+    aln_gaddr_t pool;
+    aln_pool_desc_t pool_desc;
+    aln_cmd_rec pop;
+    aln_cmd_rec push;
+    aln_cmd_rec drop;
+    int pushed_ok;
+    int expected_top;
+
+    pushed_ok = 0;
+    foreach (delays[i]) begin
+      pool = make_pool(1, Capacity, Filled, 64);
+      pool_desc = aln_pool_desc_t'(model.rd_line(pool));
+      g_read_err[line_of(pool_desc.base)] = 1'b1;
+      pop  = cmd(0, 5, OP_POOL_POP, pool);
+      push = cmd(1, 7, OP_POOL_PUSH, pool, 64'(gaddr(1, 64'h7200_0000 + 64'(256 * i))));
+      launch_async(pop);
+      cycles(delays[i]);
+      launch_async(push);
+      wait_all_done();
+      expect_status(pop, ST_MEM_ERROR, "fault_pool_push failed pop");
+      if (push.status != ST_OK && push.status != ST_MEM_ERROR) begin
+        tb_error($sformatf("fault_pool_push: %s completed %s, expected OK or MEM_ERROR",
+                           push.describe(), push.status.name()));
+      end
+      g_read_err.delete();
+
+      drop = cmd(1, 3, OP_DESC_INVALIDATE, pool);
+      run_sync(drop);
+      expect_status(drop, ST_MEM_ERROR, "fault_pool_push invalidate of the faulted pool");
+      pool_desc = aln_pool_desc_t'(mem_line(pool));
+      expected_top = Filled - 1 + int'(push.status == ST_OK);
+      if (pool_desc.top != 32'(expected_top)) begin
+        tb_error($sformatf("fault_pool_push: push %0d cycles after the pop, %s, top %0d, expected %0d",
+                           delays[i], push.status.name(), pool_desc.top, expected_top));
+      end
+      if (push.status == ST_OK) pushed_ok++;
+    end
+    $display("fault_pool_push: %0d of %0d pushes completed OK", pushed_ok, delays.size());
+
+    void'(board.check_all("fault_pool_push"));
+    board.records.delete();
+  endtask

@@ -2160,6 +2160,7 @@ package aln_tests_pkg;
       "random_all": test_random_all(6, 6);
       "fault_cases": test_fault_cases();
       "fault_order": test_fault_order();
+      "fault_pool_push": test_fault_pool_push();
       "invalidate_waits": test_invalidate_waits();
       "park_quota": test_park_quota();
       "list_queue": test_list_queue();

@@ -1118,8 +1118,8 @@ module tb_queue_mgr;
     end
     if (done.line_write) begin
       line_of[h] = done.line;
-      if (done.faulted) faulted_of[h] = 1'b1;
     end
+    if (done.faulted) faulted_of[h] = 1'b1;
     if ((done.release_token || done.complete || done.park) && token_holder[h] == e) begin
       if (done.line_write == 1'b0 && done.complete == 1'b0 && done.park == 1'b0) begin
         $error("token released without a line, entry %0d", e);
@@ -1178,7 +1178,7 @@ module tb_queue_mgr;
       status_count[done.status]++;
       if (entries[e].expect_fault && !injected[e]) begin
         pointer_faults++;
-        if (done.status != ST_MEM_ERROR || !done.faulted || !done.line_write) begin
+        if (done.status != ST_MEM_ERROR || !done.faulted || done.line_write) begin
           $error("entry %0d: pointer outside the windows completed %s faulted %0d", e,
                  done.status.name(), done.faulted);
           errors++;
@@ -1199,7 +1199,7 @@ module tb_queue_mgr;
           list_taken--;
         end
       end else if (injected[e]) begin
-        if (done.status != ST_MEM_ERROR || !done.faulted || !done.line_write) begin
+        if (done.status != ST_MEM_ERROR || !done.faulted || done.line_write) begin
           $error("entry %0d: failed access completed %s faulted %0d", e, done.status.name(),
                  done.faulted);
           errors++;
