@@ -306,7 +306,9 @@ next cycle.
 Counter                     Counts
 ==========================  ===============================================================
 grants                      Commands of the domain granted by the admission arbiter
-parked waits                Operations of the domain that parked on a wait list
+parked waits                Operations of the domain that parked on a wait list, each
+                            counted once at its first park (a park after a wake is not
+                            counted again)
 admission wait cycles       Cycles in which the domain had a checked command waiting for
                             its grant
 occupancy sum               Ordering table entries held by the domain, added once a cycle

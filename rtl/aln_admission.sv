@@ -38,6 +38,7 @@ module aln_admission
     input  logic         vacate_i,
     input  logic         vacate_take_i,
     input  logic         park_valid_i,
+    input  logic         park_first_i,
     input  aln_domain_t  park_domain_i,
     input  logic         unpark_valid_i,
     input  aln_domain_t  unpark_domain_i,
@@ -350,12 +351,13 @@ module aln_admission
     end
   end
 
-  // Domain events
+  // Domain events. The parked-waits counter takes an operation once, at its first park, and not
+  // again when it parks after a wake.
   always_comb begin
     dom_evt_o.grant   = grant_evt;
     dom_evt_o.waiting = waiting;
     for (int unsigned d = 0; d < Domains; d++) begin
-      dom_evt_o.park[d] = park_valid_i && park_domain_i == aln_domain_t'(d);
+      dom_evt_o.park[d] = park_first_i && park_domain_i == aln_domain_t'(d);
     end
   end
 

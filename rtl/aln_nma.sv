@@ -169,6 +169,7 @@ module aln_nma
   aln_mem_rsp_t                                         qm_rsp;
   logic                                                 qm_rsp_ready;
   logic                                                 ot_park_valid;
+  logic                                                 ot_park_first;
   aln_domain_t                                          ot_park_domain;
   logic                                                 ot_unpark_valid;
   aln_domain_t                                          ot_unpark_domain;
@@ -439,6 +440,7 @@ module aln_nma
       .vacate_i       (ot_vacate),
       .vacate_take_i  (ot_vacate_take),
       .park_valid_i   (ot_park_valid),
+      .park_first_i   (ot_park_first),
       .park_domain_i  (ot_park_domain),
       .unpark_valid_i (ot_unpark_valid),
       .unpark_domain_i(ot_unpark_domain),
@@ -464,6 +466,7 @@ module aln_nma
       .vacate_o           (ot_vacate),
       .vacate_take_o      (ot_vacate_take),
       .park_valid_o       (ot_park_valid),
+      .park_first_o       (ot_park_first),
       .park_domain_o      (ot_park_domain),
       .unpark_valid_o     (ot_unpark_valid),
       .unpark_domain_o    (ot_unpark_domain),

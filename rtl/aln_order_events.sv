@@ -31,6 +31,7 @@ module aln_order_events
     input  logic                       park_commit_i,
     input  logic                       park_accept_i,
     input  aln_ot_idx_t                park_idx_i,
+    input  logic                       park_again_i,
     input  logic                       unpark_i,
     input  aln_ot_idx_t                unpark_idx_i,
     output aln_gaddr_t                 probe_handle_o,
@@ -43,6 +44,7 @@ module aln_order_events
     output logic                       vacate_o,
     output logic                       vacate_take_o,
     output logic                       park_valid_o,
+    output logic                       park_first_o,
     output aln_domain_t                park_domain_o,
     output logic                       unpark_valid_o,
     output aln_domain_t                unpark_domain_o,
@@ -106,6 +108,7 @@ module aln_order_events
       vacate_o        <= 1'b0;
       vacate_take_o   <= 1'b0;
       park_valid_o    <= 1'b0;
+      park_first_o    <= 1'b0;
       park_domain_o   <= '0;
       unpark_valid_o  <= 1'b0;
       unpark_domain_o <= '0;
@@ -120,6 +123,7 @@ module aln_order_events
       vacate_o        <= handover_i;
       vacate_take_o   <= handover_i && handover_take;
       park_valid_o    <= park_commit_i && park_accept_i;
+      park_first_o    <= park_commit_i && park_accept_i && !park_again_i;
       park_domain_o   <= domain_i[park_idx_i];
       unpark_valid_o  <= unpark_i;
       unpark_domain_o <= domain_i[unpark_idx_i];
@@ -162,6 +166,8 @@ module aln_order_events
   assign occupancy_o = occupancy_q;
 
   `ALN_ASSERT(OneFreePerCycle_A, !(complete_pick_i && track_pick_i))
+  `ALN_ASSERT(FirstParkIsPark_A, park_first_o |-> park_valid_o)
+  `ALN_COVER(ParkAgain_C, park_commit_i && park_accept_i && park_again_i)
   `ALN_ASSERT_KNOWN(EventsKnown_A, {free_valid_o, vacate_o, park_valid_o, unpark_valid_o,
                                     idle_valid_o})
 

@@ -55,6 +55,7 @@ module tb_admission;
       .vacate_i       (1'b0),
       .vacate_take_i  (1'b0),
       .park_valid_i   (park_valid),
+      .park_first_i   (park_valid),
       .park_domain_i  (park_domain),
       .unpark_valid_i (unpark_valid),
       .unpark_domain_i(unpark_domain),
