@@ -457,9 +457,35 @@ A slot of a payload queue holds the element's buffer pointer in bits [47:0] and 
 Software writes word 7 as 0 whenever it writes a descriptor. The engine uses the pool top cache
 only while it is valid and never needs it, so a flushed descriptor may show it either way.
 
-A standalone pool (``aln_pool_desc_t``, kind 3) keeps base in word 1, top and capacity in word 2,
-the wait bound, watermarks and event core in word 3, and the buffer size in bytes in word 0 bits
-[42:24], up to 262,144. Bits [63:43] of word 0 are reserved.
+A standalone pool (``aln_pool_desc_t``, kind 3) is a pool without a queue. Its fields mean the same
+as the pool fields of a ring, but they sit at other places, and word 3 packs the wait bound, armed
+bits, event core and watermarks in another order than word 6 of a ring:
+
+====  ==========  =======================================================================
+Word  Bits        Field
+====  ==========  =======================================================================
+0     [3:0]       S version (0)
+0     [7:4]       S kind, 3 for a standalone pool
+0     [15:8]      S owner (informational)
+0     [23:16]     S flags (not used by the engine)
+0     [42:24]     S buffer bytes, up to 262,144
+0     [63:43]     reserved
+1     [47:0]      S pool base (global), array of 8-byte buffer pointers
+1     [63:48]     reserved
+2     [31:0]      E pool top (entries in use)
+2     [63:32]     S pool capacity (entries)
+3     [15:0]      reserved
+3     [23:16]     S wait bound per list (0 means no waiting)
+3     [27:24]     E watermark armed bits
+3     [31:28]     S watermark event core
+3     [47:32]     S pool low watermark
+3     [63:48]     S pool high watermark
+4-7   [63:0]      reserved
+====  ==========  =======================================================================
+
+Software writes reserved bits as 0. A standalone pool has no queue high watermark, so the engine
+keeps its armed bit 2 as software wrote it. For example, a pool with *L* = 3 that software arms
+from the start writes ``0x7`` at word 3 [27:24].
 
 Queue and pool operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -614,7 +640,7 @@ Watermarks
 Rings, list queues and standalone pools watch the level of their pool (the pool top, in buffers)
 against a low and a high watermark, and rings and list queues also watch their queue level (``tail
 - head`` for a ring, the count for a list) against a queue high watermark. Each watermark has an
-armed bit in word 6 [11:8] of a ring or list descriptor, or word 3 [11:8] of a standalone pool:
+armed bit in word 6 [11:8] of a ring or list descriptor, or word 3 [27:24] of a standalone pool:
 bit 0 pool low, bit 1 pool high, bit 2 queue high. A watermark posts one event when an operation
 takes the level past it while its bit is set, and clears the bit. The bit is set again by an
 operation that leaves the level inside the band. The level is compared after the operation.
