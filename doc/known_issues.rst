@@ -40,22 +40,19 @@ Failing tests
      - Reason
    * - ``perf_isolation_aggressor_small``
      - Missed target, above.
-   * - ``top_pool_wait_limit``, ``top_pool_wait_limit_small``
-     - The test reaches the waiting limit with takes and parked dequeues and passes every outcome
-       check, but the parked-waits counter counts one park too many for every POOL_PUSH that wakes
-       an ENQ except the last (78 instead of 47 in Large, 18 instead of 11 in Small).
-   * - ``top_random_all_s2``, ``top_random_all_s3``, ``top_random_all_s1_small`` to
-       ``_s3_small``, ``top_random_lists_s2_small``
-     - The random test over every command stops in a fault round. Most stops have one shape: a
-       POOL_POP fails its array read, a POOL_PUSH on the same pool decided just after it completes
-       OK, and the pop's faulted line write then takes back the push's top change, so the pool's
-       top ends one below the model's (``top_random_all_s3``, ``_s1_small``, ``_s2_small``,
-       ``top_random_lists_s2_small``). ``top_random_all_s2`` ends in its fifth round with one byte
-       of ring 0x1010000700's descriptor line (0x2f where the model has 0x2e) that no command of the
-       round explains, and ``top_random_all_s3_small`` with a buffer held once more by a pool than
-       the model allows. Neither is traced, so both stand as possible data corruption. The earlier
-       differences of 58 to 1,946 payload bytes were faults of the test's model (a failing ENQ may
-       leave its partial payload in the buffer it returns), now fixed.
+   * - ``top_random_all_s3``, ``top_random_all_s1_small`` to ``_s3_small``,
+       ``top_random_lists_s2_small``
+     - The random test over every command stops in a fault round. Before the last change to the
+       pool's failed access (a failing access no longer writes the line back), most stops had one
+       shape: a POOL_POP failed its array read, a POOL_PUSH on the same pool decided just after it
+       completed OK, and the pop's faulted line write took back the push's top change.
+       ``top_fault_pool_push`` now makes that case and passes, and ``top_random_all_s2`` passes.
+       ``top_random_all_s2_small`` still stops in its first round on a pool with a failing pop at
+       the start of the round (a buffer missing below the top), and ``top_random_all_s3_small``
+       with a buffer held once more by a pool than the model allows. Neither is traced, so both
+       stand as possible data corruption. The earlier differences of 58 to 1,946 payload bytes
+       were faults of the test's model (a failing ENQ may leave its partial payload in the buffer
+       it returns), now fixed.
    * - ``top_grant_pile``
      - The descriptor cache's assertion ``MissProgress_A`` fires on tile 1 (the home) in Large
        while only tile 0's memory is held back: a miss register makes no progress within its
@@ -85,10 +82,13 @@ Weaknesses
   measured under random memory latency. The queue manager's proofs tie the watch input to zero
   and inject no memory errors, and the queue manager bench skips its lost-wake check for a handle
   while an access of it is out.
-- A POOL_PUSH decided just after a failing POOL_POP's read (not woken by it) can complete OK, and
-  the pop's faulted line write then takes back its top change (case 4 of the random test, the pool
-  top one below the model's). Between rounds, the random test's scoreboard takes the line of a
-  handle faulted in the round from memory without its pool and ring order checks.
+- Between rounds, the random test's scoreboard takes the line of a handle faulted in the round
+  from memory without its pool and ring order checks, so an OK push lost on a faulted pool is
+  found only by ``top_fault_pool_push``. By reading, the atomic sequencer writes its line again on
+  a failed write, which can undo a later decision on that handle (no test). The ordering table's
+  pass-on retries the next waiting head of a list when a woken entry does not park, against the
+  specification's rule that only heads whose need is met are retried, which costs retries and
+  latency only.
 - While the bulk sink's error records wait for the register block, its responses wait in the
   memory port, and once the mover's response buffers are full the port's response channels stop
   for every requester until the log takes a record. This happens only in bursts of errors. The
