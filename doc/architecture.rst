@@ -178,6 +178,14 @@ take a park or an unpark a cycle after the decision, to keep them off the path o
 safe because the next park decision reads them two cycles after a commit at the earliest, and an
 unpark that shows a cycle late can only refuse a park that would have fitted.
 
+The descriptor cache hands operations to every execute unit through one queue, so an operation
+that its unit cannot take stops the others behind it. The graph unit takes at most four commands
+(``EngineCmds``), and a copy among them can wait for the result of a graph receive that sits
+behind the stalled command, which is a deadlock. The table therefore dispatches a graph command
+only while fewer than four graph entries are dispatched and unfinished. The count is taken from the
+entry states a cycle late, so the previous cycle's pick is added to it. Graph commands never take
+the standby register, because the room seen when it is filled may be gone when it fires.
+
 Producers that retry refused enqueues would otherwise win freed places by the timing of their
 retries, which is close to random. Random service of *N* producers gives a Jain index near
 ``1/(1+N/1000)`` over 1,000 grants, about 0.985 for 16 producers and 0.94 for 60, against the target

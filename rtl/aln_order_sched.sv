@@ -24,6 +24,8 @@ module aln_order_sched
     input  logic        [Entries-1:0]                   release_i,
     input  logic        [Entries-1:0]                   strict_i,
     input  logic        [Entries-1:0]                   hold_i,
+    input  logic        [Entries-1:0]                   block_i,
+    input  logic        [Entries-1:0]                   no_standby_i,
     input  logic        [Entries-1:0]                   xfer_error_i,
     input  logic        [Entries-1:0][XferLenWidth-1:0] xfer_bytes_i,
     input  logic                                        alloc_i,
@@ -86,7 +88,7 @@ module aln_order_sched
       end
       // Next first phase of a handle whose holder still runs
       next_d[i] = holder && quiet && chain_i[i] && !older_chain && !sec_ready && !hold_i[i]
-                  && !(strict && ((same_i[i] & sec_pending) != '0));
+                  && !no_standby_i[i] && !(strict && ((same_i[i] & sec_pending) != '0));
     end
   end
 
@@ -117,7 +119,7 @@ module aln_order_sched
       unique case (ready_phase_q[i])
         PHASE_SECOND: pick_candidates[i] = ready_q[i] && second_i[i];
         PHASE_WAKE:   pick_candidates[i] = ready_q[i] && woken_i[i];
-        default:      pick_candidates[i] = ready_q[i] && chain_i[i];
+        default:      pick_candidates[i] = ready_q[i] && chain_i[i] && !block_i[i];
       endcase
     end
   end

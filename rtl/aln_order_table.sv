@@ -262,6 +262,39 @@ module aln_order_table
     end
   end
 
+  // Graph unit credit. A graph command that the graph unit cannot take stalls the cache's shared
+  // execute queue for every unit, and the copy ahead of it may wait for a receive behind it. We
+  // dispatch a graph command only while its queue has room, counting entries that have been sent
+  // and not finished. The count runs a cycle late, so the last pick is added.
+  localparam int unsigned GraphSlots = EngineCmds;
+  localparam int unsigned CountWidth = $clog2(Entries + 1);
+
+  vec_t graph_entry, graph_sent, graph_block;
+  logic [CountWidth-1:0] graph_sent_count, graph_sent_q;
+  logic graph_pick_q, graph_room;
+
+  always_comb begin
+    graph_sent_count = '0;
+    for (int i = 0; i < Entries; i++) begin
+      graph_entry[i]   = (unit_of(opcode_q[i]) == UNIT_GRAPH);
+      graph_sent[i]    = graph_entry[i] && (is_exec[i] || is_flight[i]);
+      graph_sent_count = graph_sent_count + CountWidth'(graph_sent[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      graph_sent_q <= '0;
+      graph_pick_q <= 1'b0;
+    end else begin
+      graph_sent_q <= graph_sent_count;
+      graph_pick_q <= pick && graph_entry[pick_idx];
+    end
+  end
+
+  assign graph_room  = (32'(graph_sent_q) + 32'(graph_pick_q)) < GraphSlots;
+  assign graph_block = graph_room ? '0 : graph_entry;
+
   aln_order_sched #(
       .Entries(Entries)
   ) u_sched (
@@ -279,6 +312,8 @@ module aln_order_table
       .release_i     (token_release),
       .strict_i      (strict),
       .hold_i        (track_hold),
+      .block_i       (graph_block),
+      .no_standby_i  (graph_entry),
       .xfer_error_i  (xfer_error_q),
       .xfer_bytes_i  (xfer_bytes_q),
       .alloc_i       (alloc),
@@ -753,6 +788,7 @@ module aln_order_table
   `ALN_COVER(SecondPhase_C, pick && pick_phase == PHASE_SECOND)
   `ALN_COVER(WakePhase_C, pick && pick_phase == PHASE_WAKE)
   `ALN_ASSERT(FireOnlyFromChain_A, fire |-> is_chain[fire_idx])
+  `ALN_ASSERT(GraphWithinSlots_A, graph_sent_count <= CountWidth'(GraphSlots))
 `endif
 
 endmodule
