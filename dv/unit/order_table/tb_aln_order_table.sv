@@ -208,6 +208,9 @@ module tb_aln_order_table;
   int seconds = 0;
   bit hot;
   bit flood;
+  bit graph_mode;
+  int graph_out = 0;
+  int graph_peak = 0;
   int parked_now = 0;
   int parked_peak = 0;
   int dequeued = 0;
@@ -352,6 +355,7 @@ module tb_aln_order_table;
   function automatic aln_opcode_e random_opcode(int h);
     int pick;
     pick = $urandom_range(99);
+    if (graph_mode && h >= 2 && pick < 25) return OP_GRAPH_WRITEBACK;
     if (h < 2) begin
       if (pick < 40) return OP_SEM_WAIT;
       if (pick < 70) return OP_SEM_POST;
@@ -468,6 +472,14 @@ module tb_aln_order_table;
           errors++;
         end
         op_first_sent[id] = 1'b1;
+        if (unit_of(op_opcode[id]) == UNIT_GRAPH) begin
+          graph_out++;
+          graph_peak = (graph_out > graph_peak) ? graph_out : graph_peak;
+          if (graph_out > int'(EngineCmds)) begin
+            $error("%0d graph commands out, the graph unit takes %0d", graph_out, EngineCmds);
+            errors++;
+          end
+        end
       end
       PHASE_SECOND: begin
         if (op_state[id] != OpMoved) begin
@@ -538,6 +550,19 @@ module tb_aln_order_table;
       return;
     end
     unique case (op_opcode[id])
+      OP_GRAPH_WRITEBACK: begin
+        if (job.step == 0) begin
+          d.release_token = 1'b1;
+          op_state[id] = OpFlight;
+          holder[h] = -1;
+          requeue = 1'b1;
+          next.step = 1;
+          next.due = later(20, 60);
+        end else begin
+          finish(d, id, ST_OK, '0, '0);
+          graph_out--;
+        end
+      end
       OP_FETCH_ADD, OP_RANGE_WRITEBACK: begin
         if (job.step == 0 && !hot && $urandom_range(1) == 0) begin
           d.release_token = 1'b1;
@@ -715,6 +740,7 @@ module tb_aln_order_table;
         dropped++;
       end
     end
+    graph_out = 0;
     for (int k = 0; k < Handles; k++) begin
       arrivals[k].delete();
       awaiting[k].delete();
@@ -757,6 +783,7 @@ module tb_aln_order_table;
       total_ops = 2000;
     end
     hot   = $test$plusargs("HOT");
+    graph_mode = $test$plusargs("GRAPH");
     flood = $test$plusargs("FLOOD");
     reserve = $test$plusargs("RESERVE");
     void'($value$plusargs("RESET_AT=%d", reset_at));
@@ -1290,6 +1317,13 @@ module tb_aln_order_table;
     if (!hot && !flood && !reserve && (parks == 0 || wakes == 0 || timeouts == 0 || seconds == 0)) begin
       $error("a feature was not exercised");
       errors++;
+    end
+    if (graph_mode) begin
+      $display("graph commands out at once: at most %0d", graph_peak);
+      if (graph_peak < int'(EngineCmds)) begin
+        $error("the graph unit never filled (%0d of %0d)", graph_peak, EngineCmds);
+        errors++;
+      end
     end
     if (errors == 0) begin
       $display("TEST PASSED");
