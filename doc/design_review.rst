@@ -86,7 +86,8 @@ Findings of the first review
        pinned. It did at first, so a held command on each of the four handles kept every way
        pinned and the miss waited for good.
      - ``desc_cache_one_set`` (Small build), ``desc_cache_pinned_small``, ``model/aln_order_pipe.m``,
-       ``top_desc_hold_pinned``, ``top_desc_hold_pinned_small``
+       ``top_desc_hold_pinned``, ``top_desc_hold_pinned_small``, ``top_grant_pile``,
+       ``top_grant_pile_small``
    * - R10
      - A failed writeback of an evicted line lost it, so the next fill read a stale pool top. A read
        error after the token was released left the structure moved with nothing flagged.
