@@ -53,11 +53,6 @@ Failing tests
        stand as possible data corruption. The earlier differences of 58 to 1,946 payload bytes
        were faults of the test's model (a failing ENQ may leave its partial payload in the buffer
        it returns), now fixed.
-   * - ``top_grant_pile``
-     - The descriptor cache's assertion ``MissProgress_A`` fires on tile 1 (the home) in Large
-       while only tile 0's memory is held back: a miss register makes no progress within its
-       bound. This reproduces the miss stall seen once in an earlier random run. Not traced.
-
 Weaknesses
 ----------
 
@@ -65,6 +60,11 @@ Weaknesses
   sink write IDs (``doc/design_review.rst``, rows C, M, W and D) was worked through the documents
   only. Rows M2, W1 to W4 and D2 are open, and most of these rows have no test that makes the
   case (C3, C4, M2, W1 to W4, D1, D2). Row C1 is answered by row O12.
+- A miss on a fully pinned descriptor cache set waits for the operations already running on the
+  set, and those can wait on an initiator's memory, whose latency the specification does not
+  bound. The assertion ``MissProgress_A`` gives a miss 50,000 cycles, so a longer hold of an
+  initiator's memory would fire it with no fault at the home. ``top_grant_pile`` (eight rings in
+  one set, the initiator's memory held) passes since held operations no longer pin their lines.
 - Three reads that wait on overlapping writes fill a requester's read slots at the memory port, so
   its next, unrelated read waits behind them (row M2). Every access issues one cycle later than
   before the pick stage was added.
