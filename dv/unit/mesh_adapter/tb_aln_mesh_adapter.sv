@@ -17,8 +17,6 @@ module tb_aln_mesh_adapter;
   localparam int unsigned DataPerSide = 60;
   localparam int unsigned BadPackets = 12;
   localparam int unsigned GrantFlits = (MsgBodyLsb + $bits(aln_grant_t) + FlitWidth - 1) / FlitWidth;
-  // No command uses this slot, so a grant for it always finds the slot idle
-  localparam logic [SlotWidth-1:0] IdleSlot = 4'he;
   localparam int unsigned RateGrants = 6;
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned LaneWidth = $clog2(DataBytes);
@@ -162,6 +160,12 @@ module tb_aln_mesh_adapter;
   // and per receiving side the grants injected and the records that name them
   aln_flit_t inject_next[Sides];
 
+  // No command uses the idle slot, so a grant for it always finds the slot idle. With +idle_zero
+  // it is slot 0 and the grants for a core name core 0, which is what the command arbiter shows
+  // toward the receive side while it picks nothing.
+  logic [SlotWidth-1:0] idle_slot;
+  logic idle_zero;
+
   // A DATA packet from side 0 cut the way a router cuts one whose sender's link resets. With
   // +cut_data the first packet of three beats or more after that cycle is ended by a zero flit
   // marked last after its first beat, and its other flits are dropped by the link. With +cut_late
@@ -240,7 +244,7 @@ module tb_aln_mesh_adapter;
     cmd.handle = addr_on($urandom_range(1));
     cmd.src.tile = tile_id[side];
     cmd.src.core = 4'(slot);
-    if (cmd.slot == IdleSlot) cmd.slot = 4'hd;
+    if (cmd.slot == idle_slot) cmd.slot = 4'hd;
     return cmd;
   endfunction
 
@@ -407,6 +411,8 @@ module tb_aln_mesh_adapter;
     if (!$value$plusargs("link_open=%d", link_open)) link_open = 0;
     cut_late = $test$plusargs("cut_late");
     stall_cut = $test$plusargs("stall_cut");
+    idle_zero = $test$plusargs("idle_zero");
+    idle_slot = idle_zero ? '0 : 4'he;
     link_down = 1'b0;
     lossy = 1'b0;
     first_side = 1'(first_side_arg);
@@ -580,8 +586,9 @@ module tb_aln_mesh_adapter;
           logic [2*FlitWidth-1:0] packet;
           grant = {$urandom, $urandom, $urandom, $urandom, $urandom};
           grant.dst.tile = tile_id[dst];
-          grant.dst.core = (bad_injected % 8 == 3) ? 4'(EngineSlot) : 4'($urandom_range(LocalCores - 1));
-          grant.slot = IdleSlot;
+          grant.dst.core = (bad_injected % 8 == 3) ? 4'(EngineSlot)
+                           : idle_zero ? '0 : 4'($urandom_range(LocalCores - 1));
+          grant.slot = idle_slot;
           route.msg = MSG_GRANT;
           route.flits = 9'(GrantFlits);
           packet = (2 * FlitWidth)'({grant, 6'b0, route});
