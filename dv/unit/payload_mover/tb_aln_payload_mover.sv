@@ -684,6 +684,7 @@ module tb_aln_payload_mover;
 
   // Transfer launch
   int unsigned launched = 0;
+  int forced_domain = -1;
 
   task automatic launch(kind_e kind, int unsigned length, bit error, int unsigned src_lane,
                         int unsigned dst_lane, bit hold, longint unsigned src_at = 0,
@@ -700,7 +701,8 @@ module tb_aln_payload_mover;
     t.used = length;
     t.error = error;
     t.hold = hold;
-    t.domain = aln_domain_t'($urandom % Domains);
+    t.domain = (forced_domain >= 0) ? aln_domain_t'(forced_domain)
+                                    : aln_domain_t'($urandom % Domains);
     t.started = cycle;
     t.src = (error ? PoisonBase : SrcBase) + (index % 256) * Slot + src_lane;
     t.dst = DstBase + (index % 256) * Slot + dst_lane;
@@ -1309,6 +1311,93 @@ module tb_aln_payload_mover;
     finish_graph(t, "duplicate notices");
   endtask
 
+  // Bytes granted but not arrived of each domain, counted at the links. A grant is counted when
+  // the link takes it and an arrival when the sink takes its header, so these counts never exceed
+  // the scheduler's own, and a grant made with bytes out must stay within the share.
+  int unsigned checked_share = 0;
+  longint out_bytes[Domains];
+  longint peak_out_bytes = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int d = 0; d < Domains; d++) out_bytes[d] = 0;
+    end else if (checked_share != 0) begin
+      if (rx_hdr_valid && rx_hdr_ready && rx_hdr.kind == XFER_ENQ
+          && by_entry.exists(int'(rx_hdr.xfer_id))) begin
+        out_bytes[by_entry[int'(rx_hdr.xfer_id)].domain] -= longint'(rx_hdr.bytes);
+      end
+      if (grant_tx_valid && grant_tx_ready && by_entry.exists(int'(grant_tx.xfer_id))
+          && grant_tx.dst.core != CoreIdxWidth'(EngineSlot)) begin
+        automatic int unsigned d = by_entry[int'(grant_tx.xfer_id)].domain;
+        if (out_bytes[d] != 0 && out_bytes[d] + longint'(grant_tx.bytes) > checked_share) begin
+          fail($sformatf("domain %0d granted %0d bytes with %0d out, share %0d", d,
+                         grant_tx.bytes, out_bytes[d], checked_share));
+        end
+        out_bytes[d] += longint'(grant_tx.bytes);
+        if (out_bytes[d] > peak_out_bytes) begin
+          peak_out_bytes = out_bytes[d];
+        end
+      end
+    end
+  end
+
+  // Pushes land at this home while its receives are held by the budget. Their DATA releases no
+  // budget, so the one domain never has more than its share out.
+  task automatic run_deq_budget();
+    automatic int unsigned pushes = 0;
+    cfg.grant_budget = 16'd1024;
+    forced_domain = 0;
+    checked_share = 1024;
+    for (int i = 0; i < 4; i++) begin
+      launch(T_RECV, 24576 + 1000 * i, 1'b0, 0, 0, 1'b0, 64'h0300_0000 + i * 64'h1_0008,
+             64'h0200_0000 + i * 64'h1_0004);
+    end
+    // Every expectation slot twice, so that every entry of a receive has a push of its index
+    for (int i = 0; i < 2 * LocalCores * (AsyncTags + 1); i++) begin
+      launch(T_PUSH, 300 + ($urandom % 700), 1'b0, $urandom % 64, $urandom % 64, 1'b0);
+      pushes++;
+    end
+    wait_quiet();
+    check_images();
+    foreach (all[i]) begin
+      if ((all[i].kind == T_RECV && !all[i].recv_done)
+          || (all[i].kind == T_PUSH && (!all[i].push_done || !all[i].exp_done))) begin
+        fail($sformatf("transfer %0d (%s) did not finish", i, all[i].kind.name()));
+      end
+    end
+    $display("%0d pushes beside budget-bound receives, at most %0d bytes out of a %0d-byte share",
+             pushes, peak_out_bytes, checked_share);
+    if (peak_out_bytes < checked_share / 2) begin
+      fail("the receives were never held by the budget");
+    end
+    checked_share = 0;
+    forced_domain = -1;
+  endtask
+
+  // Sources and destinations with the top local address bit set
+  localparam longint unsigned HighBit = 64'h1 << (MemAddrWidth - 1);
+
+  task automatic run_high_addresses();
+    launch(T_RECV, 3000, 1'b0, 0, 0, 1'b0, HighBit | 64'h0010_0004, HighBit | 64'h0080_0010);
+    launch(T_PUSH, 2000, 1'b0, 0, 0, 1'b0, HighBit | 64'h0012_0000, HighBit | 64'h0088_0007);
+    launch(T_RECV, 700, 1'b0, 0, 0, 1'b0, 64'h0014_0000, HighBit | 64'h0090_0020);
+    launch(T_GRAPH, 1800, 1'b0, 0, 0, 1'b0, HighBit | 64'h00d0_0000, HighBit | 64'h00f0_0000);
+    all[$].used = 1800;
+    wait_quiet();
+    check_images();
+    foreach (all[i]) begin
+      if ((all[i].kind != T_PUSH && !all[i].recv_done)
+          || (all[i].kind == T_PUSH && (!all[i].push_done || !all[i].exp_done))) begin
+        fail($sformatf("transfer %0d (%s) at %h did not finish", i, all[i].kind.name(),
+                       all[i].dst));
+      end
+    end
+    if (range_logged != 0) begin
+      fail($sformatf("%0d range records for transfers inside their buffers", range_logged));
+    end
+    $display("transfers at high addresses done at cycle %0d", cycle);
+  endtask
+
   initial begin
     queue_move_valid = 1'b0;
     graph_move_valid = 1'b0;
@@ -1354,6 +1443,8 @@ module tb_aln_payload_mover;
         "graph_stray_last": run_graph_stray_last();
         "graph_stray_notice": run_graph_stray_notice();
         "graph_duplicate_notice": run_graph_duplicate_notice();
+        "deq_budget": run_deq_budget();
+        "high_addresses": run_high_addresses();
         default: fail($sformatf("unknown case %s", test_case));
       endcase
       if (fails == 0) begin
