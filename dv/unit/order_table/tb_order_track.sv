@@ -46,6 +46,8 @@ module tb_order_track;
   logic [TrackIdxWidth:0] busy_count;
   logic drop_valid;
   aln_gaddr_t drop_handle;
+  aln_gaddr_t hold_handle;
+  logic hold_hit;
 
   aln_order_track u_dut (
       .clk_i         (clk),
@@ -60,8 +62,8 @@ module tb_order_track;
       .take_dep_i    (take_dep),
       .drop_valid_i  (drop_valid),
       .drop_handle_i (drop_handle),
-      .hold_handle_i ('0),
-      .hold_hit_o    (),
+      .hold_handle_i (hold_handle),
+      .hold_hit_o    (hold_hit),
       .req_valid_i   (req_valid_in),
       .req_i         (req_in),
       .req_ready_o   (req_ready_out),
@@ -113,6 +115,8 @@ module tb_order_track;
   int faults_seen = 0;
   int faults_expected = 0;
   int drop_pending = -1;
+  bit check_hold = 1'b0;
+  int hold_checks = 0;
 
   typedef struct {
     int     slot;
@@ -179,6 +183,7 @@ module tb_order_track;
     void'($value$plusargs("ERRORS=%d", error_pct));
     void'($value$plusargs("MEM_MIN=%d", lat_min));
     void'($value$plusargs("MEM_MAX=%d", lat_max));
+    check_hold = $test$plusargs("HOLD");
     if (total_ops > MaxOps) total_ops = MaxOps;
     take_valid = 1'b0;
     take_result = '0;
@@ -194,6 +199,7 @@ module tb_order_track;
     pick = 1'b0;
     drop_valid = 1'b0;
     drop_handle = '0;
+    hold_handle = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -201,6 +207,24 @@ module tb_order_track;
       bit room_seen;
       @(negedge clk);
       cycle++;
+
+      // Hold of a DESC_INVALIDATE: the handle has a write that was taken and is not answered
+      if (check_hold) begin
+        int h;
+        bit expect_hit;
+        h = $urandom_range(Handles - 1);
+        hold_handle = handle_addr(h);
+        expect_hit = 1'b0;
+        for (int k = 0; k < ops; k++) begin
+          if (op_handle[k] == h && op_taken[k] && !op_answered[k]) expect_hit = 1'b1;
+        end
+        #1;
+        if (hold_hit != expect_hit) begin
+          $error("handle %0d hold hit %0d, expected %0d", h, hold_hit, expect_hit);
+          errors++;
+        end
+        if (expect_hit) hold_checks++;
+      end
 
       // Result of the previous cycle's pick
       if (pick_q) begin
@@ -354,6 +378,7 @@ module tb_order_track;
     end
     $display("ops %0d, %0d waited for earlier writes, %0d doomed, %0d failed writes", total_ops,
              waited, doomed, faults_expected);
+    if (check_hold) $display("%0d cycles with an open write of the held handle", hold_checks);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
