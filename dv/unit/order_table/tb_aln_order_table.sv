@@ -274,6 +274,11 @@ module tb_aln_order_table;
   longint hot_first, hot_last;
   int full_cycles = 0;
   int hold_cycles = 0;
+  // Allocations of handle 2 while its set is held, presented in the cycle of its idle check
+  bit idle_held = 1'b0;
+  bit idle_held_try = 1'b0;
+  longint idle_held_due = -1;
+  int idle_held_cases = 0;
   int live_per_domain[Domains];
   longint hold_start;
   longint hold_last = -100;
@@ -793,6 +798,7 @@ module tb_aln_order_table;
     void'($value$plusargs("TRACK_MEM_MIN=%d", track_mem_min));
     void'($value$plusargs("TRACK_MEM_MAX=%d", track_mem_max));
     mixed = track && $test$plusargs("TRACK_MIXED");
+    idle_held = $test$plusargs("IDLE_HELD");
     for (int k = 0; k < Domains; k++) begin
       tracked_frees[k] = 0;
       responded[k] = 0;
@@ -856,6 +862,17 @@ module tb_aln_order_table;
       hold_rate  = ((cycle / 5000) % 2 == 1) ? 1 : 0;
       ready_rate = hot ? 100 : ((cycle / 2000) % 4 == 3) ? 30 : 85;
       hold_rate  = hot ? 0 : hold_rate;
+      hold_rate  = idle_held ? 20 : hold_rate;
+
+      // A held entry does not count as work of its handle, so its allocation must not cancel the
+      // idle report of the check it meets
+      if (idle_held_due == cycle) begin
+        if (!(idle_valid && handle_index(idle_handle) == 2)) begin
+          $error("handle 2 not reported idle after its last running op left, with a held op behind");
+          errors++;
+        end
+        idle_held_cases++;
+      end
 
       // outputs seen this cycle
       if (free_valid) begin
@@ -1065,6 +1082,33 @@ module tb_aln_order_table;
         end else begin
           alloc_valid = 1'b0;
         end
+      end else if (idle_held && allocated < total_ops && hold_valid[0]
+                   && u_dut.u_events.idle_check_q
+                   && handle_index(u_dut.u_events.idle_handle_q) == 2) begin
+        // Timed on the check register, since the test needs the allocation in exactly that cycle
+        idle_held_try = 1'b1;
+        for (int k = 0; k < arrivals[2].size(); k++) begin
+          if (!(op_state[arrivals[2][k]] inside {OpNone, OpFinished})) begin
+            idle_held_try = 1'b0;
+          end
+        end
+        cmd = '0;
+        cmd.opcode = OP_FETCH_ADD;
+        cmd.handle = handle_addr(2);
+        cmd.operand0 = 64'(allocated);
+        cmd.length = LengthWidth'(allocated);
+        cmd.domain = aln_domain_t'($urandom_range(Domains - 1));
+        cmd.src.tile = 7'(allocated >> 8);
+        cmd.src.core = 4'(allocated >> 4);
+        cmd.slot = 4'(allocated);
+        op_handle[allocated] = 2;
+        op_opcode[allocated] = cmd.opcode;
+        op_budget[allocated] = int'(cmd.wait_budget);
+        op_domain[allocated] = cmd.domain;
+        op_first_sent[allocated] = 1'b0;
+        op_parked_once[allocated] = 1'b0;
+        alloc_cmd = cmd;
+        alloc_valid = 1'b1;
       end else if (!flood && allocated < total_ops && $urandom_range(99) < alloc_rate) begin
         h = hot ? 2 : $urandom_range(Handles - 1);
         cmd = '0;
@@ -1094,7 +1138,7 @@ module tb_aln_order_table;
         hold_valid[0] = 1'b1;
         hold_set[0] = dc_set_of(handle_addr(2));
         hold_start = cycle + 1;
-      end else if (hold_valid[0] && $urandom_range(99) < 3) begin
+      end else if (hold_valid[0] && !idle_held_try && $urandom_range(99) < 3) begin
         hold_valid[0] = 1'b0;
       end
 
@@ -1139,6 +1183,10 @@ module tb_aln_order_table;
       // handshakes at the coming edge
       #1;
       alloc_taken = alloc_valid && alloc_ready;
+      if (idle_held_try && alloc_taken) begin
+        idle_held_due = cycle + 1;
+      end
+      idle_held_try = 1'b0;
       if (track && !track_room) track_full_cycles++;
       if (mem_rsp_valid && !rsp_plain && !mem_rsp_ready) begin
         $error("tracked write response not taken");
@@ -1236,6 +1284,13 @@ module tb_aln_order_table;
     end
     $display("entries %0d full cycles %0d hold cycles %0d idle pulses %0d", OtEntries, full_cycles,
              hold_cycles, idles);
+    if (idle_held) begin
+      $display("%0d held allocations met the idle check of their handle", idle_held_cases);
+      if (idle_held_cases == 0) begin
+        $error("no held allocation met an idle check");
+        errors++;
+      end
+    end
     $display(
         "ops %0d lost to reset %0d seconds %0d parks %0d wakes %0d timeouts %0d cancels %0d refusals %0d",
         total_ops, dropped, seconds, parks, wakes, timeouts, cancels, refusals);
