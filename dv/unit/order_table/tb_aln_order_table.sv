@@ -1111,6 +1111,8 @@ module tb_aln_order_table;
         alloc_valid = 1'b1;
       end else if (!flood && allocated < total_ops && $urandom_range(99) < alloc_rate) begin
         h = hot ? 2 : $urandom_range(Handles - 1);
+        // keep handle 2 clear of held ops so that it can drain during a hold
+        if (idle_held && hold_valid[0] && h == 2) h = 1;
         cmd = '0;
         cmd.opcode = hot ? OP_FETCH_ADD : random_opcode(h);
         cmd.handle = handle_addr(h);
