@@ -147,7 +147,10 @@ module aln_queue_mgr
     end
   end
 
-  // Stage A: indices and increments
+  // Stage A: indices, views and range ends
+  //
+  // The line comes late from the cache's exec buffer, so we leave every count, pointer and top
+  // increment to stage B, which takes them from the registered line.
   always_comb begin
     // Descriptor views are read field by field
     /* verilator lint_off UNUSEDSIGNAL */
@@ -173,16 +176,7 @@ module aln_queue_mgr
     a_d.ring_desc = ring.kind == DESC_RING;
     a_d.pool_desc = ring.kind == DESC_POOL;
     a_d.list_desc = ring.kind == DESC_LIST;
-    a_d.occupancy = a_d.list_desc ? list.count : ring.tail - ring.head;
-    a_d.count_up = list.count + 32'd1;
-    a_d.count_down = list.count - 32'd1;
     a_d.count_one = list.count == 32'd1;
-    a_d.tail_next = ring.tail + 32'd1;
-    a_d.head_next = ring.head + 32'd1;
-    a_d.pending_up = ring.pending + 32'd1;
-    a_d.pending_down = ring.pending - 32'd1;
-    a_d.top_down = pool.top - 32'd1;
-    a_d.top_up = pool.top + 32'd1;
     if (!a_d.list_desc) begin
       a_d.capacity = 33'd1 << ring.slots_log2;
     end else if (list.capacity == '0) begin
@@ -191,7 +185,6 @@ module aln_queue_mgr
       a_d.capacity = {1'b0, list.capacity};
     end
     a_d.top_zero = pool.top == '0;
-    a_d.top_full = pool.top >= pool.capacity;
     a_d.buffer   = buffer_q[exec_i.op.entry];
 
     unique case (a_d.op_class)
@@ -261,12 +254,14 @@ module aln_queue_mgr
     end
   end
 
-  // Stage B: sums, addresses and watermark comparisons
+  // Stage B: counts, sums, addresses and watermark comparisons
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     aln_ring_desc_t ring;
+    aln_list_desc_t list;
     qm_pool_view_t pool;
     /* verilator lint_on UNUSEDSIGNAL */
+    qm_stage_a_t a;
     logic [31:0] pool_index;
     logic [16:0] queue_high_next;
     aln_window_t [WindowsPerDomain-1:0] windows;
@@ -275,27 +270,41 @@ module aln_queue_mgr
     ring = aln_ring_desc_t'(a_q.line);
     windows = cfg_i.window[a_q.op.cmd.domain];
     needed = rights_needed(a_q.op.cmd.opcode);
+    list = aln_list_desc_t'(a_q.line);
     pool = pool_view(a_q.line);
     queue_high_next = {1'b0, ring.queue_high} + 17'd1;
 
+    // Counts and pointers
+    a = a_q;
+    a.occupancy = a_q.list_desc ? list.count : ring.tail - ring.head;
+    a.count_up = list.count + 32'd1;
+    a.count_down = list.count - 32'd1;
+    a.tail_next = ring.tail + 32'd1;
+    a.head_next = ring.head + 32'd1;
+    a.pending_up = ring.pending + 32'd1;
+    a.pending_down = ring.pending - 32'd1;
+    a.top_down = pool.top - 32'd1;
+    a.top_up = pool.top + 32'd1;
+    a.top_full = pool.top >= pool.capacity;
+
     unique case (a_q.op_class)
-      QM_ENQ, QM_POOL_POP, QM_RECV: pool_index = a_q.second ? pool.top : a_q.top_down;
+      QM_ENQ, QM_POOL_POP, QM_RECV: pool_index = a_q.second ? pool.top : a.top_down;
       default:                      pool_index = pool.top;
     endcase
 
     b_d = '0;
-    b_d.a = a_q;
-    b_d.used = {1'b0, a_q.occupancy} + {1'b0, ring.pending};
+    b_d.a = a;
+    b_d.used = {1'b0, a.occupancy} + {1'b0, ring.pending};
     b_d.slot_addr = a_q.list_desc ? a_q.link_addr :
         ring.ring_base[MemAddrWidth-1:0] + MemAddrWidth'({a_q.ring_index, 3'b000});
     b_d.pool_addr = pool.base[MemAddrWidth-1:0] + MemAddrWidth'({pool_index, 3'b000});
-    b_d.occupancy_zero = a_q.occupancy == '0;
-    b_d.low_hit_pop = a_q.top_down < {16'd0, pool.low};
-    b_d.high_ok_pop = a_q.top_down <= {16'd0, pool.high};
-    b_d.high_hit_push = pool.high != '0 && a_q.top_up > {16'd0, pool.high};
-    b_d.low_ok_push = a_q.top_up >= {16'd0, pool.low};
-    b_d.queue_hit_publish = ring.queue_high != '0 && a_q.occupancy >= {16'd0, ring.queue_high};
-    b_d.queue_ok_consume = a_q.occupancy <= {15'd0, queue_high_next};
+    b_d.occupancy_zero = a.occupancy == '0;
+    b_d.low_hit_pop = a.top_down < {16'd0, pool.low};
+    b_d.high_ok_pop = a.top_down <= {16'd0, pool.high};
+    b_d.high_hit_push = pool.high != '0 && a.top_up > {16'd0, pool.high};
+    b_d.low_ok_push = a.top_up >= {16'd0, pool.low};
+    b_d.queue_hit_publish = ring.queue_high != '0 && a.occupancy >= {16'd0, ring.queue_high};
+    b_d.queue_ok_consume = a.occupancy <= {15'd0, queue_high_next};
 
     b_d.ring_hits = window_hits(windows, ring.ring_base, a_q.ring_last, needed);
     b_d.pool_hits = window_hits(windows, pool.base, a_q.pool_last, needed);
