@@ -31,6 +31,7 @@ rtl/aln_order_wait.sv
 rtl/aln_order_track.sv
 rtl/aln_order_result.sv
 rtl/aln_order_events.sv
+rtl/aln_order_hold.sv
 rtl/aln_order_table.sv
 rtl/aln_desc_miss.sv
 rtl/aln_desc_miss_regs.sv

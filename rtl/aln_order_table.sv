@@ -168,89 +168,6 @@ module aln_order_table
     end
   end
 
-  // Hold while the cache waits for a pinned set
-  vec_t held_by_cache;
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      held_by_cache[i] = 1'b0;
-      for (int m = 0; m < MissRegs; m++) begin
-        held_by_cache[i] |= hold_valid_i[m] && (hold_set_i[m] == set_q[i]);
-      end
-      held_by_cache[i] &= (unit_of(opcode_q[i]) != UNIT_DESC);
-    end
-  end
-
-  // DESC_INVALIDATE and DESC_FLUSH wait until the tracker holds no unanswered write of their
-  // handle. We probe one of them per cycle once no older entry of its handle can still run, because
-  // from then on no new write of the handle can reach the tracker before it does. Parked entries
-  // do not count, since the invalidate cancels them, but a woken one takes the release back.
-  vec_t track_hold, hold_candidate, hold_grant, hold_clear_q, hold_head, hold_runs;
-  logic hold_probe_q, hold_hit;
-  aln_ot_idx_t hold_probe_idx_q, hold_idx;
-  aln_gaddr_t hold_probe_handle_q;
-
-  assign hold_runs = ~is_free & ~is_parked & ~is_complete;
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      logic desc_maint;
-      desc_maint = opcode_q[i] inside {OP_DESC_INVALIDATE, OP_DESC_FLUSH};
-      hold_head[i] = (same_q[i] & older_col[i] & hold_runs) == '0;
-      track_hold[i] = desc_maint && !hold_clear_q[i];
-      hold_candidate[i] = is_chain[i] && desc_maint && hold_head[i] && !hold_clear_q[i];
-    end
-    hold_idx = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (hold_grant[i]) begin
-        hold_idx = aln_ot_idx_t'(i);
-      end
-    end
-  end
-
-  aln_rr_arb #(
-      .Width(Entries)
-  ) u_hold_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (hold_candidate),
-      .grant_o  (hold_grant),
-      .advance_i(1'b1)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_probe_q        <= 1'b0;
-      hold_probe_idx_q    <= '0;
-      hold_probe_handle_q <= '0;
-      hold_clear_q        <= '0;
-    end else begin
-      hold_probe_q        <= hold_candidate != '0;
-      hold_probe_idx_q    <= hold_idx;
-      hold_probe_handle_q <= handle_q[hold_idx];
-      hold_clear_q        <= hold_clear_q & hold_head;
-      if (hold_probe_q && !hold_hit && hold_candidate[hold_probe_idx_q]) begin
-        hold_clear_q[hold_probe_idx_q] <= 1'b1;
-      end
-      if (alloc) begin
-        hold_clear_q[free_idx] <= 1'b0;
-      end
-    end
-  end
-
-  // A held entry does not keep its handle busy for the idle check. The cache holds a set only
-  // when all its ways are pinned, and a held entry that kept its line pinned would wait for
-  // itself, so the line unpins once the last running entry of its handle leaves.
-  logic alloc_held;
-
-  always_comb begin
-    alloc_held = 1'b0;
-    for (int m = 0; m < MissRegs; m++) begin
-      alloc_held |= hold_valid_i[m] && (hold_set_i[m] == dc_set_of(alloc_i.handle));
-    end
-    alloc_held &= (unit_of(alloc_i.opcode) != UNIT_DESC);
-  end
-
   // Token eligibility and dispatch
   vec_t wake_flag, strict, token_release;
   logic pick, fire;
@@ -263,38 +180,43 @@ module aln_order_table
     end
   end
 
-  // Graph unit credit. A graph command that the graph unit cannot take stalls the cache's shared
-  // execute queue for every unit, and the copy ahead of it may wait for a receive behind it. We
-  // dispatch a graph command only while its queue has room, counting entries that have been sent
-  // and not finished. The count runs a cycle late, so the last pick is added.
-  localparam int unsigned GraphSlots = EngineCmds;
-  localparam int unsigned CountWidth = $clog2(Entries + 1);
+  // Holds of the cache, the tracker and the graph unit
+  vec_t held_by_cache, track_hold, graph_entry, graph_block;
+  logic alloc_held, hold_hit;
+  aln_gaddr_t hold_probe_handle;
 
-  vec_t graph_entry, graph_sent, graph_block;
-  logic [CountWidth-1:0] graph_sent_count, graph_sent_q;
-  logic graph_pick_q, graph_room;
-
-  always_comb begin
-    graph_sent_count = '0;
-    for (int i = 0; i < Entries; i++) begin
-      graph_entry[i]   = (unit_of(opcode_q[i]) == UNIT_GRAPH);
-      graph_sent[i]    = graph_entry[i] && (is_exec[i] || is_flight[i]);
-      graph_sent_count = graph_sent_count + CountWidth'(graph_sent[i]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      graph_sent_q <= '0;
-      graph_pick_q <= 1'b0;
-    end else begin
-      graph_sent_q <= graph_sent_count;
-      graph_pick_q <= pick && graph_entry[pick_idx];
-    end
-  end
-
-  assign graph_room  = (32'(graph_sent_q) + 32'(graph_pick_q)) < GraphSlots;
-  assign graph_block = graph_room ? '0 : graph_entry;
+  aln_order_hold #(
+      .Entries(Entries)
+  ) u_hold (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .hold_valid_i  (hold_valid_i),
+      .hold_set_i    (hold_set_i),
+      .opcode_i      (opcode_q),
+      .handle_i      (handle_q),
+      .set_i         (set_q),
+      .free_i        (is_free),
+      .chain_i       (is_chain),
+      .exec_i        (is_exec),
+      .flight_i      (is_flight),
+      .parked_i      (is_parked),
+      .complete_i    (is_complete),
+      .same_i        (same_q),
+      .older_col_i   (older_col),
+      .alloc_i       (alloc),
+      .alloc_idx_i   (free_idx),
+      .alloc_set_i   (dc_set_of(alloc_i.handle)),
+      .alloc_opcode_i(alloc_i.opcode),
+      .pick_i        (pick),
+      .pick_idx_i    (pick_idx),
+      .cache_held_o  (held_by_cache),
+      .alloc_held_o  (alloc_held),
+      .track_hold_o  (track_hold),
+      .probe_handle_o(hold_probe_handle),
+      .probe_hit_i   (hold_hit),
+      .graph_entry_o (graph_entry),
+      .graph_block_o (graph_block)
+  );
 
   aln_order_sched #(
       .Entries(Entries)
@@ -502,7 +424,7 @@ module aln_order_table
       .take_dep_i        (take_dep_i),
       .drop_valid_i      (track_drop_q),
       .drop_handle_i     (track_drop_handle_q),
-      .hold_handle_i     (hold_probe_handle_q),
+      .hold_handle_i     (hold_probe_handle),
       .hold_hit_o        (hold_hit),
       .track_pick_o      (track_pick),
       .track_domain_o    (track_ready_domain),
@@ -791,7 +713,6 @@ module aln_order_table
   `ALN_COVER(SecondPhase_C, pick && pick_phase == PHASE_SECOND)
   `ALN_COVER(WakePhase_C, pick && pick_phase == PHASE_WAKE)
   `ALN_ASSERT(FireOnlyFromChain_A, fire |-> is_chain[fire_idx])
-  `ALN_ASSERT(GraphWithinSlots_A, graph_sent_count <= CountWidth'(GraphSlots))
 `endif
 
 endmodule

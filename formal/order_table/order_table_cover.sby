@@ -7,7 +7,7 @@ depth 24
 smtbmc bitwuzla
 
 [script]
-read_slang -DALN_TINY -DSYNTHESIS -DFORMAL -I. aln_pkg.sv aln_fifo.sv aln_rr_arb.sv aln_ram_1r1w.sv aln_order_join.sv aln_order_wait.sv aln_order_track.sv aln_order_result.sv aln_order_events.sv aln_order_sched.sv aln_order_table.sv aln_order_table_fv.sv --top aln_order_table_fv
+read_slang -DALN_TINY -DSYNTHESIS -DFORMAL -I. aln_pkg.sv aln_fifo.sv aln_rr_arb.sv aln_ram_1r1w.sv aln_order_join.sv aln_order_wait.sv aln_order_track.sv aln_order_result.sv aln_order_events.sv aln_order_sched.sv aln_order_hold.sv aln_order_table.sv aln_order_table_fv.sv --top aln_order_table_fv
 prep -top aln_order_table_fv
 async2sync
 dffunmap
@@ -24,5 +24,6 @@ dffunmap
 ../../rtl/aln_order_result.sv
 ../../rtl/aln_order_events.sv
 ../../rtl/aln_order_sched.sv
+../../rtl/aln_order_hold.sv
 ../../rtl/aln_order_table.sv
 aln_order_table_fv.sv

@@ -9,5 +9,6 @@ rtl/aln_order_result.sv
 rtl/aln_order_events.sv
 rtl/aln_order_join.sv
 rtl/aln_order_sched.sv
+rtl/aln_order_hold.sv
 rtl/aln_order_table.sv
 dv/unit/order_table/tb_aln_order_table.sv
