@@ -64,7 +64,6 @@ module aln_admission_fv
       .vacate_i       (1'b0),
       .vacate_take_i  (1'b0),
       .park_valid_i   (park_valid_i),
-      .park_first_i   (park_valid_i),
       .park_domain_i  (park_domain_i),
       .unpark_valid_i (unpark_valid_i),
       .unpark_domain_i(unpark_domain_i),
