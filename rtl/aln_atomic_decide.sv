@@ -156,14 +156,23 @@ module aln_atomic_decide
   end
 
   // Stage B: low half and comparisons
+  // The low half is a carry-select of two 16-bit sums, because a plain 32-bit ripple from the
+  // stage register missed the clock by the layout estimate.
   always_comb begin
     logic [63:0] first;
     logic [63:0] second;
+    logic [16:0] quarter_low;
+    logic [16:0] quarter_up;
+    logic [16:0] quarter_up_carry;
     first = line_word(a_q.line, 3'd0);
     second = line_word(a_q.line, 3'd1);
+    quarter_low = {1'b0, a_q.word[15:0]} + {1'b0, a_q.addend[15:0]};
+    quarter_up = {1'b0, a_q.word[31:16]} + {1'b0, a_q.addend[31:16]};
+    quarter_up_carry = {1'b0, a_q.word[31:16]} + {1'b0, a_q.addend[31:16]} + 17'd1;
     b_d = '0;
     b_d.a = a_q;
-    {b_d.carry, b_d.sum_low} = {1'b0, a_q.word[31:0]} + {1'b0, a_q.addend[31:0]};
+    b_d.sum_low[15:0] = quarter_low[15:0];
+    {b_d.carry, b_d.sum_low[31:16]} = quarter_low[16] ? quarter_up_carry : quarter_up;
     b_d.equal = a_q.word == a_q.op.cmd.operand0;
     b_d.first_zero = first == '0;
     b_d.second_zero = second == '0;
