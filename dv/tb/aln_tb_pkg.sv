@@ -1430,7 +1430,11 @@ package aln_tb_pkg;
         end
 
         if (all_resolved(top)) begin
+          // The replay builds frames, and every new object draws from this thread's random
+          // state, so that state is put back to keep the stimulus the same as without the option
           if ($test$plusargs("show_handles")) begin
+            string random_state;
+            random_state = process::self().get_randstate();
             model.undo_to(frames[0].mark);
             show_handle(handle, cmds);
             for (int i = 1; i < frames.size(); i++) begin
@@ -1438,6 +1442,7 @@ package aln_tb_pkg;
               $display("    %s %s", frames[i - 1].move_kind[frames[i - 1].choice - 1].name(),
                        cmds[frames[i - 1].move_arg[frames[i - 1].choice - 1]].describe());
             end
+            process::self().set_randstate(random_state);
           end
           checked += total;
           foreach (cmds[i]) begin
