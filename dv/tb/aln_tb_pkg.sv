@@ -175,6 +175,8 @@ package aln_tb_pkg;
     bit no_compare[aln_gaddr_t];
     // Handles faulted since the last adoption, whose written-back line may have moved further
     bit faulted_since[aln_gaddr_t];
+    // Set by tests whose timing leaves open which operations ran before a fault showed
+    bit open_faulted_pools;
     aln_undo_t undo_log[$];
     // Set for one first phase that runs on the line as it was before the handle's fault
     bit decide_unfaulted;
@@ -992,6 +994,25 @@ package aln_tb_pkg;
           mem_line[64*w+:64] = mem_read64(handle + aln_gaddr_t'(8 * w));
         end
         pool_fields(mem_line, mem_base, mem_top, mem_capacity, mem_ok);
+
+        // Operations decided before a fault showed may have moved the top further than the
+        // chosen order, and results do not tell which did. Where the line is masked for that
+        // reason, only the array is checked against the values the pool has held.
+        if (open_faulted_pools && no_compare.exists(handle) && ok && mem_ok && mem_base == base
+            && mem_capacity == capacity && mem_top <= capacity) begin
+          for (int i = 0; i < int'(capacity); i++) begin
+            logic [63:0] seen;
+            seen = mem_read64(base + aln_gaddr_t'(8 * i));
+            for (int b = 0; b < 8; b++) skip[base + aln_gaddr_t'(8 * i + b)] = 1'b1;
+            if (!pool_values[handle].exists(seen)) begin
+              tb_error($sformatf("%s: faulted pool %h entry %0d holds %h, never in the pool",
+                                 label, handle, i, seen));
+              failures++;
+            end
+          end
+          continue;
+        end
+
         if (!ok || !mem_ok || mem_base != base || mem_top != top || mem_capacity != capacity) begin
           tb_error($sformatf("%s: pool %h has top %0d of %0d in memory, model top %0d of %0d",
                              label, handle, mem_top, mem_capacity, top, capacity));
@@ -1011,6 +1032,15 @@ package aln_tb_pkg;
             tb_error($sformatf("%s: pool %h entry %0d above top holds %h, never in the pool",
                                label, handle, i, seen));
             failures++;
+          end
+        end
+
+        // Both arrays ahead of the error, because the simulator may stop at the first one
+        if (!g_quiet && count.find_first_index(x) with (x != 0).size() > 0) begin
+          $display("  pool %h top %0d, entry: memory, model", handle, top);
+          for (int i = 0; i < int'(capacity); i++) begin
+            $display("    %0d: %h %h", i, mem_read64(base + aln_gaddr_t'(8 * i)),
+                     rd64(base + aln_gaddr_t'(8 * i)));
           end
         end
         foreach (count[value]) begin

@@ -1236,6 +1236,7 @@
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("ops=%d", operations));
     ra_lists = $test$plusargs("lists");
+    model.open_faulted_pools = 1'b1;
     $display("random_all: seed %0d, %0d rounds of %0d operations per core", g_seed, rounds,
              operations);
     void'($value$plusargs("stall_cycles=%d", ra_stall_cycles));
