@@ -40,19 +40,14 @@ Failing tests
      - Reason
    * - ``perf_isolation_aggressor_small``
      - Missed target, above.
-   * - ``top_random_all_s3``, ``top_random_all_s1_small`` to ``_s3_small``,
-       ``top_random_lists_s2_small``
-     - The random test over every command stops in a fault round. Before the last change to the
-       pool's failed access (a failing access no longer writes the line back), most stops had one
-       shape: a POOL_POP failed its array read, a POOL_PUSH on the same pool decided just after it
-       completed OK, and the pop's faulted line write took back the push's top change.
-       ``top_fault_pool_push`` now makes that case and passes, and ``top_random_all_s2`` passes.
-       ``top_random_all_s2_small`` still stops in its first round on a pool with a failing pop at
-       the start of the round (a buffer missing below the top), and ``top_random_all_s3_small``
-       with a buffer held once more by a pool than the model allows. Neither is traced, so both
-       stand as possible data corruption. The earlier differences of 58 to 1,946 payload bytes
-       were faults of the test's model (a failing ENQ may leave its partial payload in the buffer
-       it returns), now fixed.
+   * - ``top_random_all_s3_small``
+     - The test's model is wrong here, not the design. Two ENQs on one payload ring overlap, so
+       their results allow either order of publishing, and the model picks the other order than
+       the design. A later DEQ then fails on its destination write and returns its buffer, and
+       since result0 is not defined on MEM_ERROR the model cannot tell which buffer came back. A
+       replay by hand of the completions gives the pool that memory holds. The model should
+       compare a ring's embedded pool and the buffers of its live slots as one multiset.
+
 Weaknesses
 ----------
 
