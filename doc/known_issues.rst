@@ -78,8 +78,11 @@ Weaknesses
   and inject no memory errors, and the queue manager bench skips its lost-wake check for a handle
   while an access of it is out.
 - Between rounds, the random test's scoreboard takes the line of a handle faulted in the round
-  from memory without its pool and ring order checks, so an OK push lost on a faulted pool is
-  found only by ``top_fault_pool_push``. By reading, the atomic sequencer writes its line again on
+  from memory without its pool and ring order checks, and a pool faulted in a round is checked by
+  its array alone (base, capacity and entries that the pool has held), because operations decided
+  before the fault showed may have moved its top. An OK push lost on a faulted pool is therefore
+  found only by ``top_fault_pool_push``. The scoreboard's search draws from the test's random
+  state, so a change to the scoreboard shifts the stimulus of later rounds. By reading, the atomic sequencer writes its line again on
   a failed write, which can undo a later decision on that handle (no test). The ordering table's
   pass-on retries the next waiting head of a list when a woken entry does not park, against the
   specification's rule that only heads whose need is met are retried, which costs retries and
