@@ -70,6 +70,7 @@ module aln_mover_stream
   logic [Contexts-1:0][XferLenWidth-1:0] left_q;
   logic [Contexts-1:0][ChunkLenWidth-1:0] pkt_bytes_q;
   logic [Contexts-1:0][PacketBeatWidth-1:0] src_beats_q;
+  logic [Contexts-1:0][PacketBeatWidth:0] reads_q;
   logic [Contexts-1:0][PacketBeatWidth-1:0] rcv_q;
   aln_maddr_t [Contexts-1:0] rd_addr_q;
   logic [Contexts-1:0][ChunkLenWidth-1:0] rd_left_q;
@@ -315,6 +316,7 @@ module aln_mover_stream
       left_q       <= '0;
       pkt_bytes_q  <= '0;
       src_beats_q  <= '0;
+      reads_q      <= '0;
       rcv_q        <= '0;
       rd_addr_q    <= '0;
       rd_left_q    <= '0;
@@ -341,6 +343,11 @@ module aln_mover_stream
             src_beats_q[c] <= (chunk[c] == '0) ? '0 : beats_of(
                 src_q[c][BeatOffsetWidth-1:0], chunk[c]
             );
+            // Source reads of the packet, taken here so that the emitter pick only selects them
+            reads_q[c] <= (PacketBeatWidth + 1)'(beats_of(
+                dst_q[c][BeatOffsetWidth-1:0], chunk[c]
+            )) + (PacketBeatWidth + 1)
+                '(src_q[c][BeatOffsetWidth-1:0] >= dst_q[c][BeatOffsetWidth-1:0]);
             rcv_q[c] <= '0;
             rd_addr_q[c] <= src_q[c];
             rd_left_q[c] <= chunk[c];
@@ -426,7 +433,6 @@ module aln_mover_stream
   // Packet geometry at pick
   lane_t pick_src_lane, pick_dst_lane;
   logic [ChunkLenWidth-1:0] pick_bytes;
-  logic [PacketBeatWidth-1:0] pick_dst_beats;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ChunkLenWidth:0] pick_end;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -437,7 +443,6 @@ module aln_mover_stream
     pick_src_lane = src_q[emit_ctx][BeatOffsetWidth-1:0];
     pick_dst_lane = dst_q[emit_ctx][BeatOffsetWidth-1:0];
     pick_bytes = pkt_bytes_q[emit_ctx];
-    pick_dst_beats = beats_of(pick_dst_lane, pick_bytes);
     pick_end = (ChunkLenWidth + 1)'(pick_dst_lane) + (ChunkLenWidth + 1)'(pick_bytes) - 1'b1;
     pick_final = (left_q[emit_ctx] == XferLenWidth'(pick_bytes));
     pick_hdr.kind = job_q[emit_ctx].kind;
@@ -531,8 +536,7 @@ module aln_mover_stream
         eng_ctx_q <= emit_ctx;
         eng_read_q <= '0;
         eng_skip_q <= (pick_src_lane >= pick_dst_lane);
-        eng_reads_q      <= (PacketBeatWidth+1)'(pick_dst_beats)
-                            + (PacketBeatWidth+1)'(pick_src_lane >= pick_dst_lane);
+        eng_reads_q <= reads_q[emit_ctx];
         eng_shift_q <= pick_src_lane - pick_dst_lane;
         eng_first_lane_q <= pick_dst_lane;
         eng_last_lane_q <= pick_end[BeatOffsetWidth-1:0];
@@ -615,6 +619,10 @@ module aln_mover_stream
   `ALN_ASSERT(ReadRspOwned_A,
               rd_rsp_valid_i |-> (state_q[rsp_ctx] == CTX_READ || state_q[rsp_ctx] == CTX_WAIT))
   `ALN_ASSERT(ReadRspNotWrite_A, rd_rsp_valid_i |-> !rd_rsp_i.write)
+  `ALN_ASSERT(
+      ReadsAtPick_A,
+      emit_pick && pick_bytes != '0 |-> reads_q[emit_ctx] == (PacketBeatWidth + 1)'(beats_of(
+      pick_dst_lane, pick_bytes)) + (PacketBeatWidth + 1)'(pick_src_lane >= pick_dst_lane))
   `ALN_ASSERT(ReadFitsPacket_A, rd_rsp_valid_i |-> rcv_q[rsp_ctx] < src_beats_q[rsp_ctx])
   `ALN_ASSERT_STABLE(RdReqStable_A, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `ALN_ASSERT_KNOWN(OutValidKnown_A, {hdr_valid_o, beat_valid_o, rd_req_valid_o, done_valid_o})
