@@ -520,16 +520,30 @@ module aln_mover_grant
   aln_ot_idx_t [Domains-1:0] head_d, tail_d;
   aln_ot_idx_t [Recvs-1:0] next_d;
 
+  // Each domain reads its successor beside the pick, so the pop needs only its grant bit
+  logic [Domains-1:0] pop_domain, head_is_tail;
+  aln_ot_idx_t [Domains-1:0] head_next;
+
+  always_comb begin
+    for (int d = 0; d < Domains; d++) begin
+      pop_domain[d]   = pick && pick_grant[d] && chunk_last[d];
+      head_is_tail[d] = head_q[d] == tail_q[d];
+      head_next[d]    = next_q[head_q[d]];
+    end
+  end
+
   always_comb begin
     listed_d = listed_q;
     head_d   = head_q;
     tail_d   = tail_q;
     next_d   = next_q;
-    if (pop) begin
-      if (head_q[pick_domain] == tail_q[pick_domain]) begin
-        listed_d[pick_domain] = 1'b0;
-      end else begin
-        head_d[pick_domain] = next_q[pick_entry];
+    for (int d = 0; d < Domains; d++) begin
+      if (pop_domain[d]) begin
+        if (head_is_tail[d]) begin
+          listed_d[d] = 1'b0;
+        end else begin
+          head_d[d] = head_next[d];
+        end
       end
     end
     if (append) begin
@@ -672,6 +686,7 @@ module aln_mover_grant
   `ALN_ASSERT(ArrivalTaken_A, arr_valid_q |-> arr_avail <= arr_raw_q)
   `ALN_ASSERT(EndTaken_A, end_valid_q |-> end_avail <= end_raw_q)
   `ALN_ASSERT(PickListed_A, pick |-> listed_q[pick_domain])
+  `ALN_ASSERT(PopOneDomain_A, (pop_domain != '0) == pop && $onehot0(pop_domain))
   `ALN_ASSERT(HeadIsFirst_A, pick |-> head_q[pick_domain] == pick_entry)
   `ALN_ASSERT(
       SecondFollowsHead_A,
