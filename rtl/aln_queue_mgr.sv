@@ -264,6 +264,7 @@ module aln_queue_mgr
     qm_stage_a_t a;
     logic [31:0] pool_index;
     logic [16:0] queue_high_next;
+    logic [32:0] ring_sum;
     aln_window_t [WindowsPerDomain-1:0] windows;
     aln_rights_t needed;
 
@@ -294,7 +295,11 @@ module aln_queue_mgr
 
     b_d = '0;
     b_d.a = a;
-    b_d.used = {1'b0, a.occupancy} + {1'b0, ring.pending};
+    // A ring's used count is one three-input sum rather than a difference followed by a sum, to
+    // meet the clock. Bit 32 is corrected when tail is below head, where the difference wraps.
+    ring_sum = {1'b0, ring.tail} + {1'b0, ring.pending} - {1'b0, ring.head};
+    b_d.used = a_q.list_desc ? {1'b0, list.count} + {1'b0, ring.pending}
+             : {ring_sum[32] ^ (ring.tail < ring.head), ring_sum[31:0]};
     b_d.slot_addr = a_q.list_desc ? a_q.link_addr :
         ring.ring_base[MemAddrWidth-1:0] + MemAddrWidth'({a_q.ring_index, 3'b000});
     b_d.pool_addr = pool.base[MemAddrWidth-1:0] + MemAddrWidth'({pool_index, 3'b000});
