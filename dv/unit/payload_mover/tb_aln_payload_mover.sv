@@ -1134,7 +1134,7 @@ module tb_aln_payload_mover;
                        errors_logged - errors_before));
       end else if (last_err.code != ERR_MEM_READ || last_err.addr != cfg.scratch_base) begin
         fail($sformatf("the graph chunk read error logged %s at %h, expected %s at %h",
-                       last_err.code.name(), last_err.addr, ERR_MEM_READ.name(), cfg.scratch_base));
+                       last_err.code.name(), last_err.addr, "ERR_MEM_READ", cfg.scratch_base));
       end
       $display("graph copy with a chunk read error done at cycle %0d", cycle);
     end
