@@ -621,12 +621,16 @@ module tb_aln_mesh_adapter;
         end
         tx_credit[dir][c] <= 1'b0;
         // The last response credits, enough for a GRANT, stay back while bad packets are still
-        // to be injected, so that even a fast link leaves room for them
+        // to be injected, so that even a fast link leaves room for them. One bulk credit of side 0
+        // stays back while a late cut is due, because its extra flit waits at the head of the link
+        // for one and would otherwise block the link once every credit had gone home.
         if (credit_pending[dir][c] != 0 && $urandom_range(
                 99
             ) >= hold_percent && !(c == VC_RSP && credit_pending[dir][c] <= GrantFlits &&
                                    bad_injected < BadPackets && cycle > 200)
-            && !(stall_hold && dir == 0 && c != VC_REQ && credit_pending[dir][c] == 1)) begin
+            && !(stall_hold && dir == 0 && c != VC_REQ && credit_pending[dir][c] == 1)
+            && !(dir == 0 && c == VC_BULK && cut_late && cut_state == CutBeats
+                 && credit_pending[dir][c] == 1)) begin
           tx_credit[dir][c] <= 1'b1;
           credit_pending[dir][c]--;
         end
