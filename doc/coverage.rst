@@ -44,9 +44,11 @@ Tests run with ``+verilator+seed+1`` from an all-zero state.
 The models are built without C++ optimization (``-O0``) and with loops unrolled only up to four
 iterations, and the engine is kept as a module of its own (``lint/coverage.vlt``) so that the tiles
 of a top-level testbench share its code. A top-level model then takes about three minutes to build
-on three cores instead of twenty, and a top-level test about 45 seconds to run. Up to three jobs run
-at once (``JOBS=N`` changes it), fewer when free memory is short, since verilating a top-level model
-takes about 2.5 GB.
+on three cores instead of twenty, and a top-level test about 45 seconds to run. As many jobs run at
+once as there are cores (``JOBS=N`` changes it), fewer when free memory is short: a compiler job
+takes about 1.5 GB and a top-level run up to about 2 GB. A test that runs past 2,400 seconds
+(``TEST_TIMEOUT``) is stopped, reported as ``TIMEOUT`` and fails the run, even when it is listed in
+``dv/known_issues.list``, and its coverage is not merged.
 
 ``TESTS=a,b`` runs a subset, which is useful to see what one test adds. ``verilator_coverage --rank
 build/coverage/dat/*.dat`` ranks the tests by the points that only they hit.
@@ -79,51 +81,69 @@ None. Every point in ``rtl/`` counts.
 Results
 -------
 
-The last ``make coverage`` ran the test list of this round's tree before its last two fixes, in 69
-minutes with three jobs, and failed. 215 tests passed in Verilator and were merged. It failed on:
+The last ``make coverage`` ran the test list of an earlier tree of this round, before the final
+ordering, timing and mover changes and before the last eight cover tests were added, in 77 minutes
+with four jobs, and failed. 260 tests passed in Verilator. It failed on:
 
-* the two mesh adapter unit testbenches, which did not build in Verilator (a cast followed by a
-  field select, since rewritten), so their eight tests did not run;
-* ``top_pool_wait_limit`` of both builds, which fails in the simulator too and is listed
-  (``doc/known_issues.rst``);
-* ``top_graph_large`` of both builds, which ran into the 1,200-second limit;
-* ``mover_grant_graph`` of both builds, which passes in the simulator but failed its check on a
-  grant past the domain's share in Verilator ("domain 1 granted 512 bytes with 512 out, share
-  546"). It has not been traced.
+* the payload mover unit testbench, which did not build in Verilator (``name()`` of an enum
+  constant), so its sixteen tests did not run;
+* ``mesh_adapter_cut_data_late``, whose link model could hand back every bulk credit before a late
+  cut needed one (a hang of the testbench under Verilator's random numbers);
+* ``top_graph_large`` of both builds, which ran into the 2,400-second limit. The Large test needs
+  about 2 million cycles, and Verilator ran it at 140 to 220 cycles a second, so it would take two
+  and a half to four hours;
+* the ten random tests, which stop in their first round under Verilator, because forked threads
+  of the core loop run with the last loop values (the cause is inferred from the counts, not yet
+  fixed), and ``top_pool_wait_limit`` of both builds, listed at the time.
 
-The ten random tests and ``top_fault_cases`` of both builds failed as listed. The figures below are
-those of the 215 tests that passed, so the mesh adapter is covered only through the top-level tests.
-A "line" is one of Verilator's statement blocks.
+Both testbench faults were fixed, and the eighteen tests were then run with the same settings on
+the same tree and passed. The figures below merge those 18 with the 260 (278 tests). A "line" is
+one of Verilator's statement blocks.
 
 ===============  =============  ========  ===============  ========
 Unit             Lines          %         Branches         %
 ===============  =============  ========  ===============  ========
 common           46/46          100.0     87/88            98.9
-mesh_adapter     73/82          89.0      193/208          92.8
+mesh_adapter     79/84          94.0      216/222          97.3
 core_fe          101/106        95.3      136/144          94.4
 admission        83/83          100.0     160/160          100.0
-order_table      138/142        97.2      212/216          98.1
+order_table      157/161        97.5      238/242          98.3
 desc_cache       132/136        97.1      278/288          96.5
 atomic_seq       48/61          78.7      56/56            100.0
-queue_mgr        117/122        95.9      151/152          99.3
-payload_mover    159/162        98.1      302/304          99.3
+queue_mgr        123/128        96.1      173/174          99.4
+payload_mover    166/169        98.2      310/312          99.4
 graph_copy       194/201        96.5      401/416          96.4
 cache_maint      17/18          94.4      25/26            96.2
 mem_port         60/60          100.0     88/88            100.0
 notify           43/43          100.0     89/90            98.9
 regs             74/75          98.7      73/76            96.1
 top              5/6            83.3      0/0              100.0
-Total            1290/1343      96.1      2251/2312        97.4
+Total            1328/1377      96.4      2330/2382        97.8
 ===============  =============  ========  ===============  ========
 
-Both totals reach 90%, and no point is excluded. The mesh adapter and the atomic sequencer are below
-90% of lines on their own. Of 252 cover points, 188 were hit. Of the 64 not hit, 25 are FIFO-full
-points of units whose neighbours never back up in these tests, even in ``top_backpressure``, which
-slows every port model at once (the core front end's launch and completion FIFOs, the memory port's
-write order FIFO, the mover's grant output and sink decision FIFOs, the graph copy's output
-FIFOs). The others include the graph copy's spill, refill, hash slot and queue points at the top
-level (``top_graph_large`` did not finish in Verilator), the sink's two- and three-record queue
-points (errors never met in one cycle at the top), the mover's held domain share and stray length
-notice, the waiting-place reservation points at the top level, the tracker full, and the queue
-manager's maintenance move wait. Why the last four groups are not reached has not been traced.
+Both totals reach 90%, and no point is excluded. The atomic sequencer is below 90% of lines on its
+own. Of 304 cover points (counted per testbench), 230 were hit. Not hit:
+
+* FIFO-full points whose neighbours never back up in these tests, even with every port model held
+  (``top_mem_hold``, ``top_core_hold``, ``top_mesh_hold``, ``top_l2_hold``): the core front end's
+  launch, completion and bulk buffers, admission's allocation and credit FIFOs, the atomic
+  sequencer's issue FIFO, the descriptor cache's miss queue, the memory port's write order FIFO,
+  the graph copy's output FIFOs and hash requests, the grant output and the sink's decision FIFO.
+  The front end holds one request credit per home and eight tags per core, which may bound them,
+  but this was not shown.
+* Points that only the large graph copy reaches at the top level (spill, refill, hash slot held,
+  queue full), since ``top_graph_large`` did not finish in Verilator.
+* Points of the order after a failing write at the top level (doomed results and entries, the
+  linger drop, a result waiting for an earlier write, the tracker full), since the random tests
+  did not run under Verilator.
+* The mesh receive side's cut command, late data end, waiting and same-cycle records and the grant
+  buffer full, and the sink's three records in one cycle. ``top_cmd_cut``, ``top_sink_burst`` and
+  ``top_grant_pile_small`` reached some of these in runs of their own, but they came after the
+  tree of this run.
+* ``StrayNotice_C`` of the grant scheduler, which cannot be reached any more, because the sink
+  passes on only the first notice of a live receive whose buffer grant has left and the scheduler
+  waits for exactly that notice.
+* The descriptor cache's spare line and the front end's stale expectation at the top level, the
+  queue manager's maintenance move wait and the held domain share of the mover.
+
 ``build/coverage/summary.txt`` lists all of them by name.
