@@ -60,6 +60,11 @@ Weaknesses
   bound. The assertion ``MissProgress_A`` gives a miss 50,000 cycles, so a longer hold of an
   initiator's memory would fire it with no fault at the home. ``top_grant_pile`` (eight rings in
   one set, the initiator's memory held) passes since held operations no longer pin their lines.
+- Under Verilator (``make coverage``) the ten random tests stop in their first round: forked
+  threads of the core loop appear to run with the last loop values, so one core launches a second
+  synchronous command while its first is out and the launch is refused. The cause is inferred from
+  per-core counts and not fixed. ``top_graph_large`` needs two and a half to four hours in
+  Verilator and runs into the coverage run's 2,400-second limit.
 - Three reads that wait on overlapping writes fill a requester's read slots at the memory port, so
   its next, unrelated read waits behind them (row M2). Every access issues one cycle later than
   before the pick stage was added.
