@@ -1273,7 +1273,8 @@ package aln_tb_pkg;
   // it, and enqueues publish in arrival order.
   // The search is bounded per handle: at most search_budget moves, and fewer on a handle with
   // many commands, because a move costs time in proportion to them (work_budget is moves times
-  // commands). States that led nowhere are kept as 64-bit hashes, at most dead_limit of them. A
+  // commands). Four moves per command are always allowed, so that a long history in one order
+  // (thousands of commands on one ring) can still be decided. States that led nowhere are kept as 64-bit hashes, at most dead_limit of them. A
   // handle that runs out of moves fails as undecided.
   class aln_scoreboard;
     aln_ref_model model;
@@ -1489,7 +1490,8 @@ package aln_tb_pkg;
           return 0;
         end
         steps++;
-        if (steps > search_budget || longint'(steps) * longint'(total) > work_budget) begin
+        if (steps > search_budget
+            || (steps > 4 * total && longint'(steps) * longint'(total) > work_budget)) begin
           note_steps(steps);
           model.undo_to(frames[0].mark);
           show_failure(handle, cmds, deepest_kind, deepest_arg, deepest_resolved);
