@@ -8,6 +8,7 @@ set -euo pipefail
 table=dv/mutants.tsv
 root=build/mutants
 waivers=dv/mutants_waived.tsv
+equivalents=dv/mutants_equivalent.tsv
 jobs=${JOBS:-$(nproc)}
 memory_jobs=$(awk '/MemAvailable/ { print int($2 / 3145728) }' /proc/meminfo)
 # With less than one job's memory free we still run one job rather than all of them
@@ -126,16 +127,23 @@ awk -F'\t' 'NR == FNR { if ($0 !~ /^[[:space:]]*#/) { split($0, f, " "); top[f[1
   dv/tests.list "$table" \
   | sort -k1,1n -k2,2n | cut -d' ' -f2 | xargs -P "$jobs" -I{} bash "$0" --one {}
 
+# A survivor that an equivalence run proved equivalent is listed in its own table and is not a waiver
+listed() {
+  [[ -f $1 ]] && awk -F'\t' -v n="$2" '$1 == n { found = 1 } END { exit !found }' "$1"
+}
+
 killed=0
 survived=0
+equivalent=0
 waived=0
 other=0
 for number in $(seq 1 "$rows"); do
   case $(cat "$root/$number.result" 2>/dev/null || echo none) in
     killed) killed=$((killed + 1)) ;;
     survived)
-      if [[ -f $waivers ]] && awk -F'\t' -v n="$number" '$1 == n { found = 1 } END { exit !found }' \
-        "$waivers"; then
+      if listed "$equivalents" "$number"; then
+        equivalent=$((equivalent + 1))
+      elif listed "$waivers" "$number"; then
         waived=$((waived + 1))
       else
         survived=$((survived + 1))
@@ -144,6 +152,7 @@ for number in $(seq 1 "$rows"); do
     *) other=$((other + 1)) ;;
   esac
 done
-echo "$killed killed, $survived survived, $waived waived, $other not run (gone, no build, no test or time-out)"
+echo "$killed killed, $survived survived, $equivalent proved equivalent, $waived waived," \
+  "$other not run (gone, no build, no test or time-out)"
 [[ $waived -le 2 ]] || echo "error: more than two survivors are waived"
 [[ $survived -eq 0 && $other -eq 0 && $waived -le 2 ]]
