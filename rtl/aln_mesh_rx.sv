@@ -508,7 +508,7 @@ module aln_mesh_rx
           bulk_hdr_d       = closing_hdr(bulk_hdr_q);
         end
       end
-    end else if (!buf_empty[VC_BULK] && !abandon_due[VC_BULK] && !rec_waiting[VC_BULK]) begin
+    end else if (!buf_empty[VC_BULK] && !rec_waiting[VC_BULK]) begin
       bulk_pop   = 1'b1;
       bulk_src_d = head_route[VC_BULK].src_tile;
       if (head_route[VC_BULK].msg != MSG_DATA || head_route[VC_BULK].dst_tile != tile_id_i

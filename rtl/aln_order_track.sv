@@ -154,7 +154,7 @@ module aln_order_track
           linger_left_q[k] <= linger_left_q[k] - 1'b1;
         end
       end
-      if (pick_i && error_q[ready_head]) begin
+      if (pick_i) begin
         linger_left_q[ready_head] <= LingerWidth'(LingerCycles);
       end
       result_count_q <= CountWidth'($countones(busy_d & ~linger_d));
