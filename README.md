@@ -110,7 +110,7 @@ target that measured it.
 | weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
 | aggressor against victim p99 | at most 1.2 times solo | 1.05 times (Large), 1.84 times (Small, missed) | `perf_isolation_aggressor`, `_small` |
 | payload rate | at least 85% of the link | 89.0% (Large), 88.4% (Small) | `perf_payload`, `perf_payload_small` |
-| clock, slow corner, Large | 1,739 ps | met with 34 ps to spare, 1,169,917 cells (layout estimate) | `make synth` |
+| clock, slow corner, Large | 1,739 ps | met with 16 ps to spare, 1,168,618 cells (layout estimate) | `make synth` |
 | line and branch coverage | 90% | 96.4% lines, 97.8% branches from 278 tests that passed in Verilator on an earlier tree of this round; the run failed (`doc/coverage.rst`) | `make coverage` |
 
 ## Status
