@@ -13,6 +13,7 @@ rtl/common/aln_rr_arb.sv
 rtl/common/aln_rr_tree_arb.sv
 rtl/common/aln_wrr_arb.sv
 rtl/common/aln_lowest_free.sv
+rtl/common/aln_onehot_index.sv
 rtl/common/aln_ram_1p.sv
 rtl/common/aln_ram_1r1w.sv
 rtl/aln_mesh_tx.sv
