@@ -130,14 +130,14 @@ module aln_cache_maint
       .advance_i(issue)
   );
 
-  always_comb begin
-    issue_source = '0;
-    for (int s = 0; s < Sources; s++) begin
-      if (issue_grant[s]) begin
-        issue_source = SourceWidth'(s);
-      end
-    end
-  end
+  aln_onehot_index #(
+      .Width(Sources)
+  ) u_issue_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(issue_grant),
+      .index_o (issue_source)
+  );
 
   // Output register keeps the L2 request stable while it waits
   logic        l2_valid_q;
