@@ -273,9 +273,15 @@ came from and, for a CMD, the core and opcode it carries. A field of a CMD whose
 (a packet cut short) is logged as 0. A RESULT or payload completion that finds its slot idle names
 the local core and the opcode it was for. A GRANT for a slot that has no command out on the link
 names this tile, the core slot it was sent to and ENQ (GRAPH_RECV for the engine slot). A DATA
-packet dropped out of range
-names the transfer it belongs to, and when it names no live transfer, tile 0 core 0 and the opcode
-of its kind (ENQ, DEQ or GRAPH_RECV). Word 0 is a global address, which depends on the code.
+packet dropped with code 10 is named from the transfer number it carries, never from the state of
+the transfer when it arrives. A DEQ packet names this tile, the core of its transfer number and
+DEQ. An ENQ or GRAPH_RECV packet names the initiator's tile and core of the last receive of the
+same kind that held its ordering table entry, live or ended, with that kind's opcode. A packet
+whose entry has held no receive of its kind since reset, or whose number names no entry or dequeue
+slot, names tile 0 core 0 and the opcode of its kind. For example, a stray packet that names entry
+5 in the cycle in which the ENQ of core 3 of tile 2 on entry 5 ends names tile 2 core 3 and ENQ,
+and so does one that arrives a thousand cycles later, as long as no new receive has taken entry 5.
+Word 0 is a global address, which depends on the code.
 
 ===========  ================================================================================
 Code         Address in word 0
@@ -295,8 +301,13 @@ Code         Address in word 0
 13           The handle whose watermark event was dropped
 ===========  ================================================================================
 
-The log keeps the 16 oldest records not yet cleared, and counts the ones it could not keep in the overflow count, which
-saturates at 2^32 - 1. The error interrupt is high while the log holds at least one record, and
+The log keeps the 16 oldest records not yet cleared, and counts the ones it could not keep in the
+overflow count, which saturates at 2^32 - 1. The payload mover's records (data out of range, memory
+read and write errors of payload data) reach the log through a queue of four records. A record that
+finds this queue full is not kept and is counted in the overflow count in the cycle it is made, so
+memory responses and DATA packets never wait for the log. Every record is therefore either kept or
+counted, and the records kept from the mover are in the order they were made. A storm of errors
+from one requester thus costs other requesters no memory latency. The error interrupt is high while the log holds at least one record, and
 goes to the cores selected in CTRL. ERR_CLEAR lowers it.
 
 The per-domain counters are cleared together by a write of CTRL with bit 8 set, and count from the
@@ -1017,10 +1028,43 @@ packet has ``last`` set, and bits above a body are zero.
 A DATA packet carries at most 512 bytes. A packet of 0 bytes has no data flits, and is only sent as
 the answer to the buffer grant of a graph transfer: either the length notice (``last`` and error
 clear, ``total`` the copy's length in bytes) or the last packet of a copy that failed (``last`` and
-error set, ``total`` 0). A receiver writes a DATA packet
-only when every byte of it lies inside the transfer that asked for it. Otherwise the packet is
-dropped whole, logged, and the transfer fails, and its bytes never count toward the transfer. A
-malformed or unexpected packet is dropped whole and logged.
+error set, ``total`` 0). A malformed packet is dropped whole and logged as a bad packet.
+
+Every well-formed DATA packet is checked against the transfer that its kind and transfer number
+name: an ENQ or GRAPH_RECV receive at this home by ordering table entry, or a DEQ of a local core by
+core and tag slot. The packet's offset is its ``dst_addr`` less the transfer's buffer address. The
+packet belongs to its transfer when all of these hold:
+
+- The transfer is live. A receive is live from its request to the queue manager's done, and a DEQ
+  from its launch to its completion.
+- It comes from the transfer's other end. The source tile of its route header is the initiator's
+  tile for a receive, and the home tile of the dequeued handle for a DEQ.
+- Its ``total`` is the transfer's. For an ENQ that is the ENQ's length. For a DEQ it is the
+  ``total`` of the first packet the DEQ took. A graph receive follows the rules of its phase
+  (below).
+
+A packet that belongs to its transfer but has a byte outside the transfer's buffer (an offset below
+0, or ``offset + bytes`` above the buffer's length) is dropped whole and logged as data out of range
+(code 10, word 0 its ``dst_addr``), and the transfer fails. Its bytes count as arrived, nothing is
+written, and the ENQ, DEQ or GRAPH_RECV completes MEM_ERROR. A packet with bytes that lies inside
+the buffer must also end within its ``total``, and exactly at it when ``last`` is set
+(``offset + bytes <= total``, and ``offset + bytes == total`` with ``last``).
+
+A packet that does not belong to its transfer, or lies inside the buffer but breaks the rule on its
+``total``, is a stray. A stray is dropped whole and logged as data out of range, and its transfer
+neither counts its bytes nor fails, so a stray can never end a transfer or write into its buffer.
+Only a packet that belongs to its transfer and lies inside its buffer is written. A stray that
+agrees with its transfer in every field checked cannot be told from the sender's own packet and is
+taken.
+
+An ENQ receive ends when its bytes have all been written, or once its last packet has come and the
+bytes written or dropped make up its length. A DEQ ends once its last packet has come and the bytes
+it took, written or dropped, make up that packet's ``total``. Every write of the transfer has been
+answered by then. For example, an ENQ of 1,024 bytes in two packets takes a packet from the
+initiator's tile that names it with ``last`` set, 256 bytes at offset 0 and a ``total`` of 256 as
+a stray, because its ``total`` is not 1,024. A packet of 512 bytes at offset 512 that names the
+ENQ but comes from another tile is a stray too, and neither is written. The ENQ still ends when its
+own two packets have been written.
 
 A DATA packet whose ``last`` flag comes before or after the flit count of its header is found out
 only after some of its beats have been passed on. From the flit that disagrees on, the receiver
@@ -1083,9 +1127,15 @@ that overlaps outstanding writes on more than one ID waits until those on all bu
 answered. The requesters share the port by MEM_SHARE one burst at a time: with equal shares, an
 access that waits sees at most one burst of every other requester issued before it. A read waits
 only for writes that overlap it, and a write only for accesses that overlap it and for earlier
-writes of the same requester. A waiting access holds one of the four places that its requester has
-for its kind (read or write). When all four wait, the requester's later accesses wait behind them
-in request order, also those that overlap nothing.
+writes of the same requester. Each requester has four places for writes and eight for reads. A
+requester's request is taken while a place of its kind is free, and a read also only while fewer
+than four of its reads in places can issue, that is, do not wait for an overlapping write. Reads
+that wait for writes therefore never take the four places that independent reads need: with up
+to four of a requester's reads waiting for writes, its next read that overlaps nothing issues at
+the pace of a requester with no waiting read, and its later writes do not wait for those writes.
+A fifth waiting read takes one of the places left, and when all places of a kind are taken (eight
+waiting reads, or four waiting writes), the requester's later accesses wait behind them in request
+order, also those that overlap nothing.
 SLVERR and DECERR are errors as stated in the Errors table.
 
 L2 port
@@ -1136,7 +1186,14 @@ others as they drain. Packets that the engine receives for a slot that has nothi
 RESULT or GRANT left over from before a reset) are dropped and logged as bad packets. A GRANT for
 a local core or for the engine slot is expected while its slot has a command out on the link whose
 RESULT has not arrived. A leftover GRANT that meets a new command of its slot is therefore taken, and the DATA it
-sends is checked at its home like any other. A GRANT or
+sends is checked at its home like any other. The engine slot takes a grant only in its copy's
+phase: the buffer grant while the running GRAPH_COPY has sent its GRAPH_RECV and has no buffer
+grant yet, and a chunk grant only after the copy's length notice has left, for the transfer number
+of its buffer grant and while the copy has not failed. Any other grant to the engine slot, such as a
+chunk grant left over from a copy before the reset that meets a new GRAPH_RECV, is dropped with its
+credits returned and logged as a bad packet (code 4, address 0) with this tile, core 8 and
+GRAPH_RECV. No DATA answers it, so it can never carry the new copy's scratch data into the old
+buffer. A GRANT or
 DATA packet that such a reset drops is not sent again, so the transfer it belonged to never ends
 at its home and its queue waits as after an initiator reset. Software therefore quiesces payload
 traffic over a link before it resets the router side alone.
