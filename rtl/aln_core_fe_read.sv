@@ -310,14 +310,14 @@ module aln_core_fe_read
       .advance_i(rd_state_q == RdIdle)
   );
 
-  always_comb begin
-    rd_grant_idx = '0;
-    for (int e = 0; e < ReadEntries; e++) begin
-      if (rd_grant[e]) begin
-        rd_grant_idx = ReadIdxWidth'(e);
-      end
-    end
-  end
+  aln_onehot_index #(
+      .Width(ReadEntries)
+  ) u_grant_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(rd_grant),
+      .index_o (rd_grant_idx)
+  );
 
   // Read beats
   assign rd_page = rd_addr_q[OffsetWidth+:PageWidth];

@@ -285,14 +285,14 @@ module aln_graph_hash
   logic out_zero_q;
   logic [ProbeIdxWidth-1:0] want_index;
 
-  always_comb begin
-    want_index = '0;
-    for (int p = 0; p < Probes; p++) begin
-      if (want_grant[p]) begin
-        want_index = ProbeIdxWidth'(p);
-      end
-    end
-  end
+  aln_onehot_index #(
+      .Width(Probes)
+  ) u_want_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(want_grant),
+      .index_o (want_index)
+  );
 
   assign out_load = !out_valid_q && (beats_left_q == '0) && !clearing_q && !upd_valid_q
                     && (want != '0);
@@ -527,14 +527,14 @@ module aln_graph_hash
   // Results to the reorder buffer
   logic [ProbeIdxWidth-1:0] done_index;
 
-  always_comb begin
-    done_index = '0;
-    for (int p = 0; p < Probes; p++) begin
-      if (done_grant[p]) begin
-        done_index = ProbeIdxWidth'(p);
-      end
-    end
-  end
+  aln_onehot_index #(
+      .Width(Probes)
+  ) u_done_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(done_grant),
+      .index_o (done_index)
+  );
 
   assign done_valid_o = (done_want != '0) && !failed;
   assign done_rob_o = probe_q[done_index].rob;

@@ -83,14 +83,14 @@ module aln_graph_port
   // Beat channel owner
   logic [SourceWidth-1:0] pick_index;
 
-  always_comb begin
-    pick_index = '0;
-    for (int s = 0; s < Sources; s++) begin
-      if (pick[s]) begin
-        pick_index = SourceWidth'(s);
-      end
-    end
-  end
+  aln_onehot_index #(
+      .Width(Sources)
+  ) u_pick_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(pick),
+      .index_o (pick_index)
+  );
 
   assign mem_wdata_valid_o = write_active_q && wdata_valid_i[write_owner_q];
   assign mem_wdata_o = wdata_i[write_owner_q];

@@ -209,22 +209,31 @@ module aln_graph_visit
   logic [WayWidth-1:0] hit_index, free_index;
 
   always_comb begin
-    hit_index  = '0;
-    free_index = '0;
     for (int w = 0; w < Ways; w++) begin
       way_free[w] = (s5_line_q[w].epoch != epoch_q);
       way_hit[w]  = !way_free[w] && (s5_line_q[w].key == s5_word_q[MemAddrWidth-1:3]);
-      if (way_hit[w]) begin
-        hit_index = WayWidth'(w);
-      end
     end
     first_free = way_free & ~(way_free - 1'b1);
-    for (int w = 0; w < Ways; w++) begin
-      if (first_free[w]) begin
-        free_index = WayWidth'(w);
-      end
-    end
   end
+
+  // A key is in at most one way of its set
+  aln_onehot_index #(
+      .Width(Ways)
+  ) u_hit_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(way_hit),
+      .index_o (hit_index)
+  );
+
+  aln_onehot_index #(
+      .Width(Ways)
+  ) u_free_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(first_free),
+      .index_o (free_index)
+  );
 
   // Stage 6: allocate on a miss, or pass a miss in a full set to the hash
   logic allocate, to_hash, s6_miss;

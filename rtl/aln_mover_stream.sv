@@ -120,14 +120,14 @@ module aln_mover_stream
       .advance_i(rd_load)
   );
 
-  always_comb begin
-    rd_ctx = '0;
-    for (int c = 0; c < Contexts; c++) begin
-      if (rd_grant[c]) begin
-        rd_ctx = ctx_idx_t'(c);
-      end
-    end
-  end
+  aln_onehot_index #(
+      .Width(Contexts)
+  ) u_rd_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(rd_grant),
+      .index_o (rd_ctx)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -188,14 +188,14 @@ module aln_mover_stream
       .advance_i(emit_pick)
   );
 
-  always_comb begin
-    emit_ctx = '0;
-    for (int c = 0; c < Contexts; c++) begin
-      if (emit_grant[c]) begin
-        emit_ctx = ctx_idx_t'(c);
-      end
-    end
-  end
+  aln_onehot_index #(
+      .Width(Contexts)
+  ) u_emit_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(emit_grant),
+      .index_o (emit_ctx)
+  );
 
   // Done reporting
   logic [Contexts-1:0] done_want;
@@ -218,14 +218,14 @@ module aln_mover_stream
       .advance_i(done_ready_i)
   );
 
-  always_comb begin
-    done_ctx = '0;
-    for (int c = 0; c < Contexts; c++) begin
-      if (done_grant[c]) begin
-        done_ctx = ctx_idx_t'(c);
-      end
-    end
-  end
+  aln_onehot_index #(
+      .Width(Contexts)
+  ) u_done_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(done_grant),
+      .index_o (done_ctx)
+  );
 
   assign done_valid_o  = (done_want != '0);
   assign done_o.origin = job_q[done_ctx].origin;

@@ -224,6 +224,16 @@ module aln_payload_mover
   assign queue_move_ready_o = active_q && (queue_recv ? grant_recv_ready
                                                       : (source_grant[SrcQueue] && alloc));
 
+  logic [Domains-1:0][MoverContexts-1:0] domain_ctx;
+
+  always_comb begin
+    for (int d = 0; d < Domains; d++) begin
+      for (int c = 0; c < MoverContexts; c++) begin
+        domain_ctx[d][c] = (ctx_domain_q[c] == aln_domain_t'(d));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_domain_q   <= '0;
@@ -235,12 +245,7 @@ module aln_payload_mover
         ctx_domain_q[free_ctx] <= alloc_job.domain;
       end
       for (int d = 0; d < Domains; d++) begin
-        logic [CountWidth-1:0] count;
-        count = '0;
-        for (int c = 0; c < MoverContexts; c++) begin
-          count = count + CountWidth'(busy[c] && ctx_domain_q[c] == aln_domain_t'(d));
-        end
-        domain_count_q[d] <= count;
+        domain_count_q[d] <= CountWidth'($countones(busy & domain_ctx[d]));
       end
     end
   end

@@ -4,6 +4,7 @@ rtl/aln_graph_pkg.sv
 rtl/common/aln_fifo.sv
 rtl/common/aln_ram_1r1w.sv
 rtl/common/aln_rr_arb.sv
+rtl/common/aln_onehot_index.sv
 rtl/aln_graph_layout.sv
 rtl/aln_graph_hash.sv
 rtl/aln_graph_visit.sv

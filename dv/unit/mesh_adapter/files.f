@@ -3,6 +3,7 @@ rtl/aln_pkg.sv
 rtl/common/aln_fifo.sv
 rtl/common/aln_ram_1r1w.sv
 rtl/common/aln_rr_arb.sv
+rtl/common/aln_onehot_index.sv
 rtl/aln_mesh_tx.sv
 rtl/aln_mesh_rx_log.sv
 rtl/aln_mesh_rx.sv

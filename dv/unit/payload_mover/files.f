@@ -4,6 +4,7 @@ rtl/aln_mover_pkg.sv
 rtl/common/aln_fifo.sv
 rtl/common/aln_ram_1r1w.sv
 rtl/common/aln_rr_arb.sv
+rtl/common/aln_onehot_index.sv
 rtl/common/aln_wrr_arb.sv
 rtl/aln_mover_share.sv
 rtl/aln_mover_grant.sv
