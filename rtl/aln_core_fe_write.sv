@@ -413,6 +413,7 @@ module aln_core_fe_write
       expect_o.slot     = launch_cmd_q.slot;
       expect_o.dst_addr = launch_cmd_q.operand0[GlobalAddrWidth-1:0];
       expect_o.length   = launch_cmd_q.length;
+      expect_o.home     = home_of(launch_cmd_q.handle);
     end
   end
 

@@ -60,6 +60,7 @@ module aln_mesh_adapter
     output logic           data_tx_beat_ready_o,
     output logic           data_rx_hdr_valid_o,
     output aln_data_hdr_t  data_rx_hdr_o,
+    output aln_tile_t      data_rx_src_o,
     input  logic           data_rx_hdr_ready_i,
     output logic           data_rx_beat_valid_o,
     output aln_data_beat_t data_rx_beat_o,
@@ -120,6 +121,7 @@ module aln_mesh_adapter
   aln_data_beat_t loop_beat;
   logic rx_hdr_valid, rx_hdr_ready, rx_beat_valid, rx_beat_ready;
   aln_data_hdr_t  rx_hdr;
+  aln_tile_t      rx_src;
   aln_data_beat_t rx_beat;
   data_owner_e owner_d, owner_q, hdr_source;
   logic hdr_take, hdr_has_beats, beat_phase;
@@ -219,6 +221,7 @@ module aln_mesh_adapter
       .grant_ready_i    (rx_grant_ready),
       .data_hdr_valid_o (rx_hdr_valid),
       .data_hdr_o       (rx_hdr),
+      .data_src_o       (rx_src),
       .data_hdr_ready_i (rx_hdr_ready),
       .data_beat_valid_o(rx_beat_valid),
       .data_beat_o      (rx_beat),
@@ -341,6 +344,7 @@ module aln_mesh_adapter
   assign sink_hdr_valid = hdr_source != OwnerNone;
   assign data_rx_hdr_valid_o = rst_ni && sink_hdr_valid;
   assign data_rx_hdr_o = (hdr_source == OwnerLoop) ? loop_hdr : rx_hdr;
+  assign data_rx_src_o = (hdr_source == OwnerLoop) ? tile_id_i : rx_src;
   assign hdr_take = data_rx_hdr_valid_o && data_rx_hdr_ready_i;
   assign hdr_has_beats = has_beats(data_rx_hdr_o.dst_addr[LaneWidth-1:0], data_rx_hdr_o.bytes);
   assign rx_hdr_ready = hdr_source == OwnerLink && data_rx_hdr_ready_i;

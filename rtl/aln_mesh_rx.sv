@@ -40,6 +40,7 @@ module aln_mesh_rx
     input  logic           grant_ready_i,
     output logic           data_hdr_valid_o,
     output aln_data_hdr_t  data_hdr_o,
+    output aln_tile_t      data_src_o,
     input  logic           data_hdr_ready_i,
     output logic           data_beat_valid_o,
     output aln_data_beat_t data_beat_o,
@@ -438,6 +439,7 @@ module aln_mesh_rx
 
   assign data_hdr_valid_o = bulk_hdr_valid_q;
   assign data_hdr_o = bulk_hdr_q;
+  assign data_src_o = bulk_src_q;
   // The beats of a packet cut by a link reset are made up with no byte enabled, and an empty
   // packet with the error flag follows, so the transfer fails instead of counting missing bytes.
   // A flit whose last flag disagrees with the header's count is the router's filler after a cut

@@ -1,11 +1,12 @@
 // Bulk sink of the payload mover
 //
-// Incoming DATA is checked against the range of the transfer it names: a receive at this home
-// (kinds ENQ and GRAPH, by ordering table entry) or a dequeue expectation of a local core (kind
-// DEQ, by core and slot). Accepted packets are written through in pieces that end at 256-byte
-// boundaries, and dropped packets are still drained, so the sink waits only on memory writes and,
-// while error records back up, on the error log. A transfer ends when all its bytes are accounted
-// for and every write answered.
+// Incoming DATA is checked against the transfer it names: a receive at this home (kinds ENQ and
+// GRAPH, by ordering table entry) or a dequeue expectation of a local core (kind DEQ, by core and
+// slot). A packet from the wrong tile, with another total or ending off its total is a stray and
+// touches nothing, and one of the transfer outside its buffer fails the transfer. Accepted packets
+// are written through in pieces that end at 256-byte boundaries, and dropped packets are still
+// drained, so the sink waits only on memory writes. A transfer ends when all its bytes are
+// accounted for and every write answered.
 module aln_mover_sink
   import aln_pkg::*;
   import aln_mover_pkg::*;
@@ -25,6 +26,7 @@ module aln_mover_sink
 
     input  logic           hdr_valid_i,
     input  aln_data_hdr_t  hdr_i,
+    input  aln_tile_t      hdr_src_i,
     output logic           hdr_ready_o,
     input  logic           beat_valid_i,
     input  aln_data_beat_t beat_i,
@@ -36,7 +38,6 @@ module aln_mover_sink
     output logic           wdata_valid_o,
     output aln_mem_wdata_t wdata_o,
     input  logic           wdata_ready_i,
-    output logic           rsp_ready_o,
     input  logic           wr_rsp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  aln_mem_rsp_t   wr_rsp_i,
@@ -58,11 +59,12 @@ module aln_mover_sink
     output aln_ot_idx_t                     notice_entry_o,
     output logic        [ XferLenWidth-1:0] notice_bytes_o,
 
-    input  logic     stream_err_valid_i,
-    input  aln_err_t stream_err_i,
-    output logic     err_valid_o,
-    output aln_err_t err_o,
-    input  logic     err_ready_i
+    input  logic                        stream_err_valid_i,
+    input  aln_err_t                    stream_err_i,
+    output logic                        err_valid_o,
+    output aln_err_t                    err_o,
+    input  logic                        err_ready_i,
+    output logic     [ErrLostWidth-1:0] err_lost_o
 );
 
   `include "aln_assert.svh"
@@ -77,7 +79,7 @@ module aln_mover_sink
   typedef logic [IndexWidth-1:0] index_t;
 
   // Write IDs and records
-  logic id_valid, drop_room;
+  logic id_valid;
   logic [MemTagWidth-1:0] write_id;
   logic alloc;
   mv_wtag_t alloc_xfer;
@@ -86,16 +88,18 @@ module aln_mover_sink
   mv_wtag_t rsp_xfer;
 
   // Receive and expectation tables
-  logic [Recvs-1:0] recv_valid_q, recv_graph_q, recv_error_q, recv_last_q;
+  logic [Recvs-1:0] recv_valid_q, recv_used_q, recv_graph_q, recv_error_q, recv_last_q;
   logic [Recvs-1:0] recv_granted_q, recv_noticed_q;
   aln_maddr_t [Recvs-1:0] recv_base_q;
   logic [Recvs-1:0][XferLenWidth-1:0] recv_length_q, recv_count_q, recv_seen_q, recv_total_q;
   logic [Recvs-1:0][SegCountWidth-1:0] recv_pend_q;
   aln_core_id_t [Recvs-1:0] recv_src_q;
 
-  logic [Expects-1:0] exp_valid_q, exp_error_q, exp_last_q;
+  logic [Expects-1:0] exp_valid_q, exp_error_q, exp_last_q, exp_total_set_q;
   aln_maddr_t [Expects-1:0] exp_base_q;
+  aln_tile_t  [Expects-1:0] exp_home_q;
   logic [Expects-1:0][LengthWidth-1:0] exp_length_q, exp_total_q;
+  logic [Expects-1:0][LengthWidth:0] exp_count_q;
   logic [Expects-1:0][SegCountWidth-1:0] exp_pend_q;
   logic [Expects-1:0][CoreIdxWidth-1:0] exp_core_q;
   logic [Expects-1:0][SlotWidth-1:0] exp_slot_q;
@@ -105,11 +109,19 @@ module aln_mover_sink
     return index_t'({core, 3'b000}) + index_t'(core) + index_t'(slot);
   endfunction
 
+  function automatic logic [LengthWidth:0] sat_add(logic [LengthWidth:0] count,
+                                                   logic [ChunkLenWidth-1:0] bytes);
+    logic [LengthWidth+1:0] sum;
+    sum = (LengthWidth + 2)'(count) + (LengthWidth + 2)'(bytes);
+    return sum[LengthWidth+1] ? '1 : sum[LengthWidth:0];
+  endfunction
+
   // Header stage 0: name the transfer
   logic h0_valid_q, h0_move;
   aln_data_hdr_t h0_hdr_q;
   logic h0_deq_q, h0_named_q;
   index_t h0_index_q;
+  aln_tile_t h0_src_q;
   logic h0_deq, h0_named;
   index_t h0_index;
 
@@ -132,7 +144,7 @@ module aln_mover_sink
   /* verilator lint_off UNUSEDSIGNAL */
   aln_data_hdr_t h1_hdr_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic h1_deq_q, h1_known_q, h1_tile_ok_q;
+  logic h1_deq_q, h1_known_q, h1_tile_ok_q, h1_peer_ok_q;
   logic h1_granted_q, h1_noticed_q, h1_total_same_q, h1_at_base_q;
   index_t h1_index_q;
   logic [MemAddrWidth:0] h1_diff_q;
@@ -141,24 +153,18 @@ module aln_mover_sink
   logic lookup_known;
   aln_maddr_t lookup_base;
   logic [XferLenWidth-1:0] lookup_length;
-  aln_core_id_t lookup_src;
-  logic lookup_granted, lookup_noticed;
+  aln_core_id_t lookup_name;
+  aln_tile_t lookup_peer;
+  logic lookup_granted, lookup_noticed, lookup_total_same;
   logic [XferLenWidth-1:0] lookup_total;
-  logic notice_take;
+  logic notice_take, h1_count;
+  logic [CoreIdxWidth-1:0] h0_deq_core;
 
+  assign h0_deq_core = h0_hdr_q.xfer_id[SlotWidth+:CoreIdxWidth];
+
+  // A code-10 record names the last transfer of the packet's kind on its entry, ended or not, so
+  // the name does not depend on when the packet comes
   always_comb begin
-    if (h0_deq_q) begin
-      lookup_known  = h0_named_q && exp_valid_q[h0_index_q];
-      lookup_base   = exp_base_q[h0_index_q];
-      lookup_length = XferLenWidth'(exp_length_q[h0_index_q]);
-      lookup_src    = '{tile: tile_id_i, core: exp_core_q[h0_index_q]};
-    end else begin
-      lookup_known = h0_named_q && recv_valid_q[h0_index_q[OtIdxWidth-1:0]]
-                     && (recv_graph_q[h0_index_q[OtIdxWidth-1:0]] == (h0_hdr_q.kind == XFER_GRAPH));
-      lookup_base = recv_base_q[h0_index_q[OtIdxWidth-1:0]];
-      lookup_length = recv_length_q[h0_index_q[OtIdxWidth-1:0]];
-      lookup_src = recv_src_q[h0_index_q[OtIdxWidth-1:0]];
-    end
     lookup_granted = recv_granted_q[h0_index_q[OtIdxWidth-1:0]];
     lookup_noticed = recv_noticed_q[h0_index_q[OtIdxWidth-1:0]];
     lookup_total   = recv_total_q[h0_index_q[OtIdxWidth-1:0]];
@@ -167,12 +173,39 @@ module aln_mover_sink
       lookup_noticed = 1'b1;
       lookup_total   = h1_hdr_q.total;
     end
+    if (h0_deq_q) begin
+      lookup_known  = h0_named_q && exp_valid_q[h0_index_q];
+      lookup_base   = exp_base_q[h0_index_q];
+      lookup_length = XferLenWidth'(exp_length_q[h0_index_q]);
+      lookup_peer   = exp_home_q[h0_index_q];
+      lookup_name   = h0_named_q ? '{tile: tile_id_i, core: h0_deq_core} : '0;
+      // The first packet a dequeue takes sets its total, also when it is taken in stage 2 now
+      if (h1_count && h1_deq_q && h1_index_q == h0_index_q) begin
+        lookup_total_same = (h0_hdr_q.total == h1_hdr_q.total);
+      end else if (exp_total_set_q[h0_index_q]) begin
+        lookup_total_same = (h0_hdr_q.total == XferLenWidth'(exp_total_q[h0_index_q]));
+      end else begin
+        lookup_total_same = (h0_hdr_q.total[XferLenWidth-1:LengthWidth] == '0);
+      end
+    end else begin
+      lookup_known = h0_named_q && recv_valid_q[h0_index_q[OtIdxWidth-1:0]]
+                     && (recv_graph_q[h0_index_q[OtIdxWidth-1:0]] == (h0_hdr_q.kind == XFER_GRAPH));
+      lookup_base = recv_base_q[h0_index_q[OtIdxWidth-1:0]];
+      lookup_length = recv_length_q[h0_index_q[OtIdxWidth-1:0]];
+      lookup_peer = recv_src_q[h0_index_q[OtIdxWidth-1:0]].tile;
+      lookup_name = (h0_named_q && recv_used_q[h0_index_q[OtIdxWidth-1:0]]
+                     && (recv_graph_q[h0_index_q[OtIdxWidth-1:0]] == (h0_hdr_q.kind == XFER_GRAPH)))
+                    ? recv_src_q[h0_index_q[OtIdxWidth-1:0]] : '0;
+      lookup_total_same = (h0_hdr_q.kind == XFER_GRAPH) ? (h0_hdr_q.total == lookup_total)
+                          : (h0_hdr_q.total == lookup_length);
+    end
   end
 
   // Header stage 2: decide, account and queue the writes
   logic decision_full;
   mv_decision_t decision_in;
-  logic in_range, expected, graph_packet, notice_shape, abort_shape;
+  logic in_range, in_buffer, ends_ok, belongs, range_fail, expected, graph_packet;
+  logic notice_shape, abort_shape;
   logic [OffsetWidth:0] range_end;
   logic [SegCountWidth-1:0] h1_segs;
   logic [BurstOffsetWidth+ChunkLenWidth:0] seg_span;
@@ -194,15 +227,21 @@ module aln_mover_sink
     end else begin
       expected = h1_total_same_q && ((h1_hdr_q.bytes != '0) || (h1_hdr_q.error && !h1_hdr_q.last));
     end
+    belongs = h1_known_q && h1_tile_ok_q && h1_peer_ok_q
+              && (graph_packet ? expected : h1_total_same_q);
   end
 
   always_comb begin
     range_end = (OffsetWidth + 1)'(h1_diff_q[OffsetWidth-1:0]) + (OffsetWidth + 1)'(h1_hdr_q.bytes);
     // A packet without bytes writes nothing, so only its transfer is checked
-    in_range = h1_known_q && h1_tile_ok_q && expected
-               && ((h1_hdr_q.bytes == '0)
-                   || (!h1_diff_q[MemAddrWidth] && (h1_diff_q[MemAddrWidth-1:OffsetWidth] == '0)
-                       && (range_end <= (OffsetWidth + 1)'(h1_length_q))));
+    in_buffer = (h1_hdr_q.bytes == '0)
+                || (!h1_diff_q[MemAddrWidth] && (h1_diff_q[MemAddrWidth-1:OffsetWidth] == '0)
+                    && (range_end <= (OffsetWidth + 1)'(h1_length_q)));
+    ends_ok = (h1_hdr_q.bytes == '0)
+              || ((range_end <= (OffsetWidth + 1)'(h1_hdr_q.total))
+                  && (!h1_hdr_q.last || range_end == (OffsetWidth + 1)'(h1_hdr_q.total)));
+    in_range = belongs && in_buffer && ends_ok;
+    range_fail = belongs && !in_buffer;
     seg_span = (BurstOffsetWidth + ChunkLenWidth + 1)'(h1_hdr_q.dst_addr[BurstOffsetWidth-1:0])
                + (BurstOffsetWidth + ChunkLenWidth + 1)'(h1_hdr_q.bytes)
                + (BurstOffsetWidth + ChunkLenWidth + 1)'(MaxBurstBytes - 1);
@@ -217,7 +256,7 @@ module aln_mover_sink
     decision_in.offset = in_range ? h1_diff_q[OffsetWidth-1:0] : '0;
   end
 
-  assign h1_move = h1_valid_q && !decision_full && drop_room;
+  assign h1_move = h1_valid_q && !decision_full;
   assign h0_move = h0_valid_q && (!h1_valid_q || h1_move);
   assign hdr_ready_o = !h0_valid_q || h0_move;
 
@@ -228,11 +267,13 @@ module aln_mover_sink
       h0_deq_q        <= 1'b0;
       h0_named_q      <= 1'b0;
       h0_index_q      <= '0;
+      h0_src_q        <= '0;
       h1_valid_q      <= 1'b0;
       h1_hdr_q        <= '0;
       h1_deq_q        <= 1'b0;
       h1_known_q      <= 1'b0;
       h1_tile_ok_q    <= 1'b0;
+      h1_peer_ok_q    <= 1'b0;
       h1_index_q      <= '0;
       h1_diff_q       <= '0;
       h1_length_q     <= '0;
@@ -248,6 +289,7 @@ module aln_mover_sink
         h0_deq_q   <= h0_deq;
         h0_named_q <= h0_named;
         h0_index_q <= h0_index;
+        h0_src_q   <= hdr_src_i;
       end
       if (h0_move) begin
         h1_valid_q <= 1'b1;
@@ -255,13 +297,14 @@ module aln_mover_sink
         h1_deq_q <= h0_deq_q;
         h1_known_q <= lookup_known;
         h1_tile_ok_q <= (home_of(h0_hdr_q.dst_addr) == tile_id_i);
+        h1_peer_ok_q <= (h0_src_q == lookup_peer);
         h1_index_q <= h0_index_q;
         h1_diff_q <= {1'b0, h0_hdr_q.dst_addr[MemAddrWidth-1:0]} - {1'b0, lookup_base};
         h1_length_q <= lookup_length;
-        h1_src_q <= lookup_known ? lookup_src : '0;
+        h1_src_q <= lookup_name;
         h1_granted_q <= lookup_granted;
         h1_noticed_q <= lookup_noticed;
-        h1_total_same_q <= (h0_hdr_q.total == lookup_total);
+        h1_total_same_q <= lookup_total_same;
         // An empty packet is sent from the start of its beat
         h1_at_base_q    <= (h0_hdr_q.dst_addr[MemAddrWidth-1:BeatOffsetWidth]
                             == lookup_base[MemAddrWidth-1:BeatOffsetWidth]);
@@ -294,7 +337,6 @@ module aln_mover_sink
   );
 
   // Accounting
-  logic h1_count;
   logic recv_report, expect_report;
   aln_ot_idx_t recv_report_index;
   logic [ExpectIdxWidth-1:0] expect_report_index;
@@ -304,8 +346,8 @@ module aln_mover_sink
   logic [Recvs-1:0] recv_hit, recv_rsp_hit;
   logic [Expects-1:0] exp_hit, exp_rsp_hit;
 
-  // A stray packet counts toward nothing, so it can neither end nor stall its receive
-  assign h1_count = h1_move && h1_known_q && expected;
+  // A stray packet counts toward nothing, so it can neither end nor stall its transfer
+  assign h1_count = h1_move && (in_range || range_fail);
   assign notice_take = h1_move && in_range && graph_packet && notice_shape && !h1_noticed_q;
 
   always_comb begin
@@ -322,6 +364,7 @@ module aln_mover_sink
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recv_valid_q  <= '0;
+      recv_used_q   <= '0;
       recv_graph_q  <= '0;
       recv_error_q  <= '0;
       recv_last_q   <= '0;
@@ -337,9 +380,12 @@ module aln_mover_sink
       exp_valid_q   <= '0;
       exp_error_q   <= '0;
       exp_last_q    <= '0;
+      exp_total_set_q <= '0;
       exp_base_q    <= '0;
+      exp_home_q    <= '0;
       exp_length_q  <= '0;
       exp_total_q   <= '0;
+      exp_count_q   <= '0;
       exp_pend_q    <= '0;
       exp_core_q    <= '0;
       exp_slot_q    <= '0;
@@ -353,7 +399,7 @@ module aln_mover_sink
           if (in_range) begin
             recv_count_q[e] <= recv_count_q[e] + XferLenWidth'(h1_hdr_q.bytes);
           end
-          if (!in_range || h1_hdr_q.error) begin
+          if (range_fail || h1_hdr_q.error) begin
             recv_error_q[e] <= 1'b1;
           end
           if (h1_hdr_q.last) begin
@@ -376,6 +422,7 @@ module aln_mover_sink
         end
         if (recv_valid_i && recv_i.entry == aln_ot_idx_t'(e)) begin
           recv_valid_q[e]  <= 1'b1;
+          recv_used_q[e]   <= 1'b1;
           recv_graph_q[e]  <= (recv_i.xfer_kind == XFER_GRAPH);
           recv_src_q[e]    <= recv_i.initiator;
           recv_error_q[e]  <= 1'b0;
@@ -394,12 +441,14 @@ module aln_mover_sink
         exp_pend_q[e] <= exp_pend_q[e] + (exp_hit[e] ? h1_segs : '0)
                          - SegCountWidth'(exp_rsp_hit[e]);
         if (exp_hit[e]) begin
-          if (!in_range || h1_hdr_q.error) begin
+          exp_count_q[e] <= sat_add(exp_count_q[e], h1_hdr_q.bytes);
+          exp_total_set_q[e] <= 1'b1;
+          exp_total_q[e] <= LengthWidth'(h1_hdr_q.total);
+          if (range_fail || h1_hdr_q.error) begin
             exp_error_q[e] <= 1'b1;
           end
           if (h1_hdr_q.last) begin
-            exp_last_q[e]  <= 1'b1;
-            exp_total_q[e] <= LengthWidth'(h1_hdr_q.total);
+            exp_last_q[e] <= 1'b1;
           end
         end
         if (exp_rsp_hit[e] && rsp_error) begin
@@ -409,14 +458,17 @@ module aln_mover_sink
           exp_valid_q[e] <= 1'b0;
         end
         if (expect_valid_i && expect_index(expect_i.core, expect_i.slot) == index_t'(e)) begin
-          exp_valid_q[e]  <= !expect_i.cancel;
-          exp_error_q[e]  <= 1'b0;
-          exp_last_q[e]   <= 1'b0;
-          exp_base_q[e]   <= expect_i.dst_addr[MemAddrWidth-1:0];
+          exp_valid_q[e] <= !expect_i.cancel;
+          exp_error_q[e] <= 1'b0;
+          exp_last_q[e] <= 1'b0;
+          exp_total_set_q[e] <= 1'b0;
+          exp_count_q[e] <= '0;
+          exp_home_q[e] <= expect_i.home;
+          exp_base_q[e] <= expect_i.dst_addr[MemAddrWidth-1:0];
           exp_length_q[e] <= expect_i.length;
-          exp_total_q[e]  <= '0;
-          exp_core_q[e]   <= expect_i.core;
-          exp_slot_q[e]   <= expect_i.slot;
+          exp_total_q[e] <= '0;
+          exp_core_q[e] <= expect_i.core;
+          exp_slot_q[e] <= expect_i.slot;
         end
       end
     end
@@ -424,8 +476,8 @@ module aln_mover_sink
 
   // Completion: the ready vectors are registered and the lowest entry reports first. A payload
   // receive ends when its bytes have all been written, or once its last packet has come and the
-  // dropped bytes make up the rest. A stray packet out of range therefore never ends a receive
-  // early, and no packet of the transfer is left to land in the next user of the entry.
+  // dropped bytes make up the rest, and a dequeue once its last packet has come and its bytes make
+  // up the total. No packet of the transfer is then left to land in the next user of the entry.
   logic [Recvs-1:0] recv_complete;
 
   always_comb begin
@@ -448,6 +500,7 @@ module aln_mover_sink
       end
       for (int e = 0; e < Expects; e++) begin
         exp_ready_q[e] <= exp_valid_q[e] && (exp_pend_q[e] == '0) && exp_last_q[e]
+                          && (exp_count_q[e] >= (LengthWidth + 1)'(exp_total_q[e]))
                           && !(expect_report && expect_report_index == ExpectIdxWidth'(e))
                           && !(expect_valid_i
                                && expect_index(expect_i.core, expect_i.slot) == index_t'(e));
@@ -542,7 +595,6 @@ module aln_mover_sink
       .alloc_i           (alloc),
       .alloc_xfer_i      (alloc_xfer),
       .alloc_offset_i    (alloc_offset),
-      .rsp_ready_o       (rsp_ready_o),
       .wr_rsp_valid_i    (wr_rsp_valid_i),
       .wr_rsp_i          (wr_rsp_i),
       .rd_rsp_error_i    (rd_rsp_error_i),
@@ -553,14 +605,14 @@ module aln_mover_sink
       .xfer_base_i       (xfer_base),
       .xfer_src_i        (xfer_src),
       .xfer_opcode_i     (xfer_opcode),
-      .drop_room_o       (drop_room),
       .drop_valid_i      (drop_valid),
       .drop_i            (drop_err),
       .stream_err_valid_i(stream_err_valid_i),
       .stream_err_i      (stream_err_i),
       .err_valid_o       (err_valid_o),
       .err_o             (err_o),
-      .err_ready_i       (err_ready_i)
+      .err_ready_i       (err_ready_i),
+      .err_lost_o        (err_lost_o)
   );
 
   // Assertions
@@ -579,7 +631,10 @@ module aln_mover_sink
   `ALN_ASSERT(NoticeOnce_A, notice_take |-> !recv_noticed_q[h1_index_q[OtIdxWidth-1:0]])
   `ALN_ASSERT_KNOWN(HdrReadyKnown_A, {hdr_ready_o, beat_ready_o})
   `ALN_COVER(RangeDrop_C, h1_move && !in_range)
-  `ALN_COVER(RangeDropLive_C, h1_move && h1_known_q && !in_range)
+  `ALN_COVER(RangeDropLive_C, h1_move && range_fail)
+  `ALN_COVER(StrayFromOtherTile_C, h1_move && h1_known_q && !h1_peer_ok_q)
+  `ALN_COVER(StrayTotal_C, h1_move && h1_known_q && !graph_packet && !h1_total_same_q)
+  `ALN_COVER(StrayEnd_C, h1_move && belongs && in_buffer && !ends_ok)
   `ALN_COVER(GraphStray_C, h1_move && h1_known_q && graph_packet && !expected)
   `ALN_COVER(
       EmptyGraphError_C,

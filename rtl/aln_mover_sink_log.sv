@@ -4,8 +4,8 @@
 // offset of its packet within the transfer. A response hands the transfer to the accounting in the
 // same cycle, and a failed write becomes a record whose address we add from the transfer's base and
 // that offset. Range drops, write errors and the streams' read errors meet in a four-entry queue
-// that hands a record to the log whenever the log's holding register is free, and we stop taking
-// responses and range drops while the queue could not keep what they might bring.
+// that hands a record to the log whenever the log's holding register is free. A record that finds
+// the queue full is counted as lost, so responses and packets never wait for the log.
 module aln_mover_sink_log
   import aln_pkg::*;
   import aln_mover_pkg::*;
@@ -20,12 +20,11 @@ module aln_mover_sink_log
     input  mv_wtag_t                    alloc_xfer_i,
     input  logic     [XferLenWidth-1:0] alloc_offset_i,
 
-    output logic         rsp_ready_o,
-    input  logic         wr_rsp_valid_i,
+    input logic         wr_rsp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  aln_mem_rsp_t wr_rsp_i,
+    input aln_mem_rsp_t wr_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         rd_rsp_error_i,
+    input logic         rd_rsp_error_i,
 
     output logic     rsp_valid_o,
     output logic     rsp_error_o,
@@ -36,15 +35,15 @@ module aln_mover_sink_log
     input  aln_core_id_t xfer_src_i,
     input  aln_opcode_e  xfer_opcode_i,
 
-    output logic     drop_room_o,
-    input  logic     drop_valid_i,
-    input  aln_err_t drop_i,
-    input  logic     stream_err_valid_i,
-    input  aln_err_t stream_err_i,
+    input logic     drop_valid_i,
+    input aln_err_t drop_i,
+    input logic     stream_err_valid_i,
+    input aln_err_t stream_err_i,
 
-    output logic     err_valid_o,
-    output aln_err_t err_o,
-    input  logic     err_ready_i
+    output logic                        err_valid_o,
+    output aln_err_t                    err_o,
+    input  logic                        err_ready_i,
+    output logic     [ErrLostWidth-1:0] err_lost_o
 );
 
   `include "aln_assert.svh"
@@ -177,23 +176,13 @@ module aln_mover_sink_log
 
   assign look_xfer_o = failed_xfer_q;
 
-  // Record queue
-  //
-  // The log may leave the queue waiting for any number of cycles, so every record is budgeted
-  // before its cause is taken. A response taken in cycle t may bring a record up to three cycles
-  // later, so we count the records in the queue, the write errors in their three stages and a
-  // read error the stream may raise next cycle. Responses and range drops are taken only while
-  // that count leaves room for one of each.
-  localparam int unsigned RecordBudgetWidth = $clog2(RecordDepth + 5);
-  localparam int unsigned RoomLimit = RecordDepth - 2;
-
+  // Record queue. Records of one cycle enter in the order drop, write error, read error, and
+  // those that find no place are counted as lost.
   aln_err_t [RecordDepth-1:0] record_q, record_d;
-  logic [RecordCountWidth-1:0] record_count_q, record_count_d, record_kept;
+  logic [RecordCountWidth-1:0] record_count_q, record_count_d, record_kept, record_room;
   aln_err_t [Pushes-1:0] push_err;
-  logic [PushCountWidth-1:0] push_count;
+  logic [PushCountWidth-1:0] push_count, push_kept;
   logic record_pop;
-  logic [RecordBudgetWidth-1:0] budget_d;
-  logic room_q;
 
   always_comb begin
     push_err   = '0;
@@ -212,41 +201,37 @@ module aln_mover_sink_log
     end
   end
 
-  assign record_pop  = (record_count_q != '0) && err_ready_i;
+  assign record_pop = (record_count_q != '0) && err_ready_i;
   assign record_kept = record_count_q - RecordCountWidth'(record_pop);
+  assign record_room = RecordCountWidth'(RecordDepth) - record_kept;
+  assign push_kept   = (RecordCountWidth'(push_count) > record_room) ? PushCountWidth'(record_room)
+                                                                     : push_count;
 
   always_comb begin
     for (int i = 0; i < RecordDepth; i++) begin
       if (RecordCountWidth'(i) < record_kept) begin
         record_d[i] = record_pop ? record_q[(i+1<RecordDepth)?i+1 : i] : record_q[i];
-      end else if (RecordCountWidth'(i) < record_kept + RecordCountWidth'(push_count)) begin
+      end else if (RecordCountWidth'(i) < record_kept + RecordCountWidth'(push_kept)) begin
         record_d[i] = push_err[PushCountWidth'(RecordCountWidth'(i)-record_kept)];
       end else begin
         record_d[i] = record_q[i];
       end
     end
-    record_count_d = record_kept + RecordCountWidth'(push_count);
+    record_count_d = record_kept + RecordCountWidth'(push_kept);
   end
-
-  // Budget of the next cycle
-  assign budget_d = RecordBudgetWidth'(record_count_d) + RecordBudgetWidth'(rsp_error_o)
-                    + RecordBudgetWidth'(failed_valid_q) + RecordBudgetWidth'(look_valid_q)
-                    + RecordBudgetWidth'(rd_rsp_error_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_q       <= '0;
       record_count_q <= '0;
-      room_q         <= 1'b1;
+      err_lost_o     <= '0;
     end else begin
       record_q       <= record_d;
       record_count_q <= record_count_d;
-      room_q         <= (budget_d <= RecordBudgetWidth'(RoomLimit));
+      err_lost_o     <= ErrLostWidth'(push_count - push_kept);
     end
   end
 
-  assign rsp_ready_o = room_q;
-  assign drop_room_o = room_q;
   assign err_valid_o = record_pop;
   assign err_o = record_q[0];
 
@@ -255,24 +240,12 @@ module aln_mover_sink_log
   `ALN_ASSERT(IdFreeOnAlloc_A, alloc_i |-> id_valid_o && !busy_q[free_id_q])
   `ALN_ASSERT(RspIdBusy_A, wr_rsp_valid_i |-> busy_q[rsp_id])
   `ALN_ASSERT(RspTagInRange_A, wr_rsp_valid_i |-> wr_rsp_i.tag < MemTagWidth'(Ids))
-  `ALN_ASSERT(RspHasRoom_A, wr_rsp_valid_i || rd_rsp_error_i |-> rsp_ready_o)
-  `ALN_ASSERT(DropHasRoom_A, drop_valid_i |-> drop_room_o)
-  `ALN_ASSERT(StreamErrBudgeted_A, stream_err_valid_i |-> $past(rd_rsp_error_i))
-`ifndef SYNTHESIS
-  // Records queued or on their way, and what this cycle may add
-  logic [RecordBudgetWidth-1:0] committed;
-
-  assign committed = RecordBudgetWidth'(record_count_q) + RecordBudgetWidth'(failed_valid_q)
-                     + RecordBudgetWidth'(look_valid_q) + RecordBudgetWidth'(write_valid_q)
-                     + RecordBudgetWidth'(stream_err_valid_i) + RecordBudgetWidth'(drop_valid_i)
-                     + RecordBudgetWidth'(wr_rsp_valid_i || rd_rsp_error_i);
-
-  `ALN_ASSERT(RecordNoOverflow_A, 32'(committed) <= RecordDepth)
-`endif
+  `ALN_ASSERT(StreamErrAfterRead_A, stream_err_valid_i |-> $past(rd_rsp_error_i))
+  `ALN_ASSERT(RecordCountBound_A, 32'(record_count_q) <= RecordDepth)
   `ALN_COVER(TwoRecords_C, push_count >= 2)
   `ALN_COVER(ThreeRecords_C, push_count == 3)
   `ALN_COVER(QueueFull_C, record_count_q == RecordCountWidth'(RecordDepth))
   `ALN_COVER(LogWaits_C, record_count_q != '0 && !err_ready_i)
-  `ALN_COVER(ResponsesHeld_C, !rsp_ready_o)
+  `ALN_COVER(RecordLost_C, push_kept != push_count)
 
 endmodule

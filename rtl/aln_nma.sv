@@ -246,6 +246,7 @@ module aln_nma
   logic                                                 pm_data_tx_beat_ready;
   logic                                                 pm_data_rx_hdr_valid;
   aln_data_hdr_t                                        pm_data_rx_hdr;
+  aln_tile_t                                            pm_data_rx_src;
   logic                                                 pm_data_rx_hdr_ready;
   logic                                                 pm_data_rx_beat_valid;
   aln_data_beat_t                                       pm_data_rx_beat;
@@ -283,6 +284,7 @@ module aln_nma
   /* verilator lint_off UNUSEDSIGNAL */
   logic             [   ErrSources-1:0]                 err_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  aln_lost_t                                            err_lost;
   aln_dom_evt_t                                         adm_dom_evt;
 
   // Reset
@@ -406,6 +408,7 @@ module aln_nma
       .data_tx_beat_ready_o(pm_data_tx_beat_ready),
       .data_rx_hdr_valid_o (pm_data_rx_hdr_valid),
       .data_rx_hdr_o       (pm_data_rx_hdr),
+      .data_rx_src_o       (pm_data_rx_src),
       .data_rx_hdr_ready_i (pm_data_rx_hdr_ready),
       .data_rx_beat_valid_o(pm_data_rx_beat_valid),
       .data_rx_beat_o      (pm_data_rx_beat),
@@ -659,6 +662,7 @@ module aln_nma
       .data_tx_beat_ready_i(pm_data_tx_beat_ready),
       .data_rx_hdr_valid_i (pm_data_rx_hdr_valid),
       .data_rx_hdr_i       (pm_data_rx_hdr),
+      .data_rx_src_i       (pm_data_rx_src),
       .data_rx_hdr_ready_o (pm_data_rx_hdr_ready),
       .data_rx_beat_valid_i(pm_data_rx_beat_valid),
       .data_rx_beat_i      (pm_data_rx_beat),
@@ -674,7 +678,8 @@ module aln_nma
       .mem_rsp_ready_o     (mem_rsp_ready[MEMREQ_MOVER]),
       .err_valid_o         (err_valid[6]),
       .err_o               (err[6]),
-      .err_ready_i         (err_ready[6])
+      .err_ready_i         (err_ready[6]),
+      .err_lost_o          (err_lost)
   );
 
   // Graph copy
@@ -838,6 +843,7 @@ module aln_nma
       .err_valid_i  (err_valid),
       .err_i        (err),
       .err_ready_o  (err_ready),
+      .err_lost_i   (err_lost),
       .err_pending_o(err_pending),
       .wm_drop_i    (wm_drop),
       .dom_evt_i    (adm_dom_evt),

@@ -47,6 +47,7 @@ module aln_payload_mover
     input  logic           data_tx_beat_ready_i,
     input  logic           data_rx_hdr_valid_i,
     input  aln_data_hdr_t  data_rx_hdr_i,
+    input  aln_tile_t      data_rx_src_i,
     output logic           data_rx_hdr_ready_o,
     input  logic           data_rx_beat_valid_i,
     input  aln_data_beat_t data_rx_beat_i,
@@ -62,9 +63,10 @@ module aln_payload_mover
     input  aln_mem_rsp_t   mem_rsp_i,
     output logic           mem_rsp_ready_o,
 
-    output logic     err_valid_o,
-    output aln_err_t err_o,
-    input  logic     err_ready_i
+    output logic                        err_valid_o,
+    output aln_err_t                    err_o,
+    input  logic                        err_ready_i,
+    output logic     [ErrLostWidth-1:0] err_lost_o
 );
 
   `include "aln_assert.svh"
@@ -83,7 +85,7 @@ module aln_payload_mover
   logic active_q;
   logic queue_move_valid, graph_move_valid, grant_rx_valid, expect_valid;
   logic data_rx_hdr_valid, data_rx_beat_valid, mem_rsp_valid;
-  logic sink_hdr_ready, sink_beat_ready, sink_rsp_ready;
+  logic sink_hdr_ready, sink_beat_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -99,7 +101,7 @@ module aln_payload_mover
   assign expect_valid = active_q && expect_valid_i;
   assign data_rx_hdr_valid = active_q && data_rx_hdr_valid_i;
   assign data_rx_beat_valid = active_q && data_rx_beat_valid_i;
-  assign mem_rsp_valid = active_q && sink_rsp_ready && mem_rsp_valid_i;
+  assign mem_rsp_valid = active_q && mem_rsp_valid_i;
   assign data_rx_hdr_ready_o = active_q && sink_hdr_ready;
   assign data_rx_beat_ready_o = active_q && sink_beat_ready;
 
@@ -271,9 +273,9 @@ module aln_payload_mover
     end
   end
 
-  // The streams reserved buffer room before they read, so responses wait only while the sink's
-  // error records back up
-  assign mem_rsp_ready_o = active_q && sink_rsp_ready;
+  // The streams reserved buffer room before they read, and the sink counts the records it cannot
+  // queue, so responses never wait
+  assign mem_rsp_ready_o = active_q;
 
   // Completions
   logic recv_done_valid;
@@ -368,6 +370,7 @@ module aln_payload_mover
       .buffer_sent_entry_i(aln_ot_idx_t'(grant_tx_o.xfer_id)),
       .hdr_valid_i        (data_rx_hdr_valid),
       .hdr_i              (data_rx_hdr_i),
+      .hdr_src_i          (data_rx_src_i),
       .hdr_ready_o        (sink_hdr_ready),
       .beat_valid_i       (data_rx_beat_valid),
       .beat_i             (data_rx_beat_i),
@@ -378,7 +381,6 @@ module aln_payload_mover
       .wdata_valid_o      (mem_wdata_valid_o),
       .wdata_o            (mem_wdata_o),
       .wdata_ready_i      (mem_wdata_ready_i),
-      .rsp_ready_o        (sink_rsp_ready),
       .wr_rsp_valid_i     (mem_rsp_valid && mem_rsp_i.write),
       .wr_rsp_i           (mem_rsp_i),
       .rd_rsp_error_i     (mem_rsp_valid && !mem_rsp_i.write && mem_rsp_i.error),
@@ -397,7 +399,8 @@ module aln_payload_mover
       .stream_err_i       (stream_record),
       .err_valid_o        (sink_err_valid),
       .err_o              (sink_err),
-      .err_ready_i        (err_ready_i)
+      .err_ready_i        (err_ready_i),
+      .err_lost_o         (err_lost_o)
   );
 
   aln_mover_stream u_stream (

@@ -397,6 +397,7 @@ package aln_pkg;
     aln_gaddr_t              dst_addr;
     logic [LengthWidth-1:0]  length;
     logic                    cancel;
+    aln_tile_t               home;
   } aln_expect_t;
 
   typedef struct packed {
@@ -579,6 +580,10 @@ package aln_pkg;
   } aln_err_t;
 
   localparam int unsigned ErrSources = 11;
+
+  // Records the payload mover made but could not queue in one cycle, 0 to 3
+  localparam int unsigned ErrLostWidth = 2;
+  typedef logic [ErrLostWidth-1:0] aln_lost_t;
 
   // Per-domain counter events
   typedef struct packed {

@@ -27,6 +27,7 @@ module aln_regs
     input  logic         [ErrSources-1:0]       err_valid_i,
     input  aln_err_t     [ErrSources-1:0]       err_i,
     output logic         [ErrSources-1:0]       err_ready_o,
+    input  aln_lost_t                           err_lost_i,
     output logic                                err_pending_o,
     input  logic                                wm_drop_i,
     input  aln_dom_evt_t                        dom_evt_i,
@@ -282,8 +283,10 @@ module aln_regs
   logic [DropCountWidth-1:0] event_drops_q;
 
   assign log_full = (log_count_q == (LogIdxWidth + 1)'(ErrorLogDepth));
+  // Records that the payload mover could not queue count like pulses that found their holding
+  // register full
   assign overflow_next = (OverflowWidth + 1)'(overflow_q) + (OverflowWidth + 1)'(dropped)
-      + (OverflowWidth + 1)'(hold_take && log_full);
+      + (OverflowWidth + 1)'(hold_take && log_full) + (OverflowWidth + 1)'(err_lost_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

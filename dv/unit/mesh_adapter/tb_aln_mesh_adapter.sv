@@ -56,6 +56,7 @@ module tb_aln_mesh_adapter;
   aln_data_beat_t [Sides-1:0] dtx_beat;
   logic [Sides-1:0] drx_hdr_valid, drx_hdr_ready, drx_beat_valid, drx_beat_ready;
   aln_data_hdr_t  [Sides-1:0] drx_hdr;
+  aln_tile_t      [Sides-1:0] drx_src;
   aln_data_beat_t [Sides-1:0] drx_beat;
   logic           [Sides-1:0] err_valid, err_ready;
   aln_err_t       [Sides-1:0] err;
@@ -109,6 +110,7 @@ module tb_aln_mesh_adapter;
         .data_tx_beat_ready_o(dtx_beat_ready[i]),
         .data_rx_hdr_valid_o (drx_hdr_valid[i]),
         .data_rx_hdr_o       (drx_hdr[i]),
+        .data_rx_src_o       (drx_src[i]),
         .data_rx_hdr_ready_i (drx_hdr_ready[i]),
         .data_rx_beat_valid_o(drx_beat_valid[i]),
         .data_rx_beat_o      (drx_beat[i]),
@@ -883,6 +885,11 @@ module tb_aln_mesh_adapter;
         if (drx_hdr_valid[i] && drx_hdr_ready[i]) begin
           int unsigned src;
           src = 32'(drx_hdr[i].xfer_id[8]);
+          if (drx_src[i] != tile_id[src]) begin
+            failures++;
+            $error("side %0d: data header from tile %0d, sent by tile %0d", i, drx_src[i],
+                   tile_id[src]);
+          end
           if (rx_data_busy[i]) begin
             failures++;
             $error("side %0d: data header inside a packet", i);

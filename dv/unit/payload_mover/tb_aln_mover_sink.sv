@@ -1,4 +1,4 @@
-// Bulk sink testbench: error records of failed payload writes, range drops and stream errors
+// Bulk sink testbench: error records of failed payload writes, range drops, strays and stream errors
 module tb_aln_mover_sink;
   import aln_pkg::*;
   import aln_mover_pkg::*;
@@ -22,6 +22,7 @@ module tb_aln_mover_sink;
   logic beat_valid = 1'b0;
   logic hdr_ready, beat_ready;
   aln_data_hdr_t hdr;
+  aln_tile_t hdr_src;
   aln_data_beat_t beat;
   logic wr_req_ready = 1'b0;
   logic wdata_ready = 1'b0;
@@ -38,8 +39,8 @@ module tb_aln_mover_sink;
   logic stream_err_valid = 1'b0;
   logic err_valid;
   aln_err_t stream_err, err;
-  logic rsp_ready;
   logic rd_rsp_error = 1'b0;
+  logic [ErrLostWidth-1:0] err_lost;
 
   // The log's holding register for the sink. It empties in the cycle after it fills unless a test
   // holds it, as the log does while it serves other units.
@@ -72,6 +73,7 @@ module tb_aln_mover_sink;
       .buffer_sent_entry_i('0),
       .hdr_valid_i        (hdr_valid),
       .hdr_i              (hdr),
+      .hdr_src_i          (hdr_src),
       .hdr_ready_o        (hdr_ready),
       .beat_valid_i       (beat_valid),
       .beat_i             (beat),
@@ -82,10 +84,9 @@ module tb_aln_mover_sink;
       .wdata_valid_o      (wdata_valid),
       .wdata_o            (wdata),
       .wdata_ready_i      (wdata_ready),
-      .rsp_ready_o        (rsp_ready),
-      .wr_rsp_valid_i     (wr_rsp_valid && rsp_ready),
+      .wr_rsp_valid_i     (wr_rsp_valid),
       .wr_rsp_i           (wr_rsp),
-      .rd_rsp_error_i     (rd_rsp_error && rsp_ready),
+      .rd_rsp_error_i     (rd_rsp_error),
       .recv_done_valid_o  (recv_done_valid),
       .recv_done_o        (recv_done),
       .recv_done_ready_i  (1'b1),
@@ -101,7 +102,8 @@ module tb_aln_mover_sink;
       .stream_err_i       (stream_err),
       .err_valid_o        (err_valid),
       .err_o              (err),
-      .err_ready_i        (err_ready)
+      .err_ready_i        (err_ready),
+      .err_lost_o         (err_lost)
   );
 
   int fails = 0;
@@ -138,7 +140,14 @@ module tb_aln_mover_sink;
   write_op rsp_wait[$];
   bit tag_out[int unsigned];
   int unsigned writes_failed = 0;
-  int unsigned responses_held = 0;
+
+  // Bytes written, by address, and the records the sink could not queue
+  int unsigned byte_writes[longint unsigned];
+  int unsigned lost = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) lost += err_lost;
+  end
 
   // Read responses share the channel: a failed read that the sink takes raises a stream error in
   // the next cycle, as the streams do
@@ -179,6 +188,10 @@ module tb_aln_mover_sink;
           fail("write data without a request");
         end else begin
           automatic write_op op = data_wait[0];
+          for (int l = 0; l < DataBytes; l++) begin
+            automatic longint unsigned a = (op.addr / DataBytes + op.got) * DataBytes + l;
+            if (wdata.strb[l]) byte_writes[a]++;
+          end
           op.got++;
           if (wdata.last != (op.got == op.beats)) fail("write data last flag");
           if (op.got == op.beats) begin
@@ -190,15 +203,15 @@ module tb_aln_mover_sink;
       end
 
       // Responses taken by the sink
-      stream_err_valid <= rd_rsp_error && rsp_ready;
-      if (rd_rsp_error && rsp_ready) begin
+      stream_err_valid <= rd_rsp_error;
+      if (rd_rsp_error) begin
         stream_err.code   <= ERR_MEM_READ;
         stream_err.src    <= '{tile: 7'd1, core: 4'd1};
         stream_err.opcode <= OP_ENQ;
         stream_err.addr   <= aln_gaddr_t'(stream_addr);
         stream_addr += 64;
       end
-      if (wr_rsp_valid && rsp_ready) begin
+      if (wr_rsp_valid) begin
         if (rsp_op.error) begin
           writes_failed++;
           if (piece_record.exists(rsp_op.addr)) taken_order.push_back(piece_record[rsp_op.addr]);
@@ -207,11 +220,9 @@ module tb_aln_mover_sink;
       end
       if (err_valid && !err_ready) fail("an error record was sent while the log could not take it");
 
-      // One response per cycle, a due write in any order or a failed read. A response the sink
-      // holds off stays on the channel.
-      if ((wr_rsp_valid || rd_rsp_error) && !rsp_ready) begin
-        responses_held++;
-      end else begin
+      // One response per cycle, a due write in any order or a failed read. The sink takes every
+      // response in the cycle it comes.
+      begin
         wr_rsp_valid <= 1'b0;
         rd_rsp_error <= 1'b0;
         if (stream_errors_left != 0 && ($urandom % 100) < stream_pct) begin
@@ -242,6 +253,7 @@ module tb_aln_mover_sink;
 
   // Link side: headers and beats queued by the test, sent with gaps
   aln_data_hdr_t hdr_queue[$];
+  aln_tile_t src_queue[$];
   aln_data_beat_t beat_queue[$];
   int unsigned link_pct = 90;
 
@@ -251,11 +263,15 @@ module tb_aln_mover_sink;
       beat_valid <= 1'b0;
     end else begin
       if (!hdr_valid || hdr_ready) begin
-        if (hdr_valid) void'(hdr_queue.pop_front());
+        if (hdr_valid) begin
+          void'(hdr_queue.pop_front());
+          void'(src_queue.pop_front());
+        end
         hdr_valid <= 1'b0;
         if (hdr_queue.size() != 0 && ($urandom % 100) < link_pct) begin
           hdr_valid <= 1'b1;
           hdr <= hdr_queue[0];
+          hdr_src <= src_queue[0];
         end
       end
       if (!beat_valid || beat_ready) begin
@@ -269,11 +285,22 @@ module tb_aln_mover_sink;
     end
   end
 
+  // The tile at the other end of each transfer, which sends its packets unless a test says
+  // otherwise
+  aln_tile_t recv_peer[int unsigned];
+  aln_tile_t expect_peer[int unsigned];
+
+  function automatic aln_tile_t peer_of(aln_xfer_kind_e kind, int unsigned xfer_id);
+    if (kind == XFER_DEQ) return expect_peer.exists(xfer_id) ? expect_peer[xfer_id] : '0;
+    return recv_peer.exists(xfer_id) ? recv_peer[xfer_id] : '0;
+  endfunction
+
   function automatic void send_packet(aln_xfer_kind_e kind, int unsigned xfer_id,
                                       longint unsigned dst, int unsigned bytes, bit last,
-                                      int unsigned total);
+                                      int unsigned total, int from = -1, byte unsigned fill = 0);
     aln_data_hdr_t h;
     int unsigned beats;
+    src_queue.push_back((from < 0) ? peer_of(kind, xfer_id) : aln_tile_t'(from));
     h = '0;
     h.kind = kind;
     h.xfer_id = XferIdWidth'(xfer_id);
@@ -289,12 +316,19 @@ module tb_aln_mover_sink;
       for (int l = 0; l < DataBytes; l++) begin
         automatic longint unsigned a = (dst / DataBytes + b) * DataBytes + l;
         d.strb[l] = (a >= dst) && (a < dst + bytes);
-        d.data[8*l+:8] = 8'(a);
+        d.data[8*l+:8] = 8'(a) ^ fill;
       end
       d.last = (b == beats - 1);
       beat_queue.push_back(d);
     end
   endfunction
+
+  // Drops decided in the cycle of a failed write response
+  int unsigned drop_on_error = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.drop_valid && u_dut.rsp_error) drop_on_error++;
+  end
 
   // Expected records, matched in any order
   aln_err_t expected[$];
@@ -337,6 +371,7 @@ module tb_aln_mover_sink;
     recv.kind <= MOVE_RECV;
     recv.entry <= aln_ot_idx_t'(entry);
     recv.initiator <= src;
+    recv_peer[entry] = src.tile;
     recv.dst_addr <= to_global(base);
     recv.length <= XferLenWidth'(length);
     recv.xfer_kind <= XFER_ENQ;
@@ -344,8 +379,10 @@ module tb_aln_mover_sink;
     recv_valid <= 1'b0;
   endtask
 
+  localparam aln_tile_t DeqHome = 7'd4;
+
   task automatic open_expect(int unsigned core, int unsigned slot, longint unsigned base,
-                             int unsigned length);
+                             int unsigned length, aln_tile_t home = DeqHome);
     @(posedge clk);
     expect_valid <= 1'b1;
     expect_req <= '0;
@@ -353,6 +390,8 @@ module tb_aln_mover_sink;
     expect_req.slot <= SlotWidth'(slot);
     expect_req.dst_addr <= to_global(base);
     expect_req.length <= LengthWidth'(length);
+    expect_req.home <= home;
+    expect_peer[{4'(core), 4'(slot)}] = home;
     @(posedge clk);
     expect_valid <= 1'b0;
   endtask
@@ -404,10 +443,17 @@ module tb_aln_mover_sink;
     expect_ended.delete(key);
   endtask
 
-  // Compare what was logged with what was expected, then start afresh
+  // Compare what was logged with what was expected, then start afresh. A record the sink could
+  // not queue is counted as lost, so the records missing must be exactly the ones counted.
+  int unsigned lost_mark = 0;
+
   task automatic check_records(string label);
+    int unsigned lost_now;
     cycles(100);
-    $display("%s: %0d records logged, %0d expected", label, seen.size(), expected.size());
+    lost_now = lost - lost_mark;
+    lost_mark = lost;
+    $display("%s: %0d records logged, %0d lost, %0d expected", label, seen.size(), lost_now,
+             expected.size());
     foreach (seen[i]) begin
       int found = -1;
       foreach (expected[j]) begin
@@ -421,10 +467,14 @@ module tb_aln_mover_sink;
         expected.delete(found);
       end
     end
-    foreach (expected[j]) begin
-      fail($sformatf("%s: missing record code %0d t%0d.c%0d opcode %h address %h", label,
-                     expected[j].code, expected[j].src.tile, expected[j].src.core,
-                     expected[j].opcode, expected[j].addr));
+    if (expected.size() != lost_now) begin
+      foreach (expected[j]) begin
+        fail($sformatf("%s: missing record code %0d t%0d.c%0d opcode %h address %h", label,
+                       expected[j].code, expected[j].src.tile, expected[j].src.core,
+                       expected[j].opcode, expected[j].addr));
+      end
+      fail($sformatf("%s: %0d records missing, %0d counted as lost", label, expected.size(),
+                     lost_now));
     end
     seen.delete();
     expected.delete();
@@ -541,6 +591,99 @@ module tb_aln_mover_sink;
       check_records("range drop");
     end
 
+    // Strays name a live transfer but do not belong to it: a last packet with a small total, a
+    // packet in range from another tile, a last packet that ends before its total, and a DEQ
+    // packet from one slot's home that names another slot. Each is logged with the transfer's name
+    // and never written, and every transfer ends on its own packets without an error.
+    begin
+      automatic longint unsigned base = 64'hE_0000;
+      automatic longint unsigned deq_a = 64'hE_4000;
+      automatic longint unsigned deq_b = 64'hE_8000;
+      automatic int unsigned written = 0;
+      byte_writes.delete();
+      open_recv(1, CoreA, base, 1024);
+      open_expect(3, 1, deq_a, 1024);
+      open_expect(3, 2, deq_b, 1024, 7'd6);
+      send_packet(XFER_ENQ, 1, base, PacketBytes, 1'b0, 1024);
+      send_packet(XFER_ENQ, 1, base, 256, 1'b1, 256, -1, 8'h5a);
+      expected.push_back(record(ERR_DATA_RANGE, CoreA, OP_ENQ, to_global(base)));
+      send_packet(XFER_ENQ, 1, base + PacketBytes, PacketBytes, 1'b1, 1024, 7, 8'h5a);
+      expected.push_back(record(ERR_DATA_RANGE, CoreA, OP_ENQ, to_global(base + PacketBytes)));
+      send_packet(XFER_ENQ, 1, base + 256, 256, 1'b1, 1024, -1, 8'h5a);
+      expected.push_back(record(ERR_DATA_RANGE, CoreA, OP_ENQ, to_global(base + 256)));
+      send_packet(XFER_DEQ, {4'd3, 4'd1}, deq_a, PacketBytes, 1'b0, 1024);
+      send_packet(XFER_DEQ, {4'd3, 4'd1}, deq_a, 128, 1'b1, 128, -1, 8'h5a);
+      expected.push_back(record(ERR_DATA_RANGE, '{tile: Tile, core: 4'd3}, OP_DEQ,
+                                to_global(deq_a)));
+      send_packet(XFER_DEQ, {4'd3, 4'd2}, deq_b, PacketBytes, 1'b0, 1024, DeqHome, 8'h5a);
+      expected.push_back(record(ERR_DATA_RANGE, '{tile: Tile, core: 4'd3}, OP_DEQ,
+                                to_global(deq_b)));
+      send_packet(XFER_ENQ, 1, base + PacketBytes, PacketBytes, 1'b1, 1024);
+      send_packet(XFER_DEQ, {4'd3, 4'd1}, deq_a + PacketBytes, PacketBytes, 1'b1, 1024);
+      send_packet(XFER_DEQ, {4'd3, 4'd2}, deq_b, PacketBytes, 1'b0, 1024);
+      send_packet(XFER_DEQ, {4'd3, 4'd2}, deq_b + PacketBytes, PacketBytes, 1'b1, 1024);
+      wait_recv(1, 1'b0, "strays");
+      wait_expect(3, 1, 1'b0, "strays");
+      wait_expect(3, 2, 1'b0, "strays");
+      foreach (byte_writes[a]) begin
+        written += byte_writes[a];
+        if (byte_writes[a] != 1) begin
+          fail($sformatf("strays: byte %h written %0d times", a, byte_writes[a]));
+        end
+      end
+      if (written != 3 * 1024) fail($sformatf("strays: %0d bytes written, expected 3072", written));
+      check_records("strays");
+    end
+
+    // After its receive has ended, a stray still names it, and a stray whose entry never held a
+    // receive names tile 0 core 0
+    begin
+      send_packet(XFER_ENQ, 1, 64'hE_0000 + 64'h10_0000, 256, 1'b0, 1024, 2);
+      expected.push_back(record(ERR_DATA_RANGE, CoreA, OP_ENQ, to_global(64'hE_0000 + 64'h10_0000)));
+      send_packet(XFER_GRAPH, 1, 64'hE_0000, 0, 1'b0, 1024, 2);
+      expected.push_back(record(ERR_DATA_RANGE, '0, OP_GRAPH_RECV, to_global(64'hE_0000)));
+      send_packet(XFER_ENQ, 15, 64'hE_0000, 64, 1'b1, 64, 2);
+      expected.push_back(record(ERR_DATA_RANGE, '0, OP_ENQ, to_global(64'hE_0000)));
+      check_records("ended");
+    end
+
+    // Receive R gets an error on the write of its last piece while a packet that names R but lies
+    // outside its buffer comes in. We move the packet one cycle at a time across the response, so
+    // in one run the drop is decided in the cycle of the failed response. The drop record names R
+    // in every run.
+    begin
+      automatic longint unsigned base = 64'hF_0040;
+      automatic int unsigned same_cycle_before = drop_on_error;
+      automatic int unsigned lat_min_before = lat_min;
+      automatic int unsigned lat_max_before = lat_max;
+      automatic int unsigned ready_before = ready_pct;
+      longint unsigned starts[$];
+      link_pct = 100;
+      lat_min = 20;
+      lat_max = 20;
+      ready_pct = 100;
+      for (int delay = 0; delay < 160; delay++) begin
+        open_recv(4, CoreB, base, 1024);
+        pieces_of(base + PacketBytes, PacketBytes, starts);
+        fail_at[starts[starts.size()-1]] = 1'b1;
+        expected.push_back(record(ERR_MEM_WRITE, CoreB, OP_ENQ, to_global(base + PacketBytes)));
+        send_packet(XFER_ENQ, 4, base, PacketBytes, 1'b0, 1024);
+        send_packet(XFER_ENQ, 4, base + PacketBytes, PacketBytes, 1'b1, 1024);
+        while (hdr_queue.size() != 0) cycles(1);
+        cycles(delay);
+        send_packet(XFER_ENQ, 4, base + 64'h10_0000, 256, 1'b0, 1024);
+        expected.push_back(record(ERR_DATA_RANGE, CoreB, OP_ENQ, to_global(base + 64'h10_0000)));
+        wait_recv(4, 1'b1, "last piece error");
+        check_records($sformatf("last piece error, stray after %0d cycles", delay));
+      end
+      if (drop_on_error == same_cycle_before) begin
+        fail("last piece error: no drop was decided in the cycle of a failed response");
+      end
+      lat_min = lat_min_before;
+      lat_max = lat_max_before;
+      ready_pct = ready_before;
+    end
+
     // Every write of a receive fails while empty packets of no receive are dropped and read
     // errors come in, so records of all three kinds meet in the queue
     begin
@@ -578,11 +721,13 @@ module tb_aln_mover_sink;
     end
 
     // The log holds the sink off for 3,000 cycles while every write of a receive fails, with the
-    // responses back to back. Every record must come out once the log takes them again, in the
-    // order in which the sink took the responses.
+    // responses back to back. Responses never wait for the log, so the receive ends while the log
+    // is held. The log's holding register and the queue of four keep the first five records, in
+    // the order in which the sink took the responses, and every other one is counted as lost.
     begin
       automatic longint unsigned base = 64'hA_0040;
       automatic int unsigned pieces = 0;
+      automatic int unsigned lost_before = lost;
       longint unsigned starts[$];
       link_pct = 100;
       lat_min = 1;
@@ -602,20 +747,24 @@ module tb_aln_mover_sink;
         end
         send_packet(XFER_ENQ, 10, base + p * PacketBytes, PacketBytes, p == 7, 4096);
       end
-      cycles(3000);
-      $display("held log: %0d records out and %0d response cycles held while the log waited",
-               seen.size(), responses_held);
-      log_stalled <= 1'b0;
       wait_recv(10, 1'b1, "held log");
+      if (!log_stalled) fail("held log: the receive did not end while the log was held");
+      cycles(3000);
+      $display("held log: %0d records out while the log was held", seen.size());
+      log_stalled <= 1'b0;
       cycles(100);
-      $display("held log: %0d records logged, %0d expected", seen.size(), pieces);
+      $display("held log: %0d records logged, %0d lost, %0d failed writes", seen.size(),
+               lost - lost_before, pieces);
       if (taken_order.size() != pieces) begin
         fail($sformatf("held log: %0d failed writes answered, %0d expected", taken_order.size(),
                        pieces));
       end
-      if (seen.size() != taken_order.size()) begin
-        fail($sformatf("held log: %0d records for %0d failed writes", seen.size(),
-                       taken_order.size()));
+      if (seen.size() != 5) begin
+        fail($sformatf("held log: %0d records kept, expected 5", seen.size()));
+      end
+      if (seen.size() + (lost - lost_before) != taken_order.size()) begin
+        fail($sformatf("held log: %0d records kept and %0d lost for %0d failed writes",
+                       seen.size(), lost - lost_before, taken_order.size()));
       end
       foreach (seen[i]) begin
         if (i < taken_order.size() && seen[i] != taken_order[i]) begin
@@ -623,13 +772,14 @@ module tb_aln_mover_sink;
                          taken_order[i].addr));
         end
       end
+      lost_mark = lost;
       seen.delete();
       fail_at.delete();
       piece_record.delete();
     end
 
     // Two receives whose every write fails, read errors and drops while the log serves other
-    // units most of the time, so nothing may be lost however long the records wait
+    // units most of the time. Every record is either logged or counted as lost.
     begin
       automatic longint unsigned base_a = 64'hB_0020;
       automatic longint unsigned base_b = 64'hC_0020;

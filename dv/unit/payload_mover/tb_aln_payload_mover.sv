@@ -36,6 +36,8 @@ module tb_aln_payload_mover;
   aln_grant_t grant_tx, grant_rx;
   logic tx_hdr_valid, tx_hdr_ready, tx_beat_valid, tx_beat_ready;
   aln_data_hdr_t tx_hdr, rx_hdr;
+  aln_tile_t rx_src;
+  logic [ErrLostWidth-1:0] err_lost;
   aln_data_beat_t tx_beat, rx_beat;
   logic rx_hdr_valid, rx_hdr_ready, rx_beat_valid, rx_beat_ready;
   logic mem_req_valid, mem_req_ready, mem_wdata_valid, mem_wdata_ready;
@@ -88,6 +90,7 @@ module tb_aln_payload_mover;
       .data_tx_beat_ready_i(tx_beat_ready),
       .data_rx_hdr_valid_i (rx_hdr_valid),
       .data_rx_hdr_i       (rx_hdr),
+      .data_rx_src_i       (rx_src),
       .data_rx_hdr_ready_o (rx_hdr_ready),
       .data_rx_beat_valid_i(rx_beat_valid),
       .data_rx_beat_i      (rx_beat),
@@ -103,7 +106,8 @@ module tb_aln_payload_mover;
       .mem_rsp_ready_o     (mem_rsp_ready),
       .err_valid_o         (err_valid),
       .err_o               (err),
-      .err_ready_i         (err_ready)
+      .err_ready_i         (err_ready),
+      .err_lost_o          (err_lost)
   );
 
   int fails = 0;
@@ -436,6 +440,7 @@ module tb_aln_payload_mover;
   endfunction
 
   aln_data_hdr_t pkt_hdr[$];
+  aln_tile_t pkt_src[$];
   aln_data_beat_t pkt_beats[$];
   int unsigned pkt_beat_count[$];
   int unsigned tx_beats_in_pkt = 0;
@@ -492,6 +497,7 @@ module tb_aln_payload_mover;
               repeat (tx_beats_in_pkt) void'(pkt_beats.pop_back());
             end else begin
               pkt_hdr.push_back(h);
+              pkt_src.push_back(Tile);
               pkt_beat_count.push_back(tx_beats_in_pkt);
             end
           end
@@ -506,11 +512,13 @@ module tb_aln_payload_mover;
         empty_packets.push_back(h);
         if (!drain_tx) begin
           pkt_hdr.push_back(h);
+          pkt_src.push_back(Tile);
           pkt_beat_count.push_back(0);
         end
         // A copy of a length notice right behind it, as a link that delivers it twice would
         if (!drain_tx && echo_notices && h.kind == XFER_GRAPH && !h.last && !h.error) begin
           pkt_hdr.push_back(h);
+          pkt_src.push_back(Tile);
           pkt_beat_count.push_back(0);
           notices_echoed++;
         end
@@ -552,6 +560,7 @@ module tb_aln_payload_mover;
           && !(rx_beat_valid && !rx_beat_ready)) begin
         automatic int unsigned n = pkt_beat_count.pop_front();
         rx_hdr <= pkt_hdr.pop_front();
+        rx_src <= pkt_src.pop_front();
         rx_hdr_valid <= 1'b1;
         rx_left = n;
         for (int i = 0; i < n; i++) begin
@@ -566,9 +575,10 @@ module tb_aln_payload_mover;
   end
 
   // A packet that did not come from the mover
-  task automatic inject(aln_data_hdr_t h);
+  task automatic inject(aln_data_hdr_t h, aln_tile_t src = Tile);
     automatic int unsigned n = ((h.dst_addr % DataBytes) + h.bytes + DataBytes - 1) / DataBytes;
     pkt_hdr.push_back(h);
+    pkt_src.push_back(src);
     pkt_beat_count.push_back(n);
     for (int i = 0; i < n; i++) begin
       automatic aln_data_beat_t b;
@@ -580,17 +590,18 @@ module tb_aln_payload_mover;
   endtask
 
   // A packet carrying a copy of local bytes, lanes at the destination offset
-  task automatic inject_copy(aln_data_hdr_t h, longint unsigned src);
+  task automatic inject_copy(aln_data_hdr_t h, longint unsigned src_addr, aln_tile_t src = Tile);
     automatic int unsigned lane0 = h.dst_addr % DataBytes;
     automatic int unsigned n = (lane0 + h.bytes + DataBytes - 1) / DataBytes;
     pkt_hdr.push_back(h);
+    pkt_src.push_back(src);
     pkt_beat_count.push_back(n);
     for (int i = 0; i < n; i++) begin
       automatic aln_data_beat_t b = '0;
       for (int l = 0; l < DataBytes; l++) begin
         automatic int k = i * DataBytes + l - lane0;
         if (k >= 0 && k < h.bytes) begin
-          b.data[8*l+:8] = mem_read(src + k);
+          b.data[8*l+:8] = mem_read(src_addr + k);
           b.strb[l] = 1'b1;
         end
       end
@@ -746,6 +757,7 @@ module tb_aln_payload_mover;
         e.dst_addr = to_global(t.dst);
         e.length = LengthWidth'(t.capacity);
         e.cancel = 1'b0;
+        e.home = Tile;
         expect_script.push_back(e);
         m.kind = MOVE_PUSH;
         m.entry = aln_ot_idx_t'(t.entry);
@@ -840,6 +852,7 @@ module tb_aln_payload_mover;
     grant_loop.delete();
     held.delete();
     pkt_hdr.delete();
+    pkt_src.delete();
     pkt_beats.delete();
     pkt_beat_count.delete();
     tx_cur_hdr.delete();
@@ -1493,6 +1506,7 @@ module tb_aln_payload_mover;
       h.kind = XFER_ENQ;
       h.xfer_id = XferIdWidth'(t.entry);
       h.dst_addr = to_global(t.dst + t.length + 8);
+      h.total = XferLenWidth'(t.length);
       inject(h);
       repeat (50) @(posedge clk);
       t.hold = 1'b0;
@@ -1544,14 +1558,14 @@ module tb_aln_payload_mover;
       $display("failed graph copy done at cycle %0d", cycle);
     end
 
-    // Dropped bytes never end a receive: a stray packet first, then a last packet out of range
+    // Dropped bytes never end a receive: a stray packet first, then a last packet out of range.
+    // The stray's total is not the receive's, so it neither counts nor fails the receive.
     begin
       automatic aln_data_hdr_t h = '0;
       automatic transfer t;
       automatic int unsigned range_before = range_logged;
       launch(T_RECV, 300, 1'b0, 0, 4, 1'b1);
       t = all[$];
-      t.range_fault = 1'b1;
       while (held.size() != 1) begin
         @(posedge clk);
       end
@@ -1614,6 +1628,7 @@ module tb_aln_payload_mover;
       e.slot = SlotWidth'(key % 16);
       e.dst_addr = to_global(base);
       e.length = 256;
+      e.home = Tile;
       expect_script.push_back(e);
       e.cancel = 1'b1;
       expect_script.push_back(e);

@@ -44,6 +44,7 @@ module tb_regs
       .cq_tail_i    (cq_tail),
       .err_valid_i  (err_valid),
       .err_i        (err),
+      .err_lost_i   (2'b00),
       .err_pending_o(err_pending),
       .wm_drop_i    (wm_drop),
       .dom_evt_i    (dom_evt),
