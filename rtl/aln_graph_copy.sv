@@ -5,6 +5,8 @@
 // the graph once to number the objects while the destination answers, and rewrites them into the
 // scratch region once the buffer grant names the buffer. The length notice then tells the
 // destination how much to grant, and each chunk grant goes on to the payload mover as it comes.
+// A grant outside the copy's phase, such as one left over from before a reset, is dropped and
+// logged.
 module aln_graph_copy
   import aln_pkg::*;
 (
@@ -342,15 +344,25 @@ module aln_graph_copy
   // Chunk grants wait here for a stream context. They come only after the length notice has
   // left, so the notice never waits behind one.
   logic chunk_grant, chunk_full, chunk_empty, chunk_pop;
+  logic buffer_fits, chunk_fits, grant_drop;
   aln_grant_t chunk_head;
   // The chunk queue's fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(ChunkDepth+1)-1:0] chunk_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign buffer_grant = grant_valid_i && grant_i.bytes == '0;
-  assign chunk_grant = grant_valid_i && grant_i.bytes != '0 && !chunk_full;
-  assign grant_ready_o = (grant_i.bytes == '0) || !chunk_full;
+  // Grants that fit the running copy's phase. The engine slot takes a grant whenever its GRAPH_RECV
+  // is out, so a chunk grant left over from a copy before a reset can meet a new copy here.
+  assign buffer_fits = (state_q != C_IDLE) && is_copy_q && !grant_seen_q
+                       && (grant_i.slot == SlotWidth'(read_idx_q));
+  assign chunk_fits = (state_q == C_MOVE_WAIT || state_q == C_WAIT_RESULT) && is_copy_q && !abort_q
+                      && (grant_i.xfer_id == grant_q.xfer_id)
+                      && (grant_i.slot == SlotWidth'(read_idx_q));
+
+  assign buffer_grant = grant_valid_i && (grant_i.bytes == '0) && buffer_fits;
+  assign chunk_grant = grant_valid_i && (grant_i.bytes != '0) && chunk_fits && !chunk_full;
+  assign grant_drop = grant_valid_i && ((grant_i.bytes == '0) ? !buffer_fits : !chunk_fits);
+  assign grant_ready_o = (grant_i.bytes == '0) || !chunk_fits || !chunk_full;
   assign chunk_pop = !chunk_empty && move_ready_i;
 
   aln_fifo #(
@@ -414,29 +426,43 @@ module aln_graph_copy
     end
   end
 
-  // Error log
+  // Error log. A dropped grant is logged as a bad packet to the engine slot, and waits for a
+  // cycle in which no copy reports its failure.
+  logic finish_err;
+  logic [1:0] drops_waiting_q;
+
+  assign finish_err = finish && status_q != ST_OK && status_q != ST_EMPTY && !remote_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_o <= 1'b0;
       err_o <= '0;
+      drops_waiting_q <= '0;
     end else begin
-      err_valid_o <= finish && status_q != ST_OK && status_q != ST_EMPTY && !remote_q;
-      err_o.code <= (status_q != ST_MEM_ERROR) ? ERR_GRAPH
-                    : write_error_q ? ERR_MEM_WRITE : ERR_MEM_READ;
-      err_o.src <= op_q.cmd.src;
-      err_o.opcode <= op_q.cmd.opcode;
-      err_o.addr <= fault_addr_q;
+      err_valid_o <= finish_err || grant_drop || (drops_waiting_q != '0);
+      if (finish_err) begin
+        err_o.code <= (status_q != ST_MEM_ERROR) ? ERR_GRAPH
+                      : write_error_q ? ERR_MEM_WRITE : ERR_MEM_READ;
+        err_o.src <= op_q.cmd.src;
+        err_o.opcode <= op_q.cmd.opcode;
+        err_o.addr <= fault_addr_q;
+        drops_waiting_q <= drops_waiting_q + 2'(grant_drop);
+      end else begin
+        err_o.code <= ERR_BAD_PACKET;
+        err_o.src <= '{tile: tile_id_i, core: CoreIdxWidth'(EngineSlot)};
+        err_o.opcode <= OP_GRAPH_RECV;
+        err_o.addr <= '0;
+        if (!grant_drop && drops_waiting_q != '0) begin
+          drops_waiting_q <= drops_waiting_q - 1'b1;
+        end
+      end
     end
   end
 
   // Checks
   `ALN_ASSERT(ExecGraphOnly_A, exec_valid_i |-> unit_of(exec_i.op.cmd.opcode) == UNIT_GRAPH)
-  `ALN_ASSERT(
-      GrantOurs_A,
-      buffer_grant |-> state_q != C_IDLE && is_copy_q && !grant_seen_q && grant_i.slot == SlotWidth'(read_idx_q))
-  `ALN_ASSERT(
-      ChunkAfterNotice_A,
-      grant_valid_i && grant_i.bytes != '0 |-> (state_q == C_MOVE_WAIT || state_q == C_WAIT_RESULT) && !abort_q && grant_i.xfer_id == grant_q.xfer_id)
+  `ALN_ASSERT(ChunkAfterNotice_A, chunk_grant |-> chunk_fits)
+  `ALN_ASSERT(DropsBounded_A, drops_waiting_q != 2'b11)
   `ALN_ASSERT(ChunksDrained_A, state_q == C_FINISH |-> chunk_empty)
   `ALN_ASSERT(
       ResultOurs_A,
@@ -452,5 +478,8 @@ module aln_graph_copy
   `ALN_COVER(QueueFull_C, !room_o)
   `ALN_COVER(Aborted_C, notice_go && abort_q)
   `ALN_COVER(ChunksWait_C, grant_valid_i && !grant_ready_o)
+  `ALN_COVER(LeftoverChunkDropped_C, grant_drop && grant_i.bytes != '0)
+  `ALN_COVER(LeftoverBufferGrantDropped_C, grant_drop && grant_i.bytes == '0)
+  `ALN_COVER(DropWaitsForFinish_C, grant_drop && finish_err)
 
 endmodule

@@ -365,6 +365,11 @@ module tb_graph_copy;
   int unsigned chunk_jobs = 0;
   int unsigned chunk_waits = 0;
   aln_grant_t chunk_queue[$];
+  // Grants left over from a copy before a reset: a chunk grant of the same transfer number ahead
+  // of the buffer grant, then a chunk grant of another number and a second buffer grant right
+  // after the length notice
+  bit leftovers = 0;
+  int unsigned leftovers_sent = 0;
 
   function automatic aln_grant_t chunk_grant(int unsigned offset, int unsigned bytes);
     aln_grant_t g;
@@ -397,6 +402,12 @@ module tb_graph_copy;
             '{tile: Tile, core: 4'(EngineSlot)}
             || eng_cmd.domain != Domain) begin
           `TB_ERROR(("bad GRAPH_RECV command"));
+        end
+        if (leftovers) begin
+          automatic aln_grant_t g = chunk_grant(0, 512);
+          g.src_addr = cfg.scratch_base + 64'h100;
+          chunk_queue.push_back(g);
+          leftovers_sent++;
         end
         if (pool_empty) begin
           recv_status  = ST_EMPTY;
@@ -448,6 +459,18 @@ module tb_graph_copy;
             `TB_ERROR(("copy longer than the buffer"));
           end
           move_timer = $urandom_range(30, 2);
+          if (leftovers && !move.grant.last) begin
+            automatic aln_grant_t g = chunk_grant(512, 256);
+            g.xfer_id = 9'(GrantXfer) ^ 9'h1;
+            chunk_queue.push_back(g);
+            g = chunk_grant(0, 0);
+            g.src_addr = '0;
+            g.dst_addr = DstBuffer;
+            g.total = XferLenWidth'(buffer_bytes);
+            g.last = 1'b0;
+            chunk_queue.push_back(g);
+            leftovers_sent += 2;
+          end
         end else begin
           automatic int unsigned offset = int'(move.grant.dst_addr - DstBuffer);
           if (offset != landed_bytes || move.grant.src_addr != cfg.scratch_base
@@ -690,14 +713,23 @@ module tb_graph_copy;
     end
   endtask
 
-  // Last error log record
+  // Last error log record, and the bad packet records of dropped grants
   aln_err_t last_err;
   int unsigned err_records = 0;
+  int unsigned bad_records = 0;
 
   always @(posedge clk_i) begin
     if (rst_ni && err_valid) begin
       last_err = err;
       err_records++;
+      if (err.code == ERR_BAD_PACKET) begin
+        bad_records++;
+        if (err.src != '{tile: Tile, core: 4'(EngineSlot)} || err.opcode != OP_GRAPH_RECV
+            || err.addr != '0) begin
+          `TB_ERROR(("bad packet record t%0d.c%0d opcode %h address %h", err.src.tile,
+                     err.src.core, err.opcode, err.addr));
+        end
+      end
     end
   end
 
@@ -1359,6 +1391,29 @@ module tb_graph_copy;
       if (aborts != 5) begin
         `TB_ERROR(("%0d aborted transfers, expected 5", aborts));
       end
+    end else if (test_case == "leftover") begin
+      // Every copy meets grants left over from an earlier copy of its engine slot. Each is dropped
+      // and logged, no stream job comes of it, and the copy lands whole.
+      leftovers = 1;
+      for (int trial = 0; trial < 3; trial++) begin
+        clear_dst();
+        launch(OP_GRAPH_COPY, obj_addr[(trial == 1) ? cycle_root : tree_root], 1'b0);
+        wait_done(result);
+        expect_status(result, ST_OK, $sformatf("copy %0d with leftover grants", trial));
+        check_copy(obj_addr[(trial == 1) ? cycle_root : tree_root], result);
+      end
+      leftovers = 0;
+      repeat (10) @(posedge clk_i);
+      $display("leftover: %0d grants dropped and logged, %0d sent", bad_records, leftovers_sent);
+      if (bad_records != leftovers_sent || leftovers_sent != 9) begin
+        `TB_ERROR(("%0d bad packet records for %0d leftover grants", bad_records,
+                   leftovers_sent));
+      end
+      clear_dst();
+      launch(OP_GRAPH_COPY, obj_addr[shared_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_OK, "copy after the leftover grants");
+      check_copy(obj_addr[shared_root], result);
     end else if (test_case == "type_wait") begin
       int unsigned bits;
       int unsigned first_hits;
