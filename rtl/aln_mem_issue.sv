@@ -1,8 +1,10 @@
 // Memory port issue stage: access slots, hazards and the pick
 //
 // A granted access is compared in the next cycle with the outstanding accesses, with the one that
-// issues and with the older accesses in slots, and then takes one of the four slots of its
-// requester and kind. One ready slot is picked per cycle, its requester chosen by the shares, and
+// issues and with the older accesses in slots, and then takes a slot of its requester and kind:
+// one of four write slots, or one of eight read slots of which reads waiting for writes may hold
+// the four beyond those that independent reads need. One ready slot is picked per cycle, its
+// requester chosen by the shares, and
 // the picked access issues in the next cycle. We count the room for each pick with the access that
 // issues now, so an issue never lacks an ID, a table entry or a FIFO place. A picked write enters
 // the write order at once, so its data can be taken while its address issues.
@@ -48,17 +50,27 @@ module aln_mem_issue
   `include "aln_assert.svh"
 
   // Four slots of a kind let one requester stream an access per cycle, because a slot is counted
-  // busy from the grant until the cycle after its access issues, two cycles after its pick
+  // busy from the grant until the cycle after its access issues, two cycles after its pick. Reads
+  // that wait for an overlapping write may take four more read slots, so they never hold up an
+  // independent read of their requester.
   localparam int unsigned KindSlots = 4;
-  localparam int unsigned UsedWidth = $clog2(KindSlots + 2);
-  localparam int unsigned Slots = 2 * MemRequesters * KindSlots;
+  localparam int unsigned WaitSlots = 4;
+  localparam int unsigned ReadSlots = KindSlots + WaitSlots;
+  localparam int unsigned ReqSlots = ReadSlots + KindSlots;
+  localparam int unsigned UsedWidth = $clog2(ReadSlots + 2);
+  localparam int unsigned Slots = MemRequesters * ReqSlots;
   localparam int unsigned SlotIdxWidth = $clog2(Slots);
 
   typedef logic [SlotIdxWidth-1:0] slot_idx_t;
   typedef logic [Slots-1:0] slot_vec_t;
 
+  // A requester's read slots come first, then its write slots
   function automatic int unsigned slot_base(req_idx_t requester, logic write);
-    return (2 * 32'(requester) + 32'(write)) * KindSlots;
+    return 32'(requester) * ReqSlots + (write ? ReadSlots : 0);
+  endfunction
+
+  function automatic logic slot_is_write(int unsigned slot);
+    return (slot % ReqSlots) >= ReadSlots;
   endfunction
 
   // Slots
@@ -72,19 +84,27 @@ module aln_mem_issue
   slot_vec_t pick_grant_q;
 
   // Room per requester and kind, registered to keep the request ports off the slot logic. A slot
-  // counts from the grant, and frees in the cycle after its access issues.
+  // counts from the grant, and frees in the cycle after its access issues. A read counts against
+  // the four slots of independent reads unless it was seen waiting for a write in this cycle, so a
+  // read that has just taken its slot counts there.
   logic [MemRequesters-1:0][1:0] open_d, open_q;
+  slot_vec_t slot_waits;
 
   always_comb begin
     for (int r = 0; r < MemRequesters; r++) begin
-      for (int k = 0; k < 2; k++) begin
-        logic [UsedWidth-1:0] used;
-        used = UsedWidth'(grant_i[r] && (32'(grant_write_i[r]) == k));
-        for (int i = 0; i < KindSlots; i++) begin
-          used += UsedWidth'(slot_valid_d[slot_base(req_idx_t'(r), k[0])+i]);
-        end
-        open_d[r][k] = (32'(used) < KindSlots);
-      end
+      logic [ReadSlots-1:0] reads, reads_free;
+      logic [KindSlots-1:0] writes;
+      logic [UsedWidth-1:0] read_used, read_issuable, write_used;
+      reads = slot_valid_d[slot_base(req_idx_t'(r), 1'b0)+:ReadSlots];
+      reads_free = reads & ~(slot_valid_q[slot_base(req_idx_t'(r), 1'b0)+:ReadSlots] &
+                             slot_waits[slot_base(req_idx_t'(r), 1'b0)+:ReadSlots]);
+      writes = slot_valid_d[slot_base(req_idx_t'(r), 1'b1)+:KindSlots];
+      read_used = UsedWidth'($countones(reads)) + UsedWidth'(grant_i[r] && !grant_write_i[r]);
+      read_issuable = UsedWidth'($countones(reads_free)) +
+          UsedWidth'(grant_i[r] && !grant_write_i[r]);
+      write_used = UsedWidth'($countones(writes)) + UsedWidth'(grant_i[r] && grant_write_i[r]);
+      open_d[r][0] = (32'(read_used) < ReadSlots) && (32'(read_issuable) < KindSlots);
+      open_d[r][1] = (32'(write_used) < KindSlots);
     end
   end
 
@@ -152,7 +172,7 @@ module aln_mem_issue
       end
       slot_chain_d[k] = (live_wr != '0);
       slot_chain_id_d[k] = id_or;
-      if (slot_q[k].write) begin
+      if (slot_is_write(k)) begin
         slot_clear_d[k] = (live_rd == '0) && ((live_wr == '0) || (id_or == id_and));
       end else begin
         slot_clear_d[k] = (live_wr == '0);
@@ -166,26 +186,33 @@ module aln_mem_issue
   always_comb begin
     for (int r = 0; r < MemRequesters; r++) begin
       issuing_write[r] = pick_grant_q[slot_base(req_idx_t'(r), 1'b1)+:KindSlots];
-      for (int i = 0; i < 2 * KindSlots; i++) begin
+      for (int i = 0; i < ReqSlots; i++) begin
         int unsigned k;
         k = slot_base(req_idx_t'(r), 1'b0) + i;
         slot_ready[k] = slot_valid_q[k] && !pick_grant_q[k] && (slot_after_q[k] == '0)
                         && ((slot_order_q[k] & ~issuing_write[r]) == '0) && slot_clear_q[k]
-                        && ((i < KindSlots) ? rd_room : wr_room);
+                        && ((i < ReadSlots) ? rd_room : wr_room);
       end
+    end
+  end
+
+  // Reads held by a hazard, for the room count
+  always_comb begin
+    for (int k = 0; k < Slots; k++) begin
+      slot_waits[k] = !slot_is_write(k) && (!slot_clear_q[k] || (slot_after_q[k] != '0));
     end
   end
 
   // The requester is chosen by its share again, so the shares hold also when every slot is full,
   // and within the requester its reads go first
   logic [MemRequesters-1:0] req_ready_any, pick_req;
-  logic [MemRequesters-1:0][2*KindSlots-1:0] req_first;
+  logic [MemRequesters-1:0][ReqSlots-1:0] req_first;
 
   always_comb begin
     for (int r = 0; r < MemRequesters; r++) begin
       req_ready_any[r] = 1'b0;
       req_first[r] = '0;
-      for (int i = 2 * KindSlots - 1; i >= 0; i--) begin
+      for (int i = ReqSlots - 1; i >= 0; i--) begin
         if (slot_ready[slot_base(req_idx_t'(r), 1'b0)+i]) begin
           req_ready_any[r] = 1'b1;
           req_first[r] = '0;
@@ -218,22 +245,29 @@ module aln_mem_issue
     pick_requester = '0;
     for (int r = 0; r < MemRequesters; r++) begin
       if (pick_req[r]) begin
-        pick_grant[slot_base(req_idx_t'(r), 1'b0)+:2*KindSlots] = req_first[r];
-        pick_write = (req_first[r][2*KindSlots-1:KindSlots] != '0);
+        pick_grant[slot_base(req_idx_t'(r), 1'b0)+:ReqSlots] = req_first[r];
+        pick_write = (req_first[r][ReqSlots-1:ReadSlots] != '0);
         pick_requester = req_idx_t'(r);
       end
     end
-    pick_idx = '0;
     pick_chain = 1'b0;
     pick_chain_id = '0;
     for (int k = 0; k < Slots; k++) begin
       if (pick_grant[k]) begin
-        pick_idx      = pick_idx | slot_idx_t'(k);
         pick_chain    = pick_chain | slot_chain_q[k];
         pick_chain_id = pick_chain_id | slot_chain_id_q[k];
       end
     end
   end
+
+  aln_onehot_index #(
+      .Width(Slots)
+  ) u_pick_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(pick_grant),
+      .index_o (pick_idx)
+  );
 
   // The AWID that a chained write takes comes from the same evaluation as its hazards
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -335,10 +369,19 @@ module aln_mem_issue
   always_comb begin
     load_idx   = '0;
     load_found = 1'b0;
-    for (int i = KindSlots - 1; i >= 0; i--) begin
-      if (!slot_valid_q[slot_base(cmp_q.requester, cmp_q.write)+i]) begin
-        load_idx   = slot_idx_t'(slot_base(cmp_q.requester, cmp_q.write) + i);
-        load_found = 1'b1;
+    if (cmp_q.write) begin
+      for (int i = KindSlots - 1; i >= 0; i--) begin
+        if (!slot_valid_q[slot_base(cmp_q.requester, 1'b1)+i]) begin
+          load_idx   = slot_idx_t'(slot_base(cmp_q.requester, 1'b1) + i);
+          load_found = 1'b1;
+        end
+      end
+    end else begin
+      for (int i = ReadSlots - 1; i >= 0; i--) begin
+        if (!slot_valid_q[slot_base(cmp_q.requester, 1'b0)+i]) begin
+          load_idx   = slot_idx_t'(slot_base(cmp_q.requester, 1'b0) + i);
+          load_found = 1'b1;
+        end
       end
     end
   end
@@ -456,6 +499,8 @@ module aln_mem_issue
   `ALN_COVER(ReadPassesWaitingWrite_C, iss_read && (slot_valid_q & ~slot_ready) != '0)
   `ALN_COVER(ReadWaitsForWrite_C, cmp_valid_q && !cmp_q.write && cmp_wr_hit != '0)
   `ALN_COVER(SixSlotsWaiting_C, $countones(slot_valid_q & ~slot_ready) >= 6)
+  `ALN_COVER(FiveReadsWaiting_C, $countones(slot_valid_q & slot_waits) >= 5)
+  `ALN_ASSERT(LoadKindMatches_A, cmp_valid_q |-> slot_is_write(32'(load_idx)) == cmp_q.write)
   `ALN_COVER(WaitsForOlderSlot_C, cmp_valid_q && cmp_after != '0)
   `ALN_COVER(WriteFollowsIssuingWrite_C,
              pick_write && req_ready_any != '0 && slot_order_q[pick_idx] != '0)

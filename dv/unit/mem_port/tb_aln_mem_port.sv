@@ -705,6 +705,82 @@ module tb_aln_mem_port;
              find_event(ar_log, start, 0).t, find_event(ar_log, start, 1).t, first_b.t);
   endtask
 
+  // Reads that wait for overlapping writes leave room for independent reads. Requester 1 has
+  // three, then four, reads waiting for its own writes to a slow memory. Its next five reads
+  // overlap nothing and must issue at the pace of a requester with no waiting read (at most two
+  // cycles apart), and its three later writes overlap nothing either. All of them must issue
+  // before the first write response comes back. The testbench keeps at most 16 accesses of a
+  // requester open, which these cases fit.
+  task automatic run_read_hol();
+    localparam int unsigned Unrelated = 5;
+    localparam int unsigned LaterWrites = 3;
+    longint unsigned start;
+    event_t first_b;
+
+    lat_min = 400;
+    lat_max = 400;
+    ready_pct = 100;
+    rsp_ready_pct = 100;
+
+    for (int waiting = 3; waiting <= 4; waiting++) begin
+      int unsigned unrelated_reads = 0;
+      int unsigned later_writes = 0;
+      longint unsigned first_unrelated = 0;
+      longint unsigned last_unrelated = 0;
+      start = cycle;
+      for (int i = 0; i < waiting; i++) begin
+        script[1].push_back('{1'b1, 64'h30000 + 64 * i, 8});
+      end
+      for (int i = 0; i < waiting; i++) begin
+        script[1].push_back('{1'b0, 64'h30000 + 64 * i, 8});
+      end
+      for (int i = 0; i < Unrelated; i++) begin
+        script[1].push_back('{1'b0, 64'h40000 + 64 * i, 8});
+      end
+      for (int i = 0; i < LaterWrites; i++) begin
+        script[1].push_back('{1'b1, 64'h50000 + 64 * i, 8});
+      end
+      wait_idle();
+
+      first_b = find_event(b_log, start, 0);
+      foreach (ar_log[i]) begin
+        if (ar_log[i].t >= start) begin
+          if (ar_log[i].addr >= 64'h40000 && ar_log[i].addr < 64'h50000) begin
+            if (unrelated_reads == 0) first_unrelated = ar_log[i].t;
+            unrelated_reads++;
+            if (ar_log[i].t >= first_b.t) begin
+              fail($sformatf("%0d waiting: unrelated read %0h issued at %0d, after the first write response at %0d",
+                             waiting, ar_log[i].addr, ar_log[i].t, first_b.t));
+            end
+            if (ar_log[i].t > last_unrelated + 2 && unrelated_reads > 1) begin
+              fail($sformatf("%0d waiting: unrelated read %0h issued %0d cycles after the one before",
+                             waiting, ar_log[i].addr, ar_log[i].t - last_unrelated));
+            end
+            last_unrelated = ar_log[i].t;
+          end else if (ar_log[i].t < first_b.t) begin
+            fail($sformatf("%0d waiting: read %0h issued at %0d before the write it overlaps",
+                           waiting, ar_log[i].addr, ar_log[i].t));
+          end
+        end
+      end
+      foreach (aw_log[i]) begin
+        if (aw_log[i].t >= start && aw_log[i].addr >= 64'h50000) begin
+          later_writes++;
+          if (aw_log[i].t >= first_b.t) begin
+            fail($sformatf("%0d waiting: later write %0h issued at %0d, after the first write response at %0d",
+                           waiting, aw_log[i].addr, aw_log[i].t, first_b.t));
+          end
+        end
+      end
+      if (unrelated_reads != Unrelated || later_writes != LaterWrites) begin
+        fail($sformatf("%0d waiting: %0d unrelated reads and %0d later writes seen", waiting,
+                       unrelated_reads, later_writes));
+      end
+      $display("read hol: %0d waiting reads, unrelated reads from cycle %0d to %0d, first write response at %0d",
+               waiting, first_unrelated - start, last_unrelated - start, first_b.t - start);
+    end
+  endtask
+
   // Shares per burst: with equal shares a waiting access sees at most one burst of every other
   // requester before its own, and with shares 1 to 6 the bursts follow the shares
   task automatic run_shares();
@@ -800,6 +876,11 @@ module tb_aln_mem_port;
     end
     if ($test$plusargs("read_past_write")) begin
       run_read_past_write();
+      if (fails == 0) $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("read_hol")) begin
+      run_read_hol();
       if (fails == 0) $display("TEST PASSED");
       $finish;
     end
