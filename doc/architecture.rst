@@ -91,7 +91,11 @@ and cleared when its RESULT arrives. A GRANT whose bit is clear, usually one lef
 a reset, is dropped with its credits returned and logged with this tile, the core it names and
 ENQ (GRAPH_RECV for the engine slot). The check sits in the same cycle as the grant's other
 checks, so the grant path keeps its length. A leftover GRANT that meets a new command of its slot
-is still taken, and the DATA it causes is checked at its home like any other.
+is still taken, and the DATA it causes is checked at its home like any other. The graph unit then
+checks a grant to the engine slot against its copy's phase. It takes the buffer grant only while
+the copy waits for it, and a chunk grant only after the copy's notice has left, for the transfer
+number of its buffer grant. It drops any other grant with a bad packet record, so a chunk grant
+left over from a copy before a reset never sends the new copy's scratch data to the old buffer.
 
 When the router side of a sender's link resets in the middle of a DATA packet, the router ends the
 packet with a zero flit marked last, so the last flag and the header's flit count disagree. We
@@ -610,21 +614,17 @@ initiator's core.
 Range drops, write errors and the read errors of the streams go through one four-entry record queue.
 A record leaves the queue only while the register block's holding register for the mover is empty,
 and the block serves the holding registers of all units in turn, so a record may wait for any number
-of cycles. We therefore budget every record before the sink takes what may cause it. The budget
-counts the records in the queue, the write errors in the three stages that build their records, and
-a read error that a stream may raise in the cycle after its response. The mover takes a memory
-response, and the header stage decides a range drop, only while the budget is at most two, which
-leaves room for one of each in the same cycle. A response counts as an error until its error bit is
-seen, because the response ready is a register and does not wait for that bit.
+of cycles. The mover still takes every memory response and every header at once. Records made in
+one cycle enter the queue in the order drop, write error, read error, and those that find it full
+are counted on a two-bit output that the register block adds to the log's overflow count. An
+earlier version budgeted every record and held responses and drops instead, but then the port's
+shared response channels stopped for every requester while the log fell behind.
 
-In the error-free case the budget stays at zero, so neither responses nor headers wait. When the log
-falls behind, responses wait in the memory port's response buffers, and once the mover's buffers
-are full the port's read and write response channels stop for every requester until the log takes
-a record. A holding register takes a new record in the cycle after it empties, so the sink passes on
-at most one record every two cycles, even when no other unit reports. For example, with a region
-that answers SLVERR to every write and the log serving the sink and the queue manager in turn, the
-sink passes on one record every two cycles, takes write responses at about that rate, and keeps
-every record.
+In the error-free case the queue stays empty. A holding register takes a new record in the cycle
+after it empties, so the sink passes on at most one record every two cycles, even when no other
+unit reports. For example, with a region that answers SLVERR to every write and the log held, the
+log keeps the first five records of a burst (the holding register and the queue) and counts the
+rest, while the reads of other requesters keep their latency (``mover_sink_port_d3``).
 
 **Graph receives.** A graph copy's output moves under the same shares as any payload, in two
 steps. A GRAPH_RECV is listed like an ENQ receive of its command's domain, but its first pick makes
@@ -659,6 +659,17 @@ back the later transfers of its own domain at that home until its last chunk is 
 other domains keep their shares. In ``make test TESTS=top_graph_large`` the copy of 150,272 bytes
 is made while four cores of the same domain run synchronous 2,048-byte ENQs to the same home. The
 copy took 471,369 cycles, and the slowest of those ENQs 6,000 cycles.
+
+**Checks on every packet.** The header stage checks each packet against the transfer it names. It
+must come from the transfer's other end (the initiator's tile for a receive, the handle's home for
+a DEQ, which the front end records with the expectation), and carry the transfer's total (the
+ENQ's length, the notice's total, or for a DEQ the total of the first packet it took). A packet
+inside the buffer must also end within its total, and exactly at it when it is the last. A packet
+that fails one of these is a stray, which is dropped and logged but counts for nothing. A packet
+that passes them but lies outside the buffer fails its transfer, as before. The record of a drop
+names the last receive of the packet's kind on its entry, which the sink keeps after the receive
+ends, so the name does not depend on whether the drop came just before or just after the end.
+A DEQ now ends once its bytes make up its total, not on its last packet alone.
 
 A notice names its transfer by number, like every DATA packet, so the sink keeps two phase bits
 for each graph receive. The first is set when the buffer grant leaves the home's output FIFO and
@@ -700,13 +711,18 @@ Memory port
 The memory port arbitrates the six requesters by their shares (MEM_SHARE) one burst at a time, so
 a long transfer of one requester is interleaved with the others burst by burst. A granted access
 is compared in the next cycle with every outstanding read and write (by page and 8-byte word span)
-and with every access that still waits, and then takes one of the slots of its requester: four for
-reads and four for writes. A slot issues when the accesses it overlaps have finished (a read after
-a write, a write after a read) or, for a write over older writes of one AWID, at once on that AWID.
-Writes of one requester also issue in their order, because their data follows in that order. A
-waiting access thus holds up only the accesses that overlap it and the later writes of its
-requester. A read never waits for an unrelated write, even one that waits for a free write ID, and
-no number of waiting accesses stalls the other requesters.
+and with every access that still waits, and then takes one of the slots of its requester: eight
+for reads and four for writes. A slot issues when the accesses it overlaps have finished (a read
+after a write, a write after a read) or, for a write over older writes of one AWID, at once on that
+AWID. Writes of one requester also issue in their order, because their data follows in that order.
+A read is taken only while fewer than four of its requester's reads in slots can issue, so reads
+that wait for overlapping writes use the four extra slots and leave four for independent reads.
+Without them, a queue manager whose DEQ_PTRs closely follow the ENQ_PTRs of their elements held
+its read slots with reads waiting a whole memory latency, and its other reads issued one every
+four cycles. A waiting access thus holds up only the accesses that overlap it and the later
+writes of its requester, until eight reads of a requester wait. A read never waits for an
+unrelated write, even one that waits for a free write ID, and no number of waiting accesses stalls
+the other requesters.
 
 The issue stage (``aln_mem_issue``) picks one ready slot per cycle, its requester chosen by the
 shares again so that the shares hold also when every slot is full, and the picked access issues in

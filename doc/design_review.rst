@@ -391,18 +391,18 @@ Cases for the memory port
        fourth DEQ_PTR then reads a slot that was written long ago, and the slot writes of a hot
        ring follow it.
      - medium
-     - Open, the text is wrong. Each waiting read holds one of the queue manager's three read
-       slots until its write is answered. The fourth read overlaps nothing but finds no read slot,
-       so it waits up to one memory latency, and the accesses behind it from the same requester,
-       the hot ring's slot writes included, wait with it. This breaks the rule of the
-       specification (Memory port) that a read waits only for writes that overlap it, and the
-       statement of the microarchitecture that a waiting access holds up only the accesses that
-       overlap it and the later writes of its requester. The case is common, because a DEQ_PTR
-       that closely follows the ENQ_PTR of its element, such as a waiter woken by that ENQ_PTR,
-       reads a slot whose write is still out. Either the specification states that an access
-       also waits for a slot of its kind while three accesses of its requester wait, or a waiting
-       read must leave its slot.
-     - None. ``mem_port_read_past_write`` has at most one waiting read per requester.
+     - Fixed. Before, each waiting read held one of the requester's four read slots until its
+       write was answered, so the reads that overlapped nothing shared the one slot left and
+       issued one every four cycles, and with four waiting reads they and the hot ring's writes
+       behind them waited up to a memory latency. Now a requester has eight read slots, and a
+       read is taken only while fewer than four of its reads can issue, so up to four reads that
+       wait for writes never take the slots of independent reads. The rule is stated in the
+       specification (Memory port). A fifth waiting read takes one of the free slots, and eight
+       waiting reads still hold up the requester.
+     - ``mem_port_read_hol``, ``mem_port_read_hol_small`` (three, then four reads of requester 1
+       wait for its own writes to 400-cycle memory. Its next five reads must issue at most two
+       cycles apart and its three later writes must issue, all before the first write response.
+       The case failed on the previous RTL with reads four cycles apart.)
    * - M3
      - A 72-byte write arrives while two 8-byte writes that it overlaps are out on two different
        AWIDs.
@@ -529,47 +529,46 @@ Cases for the bulk sink
        port holds at most 23 of 32. The next free ID is chosen a cycle ahead, and a response frees
        its ID in the cycle it arrives. The bound rests on the port's stages, which ``IdLeft_A``
        watches.
-     - None. ``IdLeft_A`` is checked wherever the sink runs, but no listed test fills the port's
-       write limit with sink writes (the sink bench has its own memory, and the payload tests run
-       100-cycle memory).
+     - ``mover_sink_port_d1``, ``mover_sink_port_d1_small``: the sink alone behind the memory
+       port with 400-cycle memory takes 16 receives of 2,048 bytes in 512-byte packets that start
+       64 bytes into a block. The port's writes reach 32 of 32 (16 of 16 in Small), the sink uses
+       at most 36 of its 64 IDs (19 of 32), and ``IdLeft_A`` holds throughout.
    * - D2
      - Receive R (a 1,024-byte ENQ in two packets) gets SLVERR on the write of its last piece in
        cycle t. In the same cycle the header stage drops a 256-byte packet that names R but lies
        outside R's buffer. The record queue holds one record.
      - medium
-     - Meets the requirements, open for one naming rule. The drop is decided because the queue
-       holds at most one record, and its record enters the queue. The write error is registered
-       at t and its record enters three cycles later, and a stream read error may enter between,
-       so the queue holds at most four and nothing is lost while the log takes a record of the
-       sink every cycle (see D3). The dropped bytes never count toward R, and the response to its
-       last write ends R failed, so the ENQ completes MEM_ERROR and the buffer returns to its
-       pool. The drop record names R's core and opcode because R is live at t. A drop decided a
-       cycle or two later finds R ended and names tile 0 core 0, and the specification does not
-       say from which cycle a transfer counts as ended, so a test must accept either name near
-       the end of a transfer.
-     - None. ``mover_sink_records`` drops a packet of a live receive before its data, and meets
-       write errors with drops of packets of no receive, but never in the cycle of a receive's
-       last write error.
+     - Meets the requirements, and the naming rule is settled. The drop is decided whatever the
+       queue holds, and its record enters the queue or is counted as lost (see D3). The dropped
+       bytes never count toward R, and the response to its last write ends R failed, so the ENQ
+       completes MEM_ERROR and the buffer returns to its pool. A code-10 record names the last
+       receive of the packet's kind on its ordering table entry, live or ended (specification,
+       Error log), so the record names R's core and ENQ whether the drop is decided before, in or
+       after cycle t. Before, a drop decided a cycle or two late found R ended and named tile 0
+       core 0.
+     - ``mover_sink_records``, ``mover_sink_records_small``, case "last piece error": the stray is
+       moved one cycle at a time across the failed response of R's last piece in 160 runs, at
+       least one run decides the drop in the cycle of that response, and every run logs the write
+       error and a drop record that names R. Case "ended" names a receive after it has ended.
    * - D3
      - Large. A memory region answers SLVERR to everything. Two 2,048-byte ENQs into buffers
        there have at least 16 pieces whose write responses come back to back, while DEQ_PTRs of
        rings in the same region fail their slot reads at one per cycle on the read channel.
      - medium
-     - Meets the requirements. The sink hands a record to the log only while the mover's holding
-       register is empty, and it budgets every record before it takes what may cause it: the
-       records queued, the write errors in their three stages and a possible stream read error.
-       The mover takes a memory response, and the header stage decides a range drop, only while
-       that budget is at most two, so the four-entry queue never overflows however long the log
-       takes. Here the responses wait in the port, and the sink passes on one record every two
-       cycles. ``RecordNoOverflow_A`` checks the budget in every simulated cycle. A side effect is that the
-       port's shared response channels stop for every requester while the mover's response
-       buffers are full.
-     - ``mover_sink_records`` (both builds). Case "held log" holds the log off for 3,000 cycles
-       while 24 write errors come back to back and checks that all 24 records come out in the
-       order their responses were taken. Case "slow log" keeps the log busy 70% of the time
-       while two 2,048-byte receives fail every write, among read errors and range drops, and
-       checks that all 60 records come out. No top-level test runs the queue manager's failed
-       slot reads together with the failed writes.
+     - Fixed. Before, the sink budgeted every record and held memory responses and range drops
+       while its four-entry queue might overflow, and the port's shared response channels then
+       stopped for every requester until the log took a record. Now the mover takes every
+       response and every header at once. Records of one cycle enter the queue in the order drop,
+       write error, read error, and a record that finds the queue full is counted in the log's
+       overflow count (specification, Error log). Every record is thus logged or counted, and the
+       queue manager's slot reads keep their latency.
+     - ``mover_sink_records`` (both builds): case "held log" holds the log for 3,000 cycles while
+       24 write errors come back to back, the receive ends meanwhile, the first five records come
+       out in response order and 19 are counted. Cases "queue" and "slow log" check that the
+       records missing are exactly the ones counted. ``mover_sink_port_d3`` (both builds): the
+       sink behind the memory port fails every write of two receives while the log is held, and
+       the 8-byte reads of requester 1 at 100-cycle memory take at most 107 cycles, as they do
+       alone. No top-level test runs the failed slot reads together with the failed writes.
    * - D4
      - Receive R of a 2,048-byte remote ENQ has four grants out when the router side of the
        initiator's link is reset alone. The router drops the GRANT queued toward the initiator,
@@ -831,11 +830,16 @@ the grant scheduler, the bulk sink and the graph unit.
        the copy's later chunks while they fit the share, and the reset tile drops each of them as
        a bad packet (core 8, GRAPH_RECV) because its engine slot has no command out. The copy stays
        at the head of its domain's FIFO, so that domain's later transfers at this home are never
-       granted. A leftover chunk grant that meets a new GRAPH_RECV of the same engine queue slot is
-       taken, as the specification allows, and then breaks the graph unit's assertion
-       ``ChunkAfterNotice_A``. Without assertions the graph unit would send that chunk from its new
-       scratch output area into the old buffer.
-     - No test
+       granted. A leftover grant that meets a new GRAPH_RECV of the same engine slot is now taken
+       only when it fits the new copy's phase (specification, Reset). A chunk grant before the new
+       copy's length notice, or one of another transfer number, is dropped and logged as a bad
+       packet with this tile, core 8 and GRAPH_RECV, so no chunk of the new scratch area can reach
+       the old buffer. A chunk grant of the same transfer number after the notice cannot be told
+       from the new copy's own and is taken.
+     - ``graph_copy_leftover``, ``graph_copy_leftover_small``: three copies each meet a chunk
+       grant of their own transfer number before the buffer grant, and a chunk grant of another
+       number and a second buffer grant after the notice. All nine are logged, none becomes a
+       stream job, and every copy lands whole. No top-level test resets the initiator alone.
    * - H3
      - A chunk write at the destination is answered with SLVERR while later chunks are still
        granted or on the link.

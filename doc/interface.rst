@@ -304,8 +304,8 @@ Code         Address in word 0
 The log keeps the 16 oldest records not yet cleared, and counts the ones it could not keep in the
 overflow count, which saturates at 2^32 - 1. The payload mover's records (data out of range, memory
 read and write errors of payload data) reach the log through a queue of four records. A record that
-finds this queue full is not kept and is counted in the overflow count in the cycle it is made, so
-memory responses and DATA packets never wait for the log. Every record is therefore either kept or
+finds this queue full is not kept and is counted in the overflow count, so memory responses and
+DATA packets never wait for the log. Every record is therefore either kept or
 counted, and the records kept from the mover are in the order they were made. A storm of errors
 from one requester thus costs other requesters no memory latency. The error interrupt is high while the log holds at least one record, and
 goes to the cores selected in CTRL. ERR_CLEAR lowers it.

@@ -92,10 +92,9 @@ Weaknesses
   pass-on retries the next waiting head of a list when a woken entry does not park, against the
   specification's rule that only heads whose need is met are retried, which costs retries and
   latency only.
-- While the bulk sink's error records wait for the register block, its responses wait in the
-  memory port, and once the mover's response buffers are full the port's response channels stop
-  for every requester until the log takes a record. This happens only in bursts of errors. The
-  sink passes on at most one record every two cycles.
+- In a burst of payload errors the log keeps at most the bulk sink's queue of four records and
+  the one in its holding register, and counts the rest in the overflow count, because the sink
+  passes on at most one record every two cycles and never holds a response for the log.
 - A GRANT left over from before a reset that meets a new command in the same slot is taken, as
   the Reset section of the specification allows. While a class of the mesh receive side holds a
   waiting bad packet record, further flits of that class that came without a credit are dropped
@@ -114,13 +113,16 @@ Weaknesses
   holds back its own domain's later transfers there (the slowest 2,048-byte ENQ beside the copy of
   ``top_graph_large`` took 6,000 cycles). The whole rewrite finishes before the first chunk is
   granted.
-- A stray length notice that matches a graph receive in every checked field (after its buffer
-  grant, for the right buffer, with a total that fits) cannot be told from the real one and is
-  taken, as the specification states. ENQ receives and DEQ expectations do not check ``total``, so
-  a stray last DATA packet can end them early, and a stray packet in range is written.
-- A chunk grant left over from before a reset that meets a new GRAPH_RECV in the same engine slot
-  trips the assertion ``ChunkAfterNotice_A``. Without assertions the chunk would be sent from the
-  new scratch area into the old buffer. No test makes this case.
+- A stray DATA packet that agrees with its transfer in every checked field (source tile, total,
+  and an end within the total and at it when last) cannot be told from the sender's own and is
+  taken, as the specification states. A copy of a non-last ENQ chunk is thus written and counted
+  a second time, and the receive can end before its own last chunk arrives, which is then dropped
+  as a stray. A DEQ takes its total from the first packet it accepts, so a well-formed stray that
+  comes before the home's first packet sets it. A stray length notice that fits its graph receive
+  is taken in the same way.
+- A chunk grant left over from before a reset that carries the new copy's transfer number and
+  comes after the new copy's length notice fits that copy and is taken. Other leftover grants to
+  the engine slot are dropped and logged (``graph_copy_leftover``).
 - A graph copy whose destination fails before it grants the buffer (with any status but EMPTY)
   still gets a record from the graph unit beside the destination's own, because the specification
   gives no rule for that case.
@@ -136,8 +138,13 @@ Weaknesses
   execute results returning a cycle after each execution, 12 lookups took 20 cycles, because the
   forward unit's write credits let at most three line operations wait for their line write.
 - The bulk sink's write IDs never run out only while the memory port holds at most its write
-  limit plus seven sink writes (assertion ``IdLeft_A``). Bursts of write errors make the sink's
-  header stage wait while two or more records are queued.
+  limit plus seven sink writes (assertion ``IdLeft_A``). ``mover_sink_port_d1`` fills the port's
+  writes with sink writes at 400-cycle memory and peaks at 36 of 64 IDs (19 of 32 in Small), but
+  no top-level test does.
+- A memory port requester with eight reads waiting for overlapping writes holds up its later
+  accesses, and one with five to seven has fewer than four slots left for independent reads.
+- ``mover_sink_port_d3`` shows that reads keep their latency beside failed writes with the
+  present RTL. It was not run against the previous RTL, whose sink interface differs.
 - With two event places per core, bursts of watermark crossings drop events. Every drop is logged
   and counted in EVENT_DROPS.
 - An event already waiting when its core's queue is disabled stays until the queue is enabled.
