@@ -224,25 +224,18 @@ module aln_mesh_tx
 
   always_comb begin
     cmd_sel       = '0;
+    cmd_sel_slot  = '0;
     cmd_sel_home  = '0;
     cmd_sel_local = 1'b0;
     for (int s = 0; s < CoreSlots; s++) begin
       if (cmd_grant[s]) begin
         cmd_sel       = fe_cmd_i[s];
+        cmd_sel_slot  = SlotWidth'(s);
         cmd_sel_home  = cmd_home[s];
         cmd_sel_local = cmd_local[s];
       end
     end
   end
-
-  aln_onehot_index #(
-      .Width(CoreSlots)
-  ) u_cmd_index (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .onehot_i(cmd_grant),
-      .index_o (cmd_sel_slot)
-  );
 
   assign cmd_take         = |cmd_grant;
   assign fe_cmd_ready_o   = cmd_grant;
