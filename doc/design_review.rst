@@ -850,9 +850,12 @@ the grant scheduler, the bulk sink and the graph unit.
        returns the buffer to its pool and GRAPH_RECV completes MEM_ERROR. The home logs the write
        error with the address of the packet's first byte, and the graph unit takes MEM_ERROR from
        the RESULT without a record of its own.
-     - ``payload_mover_graph`` (SLVERR in the middle of the second chunk, the receive ends after
-       every chunk, with the error and a record), ``graph_copy_errors`` (the copy completes
-       MEM_ERROR, publishes nothing and logs nothing). No top-level test injects this SLVERR.
+     - ``payload_mover_graph``, ``payload_mover_graph_small`` (SLVERR from the middle of the
+       second chunk of a 3,000-byte copy on, the receive ends after every chunk with the error,
+       and every write error record names the engine slot, GRAPH_RECV and the first byte of a
+       chunk that reaches the failing region), ``graph_copy_errors`` (the copy completes
+       MEM_ERROR, publishes nothing and logs nothing). The row needs no change of the RTL. No
+       top-level test injects this SLVERR.
    * - H4
      - The copy's output is smaller than one chunk (for example 224 bytes).
      - low

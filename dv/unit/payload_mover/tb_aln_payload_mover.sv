@@ -295,6 +295,7 @@ module tb_aln_payload_mover;
   int unsigned free_entries[$];
   int unsigned free_expects[$];
   int unsigned errors_logged = 0;
+  aln_err_t write_records[$];
   int unsigned range_logged = 0;
   aln_err_t last_err;
 
@@ -686,6 +687,7 @@ module tb_aln_payload_mover;
       if (err_valid) begin
         errors_logged++;
         last_err = err;
+        if (err.code == ERR_MEM_WRITE) write_records.push_back(err);
         if (err.code == ERR_DATA_RANGE) begin
           range_logged++;
         end
@@ -1119,6 +1121,7 @@ module tb_aln_payload_mover;
     // chunk has arrived, and ends with the error so the buffer goes back to its pool
     begin
       automatic int unsigned errors_before = errors_logged;
+      write_records.delete();
       launch(T_GRAPH, 3000, 1'b0, 0, 0, 1'b0, 64'h00d4_0000, PoisonBase - 700);
       t = all[$];
       t.used = 3000;
@@ -1126,6 +1129,20 @@ module tb_aln_payload_mover;
       wait_quiet();
       if (!t.recv_done) fail("the graph copy with a write error did not end");
       if (errors_logged == errors_before) fail("the graph write error was not logged");
+      // Each record names the copy's engine slot and GRAPH_RECV, and the first byte of a chunk
+      // that reaches the failing region. The first chunk lies before it.
+      if (write_records.size() == 0) fail("no write error record for the graph chunks");
+      foreach (write_records[i]) begin
+        automatic longint unsigned a = longint'(write_records[i].addr) & ((64'd1 << HomeTileLsb) - 1);
+        if (write_records[i].opcode != OP_GRAPH_RECV
+            || write_records[i].src != '{tile: Tile, core: CoreIdxWidth'(EngineSlot)}
+            || a <= t.dst || a >= t.dst + 3000 || a + 512 <= PoisonBase) begin
+          fail($sformatf("graph write error record t%0d.c%0d opcode %h address %h",
+                         write_records[i].src.tile, write_records[i].src.core,
+                         write_records[i].opcode, write_records[i].addr));
+        end
+      end
+      write_records.delete();
       for (int b = 0; b < 512; b++) begin
         if (mem_read(t.dst + b) != mem_read(t.src + b)) begin
           fail("the graph chunk before the error did not land");
