@@ -1043,12 +1043,18 @@ packet belongs to its transfer when all of these hold:
   ``total`` of the first packet the DEQ took. A graph receive follows the rules of its phase
   (below).
 
-A packet that belongs to its transfer but has a byte outside the transfer's buffer (an offset below
-0, or ``offset + bytes`` above the buffer's length) is dropped whole and logged as data out of range
-(code 10, word 0 its ``dst_addr``), and the transfer fails. Its bytes count as arrived, nothing is
+The transfer's buffer is what the transfer may write: the first *length* bytes of the popped
+buffer for an ENQ of *length* bytes, the DEQ's destination buffer of its length operand, and the
+whole popped buffer for a GRAPH_RECV. A packet that belongs to its transfer but has a byte outside
+the transfer's buffer (an offset below 0, or ``offset + bytes`` above the buffer's length) is
+dropped whole and logged as data out of range (code 10, word 0 its ``dst_addr``), and the transfer
+fails. Its bytes count as arrived, nothing is
 written, and the ENQ, DEQ or GRAPH_RECV completes MEM_ERROR. A packet with bytes that lies inside
 the buffer must also end within its ``total``, and exactly at it when ``last`` is set
-(``offset + bytes <= total``, and ``offset + bytes == total`` with ``last``).
+(``offset + bytes <= total``, and ``offset + bytes == total`` with ``last``). An ENQ's ``total``
+is its length, so an ENQ packet that passes its total lies outside the buffer and fails the ENQ,
+even when the popped buffer is larger. A DEQ or graph packet can pass its total inside the buffer,
+and is then a stray.
 
 A packet that does not belong to its transfer, or lies inside the buffer but breaks the rule on its
 ``total``, is a stray. A stray is dropped whole and logged as data out of range, and its transfer
