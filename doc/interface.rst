@@ -304,11 +304,11 @@ Code         Address in word 0
 The log keeps the 16 oldest records not yet cleared, and counts the ones it could not keep in the
 overflow count, which saturates at 2^32 - 1. The payload mover's records (data out of range, memory
 read and write errors of payload data) reach the log through a queue of four records. A record that
-finds this queue full is not kept and is counted in the overflow count, so memory responses and
-DATA packets never wait for the log. Every record is therefore either kept or
-counted, and the records kept from the mover are in the order they were made. A storm of errors
-from one requester thus costs other requesters no memory latency. The error interrupt is high while the log holds at least one record, and
-goes to the cores selected in CTRL. ERR_CLEAR lowers it.
+finds this queue full is not kept and is counted in the overflow count, so memory responses and DATA
+packets never wait for the log. Every record is therefore either kept or counted, and the records
+kept from the mover are in the order they were made. A storm of errors from one requester thus costs
+other requesters no memory latency. The error interrupt is high while the log holds at least one
+record, and goes to the cores selected in CTRL. ERR_CLEAR lowers it.
 
 The per-domain counters are cleared together by a write of CTRL with bit 8 set, and count from the
 next cycle.
@@ -1043,18 +1043,17 @@ packet belongs to its transfer when all of these hold:
   ``total`` of the first packet the DEQ took. A graph receive follows the rules of its phase
   (below).
 
-The transfer's buffer is what the transfer may write: the first *length* bytes of the popped
-buffer for an ENQ of *length* bytes, the DEQ's destination buffer of its length operand, and the
-whole popped buffer for a GRAPH_RECV. A packet that belongs to its transfer but has a byte outside
-the transfer's buffer (an offset below 0, or ``offset + bytes`` above the buffer's length) is
-dropped whole and logged as data out of range (code 10, word 0 its ``dst_addr``), and the transfer
-fails. Its bytes count as arrived, nothing is
-written, and the ENQ, DEQ or GRAPH_RECV completes MEM_ERROR. A packet with bytes that lies inside
-the buffer must also end within its ``total``, and exactly at it when ``last`` is set
-(``offset + bytes <= total``, and ``offset + bytes == total`` with ``last``). An ENQ's ``total``
-is its length, so an ENQ packet that passes its total lies outside the buffer and fails the ENQ,
-even when the popped buffer is larger. A DEQ or graph packet can pass its total inside the buffer,
-and is then a stray.
+The transfer's buffer is what the transfer may write: the first *length* bytes of the popped buffer
+for an ENQ of *length* bytes, the DEQ's destination buffer of its length operand, and the whole
+popped buffer for a GRAPH_RECV. A packet that belongs to its transfer but has a byte outside the
+transfer's buffer (an offset below 0, or ``offset + bytes`` above the buffer's length) is dropped
+whole and logged as data out of range (code 10, word 0 its ``dst_addr``), and the transfer fails.
+Its bytes count as arrived, nothing is written, and the ENQ, DEQ or GRAPH_RECV completes MEM_ERROR.
+A packet with bytes that lies inside the buffer must also end within its ``total``, and exactly at
+it when ``last`` is set (``offset + bytes <= total``, and ``offset + bytes == total`` with
+``last``). An ENQ's ``total`` is its length, so an ENQ packet that passes its total lies outside the
+buffer and fails the ENQ, even when the popped buffer is larger. A DEQ or graph packet can pass its
+total inside the buffer, and is then a stray.
 
 A packet that does not belong to its transfer, or lies inside the buffer but breaks the rule on its
 ``total``, is a stray. A stray is dropped whole and logged as data out of range, and its transfer
