@@ -624,7 +624,7 @@ In the error-free case the queue stays empty. A holding register takes a new rec
 after it empties, so the sink passes on at most one record every two cycles, even when no other
 unit reports. For example, with a region that answers SLVERR to every write and the log held, the
 log keeps the first five records of a burst (the holding register and the queue) and counts the
-rest, while the reads of other requesters keep their latency (``mover_sink_port_d3``).
+rest, while the reads and writes of other requesters keep their latency (``mover_sink_port_d3``).
 
 **Graph receives.** A graph copy's output moves under the same shares as any payload, in two
 steps. A GRAPH_RECV is listed like an ENQ receive of its command's domain, but its first pick makes

@@ -567,8 +567,12 @@ Cases for the bulk sink
        out in response order and 19 are counted. Cases "queue" and "slow log" check that the
        records missing are exactly the ones counted. ``mover_sink_port_d3`` (both builds): the
        sink behind the memory port fails every write of two receives while the log is held, and
-       the 8-byte reads of requester 1 at 100-cycle memory take at most 107 cycles, as they do
-       alone. No top-level test runs the failed slot reads together with the failed writes.
+       the 8-byte reads and writes of requester 1 at 100-cycle memory take at most 107 cycles
+       alone and beside the failed writes at most 107 for reads and 111 (119 in Small) for
+       writes. On the previous RTL the same case (run once, Large, with the sink's old ports)
+       kept requester 1's writes waiting 396,414 cycles, the whole time the log was held. Its reads
+       did not wait there, because the sink makes no reads and so only the write response channel
+       stopped. No top-level test runs the failed slot reads together with the failed writes.
    * - D4
      - Receive R of a 2,048-byte remote ENQ has four grants out when the router side of the
        initiator's link is reset alone. The router drops the GRANT queued toward the initiator,

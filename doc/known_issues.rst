@@ -143,8 +143,8 @@ Weaknesses
   no top-level test does.
 - A memory port requester with eight reads waiting for overlapping writes holds up its later
   accesses, and one with five to seven has fewer than four slots left for independent reads.
-- ``mover_sink_port_d3`` shows that reads keep their latency beside failed writes with the
-  present RTL. It was not run against the previous RTL, whose sink interface differs.
+- ``mover_sink_port_d3`` has no stream reads of the mover, so it shows the stop of the write
+  response channel that the previous RTL had, but not that of the read channel.
 - With two event places per core, bursts of watermark crossings drop events. Every drop is logged
   and counted in EVENT_DROPS.
 - An event already waiting when its core's queue is disabled stays until the queue is enabled.

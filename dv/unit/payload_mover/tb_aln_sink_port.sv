@@ -175,8 +175,6 @@ module tb_aln_sink_port;
     end
   end
 
-  assign wdata_valid[Reader] = 1'b0;
-  assign wdata[Reader] = '0;
   assign rsp_ready[Reader] = 1'b1;
 
   // AXI memory with a fixed latency. Every write at or above ErrBase gets SLVERR.
@@ -252,27 +250,38 @@ module tb_aln_sink_port;
     end
   end
 
-  // Reading requester: 8-byte reads, one at a time with a gap, and the latency of each from its
-  // request to its data
+  // Second requester: 8-byte reads and writes in turn, one at a time with a gap, and the latency
+  // of each from its request to its data or write response
   bit reading = 1'b0;
   bit read_busy = 1'b0;
+  bit next_write = 1'b0;
   int unsigned read_gap = 6;
   int unsigned read_wait = 0;
   longint unsigned read_start = 0;
   longint unsigned read_latency_max = 0;
+  longint unsigned write_latency_max = 0;
   int unsigned reads_done = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       req_valid[Reader] <= 1'b0;
       req[Reader] <= '0;
+      wdata_valid[Reader] <= 1'b0;
+      wdata[Reader] <= '0;
       read_busy = 1'b0;
     end else begin
       if (req_valid[Reader] && req_ready[Reader]) begin
         req_valid[Reader] <= 1'b0;
       end
+      if (wdata_valid[Reader] && wdata_ready[Reader]) begin
+        wdata_valid[Reader] <= 1'b0;
+      end
       if (rsp_valid[Reader] && rsp[Reader].last) begin
-        if (cycle - read_start > read_latency_max) read_latency_max = cycle - read_start;
+        if (rsp[Reader].write) begin
+          if (cycle - read_start > write_latency_max) write_latency_max = cycle - read_start;
+        end else begin
+          if (cycle - read_start > read_latency_max) read_latency_max = cycle - read_start;
+        end
         reads_done++;
         read_busy = 1'b0;
         read_wait = read_gap;
@@ -282,10 +291,15 @@ module tb_aln_sink_port;
         read_busy = 1'b1;
         read_start = cycle + 1;
         req_valid[Reader] <= 1'b1;
-        req[Reader].write <= 1'b0;
+        req[Reader].write <= next_write;
         req[Reader].addr <= MemAddrWidth'(ReadBase + 64 * (reads_done % 64));
         req[Reader].bytes <= MemLenWidth'(8);
         req[Reader].tag <= MemTagWidth'(reads_done % 16);
+        if (next_write) begin
+          wdata_valid[Reader] <= 1'b1;
+          wdata[Reader] <= '{data: '0, strb: DataBytes'(8'hff), last: 1'b1};
+        end
+        next_write = !next_write;
       end
     end
   end
@@ -412,12 +426,14 @@ module tb_aln_sink_port;
     end else if (test_case == "d3") begin
       // The reads of another requester alone, then beside two receives whose every write fails
       // while the log is held, so the sink can queue only four records
-      longint unsigned quiet_max;
+      longint unsigned quiet_max, quiet_write_max;
       latency = 100;
       reading = 1'b1;
       cycles(3000);
       quiet_max = read_latency_max;
+      quiet_write_max = write_latency_max;
       read_latency_max = 0;
+      write_latency_max = 0;
       log_stalled = 1'b1;
       run_receives(ErrBase, 2);
       while (ended < 2 && cycle < Watchdog - 1000) cycles(1);
@@ -427,10 +443,15 @@ module tb_aln_sink_port;
       cycles(300);
       $display("d3: read latency at most %0d cycles alone and %0d beside the failed writes",
                quiet_max, read_latency_max);
+      $display("d3: write latency at most %0d cycles alone and %0d beside the failed writes",
+               quiet_write_max, write_latency_max);
       $display("d3: %0d records logged and %0d counted as lost for %0d failed writes", records,
                lost, 2 * 4 * 3);
       if (ended != 2 || ended_error != 2) fail("d3: the failed receives did not both end");
       if (read_latency_max > quiet_max + 16) fail("d3: the reads waited for the error log");
+      if (write_latency_max > quiet_write_max + 16) begin
+        fail("d3: the writes waited for the error log");
+      end
       if (records + lost != 2 * 4 * 3) fail("d3: records neither logged nor counted");
       if (records != 5) fail("d3: the holding register and the queue should keep five records");
     end else begin
