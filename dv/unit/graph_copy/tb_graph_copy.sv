@@ -1403,9 +1403,31 @@ module tb_graph_copy;
         check_copy(obj_addr[(trial == 1) ? cycle_root : tree_root], result);
       end
       leftovers = 0;
+
+      // Buffer grants of every engine slot while a writeback runs, which takes no grant. They
+      // must all be presented before the writeback ends, or the case proves nothing.
+      launch(OP_GRAPH_WRITEBACK, obj_addr[shared_root], 1'b0);
+      repeat (4) @(posedge clk_i);
+      for (int s = 0; s < EngineCmds; s++) begin
+        automatic aln_grant_t g = chunk_grant(0, 0);
+        g.slot = SlotWidth'(s);
+        g.src_addr = '0;
+        g.dst_addr = DstBuffer;
+        g.total = XferLenWidth'(buffer_bytes);
+        g.last = 1'b0;
+        chunk_queue.push_back(g);
+        leftovers_sent++;
+      end
+      while (chunk_queue.size() != 0 || grant_valid) @(posedge clk_i);
+      if (completions.size() != 0) begin
+        `TB_ERROR(("the writeback ended before the leftover buffer grants were presented"));
+      end
+      wait_done(result);
+      expect_status(result, ST_OK, "writeback beside leftover buffer grants");
+
       repeat (10) @(posedge clk_i);
       $display("leftover: %0d grants dropped and logged, %0d sent", bad_records, leftovers_sent);
-      if (bad_records != leftovers_sent || leftovers_sent != 9) begin
+      if (bad_records != leftovers_sent || leftovers_sent != 9 + EngineCmds) begin
         `TB_ERROR(("%0d bad packet records for %0d leftover grants", bad_records,
                    leftovers_sent));
       end
