@@ -781,6 +781,72 @@ module tb_aln_mem_port;
     end
   endtask
 
+  // Requests taken from requester 1, for the read room case
+  longint unsigned taken_at[$];
+
+  always @(posedge clk) begin
+    if (rst_n && req_valid[1] && req_ready[1]) begin
+      taken_at.push_back(cycle);
+    end
+  end
+
+  // A read is taken while fewer than four reads of its requester in places can issue, and a read
+  // that only waits for a read ID can issue. Requesters 2 and 3 take every read ID against a slow
+  // memory, then requester 1 asks for three reads, a write and a fourth read. All five must be
+  // taken on consecutive cycles, whatever the write did to the count.
+  task automatic run_read_room();
+    localparam int unsigned Requests = 5;
+    longint unsigned start, first;
+    event_t first_rlast;
+    int unsigned issued;
+    longint unsigned stream[$];
+
+    lat_min = 400;
+    lat_max = 400;
+    ready_pct = 100;
+    rsp_ready_pct = 100;
+
+    start = cycle;
+    for (int i = 0; i < ReadIds; i++) begin
+      script[2 + i % 2].push_back('{1'b0, 64'h70000 + 64 * i, 8});
+    end
+    do begin
+      issued = 0;
+      @(posedge clk);
+      foreach (ar_log[i]) begin
+        if (ar_log[i].t >= start) issued++;
+      end
+    end while (issued < ReadIds);
+    repeat (4) @(posedge clk);
+
+    first = cycle;
+    for (int i = 0; i < 3; i++) begin
+      script[1].push_back('{1'b0, 64'h78000 + 64 * i, 8});
+    end
+    script[1].push_back('{1'b1, 64'h79000, 8});
+    script[1].push_back('{1'b0, 64'h78100, 8});
+    wait_idle();
+
+    first_rlast = find_event(rlast_log, start, 0);
+    foreach (taken_at[i]) begin
+      if (taken_at[i] >= first) stream.push_back(taken_at[i] - first);
+    end
+    if (stream.size() != Requests) begin
+      fail($sformatf("read room: %0d of %0d requests taken", stream.size(), Requests));
+    end else begin
+      if (stream[Requests-1] != stream[0] + Requests - 1) begin
+        fail($sformatf("read room: requests taken from cycle %0d to %0d, not on consecutive cycles",
+                       stream[0], stream[Requests-1]));
+      end
+      if (stream[Requests-1] + first >= first_rlast.t) begin
+        fail($sformatf("read room: a read ID came back at %0d, before the requests were taken",
+                       first_rlast.t - first));
+      end
+      $display("read room: requests taken from cycle %0d to %0d, read IDs back from %0d",
+               stream[0], stream[Requests-1], first_rlast.t - first);
+    end
+  endtask
+
   // Shares per burst: with equal shares a waiting access sees at most one burst of every other
   // requester before its own, and with shares 1 to 6 the bursts follow the shares
   task automatic run_shares();
@@ -881,6 +947,7 @@ module tb_aln_mem_port;
     end
     if ($test$plusargs("read_hol")) begin
       run_read_hol();
+      run_read_room();
       if (fails == 0) $display("TEST PASSED");
       $finish;
     end
