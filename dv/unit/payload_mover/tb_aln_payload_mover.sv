@@ -697,6 +697,8 @@ module tb_aln_payload_mover;
 
   // Transfer launch
   int unsigned launched = 0;
+  // Initiator core of each entry's last receive, while that receive was an ENQ
+  int unsigned enq_core[int];
   int forced_domain = -1;
 
   task automatic launch(kind_e kind, int unsigned length, bit error, int unsigned src_lane,
@@ -772,6 +774,11 @@ module tb_aln_payload_mover;
         m.xfer_kind = XFER_DEQ;
       end
     endcase
+    if (kind == T_RECV) begin
+      enq_core[int'(t.entry)] = int'(m.initiator.core);
+    end else if (kind == T_GRAPH) begin
+      enq_core.delete(int'(t.entry));
+    end
     if (kind == T_GRAPH) begin
       t.used = (length > 4) ? length - ($urandom % 4) : length;
     end
@@ -1192,6 +1199,44 @@ module tb_aln_payload_mover;
     if (mem_read(t.dst) == 8'hee || mem_read(t.dst + 64) == 8'hee) begin
       fail($sformatf("%s was written", what));
     end
+  endtask
+
+  // A stray ENQ packet is logged naming the initiator of the last receive on its entry. A stray
+  // goes to every free entry whose last receive was an ENQ, the upper half of the entries
+  // included, so that the name is looked up with every bit of the entry number.
+  task automatic run_stray_names();
+    automatic int unsigned named = 0;
+    automatic int unsigned upper = 0;
+    wait_quiet();
+    foreach (free_entries[i]) begin
+      automatic int unsigned e = free_entries[i];
+      automatic aln_data_hdr_t h = '0;
+      automatic int unsigned range_before = range_logged;
+      if (!enq_core.exists(int'(e))) continue;
+      h.kind = XFER_ENQ;
+      h.xfer_id = XferIdWidth'(e);
+      h.dst_addr = to_global(DstBase + 64'h0040_0000);
+      h.bytes = 64;
+      h.total = 64;
+      inject(h);
+      repeat (100) @(posedge clk);
+      if (range_logged != range_before + 1) begin
+        fail($sformatf("stray on entry %0d: %0d records, not 1", e, range_logged - range_before));
+      end else if (last_err.code != ERR_DATA_RANGE || last_err.opcode != OP_ENQ
+                   || last_err.src.tile != Tile || int'(last_err.src.core) != enq_core[int'(e)]
+                   || last_err.addr != h.dst_addr) begin
+        fail($sformatf("stray on entry %0d: logged %s for %0d.%0d %s at %h, expected core %0d", e,
+                       last_err.code.name(), last_err.src.tile, last_err.src.core,
+                       last_err.opcode.name(), last_err.addr, enq_core[int'(e)]));
+      end
+      named++;
+      if (e >= Entries / 2) upper++;
+    end
+    if (upper == 0) begin
+      fail("no stray named an entry of the upper half");
+    end
+    $display("stray names: %0d entries named, %0d of the upper half, done at cycle %0d", named,
+             upper, cycle);
   endtask
 
   task automatic release_graph(transfer t);
@@ -1633,6 +1678,7 @@ module tb_aln_payload_mover;
       end
       $display("out-of-range accounting done at cycle %0d", cycle);
     end
+    run_stray_names();
 
     // A cancelled expectation reports nothing, and a packet for it is dropped
     begin
