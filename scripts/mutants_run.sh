@@ -93,12 +93,14 @@ PY
       echo nobuild > "$root/$number.result"
       return 0
     fi
+    # The end of each test's own log is kept, so that a kill can be told from a crash
     if (cd "$copy" && SIM_CMD=$SIM_CMD TESTS=$test JOBS=1 bash scripts/run_tests.sh) \
       >> "$root/$number.log" 2>&1; then
       continue
     elif grep -q "^FAIL $test (.*exit 124," "$root/$number.log"; then
       result=timeout
     else
+      tail -n 15 "$copy/build/test/$test.log" >> "$root/$number.log" 2> /dev/null || true
       result=killed
       break
     fi
