@@ -1,6 +1,8 @@
 """Rows of dv/mutants.tsv that the runner would no longer mutate on the line they were drawn on.
 
 Usage: python3 scripts/mutants_follow.py BASE [TABLE], with BASE a revision where every row applies.
+Git's diff can pair a line with an identical one elsewhere (a reset branch, a loop header), so each
+printed row is checked by hand.
 """
 import re
 import subprocess
