@@ -343,41 +343,61 @@ the consumers on the same ring.
 The decision stage compares its handle with every busy tracker slot (the watch). The result is the
 set of tracked writes of the handle that have not been answered, plus the slot being taken in this
 cycle when the previous decision was a tracked write of the same handle, because that slot is not
-yet busy in the tracker. The watch also reports whether a slot of the handle has failed. What
-happens with the snapshot depends on the operation:
+yet busy in the tracker. The watch also reports whether a slot of the handle has failed. Every
+completion of a core's operation then leaves through the tracker whenever that set is not empty or
+a slot has failed:
 
 ==============================  ===================================================================
 Operation                       Use of the snapshot
 ==============================  ===================================================================
 Tracked write                   handed to the tracker with the done, the result waits for the set
+Completion at the decision      with a set or a failed slot, handed to the tracker as a slot
+                                without a write of its own, the result waits for the set
 Access answered here            kept by entry in ``aln_queue_mgr_watch``, a failure in the set
-                                dooms the entry
-Completion at the decision      not used
+                                dooms the entry, and a set that is still open when the completion
+                                leaves the response side goes to the tracker with it
 ==============================  ===================================================================
+
+A slot without a write is answered when it is taken and joins the tracker's ready order at once,
+so it leaves as soon as its set has cleared. The tracker has no way to refuse a completion from the
+response side, because holding the response would also hold the write responses that the set waits
+for. A read with a set therefore reserves a slot at its decision, and the reservation is given back
+when its completion leaves, with or without the slot. The decision stage waits while the tracker
+has no room for what it needs (a slot for a tracked write or a completion, a reservation for a
+read). Every write of a core's operation is tracked, so none escapes the watch when the tracker is
+full. The wait costs only speed, because the tracker frees its slots from write responses alone.
 
 The per-entry sets take 2,048 flops in Large (64 entries by 32 slots) and 256 in Small, and they
 clear as the tracker reports write responses.
 
 A response whose entry is doomed enters the response stage with its error bit set, so it takes
-the existing paths for a failed read or write: MEM_ERROR, the handle faulted, no payload move. A
+the existing paths for a failed read or write: MEM_ERROR, the handle faulted, no payload move. It
+logs no error record, because memory answered it, and the failing write has logged its own. A
 failed response sends only the fault to the descriptor cache and no line, because its decision
 already wrote the line and a later decision on the handle may have changed it since. The
-overlapping-word rule of the memory port makes this exact for the case that matters. A DEQ_PTR
-that reads the slot of a failing ENQ_PTR is issued after the write has been answered, so its
-response always finds the entry doomed.
+overlapping-word rule of the memory port makes the common case exact. A DEQ_PTR that reads the
+slot of a failing ENQ_PTR is issued after the write has been answered, so its response always finds
+the entry doomed.
 
-Wakes are the other path. A decision that issues an access answered here (a read, or a write when
-the tracker has no room) keeps its wake bits by entry and sends them with the response's done
-instead. A POOL_PUSH parked on a full pool and woken by a POOL_POP whose read fails therefore runs
-after the fault is in the line and completes MEM_ERROR. Tracked writes still wake at the decision,
-because their woken readers are covered by the watch.
+Wakes are the other path. A decision that issues an access answered here keeps its wake bits by
+entry and sends them with the response's done instead. A POOL_PUSH parked on a full pool and woken
+by a POOL_POP whose read fails therefore runs after the fault is in the line and completes
+MEM_ERROR. Tracked writes still wake at the decision, because their woken readers are covered by
+the watch.
 
-The descriptor cache marks the fault a few cycles after the response. An operation that read the
-line before that but is decided later must still see the failure, so a failed slot lingers for 64
-cycles after its result has left. It is still busy then, so it pins the line and is matched by the
-watch, but it holds no result and is not counted in the tracker's busy count that admission uses.
-A DESC_INVALIDATE of the handle ends the linger when it completes, because the operations after
-it run on a refilled line and must not be taken for late ones.
+The descriptor cache marks the fault three cycles after the failing response. An operation that
+read the line before that but is decided after the failed slot's result has left must still see
+the failure. A failed slot therefore lingers after its result. When the mark is made, the tracker
+takes from the ordering table the entry that holds the handle's token, if any, and the slot lingers
+until that entry no longer holds it. Every later holder of the token reads the line after the mark.
+The lingering slot is still busy, so it pins the line and is matched by the watch, but it holds no
+result and is not counted in the tracker's busy count that admission uses. A DESC_INVALIDATE of the
+handle ends the linger when it completes, because the operations after it run on a refilled line
+and must not be taken for late ones.
+
+The atomic sequencer keeps to the same principle for its node writes. A push or list enqueue hands
+on its new line at the decision, so a failed node write completes MEM_ERROR and faults the handle
+but sends no line, and the line keeps what later atomics of the handle made of it.
 
 For the payload test the snapshot costs nothing measurable. ``make test TESTS=perf_payload`` gives
 the same stage breakdown of a 2,048-byte ENQ with and without it:

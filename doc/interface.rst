@@ -805,14 +805,15 @@ Results
   A RESULT is sent only after every memory write of the operation has been acknowledged. An
   operation whose last work is a single write that it leaves to the completion tracker (ENQ_PTR,
   POOL_PUSH, a list link write, the second phase of ENQ and DEQ) also waits for the tracked writes
-  of its handle that were still out when it was decided. Results of different operations may
+  of its handle that were still out when it was decided, and so does every other queue, list or
+  pool operation (Errors). Results of different operations may
   otherwise leave the home in any order, also on one handle, while the operations still take effect
   in admission order. For example, two ENQ_PTRs of one ring publish in admission order, and the
   second may complete first, but not before the slot write of the first has been acknowledged.
 
 Wakes after a memory access
   An operation whose memory access is answered by the queue manager (a DEQ_PTR or POOL_POP read,
-  the buffer or slot read of a payload ENQ or DEQ, a write that is not tracked) retries the waiters
+  the buffer or slot read of a payload ENQ or DEQ, a write of the engine's own operations) retries the waiters
   that it makes ready only once that access has been answered. A waiter woken by a tracked write
   can run before the write is answered.
 
@@ -927,35 +928,45 @@ like any flush but keeps it cached and faulted, and completes MEM_ERROR. A write
 (the tail advances) and faults the handle. A write error at a DEQ destination on the initiator
 completes the DEQ with MEM_ERROR, after the element has left the queue.
 
-An operation that is decided after a failing access of its handle but before the handle shows as
-faulted still completes MEM_ERROR in these cases:
+The queue manager decides an operation on a handle and passes the handle on to the next operation
+while the first one's memory access is still out. A write that fails therefore often has later
+operations of its handle decided behind it. The rule for them is:
 
-* It waits for the failing tracked write (Ordering and concurrency, Results). Its result words are
-  zero and nothing more is logged.
-* It was decided while the failing tracked write was still out, and its own memory access is
-  answered after that write. The access is then handled as failed (a read error or a write error
-  of the operation, with its own error log record), although memory may have answered it.
-* It was woken by the failing operation. It then runs on the faulted line.
+When a queue manager write to a structure word of a handle fails (a ring slot, a list link word or
+a pool array word), every operation on that handle decided after that write, up to the completion
+of a DESC_INVALIDATE of the handle, completes MEM_ERROR with zero result words.
 
-In the first two cases the operation's own changes to the line and to memory stay as it decided
-them (a pointer written into its slot, a pool top moved). The handle is faulted by then, so these
-changes show only in the line that DESC_INVALIDATE writes back.
+Operations on one handle are decided in the order in which they take its token. That is admission
+order, except that a woken waiter and a second phase run when they become ready. The rule holds
+whatever the later operation did and whenever its own access is answered: a completion without a
+memory access (EMPTY, FULL, DENIED, a list enqueue onto an empty list), a write of its own, or a
+read that memory answered before the failing write. It holds for waiters woken by the failing
+operation too. Operations decided before the failing write complete as they were decided. The
+failing operation logs one memory write error, and the operations behind it add no record.
 
-For example, a DEQ_PTR parked on an empty ring and woken by an ENQ_PTR whose slot write then fails
-reads the slot after the write has answered and completes MEM_ERROR, and a POOL_PUSH woken by a
-POOL_POP whose array read fails is retried only after that read and completes MEM_ERROR. A failed
-tracked write is taken into account for 64 cycles after its own RESULT has left, or until a
-DESC_INVALIDATE of the handle completes. Every other
-operation decided in that interval completes as decided. These are completions made without a
-memory access (EMPTY, FULL, a list enqueue onto an empty list, the dequeue of the last element of a
-list), accesses answered before the failing write, and operations that follow a failing read or an
-untracked write without being woken by it. Note that such an outcome need not match any admission
-order. For example, a POOL_PUSH that arrives without waiting on a full pool just after a POOL_POP
-whose read then fails completes OK.
+To meet the rule, the result of every such operation waits in the engine until the earlier writes
+of its handle that were still out at its decision have been answered. A result therefore never
+leaves ahead of an unanswered earlier write of its handle, and no limit of time or of tracker
+capacity applies.
 
-The failing access only marks its handle faulted and does not write its line again, so the changes
-of operations decided after it stay in the line. For example, a POOL_POP at top 5 whose array read
-fails and a POOL_PUSH decided before that read is answered leave top 5, and the push completes OK.
+The later operations' own changes to the line and to memory stay as they decided them (a pointer
+written into its slot, a pool top moved, a payload moved by the first phase of an ENQ). The handle
+is faulted by then, so these changes show only in the line that DESC_INVALIDATE writes back. The
+failing write marks its handle faulted and never writes the line again. This also holds for the
+node writes of the atomics: a stack push or list enqueue whose node write fails completes
+MEM_ERROR and faults the handle, and the line keeps every change that later atomics made to it.
+
+For example, an ENQ_PTR on a ring whose slot write fails is followed by a DEQ_PTR from another
+core on the same ring, a POOL_PUSH on the ring's pool that finds it full, and a DEQ_PTR that reads
+a slot written long before. All three complete MEM_ERROR, even when the third one's read is
+answered before the failing write and the second one needs no memory access at all. An ENQ_PTR
+decided before the failing one completes OK.
+
+A failed read (a ring dequeue or pool pop whose read fails after the handle moved on) faults its
+handle when its response arrives, and the descriptor cache marks the fault a few cycles later. An
+operation woken by the failing read runs on the faulted line and completes MEM_ERROR, and so does
+every operation that takes the token after the mark. Other operations complete as decided. A read
+stores nothing, so they find the line and memory exactly as the read left them.
 
 Mesh link
 ---------
