@@ -286,12 +286,11 @@ module aln_atomic_seq
       CTX_WRITES: begin
         r_done.complete = 1'b1;
         if (r_failed) begin
-          // The new line was already handed on, so the handle is left faulted
-          r_done.status = ST_MEM_ERROR;
-          r_done.line_write = 1'b1;
+          // The decision handed the line on with the token, and later operations may have
+          // changed it since, so we mark the fault and send no line.
+          r_done.status  = ST_MEM_ERROR;
           r_done.faulted = 1'b1;
-          r_done.line = t_ctx.line;
-          r_err_valid = 1'b1;
+          r_err_valid    = 1'b1;
         end else begin
           r_done.status = ST_OK;
         end
@@ -353,6 +352,9 @@ module aln_atomic_seq
   `ALN_ASSERT_STABLE(MemWdataStable_A, mem_wdata_valid_o, mem_wdata_ready_i, mem_wdata_o)
   `ALN_ASSERT_KNOWN(DoneValidKnown_A, done_valid_o)
   `ALN_ASSERT_KNOWN(MemValidKnown_A, {mem_req_valid_o, mem_wdata_valid_o, mem_rsp_valid_i})
+  `ALN_ASSERT(FailedWriteSendsNoLine_A,
+              r_done_valid && t_ctx.kind == CTX_WRITES && r_failed |-> !r_done.line_write)
   `ALN_COVER(PairedWrites_C, req_fire && issue_head.pair)
+  `ALN_COVER(FailedNodeWrite_C, r_done_valid && t_ctx.kind == CTX_WRITES && r_failed)
 
 endmodule

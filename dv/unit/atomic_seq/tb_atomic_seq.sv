@@ -15,6 +15,7 @@ module tb_atomic_seq;
   localparam int unsigned List = 3;
   localparam int unsigned Remote = 4;
   localparam int unsigned Nodes = 12;
+  localparam int unsigned FollowNodes = 48;
   localparam aln_tile_t HomeTile = 7'd2;
   localparam longint unsigned Watchdog = 400000;
 
@@ -29,6 +30,7 @@ module tb_atomic_seq;
     bit            popped;
     logic [63:0]   popped_node;
     bit            refused;
+    bit            saw_fault;
   } pending_t;
 
   logic clk_i = 1'b0;
@@ -151,7 +153,7 @@ module tb_atomic_seq;
     entries[e].parkable = 1'b0;
     entries[e].popped = 1'b0;
     entries[e].status = ST_OK;
-    if (faulted_of[h]) begin
+    if (entries[e].saw_fault) begin
       entries[e].status = ST_MEM_ERROR;
       return;
     end
@@ -260,6 +262,134 @@ module tb_atomic_seq;
 
   int pick_handle;
 
+  // Follow mode: each round is a STACK_PUSH whose node write fails and, a few cycles behind it on
+  // the same handle, a FETCH_ADD, a CAS, a second push and a pop in random order. Words 3 and 4 of
+  // the stack line are free for the counter operations.
+  int unsigned follow_rounds = 0;
+  int unsigned rounds_done = 0;
+  aln_cmd_t script[$];
+  int script_gap = 0;
+  int failed_entry = -1;
+  logic [63:0] failed_node;
+  logic [63:0] failed_node_word;
+  bit round_active = 1'b0;
+  int unsigned follow_checked = 0;
+
+  function automatic aln_cmd_t stack_cmd(aln_opcode_e opcode);
+    aln_cmd_t cmd;
+    cmd = random_cmd(Stack);
+    cmd.opcode = opcode;
+    return cmd;
+  endfunction
+
+  task automatic start_round();
+    aln_cmd_t follow[$];
+    aln_cmd_t cmd;
+    if (owned_nodes[Stack].size() < 2) begin
+      $fatal(1, "follow mode ran out of nodes");
+    end
+    script.delete();
+    cmd = stack_cmd(OP_STACK_PUSH);
+    cmd.operand0 = owned_nodes[Stack].pop_front();
+    failed_node = cmd.operand0;
+    failed_node_word = mem_read(failed_node[35:0]);
+    script.push_back(cmd);
+    cmd = stack_cmd(OP_FETCH_ADD);
+    cmd.operand1 = 64'd3;
+    follow.push_back(cmd);
+    cmd = stack_cmd(OP_CAS);
+    cmd.operand2 = 64'd4;
+    if ($urandom_range(0, 3) != 0) cmd.operand0 = ref_words[Stack][4];
+    follow.push_back(cmd);
+    cmd = stack_cmd(OP_STACK_PUSH);
+    cmd.operand0 = owned_nodes[Stack].pop_front();
+    follow.push_back(cmd);
+    follow.shuffle();
+    // The pop comes after the second push, so that it takes a node whose link was written
+    for (int i = 0; i < follow.size(); i++) begin
+      if (follow[i].opcode == OP_STACK_PUSH) begin
+        follow.insert($urandom_range(i + 1, follow.size()), stack_cmd(OP_STACK_POP));
+        break;
+      end
+    end
+    foreach (follow[i]) script.push_back(follow[i]);
+    failed_entry = -1;
+    round_active = 1'b1;
+  endtask
+
+  // Between rounds the handle is taken back as DESC_INVALIDATE and a refill would: the line as
+  // the sequencer left it, the fault cleared, and the failed node's link repaired by software.
+  task automatic end_round();
+    int h;
+    h = Stack;
+    if (!faulted_of[h]) begin
+      $error("round %0d: the failed node write did not fault the handle", rounds_done);
+      errors++;
+    end
+    if (line_of[h] != words_line(h)) begin
+      $error("round %0d: line %h %h %h %h, model %h %h %h %h", rounds_done, line_of[h][63:0],
+             line_of[h][127:64], line_of[h][255:192], line_of[h][319:256], ref_words[h][0],
+             ref_words[h][1], ref_words[h][3], ref_words[h][4]);
+      errors++;
+    end
+    if (mem_read(failed_node[35:0]) != failed_node_word) begin
+      $error("round %0d: the failed node word changed to %h", rounds_done,
+             mem_read(failed_node[35:0]));
+      errors++;
+    end
+    // The failed node is still on the chain. Its link must name the node below it.
+    for (int i = 0; i < ref_chain[h].size(); i++) begin
+      if (ref_chain[h][i] == failed_node) begin
+        u_mem.write(failed_node[35:0], (i + 1 < ref_chain[h].size()) ? ref_chain[h][i+1] : 64'h0);
+      end
+    end
+    faulted_of[h] = 1'b0;
+    rounds_done++;
+    round_active = 1'b0;
+  endtask
+
+  task automatic drive_follow();
+    int e, h;
+    h = Stack;
+    exec_valid <= 1'b0;
+    if (!round_active) begin
+      if (rounds_done < follow_rounds && token_holder[h] < 0 && free_entries.size() == OtEntries)
+      begin
+        start_round();
+      end else begin
+        return;
+      end
+    end
+    if (script.size() == 0) begin
+      if (free_entries.size() == OtEntries && token_holder[h] < 0) end_round();
+      return;
+    end
+    if (token_holder[h] >= 0) return;
+    if (script_gap > 0) begin
+      script_gap--;
+      return;
+    end
+    script_gap = $urandom_range(0, 3);
+    e = free_entries.pop_front();
+    ops_issued++;
+    entries[e] = '{default: '0};
+    entries[e].valid = 1'b1;
+    entries[e].handle = h;
+    entries[e].cmd = script.pop_front();
+    if (failed_entry < 0) begin
+      failed_entry = e;
+      u_mem.fail_tag[e] = 1'b1;
+    end
+    exec_valid <= 1'b1;
+    exec.op <= '{entry: aln_ot_idx_t'(e), phase: PHASE_FIRST, xfer_error: 1'b0, xfer_bytes: '0,
+                 cmd: entries[e].cmd};
+    exec.line_valid <= 1'b1;
+    exec.faulted <= faulted_of[h];
+    exec.line <= line_of[h];
+    entries[e].saw_fault = faulted_of[h];
+    token_holder[h] = e;
+  endtask
+
   task automatic drive_dispatch();
     int start, e, h;
     pick_handle = -1;
@@ -298,6 +428,7 @@ module tb_atomic_seq;
     exec.line_valid <= 1'b1;
     exec.faulted <= faulted_of[h];
     exec.line <= line_of[h];
+    entries[e].saw_fault = faulted_of[h];
     token_holder[h] = e;
   endtask
 
@@ -321,10 +452,14 @@ module tb_atomic_seq;
       errors++;
       return;
     end
-    if (done.line_write) begin
-      line_of[h] = done.line;
-      if (done.faulted) faulted_of[h] = 1'b1;
+    // Only the token holder may write the line, because the token has moved on from any other
+    if (done.line_write && token_holder[h] != e) begin
+      $error("entry %0d %s writes the line of handle %0d without the token", e,
+             entries[e].cmd.opcode.name(), h);
+      errors++;
     end
+    if (done.line_write) line_of[h] = done.line;
+    if (done.faulted) faulted_of[h] = 1'b1;
     if ((done.release_token || done.complete || done.park) && token_holder[h] == e) begin
       token_holder[h] = -1;
     end
@@ -347,7 +482,7 @@ module tb_atomic_seq;
           $error("entry %0d: failed write answered %s", e, done.status.name());
           errors++;
         end
-        poisoned[h] = 1'b1;
+        if (follow_rounds == 0) poisoned[h] = 1'b1;
       end
       injected[e] = 1'b0;
     end else if (poisoned[h]) begin
@@ -359,6 +494,7 @@ module tb_atomic_seq;
              entries[e].status.name(), entries[e].parkable, entries[e].result0);
       errors++;
     end
+    if (follow_rounds != 0) follow_checked++;
     if (done.status == ST_OK && entries[e].popped) owned_nodes[h].push_back(done.result0);
     if (done.status == ST_DENIED && entries[e].refused) owned_nodes[h].push_back(entries[e].cmd.operand0);
     entries[e].valid = 1'b0;
@@ -372,7 +508,9 @@ module tb_atomic_seq;
     // Poison the handle when its write is dropped, not when the error reaches the sequencer,
     // because the token has moved on and the next operation can read the stale word before that
     while (u_mem.dropped_writes.size() > 0) begin
-      poisoned[entries[u_mem.dropped_writes.pop_front()].handle] = 1'b1;
+      int e;
+      e = u_mem.dropped_writes.pop_front();
+      if (follow_rounds == 0) poisoned[entries[e].handle] = 1'b1;
     end
     if (mem_rsp_valid && mem_rsp_ready && mem_rsp.error) injected[int'(mem_rsp.tag)] = 1'b1;
   endtask
@@ -404,6 +542,8 @@ module tb_atomic_seq;
 
   initial begin
     void'($value$plusargs("ops=%d", ops_total));
+    void'($value$plusargs("follow=%d", follow_rounds));
+    if (follow_rounds != 0) ops_total = follow_rounds * 5;
 
     exec_valid = 1'b0;
     exec = '0;
@@ -423,7 +563,7 @@ module tb_atomic_seq;
     for (int h = Stack; h <= Remote; h++) begin
       ref_words[h][0] = 64'h0;
       ref_words[h][1] = 64'h0;
-      for (int n = 0; n < Nodes; n++) begin
+      for (int n = 0; n < ((follow_rounds != 0) ? FollowNodes : Nodes); n++) begin
         owned_nodes[h].push_back(64'(global_addr(36'h80000 + 36'(h) * 36'h1000 + 36'(n) * 64)));
       end
     end
@@ -448,13 +588,24 @@ module tb_atomic_seq;
       if (exec_valid && exec_ready) dispatch_taken();
       if (done_valid) handle_done();
       memory_cycle();
-      if (!exec_valid || exec_ready) drive_dispatch();
+      if (!exec_valid || exec_ready) begin
+        if (follow_rounds != 0) drive_follow();
+        else drive_dispatch();
+      end
       if (cycle > Watchdog) begin
         $fatal(1, "watchdog: %0d of %0d operations done", ops_done, ops_total);
       end
     end
     exec_valid <= 1'b0;
     repeat (100) @(posedge clk_i);
+    if (follow_rounds != 0) begin
+      if (round_active) end_round();
+      if (rounds_done != follow_rounds || follow_checked != follow_rounds * 5) begin
+        $error("follow mode: %0d of %0d rounds, %0d results checked", rounds_done, follow_rounds,
+               follow_checked);
+        errors++;
+      end
+    end
     check_chains();
 
     $display("operations %0d, OK %0d, CAS_FAIL %0d, EMPTY %0d, FULL %0d, BAD_DESC %0d, BAD_OP %0d, MEM_ERROR %0d",
