@@ -43,6 +43,9 @@ module aln_order_result
     output logic             [TrackIdxWidth:0] track_busy_count_o,
     input  aln_gaddr_t                         probe_handle_i,
     output logic                               probe_hit_o,
+    input  logic             [    Entries-1:0] exec_i,
+    output aln_gaddr_t                         mark_handle_o,
+    input  logic             [    Entries-1:0] mark_holders_i,
 
     input  logic         queue_req_valid_i,
     input  aln_mem_req_t queue_req_i,
@@ -97,7 +100,9 @@ module aln_order_result
   logic track_ready, track_pick;
   aln_result_t track_out;
 
-  aln_order_track u_track (
+  aln_order_track #(
+      .Entries(Entries)
+  ) u_track (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .take_valid_i  (take_valid_i),
@@ -131,6 +136,9 @@ module aln_order_result
       .result_o      (track_out),
       .probe_handle_i(probe_handle_i),
       .probe_hit_o   (probe_hit_o),
+      .exec_i        (exec_i),
+      .mark_handle_o (mark_handle_o),
+      .mark_holders_i(mark_holders_i),
       .fault_valid_o (fault_valid_o),
       .fault_handle_o(fault_handle_o),
       .err_valid_o   (err_valid_o),

@@ -391,6 +391,16 @@ module aln_order_table
       .wake_flag_o    (wake_flag)
   );
 
+  // Token holder of a handle whose tracked write failed, for the linger of the failed slot
+  aln_gaddr_t mark_handle;
+  vec_t mark_holders;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      mark_holders[i] = is_exec[i] && handle_q[i] == mark_handle;
+    end
+  end
+
   // Completions, the tracker and the result queue
   logic complete_pick, track_pick, track_probe_hit;
   aln_ot_idx_t complete_idx;
@@ -432,6 +442,9 @@ module aln_order_table
       .track_busy_count_o(track_busy_count),
       .probe_handle_i    (idle_handle_q),
       .probe_hit_o       (track_probe_hit),
+      .exec_i            (is_exec),
+      .mark_handle_o     (mark_handle),
+      .mark_holders_i    (mark_holders),
       .queue_req_valid_i (queue_req_valid_i),
       .queue_req_i       (queue_req_i),
       .queue_req_ready_o (queue_req_ready_o),
@@ -704,7 +717,8 @@ module aln_order_table
   `ALN_ASSERT(
       TrackOnlyFromQueue_A,
       !(done_valid[0] && done[0].track) && !(done_valid[2] && done[2].track) && !(done_valid[3] && done[3].track) && !(done_valid[4] && done[4].track))
-  `ALN_ASSERT(TrackTakesExec_A, track_take |-> is_exec[track_entry])
+  // The response side hands an entry over after its token has moved on
+  `ALN_ASSERT(TrackTakesLive_A, track_take |-> is_exec[track_entry] || is_flight[track_entry])
   `ALN_ASSERT(DoneForLiveEntry_A, (done_valid & ~done_ok) == '0)
   `ALN_ASSERT(MoveDoneForLiveEntry_A, move_done_valid_i |-> move_target_live)
   `ALN_ASSERT_STABLE(DispStable_A, disp_valid_o, disp_ready_i, disp_o)

@@ -6,10 +6,13 @@
 // in the order the responses arrive. A write error turns the result into MEM_ERROR and faults the
 // handle in the descriptor cache, whose line stays pinned while the slot is busy. A result also waits
 // for the earlier tracked writes of its handle that the queue manager saw open at its decision, and
-// leaves as MEM_ERROR when one of them failed.
+// leaves as MEM_ERROR when one of them failed. A completion without a write of its own can take a
+// slot too, only to wait for those writes.
 module aln_order_track
   import aln_pkg::*;
-(
+#(
+    parameter int unsigned Entries = OtEntries
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -49,6 +52,10 @@ module aln_order_track
     input  aln_gaddr_t probe_handle_i,
     output logic       probe_hit_o,
 
+    input  logic       [Entries-1:0] exec_i,
+    output aln_gaddr_t               mark_handle_o,
+    input  logic       [Entries-1:0] mark_holders_i,
+
     output logic       fault_valid_o,
     output aln_gaddr_t fault_handle_o,
     output logic       err_valid_o,
@@ -63,10 +70,10 @@ module aln_order_track
   localparam int unsigned CountWidth = TrackIdxWidth + 1;
   // Tracked done of the decision in flight and the one being decided, plus one spare
   localparam int unsigned RoomMargin = 3;
-  // A failed slot stays matchable this long after its result left, for operations that read the
-  // line before the descriptor cache marked the fault
-  localparam int unsigned LingerCycles = 64;
-  localparam int unsigned LingerWidth = $clog2(LingerCycles + 1);
+  localparam int unsigned EntryIdxWidth = $clog2(Entries);
+  localparam int unsigned ReserveWidth = $clog2(Entries + 1);
+  // The descriptor cache marks a fault in its tags this many cycles after the failed response
+  localparam int unsigned MarkDelay = 3;
 
   typedef logic [TrackIdxWidth-1:0] slot_idx_t;
 
@@ -80,9 +87,14 @@ module aln_order_track
   logic [Slots-1:0] doomed_q;
   logic [Slots-1:0] waiting_q;
   logic [Slots-1:0][Slots-1:0] dep_q;
+  logic [Slots-1:0] no_write_q;
   logic [Slots-1:0] linger_q;
-  logic [Slots-1:0][LingerWidth-1:0] linger_left_q;
+  logic [Slots-1:0] marked_q;
+  logic [Slots-1:0] holder_valid_q;
+  logic [Slots-1:0][EntryIdxWidth-1:0] holder_idx_q;
+  logic [ReserveWidth-1:0] reserved_q;
   logic [Slots-1:0] answer_vec;
+  logic [Slots-1:0] take_vec;
   logic [Slots-1:0] linger_done;
   logic [Slots-1:0] linger_d;
   logic [CountWidth-1:0] result_count_q;
@@ -103,11 +115,67 @@ module aln_order_track
   logic ready_full, ready_empty;
   slot_idx_t ready_head;
 
-  assign take = take_valid_i;
+  // Slot whose result leaves next: the head of the response order or a slot without a write
+  logic head_ready, bare_any, pick_bare, prefer_bare_q;
+  logic [Slots-1:0] bare_ready, bare_first;
+  slot_idx_t bare_slot, pick_slot;
 
-  // A failed slot lingers after its pick instead of freeing. DESC_INVALIDATE of its handle ends
-  // the linger, so that operations on the refilled line are not taken for late ones.
+  assign take = take_valid_i;
+  assign take_vec = take ? (Slots'(1) << free_idx_q) : '0;
+
+  // A failed slot lingers after its pick instead of freeing, until the descriptor cache has
+  // marked the fault and the operation that held the handle's token at the mark has given it up.
+  // Every later holder reads the line after the mark, so nothing here counts cycles.
+  // DESC_INVALIDATE of its handle ends the linger, so that operations on the refilled line are not
+  // taken for late ones.
   logic [Slots-1:0] drop_match_q;
+  logic [MarkDelay-1:0] mark_valid_q;
+  slot_idx_t [MarkDelay-1:0] mark_slot_q;
+  logic [EntryIdxWidth-1:0] mark_holder_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_valid_q <= '0;
+      mark_slot_q  <= '0;
+    end else begin
+      mark_valid_q <= {mark_valid_q[MarkDelay-2:0], rsp_take && rsp_i.error};
+      mark_slot_q  <= {mark_slot_q[MarkDelay-2:0], rsp_slot};
+    end
+  end
+
+  assign mark_handle_o = handle_q[mark_slot_q[MarkDelay-1]];
+
+  aln_onehot_index #(
+      .Width(Entries)
+  ) u_mark_holder (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(mark_holders_i),
+      .index_o (mark_holder_idx)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marked_q       <= '0;
+      holder_valid_q <= '0;
+      holder_idx_q   <= '0;
+    end else begin
+      for (int k = 0; k < Slots; k++) begin
+        if (holder_valid_q[k] && !exec_i[holder_idx_q[k]]) begin
+          holder_valid_q[k] <= 1'b0;
+        end
+      end
+      if (mark_valid_q[MarkDelay-1]) begin
+        marked_q[mark_slot_q[MarkDelay-1]]       <= 1'b1;
+        holder_valid_q[mark_slot_q[MarkDelay-1]] <= mark_holders_i != '0;
+        holder_idx_q[mark_slot_q[MarkDelay-1]]   <= mark_holder_idx;
+      end
+      if (take) begin
+        marked_q[free_idx_q] <= 1'b0;
+        holder_valid_q[free_idx_q] <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -119,45 +187,39 @@ module aln_order_track
     end
   end
 
-  always_comb begin
-    for (int k = 0; k < Slots; k++) begin
-      linger_done[k] = linger_q[k] && (linger_left_q[k] == '0 || drop_match_q[k]);
-    end
-  end
+  assign linger_done = linger_q & ((marked_q & ~holder_valid_q) | drop_match_q);
 
   always_comb begin
     linger_d = linger_q & ~linger_done;
-    if (pick_i && error_q[ready_head]) begin
-      linger_d[ready_head] = 1'b1;
+    if (pick_i && error_q[pick_slot]) begin
+      linger_d[pick_slot] = 1'b1;
     end
   end
 
   always_comb begin
-    busy_d = busy_q & ~linger_done;
-    if (take) begin
-      busy_d[free_idx_q] = 1'b1;
-    end
-    if (pick_i && !error_q[ready_head]) begin
-      busy_d[ready_head] = 1'b0;
+    busy_d = (busy_q & ~linger_done) | take_vec;
+    if (pick_i && !error_q[pick_slot]) begin
+      busy_d[pick_slot] = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       linger_q       <= '0;
-      linger_left_q  <= '0;
       result_count_q <= '0;
     end else begin
-      linger_q <= linger_d;
-      for (int k = 0; k < Slots; k++) begin
-        if (linger_q[k] && !linger_done[k]) begin
-          linger_left_q[k] <= linger_left_q[k] - 1'b1;
-        end
-      end
-      if (pick_i) begin
-        linger_left_q[ready_head] <= LingerWidth'(LingerCycles);
-      end
+      linger_q       <= linger_d;
       result_count_q <= CountWidth'($countones(busy_d & ~linger_d));
+    end
+  end
+
+  // Slots held back for completions of the queue manager's response side, which cannot wait for
+  // room because the write responses they wait for come in behind them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else if (take_dep_i.reserve != take_dep_i.unreserve) begin
+      reserved_q <= take_dep_i.reserve ? reserved_q + 1'b1 : reserved_q - 1'b1;
     end
   end
 
@@ -178,7 +240,7 @@ module aln_order_track
         error_q[rsp_slot] <= 1'b1;
       end
       free_count = CountWidth'($countones(~busy_d));
-      room_q <= free_count >= CountWidth'(RoomMargin);
+      room_q <= ReserveWidth'(free_count) >= ReserveWidth'(RoomMargin) + reserved_q;
       free_any_q <= (busy_d != '1);
       free_idx_q <= '0;
       for (int k = Slots - 1; k >= 0; k--) begin
@@ -193,6 +255,19 @@ module aln_order_track
     if (take) begin
       handle_q[free_idx_q] <= take_handle_i;
       domain_q[free_idx_q] <= take_domain_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      no_write_q <= '0;
+    end else begin
+      if (pick_i) begin
+        no_write_q[pick_slot] <= 1'b0;
+      end
+      if (take) begin
+        no_write_q[free_idx_q] <= take_dep_i.no_write;
+      end
     end
   end
 
@@ -219,7 +294,7 @@ module aln_order_track
       if (take) begin
         logic [Slots-1:0] take_open;
         take_open = take_dep_i.open & ~answer_vec;
-        answered_q[free_idx_q] <= 1'b0;
+        answered_q[free_idx_q] <= take_dep_i.no_write;
         dep_q[free_idx_q] <= take_open;
         waiting_q[free_idx_q] <= take_open != '0;
         doomed_q[free_idx_q] <= take_dep_i.doomed
@@ -269,7 +344,7 @@ module aln_order_track
       .waddr_i(free_idx_q),
       .wdata_i(take_result_i),
       .re_i   (pick_i),
-      .raddr_i(ready_head),
+      .raddr_i(pick_slot),
       .rdata_o(ram_rdata)
   );
 
@@ -280,7 +355,7 @@ module aln_order_track
   ) u_order_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (take),
+      .push_i (take && !take_dep_i.no_write),
       .data_i (free_idx_q),
       .full_o (order_full),
       .pop_i  (req_take),
@@ -320,15 +395,42 @@ module aln_order_track
       .push_i (rsp_take),
       .data_i (rsp_slot),
       .full_o (ready_full),
-      .pop_i  (pick_i),
+      .pop_i  (pick_i && !pick_bare),
       .data_o (ready_head),
       .empty_o(ready_empty),
       .count_o()
   );
 
-  assign ready_o = !ready_empty && !waiting_q[ready_head];
-  assign ready_domain_o = domain_q[ready_head];
-  assign ready_handle_o = handle_q[ready_head];
+  // Slots without a write leave as soon as their earlier writes are answered, taking turns with
+  // the head of the response order
+  assign head_ready = !ready_empty && !waiting_q[ready_head];
+  assign bare_ready = no_write_q & ~waiting_q;
+  assign bare_any   = bare_ready != '0;
+  assign bare_first = bare_ready & ~(bare_ready - Slots'(1));
+
+  aln_onehot_index #(
+      .Width(Slots)
+  ) u_bare_slot (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(bare_first),
+      .index_o (bare_slot)
+  );
+
+  assign pick_bare = bare_any && (!head_ready || prefer_bare_q);
+  assign pick_slot = pick_bare ? bare_slot : ready_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_bare_q <= 1'b0;
+    end else if (pick_i) begin
+      prefer_bare_q <= !pick_bare;
+    end
+  end
+
+  assign ready_o = head_ready || bare_any;
+  assign ready_domain_o = domain_q[pick_slot];
+  assign ready_handle_o = handle_q[pick_slot];
 
   // Result stage. An error clears the result words, as for every MEM_ERROR.
   logic out_error_q;
@@ -345,9 +447,9 @@ module aln_order_track
     end else begin
       out_valid_q <= pick_i;
       if (pick_i) begin
-        out_error_q  <= error_q[ready_head];
-        out_doomed_q <= doomed_q[ready_head];
-        out_handle_q <= handle_q[ready_head];
+        out_error_q  <= error_q[pick_slot];
+        out_doomed_q <= doomed_q[pick_slot];
+        out_handle_q <= handle_q[pick_slot];
       end
     end
   end
@@ -393,11 +495,17 @@ module aln_order_track
   `ALN_ASSERT(RspForBusySlot_A, rsp_take |-> busy_q[rsp_slot] && !answered_q[rsp_slot])
   `ALN_ASSERT(SingleBeatRsp_A, rsp_take |-> rsp_i.last)
   `ALN_ASSERT(PickReady_A,
-              pick_i |-> !ready_empty && answered_q[ready_head] && !waiting_q[ready_head])
+              pick_i |-> busy_q[pick_slot] && answered_q[pick_slot] && !waiting_q[pick_slot])
+  `ALN_ASSERT(BareHasNoError_A, (no_write_q & error_q) == '0)
+  `ALN_ASSERT(BareNotInOrder_A, !ready_empty |-> !no_write_q[ready_head])
+  `ALN_ASSERT(ReservedWithinEntries_A, reserved_q <= ReserveWidth'(Entries))
+  `ALN_ASSERT(UnreserveHeld_A, take_dep_i.unreserve && !take_dep_i.reserve |-> reserved_q != '0)
+  `ALN_ASSERT(OneTokenHolder_A, $onehot0(mark_holders_i))
+  `ALN_ASSERT(LingerUntilMarked_A, (linger_done & ~marked_q & ~drop_match_q) == '0)
   `ALN_ASSERT(DepOnEarlierOpen_A, take |-> (take_dep_i.open & ~busy_q) == '0)
   `ALN_ASSERT(DepNotSelf_A, take |-> !take_dep_i.open[free_idx_q])
   `ALN_ASSERT(LingerOnlyFailed_A, (linger_q & ~error_q) == '0)
-  `ALN_ASSERT(LingerNotReady_A, pick_i |-> !linger_q[ready_head])
+  `ALN_ASSERT(LingerNotReady_A, pick_i |-> !linger_q[pick_slot])
   `ALN_ASSERT(OrderNeverFull_A, take |-> !order_full)
   `ALN_ASSERT(ReadyNeverFull_A, rsp_take |-> !ready_full)
   `ALN_ASSERT(TrackedReqIsWrite_A, req_valid_i && req_i.tag[TrackTagBit] |-> req_i.write)
@@ -407,6 +515,10 @@ module aln_order_track
   `ALN_COVER(ResultWaitsForEarlier_C, !ready_empty && waiting_q[ready_head])
   `ALN_COVER(DoomedResult_C, out_valid_q && out_doomed_q && !out_error_q)
   `ALN_COVER(LingerDropped_C, (linger_q & drop_match_q) != '0)
+  `ALN_COVER(LingerForHolder_C, (linger_q & marked_q & holder_valid_q) != '0)
+  `ALN_COVER(BareWaits_C, (no_write_q & waiting_q) != '0)
+  `ALN_COVER(BareAndHeadReady_C, head_ready && bare_any)
+  `ALN_COVER(RoomHeldByReserve_C, !room_q && reserved_q != '0)
   `ALN_COVER(RequestWaitsForSlot_C, req_valid_i && req_track && order_empty)
 
 endmodule

@@ -215,10 +215,14 @@ package aln_pkg;
     logic [TrackIdxWidth-1:0] take_slot;
   } aln_track_watch_t;
 
-  // Earlier tracked writes that a tracked result waits for
+  // Earlier tracked writes that a tracked result waits for, whether the result has a write of its
+  // own, and the queue manager's slot reservations for completions of its response side
   typedef struct packed {
     logic [TrackEntries-1:0] open;
     logic                    doomed;
+    logic                    no_write;
+    logic                    reserve;
+    logic                    unreserve;
   } aln_track_dep_t;
 
   // Home grants one chunk of a payload to the sender

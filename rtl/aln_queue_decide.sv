@@ -11,7 +11,6 @@ module aln_queue_decide
   import aln_queue_pkg::*;
 (
     input qm_stage_b_t stage_i,
-    input logic        track_room_i,
 
     output aln_done_t         done_o,
     output logic              issue_o,
@@ -538,8 +537,8 @@ module aln_queue_decide
 
     // A write that is the last work of a core's operation completes through the tracker, and the
     // operation leaves the ordering table now
-    if (issue_o && write_o && ctx_o.kind == CTX_WRITE && track_room_i
-        && cmd.src.core != CoreIdxWidth'(EngineSlot)) begin
+    if (issue_o && write_o && ctx_o.kind == CTX_WRITE && cmd.src.core != CoreIdxWidth'(EngineSlot))
+    begin
       done_o.complete = 1'b1;
       done_o.track    = 1'b1;
       done_o.status   = ctx_o.status;

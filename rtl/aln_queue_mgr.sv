@@ -101,8 +101,17 @@ module aln_queue_mgr
   logic                                           rsp_doomed;
   aln_gaddr_t                                     decided_handle_q;
   aln_track_dep_t                                 take_dep_q;
+  aln_track_dep_t                                 take_dep_d;
   logic                                           hold_wake;
   logic           [           OtEntries-1:0][4:0] held_wake_q;
+  logic                                           c_core;
+  logic                                           c_answered_here;
+  logic                                           c_bare;
+  logic                                           c_reserve;
+  logic                                           rsp_track;
+  aln_track_dep_t                                 rsp_dep;
+  logic           [           OtEntries-1:0]      reserved_q;
+  logic           [           OtEntries-1:0]      quiet_q;
   aln_done_t                                      c_done_out;
   aln_done_t                                      rsp_done_out;
 
@@ -319,7 +328,6 @@ module aln_queue_mgr
   // Stage C: decision, new line, access and record
   aln_queue_decide u_decide (
       .stage_i      (b_q),
-      .track_room_i (track_room_i),
       .done_o       (c_done),
       .issue_o      (c_issue),
       .inject_o     (c_inject),
@@ -333,8 +341,12 @@ module aln_queue_mgr
       .err_o        (c_err)
   );
 
-  // The decision stage waits while a response or the invalidate slot holds the done port
-  assign c_fire = b_valid_q && !rsp_busy && !(c_issue && issue_full) && !(c_inject && inject_busy);
+  // The decision stage waits while a response or the invalidate slot holds the done port. A core's
+  // operation also waits while the tracker has no room, whether or not it will need a slot, which
+  // keeps the watch off this path.
+  assign c_core = b_q.a.op.cmd.src.core != CoreIdxWidth'(EngineSlot);
+  assign c_fire = b_valid_q && !rsp_busy && !(c_issue && issue_full) && !(c_inject && inject_busy)
+      && (track_room_i || !c_core);
 
   // A list dequeue that keeps its token answers only from the response side
   assign c_action = c_done.complete || c_done.park || c_done.await_second || c_done.line_write
@@ -343,7 +355,7 @@ module aln_queue_mgr
   // Tracked writes of the handle that are still out. The tracked done of the previous decision is
   // being taken into the tracker in this cycle.
   assign watch_handle_o = b_q.a.op.cmd.handle;
-  assign take_now = done_valid_q && done_q.complete && done_q.track
+  assign take_now = done_valid_q && done_q.complete && done_q.track && !take_dep_q.no_write
       && decided_handle_q == b_q.a.op.cmd.handle;
 
   aln_queue_mgr_watch u_watch (
@@ -352,17 +364,56 @@ module aln_queue_mgr
       .watch_i       (watch_i),
       .take_now_i    (take_now),
       .snapshot_o    (snapshot),
-      .record_i      (c_fire && c_issue && !c_done.track),
+      .record_i      (c_fire && c_answered_here),
       .record_entry_i(b_q.a.op.entry),
       .rsp_entry_i   (aln_ot_idx_t'(mem_rsp_i.tag)),
-      .rsp_doomed_o  (rsp_doomed)
+      .rsp_doomed_o  (rsp_doomed),
+      .done_entry_i  (rsp_done.entry),
+      .done_dep_o    (rsp_dep)
   );
 
-  // A response behind a failed write of its handle counts as failed
+  // Completions behind open writes of their handle. One made at the decision takes a slot without
+  // a write. An access answered here reserves a slot for its completion, which takes it only when
+  // writes of the set are still out by then.
+  assign c_answered_here = (c_issue && !c_done.track) || c_inject;
+  assign c_bare = c_core && c_done.complete && !c_done.track
+      && (snapshot.open != '0 || snapshot.doomed);
+  assign c_reserve = c_core && c_answered_here && snapshot.open != '0;
+  assign rsp_track = rsp_done.complete && reserved_q[rsp_done.entry]
+      && (rsp_dep.open != '0 || rsp_dep.doomed);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      if (rsp_done_valid) begin
+        reserved_q[rsp_done.entry] <= 1'b0;
+      end
+      if (c_fire && c_answered_here) begin
+        reserved_q[b_q.a.op.entry] <= c_reserve;
+      end
+    end
+  end
+
+  // A response behind a failed write of its handle counts as failed. It logs nothing, because
+  // memory answered it and the failed write has logged its own error.
   always_comb begin
     rsp_in = mem_rsp_i;
     if (rsp_doomed) begin
       rsp_in.error = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= '0;
+    end else begin
+      if (rsp_done_valid) begin
+        quiet_q[rsp_done.entry] <= 1'b0;
+      end
+      if (mem_rsp_valid_i && mem_rsp_ready_o) begin
+        quiet_q[aln_ot_idx_t'(mem_rsp_i.tag)] <= rsp_doomed && !mem_rsp_i.error;
+      end
     end
   end
 
@@ -375,8 +426,14 @@ module aln_queue_mgr
     if (hold_wake) begin
       c_done_out.wake = '0;
     end
+    if (c_bare) begin
+      c_done_out.track = 1'b1;
+    end
     rsp_done_out = rsp_done;
     rsp_done_out.wake = rsp_done.wake | held_wake_q[rsp_done.entry];
+    if (rsp_track) begin
+      rsp_done_out.track = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -483,6 +540,19 @@ module aln_queue_mgr
       .mem_rsp_ready_o(mem_rsp_ready_o)
   );
 
+  // Snapshot for the take in the next cycle, and the reservations
+  always_comb begin
+    take_dep_d = take_dep_q;
+    if (rsp_done_valid) begin
+      take_dep_d = rsp_dep;
+    end else if (c_fire) begin
+      take_dep_d = snapshot;
+      take_dep_d.no_write = c_bare;
+    end
+    take_dep_d.reserve   = c_fire && c_reserve;
+    take_dep_d.unreserve = rsp_done_valid && reserved_q[rsp_done.entry];
+  end
+
   // Output registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -497,15 +567,16 @@ module aln_queue_mgr
       take_dep_q       <= '0;
     end else begin
       done_valid_q <= rsp_done_valid || (c_fire && c_action);
-      err_valid_q  <= rsp_done_valid ? rsp_err_valid : c_fire && c_err_valid;
-      wm_valid_q   <= c_fire && c_wm;
+      err_valid_q  <= rsp_done_valid ? rsp_err_valid && !quiet_q[rsp_done.entry]
+          : c_fire && c_err_valid;
+      wm_valid_q <= c_fire && c_wm;
       if (rsp_done_valid || c_fire) begin
         done_q <= rsp_done_valid ? rsp_done_out : c_done_out;
         err_q  <= rsp_done_valid ? rsp_err : c_err;
       end
+      take_dep_q <= take_dep_d;
       if (c_fire) begin
         decided_handle_q <= b_q.a.op.cmd.handle;
-        take_dep_q <= snapshot;
         wm_core_q <= pool_view(b_q.a.line).event_core;
         wm_handle_q <= b_q.a.op.cmd.handle;
       end
@@ -524,6 +595,13 @@ module aln_queue_mgr
   // Assertions
   `ALN_ASSERT(NoDoneCollision_A, !(rsp_done_valid && c_fire))
   `ALN_ASSERT(NoWakeWithTrack_A, c_fire && c_done.track |-> !hold_wake)
+  `ALN_ASSERT(CoreWritesTracked_A, c_fire && c_core && c_issue && c_write |-> c_done.track)
+  `ALN_ASSERT(BareWithoutAccess_A, c_fire && c_bare |-> !c_issue && !c_inject)
+  `ALN_ASSERT(ReserveOncePerEntry_A, c_fire && c_answered_here |-> !reserved_q[b_q.a.op.entry])
+  `ALN_COVER(BareCompletion_C, c_fire && c_bare)
+  `ALN_COVER(ResponseTracked_C, rsp_done_valid && rsp_track)
+  `ALN_COVER(DoomedResponseQuiet_C, rsp_done_valid && quiet_q[rsp_done.entry] && rsp_err_valid)
+  `ALN_COVER(WaitForRoom_C, b_valid_q && c_core && !track_room_i)
   `ALN_COVER(WakeHeld_C, c_fire && hold_wake && c_done.wake != '0)
   `ALN_COVER(DoomedResponse_C, mem_rsp_valid_i && rsp_doomed && !mem_rsp_i.error)
   `ALN_ASSERT(OneAccessOrInject_A, c_fire |-> !(c_issue && c_inject))

@@ -4,6 +4,8 @@
 // slot here, by ordering table entry. When the write fails, the entry is marked doomed, and its
 // response is then treated as failed, so the operation completes MEM_ERROR like one that ran after
 // the fault. The same snapshot goes to the tracker for a tracked write, whose result waits there.
+// When the response side completes an entry whose writes are still partly out, what is left of
+// the set goes to the tracker with the completion.
 module aln_queue_mgr_watch
   import aln_pkg::*;
 (
@@ -18,7 +20,10 @@ module aln_queue_mgr_watch
     input aln_ot_idx_t record_entry_i,
 
     input  aln_ot_idx_t rsp_entry_i,
-    output logic        rsp_doomed_o
+    output logic        rsp_doomed_o,
+
+    input  aln_ot_idx_t    done_entry_i,
+    output aln_track_dep_t done_dep_o
 );
 
   `include "aln_assert.svh"
@@ -34,11 +39,21 @@ module aln_queue_mgr_watch
   // Snapshot at the decision. The write taken into the tracker in this cycle is not in the
   // tracker's view yet, so the decision stage names it.
   always_comb begin
+    snapshot_o = '0;
     snapshot_o.open = watch_i.open;
     if (take_now_i) begin
       snapshot_o.open[watch_i.take_slot] = 1'b1;
     end
     snapshot_o.doomed = watch_i.failed;
+  end
+
+  // What is left of an entry's set when the response side completes it
+  always_comb begin
+    done_dep_o = '0;
+    done_dep_o.open = open_q[done_entry_i] & ~answer_vec;
+    done_dep_o.doomed = doomed_q[done_entry_i] || (watch_i.answer && watch_i.answer_error
+        && open_q[done_entry_i][watch_i.answer_slot]);
+    done_dep_o.no_write = 1'b1;
   end
 
   // Outcomes of the watched writes

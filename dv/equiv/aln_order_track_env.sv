@@ -49,6 +49,10 @@ module aln_order_track_env
     input  aln_gaddr_t probe_handle_i,
     output logic       probe_hit_o,
 
+    input  logic       [OtEntries-1:0] exec_i,
+    output aln_gaddr_t                 mark_handle_o,
+    input  logic       [OtEntries-1:0] mark_holders_i,
+
     output logic       fault_valid_o,
     output aln_gaddr_t fault_handle_o,
     output logic       err_valid_o,
@@ -65,6 +69,7 @@ module aln_order_track_env
   aln_track_dep_t take_dep;
   logic result_valid_q;
   logic take;
+  logic [OtEntries-1:0] mark_holders;
   logic pick;
   logic req_valid;
   logic rsp_valid;
@@ -82,8 +87,10 @@ module aln_order_track_env
   logic err_valid;
   aln_err_t err;
 
-  // Legal stimulus
-  assign take = take_valid_i && room_seen_q;
+  // Legal stimulus. A completion of the response side takes the slot it reserved, without room.
+  // The ordering table names at most one token holder of a handle.
+  assign take = take_valid_i && (room_seen_q || take_dep_i.unreserve);
+  assign mark_holders = $onehot0(mark_holders_i & exec_i) ? mark_holders_i & exec_i : '0;
 
   always_comb begin
     take_dep = take_dep_i;
@@ -113,7 +120,7 @@ module aln_order_track_env
       if (rsp_valid && rsp_tracked) begin
         owed_q[rsp_slot] <= 1'b0;
       end
-      if (take) begin
+      if (take && !take_dep.no_write) begin
         owed_q[watch_o.take_slot] <= 1'b1;
       end
       room_seen_q    <= room_o;
@@ -171,6 +178,9 @@ module aln_order_track_env
       .result_o      (track_result),
       .probe_handle_i(probe_handle_i),
       .probe_hit_o   (probe_hit_o),
+      .exec_i        (exec_i),
+      .mark_handle_o (mark_handle_o),
+      .mark_holders_i(mark_holders),
       .fault_valid_o (fault_valid),
       .fault_handle_o(fault_handle),
       .err_valid_o   (err_valid),

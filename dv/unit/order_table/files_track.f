@@ -2,5 +2,6 @@
 rtl/aln_pkg.sv
 rtl/common/aln_fifo.sv
 rtl/common/aln_ram_1r1w.sv
+rtl/common/aln_onehot_index.sv
 rtl/aln_order_track.sv
 dv/unit/order_table/tb_order_track.sv

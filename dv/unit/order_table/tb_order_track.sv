@@ -3,16 +3,22 @@
 // The bench plays the queue manager (a tracked write per decision on one of a few handles, the
 // snapshot of the handle's open writes taken from its own records, the take one cycle later and
 // the write in take order) and a memory that answers out of order with SLVERR on a share of the
-// writes. Every result is checked against the records: it leaves after its own write and after
-// every write of its handle that was open at its decision, and it is MEM_ERROR exactly when one
-// of those failed or a failed write of the handle was still held when it was decided.
+// writes. Some decisions are completions without a write, and some reserve a slot that a later
+// completion takes without room, as the response side does. The ordering table's token holders
+// come and go at random. Every result is checked against the records: it leaves after its own
+// write and after every write of its handle that was open at its decision, and it is MEM_ERROR
+// exactly when one of those failed or a failed write of the handle was still held when it was
+// decided. A failed write is held until its result has left and the token holder of its handle at
+// the fault mark has let go.
 module tb_order_track;
   import aln_pkg::*;
 
   localparam int unsigned Handles = 3;
   localparam int unsigned MaxOps = 8192;
   localparam int unsigned IdBits = $bits(aln_core_id_t) + SlotWidth;
-  localparam longint LingerCycles = 64;
+  localparam int unsigned EntriesPerHandle = 4;
+  // Cycles from a failed response to the capture of the token holder
+  localparam int unsigned MarkDelay = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -48,6 +54,9 @@ module tb_order_track;
   aln_gaddr_t drop_handle;
   aln_gaddr_t hold_handle;
   logic hold_hit;
+  logic [OtEntries-1:0] exec;
+  aln_gaddr_t mark_handle;
+  logic [OtEntries-1:0] mark_holders;
 
   aln_order_track u_dut (
       .clk_i         (clk),
@@ -83,6 +92,9 @@ module tb_order_track;
       .result_o      (result),
       .probe_handle_i('0),
       .probe_hit_o   (probe_hit),
+      .exec_i        (exec),
+      .mark_handle_o (mark_handle),
+      .mark_holders_i(mark_holders),
       .fault_valid_o (fault_valid),
       .fault_handle_o(fault_handle),
       .err_valid_o   (err_valid),
@@ -101,6 +113,17 @@ module tb_order_track;
   bit op_dropped[MaxOps];
   longint op_picked_at[MaxOps];
   int op_deps[MaxOps][$];
+  bit op_bare[MaxOps];
+  longint op_failed_at[MaxOps];
+  int op_holder[MaxOps];
+  longint op_hold_end[MaxOps];
+
+  // Token holders of the handles, as ordering table entries
+  int holder_of[Handles];
+  int reserved = 0;
+  int reserve_uses = 0;
+  int bare_ops = 0;
+  int holder_waits = 0;
 
   int slot_owner[TrackEntries];
   int write_queue[$];
@@ -132,18 +155,58 @@ module tb_order_track;
     return int'({res.dst, res.slot});
   endfunction
 
-  // A failed write stays visible until LingerCycles after its result left, or until its handle
-  // is invalidated
+  // A failed write stays visible until its result has left and the holder of its handle's token
+  // at the mark has let go, or until its handle is invalidated. The slot frees in the second cycle
+  // after the later of the two.
   function automatic bit held_failure(int op);
-    if (op_dropped[op]) return 1'b0;
-    return op_failed[op] && (!op_done[op] || cycle <= op_picked_at[op] + LingerCycles + 1);
+    longint last;
+    if (op_dropped[op] || !op_failed[op]) return 1'b0;
+    if (!op_done[op] || op_hold_end[op] < 0) return 1'b1;
+    last = (op_hold_end[op] > op_picked_at[op]) ? op_hold_end[op] : op_picked_at[op];
+    return cycle < last + 2;
   endfunction
+
+  function automatic int holder_handle(int entry);
+    return entry / EntriesPerHandle;
+  endfunction
+
+  // Token holders change at random, with a cycle between two holders of one entry
+  task automatic drive_tokens();
+    for (int h = 0; h < Handles; h++) begin
+      if (holder_of[h] >= 0) begin
+        if ($urandom_range(7) == 0) holder_of[h] = -1;
+      end else if ($urandom_range(5) == 0) begin
+        holder_of[h] = h * EntriesPerHandle + $urandom_range(EntriesPerHandle - 1);
+      end
+    end
+    exec = '0;
+    for (int h = 0; h < Handles; h++) begin
+      if (holder_of[h] >= 0) exec[holder_of[h]] = 1'b1;
+    end
+    mark_holders = '0;
+    for (int h = 0; h < Handles; h++) begin
+      if (holder_of[h] >= 0 && mark_handle == handle_addr(h)) mark_holders[holder_of[h]] = 1'b1;
+    end
+    // The capture of the holder, and the holders letting go
+    for (int k = 0; k < ops; k++) begin
+      if (!op_failed[k] || op_hold_end[k] >= 0) continue;
+      if (cycle == op_failed_at[k] + MarkDelay) begin
+        op_holder[k] = holder_of[op_handle[k]];
+        if (op_holder[k] < 0) op_hold_end[k] = cycle;
+        else holder_waits++;
+      end else if (cycle > op_failed_at[k] + MarkDelay && !exec[op_holder[k]]) begin
+        op_hold_end[k] = cycle;
+      end
+    end
+  endtask
 
   // Decision of the modelled queue manager, one cycle ahead of its take
   bit decide_q = 1'b0;
   int decided_op;
   aln_track_dep_t decided_dep;
   bit pick_q = 1'b0;
+  bit reserve_q = 1'b0;
+  bit unreserve_q = 1'b0;
 
   task automatic decide(int op);
     int h;
@@ -155,7 +218,7 @@ module tb_order_track;
     expected = '0;
     for (int k = 0; k < op; k++) begin
       if (op_handle[k] != h || !op_taken[k]) continue;
-      if (take_valid && k == decided_op) begin
+      if (take_valid && k == decided_op && !op_bare[k]) begin
         expected.open[watch.take_slot] = 1'b1;
         op_deps[op].push_back(k);
       end else if (!op_answered[k]) begin
@@ -167,7 +230,9 @@ module tb_order_track;
     begin
       logic [TrackEntries-1:0] seen;
       seen = watch.open;
-      if (take_valid && op_handle[decided_op] == h) seen[watch.take_slot] = 1'b1;
+      if (take_valid && op_handle[decided_op] == h && !op_bare[decided_op]) begin
+        seen[watch.take_slot] = 1'b1;
+      end
       if (seen != expected.open || watch.failed != expected.doomed) begin
         $error("op %0d handle %0d: watch open %h failed %0d, expected %h %0d", op, h, seen,
                watch.failed, expected.open, expected.doomed);
@@ -200,6 +265,10 @@ module tb_order_track;
     drop_valid = 1'b0;
     drop_handle = '0;
     hold_handle = '0;
+    exec = '0;
+    mark_holders = '0;
+    foreach (holder_of[h]) holder_of[h] = -1;
+    foreach (op_hold_end[k]) op_hold_end[k] = -1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -207,6 +276,7 @@ module tb_order_track;
       bit room_seen;
       @(negedge clk);
       cycle++;
+      drive_tokens();
 
       // Hold of a DESC_INVALIDATE: the handle has a write that was taken and is not answered
       if (check_hold) begin
@@ -256,6 +326,10 @@ module tb_order_track;
           $error("op %0d completed with result %h", op, result.result0);
           errors++;
         end
+        if (op_bare[op] && op_failed[op]) begin
+          $error("op %0d without a write has a write error", op);
+          errors++;
+        end
         if (err_valid != op_failed[op]) begin
           $error("op %0d logged %0d, own error %0d", op, err_valid, op_failed[op]);
           errors++;
@@ -282,6 +356,7 @@ module tb_order_track;
           rsp_in.error = $urandom_range(99) < error_pct;
           op_answered[op] = 1'b1;
           op_failed[op] = rsp_in.error;
+          op_failed_at[op] = cycle;
           if (rsp_in.error) faults_expected++;
           mem_queue.delete(i);
           break;
@@ -301,22 +376,51 @@ module tb_order_track;
         take_result.status = ST_OK;
         take_result.result0 = 64'(decided_op);
         take_dep = decided_dep;
+        take_dep.no_write = op_bare[decided_op];
+      end else begin
+        take_dep = '0;
       end
+      take_dep.reserve = reserve_q;
+      take_dep.unreserve = unreserve_q;
+      if (reserve_q) reserved++;
+      if (unreserve_q) reserved--;
       #1;
       if (take_valid) begin
         op_slot[decided_op] = int'(watch.take_slot);
         op_taken[decided_op] = 1'b1;
         slot_owner[watch.take_slot] = decided_op;
-        write_queue.push_back(decided_op);
+        if (op_bare[decided_op]) op_answered[decided_op] = 1'b1;
+        else write_queue.push_back(decided_op);
       end
 
-      // Next decision, while the tracker showed room
+      // Next decision, while the tracker showed room: a tracked write, a completion without a
+      // write, or an access answered elsewhere that reserves a slot. A completion that uses a
+      // reservation needs no room, and a reservation can also end without its slot.
       decide_q = 1'b0;
-      if (ops < total_ops && room_seen && $urandom_range(99) < 60) begin
+      reserve_q = 1'b0;
+      unreserve_q = 1'b0;
+      if (ops < total_ops && reserved > 0 && $urandom_range(99) < 8) begin
+        op_bare[ops] = 1'b1;
         decide(ops);
         decided_op = ops;
         decide_q = 1'b1;
+        unreserve_q = 1'b1;
+        reserve_uses++;
+        bare_ops++;
         ops++;
+      end else if (reserved > 0 && (ops >= total_ops || $urandom_range(99) < 3)) begin
+        unreserve_q = 1'b1;
+      end else if (ops < total_ops && room_seen && $urandom_range(99) < 60) begin
+        if ($urandom_range(99) < 10) begin
+          reserve_q = 1'b1;
+        end else begin
+          op_bare[ops] = $urandom_range(99) < 20;
+          if (op_bare[ops]) bare_ops++;
+          decide(ops);
+          decided_op = ops;
+          decide_q = 1'b1;
+          ops++;
+        end
       end
 
       // Invalidate of a handle now and then, which ends the linger of its failed writes from the
@@ -362,7 +466,23 @@ module tb_order_track;
       pick_q = pick;
     end
 
-    repeat (LingerCycles + 10) @(negedge clk);
+    // Token holders let go, so that every linger ends, and the reservations left are given back
+    foreach (holder_of[h]) holder_of[h] = -1;
+    exec = '0;
+    mark_holders = '0;
+    take_valid = 1'b0;
+    pick = 1'b0;
+    rsp_valid_in = 1'b0;
+    req_valid_in = 1'b0;
+    while (reserved > 0) begin
+      @(negedge clk);
+      take_dep = '0;
+      take_dep.unreserve = 1'b1;
+      reserved--;
+    end
+    @(negedge clk);
+    take_dep = '0;
+    repeat (10) @(negedge clk);
     if (fault_valid) faults_seen++;
     if (finished != total_ops) begin
       $error("%0d of %0d results came out", finished, total_ops);
@@ -378,6 +498,12 @@ module tb_order_track;
     end
     $display("ops %0d, %0d waited for earlier writes, %0d doomed, %0d failed writes", total_ops,
              waited, doomed, faults_expected);
+    $display("%0d without a write, %0d on a reservation, %0d failed writes held for a holder",
+             bare_ops, reserve_uses, holder_waits);
+    if (bare_ops == 0 || reserve_uses == 0 || (error_pct > 0 && holder_waits == 0)) begin
+      $error("a kind of operation did not occur");
+      errors++;
+    end
     if (check_hold) $display("%0d cycles with an open write of the held handle", hold_checks);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
