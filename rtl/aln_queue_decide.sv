@@ -11,6 +11,7 @@ module aln_queue_decide
   import aln_queue_pkg::*;
 (
     input qm_stage_b_t stage_i,
+    input logic        track_room_i,
 
     output aln_done_t         done_o,
     output logic              issue_o,
@@ -536,14 +537,22 @@ module aln_queue_decide
     end
 
     // A write that is the last work of a core's operation completes through the tracker, and the
-    // operation leaves the ordering table now
-    if (issue_o && write_o && ctx_o.kind == CTX_WRITE && cmd.src.core != CoreIdxWidth'(EngineSlot))
-    begin
-      done_o.complete = 1'b1;
-      done_o.track    = 1'b1;
-      done_o.status   = ctx_o.status;
-      done_o.result0  = 64'(ctx_o.addr);
-      done_o.result1  = 64'(ctx_o.length);
+    // operation leaves the ordering table now. Without room, and for the engine's own operations,
+    // the write keeps the token and leaves its line in the record until the response, so that no
+    // later decision on the handle runs ahead of a write that nothing watches.
+    if (issue_o && write_o && ctx_o.kind == CTX_WRITE) begin
+      if (track_room_i && cmd.src.core != CoreIdxWidth'(EngineSlot)) begin
+        done_o.complete = 1'b1;
+        done_o.track    = 1'b1;
+        done_o.status   = ctx_o.status;
+        done_o.result0  = 64'(ctx_o.addr);
+        done_o.result1  = 64'(ctx_o.length);
+      end else begin
+        done_o.line_write = 1'b0;
+        done_o.release_token = 1'b0;
+        done_o.line = '0;
+        ctx_o.hold = change;
+      end
     end
 
     // A held list dequeue takes its line, but for the head, from the record

@@ -328,6 +328,7 @@ module aln_queue_mgr
   // Stage C: decision, new line, access and record
   aln_queue_decide u_decide (
       .stage_i      (b_q),
+      .track_room_i (track_room_i),
       .done_o       (c_done),
       .issue_o      (c_issue),
       .inject_o     (c_inject),
@@ -341,12 +342,11 @@ module aln_queue_mgr
       .err_o        (c_err)
   );
 
-  // The decision stage waits while a response or the invalidate slot holds the done port. A core's
-  // operation also waits while the tracker has no room, whether or not it will need a slot, which
-  // keeps the watch off this path.
+  // The decision stage waits while a response or the invalidate slot holds the done port, and
+  // while the tracker has no room for a completion that must wait there
   assign c_core = b_q.a.op.cmd.src.core != CoreIdxWidth'(EngineSlot);
   assign c_fire = b_valid_q && !rsp_busy && !(c_issue && issue_full) && !(c_inject && inject_busy)
-      && (track_room_i || !c_core);
+      && (track_room_i || !(c_bare || c_reserve));
 
   // A list dequeue that keeps its token answers only from the response side
   assign c_action = c_done.complete || c_done.park || c_done.await_second || c_done.line_write
@@ -595,17 +595,19 @@ module aln_queue_mgr
   // Assertions
   `ALN_ASSERT(NoDoneCollision_A, !(rsp_done_valid && c_fire))
   `ALN_ASSERT(NoWakeWithTrack_A, c_fire && c_done.track |-> !hold_wake)
-  `ALN_ASSERT(CoreWritesTracked_A, c_fire && c_core && c_issue && c_write |-> c_done.track)
+  `ALN_ASSERT(WriteTrackedOrHeld_A,
+              c_fire && c_issue && c_write |-> c_done.track || !c_done.release_token)
   `ALN_ASSERT(BareWithoutAccess_A, c_fire && c_bare |-> !c_issue && !c_inject)
   `ALN_ASSERT(ReserveOncePerEntry_A, c_fire && c_answered_here |-> !reserved_q[b_q.a.op.entry])
   `ALN_COVER(BareCompletion_C, c_fire && c_bare)
   `ALN_COVER(ResponseTracked_C, rsp_done_valid && rsp_track)
   `ALN_COVER(DoomedResponseQuiet_C, rsp_done_valid && quiet_q[rsp_done.entry] && rsp_err_valid)
-  `ALN_COVER(WaitForRoom_C, b_valid_q && c_core && !track_room_i)
+  `ALN_COVER(WaitForRoom_C, b_valid_q && (c_bare || c_reserve) && !track_room_i)
+  `ALN_COVER(WriteKeepsToken_C, c_fire && c_issue && c_write && !c_done.track)
   `ALN_COVER(WakeHeld_C, c_fire && hold_wake && c_done.wake != '0)
   `ALN_COVER(DoomedResponse_C, mem_rsp_valid_i && rsp_doomed && !mem_rsp_i.error)
   `ALN_ASSERT(OneAccessOrInject_A, c_fire |-> !(c_issue && c_inject))
-  `ALN_ASSERT(QuietDecisionHasRead_A, c_fire && !c_action |-> c_issue && !c_write)
+  `ALN_ASSERT(QuietDecisionHasAccess_A, c_fire && !c_action |-> c_issue)
   `ALN_ASSERT(LineWithRelease_A,
               done_valid_o && done_o.line_write && !done_o.faulted |-> done_o.release_token)
   `ALN_ASSERT(

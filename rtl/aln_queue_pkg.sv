@@ -57,6 +57,7 @@ package aln_queue_pkg;
     aln_core_id_t            src;
     logic [SlotWidth-1:0]    slot;
     aln_domain_t             domain;
+    logic                    hold;
     aln_line_t               line;
   } qm_ctx_t;
 

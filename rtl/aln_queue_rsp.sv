@@ -324,10 +324,15 @@ module aln_queue_rsp
         end
       end else if (s_failed) begin
         // The decision already wrote its line, and a later decision on the handle may have
-        // changed it since, so we only mark the handle faulted and write no line.
+        // changed it since, so we only mark the handle faulted and write no line. A write that
+        // kept the token still owes its line, which no one has changed since.
         done_o.complete = 1'b1;
-        done_o.status = ST_MEM_ERROR;
-        done_o.faulted = 1'b1;
+        done_o.status   = ST_MEM_ERROR;
+        done_o.faulted  = 1'b1;
+        if (s_ctx.kind == CTX_WRITE && s_ctx.hold) begin
+          done_o.line_write = 1'b1;
+          done_o.line = s_ctx.line;
+        end
         err_valid_o = 1'b1;
         if (s_denied) begin
           err_o.code = ERR_DENIED;
@@ -341,6 +346,11 @@ module aln_queue_rsp
             done_o.status   = s_ctx.status;
             done_o.result0  = 64'(s_ctx.addr);
             done_o.result1  = 64'(s_ctx.length);
+            if (s_ctx.hold) begin
+              done_o.line_write = 1'b1;
+              done_o.release_token = 1'b1;
+              done_o.line = s_ctx.line;
+            end
           end
           CTX_READ_RESULT: begin
             done_o.complete = 1'b1;

@@ -2,8 +2,10 @@
 //
 // The testbench stands in for the ordering table and descriptor cache: it keeps each handle's
 // line, dispatches one operation per handle at a time and loops every written line back into the
-// next dispatch. Memory, payload mover and maintenance unit are models with random latency. Every
-// completion is checked against a reference model of the rings and pools kept here.
+// next dispatch. The completion tracker sits between the queue manager and memory as in the
+// ordering table. Memory, payload mover and maintenance unit are models with random latency. Every
+// completion, and every result that leaves the tracker, is checked against a reference model of
+// the rings and pools kept here.
 module tb_queue_mgr;
   import aln_pkg::*;
 
@@ -91,6 +93,35 @@ module tb_queue_mgr;
   aln_err_t        err;
   aln_cfg_t        cfg;
 
+  // Tracker side, as the ordering table connects it
+  logic             qm_req_valid;
+  aln_mem_req_t     qm_req;
+  logic             qm_req_ready;
+  logic             qm_room;
+  logic             room_hide;
+  aln_gaddr_t       watch_handle;
+  aln_track_watch_t watch;
+  aln_track_dep_t   take_dep;
+  logic             take_valid;
+  aln_result_t      take_result;
+  aln_domain_t      take_domain;
+  aln_gaddr_t       take_handle;
+  logic             track_room;
+  logic             track_ready;
+  logic             track_pick;
+  logic             pick_enable;
+  aln_result_t      track_result;
+  logic             track_fault_valid;
+  aln_gaddr_t       track_fault_handle;
+  logic             track_err_valid;
+  aln_err_t         track_err;
+  logic [OtEntries-1:0] track_exec;
+  aln_gaddr_t       mark_handle;
+  logic [OtEntries-1:0] mark_holders;
+  logic             side_rsp_valid;
+  aln_mem_rsp_t     side_rsp;
+  logic             side_rsp_ready;
+
   aln_queue_mgr dut (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -100,10 +131,10 @@ module tb_queue_mgr;
     .exec_ready_o      (exec_ready),
     .done_valid_o      (done_valid),
     .done_o            (done),
-    .track_room_i      (1'b0),
-    .watch_handle_o    (),
-    .watch_i           ('0),
-    .take_dep_o        (),
+    .track_room_i      (qm_room),
+    .watch_handle_o    (watch_handle),
+    .watch_i           (watch),
+    .take_dep_o        (take_dep),
     .move_valid_o      (move_valid),
     .move_o            (move),
     .move_ready_i      (move_ready),
@@ -114,9 +145,9 @@ module tb_queue_mgr;
     .wm_valid_o        (wm_valid),
     .wm_core_o         (wm_core),
     .wm_handle_o       (wm_handle),
-    .mem_req_valid_o   (mem_req_valid),
-    .mem_req_o         (mem_req),
-    .mem_req_ready_i   (mem_req_ready),
+    .mem_req_valid_o   (qm_req_valid),
+    .mem_req_o         (qm_req),
+    .mem_req_ready_i   (qm_req_ready),
     .mem_wdata_valid_o (mem_wdata_valid),
     .mem_wdata_o       (mem_wdata),
     .mem_wdata_ready_i (mem_wdata_ready),
@@ -125,6 +156,52 @@ module tb_queue_mgr;
     .mem_rsp_ready_o   (mem_rsp_ready),
     .err_valid_o       (err_valid),
     .err_o             (err)
+  );
+
+  assign qm_room = track_room && !room_hide;
+
+  aln_order_track u_track (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .take_valid_i  (take_valid),
+    .take_result_i (take_result),
+    .take_domain_i (take_domain),
+    .take_handle_i (take_handle),
+    .room_o        (track_room),
+    .watch_handle_i(watch_handle),
+    .watch_o       (watch),
+    .take_dep_i    (take_dep),
+    .drop_valid_i  (1'b0),
+    .drop_handle_i ('0),
+    .hold_handle_i ('0),
+    .hold_hit_o    (),
+    .req_valid_i   (qm_req_valid),
+    .req_i         (qm_req),
+    .req_ready_o   (qm_req_ready),
+    .req_valid_o   (mem_req_valid),
+    .req_o         (mem_req),
+    .req_ready_i   (mem_req_ready),
+    .rsp_valid_i   (side_rsp_valid),
+    .rsp_i         (side_rsp),
+    .rsp_ready_o   (side_rsp_ready),
+    .rsp_valid_o   (mem_rsp_valid),
+    .rsp_o         (mem_rsp),
+    .rsp_ready_i   (mem_rsp_ready),
+    .ready_o       (track_ready),
+    .ready_domain_o(),
+    .ready_handle_o(),
+    .pick_i        (track_pick),
+    .result_o      (track_result),
+    .probe_handle_i('0),
+    .probe_hit_o   (),
+    .exec_i        (track_exec),
+    .mark_handle_o (mark_handle),
+    .mark_holders_i(mark_holders),
+    .fault_valid_o (track_fault_valid),
+    .fault_handle_o(track_fault_handle),
+    .err_valid_o   (track_err_valid),
+    .err_o         (track_err),
+    .busy_count_o  ()
   );
 
   // Test knobs
@@ -198,10 +275,71 @@ module tb_queue_mgr;
     .wdata_valid_i(mem_wdata_valid),
     .wdata_i      (mem_wdata),
     .wdata_ready_o(mem_wdata_ready),
-    .rsp_valid_o  (mem_rsp_valid),
-    .rsp_o        (mem_rsp),
-    .rsp_ready_i  (mem_rsp_ready)
+    .rsp_valid_o  (side_rsp_valid),
+    .rsp_o        (side_rsp),
+    .rsp_ready_i  (side_rsp_ready)
   );
+
+  // Results that wait in the tracker, by the identifier that the testbench puts in dst and slot
+  typedef struct {
+    int          handle;
+    int          entry;
+    aln_opcode_e opcode;
+    aln_status_e status;
+    logic [63:0] result0;
+    logic [63:0] result1;
+    bit          write_failed;
+  } tracked_t;
+  tracked_t tracked[int];
+  int unsigned entry_gen[OtEntries];
+  aln_opcode_e entry_opcode[OtEntries];
+  aln_domain_t entry_domain[OtEntries];
+  aln_gaddr_t entry_handle[OtEntries];
+  int slot_id[TrackEntries];
+  int unsigned room_gap = 0;
+  int unsigned tracked_results = 0, tracked_failed = 0, tracked_doomed = 0, tracked_bare = 0;
+  int unsigned held_wake_waits = 0;
+  bit pick_seen = 1'b0;
+  bit debug_track = 1'b0;
+
+  localparam int unsigned IdBits = $bits(aln_core_id_t) + SlotWidth;
+
+  function automatic int track_id(int e);
+    return int'((entry_gen[e] * OtEntries + e) % (1 << IdBits));
+  endfunction
+
+  // The table hands a tracked completion over in the cycle of its done
+  always_comb begin
+    int e;
+    e = int'(done.entry);
+    take_valid = done_valid && done.complete && done.track;
+    take_result = '0;
+    {take_result.dst, take_result.slot} = IdBits'(track_id(e));
+    take_result.opcode = entry_opcode[e];
+    take_result.status = done.status;
+    take_result.result0 = done.result0;
+    take_result.result1 = done.result1;
+    take_domain = entry_domain[e];
+    take_handle = entry_handle[e];
+  end
+
+  // Token holders as the table keeps them, from the testbench's state after each edge
+  always_comb begin
+    for (int i = 0; i < OtEntries; i++) begin
+      mark_holders[i] = track_exec[i] && entry_handle[i] == mark_handle;
+    end
+  end
+
+  task automatic drive_holders();
+    logic [OtEntries-1:0] holders;
+    holders = '0;
+    for (int h = 0; h < Handles; h++) begin
+      if (token_holder[h] >= 0) holders[token_holder[h]] = 1'b1;
+    end
+    track_exec <= holders;
+  endtask
+
+  assign track_pick = track_ready && pick_enable;
 
   bit injected[OtEntries];
   // Accesses whose response has not completed yet. Such an access holds the wakes of its decision
@@ -974,6 +1112,7 @@ module tb_queue_mgr;
       entries[e].handle = pick_handle;
       entries[e].cmd = random_cmd(pick_handle);
       entries[e].phase = PHASE_FIRST;
+      entry_gen[e] <= entry_gen[e] + 1;
       // Buffers of payload rings and pools are conserved, so only owned ones are pushed
       if (entries[e].cmd.opcode == OP_POOL_PUSH && kind_of[pick_handle] != KIND_POINTER
           && kind_of[pick_handle] != KIND_LIST_POINTER) begin
@@ -991,6 +1130,10 @@ module tb_queue_mgr;
       void'(second_queue[pick_handle].pop_front());
       entries[e].phase = PHASE_SECOND;
     end
+    // The hand-over reads these in the next cycle, so they change only after this edge
+    entry_opcode[e] <= entries[e].cmd.opcode;
+    entry_domain[e] <= entries[e].cmd.domain;
+    entry_handle[e] <= entries[e].cmd.handle;
     exec_valid <= 1'b1;
     exec.op <= '{entry: aln_ot_idx_t'(e), phase: entries[e].phase,
                  xfer_error: entries[e].xfer_error, xfer_bytes: entries[e].xfer_bytes,
@@ -1023,7 +1166,12 @@ module tb_queue_mgr;
       end
       last_hot_dispatch = cycle;
     end
-    ref_execute(e);
+    begin
+      bit met_before[5];
+      for (int list = 0; list < 5; list++) met_before[list] = need_met(h, list);
+      ref_execute(e);
+      note_need_sources(h, e, met_before);
+    end
     // Link writes fail only late in the run, because a failed one faults its handle
     if ((entries[e].link_read || (link_write(e) && entries[e].status == ST_OK
         && ref_list[h].size() > 1 && ops_issued > ops_total * 9 / 10))
@@ -1062,21 +1210,36 @@ module tb_queue_mgr;
     endcase
   endfunction
 
-  function automatic bit handle_access_out(int h);
-    for (int e = 0; e < OtEntries; e++) begin
-      if (access_out[e] && entries[e].valid && entries[e].handle == h) return 1'b1;
+  // The entry whose dispatch last made the need of a list met, by the model. An access answered by
+  // the queue manager holds the wakes of its decision until its response, so only a list whose need
+  // was met by such an access still out may wait for its wake.
+  int need_source[Handles][5];
+
+  function automatic bit wake_held(int h, int list);
+    int e;
+    e = need_source[h][list];
+    return e >= 0 && access_out[e] && entries[e].valid && entries[e].handle == h;
+  endfunction
+
+  function automatic void note_need_sources(int h, int e, bit met_before[5]);
+    for (int list = 0; list < 5; list++) begin
+      if (!need_met(h, list)) need_source[h][list] = -1;
+      else if (!met_before[list]) need_source[h][list] = e;
     end
-    return 1'b0;
   endfunction
 
   // The table times waiters out. A head whose need is met while the handle is idle and no access of
-  // the handle holds a wake was never woken, which is a lost wake.
+  // the handle holds a wake for its list was never woken, which is a lost wake.
   task automatic expire_waiters();
     for (int h = 0; h < Handles; h++) begin
       for (int list = 0; list < 5; list++) begin
         if (wait_lists[h][list].size() == 0) continue;
         if (!poisoned[h] && !faulted_of[h] && token_holder[h] < 0 && wake_queue[h].size() == 0
-            && second_queue[h].size() == 0 && need_met(h, list) && !handle_access_out(h)) begin
+            && second_queue[h].size() == 0 && need_met(h, list) && wake_held(h, list)) begin
+          held_wake_waits++;
+        end
+        if (!poisoned[h] && !faulted_of[h] && token_holder[h] < 0 && wake_queue[h].size() == 0
+            && second_queue[h].size() == 0 && need_met(h, list) && !wake_held(h, list)) begin
           $error("handle %0d list %0d: head entry %0d (%s) was never woken", h, list,
                  wait_lists[h][list][0], entries[wait_lists[h][list][0]].cmd.opcode.name());
           errors++;
@@ -1199,7 +1362,8 @@ module tb_queue_mgr;
           list_taken--;
         end
       end else if (injected[e]) begin
-        if (done.status != ST_MEM_ERROR || !done.faulted || done.line_write) begin
+        // A write that kept its token writes its line with the fault
+        if (done.status != ST_MEM_ERROR || !done.faulted || (done.line_write && !was_holder)) begin
           $error("entry %0d: failed access completed %s faulted %0d", e, done.status.name(),
                  done.faulted);
           errors++;
@@ -1242,6 +1406,11 @@ module tb_queue_mgr;
     end
   endtask
 
+  // A tracked link write, whose entry may be in use again by the time its write fails
+  function automatic bit link_write_kind(int h, aln_opcode_e opcode);
+    return is_list(h) && opcode inside {OP_ENQ_PTR, OP_ENQ};
+  endfunction
+
   // The only write of an ENQ_PTR or a publishing ENQ on a list is its link write
   function automatic bit link_write(int e);
     return entries[e].valid && is_list(entries[e].handle)
@@ -1251,16 +1420,30 @@ module tb_queue_mgr;
 
   // Memory step, then the handles of dropped writes and of failed responses
   task automatic memory_cycle();
-    if (mem_req_valid && mem_req_ready) begin
-      access_out[int'(aln_ot_idx_t'(mem_req.tag))] = 1'b1;
+    if (qm_req_valid && qm_req_ready && !qm_req.tag[TrackTagBit]) begin
+      access_out[int'(aln_ot_idx_t'(qm_req.tag))] = 1'b1;
     end
     u_mem.step();
-    // A failed write leaves memory stale at once, so later reads on the handle are unpredicted
+    // A failed write leaves memory stale at once, so later reads on the handle are unpredicted.
+    // A tracked write names its tracker slot, whose result must then leave as MEM_ERROR.
     while (u_mem.dropped_writes.size() > 0) begin
-      int e;
-      e = u_mem.dropped_writes.pop_front();
-      if (link_write(e)) link_write_errors++;
-      poisoned[entries[e].handle] = 1'b1;
+      int tag;
+      tag = u_mem.dropped_writes.pop_front();
+      if (tag >= (1 << TrackTagBit)) begin
+        int id;
+        id = slot_id[tag % TrackEntries];
+        if (!tracked.exists(id)) begin
+          $error("failed tracked write of slot %0d has no waiting result", tag % TrackEntries);
+          errors++;
+        end else begin
+          tracked[id].write_failed = 1'b1;
+          poisoned[tracked[id].handle] = 1'b1;
+          if (link_write_kind(tracked[id].handle, tracked[id].opcode)) link_write_errors++;
+        end
+      end else begin
+        if (link_write(tag)) link_write_errors++;
+        poisoned[entries[tag].handle] = 1'b1;
+      end
     end
     // A failed link read leaves the list as it was, so its handle stays predicted
     if (mem_rsp_valid && mem_rsp_ready && mem_rsp.error) begin
@@ -1269,6 +1452,79 @@ module tb_queue_mgr;
         poisoned[entries[int'(mem_rsp.tag)].handle] = 1'b1;
       end
     end
+  endtask
+
+  // Tracker side: hand-over of tracked completions, results that leave, faults and records
+  task automatic tracker_cycle();
+    if (pick_seen) begin
+      int id;
+      id = int'({track_result.dst, track_result.slot});
+      if (!tracked.exists(id)) begin
+        $error("tracker result %0d that no completion handed over", id);
+        errors++;
+      end else begin
+        tracked_results++;
+        if (tracked[id].write_failed) begin
+          tracked_failed++;
+          if (track_result.status != ST_MEM_ERROR) begin
+            $error("tracked result %0d of a failed write left %s", id, track_result.status.name());
+            errors++;
+          end
+        end else if (track_result.status == ST_MEM_ERROR && tracked[id].status != ST_MEM_ERROR)
+        begin
+          tracked_doomed++;
+          if (!poisoned[tracked[id].handle]) begin
+            $error("tracked result %0d left MEM_ERROR with no failed write on handle %0d", id,
+                   tracked[id].handle);
+            errors++;
+          end
+        end else if (track_result.status != tracked[id].status
+            || (track_result.status != ST_MEM_ERROR
+            && (track_result.result0 != tracked[id].result0
+            || track_result.result1 != tracked[id].result1))) begin
+          $error("tracked result %0d left %s %h %h, handed over %s %h %h", id,
+                 track_result.status.name(), track_result.result0, track_result.result1,
+                 tracked[id].status.name(), tracked[id].result0, tracked[id].result1);
+          errors++;
+        end
+        tracked.delete(id);
+      end
+    end
+    pick_seen = track_pick;
+    if (take_valid) begin
+      int e, id;
+      e = int'(done.entry);
+      id = track_id(e);
+      if (tracked.exists(id)) begin
+        $error("tracker identifier %0d taken twice", id);
+        errors++;
+      end
+      if (debug_track) $display("%0d take id %0d e %0d %s st %s r0 %h tr %h bare %0d slot %0d dv %0d", cycle, id, e, entry_opcode[e].name(), done.status.name(), done.result0, take_result.result0, take_dep.no_write, watch.take_slot, done_valid);
+      tracked[id] = '{handle: entries[e].handle, entry: e, opcode: entry_opcode[e],
+                      status: done.status,
+                      result0: done.result0, result1: done.result1, write_failed: 1'b0};
+      if (take_dep.no_write) begin
+        tracked_bare++;
+      end else begin
+        slot_id[watch.take_slot] = id;
+        // A failure planned for the entry's write follows it to the slot's tag
+        if (u_mem.fail_tag.exists(e)) begin
+          u_mem.fail_tag.delete(e);
+          u_mem.fail_tag[(1 << TrackTagBit) | int'(watch.take_slot)] = 1'b1;
+        end
+      end
+    end
+    if (track_fault_valid) begin
+      for (int h = 0; h < Handles; h++) begin
+        if (handle_addr[h] == track_fault_handle) faulted_of[h] = 1'b1;
+      end
+    end
+    if (track_err_valid && track_err.code != ERR_MEM_WRITE) begin
+      $error("tracker error record with code %s", track_err.code.name());
+      errors++;
+    end
+    pick_enable <= $urandom_range(0, 3) != 0;
+    room_hide <= $urandom_range(0, 99) < room_gap;
   endtask
 
   // Payload mover and maintenance models
@@ -1387,10 +1643,15 @@ module tb_queue_mgr;
     void'($value$plusargs("list=%d", list_mode));
     void'($value$plusargs("link_err=%d", link_err_pct));
     void'($value$plusargs("wait=%d", wait_mode));
+    void'($value$plusargs("room_gap=%d", room_gap));
+    debug_track = $test$plusargs("debug_track");
 
     setup_windows();
     exec_valid = 1'b0;
     exec = '0;
+    pick_enable = 1'b0;
+    room_hide = 1'b0;
+    track_exec = '0;
     move_ready = 1'b0;
     maint_ready = 1'b0;
     maint_done = 1'b0;
@@ -1407,6 +1668,7 @@ module tb_queue_mgr;
       free_nodes.push_back(64'(global_addr(36'h1c0000 + 36'(i) * 36'h40)));
     end
     for (int h = 0; h < Handles; h++) begin
+      for (int list = 0; list < 5; list++) need_source[h][list] = -1;
       token_holder[h] = -1;
       ready_at[h] = 0;
       faulted_of[h] = 1'b0;
@@ -1428,18 +1690,34 @@ module tb_queue_mgr;
       @(posedge clk_i);
       cycle++;
       if (exec_valid && exec_ready) dispatch_taken();
+      tracker_cycle();
       if (done_valid) handle_done();
       memory_cycle();
       mover_cycle();
       expire_waiters();
       if (!exec_valid || exec_ready) drive_dispatch();
+      drive_holders();
       if (cycle > Watchdog) begin
         $fatal(1, "watchdog: %0d of %0d operations done", ops_done, ops_total);
       end
     end
     exec_valid <= 1'b0;
+    for (int i = 0; i < 1000 && tracked.size() > 0; i++) begin
+      @(posedge clk_i);
+      cycle++;
+      tracker_cycle();
+      memory_cycle();
+    end
+    if (tracked.size() != 0) begin
+      $error("%0d tracked results never left", tracked.size());
+      errors++;
+    end
     repeat (200) @(posedge clk_i);
     check_memory();
+    $display("tracked results %0d, of a failed write %0d, behind a failed write %0d, without a write %0d",
+             tracked_results, tracked_failed, tracked_doomed, tracked_bare);
+    $display("cycles in which a met waiter waited for the wake held by an access %0d",
+             held_wake_waits);
 
     $display("operations %0d, OK %0d, EMPTY %0d, FULL %0d, BAD_DESC %0d, BAD_OP %0d, MEM_ERROR %0d",
              ops_done, status_count[ST_OK], status_count[ST_EMPTY], status_count[ST_FULL],
