@@ -84,13 +84,16 @@ module aln_order_hold
       track_hold_o[i] = desc_maint && !clear_q[i];
       candidate[i] = chain_i[i] && desc_maint && head[i] && !clear_q[i];
     end
-    grant_idx = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (grant[i]) begin
-        grant_idx = aln_ot_idx_t'(i);
-      end
-    end
   end
+
+  aln_onehot_index #(
+      .Width(Entries)
+  ) u_grant_idx (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(grant),
+      .index_o (grant_idx)
+  );
 
   aln_rr_arb #(
       .Width(Entries)
@@ -136,13 +139,13 @@ module aln_order_hold
   logic graph_pick_q, graph_room;
 
   always_comb begin
-    graph_sent_count = '0;
     for (int i = 0; i < Entries; i++) begin
       graph_entry_o[i] = (unit_of(opcode_i[i]) == UNIT_GRAPH);
       graph_sent[i]    = graph_entry_o[i] && (exec_i[i] || flight_i[i]);
-      graph_sent_count = graph_sent_count + CountWidth'(graph_sent[i]);
     end
   end
+
+  assign graph_sent_count = CountWidth'($countones(graph_sent));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -57,18 +57,28 @@ module aln_order_join
 
   assign free_after_alloc = free_i & ~alloc_onehot;
 
+  // Lowest free entry
+  vec_t free_first;
+  aln_ot_idx_t free_first_idx;
+
+  assign free_first = free_after_alloc & ~(free_after_alloc - vec_t'(1));
+
+  aln_onehot_index #(
+      .Width(Entries)
+  ) u_free_idx (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(free_first),
+      .index_o (free_first_idx)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_any_q <= 1'b0;
       free_idx_q <= '0;
     end else begin
       free_any_q <= (free_after_alloc != '0);
-      free_idx_q <= '0;
-      for (int i = Entries - 1; i >= 0; i--) begin
-        if (free_after_alloc[i]) begin
-          free_idx_q <= aln_ot_idx_t'(i);
-        end
-      end
+      free_idx_q <= free_first_idx;
     end
   end
 

@@ -181,14 +181,14 @@ module aln_order_result
       .advance_i(complete_pick)
   );
 
-  always_comb begin
-    complete_idx = '0;
-    for (int i = 0; i < Entries; i++) begin
-      if (complete_grant[i]) begin
-        complete_idx |= aln_ot_idx_t'(i);
-      end
-    end
-  end
+  aln_onehot_index #(
+      .Width(Entries)
+  ) u_complete_idx (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(complete_grant),
+      .index_o (complete_idx)
+  );
 
   assign complete_pick_o = complete_pick;
   assign complete_idx_o = complete_idx;

@@ -137,14 +137,14 @@ module aln_order_sched
       .advance_i(pick)
   );
 
-  always_comb begin
-    pick_idx = '0;
-    for (int i = 0; i < Entries; i++) begin
-      if (pick_grant[i]) begin
-        pick_idx |= aln_ot_idx_t'(i);
-      end
-    end
-  end
+  aln_onehot_index #(
+      .Width(Entries)
+  ) u_pick_idx (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(pick_grant),
+      .index_o (pick_idx)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,14 +173,20 @@ module aln_order_sched
   aln_op_t standby_op_q, standby_out;
   logic standby_keep;
 
-  always_comb begin
-    standby_fill_idx = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (next_q[i] && chain_i[i]) begin
-        standby_fill_idx = aln_ot_idx_t'(i);
-      end
-    end
-  end
+  // Lowest chained successor
+  vec_t standby_next, standby_first;
+
+  assign standby_next  = next_q & chain_i;
+  assign standby_first = standby_next & ~(standby_next - vec_t'(1));
+
+  aln_onehot_index #(
+      .Width(Entries)
+  ) u_standby_idx (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(standby_first),
+      .index_o (standby_fill_idx)
+  );
 
   assign standby_fill = !standby_valid_q && !pick && ((next_q & chain_i) != '0);
 

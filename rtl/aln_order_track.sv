@@ -223,6 +223,21 @@ module aln_order_track
     end
   end
 
+  // Lowest free slot after this cycle
+  logic [Slots-1:0] free_first;
+  slot_idx_t free_first_idx;
+
+  assign free_first = ~busy_d & (busy_d + Slots'(1));
+
+  aln_onehot_index #(
+      .Width(Slots)
+  ) u_free_idx (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(free_first),
+      .index_o (free_first_idx)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q     <= '0;
@@ -242,12 +257,7 @@ module aln_order_track
       free_count = CountWidth'($countones(~busy_d));
       room_q <= ReserveWidth'(free_count) >= ReserveWidth'(RoomMargin) + reserved_q;
       free_any_q <= (busy_d != '1);
-      free_idx_q <= '0;
-      for (int k = Slots - 1; k >= 0; k--) begin
-        if (!busy_d[k]) begin
-          free_idx_q <= slot_idx_t'(k);
-        end
-      end
+      free_idx_q <= free_first_idx;
     end
   end
 
