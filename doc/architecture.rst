@@ -234,9 +234,10 @@ entry for the whole memory latency, and a 16-entry table cannot cover 100 cycles
 the completion tracker, which has one slot per outstanding memory write (32 in Large, 16 in Small).
 
 The queue manager hands an operation over by a done that carries its finished result and the track
-flag, and only while the tracker shows room (three free slots, because two such dones can be on
-their way when the flag is sampled). Without room the operation stays in the table and completes as
-before, so a full tracker costs speed and nothing else. At the handover the table frees the entry,
+flag, and only while the tracker shows room. Room means two free slots beyond the reservations
+(Order after a failing write), because two decisions can be on their way when the flag is sampled.
+Without room the write keeps the handle's token and stays in the table until it is answered, so a
+full tracker costs speed and nothing else. At the handover the table frees the entry,
 which admission can reuse at once, but the operation still counts against its domain's quota until
 its result leaves. Admission therefore sees two events: a vacated entry at the handover and the
 quota release with the result.
@@ -245,7 +246,8 @@ The queue manager's write carries tag bit 7. When the memory port takes it, the 
 low tag bits by the slot number, taken from a FIFO of slots in handover order, which is the order in
 which the queue manager issues its accesses. Write responses with bit 7 set end in the tracker. A slot
 whose response has arrived joins a ready FIFO, so tracked results leave in the order of their write
-responses, alternating with the table's own completions for the result queue.
+responses, alternating with the table's own completions for the result queue. A slot without a
+write of its own (below) takes turns with the head of that FIFO.
 
 A slot's result also waits for the earlier tracked writes of its handle. The queue manager takes a
 snapshot of them at the decision (Queue manager, Order after a failing write) and hands it over with
@@ -358,14 +360,21 @@ Access answered here            kept by entry in ``aln_queue_mgr_watch``, a fail
                                 leaves the response side goes to the tracker with it
 ==============================  ===================================================================
 
-A slot without a write is answered when it is taken and joins the tracker's ready order at once,
-so it leaves as soon as its set has cleared. The tracker has no way to refuse a completion from the
-response side, because holding the response would also hold the write responses that the set waits
-for. A read with a set therefore reserves a slot at its decision, and the reservation is given back
-when its completion leaves, with or without the slot. The decision stage waits while the tracker
-has no room for what it needs (a slot for a tracked write or a completion, a reservation for a
-read). Every write of a core's operation is tracked, so none escapes the watch when the tracker is
-full. The wait costs only speed, because the tracker frees its slots from write responses alone.
+A slot without a write counts as answered when it is taken and leaves as soon as its set has
+cleared, taking turns with the head of the ready FIFO. The tracker has no way to refuse a
+completion from the response side, because holding the response would also hold the write
+responses that the set waits for. A read with a set therefore reserves a slot at its decision, and
+the reservation is given back when its completion leaves, with or without the slot. The decision
+stage waits while the tracker has no room for a completion or a reservation that needs one. The
+wait costs only speed, because the tracker frees its slots from write responses alone.
+
+A write that finds no room, and every write of the engine's own operations, is not tracked. Such a
+write keeps the token and leaves its new line in the entry's record, and its response writes the
+line, releases the token and completes the operation, like a held list dequeue. When it fails, the
+line is written with the fault, because no later decision can have changed it. No later operation
+of the handle is decided while the write is out, so every write is either watched or ahead of the
+next decision. With 16 slots and 100-cycle memory the Small build runs short of room on a hot
+queue, and ``perf_hot_queue_small`` measures the cost.
 
 The per-entry sets take 2,048 flops in Large (64 entries by 32 slots) and 256 in Small, and they
 clear as the tracker reports write responses.
@@ -379,8 +388,8 @@ overlapping-word rule of the memory port makes the common case exact. A DEQ_PTR 
 slot of a failing ENQ_PTR is issued after the write has been answered, so its response always finds
 the entry doomed.
 
-Wakes are the other path. A decision that issues an access answered here keeps its wake bits by
-entry and sends them with the response's done instead. A POOL_PUSH parked on a full pool and woken
+Wakes are the other path. A decision that issues an access answered here (a read, or a write that
+is not tracked) keeps its wake bits by entry and sends them with the response's done instead. A POOL_PUSH parked on a full pool and woken
 by a POOL_POP whose read fails therefore runs after the fault is in the line and completes
 MEM_ERROR. Tracked writes still wake at the decision, because their woken readers are covered by
 the watch.

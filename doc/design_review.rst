@@ -950,34 +950,45 @@ were run on it, and the row says where no test makes the case.
      - An operation read the line before the descriptor cache marked the fault and is decided
        after the failed slot's result has left.
      - medium
-     - A failed slot lingers for 64 cycles after its result, pinned and visible to the watch, and
-       a completed DESC_INVALIDATE of the handle ends the linger. An operation that stalls longer
-       than that between its line read and its decision is not covered.
-     - ``order_track`` (the linger window of the watch, invalidates that end it). No top-level
-       test.
+     - A failed slot lingers after its result until the mark is made and the entry that held the
+       handle's token at the mark has let it go. Every later holder reads the line after the mark,
+       so no stall between the line read and the decision can miss the failure. A completed
+       DESC_INVALIDATE of the handle still ends the linger early.
+     - ``order_track`` and ``order_track_small`` (random token holders, the watch checked in every
+       decision against the holder at the mark, 115 failed writes held for a holder in
+       ``order_track``), ``order_table_track`` (linger inside the table).
    * - O7
-     - A completion made at the decision without an access (EMPTY, FULL, a list enqueue onto an
-       empty list) while a write of the handle is out that then fails. Also a POOL_PUSH that
-       arrives on a full pool right after a POOL_POP whose read then fails, without having waited.
+     - A completion made at the decision without an access (EMPTY, FULL, DENIED, a list enqueue
+       onto an empty list) while a write of the handle is out that then fails. Also a POOL_PUSH
+       that arrives on a full pool right after a POOL_POP whose read then fails, without having
+       waited.
      - medium
-     - Open. These complete as decided, and the interface specification (Errors) says so. The
-       push case completes OK although no admission order gives that outcome. Holding such
-       completions is what the fence did, at the cost of the payload rate.
-     - None.
+     - With a set of open writes or a failed slot in its snapshot, the completion takes a tracker
+       slot without a write of its own and leaves when the set has cleared, as MEM_ERROR when one
+       of them failed. The same holds for a read answered before the failing write: it reserves a
+       slot at its decision, and its completion goes to the tracker with what is left of the set.
+       The push case follows a failing read, which the specification (Errors) leaves as decided,
+       because a read stores nothing.
+     - ``order_track`` (completions without a write and on reservations), ``queue_mgr``,
+       ``queue_mgr_room``, ``queue_mgr_room_mem_error`` and their Small runs (results from the
+       tracker checked against the model, 88 to 265 such completions per run).
    * - O8
-     - The tracker is full, so an ENQ_PTR's slot write is answered by the queue manager, and it
-       fails.
+     - The tracker is full, so an ENQ_PTR's slot write is not tracked, and it fails.
      - medium
-     - A waiter woken by it runs after the response, on the faulted line. A DEQ_PTR that reads the
-       slot without having waited is not doomed, because the watch sees only tracked writes, and
-       completes OK with the old slot word. Open.
-     - None. ``queue_mgr`` checks only that wakes of untracked accesses arrive with the response.
+     - A write that finds no room keeps the handle's token until it is answered and writes its
+       line from the response, with the fault when it fails. No later operation of the handle is
+       decided while it is out. The engine's own writes take the same path.
+     - ``queue_mgr_room``, ``queue_mgr_room_small``, ``queue_mgr_list_room``,
+       ``queue_mgr_room_mem_error`` (room hidden in 40% of the cycles), ``perf_hot_queue_small``
+       (the cost, 7.4 cycles per enqueue).
    * - O9
      - A doomed read is reported like a failed one.
      - low
-     - It adds a memory read error record to the error log although memory answered it, which
-       the interface specification (Errors) states.
-     - ``top_fault_order`` shows the records in its log but does not check them.
+     - A doomed response completes MEM_ERROR without an error record, because memory answered it
+       and the failing write has logged its own.
+     - ``queue_mgr_mem_error``, ``queue_mgr_room_mem_error`` (a MEM_ERROR completion without a
+       failure of its own must log nothing, 156 and 102 of them), ``order_track`` (a doomed result
+       logs nothing).
    * - O10
      - The payload fast path: the second phase of a 2,048-byte ENQ finds the slot writes and the
        pool writes of the ring still out in the tracker.

@@ -68,8 +68,9 @@ module aln_order_track
 
   localparam int unsigned Slots = TrackEntries;
   localparam int unsigned CountWidth = TrackIdxWidth + 1;
-  // Tracked done of the decision in flight and the one being decided, plus one spare
-  localparam int unsigned RoomMargin = 3;
+  // Slots that the decision in flight and the one being decided can take, by a done or a
+  // reservation, before room_o shows them
+  localparam int unsigned RoomMargin = 2;
   localparam int unsigned EntryIdxWidth = $clog2(Entries);
   localparam int unsigned ReserveWidth = $clog2(Entries + 1);
   // The descriptor cache marks a fault in its tags this many cycles after the failed response
@@ -92,7 +93,7 @@ module aln_order_track
   logic [Slots-1:0] marked_q;
   logic [Slots-1:0] holder_valid_q;
   logic [Slots-1:0][EntryIdxWidth-1:0] holder_idx_q;
-  logic [ReserveWidth-1:0] reserved_q;
+  logic [ReserveWidth-1:0] reserved_q, reserved_d;
   logic [Slots-1:0] answer_vec;
   logic [Slots-1:0] take_vec;
   logic [Slots-1:0] linger_done;
@@ -215,11 +216,20 @@ module aln_order_track
 
   // Slots held back for completions of the queue manager's response side, which cannot wait for
   // room because the write responses they wait for come in behind them
+  always_comb begin
+    reserved_d = reserved_q;
+    if (take_dep_i.reserve && !take_dep_i.unreserve) begin
+      reserved_d = reserved_q + 1'b1;
+    end else if (take_dep_i.unreserve && !take_dep_i.reserve) begin
+      reserved_d = reserved_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_q <= '0;
-    end else if (take_dep_i.reserve != take_dep_i.unreserve) begin
-      reserved_q <= take_dep_i.reserve ? reserved_q + 1'b1 : reserved_q - 1'b1;
+    end else begin
+      reserved_q <= reserved_d;
     end
   end
 
@@ -255,7 +265,7 @@ module aln_order_track
         error_q[rsp_slot] <= 1'b1;
       end
       free_count = CountWidth'($countones(~busy_d));
-      room_q <= ReserveWidth'(free_count) >= ReserveWidth'(RoomMargin) + reserved_q;
+      room_q <= ReserveWidth'(free_count) >= ReserveWidth'(RoomMargin) + reserved_d;
       free_any_q <= (busy_d != '1);
       free_idx_q <= free_first_idx;
     end

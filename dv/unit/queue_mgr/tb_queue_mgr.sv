@@ -299,6 +299,7 @@ module tb_queue_mgr;
   int unsigned room_gap = 0;
   int unsigned tracked_results = 0, tracked_failed = 0, tracked_doomed = 0, tracked_bare = 0;
   int unsigned held_wake_waits = 0;
+  int unsigned quiet_errors = 0;
   bit pick_seen = 1'b0;
   bit debug_track = 1'b0;
 
@@ -1339,6 +1340,15 @@ module tb_queue_mgr;
     end
     if (done.complete) begin
       status_count[done.status]++;
+      // Only a failure of memory or of the windows is logged. A completion doomed by an earlier
+      // failed write of its handle logs nothing.
+      if (done.status == ST_MEM_ERROR && err_valid && !injected[e] && !entries[e].expect_fault
+          && err.code != ERR_DENIED) begin
+        $error("entry %0d %s logged %s although memory answered it", e,
+               entries[e].cmd.opcode.name(), err.code.name());
+        errors++;
+      end
+      if (done.status == ST_MEM_ERROR && !injected[e] && poisoned[h]) quiet_errors++;
       if (entries[e].expect_fault && !injected[e]) begin
         pointer_faults++;
         if (done.status != ST_MEM_ERROR || !done.faulted || done.line_write) begin
@@ -1718,6 +1728,8 @@ module tb_queue_mgr;
              tracked_results, tracked_failed, tracked_doomed, tracked_bare);
     $display("cycles in which a met waiter waited for the wake held by an access %0d",
              held_wake_waits);
+    $display("MEM_ERROR completions behind a failed write, without a failure of their own %0d",
+             quiet_errors);
 
     $display("operations %0d, OK %0d, EMPTY %0d, FULL %0d, BAD_DESC %0d, BAD_OP %0d, MEM_ERROR %0d",
              ops_done, status_count[ST_OK], status_count[ST_EMPTY], status_count[ST_FULL],
