@@ -317,16 +317,17 @@ the pool top cache, the severity is that of the case, whether or not the design 
        bench has no descriptor cache and expects a fault request for every error.
    * - C2
      - Large, 100-cycle memory. Producers keep 30 tracked slot writes out, so the tracker shows
-       fewer than three free slots while the ordering table has free entries, and the next
+       fewer than two free slots while the ordering table has free entries, and the next
        ENQ_PTR is decided.
      - low
      - Meets the requirements. The queue manager does not set the track flag, so the operation
-       keeps its entry, its write carries no tag bit 7 and takes no slot, and it completes from the
-       table when the write is answered, as before the tracker. The slot FIFO stays in handover
-       order because only tracked writes take from it. A full tracker costs entries and speed and
-       nothing else. At one enqueue per 8 cycles a write is out for the 100 cycles of memory plus
-       the port's stages, so about 14 slots are busy. Large has 32. Small has 16 and stops handing
-       over when fewer than three are free, so in Small this load sits at the tracker's limit.
+       keeps its entry and its token, its write carries no tag bit 7 and takes no slot, and it
+       completes from the table when the write is answered (row O8). The slot FIFO stays in
+       handover order because only tracked writes take from it. A full tracker costs entries and
+       speed and nothing else. At one enqueue per 8 cycles a write is out for the 100 cycles of
+       memory plus the port's stages, so about 14 slots are busy. Large has 32. Small has 16 and
+       stops handing over when fewer than two are free, so in Small this load sits at the
+       tracker's limit.
      - ``order_table_track_full``, ``order_table_track_full_small`` (tracks only while room is
        shown, checks that the tracker was full at some point and that every operation completes
        with its result)

@@ -813,9 +813,10 @@ Results
 
 Wakes after a memory access
   An operation whose memory access is answered by the queue manager (a DEQ_PTR or POOL_POP read,
-  the buffer or slot read of a payload ENQ or DEQ, a write of the engine's own operations) retries the waiters
-  that it makes ready only once that access has been answered. A waiter woken by a tracked write
-  can run before the write is answered.
+  the buffer or slot read of a payload ENQ or DEQ, a write that found the completion tracker full
+  or that belongs to the engine's own operations) retries the waiters that it makes ready only
+  once that access has been answered. A waiter woken by a tracked write can run before the write
+  is answered.
 
 Graph receive on an empty pool
   GRAPH_RECV on an empty destination pool answers EMPTY and sends no GRANT, so the graph copy ends

@@ -71,24 +71,28 @@ Weaknesses
 - The take limit at admission (half the ordering table for commands that take a buffer or a slot)
   is one count for all domains. Without quotas, an aggressor can hold every take entry, and a
   victim's enqueue then waits at admission (row T5).
-- Order after a failing write (rows O6 to O9): completions made at the decision (EMPTY, FULL and
-  list operations) are not doomed by an earlier failing write of their handle. A write that goes
-  untracked because the tracker is full is not watched. A doomed read adds a read error record to
-  the log. A failed write stays matchable for 64 cycles after its result leaves, so a decision
-  that stalls longer can miss it (no directed test). An operation doomed by an earlier failing
-  access completes MEM_ERROR, but its own line and memory changes stay, as the specification
-  (Errors) now states, and a doomed ENQ's first phase still moves its payload. The tracker's ready
+- Order after a failing write: an operation doomed by an earlier failing write completes
+  MEM_ERROR, but its own line and memory changes stay, as the specification (Errors) states, and
+  a doomed ENQ's first phase still moves its payload. After a failing read, operations that took
+  the token before the descriptor cache marked the fault complete as decided. The tracker's ready
   FIFO waits at its head while the head waits for earlier writes of its handle, which was not
-  measured under random memory latency. The queue manager's proofs tie the watch input to zero
-  and inject no memory errors, and the queue manager bench skips its lost-wake check for a handle
-  while an access of it is out.
+  measured under random memory latency. The queue manager's proofs tie the watch input and the
+  tracker's room to zero and inject no memory errors, so they see every write keep its token and
+  no completion wait in the tracker.
+- A write that finds the tracker without room keeps its handle's token until it is answered (row
+  O8). In the Small build, with 16 slots and 100-cycle memory, this costs the hot queue
+  ``perf_hot_queue_small`` 7.4 cycles per enqueue, where it took 7.0 while such writes went
+  untracked and unwatched. The engine's own queue writes always take this path.
+- A read decided behind an open write of its handle reserves a tracker slot for its completion, so
+  many such reads can hold room that tracked writes would use. No test measures this under load.
+  The equivalence wrapper of the tracker constrains a take to room or a reservation but does not
+  constrain the reservations themselves.
 - Between rounds, the random test's scoreboard takes the line of a handle faulted in the round
   from memory without its pool and ring order checks, and a pool faulted in a round is checked by
   its array alone (base, capacity and entries that the pool has held), because operations decided
   before the fault showed may have moved its top. An OK push lost on a faulted pool is therefore
   found only by ``top_fault_pool_push``. The scoreboard's search draws from the test's random
-  state, so a change to the scoreboard shifts the stimulus of later rounds. By reading, the atomic sequencer writes its line again on
-  a failed write, which can undo a later decision on that handle (no test). The ordering table's
+  state, so a change to the scoreboard shifts the stimulus of later rounds. The ordering table's
   pass-on retries the next waiting head of a list when a woken entry does not park, against the
   specification's rule that only heads whose need is met are retried, which costs retries and
   latency only.
@@ -161,8 +165,9 @@ Weaknesses
   new bulk packet and the tracker's linger reload on a pick) were argued equivalent, and no
   equivalence run decided them (the mesh receive side's run does not hold even against itself).
   Their lines were then written in the mutant's simpler form, so those rows left the table. This
-  takes the first DATA header after a link reset one cycle earlier and reloads a slot's linger
+  takes the first DATA header after a link reset one cycle earlier and reloaded a slot's linger
   count on every pick. All mesh adapter, tracker and fault-order tests were rerun on it and pass.
+  The tracker's linger count has since been replaced by the token holder at the fault mark.
   The draw script can pick lines of the proof-only lemma blocks in the RTL; such a row is run
   against its proof.
 - Layout, equivalence of a routed netlist and the gate-level run of ``make pnr`` are not built.
