@@ -86,6 +86,9 @@ module aln_order_track
   logic [Slots-1:0] error_q;
   logic [Slots-1:0] answered_q;
   logic [Slots-1:0] doomed_q;
+  // Registered OR of each slot's dep_q. Synthesized alone at 575 MHz, the tracker meets the clock
+  // with 6 ps to spare with this register and misses it by 3 ps without it, on the path from the
+  // ready FIFO's head to ready_handle_o, so we keep it.
   logic [Slots-1:0] waiting_q;
   logic [Slots-1:0][Slots-1:0] dep_q;
   logic [Slots-1:0] no_write_q;
