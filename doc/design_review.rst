@@ -898,7 +898,7 @@ Cases for the order after a failing write
 Operations decided on a handle while an earlier write of it is still out must not complete OK on
 data that the write never stored (``doc/architecture.rst``, Order after a failing write). The cases
 below were worked through against that design and its RTL. The last column names the tests that
-were run on it, and the row says where no test makes the case.
+make each case, and the row says where no test makes it.
 
 .. list-table::
    :header-rows: 1
@@ -955,9 +955,9 @@ were run on it, and the row says where no test makes the case.
        handle's token at the mark has let it go. Every later holder reads the line after the mark,
        so no stall between the line read and the decision can miss the failure. A completed
        DESC_INVALIDATE of the handle still ends the linger early.
-     - ``order_track`` and ``order_track_small`` (random token holders, the watch checked in every
-       decision against the holder at the mark, 115 failed writes held for a holder in
-       ``order_track``), ``order_table_track`` (linger inside the table).
+     - ``order_track``, ``order_track_small`` and ``order_track_slow`` (random token holders, the
+       watch checked in every decision against the holder at the mark, 126 failed writes held for
+       a holder in ``order_track``). No top-level test stalls a decision on purpose.
    * - O7
      - A completion made at the decision without an access (EMPTY, FULL, DENIED, a list enqueue
        onto an empty list) while a write of the handle is out that then fails. Also a POOL_PUSH
@@ -971,8 +971,10 @@ were run on it, and the row says where no test makes the case.
        The push case follows a failing read, which the specification (Errors) leaves as decided,
        because a read stores nothing.
      - ``order_track`` (completions without a write and on reservations), ``queue_mgr``,
-       ``queue_mgr_room``, ``queue_mgr_room_mem_error`` and their Small runs (results from the
-       tracker checked against the model, 88 to 265 such completions per run).
+       ``queue_mgr_small``, ``queue_mgr_room``, ``queue_mgr_room_small``,
+       ``queue_mgr_room_mem_error`` (results from the tracker checked against the model, up to 265
+       such completions per run). The top-level
+       tests are ``top_fault_no_access`` and ``top_fault_no_access_small``.
    * - O8
      - The tracker is full, so an ENQ_PTR's slot write is not tracked, and it fails.
      - medium
@@ -988,8 +990,9 @@ were run on it, and the row says where no test makes the case.
      - A doomed response completes MEM_ERROR without an error record, because memory answered it
        and the failing write has logged its own.
      - ``queue_mgr_mem_error``, ``queue_mgr_room_mem_error`` (a MEM_ERROR completion without a
-       failure of its own must log nothing, 156 and 102 of them), ``order_track`` (a doomed result
-       logs nothing).
+       failure of its own must log nothing, 2,169 and 2,309 of them), ``order_track`` (a doomed
+       result logs nothing). The top-level tests are ``top_fault_records`` and
+       ``top_fault_records_small``.
    * - O10
      - The payload fast path: the second phase of a 2,048-byte ENQ finds the slot writes and the
        pool writes of the ring still out in the tracker.
