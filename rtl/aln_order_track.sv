@@ -169,7 +169,8 @@ module aln_order_track
           holder_valid_q[k] <= 1'b0;
         end
       end
-      if (mark_valid_q[MarkDelay-1]) begin
+      // A slot that DESC_INVALIDATE freed and a new write took before the mark keeps its own
+      if (mark_valid_q[MarkDelay-1] && error_q[mark_slot_q[MarkDelay-1]]) begin
         marked_q[mark_slot_q[MarkDelay-1]]       <= 1'b1;
         holder_valid_q[mark_slot_q[MarkDelay-1]] <= mark_holders_i != '0;
         holder_idx_q[mark_slot_q[MarkDelay-1]]   <= mark_holder_idx;
