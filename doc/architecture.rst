@@ -247,7 +247,7 @@ low tag bits by the slot number, taken from a FIFO of slots in handover order, w
 which the queue manager issues its accesses. Write responses with bit 7 set end in the tracker. A slot
 whose response has arrived joins a ready FIFO, so tracked results leave in the order of their write
 responses, alternating with the table's own completions for the result queue. A slot without a
-write of its own (below) takes turns with the head of that FIFO.
+write of its own (below) goes ahead of the head of that FIFO.
 
 A slot's result also waits for the earlier tracked writes of its handle. The queue manager takes a
 snapshot of them at the decision (Queue manager, Order after a failing write) and hands it over with
@@ -361,7 +361,7 @@ Access answered here            kept by entry in ``aln_queue_mgr_watch``, a fail
 ==============================  ===================================================================
 
 A slot without a write counts as answered when it is taken and leaves as soon as its set has
-cleared, taking turns with the head of the ready FIFO. The tracker has no way to refuse a
+cleared, ahead of the head of the ready FIFO. The tracker has no way to refuse a
 completion from the response side, because holding the response would also hold the write
 responses that the set waits for. A read with a set therefore reserves a slot at its decision, and
 the reservation is given back when its completion leaves, with or without the slot. The decision

@@ -120,7 +120,7 @@ module aln_order_track
   slot_idx_t ready_head;
 
   // Slot whose result leaves next: the head of the response order or a slot without a write
-  logic head_ready, bare_any, pick_bare, prefer_bare_q;
+  logic head_ready, bare_any, pick_bare;
   logic [Slots-1:0] bare_ready, bare_first;
   slot_idx_t bare_slot, pick_slot;
 
@@ -425,8 +425,10 @@ module aln_order_track
       .count_o()
   );
 
-  // Slots without a write leave as soon as their earlier writes are answered, taking turns with
-  // the head of the response order
+  // Slots without a write leave as soon as their earlier writes are answered, ahead of the head
+  // of the response order. The choice does not wait for the head's own check, which keeps the
+  // path from the ready FIFO to ready_handle_o short. A run of them can hold back the head only
+  // until the decisions that make them wait for room.
   assign head_ready = !ready_empty && !waiting_q[ready_head];
   assign bare_ready = no_write_q & ~waiting_q;
   assign bare_any   = bare_ready != '0;
@@ -441,16 +443,8 @@ module aln_order_track
       .index_o (bare_slot)
   );
 
-  assign pick_bare = bare_any && (!head_ready || prefer_bare_q);
+  assign pick_bare = bare_any;
   assign pick_slot = pick_bare ? bare_slot : ready_head;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prefer_bare_q <= 1'b0;
-    end else if (pick_i) begin
-      prefer_bare_q <= !pick_bare;
-    end
-  end
 
   assign ready_o = head_ready || bare_any;
   assign ready_domain_o = domain_q[pick_slot];
