@@ -361,9 +361,9 @@ Access answered here            kept by entry in ``aln_queue_mgr_watch``, a fail
 ==============================  ===================================================================
 
 A slot without a write counts as answered when it is taken and leaves as soon as its set has
-cleared, ahead of the head of the ready FIFO. The tracker has no way to refuse a
-completion from the response side, because holding the response would also hold the write
-responses that the set waits for. A read with a set therefore reserves a slot at its decision, and
+cleared, ahead of the head of the ready FIFO. The tracker has no way to refuse a completion from
+the response side, because holding the response would also hold the write responses that the set
+waits for. A read with a set therefore reserves a slot at its decision, and
 the reservation is given back when its completion leaves, with or without the slot. The decision
 stage waits while the tracker has no room for a completion or a reservation that needs one. The
 wait costs only speed, because the tracker frees its slots from write responses alone.
@@ -374,7 +374,8 @@ line, releases the token and completes the operation, like a held list dequeue. 
 line is written with the fault, because no later decision can have changed it. No later operation
 of the handle is decided while the write is out, so every write is either watched or ahead of the
 next decision. With 16 slots and 100-cycle memory the Small build runs short of room on a hot
-queue, and ``perf_hot_queue_small`` measures the cost.
+queue, where ``make test TESTS=perf_hot_queue_small`` gives 7.4 cycles per enqueue against 7.0
+while such writes went untracked and released the token at the decision.
 
 The per-entry sets take 2,048 flops in Large (64 entries by 32 slots) and 256 in Small, and they
 clear as the tracker reports write responses.
@@ -389,9 +390,9 @@ slot of a failing ENQ_PTR is issued after the write has been answered, so its re
 the entry doomed.
 
 Wakes are the other path. A decision that issues an access answered here (a read, or a write that
-is not tracked) keeps its wake bits by entry and sends them with the response's done instead. A POOL_PUSH parked on a full pool and woken
-by a POOL_POP whose read fails therefore runs after the fault is in the line and completes
-MEM_ERROR. Tracked writes still wake at the decision, because their woken readers are covered by
+is not tracked) keeps its wake bits by entry and sends them with the response's done instead. A
+POOL_PUSH parked on a full pool and woken by a POOL_POP whose read fails therefore runs after the
+fault is in the line and completes MEM_ERROR. Tracked writes still wake at the decision, because their woken readers are covered by
 the watch.
 
 The descriptor cache marks the fault three cycles after the failing response. An operation that
