@@ -407,7 +407,8 @@ and must not be taken for late ones.
 
 The atomic sequencer keeps to the same principle for its node writes. A push or list enqueue hands
 on its new line at the decision, so a failed node write completes MEM_ERROR and faults the handle
-but sends no line, and the line keeps what later atomics of the handle made of it.
+but sends no line, and the line keeps what later atomics of the handle made of it. The sequencer
+has no watch, so atomics decided while the node write is out complete as decided.
 
 For the payload test the snapshot costs nothing measurable. ``make test TESTS=perf_payload`` gives
 the same stage breakdown of a 2,048-byte ENQ with and without it:

@@ -953,9 +953,13 @@ capacity applies.
 The later operations' own changes to the line and to memory stay as they decided them (a pointer
 written into its slot, a pool top moved, a payload moved by the first phase of an ENQ). The handle
 is faulted by then, so these changes show only in the line that DESC_INVALIDATE writes back. The
-failing write marks its handle faulted and never writes the line again. This also holds for the
-node writes of the atomics: a stack push or list enqueue whose node write fails completes
-MEM_ERROR and faults the handle, and the line keeps every change that later atomics made to it.
+failing write marks its handle faulted and never writes the line again.
+
+The atomics keep a rule of their own. A stack push or list enqueue whose node write fails
+completes MEM_ERROR and faults its handle, and the line keeps every change that later atomics made
+to it. Atomics of the handle that take the token before the fault is marked complete as decided,
+and later ones complete MEM_ERROR until DESC_INVALIDATE. Note that a STACK_POP or LIST_DEQ of that
+handle which takes the pushed node reads the link word that the failed write did not store.
 
 For example, an ENQ_PTR on a ring whose slot write fails is followed by a DEQ_PTR from another
 core on the same ring, a POOL_PUSH on the ring's pool that finds it full, and a DEQ_PTR that reads

@@ -79,6 +79,11 @@ Weaknesses
   measured under random memory latency. The queue manager's proofs tie the watch input and the
   tracker's room to zero and inject no memory errors, so they see every write keep its token and
   no completion wait in the tracker.
+- Atomics decided behind a failing node write of a stack push or list enqueue complete as
+  decided until the fault is marked (specification, Errors). A STACK_POP or LIST_DEQ among them
+  that takes the pushed node reads the stale link word, so the stack's head can become that stale
+  word when it passes the window check. ``atomic_seq_follow`` keeps its pops off the failed node,
+  so no test makes this case.
 - A write that finds the tracker without room keeps its handle's token until it is answered (row
   O8). In the Small build, with 16 slots and 100-cycle memory, this costs the hot queue
   ``perf_hot_queue_small`` 7.4 cycles per enqueue, where it took 7.0 while such writes went
