@@ -238,9 +238,10 @@ entry for the whole memory latency, and a 16-entry table cannot cover 100 cycles
 the completion tracker, which has one slot per outstanding memory write (32 in Large, 16 in Small).
 
 The queue manager hands an operation over by a done that carries its finished result and the track
-flag, and only while the tracker shows room (three free slots, because two such dones can be on
-their way when the flag is sampled). Without room the operation stays in the table and completes as
-before, so a full tracker costs speed and nothing else. At the handover the table frees the entry,
+flag, and only while the tracker shows room. Room means two free slots beyond the reservations
+(Order after a failing write), because two decisions can be on their way when the flag is sampled.
+Without room the write keeps the handle's token and stays in the table until it is answered, so a
+full tracker costs speed and nothing else. At the handover the table frees the entry,
 which admission can reuse at once, but the operation still counts against its domain's quota until
 its result leaves. Admission therefore sees two events: a vacated entry at the handover and the
 quota release with the result.
@@ -249,7 +250,8 @@ The queue manager's write carries tag bit 7. When the memory port takes it, the 
 low tag bits by the slot number, taken from a FIFO of slots in handover order, which is the order in
 which the queue manager issues its accesses. Write responses with bit 7 set end in the tracker. A slot
 whose response has arrived joins a ready FIFO, so tracked results leave in the order of their write
-responses, alternating with the table's own completions for the result queue.
+responses, alternating with the table's own completions for the result queue. A slot without a
+write of its own (below) goes ahead of the head of that FIFO.
 
 A slot's result also waits for the earlier tracked writes of its handle. The queue manager takes a
 snapshot of them at the decision (Queue manager, Order after a failing write) and hands it over with
@@ -347,41 +349,70 @@ the consumers on the same ring.
 The decision stage compares its handle with every busy tracker slot (the watch). The result is the
 set of tracked writes of the handle that have not been answered, plus the slot being taken in this
 cycle when the previous decision was a tracked write of the same handle, because that slot is not
-yet busy in the tracker. The watch also reports whether a slot of the handle has failed. What
-happens with the snapshot depends on the operation:
+yet busy in the tracker. The watch also reports whether a slot of the handle has failed. Every
+completion of a core's operation then leaves through the tracker whenever that set is not empty or
+a slot has failed:
 
 ==============================  ===================================================================
 Operation                       Use of the snapshot
 ==============================  ===================================================================
 Tracked write                   handed to the tracker with the done, the result waits for the set
+Completion at the decision      with a set or a failed slot, handed to the tracker as a slot
+                                without a write of its own, the result waits for the set
 Access answered here            kept by entry in ``aln_queue_mgr_watch``, a failure in the set
-                                dooms the entry
-Completion at the decision      not used
+                                dooms the entry, and a set that is still open when the completion
+                                leaves the response side goes to the tracker with it
 ==============================  ===================================================================
+
+A slot without a write counts as answered when it is taken and leaves as soon as its set has
+cleared, ahead of the head of the ready FIFO. The tracker has no way to refuse a completion from
+the response side, because holding the response would also hold the write responses that the set
+waits for. A read with a set therefore reserves a slot at its decision, and
+the reservation is given back when its completion leaves, with or without the slot. The decision
+stage waits while the tracker has no room for a completion or a reservation that needs one. The
+wait costs only speed, because the tracker frees its slots from write responses alone.
+
+A write that finds no room, and every write of the engine's own operations, is not tracked. Such a
+write keeps the token and leaves its new line in the entry's record, and its response writes the
+line, releases the token and completes the operation, like a held list dequeue. When it fails, the
+line is written with the fault, because no later decision can have changed it. No later operation
+of the handle is decided while the write is out, so every write is either watched or ahead of the
+next decision. With 16 slots and 100-cycle memory the Small build runs short of room on a hot
+queue, where ``make test TESTS=perf_hot_queue_small`` gives 7.4 cycles per enqueue against 7.0
+while such writes went untracked and released the token at the decision.
 
 The per-entry sets take 2,048 flops in Large (64 entries by 32 slots) and 256 in Small, and they
 clear as the tracker reports write responses.
 
 A response whose entry is doomed enters the response stage with its error bit set, so it takes
-the existing paths for a failed read or write: MEM_ERROR, the handle faulted, no payload move. A
+the existing paths for a failed read or write: MEM_ERROR, the handle faulted, no payload move. It
+logs no error record, because memory answered it, and the failing write has logged its own. A
 failed response sends only the fault to the descriptor cache and no line, because its decision
 already wrote the line and a later decision on the handle may have changed it since. The
-overlapping-word rule of the memory port makes this exact for the case that matters. A DEQ_PTR
-that reads the slot of a failing ENQ_PTR is issued after the write has been answered, so its
-response always finds the entry doomed.
+overlapping-word rule of the memory port makes the common case exact. A DEQ_PTR that reads the
+slot of a failing ENQ_PTR is issued after the write has been answered, so its response always finds
+the entry doomed.
 
-Wakes are the other path. A decision that issues an access answered here (a read, or a write when
-the tracker has no room) keeps its wake bits by entry and sends them with the response's done
-instead. A POOL_PUSH parked on a full pool and woken by a POOL_POP whose read fails therefore runs
-after the fault is in the line and completes MEM_ERROR. Tracked writes still wake at the decision,
-because their woken readers are covered by the watch.
+Wakes are the other path. A decision that issues an access answered here (a read, or a write that
+is not tracked) keeps its wake bits by entry and sends them with the response's done instead. A
+POOL_PUSH parked on a full pool and woken by a POOL_POP whose read fails therefore runs after the
+fault is in the line and completes MEM_ERROR. Tracked writes still wake at the decision, because their woken readers are covered by
+the watch.
 
-The descriptor cache marks the fault a few cycles after the response. An operation that read the
-line before that but is decided later must still see the failure, so a failed slot lingers for 64
-cycles after its result has left. It is still busy then, so it pins the line and is matched by the
-watch, but it holds no result and is not counted in the tracker's busy count that admission uses.
-A DESC_INVALIDATE of the handle ends the linger when it completes, because the operations after
-it run on a refilled line and must not be taken for late ones.
+The descriptor cache marks the fault three cycles after the failing response. An operation that
+read the line before that but is decided after the failed slot's result has left must still see
+the failure. A failed slot therefore lingers after its result. When the mark is made, the tracker
+takes from the ordering table the entry that holds the handle's token, if any, and the slot lingers
+until that entry no longer holds it. Every later holder of the token reads the line after the mark.
+The lingering slot is still busy, so it pins the line and is matched by the watch, but it holds no
+result and is not counted in the tracker's busy count that admission uses. A DESC_INVALIDATE of the
+handle ends the linger when it completes, because the operations after it run on a refilled line
+and must not be taken for late ones.
+
+The atomic sequencer keeps to the same principle for its node writes. A push or list enqueue hands
+on its new line at the decision, so a failed node write completes MEM_ERROR and faults the handle
+but sends no line, and the line keeps what later atomics of the handle made of it. The sequencer
+has no watch, so atomics decided while the node write is out complete as decided.
 
 For the payload test the snapshot costs nothing measurable. ``make test TESTS=perf_payload`` gives
 the same stage breakdown of a 2,048-byte ENQ with and without it:
