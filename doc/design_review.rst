@@ -317,16 +317,17 @@ the pool top cache, the severity is that of the case, whether or not the design 
        bench has no descriptor cache and expects a fault request for every error.
    * - C2
      - Large, 100-cycle memory. Producers keep 30 tracked slot writes out, so the tracker shows
-       fewer than three free slots while the ordering table has free entries, and the next
+       fewer than two free slots while the ordering table has free entries, and the next
        ENQ_PTR is decided.
      - low
      - Meets the requirements. The queue manager does not set the track flag, so the operation
-       keeps its entry, its write carries no tag bit 7 and takes no slot, and it completes from the
-       table when the write is answered, as before the tracker. The slot FIFO stays in handover
-       order because only tracked writes take from it. A full tracker costs entries and speed and
-       nothing else. At one enqueue per 8 cycles a write is out for the 100 cycles of memory plus
-       the port's stages, so about 14 slots are busy. Large has 32. Small has 16 and stops handing
-       over when fewer than three are free, so in Small this load sits at the tracker's limit.
+       keeps its entry and its token, its write carries no tag bit 7 and takes no slot, and it
+       completes from the table when the write is answered (row O8). The slot FIFO stays in
+       handover order because only tracked writes take from it. A full tracker costs entries and
+       speed and nothing else. At one enqueue per 8 cycles a write is out for the 100 cycles of
+       memory plus the port's stages, so about 14 slots are busy. Large has 32. Small has 16 and
+       stops handing over when fewer than two are free, so in Small this load sits at the
+       tracker's limit.
      - ``order_table_track_full``, ``order_table_track_full_small`` (tracks only while room is
        shown, checks that the tracker was full at some point and that every operation completes
        with its result)
@@ -908,7 +909,7 @@ Cases for the order after a failing write
 Operations decided on a handle while an earlier write of it is still out must not complete OK on
 data that the write never stored (``doc/architecture.rst``, Order after a failing write). The cases
 below were worked through against that design and its RTL. The last column names the tests that
-were run on it, and the row says where no test makes the case.
+make each case, and the row says where no test makes it.
 
 .. list-table::
    :header-rows: 1
@@ -961,34 +962,48 @@ were run on it, and the row says where no test makes the case.
      - An operation read the line before the descriptor cache marked the fault and is decided
        after the failed slot's result has left.
      - medium
-     - A failed slot lingers for 64 cycles after its result, pinned and visible to the watch, and
-       a completed DESC_INVALIDATE of the handle ends the linger. An operation that stalls longer
-       than that between its line read and its decision is not covered.
-     - ``order_track`` (the linger window of the watch, invalidates that end it). No top-level
-       test.
+     - A failed slot lingers after its result until the mark is made and the entry that held the
+       handle's token at the mark has let it go. Every later holder reads the line after the mark,
+       so no stall between the line read and the decision can miss the failure. A completed
+       DESC_INVALIDATE of the handle still ends the linger early.
+     - ``order_track``, ``order_track_small`` and ``order_track_slow`` (random token holders, the
+       watch checked in every decision against the holder at the mark, 126 failed writes held for
+       a holder in ``order_track``). No top-level test stalls a decision on purpose.
    * - O7
-     - A completion made at the decision without an access (EMPTY, FULL, a list enqueue onto an
-       empty list) while a write of the handle is out that then fails. Also a POOL_PUSH that
-       arrives on a full pool right after a POOL_POP whose read then fails, without having waited.
+     - A completion made at the decision without an access (EMPTY, FULL, DENIED, a list enqueue
+       onto an empty list) while a write of the handle is out that then fails. Also a POOL_PUSH
+       that arrives on a full pool right after a POOL_POP whose read then fails, without having
+       waited.
      - medium
-     - Open. These complete as decided, and the interface specification (Errors) says so. The
-       push case completes OK although no admission order gives that outcome. Holding such
-       completions is what the fence did, at the cost of the payload rate.
-     - None.
+     - With a set of open writes or a failed slot in its snapshot, the completion takes a tracker
+       slot without a write of its own and leaves when the set has cleared, as MEM_ERROR when one
+       of them failed. The same holds for a read answered before the failing write: it reserves a
+       slot at its decision, and its completion goes to the tracker with what is left of the set.
+       The push case follows a failing read, which the specification (Errors) leaves as decided,
+       because a read stores nothing.
+     - ``order_track`` (completions without a write and on reservations), ``queue_mgr``,
+       ``queue_mgr_small``, ``queue_mgr_room``, ``queue_mgr_room_small``,
+       ``queue_mgr_room_mem_error`` (results from the tracker checked against the model, up to 265
+       such completions per run). The top-level
+       tests are ``top_fault_no_access`` and ``top_fault_no_access_small``.
    * - O8
-     - The tracker is full, so an ENQ_PTR's slot write is answered by the queue manager, and it
-       fails.
+     - The tracker is full, so an ENQ_PTR's slot write is not tracked, and it fails.
      - medium
-     - A waiter woken by it runs after the response, on the faulted line. A DEQ_PTR that reads the
-       slot without having waited is not doomed, because the watch sees only tracked writes, and
-       completes OK with the old slot word. Open.
-     - None. ``queue_mgr`` checks only that wakes of untracked accesses arrive with the response.
+     - A write that finds no room keeps the handle's token until it is answered and writes its
+       line from the response, with the fault when it fails. No later operation of the handle is
+       decided while it is out. The engine's own writes take the same path.
+     - ``queue_mgr_room``, ``queue_mgr_room_small``, ``queue_mgr_list_room``,
+       ``queue_mgr_room_mem_error`` (room hidden in 40% of the cycles), ``perf_hot_queue_small``
+       (the cost, 7.4 cycles per enqueue).
    * - O9
      - A doomed read is reported like a failed one.
      - low
-     - It adds a memory read error record to the error log although memory answered it, which
-       the interface specification (Errors) states.
-     - ``top_fault_order`` shows the records in its log but does not check them.
+     - A doomed response completes MEM_ERROR without an error record, because memory answered it
+       and the failing write has logged its own.
+     - ``queue_mgr_mem_error``, ``queue_mgr_room_mem_error`` (a MEM_ERROR completion without a
+       failure of its own must log nothing, 2,169 and 2,309 of them), ``order_track`` (a doomed
+       result logs nothing). The top-level tests are ``top_fault_records`` and
+       ``top_fault_records_small``.
    * - O10
      - The payload fast path: the second phase of a 2,048-byte ENQ finds the slot writes and the
        pool writes of the ring still out in the tracker.
