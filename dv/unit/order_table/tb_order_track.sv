@@ -139,6 +139,7 @@ module tb_order_track;
   int faults_expected = 0;
   int drop_pending = -1;
   bit check_hold = 1'b0;
+  int drop_every = 200;
   int hold_checks = 0;
 
   typedef struct {
@@ -248,6 +249,7 @@ module tb_order_track;
     void'($value$plusargs("ERRORS=%d", error_pct));
     void'($value$plusargs("MEM_MIN=%d", lat_min));
     void'($value$plusargs("MEM_MAX=%d", lat_max));
+    void'($value$plusargs("DROP_EVERY=%d", drop_every));
     check_hold = $test$plusargs("HOLD");
     if (total_ops > MaxOps) total_ops = MaxOps;
     take_valid = 1'b0;
@@ -431,7 +433,7 @@ module tb_order_track;
         end
       end
       drop_pending = -1;
-      drop_valid = $urandom_range(199) == 0;
+      drop_valid = $urandom_range(drop_every - 1) == 0;
       drop_handle = '0;
       if (drop_valid) begin
         drop_pending = $urandom_range(Handles - 1);
