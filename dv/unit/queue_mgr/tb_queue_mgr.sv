@@ -343,6 +343,7 @@ module tb_queue_mgr;
   assign track_pick = track_ready && pick_enable;
 
   bit injected[OtEntries];
+  int unsigned held_write_faults = 0;
   // Accesses whose response has not completed yet. Such an access holds the wakes of its decision
   // until then.
   bit access_out[OtEntries];
@@ -1378,6 +1379,7 @@ module tb_queue_mgr;
                  done.faulted);
           errors++;
         end
+        check_held_write_fault(e, was_holder, done);
         injected[e] = 1'b0;
       end else if (poisoned[h]) begin
         // Results after an injected error on the same handle are not predicted
@@ -1428,6 +1430,19 @@ module tb_queue_mgr;
         || (entries[e].cmd.opcode == OP_ENQ && entries[e].phase == PHASE_SECOND));
   endfunction
 
+  // A failed write whose entry still holds the token owes its line, which no later decision on
+  // the handle can have changed
+  bit failed_write[OtEntries];
+
+  function automatic void check_held_write_fault(int e, bit was_holder, aln_done_t done);
+    if (!was_holder || !failed_write[e]) return;
+    held_write_faults++;
+    if (!done.line_write) begin
+      $error("entry %0d: failed write that kept its token completed without its line", e);
+      errors++;
+    end
+  endfunction
+
   // Memory step, then the handles of dropped writes and of failed responses
   task automatic memory_cycle();
     if (qm_req_valid && qm_req_ready && !qm_req.tag[TrackTagBit]) begin
@@ -1458,6 +1473,7 @@ module tb_queue_mgr;
     // A failed link read leaves the list as it was, so its handle stays predicted
     if (mem_rsp_valid && mem_rsp_ready && mem_rsp.error) begin
       injected[int'(mem_rsp.tag)] = 1'b1;
+      failed_write[int'(mem_rsp.tag)] = mem_rsp.write;
       if (!entries[int'(mem_rsp.tag)].link_read || mem_rsp.write) begin
         poisoned[entries[int'(mem_rsp.tag)].handle] = 1'b1;
       end
@@ -1730,6 +1746,7 @@ module tb_queue_mgr;
              held_wake_waits);
     $display("MEM_ERROR completions behind a failed write, without a failure of their own %0d",
              quiet_errors);
+    $display("failed writes that kept the token %0d", held_write_faults);
 
     $display("operations %0d, OK %0d, EMPTY %0d, FULL %0d, BAD_DESC %0d, BAD_OP %0d, MEM_ERROR %0d",
              ops_done, status_count[ST_OK], status_count[ST_EMPTY], status_count[ST_FULL],
