@@ -1266,10 +1266,11 @@ module tb_queue_mgr;
   // Done from the unit
   task automatic handle_done();
     int e, h;
-    bit was_holder;
+    bit was_holder, had_access;
     e = int'(done.entry);
     h = entries[e].handle;
     was_holder = token_holder[h] == e;
+    had_access = access_out[e];
     if (!entries[e].valid) begin
       $error("done for idle entry %0d", e);
       errors++;
@@ -1338,6 +1339,10 @@ module tb_queue_mgr;
         $error("entry %0d awaits a second phase without a move", e);
         errors++;
       end
+    end
+    if (done.complete && !done.track && !had_access
+        && entries[e].cmd.src.core != 4'(EngineSlot)) begin
+      check_completion_order(e, h);
     end
     if (done.complete) begin
       status_count[done.status]++;
@@ -1430,6 +1435,26 @@ module tb_queue_mgr;
         || (entries[e].cmd.opcode == OP_ENQ && entries[e].phase == PHASE_SECOND));
   endfunction
 
+  // Tracked writes that are out, by tracker slot: the handle (-1 for none) and the cycle of the
+  // take. A completion of a core command made at its decision must not leave ahead of a write of
+  // its handle that was out then, so it goes through the tracker. Writes taken in the last few
+  // cycles are left out, because the decision may have come before their take.
+  localparam int unsigned OrderMargin = 3;
+  int open_write_handle[TrackEntries];
+  longint open_write_taken[TrackEntries];
+  int unsigned ordered_checks = 0;
+
+  function automatic void check_completion_order(int e, int h);
+    ordered_checks++;
+    for (int s = 0; s < TrackEntries; s++) begin
+      if (open_write_handle[s] == h && open_write_taken[s] + OrderMargin <= cycle) begin
+        $error("entry %0d completed ahead of the tracked write of slot %0d on handle %0d", e, s, h);
+        errors++;
+        break;
+      end
+    end
+  endfunction
+
   // A failed write whose entry still holds the token owes its line, which no later decision on
   // the handle can have changed
   bit failed_write[OtEntries];
@@ -1482,6 +1507,9 @@ module tb_queue_mgr;
 
   // Tracker side: hand-over of tracked completions, results that leave, faults and records
   task automatic tracker_cycle();
+    if (side_rsp_valid && side_rsp_ready && side_rsp.tag[TrackTagBit]) begin
+      open_write_handle[side_rsp.tag % TrackEntries] = -1;
+    end
     if (pick_seen) begin
       int id;
       id = int'({track_result.dst, track_result.slot});
@@ -1533,6 +1561,8 @@ module tb_queue_mgr;
         tracked_bare++;
       end else begin
         slot_id[watch.take_slot] = id;
+        open_write_handle[watch.take_slot] = entries[e].handle;
+        open_write_taken[watch.take_slot] = cycle;
         // A failure planned for the entry's write follows it to the slot's tag
         if (u_mem.fail_tag.exists(e)) begin
           u_mem.fail_tag.delete(e);
@@ -1702,6 +1732,9 @@ module tb_queue_mgr;
       wm_expected[h] = 0;
       wm_seen[h] = 0;
     end
+    for (int s = 0; s < TrackEntries; s++) begin
+      open_write_handle[s] = -1;
+    end
     for (int e = 0; e < OtEntries; e++) begin
       free_entries.push_back(e);
       injected[e] = 1'b0;
@@ -1747,6 +1780,8 @@ module tb_queue_mgr;
     $display("MEM_ERROR completions behind a failed write, without a failure of their own %0d",
              quiet_errors);
     $display("failed writes that kept the token %0d", held_write_faults);
+    $display("core completions at their decision checked against the tracked writes %0d",
+             ordered_checks);
 
     $display("operations %0d, OK %0d, EMPTY %0d, FULL %0d, BAD_DESC %0d, BAD_OP %0d, MEM_ERROR %0d",
              ops_done, status_count[ST_OK], status_count[ST_EMPTY], status_count[ST_FULL],
