@@ -167,12 +167,10 @@ Weaknesses
   adapter to 24 cycles, the grant gap of admission to 16, the ordering table to 10 and the ring,
   pool and list proofs to 24 cycles.
 - The flat source arbiter grants one domain at most every other cycle.
-- Two mutants are waived, with their reasons in ``dv/mutants_waived.tsv``. The tracker's spare
-  slot row rests on a bounded proof of its condition for the Tiny and Small builds, since no
-  equivalence run decided it (the Small run gave no answer in 2,472 s). The graph walk's type-wait
+- One mutant is waived, with its reason in ``dv/mutants_waived.tsv``. The graph walk's type-wait
   row differs from the product only in the cycle in which the walk drains, which no specified
-  outcome shows, and its equivalence runs gave no answer either (Small in 1,914 s, Tiny in
-  1,500 s). Two survivors were proved equivalent by equivalence runs and are listed in
+  outcome shows, and its equivalence runs gave no answer (Small in 1,914 s, Tiny in 1,500 s).
+  Three survivors were proved equivalent by equivalence runs and are listed in
   ``dv/mutants_equivalent.tsv``. Two more survivors (the mesh receive side's abandon condition on a
   new bulk packet and the tracker's linger reload on a pick) were argued equivalent, and no
   equivalence run decided them (the mesh receive side's run does not hold even against itself).
