@@ -4,7 +4,7 @@
 // by the table's age matrix, so its head is the oldest parked entry of that list. Park requests are
 // decided one at a time (pick, slot match and count, commit). Wakes, cancels and timeouts set flags
 // on parked entries, and one flagged entry per cycle, the oldest, leaves its list. Sources whose park
-// is refused for want of a waiting place are queued, and a freed place is held for the oldest of them
+// is refused for want of a waiting place are recorded in order, and freed places are held for them
 // for a bounded time, so producers that retry are given places in turn.
 module aln_order_wait
   import aln_pkg::*;
@@ -53,10 +53,10 @@ module aln_order_wait
   // one for engine commands, so at most this many entries wait at once
   localparam int unsigned ParkLimit = (Entries > Domains + 1) ? Entries - Domains - 1 : 0;
   localparam int unsigned ReserveDepth = Entries;
-  localparam int unsigned ReservePtrWidth = (ReserveDepth > 1) ? $clog2(ReserveDepth) : 1;
-  localparam int unsigned ReserveCountWidth = ReservePtrWidth + 1;
+  localparam int unsigned ReserveCountWidth = $clog2(ReserveDepth + 1);
   localparam int unsigned ReserveHold = 2048;
   localparam int unsigned ReserveAgeWidth = $clog2(ReserveHold);
+  localparam int unsigned DomIdxWidth = (Domains > 1) ? $clog2(Domains) : 1;
 
   typedef logic [Entries-1:0] vec_t;
 
@@ -72,17 +72,6 @@ module aln_order_wait
       sel[i] = req[i] && ((req & older_col[i]) == '0);
     end
     return sel;
-  endfunction
-
-  function automatic aln_ot_idx_t index_of(vec_t onehot);
-    aln_ot_idx_t idx;
-    idx = '0;
-    for (int i = 0; i < Entries; i++) begin
-      if (onehot[i]) begin
-        idx |= aln_ot_idx_t'(i);
-      end
-    end
-    return idx;
   endfunction
 
   // Entry under park decision
@@ -176,7 +165,16 @@ module aln_order_wait
   assign engine_cand = parked_i & (wake_q | cancel_q | timeout_q);
   assign engine_sel = oldest_of(engine_cand, older_col_i);
   assign engine_valid_o = (engine_cand != '0);
-  assign engine_idx_o = index_of(engine_sel);
+
+  aln_onehot_index #(
+      .Width(Entries)
+  ) u_engine_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(engine_sel),
+      .index_o (engine_idx_o)
+  );
+
   assign engine_wake_o = wake_q[engine_idx_o] && !cancel_q[engine_idx_o];
   assign engine_status_o = cancel_q[engine_idx_o] ? ST_CANCELLED : ST_TIMEOUT;
   assign wake_flag_o = wake_q;
@@ -242,21 +240,40 @@ module aln_order_wait
   logic [Domains-1:0][CountWidth-1:0] dom_parked_q;
   logic park_ok, park_wants, park_place, park_room, dom_room, dom_room_q;
 
-  // Refused sources, oldest at the head
+  // Refused sources, oldest in slot 0 and packed without holes
   aln_core_id_t [ReserveDepth-1:0] reserve_src_q;
-  logic [ReserveDepth-1:0] reserve_valid_q;
-  logic [ReservePtrWidth-1:0] reserve_head_q, reserve_tail_q;
-  logic [ReserveCountWidth-1:0] reserve_fill_q, reserve_live_q;
-  logic [ReserveAgeWidth-1:0] reserve_age_q;
-  logic [ReserveDepth-1:0] reserve_hit, reserve_hit_q;
-  logic reserve_known_q, reserve_first, reserve_first_q, reserve_held, reserve_held_q;
-  logic reserve_block, reserve_push, reserve_take, reserve_expire, reserve_skip;
+  aln_domain_t [ReserveDepth-1:0] reserve_domain_q;
+  logic [ReserveDepth-1:0][ReserveAgeWidth-1:0] reserve_age_q;
+  logic [ReserveDepth-1:0] reserve_valid_q, reserve_expired, reserve_holds, reserve_ahead;
+  logic [ReserveDepth-1:0] reserve_hit, reserve_remove, reserve_shift, reserve_slot_free;
+  logic [ReserveCountWidth-1:0] reserve_live;
+  logic [Domains-1:0] dom_free;
+  logic reserve_known, reserve_first, reserve_first_q, reserve_held, reserve_held_q;
+  logic reserve_block, reserve_push, reserve_take, reserve_expire;
+  aln_ot_idx_t park_pick_idx;
 
   assign park_sel = oldest_of(park_req_i, older_col_i);
 
+  aln_onehot_index #(
+      .Width(Entries)
+  ) u_park_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(park_sel),
+      .index_o (park_pick_idx)
+  );
+
+  aln_onehot_index #(
+      .Width(WaitHandles)
+  ) u_slot_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(slot_hit),
+      .index_o (slot_hit_idx)
+  );
+
   always_comb begin
     slot_hit = '0;
-    slot_hit_idx = '0;
     slot_free_any = 1'b0;
     slot_free_idx = '0;
     for (int s = WaitHandles - 1; s >= 0; s--) begin
@@ -264,11 +281,6 @@ module aln_order_wait
       if (!slot_valid_q[s]) begin
         slot_free_any = 1'b1;
         slot_free_idx = SlotIdxWidth'(s);
-      end
-    end
-    for (int s = 0; s < WaitHandles; s++) begin
-      if (slot_hit[s]) begin
-        slot_hit_idx |= SlotIdxWidth'(s);
       end
     end
     slot_hit_any = (slot_hit != '0);
@@ -293,11 +305,12 @@ module aln_order_wait
   // A domain keeps quota for one running entry, so its own producer can still be admitted to wake
   // its waiters. A quota of 0 leaves only the table limit.
   always_comb begin
-    aln_domain_t domain;
-    domain = domain_i[park_idx_q];
-    dom_room = (quota_i[domain] == '0)
-        || ((CountWidth + 1)'(dom_parked_q[domain]) + (CountWidth + 1)'(1)
-            < (CountWidth + 1)'(quota_i[domain]));
+    for (int d = 0; d < Domains; d++) begin
+      dom_free[d] = (quota_i[d] == '0)
+          || ((CountWidth + 1)'(dom_parked_q[d]) + (CountWidth + 1)'(1)
+              < (CountWidth + 1)'(quota_i[d]));
+    end
+    dom_room = dom_free[DomIdxWidth'(domain_i[park_idx_q])];
   end
 
   // The domain counts follow a park or an unpark a cycle late, to keep the wait engine's pick off
@@ -344,15 +357,13 @@ module aln_order_wait
       match_slot_q <= '0;
       list_count_q <= '0;
       dom_room_q <= 1'b0;
-      reserve_hit_q <= '0;
-      reserve_known_q <= 1'b0;
       reserve_first_q <= 1'b0;
       reserve_held_q <= 1'b0;
     end else begin
       unique case (park_state_q)
         ParkIdle: begin
           if (park_req_i != '0) begin
-            park_idx_q   <= index_of(park_sel);
+            park_idx_q   <= park_pick_idx;
             park_state_q <= ParkMatch;
           end
         end
@@ -362,8 +373,6 @@ module aln_order_wait
           match_slot_q <= slot_hit_any ? slot_hit_idx : slot_free_idx;
           list_count_q <= list_count;
           dom_room_q <= dom_room;
-          reserve_hit_q <= reserve_hit;
-          reserve_known_q <= (reserve_hit != '0);
           reserve_first_q <= reserve_first;
           reserve_held_q <= reserve_held;
           park_state_q <= ParkCommit;
@@ -375,64 +384,109 @@ module aln_order_wait
     end
   end
 
-  // Place reservations. A first park from a source other than the head of the refused sources is
-  // refused while every free place is held for a queued source. A woken entry that parks again is
-  // exempt, because it is not a newcomer.
+  // Place reservations. A first park from a source other than the oldest holding source is refused
+  // while every free place is held for a recorded source. A woken entry that parks again is exempt,
+  // because it is not a newcomer.
+  //
+  // A recorded source holds a place only while its hold has not run out and its domain has quota
+  // room to wait, so a source that its own quota refuses keeps no place from other domains. Every
+  // recorded source ages in the cycles with a free place, so all of them are dropped within
+  // ReserveHold such cycles. Ages only grow towards slot 0, so the expired sources are always the
+  // oldest ones and leave from slot 0, one per cycle, holding nothing in the meantime.
   always_comb begin
+    logic ahead;
     for (int k = 0; k < ReserveDepth; k++) begin
       reserve_hit[k] = reserve_valid_q[k] && (reserve_src_q[k] == src_i[park_idx_q]);
+      reserve_expired[k] = reserve_valid_q[k]
+          && (reserve_age_q[k] == ReserveAgeWidth'(ReserveHold - 1));
+      reserve_holds[k] = reserve_valid_q[k] && !reserve_expired[k] && dom_free[DomIdxWidth'(reserve_domain_q[k])];
     end
+    ahead = 1'b0;
+    for (int k = 0; k < ReserveDepth; k++) begin
+      reserve_ahead[k] = ahead;
+      ahead = ahead || reserve_holds[k];
+    end
+    reserve_live = ReserveCountWidth'($countones(reserve_holds));
   end
 
-  assign reserve_first = reserve_valid_q[reserve_head_q]
-                         && (reserve_src_q[reserve_head_q] == src_i[park_idx_q]);
-  assign reserve_held = ((CountWidth + 1)'(reserve_live_q) + (CountWidth + 1)'(parked_count_q))
+  assign reserve_known = (reserve_hit != '0);
+  assign reserve_first = ((reserve_hit & reserve_holds & ~reserve_ahead) != '0);
+  assign reserve_held = ((CountWidth + 1)'(reserve_live) + (CountWidth + 1)'(parked_count_q))
                         >= (CountWidth + 1)'(ParkLimit);
   assign reserve_block = !armed_q[park_idx_q] && reserve_held_q && !reserve_first_q;
 
-  // Record on a refusal for want of a place, drop on the source's park or on expiry
+  // Record on a refusal for want of a place, drop on the source's park or on expiry. The list is
+  // read again at the commit, because an expiry may have moved it since the match.
   assign reserve_push = park_commit_o && !park_cancel_o && park_wants && !park_place
-                        && !reserve_known_q && (reserve_fill_q < ReserveCountWidth'(ReserveDepth));
-  assign reserve_take = park_commit_o && park_accept_o && reserve_known_q;
-  assign reserve_expire = (park_state_q == ParkIdle) && reserve_valid_q[reserve_head_q]
-                          && (reserve_age_q == ReserveAgeWidth'(ReserveHold - 1));
-  assign reserve_skip = (reserve_fill_q != '0) && !reserve_valid_q[reserve_head_q];
+                        && !reserve_known && !reserve_valid_q[ReserveDepth-1];
+  assign reserve_take = park_commit_o && park_accept_o && reserve_known;
+  assign reserve_expire = !reserve_push && !reserve_take && reserve_expired[0];
+
+  always_comb begin
+    logic shifting;
+    reserve_remove = '0;
+    if (reserve_take) begin
+      reserve_remove = reserve_hit;
+    end else if (reserve_expire) begin
+      reserve_remove[0] = 1'b1;
+    end
+    shifting = 1'b0;
+    for (int k = 0; k < ReserveDepth; k++) begin
+      shifting = shifting || reserve_remove[k];
+      reserve_shift[k] = shifting;
+    end
+    for (int k = 0; k < ReserveDepth; k++) begin
+      reserve_slot_free[k] = !reserve_valid_q[k] && (k == 0 || reserve_valid_q[k-1]);
+    end
+  end
+
+  // Each slot takes the next one's contents at or after a removed slot, and the last slot empties
+  aln_core_id_t [ReserveDepth-1:0] reserve_src_d;
+  aln_domain_t [ReserveDepth-1:0] reserve_domain_d;
+  logic [ReserveDepth-1:0][ReserveAgeWidth-1:0] reserve_age_d;
+  logic [ReserveDepth-1:0] reserve_valid_d;
+
+  always_comb begin
+    reserve_src_d    = reserve_src_q;
+    reserve_domain_d = reserve_domain_q;
+    reserve_age_d    = reserve_age_q;
+    reserve_valid_d  = reserve_valid_q;
+    for (int k = 0; k < ReserveDepth - 1; k++) begin
+      if (reserve_shift[k]) begin
+        reserve_src_d[k]    = reserve_src_q[k+1];
+        reserve_domain_d[k] = reserve_domain_q[k+1];
+        reserve_age_d[k]    = reserve_age_q[k+1];
+        reserve_valid_d[k]  = reserve_valid_q[k+1];
+      end
+    end
+    if (reserve_shift[ReserveDepth-1]) begin
+      reserve_valid_d[ReserveDepth-1] = 1'b0;
+    end
+    for (int k = 0; k < ReserveDepth; k++) begin
+      if (reserve_valid_d[k] && park_room
+          && reserve_age_d[k] != ReserveAgeWidth'(ReserveHold - 1)) begin
+        reserve_age_d[k] = reserve_age_d[k] + 1'b1;
+      end
+      if (reserve_push && reserve_slot_free[k]) begin
+        reserve_src_d[k]    = src_i[park_idx_q];
+        reserve_domain_d[k] = domain_i[park_idx_q];
+        reserve_age_d[k]    = '0;
+        reserve_valid_d[k]  = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reserve_src_q   <= '0;
-      reserve_valid_q <= '0;
-      reserve_head_q  <= '0;
-      reserve_tail_q  <= '0;
-      reserve_fill_q  <= '0;
-      reserve_live_q  <= '0;
-      reserve_age_q   <= '0;
+      reserve_src_q    <= '0;
+      reserve_domain_q <= '0;
+      reserve_age_q    <= '0;
+      reserve_valid_q  <= '0;
     end else begin
-      reserve_fill_q <= reserve_fill_q + ReserveCountWidth'(reserve_push)
-                        - ReserveCountWidth'(reserve_skip);
-      reserve_live_q <= reserve_live_q + ReserveCountWidth'(reserve_push)
-                        - ReserveCountWidth'(reserve_take) - ReserveCountWidth'(reserve_expire);
-      if (reserve_push) begin
-        reserve_src_q[reserve_tail_q] <= src_i[park_idx_q];
-        reserve_valid_q[reserve_tail_q] <= 1'b1;
-        reserve_tail_q <= (32'(reserve_tail_q) == ReserveDepth - 1) ? '0 : reserve_tail_q + 1'b1;
-      end
-      if (reserve_take) begin
-        reserve_valid_q <= reserve_valid_q & ~reserve_hit_q;
-      end
-      if (reserve_expire) begin
-        reserve_valid_q[reserve_head_q] <= 1'b0;
-      end
-      if (reserve_skip) begin
-        reserve_head_q <= (32'(reserve_head_q) == ReserveDepth - 1) ? '0 : reserve_head_q + 1'b1;
-      end
-
-      // The hold time runs while a place is free for the head
-      if (reserve_skip || !reserve_valid_q[reserve_head_q]) begin
-        reserve_age_q <= '0;
-      end else if (park_room && reserve_age_q != ReserveAgeWidth'(ReserveHold - 1)) begin
-        reserve_age_q <= reserve_age_q + 1'b1;
-      end
+      reserve_src_q    <= reserve_src_d;
+      reserve_domain_q <= reserve_domain_d;
+      reserve_age_q    <= reserve_age_d;
+      reserve_valid_q  <= reserve_valid_d;
     end
   end
 
@@ -505,13 +559,15 @@ module aln_order_wait
 `endif
   `ALN_ASSERT(ParkLimit_A, 32'(parked_count_q) <= ParkLimit)
   `ALN_ASSERT(ReserveHitOneHot_A, $onehot0(reserve_hit))
-  `ALN_ASSERT(ReserveLive_A, 32'(reserve_live_q) == 32'($countones(reserve_valid_q)))
-  `ALN_ASSERT(ReserveFill_A,
-              (reserve_live_q <= reserve_fill_q) && (32'(reserve_fill_q) <= ReserveDepth))
-  `ALN_ASSERT(ReserveTailFree_A, reserve_push |-> !reserve_valid_q[reserve_tail_q])
+  `ALN_ASSERT(ReservePacked_A, ((reserve_valid_q + 1'b1) & reserve_valid_q) == '0)
+  `ALN_ASSERT(ReserveExpiredFirst_A, ((reserve_expired >> 1) & ~reserve_expired) == '0)
+  `ALN_ASSERT(ReserveOneChange_A, 32'(reserve_push) + 32'(reserve_take) + 32'(reserve_expire) <= 1)
   `ALN_COVER(ReserveBlock_C, park_commit_o && park_room && dom_room_q && reserve_block)
   `ALN_COVER(ReserveTaken_C, reserve_take && reserve_first_q)
   `ALN_COVER(ReserveExpired_C, reserve_expire)
+  `ALN_COVER(ReserveQuotaHeld_C, (reserve_valid_q & ~reserve_expired & ~reserve_holds) != '0)
+  `ALN_COVER(ReserveFirstBehind_C,
+             park_commit_o && park_accept_o && reserve_first_q && !reserve_hit[0])
   `ALN_COVER(ParkRefusedFull_C, park_commit_o && !park_room)
   `ALN_COVER(ParkRefusedQuota_C, park_commit_o && park_room && !dom_room_q)
   `ALN_ASSERT_KNOWN(EngineKnown_A, {engine_valid_o, park_commit_o})

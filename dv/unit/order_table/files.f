@@ -3,6 +3,7 @@ rtl/aln_pkg.sv
 rtl/common/aln_fifo.sv
 rtl/common/aln_rr_arb.sv
 rtl/common/aln_ram_1r1w.sv
+rtl/common/aln_onehot_index.sv
 rtl/aln_order_wait.sv
 rtl/aln_order_track.sv
 rtl/aln_order_result.sv

@@ -318,8 +318,9 @@ module tb_aln_order_table;
   endfunction
 
   // Waiters from sources 1 to the limit fill every place. Sources A, B and C are refused in that
-  // order, each freed place is held for the oldest of them, and B's hold runs out while it stays
-  // away.
+  // order, and each freed place is held for the oldest of them. Every recorded source ages in the
+  // cycles with a free place, so while B stays away the holds of B and C both run out, B's retry
+  // takes the free place and C is refused by the limit.
   function automatic void reserve_build();
     int a, b, c;
     a = 100;
@@ -336,8 +337,8 @@ module tb_aln_order_table;
     reserve_add(OP_DEQ_PTR, a, ReserveQuiet, ST_OK);
     reserve_add(OP_ENQ_PTR, 0, ReserveQuiet, ST_OK);
     reserve_add(OP_DEQ_PTR, c, ReserveQuiet, ST_EMPTY);
-    reserve_add(OP_DEQ_PTR, b, ReserveHold + 200, ST_EMPTY);
-    reserve_add(OP_DEQ_PTR, c, ReserveQuiet, ST_OK);
+    reserve_add(OP_DEQ_PTR, b, ReserveHold + 200, ST_OK);
+    reserve_add(OP_DEQ_PTR, c, ReserveQuiet, ST_EMPTY);
     for (int k = 0; k < int'(ParkLimit); k++) begin
       reserve_add(OP_ENQ_PTR, 0, ReserveQuiet, ST_OK);
     end

@@ -1,0 +1,322 @@
+// Directed cases of the waiting places on the wait engine alone, chosen by +CASE=w1 to w4
+module tb_order_wait;
+  import aln_pkg::*;
+
+  localparam int unsigned Entries = OtEntries;
+  localparam int unsigned Sources = 5;
+  localparam int unsigned ParkLimit = Entries - Domains - 1;
+  localparam int unsigned ReserveDepth = Entries;
+  localparam int unsigned ReserveHold = 2048;
+  localparam int unsigned Watchdog = 400000;
+  localparam aln_gaddr_t Handle = 48'h0123_4560_1000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  // Table model: one handle, one list, entries in allocation order
+  typedef enum int {
+    EntFree,
+    EntRun,
+    EntParkReq,
+    EntParked
+  } ent_state_e;
+
+  ent_state_e state[Entries];
+  int age[Entries];
+  aln_domain_t domain[Entries];
+  aln_core_id_t src[Entries];
+  int next_age = 0;
+
+  logic [Domains-1:0][QuotaWidth-1:0] quota;
+  aln_gaddr_t [Entries-1:0] handle;
+  aln_domain_t [Entries-1:0] domain_vec;
+  aln_core_id_t [Entries-1:0] src_vec;
+  logic [Entries-1:0][Entries-1:0] same, older_col;
+  logic [Entries-1:0] parked, park_req, woken, alloc, cancel;
+  aln_wait_e [Entries-1:0] list;
+  logic [Entries-1:0][7:0] bound;
+  logic [Sources-1:0] done_valid, recheck;
+  aln_done_t [Sources-1:0] done;
+
+  logic park_commit, park_accept, park_cancel;
+  aln_ot_idx_t park_idx;
+  logic engine_valid, engine_wake;
+  aln_ot_idx_t engine_idx;
+  aln_status_e engine_status;
+  logic [Entries-1:0] wake_flag;
+
+  aln_order_wait #(
+      .Entries(Entries),
+      .Sources(Sources)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .handle_i       (handle),
+      .domain_i       (domain_vec),
+      .src_i          (src_vec),
+      .quota_i        (quota),
+      .same_i         (same),
+      .older_col_i    (older_col),
+      .parked_i       (parked),
+      .park_req_i     (park_req),
+      .woken_i        (woken),
+      .alloc_i        (alloc),
+      .alloc_budget_i (WaitBudgetWidth'(16'hffff)),
+      .list_i         (list),
+      .bound_i        (bound),
+      .done_valid_i   (done_valid),
+      .done_i         (done),
+      .recheck_i      (recheck),
+      .cancel_i       (cancel),
+      .park_commit_o  (park_commit),
+      .park_accept_o  (park_accept),
+      .park_cancel_o  (park_cancel),
+      .park_idx_o     (park_idx),
+      .engine_valid_o (engine_valid),
+      .engine_idx_o   (engine_idx),
+      .engine_wake_o  (engine_wake),
+      .engine_status_o(engine_status),
+      .wake_flag_o    (wake_flag)
+  );
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      handle[i]     = Handle;
+      domain_vec[i] = domain[i];
+      src_vec[i]    = src[i];
+      list[i]       = WAIT_DEQ;
+      bound[i]      = 8'd255;
+      parked[i]     = (state[i] == EntParked);
+      park_req[i]   = (state[i] == EntParkReq);
+      woken[i]      = 1'b0;
+      for (int j = 0; j < Entries; j++) begin
+        same[i][j] = (state[i] != EntFree) && (state[j] != EntFree);
+        older_col[i][j] = same[i][j] && (age[j] < age[i]);
+      end
+    end
+  end
+
+  assign done_valid = '0;
+  assign recheck = '0;
+  assign done = '0;
+
+  // Outcomes of the park decisions and of the engine, applied at the clock edge
+  int errors = 0;
+  int cycle = 0;
+  bit decided[Entries];
+  bit accepted[Entries];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      if (park_commit) begin
+        decided[park_idx] <= 1'b1;
+        accepted[park_idx] <= park_accept;
+        state[park_idx] <= park_accept ? EntParked : EntFree;
+      end
+      if (engine_valid) begin
+        state[engine_idx] <= EntFree;
+      end
+    end
+  end
+
+  function automatic aln_core_id_t core(int number);
+    aln_core_id_t id;
+    id.tile = aln_tile_t'(1 + number / 8);
+    id.core = CoreIdxWidth'(number % 8);
+    return id;
+  endfunction
+
+  function automatic int free_entry();
+    for (int i = 0; i < Entries; i++) if (state[i] == EntFree && !alloc[i]) return i;
+    return -1;
+  endfunction
+
+  // A first wait of a new operation from a source: allocate, ask to park, wait for the decision
+  task automatic first_wait_start(int number, aln_domain_t dom, output int entry);
+    entry = free_entry();
+    if (entry < 0) $fatal(1, "no free table entry");
+    @(negedge clk);
+    alloc = '0;
+    alloc[entry] = 1'b1;
+    state[entry] = EntRun;
+    age[entry] = next_age++;
+    domain[entry] = dom;
+    src[entry] = core(number);
+    decided[entry] = 1'b0;
+    @(negedge clk);
+    alloc = '0;
+    state[entry] = EntParkReq;
+  endtask
+
+  task automatic first_wait_end(int entry, output bit ok);
+    while (!decided[entry]) @(negedge clk);
+    ok = accepted[entry];
+  endtask
+
+  task automatic first_wait(int number, aln_domain_t dom, output bit ok, output int entry);
+    first_wait_start(number, dom, entry);
+    first_wait_end(entry, ok);
+  endtask
+
+  task automatic expect_wait(string what, int number, aln_domain_t dom, bit want,
+                             output int entry);
+    bit ok;
+    first_wait(number, dom, ok, entry);
+    if (ok != want) begin
+      $error("%s: source %0d of domain %0d %s, expected %s", what, number, dom,
+             ok ? "waits" : "is refused", want ? "to wait" : "a refusal");
+      errors++;
+    end
+  endtask
+
+  // A waiter leaves, as by a wake or a cancel
+  task automatic leave(int entry);
+    @(negedge clk);
+    cancel = '0;
+    cancel[entry] = 1'b1;
+    @(negedge clk);
+    cancel = '0;
+    while (state[entry] != EntFree) @(negedge clk);
+  endtask
+
+  // Waiters of the given domains until the home's limit is reached
+  int waiter[$];
+
+  task automatic fill(int count, aln_domain_t dom, int first_number);
+    int entry;
+    for (int k = 0; k < count; k++) begin
+      expect_wait("fill", first_number + k, dom, 1'b1, entry);
+      waiter.push_back(entry);
+    end
+  endtask
+
+  function automatic int waiter_of(aln_domain_t dom);
+    foreach (waiter[k]) begin
+      if (domain[waiter[k]] == dom) begin
+        int entry;
+        entry = waiter[k];
+        waiter.delete(k);
+        return entry;
+      end
+    end
+    return -1;
+  endfunction
+
+  // W1: a refused source whose domain is held by its own quota holds no place against another
+  // domain. Domain 1 has quota 4 and three waiters, domain 0 has no quota and the rest.
+  task automatic case_w1();
+    int entry, a;
+    quota = '0;
+    quota[1] = QuotaWidth'(4);
+    fill(3, 1, 0);
+    fill(ParkLimit - 3, 0, 10);
+    expect_wait("W1 A at the limit", 100, 1, 1'b0, a);
+    leave(waiter_of(0));
+    repeat (4) @(negedge clk);
+    expect_wait("W1 domain 0 beside quota-held A", 101, 0, 1'b1, entry);
+    expect_wait("W1 A held by its quota", 100, 1, 1'b0, a);
+  endtask
+
+  // W2: refusals by the domain's own quota are not served in order. A and then B of domain 1 are
+  // refused by the quota, a waiter of domain 1 leaves, and B retries first and waits.
+  task automatic case_w2();
+    int entry, b;
+    quota = '0;
+    quota[1] = QuotaWidth'(4);
+    fill(3, 1, 0);
+    fill(4, 0, 10);
+    expect_wait("W2 A at its quota", 100, 1, 1'b0, entry);
+    expect_wait("W2 B at its quota", 101, 1, 1'b0, entry);
+    leave(waiter_of(1));
+    repeat (4) @(negedge clk);
+    expect_wait("W2 B first", 101, 1, 1'b1, b);
+    expect_wait("W2 A after B", 100, 1, 1'b0, entry);
+  endtask
+
+  // W3: a full record of sources that never retry. Once the waiters have left, every recorded
+  // source stops holding after ReserveHold cycles with a free place, all at once.
+  task automatic case_w3();
+    int entry;
+    int start;
+    quota = '0;
+    fill(ParkLimit, 0, 0);
+    for (int k = 0; k < ReserveDepth; k++) begin
+      expect_wait("W3 record", 200 + k, 0, 1'b0, entry);
+    end
+    start = cycle;
+    while (waiter.size() != 0) leave(waiter.pop_front());
+    expect_wait("W3 new source while held", 400, 0, 1'b0, entry);
+    while (cycle - start < ReserveHold + 20) @(negedge clk);
+    expect_wait("W3 new source after the hold", 401, 0, 1'b1, entry);
+    if (cycle - start > ReserveHold + 80) begin
+      $error("W3: the first wait after the hold took until %0d cycles", cycle - start);
+      errors++;
+    end
+  endtask
+
+  // W4: A, B, C and D are recorded, B and C wait while free places outnumber the records, a new
+  // source E takes one more, then A waits with two places free, and D's first wait follows at once.
+  task automatic case_w4();
+    int entry, d;
+    bit ok;
+    quota = '0;
+    fill(ParkLimit, 0, 0);
+    expect_wait("W4 A", 100, 0, 1'b0, entry);
+    expect_wait("W4 B", 101, 0, 1'b0, entry);
+    expect_wait("W4 C", 102, 0, 1'b0, entry);
+    expect_wait("W4 D", 103, 0, 1'b0, entry);
+    for (int k = 0; k < 5; k++) leave(waiter.pop_front());
+    expect_wait("W4 B outnumbered", 101, 0, 1'b1, entry);
+    expect_wait("W4 C outnumbered", 102, 0, 1'b1, entry);
+    expect_wait("W4 E outnumbered", 104, 0, 1'b1, entry);
+    first_wait_start(100, 0, entry);
+    first_wait_start(103, 0, d);
+    first_wait_end(entry, ok);
+    if (!ok) begin
+      $error("W4: A refused although it is the oldest recorded source");
+      errors++;
+    end
+    first_wait_end(d, ok);
+    if (!ok) begin
+      $error("W4: D refused right after A, although it is now the oldest recorded source");
+      errors++;
+    end
+  endtask
+
+  initial begin
+    string name;
+    for (int i = 0; i < Entries; i++) begin
+      state[i] = EntFree;
+      age[i] = 0;
+      domain[i] = '0;
+      src[i] = '0;
+    end
+    alloc = '0;
+    cancel = '0;
+    quota = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    if (!$value$plusargs("CASE=%s", name)) name = "w1";
+    case (name)
+      "w1": case_w1();
+      "w2": case_w2();
+      "w3": case_w3();
+      "w4": case_w4();
+      default: $fatal(1, "unknown case %s", name);
+    endcase
+    repeat (10) @(negedge clk);
+    $display("case %s: %0d errors", name, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule
