@@ -7,6 +7,7 @@
 // RAM and return the source's credit.
 module aln_admission
   import aln_pkg::*;
+  import aln_mover_pkg::*;
 #(
     parameter int unsigned Sources = AdmEntries,
     parameter int unsigned TableEntries = OtEntries,
@@ -37,6 +38,7 @@ module aln_admission
     input  logic         free_take_i,
     input  logic         vacate_i,
     input  logic         vacate_take_i,
+    input  aln_domain_t  vacate_domain_i,
     input  logic         park_valid_i,
     input  logic         park_first_i,
     input  aln_domain_t  park_domain_i,
@@ -116,6 +118,32 @@ module aln_admission
       .out_take_o   (chk_take)
   );
 
+  // Weighted parts of the table, computed like the grant budget's shares from the table less the
+  // engine entry. The budget is padded by one entry less one, so that a part is the floor of the
+  // exact quotient although the reciprocal table rounds down.
+  localparam int unsigned OccWidth = $clog2(TableEntries + 1);
+  localparam int unsigned PartShift = $clog2(MaxChunkBytes);
+  localparam logic [15:0] PartBudget = 16'(((TableEntries - 1) << PartShift) + MaxChunkBytes - 1);
+
+  logic [Domains-1:0] part_active;
+  logic [Domains-1:0][BudgetWidth-1:0] part_share;
+  logic [Domains-1:0][OccWidth-1:0] part;
+
+  aln_mover_share u_part (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .weight_i(cfg_i.weight),
+      .budget_i(PartBudget),
+      .active_i(part_active),
+      .share_o (part_share)
+  );
+
+  always_comb begin
+    for (int d = 0; d < Domains; d++) begin
+      part[d] = OccWidth'(part_share[d] >> PartShift);
+    end
+  end
+
   // Arbiter
   logic start_allow;
   logic [1:0] arb_inflight;
@@ -148,6 +176,8 @@ module aln_admission
       .free_take_i    (free_take_i),
       .vacate_i       (vacate_i),
       .vacate_take_i  (vacate_take_i),
+      .vacate_domain_i(vacate_domain_i),
+      .part_i         (part),
       .park_valid_i   (park_valid_i),
       .park_domain_i  (park_domain_i),
       .unpark_valid_i (unpark_valid_i),
@@ -157,7 +187,8 @@ module aln_admission
       .grant_valid_o  (grant_valid),
       .grant_index_o  (grant_index),
       .grant_evt_o    (grant_evt),
-      .waiting_o      (waiting)
+      .waiting_o      (waiting),
+      .active_o       (part_active)
   );
 
   // Denied entries

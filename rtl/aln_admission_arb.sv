@@ -57,6 +57,8 @@ module aln_admission_arb
     input  logic                                          free_take_i,
     input  logic                                          vacate_i,
     input  logic                                          vacate_take_i,
+    input  aln_domain_t                                   vacate_domain_i,
+    input  logic        [NumDomains-1:0][   OccWidth-1:0] part_i,
     input  logic                                          park_valid_i,
     input  aln_domain_t                                   park_domain_i,
     input  logic                                          unpark_valid_i,
@@ -66,7 +68,8 @@ module aln_admission_arb
     output logic                                          grant_valid_o,
     output logic        [  IdxWidth-1:0]                  grant_index_o,
     output logic        [NumDomains-1:0]                  grant_evt_o,
-    output logic        [NumDomains-1:0]                  waiting_o
+    output logic        [NumDomains-1:0]                  waiting_o,
+    output logic        [NumDomains-1:0]                  active_o
 );
 
   `include "aln_assert.svh"
@@ -80,6 +83,9 @@ module aln_admission_arb
   localparam int unsigned Kinds = 2;
   localparam int unsigned KindReturn = 0;
   localparam int unsigned KindTake = 1;
+  localparam int unsigned HoldWidth = 11;
+  localparam int unsigned DomCountWidth = $clog2(NumDomains + 1);
+  localparam int unsigned DomIdxWidth = (NumDomains > 1) ? $clog2(NumDomains) : 1;
 
   typedef logic [ClassWidth-1:0] class_t;
   typedef logic [GroupIdxWidth-1:0] group_t;
@@ -109,6 +115,8 @@ module aln_admission_arb
   logic [OccWidth-1:0] engine_occ_d, engine_occ_q;
   logic [OccWidth-1:0] used_d, used_q;
   logic [OccWidth-1:0] take_used_d, take_used_q;
+  logic [NumDomains-1:0][OccWidth-1:0] take_dom_d, take_dom_q;
+  logic [NumDomains-1:0][HoldWidth-1:0] take_hold_q;
 
   // Pipeline
   logic s1_valid_q, s2_valid_q;
@@ -176,7 +184,14 @@ module aln_admission_arb
   logic signed [AvailWidth-1:0] avail;
   logic [OccWidth+1:0] take_ahead;
   kinds_t open;
+  kinds_t [Classes-1:0] class_open;
   kinds_t [Classes-1:0] class_mask;
+  logic [NumDomains-1:0][OccWidth-1:0] occ_ahead, shortfall;
+  logic [NumDomains-1:0][OccWidth+1:0] take_dom_ahead;
+  logic [NumDomains-1:0] take_active, take_none, part_room, take_cap_room;
+  logic [OccWidth+ClassWidth:0] shortfall_sum;
+  logic signed [AvailWidth+1:0] part_avail;
+  logic [DomCountWidth-1:0] take_none_count;
   logic [Classes-1:0] class_resume;
   kinds_t pick_mask;
   logic pick_resume;
@@ -191,6 +206,60 @@ module aln_admission_arb
     open[KindReturn] = 1'b1;
   end
 
+  // Per-domain take limit. A domain is active for takes while it has a take waiting or in the
+  // table, and for 2,048 cycles after, so a domain whose enqueues come with gaps stays counted. A
+  // domain may hold at most the take limit less one entry for every other active domain that holds
+  // no take, so one domain without a quota never holds every take entry.
+  always_comb begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      take_dom_ahead[d] = (OccWidth + 2)'(take_dom_q[d])
+          + (OccWidth + 2)'(s1_valid_q && s1_class_q == class_t'(d) && s1_mask_q[KindTake])
+          + (OccWidth + 2)'(s2_valid_q && s2_class_q == class_t'(d) && s2_mask_q[KindTake]);
+      take_active[d] = (pend_q[d][KindTake] != '0) || (take_dom_q[d] != '0)
+          || (take_hold_q[d] != '0);
+      take_none[d] = take_active[d] && (take_dom_ahead[d] == '0);
+    end
+    take_none_count = DomCountWidth'($countones(take_none));
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      take_cap_room[d] = take_dom_ahead[d] + (OccWidth + 2)'(take_none_count)
+          - (OccWidth + 2)'(take_none[d]) < (OccWidth + 2)'(TakeLimit);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_hold_q <= '0;
+    end else begin
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        if ((pend_q[d][KindTake] != '0) || (take_dom_q[d] != '0)) begin
+          take_hold_q[d] <= {HoldWidth{1'b1}};
+        end else if (take_hold_q[d] != '0) begin
+          take_hold_q[d] <= take_hold_q[d] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Weighted parts of the table. Each active domain keeps the entries it lacks to its part free
+  // of the other domains' commands, so a domain whose entries wait long (parked dequeues, payload
+  // enqueues) cannot fill the table that another domain's commands need. A domain below its part
+  // is limited only by the rules below, and the kept entry of a domain without a running entry
+  // stays exact, so the parts never stop a producer that its domain's waiters need.
+  always_comb begin
+    shortfall_sum = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      occ_ahead[d]  = occ_q[d] + OccWidth'(s2_valid_q && s2_class_q == class_t'(d));
+      shortfall[d]  = (active_o[d] && part_i[d] > occ_ahead[d]) ? part_i[d] - occ_ahead[d] : '0;
+      shortfall_sum = shortfall_sum + (OccWidth + ClassWidth + 1)'(shortfall[d]);
+    end
+    part_avail = (AvailWidth + 2)'(TableEntries) - (AvailWidth + 2)'(used_q)
+        - (AvailWidth + 2)'(s1_valid_q) - (AvailWidth + 2)'(s2_valid_q)
+        - (AvailWidth + 2)'(engine_occ_q == '0) - (AvailWidth + 2)'(shortfall_sum);
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      part_room[d] = (shortfall[d] != '0) || (part_avail >= 1);
+    end
+  end
+
   always_comb begin
     reserved_count = (ClassWidth + 1)'(engine_occ_q == '0);
     for (int unsigned d = 0; d < NumDomains; d++) begin
@@ -202,9 +271,13 @@ module aln_admission_arb
 
     for (int unsigned c = 0; c < Classes; c++) begin
       // The engine class is outside the kind limits
+      class_open[c] = '1;
+      if (c != EngineClass) begin
+        class_open[c][KindTake] = open[KindTake] && take_cap_room[c];
+      end
       for (int unsigned k = 0; k < Kinds; k++) begin
-        kind_pend[c][k] = (pend_q[c][k] != '0) && (open[k] || c == EngineClass);
-        kind_one[c][k]  = (pend_q[c][k] == PendWidth'(1)) && (open[k] || c == EngineClass);
+        kind_pend[c][k] = (pend_q[c][k] != '0) && class_open[c][k];
+        kind_one[c][k]  = (pend_q[c][k] == PendWidth'(1)) && class_open[c][k];
       end
       // A lone pending source that stage 2 may be granting now does not count
       lone_in_s2[c] = s2_valid_q && s2_class_q == class_t'(c)
@@ -217,16 +290,17 @@ module aln_admission_arb
       class_resume[c] = kind_pend[c][KindTake] && (resume_q[c] || (s2_valid_q
           && s2_class_q == class_t'(c) && !s2_mask_q[KindTake]));
       class_mask[c] = class_resume[c] ? kinds_t'(1 << KindTake)
-                    : (open[KindTake] || c == EngineClass) ? '1 : kinds_t'(1 << KindReturn);
+                    : class_open[c][KindTake] ? '1 : kinds_t'(1 << KindReturn);
       if (c == EngineClass) begin
         weight_eff[c] = WeightWidth'(1);
         room[c] = (engine_occ_q == '0) ? (avail >= 0) : (avail >= 1);
       end else begin
         weight_eff[c] = (weight_i[c] == '0) ? WeightWidth'(1) : weight_i[c];
-        room[c] = ((reserved[c] ? (avail >= 0) : (avail >= 1))
+        room[c] = (reserved[c] ? (avail >= 0) : (avail >= 1))
+                   && (reserved[c] || part_room[c])
                    && (quota_i[c] == '0
                        || (OccWidth + 1)'(occ_q[c]) + (OccWidth + 1)'(s2_valid_q
-                           && s2_class_q == class_t'(c)) < (OccWidth + 1)'(quota_i[c])));
+                           && s2_class_q == class_t'(c)) < (OccWidth + 1)'(quota_i[c]));
       end
       requesting[c] = pend_eff[c] && room[c] && !graph_block_q[c];
       eligible[c]   = requesting[c] && !(s1_valid_q && s1_class_q == class_t'(c));
@@ -368,6 +442,7 @@ module aln_admission_arb
     engine_occ_d = engine_occ_q;
     used_d = used_q;
     take_used_d = take_used_q;
+    take_dom_d = take_dom_q;
     if (commit) used_d = used_d + 1'b1;
     if (commit && s2_take) take_used_d = take_used_d + 1'b1;
     if (free_valid_i && !free_tracked_i && free_take_i) take_used_d = take_used_d - 1'b1;
@@ -379,6 +454,13 @@ module aln_admission_arb
     if (free_valid_i && free_engine_i) engine_occ_d = engine_occ_d - 1'b1;
     for (int unsigned d = 0; d < NumDomains; d++) begin
       if (commit && s2_class_q == class_t'(d)) occ_d[d] = occ_d[d] + 1'b1;
+      if (commit && s2_take && s2_class_q == class_t'(d)) take_dom_d[d] = take_dom_d[d] + 1'b1;
+      if (free_valid_i && !free_tracked_i && free_take_i && free_domain_i == aln_domain_t'(d)) begin
+        take_dom_d[d] = take_dom_d[d] - 1'b1;
+      end
+      if (vacate_i && vacate_take_i && vacate_domain_i == aln_domain_t'(d)) begin
+        take_dom_d[d] = take_dom_d[d] - 1'b1;
+      end
       if (free_valid_i && !free_engine_i && free_domain_i == aln_domain_t'(d)) begin
         occ_d[d] = occ_d[d] - 1'b1;
       end
@@ -404,6 +486,7 @@ module aln_admission_arb
       engine_occ_q  <= '0;
       used_q        <= '0;
       take_used_q   <= '0;
+      take_dom_q    <= '0;
       s1_valid_q    <= 1'b0;
       s1_class_q    <= '0;
       s1_mask_q     <= '0;
@@ -429,6 +512,7 @@ module aln_admission_arb
       engine_occ_q  <= engine_occ_d;
       used_q        <= used_d;
       take_used_q   <= take_used_d;
+      take_dom_q    <= take_dom_d;
       if (pick) rr_q <= pick_class;
       for (int unsigned c = 0; c < Classes; c++) begin
         if (commit && s2_class_q == class_t'(c)) begin
@@ -470,6 +554,7 @@ module aln_admission_arb
     for (int unsigned d = 0; d < NumDomains; d++) begin
       grant_evt_o[d] = grant_valid_o && grant_class_q == class_t'(d);
       waiting_o[d]   = (pend_q[d] != '0);
+      active_o[d]    = (pend_q[d] != '0) || (occ_q[d] != '0);
     end
   end
 
@@ -487,6 +572,23 @@ module aln_admission_arb
   // Table and quota limits
   `ALN_ASSERT(TableLimit, used_q <= OccWidth'(TableEntries))
   `ALN_ASSERT(TakeLimit_A, 32'(take_used_q) <= TakeLimit)
+`ifndef SYNTHESIS
+  int unsigned take_dom_sum;
+
+  always_comb begin
+    take_dom_sum = 0;
+    for (int unsigned d = 0; d < NumDomains; d++) take_dom_sum += 32'(take_dom_q[d]);
+  end
+
+  `ALN_ASSERT(TakeCountsAgree_A, 32'(take_used_q) == take_dom_sum)
+`endif
+  `ALN_ASSERT(TakeDomainOwned_A,
+              vacate_i && vacate_take_i |-> take_dom_q[DomIdxWidth'(vacate_domain_i)] != '0)
+  `ALN_ASSERT(
+      FreeTakeDomainOwned_A,
+      free_valid_i && !free_tracked_i && free_take_i |-> take_dom_q[DomIdxWidth'(free_domain_i)] != '0)
+  `ALN_COVER(TakeCapHeld_C, open[KindTake] && pend_q[0][KindTake] != '0 && !take_cap_room[0])
+  `ALN_COVER(PartHeld_C, pend_eff[0] && !part_room[0] && (avail >= 1))
   `ALN_ASSERT(SetTakeNotEngine, set_valid_i && set_take_i |-> set_class_i != class_t'(EngineClass))
   `ALN_ASSERT(FreeTakeOwned, free_valid_i && !free_tracked_i && free_take_i |-> take_used_q != '0)
   `ALN_ASSERT(VacateTakeOwned, vacate_i && vacate_take_i |-> take_used_q != '0)
@@ -554,7 +656,7 @@ module aln_admission_arb
       rr_restart[s] = commit && ready_q[s] && class_q[s] == s2_class_q && commit_index != index_t'(s)
           && ((!s2_mask_q[take_q[s]] && rr_dist(rr_last, index_t'(s)) <
           rr_dist(rr_last, commit_index)) || (s2_resume_q && take_q[s]));
-      kind_open[s] = open[take_q[s]] || class_q[s] == class_t'(EngineClass);
+      kind_open[s] = class_open[class_q[s]][take_q[s]];
     end
   end
 

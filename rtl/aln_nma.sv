@@ -156,6 +156,7 @@ module aln_nma
   logic                                                 ot_free_take;
   logic                                                 ot_vacate;
   logic                                                 ot_vacate_take;
+  aln_domain_t                                          ot_vacate_domain;
   logic                                                 ot_track_room;
   aln_gaddr_t                                           qm_watch_handle;
   aln_track_watch_t                                     ot_watch;
@@ -439,6 +440,7 @@ module aln_nma
       .free_take_i    (ot_free_take),
       .vacate_i       (ot_vacate),
       .vacate_take_i  (ot_vacate_take),
+      .vacate_domain_i(ot_vacate_domain),
       .park_valid_i   (ot_park_valid),
       .park_first_i   (ot_park_first),
       .park_domain_i  (ot_park_domain),
@@ -465,6 +467,7 @@ module aln_nma
       .free_take_o        (ot_free_take),
       .vacate_o           (ot_vacate),
       .vacate_take_o      (ot_vacate_take),
+      .vacate_domain_o    (ot_vacate_domain),
       .park_valid_o       (ot_park_valid),
       .park_first_o       (ot_park_first),
       .park_domain_o      (ot_park_domain),

@@ -43,6 +43,7 @@ module aln_order_events
     output logic                       free_take_o,
     output logic                       vacate_o,
     output logic                       vacate_take_o,
+    output aln_domain_t                vacate_domain_o,
     output logic                       park_valid_o,
     output logic                       park_first_o,
     output aln_domain_t                park_domain_o,
@@ -107,6 +108,7 @@ module aln_order_events
       free_take_o     <= 1'b0;
       vacate_o        <= 1'b0;
       vacate_take_o   <= 1'b0;
+      vacate_domain_o <= '0;
       park_valid_o    <= 1'b0;
       park_first_o    <= 1'b0;
       park_domain_o   <= '0;
@@ -122,6 +124,7 @@ module aln_order_events
       free_take_o     <= complete_pick_i && complete_take;
       vacate_o        <= handover_i;
       vacate_take_o   <= handover_i && handover_take;
+      vacate_domain_o <= domain_i[handover_idx_i];
       park_valid_o    <= park_commit_i && park_accept_i;
       park_first_o    <= park_commit_i && park_accept_i && !park_again_i;
       park_domain_o   <= domain_i[park_idx_i];

@@ -632,6 +632,9 @@ module tb_admission;
   task automatic test_take_room();
     int start, prior, consumer_grants;
     $display("room kept for commands that give buffers back");
+    // The takes of the earlier tests leave their domains active for 2,048 cycles, and an active
+    // domain without a take keeps one take entry from the producers of domain 0
+    repeat (2100) @(negedge clk);
     hold_min = 2000;
     hold_max = 2000;
     take_peak = 0;
@@ -676,6 +679,41 @@ module tb_admission;
       $error("take entries peaked at %0d, expected %0d", take_peak, TakeLimit);
       errors++;
     end
+  endtask
+
+  // Per-domain take limit without quotas. The victim's domain has had a take within 2,048
+  // cycles and holds none, so the aggressor's producers may hold one take entry less than the limit,
+  // and the victim's next enqueue is admitted at once while they hold theirs.
+  task automatic test_take_isolation();
+    int prior;
+    $display("take entry kept for a victim domain without a quota");
+    cfg.quota = '0;
+    repeat (2100) @(negedge clk);
+    hold_min = 1;
+    hold_max = 4;
+    send_q.push_back(make_cmd(source(110, 0), 1, OP_ENQ, region_base(1) + 64, 0));
+    wait_idle(2000);
+    hold_min = 3000;
+    hold_max = 3000;
+    for (int s = 0; s < 2 * OtEntries; s++) begin
+      send_q.push_back(make_cmd(source((40 + s) % 128, 3), 0, OP_ENQ, region_base(0) + 64, 0));
+    end
+    repeat (300) @(negedge clk);
+    if (take_occ != TakeLimit - 1) begin
+      $error("aggressor holds %0d take entries, expected %0d", take_occ, TakeLimit - 1);
+      errors++;
+    end
+    prior = granted_count.exists(1) ? granted_count[1] : 0;
+    send_q.push_back(make_cmd(source(111, 0), 1, OP_ENQ, region_base(1) + 64, 0));
+    repeat (60) @(negedge clk);
+    if ((granted_count.exists(1) ? granted_count[1] : 0) != prior + 1) begin
+      $error("victim enqueue not admitted while the aggressor held the take entries");
+      errors++;
+    end
+    foreach (table_q[i]) table_q[i].free_at = cycle;
+    hold_min = 1;
+    hold_max = 4;
+    wait_idle(20000);
   endtask
 
   task automatic test_graph_room();
@@ -791,6 +829,7 @@ module tb_admission;
       test_quotas();
       test_reservation();
       test_take_room();
+      test_take_isolation();
       test_graph_room();
       test_backpressure();
       repeat (20) @(negedge clk);
