@@ -183,14 +183,14 @@ module aln_mover_grant
       .advance_i(pick)
   );
 
-  always_comb begin
-    pick_domain = '0;
-    for (int d = 0; d < Domains; d++) begin
-      if (pick_grant[d]) begin
-        pick_domain = dom_idx_t'(d);
-      end
-    end
-  end
+  aln_onehot_index #(
+      .Width(Domains)
+  ) u_pick_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(pick_grant),
+      .index_o (pick_domain)
+  );
 
   logic [ChunkLenWidth-1:0] pick_bytes;
   aln_ot_idx_t pick_entry;
@@ -240,13 +240,16 @@ module aln_mover_grant
       .advance_i(load)
   );
 
+  aln_onehot_index #(
+      .Width(Domains)
+  ) u_load_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(load_grant),
+      .index_o (load_domain)
+  );
+
   always_comb begin
-    load_domain = '0;
-    for (int d = 0; d < Domains; d++) begin
-      if (load_grant[d]) begin
-        load_domain = dom_idx_t'(d);
-      end
-    end
     // A second that is loaded while its head leaves becomes the head at once
     load_head  = !head_valid_q[load_domain] || (pop && ((pick_grant & load_grant) != '0));
     load_entry = head_valid_q[load_domain] ? next_q[head_q[load_domain]] : head_q[load_domain];
