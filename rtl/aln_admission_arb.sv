@@ -186,12 +186,7 @@ module aln_admission_arb
   kinds_t open;
   kinds_t [Classes-1:0] class_open;
   kinds_t [Classes-1:0] class_mask;
-  logic [NumDomains-1:0][OccWidth-1:0] occ_ahead, shortfall;
-  logic [NumDomains-1:0][OccWidth+1:0] take_dom_ahead;
-  logic [NumDomains-1:0] take_active, take_none, part_room, take_cap_room;
-  logic [OccWidth+ClassWidth:0] shortfall_sum;
-  logic signed [AvailWidth+1:0] part_avail;
-  logic [DomCountWidth-1:0] take_none_count;
+  logic [NumDomains-1:0] part_room, take_cap_room;
   logic [Classes-1:0] class_resume;
   kinds_t pick_mask;
   logic pick_resume;
@@ -210,27 +205,45 @@ module aln_admission_arb
   // table, and for 2,048 cycles after, so a domain whose enqueues come with gaps stays counted. A
   // domain may hold at most the take limit less one entry for every other active domain that holds
   // no take, so one domain without a quota never holds every take entry.
+  //
+  // Both this limit and the table parts below are registered a cycle ahead, from registered
+  // counts only, to keep their adders off the pick. Each estimate errs towards holding back: the
+  // grants in stages 1 and 2 count as made, and a free of this cycle is left out where it would
+  // loosen the limit. A class in stage 1 is not picked in the next cycle, so the pick of this cycle
+  // never matters for its own count.
+  logic [NumDomains-1:0][OccWidth+1:0] take_dom_next, take_cap_next;
+  logic [NumDomains-1:0] take_active, take_none_next, take_cap_room_q;
+  logic [DomCountWidth-1:0] take_none_count;
+
   always_comb begin
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      take_dom_ahead[d] = (OccWidth + 2)'(take_dom_q[d])
+      logic [OccWidth-1:0] left;
+      take_dom_next[d] = (OccWidth + 2)'(take_dom_q[d])
           + (OccWidth + 2)'(s1_valid_q && s1_class_q == class_t'(d) && s1_mask_q[KindTake])
           + (OccWidth + 2)'(s2_valid_q && s2_class_q == class_t'(d) && s2_mask_q[KindTake]);
       take_active[d] = (pend_q[d][KindTake] != '0) || (take_dom_q[d] != '0)
           || (take_hold_q[d] != '0);
-      take_none[d] = take_active[d] && (take_dom_ahead[d] == '0);
+      // Another domain counts as holding none once its last take leaves, and until a take of it
+      // is in the table, so its kept entry is never missed for a cycle
+      left = take_dom_q[d]
+          - OccWidth'(free_valid_i && !free_tracked_i && free_take_i
+                      && free_domain_i == aln_domain_t'(d))
+          - OccWidth'(vacate_i && vacate_take_i && vacate_domain_i == aln_domain_t'(d));
+      take_none_next[d] = take_active[d] && (left == '0);
     end
-    take_none_count = DomCountWidth'($countones(take_none));
+    take_none_count = DomCountWidth'($countones(take_none_next));
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      take_cap_room[d] = take_dom_ahead[d] + (OccWidth + 2)'(take_none_count)
-          - (OccWidth + 2)'(take_none[d]) < (OccWidth + 2)'(TakeLimit);
+      take_cap_next[d] = take_dom_next[d] + (OccWidth + 2)'(take_none_count)
+          - (OccWidth + 2)'(take_none_next[d]);
     end
   end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      take_hold_q <= '0;
+      take_hold_q     <= '0;
+      take_cap_room_q <= '1;
     end else begin
       for (int unsigned d = 0; d < NumDomains; d++) begin
+        take_cap_room_q[d] <= take_cap_next[d] < (OccWidth + 2)'(TakeLimit);
         if ((pend_q[d][KindTake] != '0) || (take_dom_q[d] != '0)) begin
           take_hold_q[d] <= {HoldWidth{1'b1}};
         end else if (take_hold_q[d] != '0) begin
@@ -240,23 +253,51 @@ module aln_admission_arb
     end
   end
 
+  assign take_cap_room = take_cap_room_q;
+
   // Weighted parts of the table. Each active domain keeps the entries it lacks to its part free
   // of the other domains' commands, so a domain whose entries wait long (parked dequeues, payload
   // enqueues) cannot fill the table that another domain's commands need. A domain below its part
   // is limited only by the rules below, and the kept entry of a domain without a running entry
   // stays exact, so the parts never stop a producer that its domain's waiters need.
+  logic [NumDomains-1:0][OccWidth-1:0] occ_next, shortfall;
+  logic [OccWidth+ClassWidth:0] shortfall_sum;
+  logic signed [AvailWidth+1:0] part_avail;
+  logic [NumDomains-1:0] part_short_q;
+  logic part_free_q, part_spare_q;
+
+  // A free leaves one entry more and may add one to its domain's shortfall, so leaving it out
+  // never loosens the test
   always_comb begin
     shortfall_sum = '0;
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      occ_ahead[d]  = occ_q[d] + OccWidth'(s2_valid_q && s2_class_q == class_t'(d));
-      shortfall[d]  = (active_o[d] && part_i[d] > occ_ahead[d]) ? part_i[d] - occ_ahead[d] : '0;
+      occ_next[d] = occ_q[d] + OccWidth'(s1_valid_q && s1_class_q == class_t'(d))
+          + OccWidth'(s2_valid_q && s2_class_q == class_t'(d));
+      shortfall[d] = (active_o[d] && part_i[d] > occ_next[d]) ? part_i[d] - occ_next[d] : '0;
       shortfall_sum = shortfall_sum + (OccWidth + ClassWidth + 1)'(shortfall[d]);
     end
     part_avail = (AvailWidth + 2)'(TableEntries) - (AvailWidth + 2)'(used_q)
         - (AvailWidth + 2)'(s1_valid_q) - (AvailWidth + 2)'(s2_valid_q)
         - (AvailWidth + 2)'(engine_occ_q == '0) - (AvailWidth + 2)'(shortfall_sum);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_short_q <= '0;
+      part_free_q  <= 1'b1;
+      part_spare_q <= 1'b1;
+    end else begin
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        part_short_q[d] <= (shortfall[d] != '0);
+      end
+      part_free_q  <= part_avail >= 1;
+      part_spare_q <= part_avail >= 2;
+    end
+  end
+
+  always_comb begin
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      part_room[d] = (shortfall[d] != '0) || (part_avail >= 1);
+      part_room[d] = part_short_q[d] || (s1_valid_q ? part_spare_q : part_free_q);
     end
   end
 
