@@ -175,14 +175,19 @@ module aln_order_wait
       .index_o (engine_idx_o)
   );
 
-  assign engine_wake_o = wake_q[engine_idx_o] && !cancel_q[engine_idx_o];
-  assign engine_status_o = cancel_q[engine_idx_o] ? ST_CANCELLED : ST_TIMEOUT;
+  // The flags are read through the one-hot pick, not its index, to keep the encoder off the path
+  // into the table
+  logic engine_cancel;
+
+  assign engine_wake_o = ((engine_sel & wake_q & ~cancel_q) != '0);
+  assign engine_cancel = ((engine_sel & cancel_q) != '0);
+  assign engine_status_o = engine_cancel ? ST_CANCELLED : ST_TIMEOUT;
   assign wake_flag_o = wake_q;
 
   logic timeout_recheck, refuse_recheck;
 
-  assign timeout_recheck = engine_valid_o && !engine_wake_o && !cancel_q[engine_idx_o]
-                           && head[engine_idx_o];
+  assign timeout_recheck = engine_valid_o && !engine_wake_o && !engine_cancel
+                           && ((engine_sel & head) != '0);
   assign refuse_recheck = park_commit_o && !park_accept_o && wake_q[park_idx_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
