@@ -119,6 +119,57 @@ module tb_perf
     end
   end
 
+  // Probes inside the home engine for the breakdown of the traced enqueues
+  always @(posedge clk) begin : home_inner_monitor
+    if (tile_rst_n[HomeTile]) begin
+      if (u_tiles.g_tile[HomeTile].u_nma.adm_alloc_valid
+          && u_tiles.g_tile[HomeTile].u_nma.adm_alloc_ready) begin
+        inner_alloc(u_tiles.g_tile[HomeTile].u_nma.adm_alloc);
+      end
+      if (u_tiles.g_tile[HomeTile].u_nma.ot_disp_valid
+          && u_tiles.g_tile[HomeTile].u_nma.ot_disp_ready) begin
+        inner_dispatch(u_tiles.g_tile[HomeTile].u_nma.ot_disp);
+      end
+      foreach (stage_traced[key]) begin
+        int index;
+        int cls;
+        index = (key / 16) * CoreSlots + key % 16;
+        cls = int'(u_tiles.g_tile[HomeTile].u_nma.u_admission.u_arb.class_q[index]);
+        inner_admission(key, u_tiles.g_tile[HomeTile].u_nma.u_admission.u_arb.ready_q[index],
+                        u_tiles.g_tile[HomeTile].u_nma.u_admission.u_arb.room[cls],
+                        u_tiles.g_tile[HomeTile].u_nma.u_admission.u_arb.reserved[cls]
+                            ? u_tiles.g_tile[HomeTile].u_nma.u_admission.u_arb.avail >= 0
+                            : u_tiles.g_tile[HomeTile].u_nma.u_admission.u_arb.avail >= 1,
+                        u_tiles.g_tile[HomeTile].u_nma.u_admission.u_arb.reserved[cls]
+                            || u_tiles.g_tile[HomeTile].u_nma.u_admission.u_arb.part_room[cls],
+                        u_tiles.g_tile[HomeTile].u_nma.u_admission.u_arb.class_open[cls][1],
+                        u_tiles.g_tile[HomeTile].u_nma.u_admission.u_arb.take_q[index],
+                        1'b1);
+        if (u_tiles.g_tile[HomeTile].u_nma.u_admission.u_arb.commit
+            && int'(u_tiles.g_tile[HomeTile].u_nma.u_admission.u_arb.commit_index) == index) begin
+          inner_adm_grant(key);
+        end
+      end
+      if (u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.recv_take) begin
+        inner_listed(int'(u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.recv_i.entry));
+      end
+      for (int d = 0; d < Domains; d++) begin
+        inner_head(u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.head_valid_q[d],
+                   int'(u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.head_entry_q[d]),
+                   u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.pick
+                       && u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.pick_grant[d],
+                   u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.room,
+                   u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.fits[d],
+                   u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.credit[d],
+                   u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.refill);
+      end
+      if (u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.grant_valid_o
+          && u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.grant_ready_i) begin
+        inner_grant_out(int'(u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.grant_o.xfer_id));
+      end
+    end
+  end
+
   // Progress lines with +progress
   initial begin
     if ($test$plusargs("progress")) begin

@@ -61,6 +61,42 @@ package aln_perf_pkg;
     endcase
   endfunction
 
+  // Marks inside the home engine, taken by probes of tb_perf: admitted to the ordering table,
+  // first dispatch, receive listed at the grant scheduler, head of its domain, first pick, GRANT out
+  // of the scheduler
+  localparam int unsigned InnerMarks = 6;
+  // Cycles of a head that is not picked, by the reason the scheduler gives
+  localparam int unsigned HeadReasons = 4;
+  localparam int unsigned InnerStages = 8 + HeadReasons;
+  // Admission cycles by reason: before the arbiter, table full, table parts, take limit, quota,
+  // round-robin, after the grant
+  localparam int unsigned AdmReasons = 7;
+  localparam int unsigned InnerLines = InnerStages + AdmReasons;
+
+  function automatic string inner_name(int stage);
+    case (stage)
+      0: return "admission";
+      1: return "ordering table";
+      12: return "  before the arbiter";
+      13: return "  table full";
+      14: return "  table parts";
+      15: return "  take limit";
+      16: return "  quota";
+      17: return "  round-robin";
+      18: return "  after the grant";
+      2: return "parked until woken";
+      3: return "cache and queue manager";
+      4: return "domain FIFO";
+      5: return "head, output FIFO full";
+      6: return "head, no deficit credit";
+      7: return "head, share does not fit";
+      8: return "head, other domain picked";
+      9: return "head, other";
+      10: return "grant pipeline and FIFO";
+      default: return "mesh transmit";
+    endcase
+  endfunction
+
   class stage_rec;
     int key;
     aln_gaddr_t buffer;
@@ -69,7 +105,24 @@ package aln_perf_pkg;
     // launch, CMD at the home, pool read issued and answered, first GRANT out, last DATA in, last
     // write response of the buffer, RESULT out, completion at the core
     longint unsigned at[Stages + 1];
+    int entry;
+    bit dispatched;
+    bit woken;
+    bit adm_granted;
+    longint unsigned wake_at;
+    longint unsigned inner[InnerMarks];
+    longint unsigned head_wait[HeadReasons];
+    longint unsigned adm_wait[AdmReasons];
   endclass
+
+  typedef struct {
+    longint unsigned latency;
+    longint unsigned span[InnerLines];
+  } inner_sample_t;
+
+  inner_sample_t inner_samples[$];
+  int inner_woken;
+  stage_rec inner_of_entry[int];
 
   typedef struct {
     aln_maddr_t addr;
@@ -146,6 +199,83 @@ package aln_perf_pkg;
     if (rec != null) rec.at[5] = g_cycle;
   endfunction
 
+  // Probes inside the home engine
+  function automatic void inner_alloc(aln_cmd_t cmd);
+    stage_rec rec;
+    if (cmd.opcode != OP_ENQ) return;
+    rec = open_of(producer_key(int'(cmd.src.tile), int'(cmd.src.core)));
+    if (rec != null && rec.inner[0] == 0) rec.inner[0] = g_cycle;
+  endfunction
+
+  function automatic void inner_dispatch(aln_op_t op);
+    stage_rec rec;
+    if (op.cmd.opcode != OP_ENQ) return;
+    rec = open_of(producer_key(int'(op.cmd.src.tile), int'(op.cmd.src.core)));
+    if (rec == null) return;
+    if (op.phase == PHASE_WAKE) begin
+      rec.woken = 1'b1;
+      rec.wake_at = g_cycle;
+    end
+    if (op.phase != PHASE_FIRST || rec.dispatched) return;
+    rec.dispatched = 1'b1;
+    rec.inner[1] = g_cycle;
+    rec.entry = int'(op.entry);
+    inner_of_entry[rec.entry] = rec;
+  endfunction
+
+  function automatic void inner_listed(int entry);
+    if (inner_of_entry.exists(entry) && inner_of_entry[entry].inner[2] == 0) begin
+      inner_of_entry[entry].inner[2] = g_cycle;
+    end
+  endfunction
+
+  // One call per domain and cycle with the scheduler's view of that domain's head
+  function automatic void inner_head(bit valid, int entry, bit picked, bit room, bit fits,
+                                     bit credit, bit refill);
+    stage_rec rec;
+    if (!valid || !inner_of_entry.exists(entry)) return;
+    rec = inner_of_entry[entry];
+    if (rec.inner[2] == 0 || rec.inner[4] != 0) return;
+    if (rec.inner[3] == 0) rec.inner[3] = g_cycle;
+    if (picked) rec.inner[4] = g_cycle;
+    else if (!room) rec.head_wait[0]++;
+    else if (!credit && !refill) rec.head_wait[1]++;
+    else if (!fits) rec.head_wait[2]++;
+    else rec.head_wait[3]++;
+  endfunction
+
+  // One call per cycle for each traced source not yet admitted: pending in the arbiter, and the
+  // arbiter's view of its class
+  function automatic void inner_admission(int key, bit pending, bit room, bit table_room,
+                                          bit part_room, bit take_open, bit is_take,
+                                          bit quota_room);
+    stage_rec rec;
+    rec = open_of(key);
+    if (rec == null || rec.inner[0] != 0) return;
+    if (!pending) begin
+      // Before the check sets the entry, or granted and waiting for the table to take it
+      if (rec.adm_granted) rec.adm_wait[6]++;
+      else rec.adm_wait[0]++;
+    end else if (!table_room) rec.adm_wait[1]++;
+    else if (!part_room) rec.adm_wait[2]++;
+    else if (is_take && !take_open) rec.adm_wait[3]++;
+    else if (!quota_room || !room) rec.adm_wait[4]++;
+    else rec.adm_wait[5]++;
+  endfunction
+
+  function automatic void inner_adm_grant(int key);
+    stage_rec rec;
+    rec = open_of(key);
+    if (rec != null && rec.inner[0] == 0) rec.adm_granted = 1'b1;
+  endfunction
+
+  function automatic void inner_grant_out(int entry);
+    if (inner_of_entry.exists(entry) && inner_of_entry[entry].inner[4] != 0
+        && inner_of_entry[entry].inner[5] == 0) begin
+      inner_of_entry[entry].inner[5] = g_cycle;
+    end
+  endfunction
+
   function automatic void home_result_trace(aln_result_t result);
     stage_rec rec;
     int key;
@@ -153,6 +283,9 @@ package aln_perf_pkg;
     rec = open_of(key);
     if (rec == null || result.opcode != OP_ENQ) return;
     rec.at[7] = g_cycle;
+    if (rec.dispatched && inner_of_entry.exists(rec.entry) && inner_of_entry[rec.entry] == rec) begin
+      inner_of_entry.delete(rec.entry);
+    end
     foreach (stage_open[i]) begin
       if (stage_open[i] == rec) begin
         stage_open.delete(i);
@@ -216,6 +349,8 @@ package aln_perf_pkg;
     end
     stage_count = 0;
     stage_missed = 0;
+    inner_samples.delete();
+    inner_woken = 0;
   endfunction
 
   // A producer's completed ENQ against the oldest RESULT the home sent it; a stage boundary that
@@ -239,6 +374,43 @@ package aln_perf_pkg;
       if (span > stage_max[s]) stage_max[s] = span;
     end
     stage_count++;
+    inner_finish(rec);
+  endfunction
+
+  // From the CMD at the home to the GRANT leaving it, split at the probes. A mark that was not
+  // seen takes the one before it, so the spans add up to the port-level time.
+  function automatic void inner_finish(stage_rec rec);
+    inner_sample_t sample;
+    longint unsigned mark[InnerMarks + 2];
+    longint unsigned head;
+    mark[0] = rec.at[1];
+    for (int m = 0; m < InnerMarks; m++) mark[m+1] = rec.inner[m];
+    mark[InnerMarks+1] = rec.at[4];
+    for (int m = 1; m < InnerMarks + 2; m++) if (mark[m] < mark[m-1]) mark[m] = mark[m-1];
+    if (mark[InnerMarks+1] < mark[InnerMarks]) mark[InnerMarks+1] = mark[InnerMarks];
+    foreach (sample.span[s]) sample.span[s] = 0;
+    sample.latency = rec.at[Stages] - rec.at[0];
+    sample.span[0] = mark[1] - mark[0];
+    sample.span[1] = mark[2] - mark[1];
+    // A parked enqueue is listed after its wake, so the wait for the wake is split off
+    if (rec.woken && rec.wake_at > mark[2] && rec.wake_at <= mark[3]) begin
+      sample.span[2] = rec.wake_at - mark[2];
+      sample.span[3] = mark[3] - rec.wake_at;
+    end else begin
+      sample.span[3] = mark[3] - mark[2];
+    end
+    sample.span[4] = mark[4] - mark[3];
+    head = mark[5] - mark[4];
+    for (int r = 0; r < HeadReasons; r++) begin
+      sample.span[5+r] = (rec.head_wait[r] < head) ? rec.head_wait[r] : head;
+      head -= sample.span[5+r];
+    end
+    sample.span[9] = head;
+    sample.span[10] = mark[6] - mark[5];
+    sample.span[11] = mark[7] - mark[6];
+    for (int r = 0; r < AdmReasons; r++) sample.span[InnerStages+r] = rec.adm_wait[r];
+    if (rec.woken) inner_woken++;
+    inner_samples.push_back(sample);
   endfunction
 
   function automatic string padded(string text);
@@ -261,12 +433,55 @@ package aln_perf_pkg;
                stage_max[s]);
     end
     $display("%s:   %s %8.1f", label, padded("total"), real'(total) / real'(stage_count));
+    inner_report(label);
+  endfunction
+
+  // CMD at the home to GRANT out, inside the engine: mean, largest, and the mean over the tail
+  // (the samples at or above the 99th percentile of the latency)
+  function automatic void inner_report(string label);
+    longint unsigned sum[InnerLines];
+    longint unsigned most[InnerLines];
+    longint unsigned tail_sum[InnerLines];
+    longint unsigned latency[$];
+    longint unsigned cut;
+    int tail;
+    if (inner_samples.size() == 0) return;
+    foreach (inner_samples[i]) latency.push_back(inner_samples[i].latency);
+    latency.sort();
+    cut = latency[(latency.size() * 99 + 99) / 100 - 1];
+    foreach (sum[s]) begin
+      sum[s] = 0;
+      most[s] = 0;
+      tail_sum[s] = 0;
+    end
+    tail = 0;
+    foreach (inner_samples[i]) begin
+      if (inner_samples[i].latency >= cut) tail++;
+      foreach (sum[s]) begin
+        sum[s] += inner_samples[i].span[s];
+        if (inner_samples[i].span[s] > most[s]) most[s] = inner_samples[i].span[s];
+        if (inner_samples[i].latency >= cut) tail_sum[s] += inner_samples[i].span[s];
+      end
+    end
+    $display("%s: inside the home, CMD to GRANT out, mean, largest and mean of the %0d at p99 (%0d)",
+             label, tail, cut);
+    $display("%s:   %0d of %0d enqueues parked", label, inner_woken, inner_samples.size());
+    for (int line = 0; line < InnerLines; line++) begin
+      int s;
+      // The admission reasons follow the admission line
+      s = (line == 0) ? 0 : (line <= AdmReasons) ? InnerStages + line - 1 : line - AdmReasons;
+      $display("%s:   %s %8.1f %6d %8.1f", label, padded(inner_name(s)),
+               real'(sum[s]) / real'(inner_samples.size()), most[s],
+               real'(tail_sum[s]) / real'(tail));
+    end
   endfunction
 
   // Workload control
   bit stop_producers;
   bit stop_consumers;
   int consumed;
+  int consumed_of[aln_gaddr_t];
+  int victim_done;
   int lanes_running;
   int producers_running;
   int retried;
@@ -546,6 +761,7 @@ package aln_perf_pkg;
           tb_error($sformatf("consumer: %s completed %s", give.describe(), give.status.name()));
         end
         consumed++;
+        consumed_of[ring] = consumed_of.exists(ring) ? consumed_of[ring] + 1 : 1;
       end else if (!(take.status inside {ST_EMPTY, ST_TIMEOUT})) begin
         tb_error($sformatf("consumer: %s completed %s", take.describe(), take.status.name()));
       end
@@ -919,6 +1135,7 @@ package aln_perf_pkg;
             rec = new_cmd(tile, 0, OP_ENQ, ring, 64'(buffer), 128, LongWait);
             issue_sync(rec);
             if (rec.done && rec.status == ST_OK) begin
+              victim_done++;
               victim_latency.push_back(rec.complete_time - rec.launch_time);
               stage_finish(rec);
             end else if (rec.done) begin
@@ -929,7 +1146,21 @@ package aln_perf_pkg;
         end
       join_none
     end
+    fork
+      begin
+        int backlog;
+        int most;
+        most = 0;
+        while (running > 0) begin
+          backlog = victim_done - (consumed_of.exists(ring) ? consumed_of[ring] : 0);
+          if (backlog > most) most = backlog;
+          cycles(16);
+        end
+        $display("victim ring: at most %0d elements waiting for the consumers", most);
+      end
+    join_none
     wait_count(running, 0, "victim cores");
+    cycles(20);
     latency = victim_latency;
   endtask
 
@@ -953,9 +1184,12 @@ package aln_perf_pkg;
     int flood_arrived;
     int flood_done;
 
-    // Victim domain 1, aggressor domain 2 on the same tiles, home consumers in domain 3
+    // Victim domain 1, aggressor domain 2 on the same tiles. Each ring has its own consumers in a
+    // domain of their own, home cores 4 and 5 in domain 0 for the victims' ring and cores 1 to 3 in
+    // domain 3 for the aggressor's. With both in one domain the victims' consumers fell behind under
+    // the flood, the victims' pool ran dry and the loaded run timed the consumers, not the engine.
     remote_domains = 64'h2222_2221;
-    configure_all(remote_domains, 64'h3333_3333, 64'h1111, 64'(OtEntries / 4) << 16);
+    configure_all(remote_domains, 64'h3300_3333, 64'h1111, 64'(OtEntries / 4) << 16);
     victim_ring = make_payload_ring(HomeTile, 9, 128, 256, victim_first, victim_last);
     flood_ring = make_payload_ring(HomeTile, 8, 2048, 64, flood_first, flood_last);
     consumed = 0;
