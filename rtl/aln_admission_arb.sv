@@ -260,7 +260,7 @@ module aln_admission_arb
   // enqueues) cannot fill the table that another domain's commands need. A domain below its part
   // is limited only by the rules below, and the kept entry of a domain without a running entry
   // stays exact, so the parts never stop a producer that its domain's waiters need.
-  logic [NumDomains-1:0][OccWidth-1:0] occ_next, shortfall;
+  logic [NumDomains-1:0][OccWidth-1:0] occ_next, part_cap, shortfall;
   logic [OccWidth+ClassWidth:0] shortfall_sum;
   logic signed [AvailWidth+1:0] part_avail;
   logic [NumDomains-1:0] part_short_q;
@@ -273,7 +273,10 @@ module aln_admission_arb
     for (int unsigned d = 0; d < NumDomains; d++) begin
       occ_next[d] = occ_q[d] + OccWidth'(s1_valid_q && s1_class_q == class_t'(d))
           + OccWidth'(s2_valid_q && s2_class_q == class_t'(d));
-      shortfall[d] = (active_o[d] && part_i[d] > occ_next[d]) ? part_i[d] - occ_next[d] : '0;
+      // A quota below the part caps what the domain may use of it
+      part_cap[d] = (quota_i[d] != '0 && OccWidth'(quota_i[d]) < part_i[d]) ? OccWidth'(quota_i[d])
+                                                                             : part_i[d];
+      shortfall[d] = (active_o[d] && part_cap[d] > occ_next[d]) ? part_cap[d] - occ_next[d] : '0;
       shortfall_sum = shortfall_sum + (OccWidth + ClassWidth + 1)'(shortfall[d]);
     end
     part_avail = (AvailWidth + 2)'(TableEntries) - (AvailWidth + 2)'(used_q)

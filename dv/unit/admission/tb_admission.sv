@@ -154,6 +154,17 @@ module tb_admission;
   bit graph_room_low_since_valid;
   int graph_room_low_since;
 
+  int park_todo = 0;
+  aln_domain_t unpark_all[$];
+  aln_domain_t park_todo_domain;
+
+  function automatic int held_by(int d);
+    int count;
+    count = 0;
+    foreach (table_q[i]) if (!table_q[i].engine && table_q[i].domain == d) count++;
+    return count;
+  endfunction
+
   // Command queue for the driver, one command per cycle
   aln_cmd_t send_q[$];
 
@@ -308,6 +319,20 @@ module tb_admission;
       free_valid   <= 1'b0;
       park_valid   <= 1'b0;
       unpark_valid <= 1'b0;
+      // Parks asked for by a test, one a cycle, of entries that are not due to leave
+      if (park_todo > 0) begin
+        foreach (table_q[i]) begin
+          if (!table_q[i].parked && !table_q[i].engine && table_q[i].domain == park_todo_domain
+              && table_q[i].free_at > cycle + 100) begin
+            table_q[i].parked = 1'b1;
+            park_valid  <= 1'b1;
+            park_domain <= table_q[i].domain;
+            park_todo--;
+            break;
+          end
+        end
+      end
+
       // Grants, the alloc queue and the arbiter's two stages can be up to six ahead of this count
       if (take_occ + 6 >= TakeLimit) take_full_cycle = cycle;
       foreach (table_q[i]) begin
@@ -710,7 +735,100 @@ module tb_admission;
       $error("victim enqueue not admitted while the aggressor held the take entries");
       errors++;
     end
+    // A return of the aggressor's domain passes its take limit
+    prior = granted_count[0];
+    send_q.push_back(make_cmd(source(112, 6), 0, OP_DEQ_PTR, region_base(0) + 64, 0));
+    repeat (60) @(negedge clk);
+    if (granted_count[0] != prior + 1) begin
+      $error("return of a domain at its take limit not admitted");
+      errors++;
+    end
     foreach (table_q[i]) table_q[i].free_at = cycle;
+    hold_min = 1;
+    hold_max = 4;
+    wait_idle(20000);
+  endtask
+
+  // Weighted parts and quotas. Domain 1 has quota 2 and a third command waiting, so it keeps no
+  // part beyond its quota, and domain 0 fills the table up to the kept entries of the idle domains
+  // and of engine commands.
+  task automatic test_part_quota();
+    int expected;
+    $display("table parts capped by a quota");
+    repeat (2100) @(negedge clk);
+    cfg.quota = '0;
+    cfg.quota[1] = 2;
+    hold_min = 3000;
+    hold_max = 3000;
+    for (int s = 0; s < 3; s++) begin
+      send_q.push_back(make_cmd(source(100 + s, 1), 1, OP_FETCH_ADD, region_base(1), 0));
+    end
+    repeat (50) @(negedge clk);
+    for (int s = 0; s < 2 * OtEntries; s++) begin
+      send_q.push_back(make_cmd(source((20 + s) % 100, 4), 0, OP_FETCH_ADD, region_base(0), 0));
+    end
+    repeat (400) @(negedge clk);
+    expected = OtEntries - 2 - (Domains - 2) - 1;
+    if (held_by(0) != expected || held_by(1) != 2) begin
+      $error("domains 0 and 1 hold %0d and %0d entries, expected %0d and 2", held_by(0),
+             held_by(1), expected);
+      errors++;
+    end
+    foreach (table_q[i]) table_q[i].free_at = cycle;
+    hold_min = 1;
+    hold_max = 4;
+    wait_idle(20000);
+    cfg.quota = '0;
+  endtask
+
+  // A domain over its part whose entries are all parked but one, with its producer waiting at
+  // admission behind another domain's part: once the running entry leaves, the domain has no
+  // running entry and its producer is admitted.
+  task automatic test_part_parked();
+    int prior, running;
+    $display("a domain over its part admits its producer once its entries are all parked");
+    repeat (2100) @(negedge clk);
+    hold_min = 3000;
+    hold_max = 3000;
+    for (int s = 0; s < 2 * OtEntries; s++) begin
+      send_q.push_back(make_cmd(source((20 + s) % 100, 5), 3, OP_DEQ_PTR, region_base(3), 0));
+    end
+    repeat (400) @(negedge clk);
+    park_todo_domain = 3;
+    park_todo = held_by(3) - 1;
+    while (park_todo > 0) @(negedge clk);
+    // Domain 2 becomes active and keeps its part
+    send_q.push_back(make_cmd(source(110, 1), 2, OP_FETCH_ADD, region_base(2), 0));
+    repeat (50) @(negedge clk);
+    prior = granted_count.exists(3) ? granted_count[3] : 0;
+    send_q.push_back(make_cmd(source(111, 6), 3, OP_ENQ_PTR, region_base(3), 0));
+    repeat (100) @(negedge clk);
+    if ((granted_count.exists(3) ? granted_count[3] : 0) != prior) begin
+      $error("producer of a domain over its part admitted while it had a running entry");
+      errors++;
+    end
+    running = -1;
+    foreach (table_q[i]) if (table_q[i].domain == 3 && !table_q[i].parked) running = i;
+    if (running >= 0) table_q[running].free_at = cycle;
+    repeat (60) @(negedge clk);
+    if ((granted_count.exists(3) ? granted_count[3] : 0) != prior + 1) begin
+      $error("producer not admitted after its domain's last running entry left");
+      errors++;
+    end
+    foreach (table_q[i]) begin
+      if (table_q[i].parked) begin
+        table_q[i].parked = 1'b0;
+        unpark_all.push_back(table_q[i].domain);
+      end
+      table_q[i].free_at = cycle;
+    end
+    while (unpark_all.size() != 0) begin
+      @(negedge clk);
+      unpark_valid  <= 1'b1;
+      unpark_domain <= unpark_all.pop_front();
+      @(negedge clk);
+      unpark_valid <= 1'b0;
+    end
     hold_min = 1;
     hold_max = 4;
     wait_idle(20000);
@@ -830,6 +948,8 @@ module tb_admission;
       test_reservation();
       test_take_room();
       test_take_isolation();
+      test_part_quota();
+      test_part_parked();
       test_graph_room();
       test_backpressure();
       repeat (20) @(negedge clk);
