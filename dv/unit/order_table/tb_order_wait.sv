@@ -206,7 +206,8 @@ module tb_order_wait;
   endfunction
 
   // W1: a refused source whose domain is held by its own quota holds no place against another
-  // domain. Domain 1 has quota 4 and three waiters, domain 0 has no quota and the rest.
+  // domain. Domain 1 has quota 4 and three waiters (Q - 1), domain 0 has no quota and the rest.
+  // Once domain 1 is down to Q - 2 waiters, A holds a place again.
   task automatic case_w1();
     int entry, a;
     quota = '0;
@@ -218,6 +219,11 @@ module tb_order_wait;
     repeat (4) @(negedge clk);
     expect_wait("W1 domain 0 beside quota-held A", 101, 0, 1'b1, entry);
     expect_wait("W1 A held by its quota", 100, 1, 1'b0, a);
+    // With Q - 2 of its domain waiting, A holds the next free place again
+    leave(waiter_of(1));
+    repeat (4) @(negedge clk);
+    expect_wait("W1 domain 0 while A holds", 102, 0, 1'b0, entry);
+    expect_wait("W1 A at Q - 2 waiting", 100, 1, 1'b1, a);
   endtask
 
   // W2: refusals by the domain's own quota are not served in order. A and then B of domain 1 are
@@ -249,6 +255,8 @@ module tb_order_wait;
     start = cycle;
     while (waiter.size() != 0) leave(waiter.pop_front());
     expect_wait("W3 new source while held", 400, 0, 1'b0, entry);
+    while (cycle - start < ReserveHold - 60) @(negedge clk);
+    expect_wait("W3 new source before the hold ends", 402, 0, 1'b0, entry);
     while (cycle - start < ReserveHold + 20) @(negedge clk);
     expect_wait("W3 new source after the hold", 401, 0, 1'b1, entry);
     if (cycle - start > ReserveHold + 80) begin
