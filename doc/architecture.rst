@@ -135,6 +135,24 @@ and 4 consumer cores of one domain in the Small build filled all 12 entries the 
 enqueues, the consumers got about one grant in five but needed two per element, and the pool ran
 dry. The producers then parked or retried EMPTY, which took even more grants from the consumers.
 
+The take limit also applies per domain. The arbiter counts the takes of each domain in the table,
+which needs the domain of an entry that the table hands to the tracker, and keeps each domain
+active for takes for 2,048 cycles after its last one. A domain may hold the limit less one entry
+for each other active domain that has none, so an aggressor without a quota leaves a take entry for
+a victim that enqueues with gaps. We did not give each domain a weighted part of the takes, because
+in Small the parts of weights 1:2:4:8 come to 1, 1, 2 and 4 of 8 entries and would set the shares
+of ``perf_isolation_weights_small`` instead of the weights.
+
+Each active domain also keeps a weighted part of the ordering table, computed by a second copy of
+the grant budget's share unit (``aln_mover_share``) from the table size less the engine entry. A
+domain at or above its part is granted only while the free entries leave out what every active
+domain lacks to its part. Parked dequeues are the case this is for: in
+``perf_isolation_aggressor_small`` the idle consumers of the aggressor's ring parked up to 11
+dequeues, their domain held 15 of the 16 entries, and the four victims shared one kept entry. The
+part test and the per-domain take test are registered from the next counts, a cycle ahead of the
+pick, so that their adders stay off the pick path. A class in stage 1 cannot be picked, so its own
+count is exact, and the terms of other classes are only ever counted high.
+
 The arbiter keeps the ready sources of each class counted apart by kind, per group and per class.
 Stage 0 counts the takes in the table plus the picks in stages 1 and 2 that may grant one, and when
 that reaches the limit it offers a class only for its other commands. Stages 1 and 2 then mask the
@@ -189,13 +207,17 @@ the standby register, because the room seen when it is filled may be gone when i
 Producers that retry refused enqueues would otherwise win freed places by the timing of their
 retries, which is close to random. Random service of *N* producers gives a Jain index near
 ``1/(1+N/1000)`` over 1,000 grants, about 0.985 for 16 producers and 0.94 for 60, against the target
-of 0.99. The wait engine therefore keeps the sources of refused parks in a queue of registers as
-deep as the table. The match stage of a park decision compares the candidate's source with every
-queued source (to record a source once, and to drop it when it parks) and with the head, and
-registers whether the free places are all held. The commit stage then refuses a first park from a
-source other than the head. The head is dropped after 2,048 cycles with a free place, so a source
-that stops retrying holds places for a bounded time. A dropped source leaves a hole that the head
-skips, one per cycle.
+of 0.99. The wait engine therefore keeps the sources of refused parks in a record of registers as
+deep as the table, oldest in slot 0 and packed, with each source's domain and age. A source that
+parks or expires is taken out and the younger ones shift down in the same cycle, so the record has
+no holes. A source holds a place only while its age is below 2,048 and its domain could let it wait
+under its quota. The match stage of a park decision compares the candidate's source with every
+recorded source (to record a source once, and to drop it when it parks), finds whether it is the
+oldest source that holds a place, and registers whether the free places are all held. The commit
+stage then refuses a first park from any other source. Every recorded source ages in the cycles
+with a free place, so a source that stops retrying holds places for at most 2,048 such cycles, and
+a full record of them for no longer. The expired sources are always the oldest, and they leave
+from slot 0 one per cycle.
 
 The rate of a hot queue is set by the loop that its token runs through the table, the descriptor
 cache and an execute unit. To keep that loop short, the table reads the command of a busy handle's

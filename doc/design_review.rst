@@ -453,57 +453,46 @@ Cases for the waiting places
        domain 0 without a quota. Core A of domain 1 is refused and recorded first. A waiter of
        domain 0 is woken, and consumers of domain 0 then try to wait.
      - medium
-     - Open as a known weakness. The behaviour is specified (Waiting), but it goes against the
-       per-domain isolation of the requirements. The one free place does not outnumber the one
-       recorded source, so it is held for A. A's retries are refused by its domain's quota, and
-       every first wait from domain 0 completes EMPTY. This goes on until a waiter of domain 1
-       leaves or A has held a free place for 2,048 cycles, so one domain's quota refuses another
-       domain's waits. The wait engine already counts waiters per domain, so a head whose domain
-       has ``Q - 1`` waiting could stay recorded without holding a place.
-     - None. ``order_table_reserve`` runs without quotas, and ``order_table_park_quota`` and
-       ``top_park_quota`` have no second source waiting for a place.
+     - Fixed. A recorded source holds a place only while its own domain could let it wait, so A
+       holds none while domain 1 has three waiting, and the free place goes to the first consumer
+       of domain 0. The record keeps each source's domain, and the wait engine compares it with the
+       per-domain waiting counts it already keeps (Waiting in the specification).
+     - ``order_wait_w1`` and ``order_wait_w1_small`` (a domain 0 source waits beside the recorded
+       A, and A's retry is refused by its quota)
    * - W2
      - Small. Domain 1 has quota 4 and three waiters, and four operations of other domains wait.
        Cores A and then B of domain 1 are refused by the quota and recorded in that order. A
        waiter of domain 1 leaves, and B retries before A.
      - medium
-     - Open, the specification contradicts itself. Five free places outnumber the two recorded
-       sources, so no hold applies. B's first wait passes the quota (two waiting), takes the place
-       and leaves the record, and A's retry is refused by the quota again. Holds count only the
-       home's free places, not a domain's, so places freed within a quota go to whoever retries
-       first, and A can lose to the cores of its own domain again after it is dropped and recorded
-       anew. The rule text (Waiting) gives exactly this, but its last sentence promises that
-       software that retries at once gets places in the order of its refusals. Either the promise
-       is limited to refusals by the home's limit or by a hold, or the last waiting place of a
-       domain is held for its oldest recorded source in the same way.
-     - None
+     - Fixed in the specification. Five free places outnumber the two recorded sources, so no hold
+       applies, B waits and A's retry is refused by the quota again. The promise of order is now
+       limited to refusals by the home's limit or by a hold. Holding a domain's last place for its
+       oldest recorded source would need a count and an oldest source per domain in the record,
+       which the one gain (order among the cores of one domain at its own quota) does not pay for.
+     - ``order_wait_w2`` and ``order_wait_w2_small`` (B waits and A is refused)
    * - W3
      - Small. Sixteen cores each have a DEQ_PTR refused while 11 operations wait, which fills the
        record, and then never retry. The 11 waiters are served and leave, and new consumers start
        to wait on other rings of the home.
      - medium
-     - Open, the specification is silent on the total. All 11 places are free but do not
-       outnumber the 16 recorded sources, so each new consumer's first wait completes EMPTY, and
-       it is recorded behind the stale sources once one of them has been dropped. Only the oldest
-       source's hold counts down, so the stale sources leave one every 2,048 cycles, and no first
-       wait succeeds at the home, on any handle and for any domain, until enough of them are gone.
-       That takes up to 16 times 2,048 cycles (32,768), and 64 times 2,048 (131,072) in Large.
-       Nothing hangs, because every refused operation completes EMPTY or FULL. The specification
-       gives the 2,048 cycles of one source but not this bound, which verification needs. Aging
-       every recorded source at once, not only the oldest, would bound the total by 2,048 cycles.
-     - None. ``order_table_reserve`` lets one source stay away past its hold.
+     - Fixed. Every recorded source ages in the cycles with a free place, not only the oldest, and
+       stops holding once its 2,048 cycles have passed. The ages only grow towards the oldest
+       source, so the sources whose hold ran out leave from the head of the record one per cycle
+       and hold nothing meanwhile. The list therefore holds no place 2,048 cycles with a free place
+       after its last refusal, in Large as in Small, and the specification states this bound.
+     - ``order_wait_w3`` and ``order_wait_w3_small`` (a full record, a new source refused while it
+       holds and admitted 2,068 cycles after the waiters left), ``order_table_reserve`` and
+       ``order_table_reserve_small`` (the holds of B and C run out together)
    * - W4
      - Large. Sources A, B, C and D are recorded in that order. B and C wait while the free places
        outnumber the recorded sources, which leaves two holes. Then A waits, one place is free,
        and D tries its first wait in the next cycle.
      - low
-     - Open, the microarchitecture is silent. The record drops A and its head skips the two holes
-       one per cycle. The commit stage refuses a first wait from any source other than the head,
-       and while the head is a hole D is not the head, so D's wait completes EMPTY although D is
-       the oldest recorded source and the specification lets it wait. The window is one cycle per
-       hole, up to 63 cycles in Large and 15 in Small. Either the specification allows a refusal
-       while the record skips holes, or the compare takes the first live source.
-     - None
+     - Fixed. The record is packed: a source that leaves shifts the younger ones towards the head
+       in the same cycle, so there are no holes, and the compare takes the oldest source that holds
+       a place. D waits.
+     - ``order_wait_w4`` and ``order_wait_w4_small`` (D's wait follows A's at once and is given
+       the place)
 
 Cases for the bulk sink
 -----------------------
@@ -662,16 +651,24 @@ Commands that take a buffer or a ring slot may hold at most half of the ordering
        domain of weight 8 below its share.
      - medium
      - The limit is one count over all domains, so it acts like a smaller table and the weighted
-       round-robin over the domains with room is unchanged.
+       round-robin over the domains with room is unchanged. The limit of each domain (T5) keeps
+       only one entry for each other active domain that holds none, so with four domains the domain
+       of weight 8 may still hold at least 5 of the 8 entries, about what the round-robin gives it
+       over one entry's residence. Weighted parts of the take entries were not used for this
+       reason: in Small they come to 1, 1, 2 and 4 entries and would set the shares themselves.
      - ``admission_small`` (weights 1:2:4:8 with ENQ_PTR), ``perf_isolation_weights_small``
    * - T5
      - An aggressor without a quota can hold every take entry, and a victim's enqueue then waits
        at admission for one of them to leave.
      - medium
-     - No fix. With quotas that add up to no more than the limit (4 and 4 against 8 in the Small
-       isolation test) the victim never waits for the aggressor. Without quotas the victim would
-       equally wait for a full table.
-     - ``perf_isolation_aggressor_small``
+     - Fixed. A domain is active for takes while it has one waiting or in the table and for 2,048
+       cycles after, and one domain holds at most the limit less one entry for each other active
+       domain that has none. A victim whose enqueues come with gaps therefore finds a take entry
+       while an aggressor without a quota floods, and the weighted parts of the table keep the
+       entry itself free (Admission in the specification).
+     - ``admission`` and ``admission_small`` (no quotas, the aggressor's producers hold one entry
+       less than the limit and the victim's next enqueue is admitted within 60 cycles),
+       ``perf_isolation_aggressor_small``
    * - T6
      - A graph receive is an engine command that pops a buffer. Holding it for room would make a
        graph copy wait on the producers of its destination.
@@ -704,6 +701,75 @@ Commands that take a buffer or a ring slot may hold at most half of the ordering
        at the earliest, and an assertion checks that no park is pending then. A late unpark only
        refuses early.
      - ``order_table_park_quota`` and ``order_table_park_quota_small``
+
+Cases for the table parts and the take limit per domain
+--------------------------------------------------------
+
+Each active domain keeps a weighted part of the ordering table, and one domain may hold the take
+limit less one entry for each other active domain without a take (Admission in the specification).
+The change was reviewed from its description and the specification before it landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Case
+     - Severity
+     - Answer of the design
+     - Covered by
+   * - T10
+     - Small, equal weights. Domain 1 has quota 2, holds two entries and has a third command
+       waiting, so it stays active, and its shortfall to a part of 3 or more is kept although the
+       quota forbids it to use it.
+     - medium
+     - Fixed. A quota below the part caps the part. A domain whose waiting commands are all takes
+       held by its take limit still keeps its part, for its other commands, which the
+       specification now states.
+     - ``admission`` and ``admission_small`` (domain 0 reaches the table less the kept entries
+       beside domain 1 at its quota of 2)
+   * - T11
+     - A domain that has gone idle stays active for 2,048 cycles, so the others lose up to its
+       part for that long.
+     - low
+     - Stated in the specification with the bound. Workloads of one domain see no part of another.
+     - ``perf_fair_t15_128_small``, ``perf_payload_small``, ``perf_isolation_weights_small``
+   * - T12
+     - A part ``floor((entries - 1) * w / W)`` would be a divide on signals.
+     - high if present
+     - Not present. The parts come from a second copy of the grant budget's share unit, a
+       constant table of ``2^16 / W`` and a multiply, in four stages. Every part in use comes from
+       one active set, and a domain that has just become active keeps the part computed without it
+       for those cycles, which only holds back domains at their part. Stated in the specification.
+     - ``admission`` and ``admission_small``, ``perf_isolation_aggressor_small``
+   * - T13
+     - The condition under which a recorded source holds a place repeats the quota rule of
+       waiting (at most ``Q - 1`` waiters).
+     - low
+     - The specification states the rule once and the record refers to it. The unit case now puts
+       the domain at ``Q - 1`` waiters (A holds nothing) and then at ``Q - 2`` (A holds the place).
+     - ``order_wait_w1`` and ``order_wait_w1_small``
+   * - T14
+     - No path to admission: (a) a domain over its part with every entry parked but one running
+       enqueue, and its producer waiting at admission; (b) a domain at its take limit whose takes
+       all wait on a full ring, with its dequeue waiting at admission; (c) a full record of sources
+       that never retry.
+     - medium
+     - No fault. (a) When the running entry leaves, the domain has no running entry, its kept
+       entry is exact and the parts never hold it. (b) Returns pass the take limits. (c) Every
+       record stops holding after 2,048 cycles with a free place, all at once.
+     - (a) ``admission`` and ``admission_small`` (the producer is admitted within 60 cycles of the
+       last running entry leaving), (b) the same tests (the aggressor's DEQ_PTR is admitted at its
+       take limit), (c) ``order_wait_w3`` and ``order_wait_w3_small`` (a new source is refused at
+       1,988 cycles and waits at 2,068)
+   * - T15
+     - With 16 active domains in Large and a take limit of 32, a flooder keeps 17. The formula and
+       its floor should be stated.
+     - low
+     - Stated in the specification: a domain's limit is never below ``limit - domains + 1``, 5 in
+       Small and 17 in Large.
+     - ``admission`` and ``admission_small`` (the aggressor holds the limit less one beside one
+       active victim)
 
 Cases for bad packets
 ---------------------

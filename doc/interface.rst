@@ -842,17 +842,26 @@ counted as a new waiter.
 Places are given to refused operations in turn. When an operation is refused a place (by the home's
 limit, by its domain's quota or by a hold), the home records its source core in a list of refused
 sources, oldest first, unless the source is already in the list or the list is full (64 sources in
-Large, 16 in Small). While the list is not empty, the free places (the limit minus the operations
-waiting) are held for the recorded sources. An operation that would wait for the first time
-completes EMPTY or FULL when the free places do not outnumber the recorded sources and its own
-source is not the oldest one. An operation from a recorded source that is given a place removes its
-source from the list. The oldest source keeps its hold for 2,048 cycles during which a place is
-free, and is then dropped from the list. A woken operation that must wait again is not subject to
-holds. For example, in Small with 11 operations waiting, producers A and then B are refused. When a
+Large, 16 in Small). A recorded source holds a place while its hold runs and while its own domain
+could let it wait by the quota rule above. The
+free places (the limit minus the operations waiting) are held for the sources that hold a place. An
+operation that would wait for the first time completes EMPTY or FULL when the free places do not
+outnumber those sources and its own source is not the oldest of them. An operation from a recorded
+source that is given a place removes its source from the list. A source's hold runs for 2,048
+cycles during which a place is free, counted from its refusal, and every recorded source counts at
+the same time, so the list holds no place 2,048 such cycles after its last refusal. A source whose
+hold has run out is dropped. A woken operation that must wait again is not subject to holds.
+
+For example, in Small with 11 operations waiting, producers A and then B are refused. When a
 waiter is woken, the free place is held for A. A first wait from B, or from a new producer C,
 completes EMPTY (C is recorded after B), and A's retry waits. The next free place is held for B.
+If A is instead in a domain with quota 4 that already has three operations waiting, A holds no
+place, and the free place goes to the first operation that asks for it.
+
 Holds decide only which refused operation gets the next place. Software that retries a refused
-operation at once is given places in the order of its refusals.
+operation at once is given places in the order of its refusals by the home's limit or by a hold. A
+refusal by the domain's own quota gives no such order: a place that frees within the quota goes to
+whichever of the domain's sources asks first.
 
 Waiters are kept per handle in separate lists by what they wait for (a ring slot, a published
 element, a pool buffer, pool room, a semaphore count), each in arrival order. A newcomer joins the
@@ -876,10 +885,31 @@ ordering table entries than its quota. One entry is kept free for each domain th
 admission until its RESULT leaves the home, also after it has left the ordering table to wait only
 for its write responses.
 
+Each active domain also has a part of the table, ``max(1, floor((entries - 1) * w / W))`` with *w*
+its weight and *W* the sum of the weights of the active domains (a weight of 0 counts as 1). A
+domain is active while it has a command waiting at admission or an entry in the table, and for
+2,048 cycles after, so for 2,048 cycles after a domain's last command the others may find up to
+its part kept. A quota below the part caps it, because the domain could not use the rest. The
+entries that an active domain lacks to its part are kept free of the commands of domains that hold
+their part or more, so a domain whose entries wait long cannot take another domain's part. A
+domain below its part is not held by the parts, and neither is a domain without a running entry.
+The parts follow a change of the active set or of a weight within four cycles, and every part in
+use comes from one active set. In those cycles a domain that has just become active keeps the
+part it had before, so the parts may add up to more than the table, which only holds back the
+domains at their part for those cycles. A domain whose waiting commands are all takes held by its
+take limit still keeps its part, for its other commands. For example, in Small
+with equal weights and three active domains, each part is 5 entries. A domain that holds 9 entries
+is not admitted another while one of the others holds 2 and the third none, because the 3 and 5
+entries that those two lack are kept for them.
+
 Commands from cores that take a buffer or a ring slot (ENQ, ENQ_PTR and POOL_POP) hold at most
 half of the ordering table (8 entries in Small, 32 in Large), from admission until they leave the
-table, waiting ones included. While that many are in the table, these commands wait at admission
-and the other commands of their domain are granted past them. The first of these commands granted
+table, waiting ones included. A domain is active for these commands while it has one waiting at
+admission or in the table, and for 2,048 cycles after. One domain holds at most the limit less one
+entry for each other active domain that has none in the table, so a domain without a quota cannot
+hold every one of them. A domain's limit is therefore never below ``limit - domains + 1``, which is
+5 in Small and 17 in Large. While a domain's limit or the whole limit is reached, these commands wait
+at admission and the other commands of their domain are granted past them. The first of these commands granted
 after such a wait is the next one in round-robin order after the last of them that was granted,
 and the order over all sources goes on from there. Engine commands are outside this limit. For example, in Small with 8 enqueues waiting on an empty pool, a POOL_PUSH from a consumer
 core is admitted at once, wakes the oldest enqueue, and the next enqueue is admitted when the
@@ -891,8 +921,8 @@ classes (the domains plus one class for engine commands), *W* the sum of the wei
 domain and *S* the number of sources of that domain with a checked command waiting. At most
 ``W - w + A - 1`` grants go to other classes between two grants of the domain, and at most ``S - 1``
 grants of the domain go to other sources before this one, so the source is granted within
-``S * (W - w + A)`` grants. Only grants made while the domain has room in its quota, and for a
-command that takes a buffer or a slot while such commands have room, count, and such a command
+``S * (W - w + A)`` grants. Only grants made while the domain has room in its quota and its part,
+and for a command that takes a buffer or a slot while such commands have room, count, and such a command
 starts its count again when it is passed over or when the takes resume after a wait. For example,
 at the proof size of 3 sources and 2 domains, both of weight 15, the bound is 57 grants. One domain is granted at most every other cycle, and different domains may be
 granted in consecutive cycles.

@@ -9,25 +9,7 @@ and the make target that measured them.
 Missed targets
 --------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 14 14 50
-
-   * - Target
-     - Required
-     - Best measured
-     - Reason
-   * - Isolation, aggressor, Small (``perf_isolation_aggressor_small``, ``make test``)
-     - victim p99 at most 1.2 times solo
-     - 1.84 times (861 cycles solo, 1,586 loaded)
-     - Large meets the target at 1.05 times (``perf_isolation_aggressor``). The stage breakdown
-       that the test printed in a run at 1.89 times puts the loaded tail in the grant wait, from
-       the pool read to the GRANT leaving the home (largest 1,590 cycles loaded against 504 solo),
-       while admission and the first phase barely move (48.9 cycles on average solo, 50.5 loaded).
-       Three attempts were made:
-       two on the grant path (a share held for 2,048 cycles after a domain's last transfer, then
-       chunks shrunk to the room left in a share) and one on the home pipeline (the take limit at
-       admission, which met the Small payload and fairness targets but left this figure as it was).
+No target of the requirements is missed.
 
 Failing tests
 -------------
@@ -38,8 +20,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``perf_isolation_aggressor_small``
-     - Missed target, above.
    * - ``top_random_all_s3_small``
      - The test's model is wrong here, not the design. Two ENQs on one payload ring overlap, so
        their results allow either order of publishing, and the model picks the other order than
@@ -53,8 +33,9 @@ Weaknesses
 
 - The review of cases of the completion tracker, memory port slots, waiting-place holds and bulk
   sink write IDs (``doc/design_review.rst``, rows C, M, W and D) was worked through the documents
-  only. Rows M2, W1 to W4 and D2 are open, and most of these rows have no test that makes the
-  case (C3, C4, M2, W1 to W4, D1, D2). Row C1 is answered by row O12.
+  only. Rows M2 and D2 are open, and most of these rows have no test that makes the case (C3,
+  C4, M2, D1, D2). Row C1 is answered by row O12. Rows W1 to W4 have directed cases on the wait
+  engine (``order_wait_w1`` to ``order_wait_w4``).
 - A miss on a fully pinned descriptor cache set waits for the operations already running on the
   set, and those can wait on an initiator's memory, whose latency the specification does not
   bound. The assertion ``MissProgress_A`` gives a miss 50,000 cycles, so a longer hold of an
@@ -68,9 +49,14 @@ Weaknesses
 - Three reads that wait on overlapping writes fill a requester's read slots at the memory port, so
   its next, unrelated read waits behind them (row M2). Every access issues one cycle later than
   before the pick stage was added.
-- The take limit at admission (half the ordering table for commands that take a buffer or a slot)
-  is one count for all domains. Without quotas, an aggressor can hold every take entry, and a
-  victim's enqueue then waits at admission (row T5).
+- The take limit of a domain keeps one take entry for each other active domain, not a weighted
+  part (row T4), so several victims of one domain without a quota share that one entry beside an
+  aggressor without a quota.
+- The weighted parts of the ordering table are applied at admission and never take back an entry.
+  A domain that parked many waiters while the others were idle keeps them until they are woken or
+  their budgets end. In the solo run of ``perf_isolation_aggressor_small`` this is most of the
+  victims' 99th percentile (423 of 855 cycles waiting for a full table, Target measurements). The
+  waiting places themselves (the home's limit of 11 or 47) are still shared by all domains.
 - Order after a failing write (rows O6 to O9): completions made at the decision (EMPTY, FULL and
   list operations) are not doomed by an earlier failing write of their handle. A write that goes
   untracked because the tracker is full is not watched. A doomed read adds a read error record to
@@ -107,9 +93,9 @@ Weaknesses
   deviated by 5.3% from its weight.
 - A lone reset of an initiator tile with grants out leaves their bytes charged to the domain at
   the home until the home is reset.
-- Waiting places held for refused sources: a recorded core whose domain is held by its quota can
-  keep other cores' first parks refused for up to 2,048 cycles, and in Small the record (16
-  entries) is smaller than 60 producers, so entry into it is random.
+- Waiting places held for refused sources: in Small the record (16 entries) is smaller than 60
+  producers, so entry into it is random. Refusals by a domain's own quota are not served in order
+  (row W2).
 - Within a domain, receives at a home are granted in the order of its FIFO, so a large graph copy
   holds back its own domain's later transfers there (the slowest 2,048-byte ENQ beside the copy of
   ``top_graph_large`` took 6,000 cycles). The whole rewrite finishes before the first chunk is

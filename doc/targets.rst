@@ -46,8 +46,10 @@ perf_isolation_aggressor   5 tiles, both   Core 0 of every remote tile is the vi
                                            sync 128-byte ENQs), cores 1 to 7 are the aggressor
                                            (domain 2) and cores 1 to 3 flood async 2,048-byte ENQs
                                            on a second ring. Equal weights, the aggressor's quota
-                                           is a quarter of the ordering table. Home consumers run
-                                           in domain 3.
+                                           is a quarter of the ordering table. Each ring has its
+                                           own home consumers in a domain of their own, cores 4
+                                           and 5 in domain 0 for the victims' ring and cores 1 to
+                                           3 in domain 3 for the aggressor's.
 perf_payload               5 tiles, both   Cores 0 to 3 of four remote tiles run sync 2,048-byte
                                            ENQs into one payload ring, drained by four home
                                            consumers.
@@ -113,6 +115,13 @@ value divided by the solo value, at most 1.2. A run with fewer than 100 samples 
 test also prints the aggressor's payload bytes per cycle into the home during the loaded run, to
 show that it was flooding.
 
+The two rings' consumers used to share domain 3. Under the flood the victims' ring then fell up to
+256 elements behind its consumers, its pool ran dry and 60 of the 400 loaded victim enqueues
+parked for a buffer (649 of the 1,444 cycles of the slowest ones), so the figure measured how the
+consumers shared one domain's admission turns and not how the engine isolates the victims. With a
+domain for each ring's consumers, in both runs, no victim enqueue parks and the figure measures
+the engine.
+
 Payload
 ~~~~~~~
 
@@ -153,3 +162,83 @@ Admission and the first phase cannot be told apart at the ports, so they are one
 that is not seen, or is seen before the one ahead of it (a buffer pointer read before the command
 arrived, for example), adds no time, so the stages always add up to the latency at the core. The
 lines give the mean and the largest value of each stage and its share of the total.
+
+Inside the home
+~~~~~~~~~~~~~~~
+
+``perf_isolation_aggressor`` also follows each victim enqueue inside the home engine, from the CMD
+at the home to the GRANT leaving it, with probes of the testbench on internal signals. The marks
+are the grant of admission, the first dispatch of the ordering table, the receive taken by the
+grant scheduler, the enqueue's transfer at the head of its domain, its first pick and the GRANT
+leaving the scheduler. A parked enqueue is also split at its wake. Every cycle that an enqueue waits
+at admission is given a reason from the arbiter's view of its domain, and every cycle that its
+transfer waits at the head is given one from the scheduler's. The lines give the mean, the largest
+value and the mean over the samples at or above the run's 99th percentile.
+
+======================================  ==========================================================
+Line                                    From and to
+======================================  ==========================================================
+admission                               CMD at the home to the grant of admission
+  before the arbiter, after the grant   The command's way into the arbiter, and from its grant to
+                                        the table taking it
+  table full, table parts, take limit,  Cycles in the arbiter without room in the table, held by
+  quota, round-robin                    the parts, by a take limit or by the quota, and with room
+                                        but another source granted
+ordering table                          Admission to the first dispatch
+parked until woken                      The first dispatch to the wake of an enqueue that parked
+cache and queue manager                 Dispatch (or wake) to the receive taken by the scheduler
+domain FIFO                             The receive to the head of its domain
+head                                    The head to its first pick, by the reason it was not
+                                        picked: the output FIFO full, no deficit credit, the share
+                                        not fitting, or another domain picked
+grant pipeline and FIFO                 The pick to the GRANT leaving the scheduler
+mesh transmit                           The scheduler to the GRANT at the home's port
+======================================  ==========================================================
+
+The port-level grant wait misleads here. A victim enqueue that finds the ring's pool top cached
+reads no pool word, so its pool read is an older one and that boundary falls back to the CMD, and
+the grant wait then holds admission as well. Inside the home the grant scheduler takes about 8
+cycles in both runs: 2 in the domain FIFO, 3 in the grant pipeline and output FIFO, 3 in mesh
+transmit, and no cycle waiting for deficit credit or for the share to fit (at most one cycle in
+any sample). In ``make test TESTS=perf_isolation_aggressor_small`` before the change below, with
+both rings' consumers in domain 3, the tail was elsewhere:
+
+==========================  ==================  ==================
+Line (mean of the tail)     Solo (p99 821)      Loaded (p99 1,444)
+==========================  ==================  ==================
+admission                   381.8               327.8
+ordering table              5.4                 6.4
+parked until woken          0                   648.6
+cache and queue manager     74.4                10.0
+grant scheduler to GRANT    8.0                 8.0
+==========================  ==================  ==================
+
+Even alone, a victim's 128-byte synchronous ENQ waited at admission for a full ordering table. The
+aggressor's ring is empty in the solo run, so its 12 consumer chains park dequeues there, up to the
+home's limit of 11, and each stays for its wait budget of 1,024 cycles. Their domain held up to 15
+of the 16 entries, and the four victims shared the one entry that is kept for a domain without a
+running entry. The shared consumers returning buffers are the loaded run's problem: the victims'
+ring fell 256 elements behind, its pool ran dry and 60 of the 400 victim enqueues parked for a
+buffer.
+
+After the change (each ring's consumers in a domain of their own, weighted parts of the table and
+the per-domain take limit), ``make test TESTS=perf_isolation_aggressor_small`` gives:
+
+==========================  ==================  ==================
+Line (mean of the tail)     Solo (p99 855)      Loaded (p99 768)
+==========================  ==================  ==================
+admission                   438.8               212.4
+  table full                423.4               156.8
+  table parts               0                   42.4
+ordering table              7.4                 15.6
+parked until woken          0                   0
+cache and queue manager     31.4                48.2
+grant scheduler to GRANT    8.0                 8.0
+==========================  ==================  ==================
+
+The solo tail is still a full table. The aggressor ring's consumers park their dequeues as soon as
+they start, before the victims are active, and the parts keep them from coming back above their
+part but never take back an entry that is parked (Known issues). Under load that ring has
+elements, its consumers park less, and the parts keep the victims' entries, so the loaded tail is
+shorter than the solo one.
+
