@@ -177,6 +177,7 @@ module aln_admission_arb
   // Stage 0: class choice
   logic [Classes-1:0][WeightWidth-1:0] weight_eff;
   logic [Classes-1:0] pend_eff, room, eligible, has_budget, candidates, rotated;
+  logic [NumDomains-1:0] table_room;
   logic [Classes-1:0][Kinds-1:0] kind_pend, kind_one;
   logic [Classes-1:0] lone_in_s2;
   logic [NumDomains-1:0] reserved;
@@ -255,15 +256,18 @@ module aln_admission_arb
 
   assign take_cap_room = take_cap_room_q;
 
-  // Weighted parts of the table. Each active domain keeps the entries it lacks to its part free
-  // of the other domains' commands, so a domain whose entries wait long (parked dequeues, payload
-  // enqueues) cannot fill the table that another domain's commands need. A domain below its part
-  // is limited only by the rules below, and the kept entry of a domain without a running entry
-  // stays exact, so the parts never stop a producer that its domain's waiters need.
+  // Weighted parts of the table. A domain whose command waits for room in the table keeps the
+  // entries it lacks to its part free of the commands of domains at or over their part, so a
+  // domain whose entries wait long (parked dequeues, payload enqueues) cannot fill the table that
+  // another domain's commands need. Only a domain that waits for room keeps its shortfall: while
+  // the take limit holds every domain's takes, the table has room and the parts must not turn
+  // into per-domain caps that would set the weighted shares. A domain below its part is limited
+  // only by the rules below, and the kept entry of a domain without a running entry stays exact,
+  // so the parts never stop a producer that its domain's waiters need.
   logic [NumDomains-1:0][OccWidth-1:0] occ_next, part_cap, shortfall;
   logic [OccWidth+ClassWidth:0] shortfall_sum;
   logic signed [AvailWidth+1:0] part_avail;
-  logic [NumDomains-1:0] part_short_q;
+  logic [NumDomains-1:0] part_short_q, table_wait_q;
   logic part_free_q, part_spare_q;
 
   // A free leaves one entry more and may add one to its domain's shortfall, so leaving it out
@@ -276,7 +280,8 @@ module aln_admission_arb
       // A quota below the part caps what the domain may use of it
       part_cap[d] = (quota_i[d] != '0 && OccWidth'(quota_i[d]) < part_i[d]) ? OccWidth'(quota_i[d])
                                                                              : part_i[d];
-      shortfall[d] = (active_o[d] && part_cap[d] > occ_next[d]) ? part_cap[d] - occ_next[d] : '0;
+      shortfall[d] = (table_wait_q[d] && part_cap[d] > occ_next[d]) ? part_cap[d] - occ_next[d]
+                                                                      : '0;
       shortfall_sum = shortfall_sum + (OccWidth + ClassWidth + 1)'(shortfall[d]);
     end
     part_avail = (AvailWidth + 2)'(TableEntries) - (AvailWidth + 2)'(used_q)
@@ -287,11 +292,13 @@ module aln_admission_arb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_short_q <= '0;
+      table_wait_q <= '0;
       part_free_q  <= 1'b1;
       part_spare_q <= 1'b1;
     end else begin
       for (int unsigned d = 0; d < NumDomains; d++) begin
         part_short_q[d] <= (shortfall[d] != '0);
+        table_wait_q[d] <= (|kind_pend[d]) && !table_room[d];
       end
       part_free_q  <= part_avail >= 1;
       part_spare_q <= part_avail >= 2;
@@ -340,8 +347,8 @@ module aln_admission_arb
         room[c] = (engine_occ_q == '0) ? (avail >= 0) : (avail >= 1);
       end else begin
         weight_eff[c] = (weight_i[c] == '0) ? WeightWidth'(1) : weight_i[c];
-        room[c] = (reserved[c] ? (avail >= 0) : (avail >= 1))
-                   && (reserved[c] || part_room[c])
+        table_room[c] = reserved[c] ? (avail >= 0) : (avail >= 1);
+        room[c] = table_room[c] && (reserved[c] || part_room[c])
                    && (quota_i[c] == '0
                        || (OccWidth + 1)'(occ_q[c]) + (OccWidth + 1)'(s2_valid_q
                            && s2_class_q == class_t'(c)) < (OccWidth + 1)'(quota_i[c]));

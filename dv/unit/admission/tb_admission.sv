@@ -781,6 +781,51 @@ module tb_admission;
     cfg.quota = '0;
   endtask
 
+  // Parts hold a domain over its part. Domain 0 fills the table while domain 1 holds two entries,
+  // then five commands of domain 1 wait for room, and each entry that domain 0 gives back goes to
+  // domain 1 until it reaches its part, although domain 0 keeps asking.
+  task automatic test_part_hold();
+    int part, freed, over;
+    $display("a domain over its part leaves freed entries to a domain below its part");
+    repeat (2100) @(negedge clk);
+    cfg.quota = '0;
+    hold_min = 5000;
+    hold_max = 5000;
+    send_q.push_back(make_cmd(source(100, 1), 1, OP_FETCH_ADD, region_base(1), 0));
+    send_q.push_back(make_cmd(source(101, 1), 1, OP_FETCH_ADD, region_base(1), 0));
+    repeat (50) @(negedge clk);
+    for (int s = 0; s < 2 * OtEntries; s++) begin
+      send_q.push_back(make_cmd(source((20 + s) % 100, 4), 0, OP_FETCH_ADD, region_base(0), 0));
+    end
+    repeat (400) @(negedge clk);
+    // Two active domains of equal weight share the table less the engine entry
+    part = (OtEntries - 1) / 2;
+    for (int s = 0; s < part; s++) begin
+      send_q.push_back(make_cmd(source(s, 2), 1, OP_FETCH_ADD, region_base(1), 0));
+    end
+    repeat (100) @(negedge clk);
+    // Each entry that domain 0 gives back while it stays at or over its part goes to domain 1
+    over = held_by(0) - part;
+    for (freed = 0; freed < over; freed++) begin
+      foreach (table_q[i]) begin
+        if (table_q[i].domain == 0 && !table_q[i].engine && table_q[i].free_at > cycle) begin
+          table_q[i].free_at = cycle;
+          break;
+        end
+      end
+      repeat (40) @(negedge clk);
+    end
+    if (held_by(0) != part || held_by(1) != 2 + over) begin
+      $error("domains 0 and 1 hold %0d and %0d entries after %0d left, expected %0d and %0d",
+             held_by(0), held_by(1), over, part, 2 + over);
+      errors++;
+    end
+    foreach (table_q[i]) table_q[i].free_at = cycle;
+    hold_min = 1;
+    hold_max = 4;
+    wait_idle(20000);
+  endtask
+
   // A domain over its part whose entries are all parked but one, with its producer waiting at
   // admission behind another domain's part: once the running entry leaves, the domain has no
   // running entry and its producer is admitted.
@@ -949,6 +994,7 @@ module tb_admission;
       test_take_room();
       test_take_isolation();
       test_part_quota();
+      test_part_hold();
       test_part_parked();
       test_graph_room();
       test_backpressure();
