@@ -145,8 +145,11 @@ of ``perf_isolation_weights_small`` instead of the weights.
 
 Each active domain also keeps a weighted part of the ordering table, computed by a second copy of
 the grant budget's share unit (``aln_mover_share``) from the table size less the engine entry. A
-domain at or above its part is granted only while the free entries leave out what every active
-domain lacks to its part. Parked dequeues are the case this is for: in
+domain at or above its part is granted only while the free entries leave out what the domains
+whose commands wait for room lack to their parts. A domain that does not wait for room keeps
+nothing: kept for every active domain, the shortfalls turned the parts into caps whenever the
+take limit held every domain's takes, and ``perf_isolation_weights_small`` gave the domain of
+weight 1 a share 7.5% above its weight. Parked dequeues are the case this is for: in
 ``perf_isolation_aggressor_small`` the idle consumers of the aggressor's ring parked up to 11
 dequeues, their domain held 15 of the 16 entries, and the four victims shared one kept entry. The
 part test and the per-domain take test are registered from the next counts, a cycle ahead of the

@@ -480,9 +480,10 @@ Cases for the waiting places
        source, so the sources whose hold ran out leave from the head of the record one per cycle
        and hold nothing meanwhile. The list therefore holds no place 2,048 cycles with a free place
        after its last refusal, in Large as in Small, and the specification states this bound.
-     - ``order_wait_w3`` and ``order_wait_w3_small`` (a full record, a new source refused while it
-       holds and admitted 2,068 cycles after the waiters left), ``order_table_reserve`` and
-       ``order_table_reserve_small`` (the holds of B and C run out together)
+     - ``order_wait_w3`` and ``order_wait_w3_small`` (a full record that never retries, a new
+       source refused at once and 1,988 cycles after the waiters began to leave, and waiting at
+       2,068), ``order_table_reserve`` and ``order_table_reserve_small`` (the holds of B and C run
+       out together)
    * - W4
      - Large. Sources A, B, C and D are recorded in that order. B and C wait while the free places
        outnumber the recorded sources, which leaves two holes. Then A waits, one place is free,
@@ -724,15 +725,16 @@ The change was reviewed from its description and the specification before it lan
        quota forbids it to use it.
      - medium
      - Fixed. A quota below the part caps the part. A domain whose waiting commands are all takes
-       held by its take limit still keeps its part, for its other commands, which the
-       specification now states.
+       held by its take limit has no command waiting for room, so it keeps nothing (T16).
      - ``admission`` and ``admission_small`` (domain 0 reaches the table less the kept entries
        beside domain 1 at its quota of 2)
    * - T11
      - A domain that has gone idle stays active for 2,048 cycles, so the others lose up to its
        part for that long.
      - low
-     - Stated in the specification with the bound. Workloads of one domain see no part of another.
+     - Fixed with T16: a domain keeps its shortfall only while one of its commands waits for room
+       in the table, so an idle domain keeps nothing. Its activity still counts in the sizes of
+       the other parts for 2,048 cycles, which the specification states.
      - ``perf_fair_t15_128_small``, ``perf_payload_small``, ``perf_isolation_weights_small``
    * - T12
      - A part ``floor((entries - 1) * w / W)`` would be a divide on signals.
@@ -770,6 +772,18 @@ The change was reviewed from its description and the specification before it lan
        Small and 17 in Large.
      - ``admission`` and ``admission_small`` (the aggressor holds the limit less one beside one
        active victim)
+   * - T16
+     - Found by measurement. With the shortfalls kept for every active domain, the take limit
+       holds 8 entries in Small while the parts of weights 1:2:4:8 add up to 15, so every domain
+       at its part waited, the parts acted as caps and the round-robin refilled early.
+       ``perf_isolation_weights_small`` gave domain 0 of weight 1 215 of 3,000 grants, 7.5% above
+       its share.
+     - high
+     - A domain keeps its shortfall only while a command of it waits for room in the table (the
+       flag is registered with the other part flags). While the table has room the parts do
+       nothing.
+     - ``perf_isolation_weights_small``, ``admission`` and ``admission_small`` (a domain over its
+       part leaves every freed entry to a domain below its part that waits for room)
 
 Cases for bad packets
 ---------------------

@@ -888,18 +888,19 @@ for its write responses.
 Each active domain also has a part of the table, ``max(1, floor((entries - 1) * w / W))`` with *w*
 its weight and *W* the sum of the weights of the active domains (a weight of 0 counts as 1). A
 domain is active while it has a command waiting at admission or an entry in the table, and for
-2,048 cycles after, so for 2,048 cycles after a domain's last command the others may find up to
-its part kept. A quota below the part caps it, because the domain could not use the rest. The
-entries that an active domain lacks to its part are kept free of the commands of domains that hold
-their part or more, so a domain whose entries wait long cannot take another domain's part. A
-domain below its part is not held by the parts, and neither is a domain without a running entry.
+2,048 cycles after. A quota below the part caps it, because the domain could not use the rest.
+While a command of a domain waits for room in the table, the entries that its domain lacks to its
+part are kept free of the commands of domains that hold their part or more, so a domain whose
+entries wait long cannot take another domain's part. A domain below its part is not held by the
+parts, and neither is a domain without a running entry. A domain whose commands do not wait for
+room keeps nothing, so the parts never act while the table has room (for example while the take
+limit holds every domain's takes).
 The parts follow a change of the active set or of a weight within four cycles, and every part in
 use comes from one active set. In those cycles a domain that has just become active keeps the
 part it had before, so the parts may add up to more than the table, which only holds back the
-domains at their part for those cycles. A domain whose waiting commands are all takes held by its
-take limit still keeps its part, for its other commands. For example, in Small
-with equal weights and three active domains, each part is 5 entries. A domain that holds 9 entries
-is not admitted another while one of the others holds 2 and the third none, because the 3 and 5
+domains at their part for those cycles. For example, in Small with equal weights and three active
+domains, each part is 5 entries. A domain that holds 9 entries is not admitted another while the
+commands of the two others wait for room and they hold 2 entries and none, because the 3 and 5
 entries that those two lack are kept for them.
 
 Commands from cores that take a buffer or a ring slot (ENQ, ENQ_PTR and POOL_POP) hold at most
