@@ -137,19 +137,20 @@ dry. The producers then parked or retried EMPTY, which took even more grants fro
 
 The take limit also applies per domain. The arbiter counts the takes of each domain in the table,
 which needs the domain of an entry that the table hands to the tracker, and keeps each domain
-active for takes for 2,048 cycles after its last one. A domain may hold the limit less one entry
-for each other active domain that has none, so an aggressor without a quota leaves a take entry for
-a victim that enqueues with gaps. We did not give each domain a weighted part of the takes, because
-in Small the parts of weights 1:2:4:8 come to 1, 1, 2 and 4 of 8 entries and would set the shares
-of ``perf_isolation_weights_small`` instead of the weights.
+active for takes for 2,048 cycles after its last one. While another active domain has none, a
+domain may hold the limit less one, so an aggressor without a quota leaves a take entry for a
+victim that enqueues with gaps. Keeping one entry for each such domain stopped the domain of weight
+8 in ``perf_isolation_weights_small`` at 5 or 6 of the 8 entries, and the round-robin's early
+refills then gave the domain of weight 1 a share 7.5% too high. Weighted parts of the takes would
+be worse, because in Small the parts of weights 1:2:4:8 come to 1, 1, 2 and 4 of 8 entries and
+would set the shares instead of the weights.
 
 Each active domain also keeps a weighted part of the ordering table, computed by a second copy of
 the grant budget's share unit (``aln_mover_share``) from the table size less the engine entry. A
 domain at or above its part is granted only while the free entries leave out what the domains
 whose commands wait for room lack to their parts. A domain that does not wait for room keeps
-nothing: kept for every active domain, the shortfalls turned the parts into caps whenever the
-take limit held every domain's takes, and ``perf_isolation_weights_small`` gave the domain of
-weight 1 a share 7.5% above its weight. Parked dequeues are the case this is for: in
+nothing, because while the take limit holds every domain's takes the parts of weights 1:2:4:8 (1,
+2, 4 and 8 of 15) would otherwise stop domains at their part although the table has room. Parked dequeues are the case this is for: in
 ``perf_isolation_aggressor_small`` the idle consumers of the aggressor's ring parked up to 11
 dequeues, their domain held 15 of the 16 entries, and the four victims shared one kept entry. The
 part test and the per-domain take test are registered from the next counts, a cycle ahead of the

@@ -653,18 +653,20 @@ Commands that take a buffer or a ring slot may hold at most half of the ordering
      - medium
      - The limit is one count over all domains, so it acts like a smaller table and the weighted
        round-robin over the domains with room is unchanged. The limit of each domain (T5) keeps
-       only one entry for each other active domain that holds none, so with four domains the domain
-       of weight 8 may still hold at least 5 of the 8 entries, about what the round-robin gives it
-       over one entry's residence. Weighted parts of the take entries were not used for this
-       reason: in Small they come to 1, 1, 2 and 4 entries and would set the shares themselves.
+       only one entry while another active domain holds none, so the domain of weight 8 may hold 7
+       of the 8 entries, more than the round-robin gives it over one entry's residence. One entry
+       for each such domain was tried first and stopped that domain at 5 or 6 entries, and the
+       early refills then gave domain 0 of weight 1 a share 7.5% too high
+       (``perf_isolation_weights_small``). Weighted parts of the take entries would be worse: in
+       Small they come to 1, 1, 2 and 4 entries and would set the shares themselves.
      - ``admission_small`` (weights 1:2:4:8 with ENQ_PTR), ``perf_isolation_weights_small``
    * - T5
      - An aggressor without a quota can hold every take entry, and a victim's enqueue then waits
        at admission for one of them to leave.
      - medium
      - Fixed. A domain is active for takes while it has one waiting or in the table and for 2,048
-       cycles after, and one domain holds at most the limit less one entry for each other active
-       domain that has none. A victim whose enqueues come with gaps therefore finds a take entry
+       cycles after, and while another active domain has none, one domain holds at most the limit
+       less one. A victim whose enqueues come with gaps therefore finds a take entry
        while an aggressor without a quota floods, and the weighted parts of the table keep the
        entry itself free (Admission in the specification).
      - ``admission`` and ``admission_small`` (no quotas, the aggressor's producers hold one entry
@@ -768,20 +770,22 @@ The change was reviewed from its description and the specification before it lan
      - With 16 active domains in Large and a take limit of 32, a flooder keeps 17. The formula and
        its floor should be stated.
      - low
-     - Stated in the specification: a domain's limit is never below ``limit - domains + 1``, 5 in
-       Small and 17 in Large.
+     - The rule is now one entry in all (T4), so a domain's limit is the limit less one while
+       another active domain has no take, 7 in Small and 31 in Large, as the specification
+       states. Several victim domains share that one entry.
      - ``admission`` and ``admission_small`` (the aggressor holds the limit less one beside one
        active victim)
    * - T16
-     - Found by measurement. With the shortfalls kept for every active domain, the take limit
-       holds 8 entries in Small while the parts of weights 1:2:4:8 add up to 15, so every domain
-       at its part waited, the parts acted as caps and the round-robin refilled early.
-       ``perf_isolation_weights_small`` gave domain 0 of weight 1 215 of 3,000 grants, 7.5% above
-       its share.
+     - Found by measurement. ``perf_isolation_weights_small`` gave domain 0 of weight 1 215 of
+       3,000 grants, 7.5% above its share, with the shortfalls kept for every active domain and
+       one take entry kept for each other active domain without a take. The take limit holds 8
+       entries in Small while the parts of weights 1:2:4:8 add up to 15, so a domain at its part
+       could wait although the table had room.
      - high
-     - A domain keeps its shortfall only while a command of it waits for room in the table (the
-       flag is registered with the other part flags). While the table has room the parts do
-       nothing.
+     - Two changes. A domain keeps its shortfall only while a command of it waits for room in the
+       table, so the parts do nothing while the table has room. That alone still gave 215 of
+       2,999 grants, so the take limit was the cause: it now keeps one entry in all (T4), and the
+       run gives at most 1.5% deviation.
      - ``perf_isolation_weights_small``, ``admission`` and ``admission_small`` (a domain over its
        part leaves every freed entry to a domain below its part that waits for room)
 

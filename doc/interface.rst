@@ -906,10 +906,9 @@ entries that those two lack are kept for them.
 Commands from cores that take a buffer or a ring slot (ENQ, ENQ_PTR and POOL_POP) hold at most
 half of the ordering table (8 entries in Small, 32 in Large), from admission until they leave the
 table, waiting ones included. A domain is active for these commands while it has one waiting at
-admission or in the table, and for 2,048 cycles after. One domain holds at most the limit less one
-entry for each other active domain that has none in the table, so a domain without a quota cannot
-hold every one of them. A domain's limit is therefore never below ``limit - domains + 1``, which is
-5 in Small and 17 in Large. While a domain's limit or the whole limit is reached, these commands wait
+admission or in the table, and for 2,048 cycles after. While another active domain has none in
+the table, one domain holds at most the limit less one (7 in Small, 31 in Large), so a domain
+without a quota cannot hold every one of them. While a domain's limit or the whole limit is reached, these commands wait
 at admission and the other commands of their domain are granted past them. The first of these commands granted
 after such a wait is the next one in round-robin order after the last of them that was granted,
 and the order over all sources goes on from there. Engine commands are outside this limit. For example, in Small with 8 enqueues waiting on an empty pool, a POOL_PUSH from a consumer

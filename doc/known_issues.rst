@@ -49,14 +49,16 @@ Weaknesses
 - Three reads that wait on overlapping writes fill a requester's read slots at the memory port, so
   its next, unrelated read waits behind them (row M2). Every access issues one cycle later than
   before the pick stage was added.
-- The take limit of a domain keeps one take entry for each other active domain, not a weighted
-  part (row T4), so several victims of one domain without a quota share that one entry beside an
-  aggressor without a quota.
+- The take limit of a domain keeps one take entry in all for the other active domains, not one
+  each or a weighted part (row T4), so the victims of several domains without a quota share that
+  one entry beside an aggressor without a quota.
 - The weighted parts of the ordering table are applied at admission and never take back an entry.
   A domain that parked many waiters while the others were idle keeps them until they are woken or
-  their budgets end. In the solo run of ``perf_isolation_aggressor_small`` this is most of the
-  victims' 99th percentile (423 of 855 cycles waiting for a full table, Target measurements). The
-  waiting places themselves (the home's limit of 11 or 47) are still shared by all domains.
+  their budgets end, and a domain keeps its shortfall only while one of its commands waits for
+  room, so a domain over its part takes back an entry whenever nobody waits at that moment. In
+  ``perf_isolation_aggressor_small`` this is most of the victims' 99th percentile (405 of 889
+  cycles solo and 247 of 783 loaded waiting for a full table, Target measurements). The waiting
+  places themselves (the home's limit of 11 or 47) are still shared by all domains.
 - Order after a failing write (rows O6 to O9): completions made at the decision (EMPTY, FULL and
   list operations) are not doomed by an earlier failing write of their handle. A write that goes
   untracked because the tracker is full is not watched. A doomed read adds a read error record to

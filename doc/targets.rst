@@ -222,23 +222,24 @@ ring fell 256 elements behind, its pool ran dry and 60 of the 400 victim enqueue
 buffer.
 
 After the change (each ring's consumers in a domain of their own, weighted parts of the table and
-the per-domain take limit), ``make test TESTS=perf_isolation_aggressor_small`` gives:
+the per-domain take limit), ``make test TESTS=perf_isolation_aggressor_small`` gives 0.88 times
+(p99 889 cycles solo, 783 loaded):
 
 ==========================  ==================  ==================
-Line (mean of the tail)     Solo (p99 855)      Loaded (p99 768)
+Line (mean of the tail)     Solo (p99 889)      Loaded (p99 783)
 ==========================  ==================  ==================
-admission                   438.8               212.4
-  table full                423.4               156.8
-  table parts               0                   42.4
-ordering table              7.4                 15.6
+admission                   420.0               264.0
+  table full                405.0               247.0
+  table parts               0                   1.8
+ordering table              7.4                 5.8
 parked until woken          0                   0
-cache and queue manager     31.4                48.2
-grant scheduler to GRANT    8.0                 8.0
+cache and queue manager     52.8                74.2
+grant scheduler to GRANT    8.0                 8.2
 ==========================  ==================  ==================
 
-The solo tail is still a full table. The aggressor ring's consumers park their dequeues as soon as
-they start, before the victims are active, and the parts keep them from coming back above their
-part but never take back an entry that is parked (Known issues). Under load that ring has
-elements, its consumers park less, and the parts keep the victims' entries, so the loaded tail is
-shorter than the solo one.
-
+No victim enqueue parks any more, and the loaded tail is shorter than the solo one. Both are still
+a full table. The aggressor ring's consumers park their dequeues on the empty ring for their whole
+wait budget and come back as soon as it ends, so their domain held up to 12 entries. The parts hold
+that domain back only while a victim waits for room at that moment, and they never take back an
+entry that is parked (Known issues). ``make test TESTS=perf_isolation_aggressor`` gives 1.03 times
+in Large (p99 660 cycles solo, 682 loaded).

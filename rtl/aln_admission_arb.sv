@@ -204,8 +204,10 @@ module aln_admission_arb
 
   // Per-domain take limit. A domain is active for takes while it has a take waiting or in the
   // table, and for 2,048 cycles after, so a domain whose enqueues come with gaps stays counted. A
-  // domain may hold at most the take limit less one entry for every other active domain that holds
-  // no take, so one domain without a quota never holds every take entry.
+  // domain may hold at most the take limit less one entry while another active domain holds no
+  // take, so one domain without a quota never holds every take entry. One entry for each such
+  // domain was tried first: it stopped the domain of weight 8 in perf_isolation_weights_small at
+  // 5 or 6 entries, and the early refills of the round-robin gave domain 0 a share 7.5% too high.
   //
   // Both this limit and the table parts below are registered a cycle ahead, from registered
   // counts only, to keep their adders off the pick. Each estimate errs towards holding back: the
@@ -234,8 +236,8 @@ module aln_admission_arb
     end
     take_none_count = DomCountWidth'($countones(take_none_next));
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      take_cap_next[d] = take_dom_next[d] + (OccWidth + 2)'(take_none_count)
-          - (OccWidth + 2)'(take_none_next[d]);
+      take_cap_next[d] = take_dom_next[d]
+          + (OccWidth + 2)'(take_none_count != DomCountWidth'(take_none_next[d]));
     end
   end
   always_ff @(posedge clk_i or negedge rst_ni) begin
