@@ -107,8 +107,8 @@ target that measured it.
 | hot queue, Large and Small | at most 8 cycles per enqueue | 7.0 cycles in both | `perf_hot_queue`, `perf_hot_queue_small` |
 | fair sharing, Large, 1, 4 and 15 producer tiles, 4, 128 and 2,048 bytes | Jain's index at least 0.99 | 0.9978 or more (lowest at 15 tiles, 4 bytes) | `perf_fair_t1_*`, `perf_fair_t4_*`, `perf_fair_t15_*` |
 | fair sharing, Small, 1, 4 and 15 producer tiles, 128 bytes | Jain's index at least 0.99 | 0.9984, 0.9999 and 0.9990 | `perf_fair_t1_128_small`, `perf_fair_t4_128_small`, `perf_fair_t15_128_small` |
-| weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
-| aggressor against victim p99 | at most 1.2 times solo | 1.05 times (Large), 1.84 times (Small, missed) | `perf_isolation_aggressor`, `_small` |
+| weighted shares 1:2:4:8 | within 5% | within 1.1% (Large), 1.5% (Small) | `perf_isolation_weights`, `_small` |
+| aggressor against victim p99 | at most 1.2 times solo | 1.03 times (Large), 0.88 times (Small) | `perf_isolation_aggressor`, `_small` |
 | payload rate | at least 85% of the link | 89.0% (Large), 88.4% (Small) | `perf_payload`, `perf_payload_small` |
 | clock, slow corner, Large | 1,739 ps | met with 16 ps to spare, 1,168,618 cells (layout estimate) | `make synth` |
 | line and branch coverage | 90% | 96.4% lines, 97.8% branches from 278 tests that passed in Verilator on an earlier tree of this round; the run failed (`doc/coverage.rst`) | `make coverage` |
