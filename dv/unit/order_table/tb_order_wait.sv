@@ -1,4 +1,4 @@
-// Directed cases of the waiting places on the wait engine alone, chosen by +CASE=w1 to w4
+// Directed cases of the waiting places on the wait engine alone, chosen by +CASE=w1 to w5
 module tb_order_wait;
   import aln_pkg::*;
 
@@ -294,6 +294,30 @@ module tb_order_wait;
     end
   endtask
 
+  // W5: a full record of sources whose domain is held by its own quota holds no place. Domain 1
+  // has quota 4 and three waiters, every record is of domain 1, and once the waiters of domain 0
+  // have left, as many new sources of domain 0 wait as there are free places.
+  task automatic case_w5();
+    int entry;
+    int places;
+    quota = '0;
+    quota[1] = QuotaWidth'(4);
+    fill(3, 1, 0);
+    fill(ParkLimit - 3, 0, 10);
+    for (int k = 0; k < ReserveDepth; k++) begin
+      expect_wait("W5 record", 200 + k, 1, 1'b0, entry);
+    end
+    places = 0;
+    while (waiter.size() != 3) begin
+      leave(waiter_of(0));
+      places++;
+    end
+    repeat (4) @(negedge clk);
+    for (int k = 0; k < places; k++) begin
+      expect_wait("W5 domain 0 beside quota-held records", 500 + k, 0, 1'b1, entry);
+    end
+  endtask
+
   initial begin
     string name;
     for (int i = 0; i < Entries; i++) begin
@@ -313,6 +337,7 @@ module tb_order_wait;
       "w2": case_w2();
       "w3": case_w3();
       "w4": case_w4();
+      "w5": case_w5();
       default: $fatal(1, "unknown case %s", name);
     endcase
     repeat (10) @(negedge clk);
