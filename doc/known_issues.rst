@@ -158,7 +158,7 @@ Weaknesses
 - One mutant is waived, with its reason in ``dv/mutants_waived.tsv``. The graph walk's type-wait
   row differs from the product only in the cycle in which the walk drains, which no specified
   outcome shows, and its equivalence runs gave no answer (Small in 1,914 s, Tiny in 1,500 s).
-  Three survivors were proved equivalent by equivalence runs and are listed in
+  Five survivors were proved equivalent by equivalence runs and are listed in
   ``dv/mutants_equivalent.tsv``. Two more survivors (the mesh receive side's abandon condition on a
   new bulk packet and the tracker's linger reload on a pick) were argued equivalent, and no
   equivalence run decided them (the mesh receive side's run does not hold even against itself).
