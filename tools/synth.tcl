@@ -57,6 +57,16 @@ if {[llength $sources] == 0} {
 
 set_thread_count $threads
 set_design_rules -same_polarity
+
+# SYNTH_KEEP_UNITS names modules that keep their border, each built in place with the times of the
+# whole design, so that cells and area can be counted per unit
+set keep_units {}
+if {[info exists ::env(SYNTH_KEEP_UNITS)]} {
+  set keep_units $::env(SYNTH_KEEP_UNITS)
+}
+if {[llength $keep_units] > 0} {
+  set_keep_hierarchy -in_place {*}$keep_units
+}
 foreach name [concat ALN_ASAP7_MACROS $defines] {
   read_rtl -define $name
 }
@@ -65,7 +75,13 @@ link_design $top
 read_sdc $sdc
 
 synthesize
-write_netlist $outdir/$top.v
+if {[llength $keep_units] > 0} {
+  write_netlist -flat -paths $outdir/$top.v
+  report_cell_usage
+} else {
+  write_netlist $outdir/$top.v
+}
+report_memories
 
 # Only the estimate counts the buffers that layout adds, so report_checks, which times the
 # netlist as written, is left out

@@ -19,3 +19,10 @@ tool-check:
 	@for tool in poppy gatesyn; do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool is not installed"; exit 1; }; \
 	done
+
+# Layout of units with the router flow, equivalence of the routed netlists, gate-level runs and
+# area per unit
+PNR_CMD := bash tools/pnr.sh
+EQUIV_CMD := bash tools/equiv.sh
+GATE_CMD := bash tools/gate_sim.sh
+AREA_CMD := bash tools/area.sh
