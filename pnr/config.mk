@@ -1,0 +1,54 @@
+# Layout of one engine unit on ASAP7 at 575 MHz, with its RAM wrappers on the fakeram macros.
+# PNR_UNIT names the unit's module and PNR_BUILD the build: large, small, or tiny, the reduced
+# size of aln_pkg (two tiles, four ordering table entries, eight cache lines).
+
+repo := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+PNR_BUILD ?= large
+ifeq ($(strip $(PNR_UNIT)),)
+  $(error PNR_UNIT must name the unit to lay out)
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)_$(PNR_BUILD)
+
+# Sources: every RTL file of the engine; elaboration starts at the unit
+export VERILOG_FILES = $(addprefix $(repo)/,$(shell grep '^rtl/.*\.sv$$' $(repo)/rtl/aln_files.f))
+export VERILOG_INCLUDE_DIRS = $(repo)/rtl/include
+build_define_small = -DALN_SMALL
+build_define_tiny = -DALN_TINY
+export VERILOG_DEFINES = -DALN_ASAP7_MACROS $(build_define_$(PNR_BUILD))
+export SDC_FILE = $(repo)/pnr/aln_unit.sdc
+
+# Corners: setup at the slow corner, hold at both
+export CORNER = WC
+export CORNERS = WC BC
+
+# RAM macros
+macros := fakeram7_64x256 fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeram7_256x32 \
+  fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(macros),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(macros),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement. Units have wide ports (the configuration alone has thousands of bits),
+# so pins take every track of two layers each way, and units with more pins than their cells
+# would give room for get a lower utilization below.
+utilization_aln_notify = 20
+export CORE_UTILIZATION = $(or $(utilization_$(PNR_UNIT)),30)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.20
+
+# Recovery and removal of the reset are timed from the clock tree on (see the SDC)
+export PRE_CTS_TCL = $(repo)/pnr/time_reset.tcl
+
+# Count of unrouted nets for pnr/check_reports.py
+export POST_FINAL_REPORT_TCL = $(repo)/pnr/route_check.tcl
