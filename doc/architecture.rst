@@ -766,3 +766,69 @@ to a slot that reserved room for it at launch, and DATA goes only where the rece
 into a buffer reserved first, so responses and bulk data always sink. One ordering table entry per
 home is kept for engine commands outside every quota, so a graph copy's receive at the destination
 always finds an entry.
+
+Area
+----
+
+The table gives the Large build by unit, as ``make area`` counts it on ASAP7 at the slow corner.
+That run synthesizes the engine as ``make synth`` does, but keeps each unit's border so that every
+cell can be counted to its unit. Areas include the RAM macros. The kept borders cost 4.6% more
+cells and 2.3% more area than the flat netlist of ``make synth`` (1,168,618 cells, 214,826
+flip-flops, 238,955 um2), which is the one that is timed.
+
+========================================  =========  ===========  =======  =========  =======
+Unit                                      Cells      Flip-flops   Macros   Area       Share
+                                                                           (um2)
+========================================  =========  ===========  =======  =========  =======
+Ordering table (``aln_order_table``)      245,098    27,108       14       36,567     15.0%
+Descriptor cache (``aln_desc_cache``)     139,260    24,786       14       34,739     14.2%
+Graph copy (``aln_graph_copy``)           76,485     17,054       77       32,937     13.5%
+Payload mover (``aln_payload_mover``)     172,093    32,579       23       32,184     13.2%
+Admission (``aln_admission``)             143,542    23,429       45       32,120     13.1%
+Core front end (``aln_core_fe``)          107,503    26,460       3        16,516     6.8%
+Registers (``aln_regs``)                  105,630    20,018       0        15,658     6.4%
+Memory port (``aln_mem_port``)            84,218     17,875       0        12,959     5.3%
+Queue manager (``aln_queue_mgr``)         63,079     11,150       11       12,062     4.9%
+Mesh adapter (``aln_mesh_adapter``)       35,133     8,175        14       8,368      3.4%
+Atomic sequencer (``aln_atomic_seq``)     30,326     4,390        10       6,695      2.7%
+Notification (``aln_notify``)             17,268     4,405        2        3,275      1.3%
+Cache maintenance (``aln_cache_maint``)   3,209      456          0        419        0.2%
+Top level and reset synchronizer          75         2            0        6          0.0%
+Engine (``aln_nma``)                      1,222,919  217,887      213      244,504    100.0%
+========================================  =========  ===========  =======  =========  =======
+
+Large register arrays
+---------------------
+
+Arrays over 4,096 bits belong in RAM macros, behind ``aln_ram_1p`` or ``aln_ram_1r1w``. The
+register-file macro that ``aln_ram_1r1w`` uses has one read port and one write port, so an array
+can move into it only if it is read at most once and written at most once in a cycle, and its
+reader can take the data one cycle after the address. It also cannot be reset as a whole.
+
+The Large build has four register arrays over 4,096 bits (counted from the flip-flops of ``make
+synth``). None of them is read only once a cycle, so none can move into a macro as the RTL stands.
+
+=======================================  ======  ========================================================
+Array                                    Bits    Accesses in one cycle
+=======================================  ======  ========================================================
+``aln_regs.window_q``                    13,184  Every window goes out to admission, which checks a
+                                                 handle against all windows of its domain at once. A
+                                                 write changes one field (base, limit or rights) of
+                                                 one window.
+``aln_desc_tags.tag_handle_q``           10,752  One write (the fill). The lookup reads one set, and
+                                                 the forwarding buffer, the writeback job, the unpin
+                                                 of an idle handle and the fault of a tracked write
+                                                 each read a way or a set in the same cycle.
+``aln_admission_arb.group_cnt_q``        7,344   Every counter is read each cycle by the pick, and
+                                                 several can change at once.
+``aln_admission_arb.class_q``            5,760   One write, but the class of every source is read
+                                                 each cycle to form the group bits.
+=======================================  ======  ========================================================
+
+In the tag array the flip-flops alone take about 3,100 um2, 9% of the descriptor cache, against
+550 um2 for the two 128-word register-file macros that would hold it. With its read multiplexers
+the move could save a tenth of the unit, but this count does not separate them. It would first
+need its readers brought down to one, for example by keeping a copy of the handle with each
+forwarding entry and each writeback job, and by making the unpin and fault matches wait for the
+lookup's read. Admission's arrays and the windows are read whole every cycle, so they stay in
+flip-flops.
