@@ -21,7 +21,7 @@ build_define_tiny = -DALN_TINY
 export VERILOG_DEFINES = -DALN_ASAP7_MACROS $(build_define_$(PNR_BUILD))
 export SDC_FILE = $(repo)/pnr/aln_unit.sdc
 
-# Corners: setup at the slow corner, hold at both
+# Corners: synthesis and placement aim at the slow one, and both are timed for setup and hold
 export CORNER = WC
 export CORNERS = WC BC
 
@@ -36,9 +36,13 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement. Units have wide ports (the configuration alone has thousands of bits),
-# so pins take every track of two layers each way, and units with more pins than their cells
-# would give room for get a lower utilization below.
+# so pins take every track of two layers each way, about 36 pins per um of die edge. Units with
+# more pins than their cells would give room for get a lower utilization below, with a tenth to
+# spare.
 utilization_aln_notify = 20
+utilization_aln_desc_lookup = 15
+utilization_aln_desc_forward = 24
+utilization_aln_desc_ops = 7
 export CORE_UTILIZATION = $(or $(utilization_$(PNR_UNIT)),30)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
