@@ -20,6 +20,9 @@ help:
 	@echo "make model     every model/*.m through rumur, five minutes each (outside CI)"
 	@echo "make synth     full-size synthesis of $(TOP) for ASAP7 with syn/aln_nma.sdc (outside CI)"
 	@echo "make mutants   every row of dv/mutants.tsv against its test"
+	@echo "make pnr       layout of the units in PNR_UNITS (unit or unit:small), then equivalence of each routed netlist (outside CI)"
+	@echo "make gate      Small-build netlist in the simulator: reset from X and one top-level test (outside CI)"
+	@echo "make area      cells, flip-flops and area per unit of the Large build (outside CI)"
 	@echo "make clean     remove build/"
 
 lint: lint-verilator lint-slang lint-format
@@ -74,3 +77,26 @@ mutants:
 
 clean:
 	rm -rf build
+
+# Layout, equivalence, gate-level runs and area per unit, outside CI
+PNR_UNITS ?= aln_notify aln_regs:small aln_cache_maint aln_core_fe_read aln_admission:tiny aln_fifo \
+  aln_desc_lookup aln_desc_forward aln_desc_ops aln_desc_miss aln_desc_miss_regs aln_desc_banks \
+  aln_desc_tags:small
+AREA_UNITS := aln_core_fe aln_mesh_adapter aln_admission aln_order_table aln_desc_cache \
+  aln_atomic_seq aln_queue_mgr aln_payload_mover aln_graph_copy aln_cache_maint aln_mem_port \
+  aln_notify aln_regs
+
+.PHONY: pnr gate area
+
+pnr:
+	@scripts/check_sources.sh rtl/aln_files.f
+	$(PNR_CMD) $(PNR_UNITS)
+	$(EQUIV_CMD) $(PNR_UNITS)
+
+gate:
+	@scripts/check_sources.sh rtl/aln_files.f
+	$(GATE_CMD)
+
+area:
+	@scripts/check_sources.sh rtl/aln_files.f
+	$(AREA_CMD) build/area $(AREA_UNITS)
