@@ -1,8 +1,11 @@
 #!/usr/bin/env bash
 # Equivalence of routed units with their RTL: tools/equiv.sh UNIT[:BUILD] ...
 # Takes the routed netlist (6_final.v) that tools/pnr.sh left in build/pnr/UNIT_BUILD, writes the
-# RTL as a reference with gatesyn --orfs -ref from the same config, and runs eqcheck from reset.
-# The RAM macros are compared at their pins. Only exit 0 of eqcheck is a proof; a difference, no
+# RTL as a reference with gatesyn --orfs -ref from the same config, and runs eqcheck from reset in
+# mode replace: every behaviour of the netlist must be one of the RTL. Registers without a reset
+# that synthesis turned into constants (FLOW-050) power up in the RTL in whatever state serves,
+# which mode reset would count as a difference on inputs that the unit never gets. The RAM macros
+# are compared at their pins. Only exit 0 of eqcheck is a proof; a difference, no
 # answer within the budget or a missing input fails the unit.
 set -uo pipefail
 
@@ -56,7 +59,7 @@ input_paths:
 verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [${liberty%, }]
-mode: reset
+mode: replace
 reset: {rst_ni: 0}
 reset_cycles: 2
 golden_x: dont_care
