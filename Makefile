@@ -90,8 +90,10 @@ AREA_UNITS := aln_core_fe aln_mesh_adapter aln_admission aln_order_table aln_des
 
 pnr:
 	@scripts/check_sources.sh rtl/aln_files.f
-	$(PNR_CMD) $(PNR_UNITS)
-	$(EQUIV_CMD) $(PNR_UNITS)
+	@status=0; \
+	  $(PNR_CMD) $(PNR_UNITS) || status=1; \
+	  $(EQUIV_CMD) $(PNR_UNITS) || status=1; \
+	  exit $$status
 
 gate:
 	@scripts/check_sources.sh rtl/aln_files.f
