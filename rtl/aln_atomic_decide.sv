@@ -1,8 +1,9 @@
 // Atomic sequencer, decision half: word select, low half and comparisons, then the high half
 //
 // Three stages take an operation from its line to a decision: the new line, a completion or park,
-// and the node accesses it needs with the record that its responses will use. The last stage
-// holds until the response half takes the decision.
+// and the node accesses it needs with the record that its responses will use. An operation that
+// issues accesses keeps the token, and its line waits in the record. The last stage holds until
+// the response half takes the decision.
 module aln_atomic_decide
   import aln_pkg::*;
   import aln_atomic_pkg::*;
@@ -365,7 +366,9 @@ module aln_atomic_decide
       endcase
     end
 
-    if (change) begin
+    // A node write keeps the token and leaves its line in the record until every write is
+    // answered, so no later atomic of the handle is decided behind a write that may fail.
+    if (change && !c_issue) begin
       c_done.line_write = 1'b1;
       c_done.release_token = 1'b1;
       c_done.line = line;
@@ -389,6 +392,8 @@ module aln_atomic_decide
 
   `ALN_ASSERT(FireWhenValid_A, dec_fire_i |-> b_valid_q)
   `ALN_ASSERT(AccessesWithIssue_A, b_valid_q |-> (c_issue == (c_accesses != 2'd0)))
+  `ALN_ASSERT(IssueKeepsToken_A,
+              b_valid_q && c_issue |-> !c_done.release_token && !c_done.complete && !c_done.park)
   `ALN_ASSERT(ExecStableWhileStalled_A, exec_valid_i && !exec_ready_o |=> exec_valid_i)
   `ALN_ASSERT_KNOWN(ExecValidKnown_A, exec_valid_i)
 

@@ -1,10 +1,10 @@
 // Atomic sequencer: counters, semaphores, linked stacks and linked-list queues held in a line
 //
 // Operations run through three decision stages (word select, low half, high half and decision).
-// Counter and semaphore operations finish there with the new line. Pushes and list enqueues
-// release the token with the new line and complete when their node writes are acknowledged, while
-// pops keep the token until the next pointer has been read, so the line they write back is still
-// current. Here we issue the node accesses and finish operations from their responses.
+// Counter and semaphore operations finish there with the new line. Pushes, list enqueues and pops
+// keep the token until every node access is answered and then write their line from the record,
+// so no later atomic of the handle is decided behind an open node write. Here we issue the node
+// accesses and finish operations from their responses.
 module aln_atomic_seq
   import aln_pkg::*;
   import aln_atomic_pkg::*;
@@ -285,14 +285,18 @@ module aln_atomic_seq
     unique case (t_ctx.kind)
       CTX_WRITES: begin
         r_done.complete = 1'b1;
+        r_done.line_write = 1'b1;
+        r_done.line = t_ctx.line;
         if (r_failed) begin
-          // The decision handed the line on with the token, and later operations may have
-          // changed it since, so we mark the fault and send no line.
+          // The decided line goes out with the fault, as a failing queue write that kept its
+          // token does. Every later operation of the handle then completes MEM_ERROR on it.
           r_done.status  = ST_MEM_ERROR;
           r_done.faulted = 1'b1;
+          r_done.result0 = '0;
           r_err_valid    = 1'b1;
         end else begin
           r_done.status = ST_OK;
+          r_done.release_token = 1'b1;
         end
       end
       default: begin
@@ -352,8 +356,8 @@ module aln_atomic_seq
   `ALN_ASSERT_STABLE(MemWdataStable_A, mem_wdata_valid_o, mem_wdata_ready_i, mem_wdata_o)
   `ALN_ASSERT_KNOWN(DoneValidKnown_A, done_valid_o)
   `ALN_ASSERT_KNOWN(MemValidKnown_A, {mem_req_valid_o, mem_wdata_valid_o, mem_rsp_valid_i})
-  `ALN_ASSERT(FailedWriteSendsNoLine_A,
-              r_done_valid && t_ctx.kind == CTX_WRITES && r_failed |-> !r_done.line_write)
+  `ALN_ASSERT(FailedWriteFaults_A,
+              r_done_valid && t_ctx.kind == CTX_WRITES && r_failed |-> r_done.faulted)
   `ALN_COVER(PairedWrites_C, req_fire && issue_head.pair)
   `ALN_COVER(FailedNodeWrite_C, r_done_valid && t_ctx.kind == CTX_WRITES && r_failed)
 

@@ -4,7 +4,8 @@
 // operation per handle holds the token, written lines loop back into the next dispatch, and the
 // memory model answers with random latency and optional SLVERR. Results, lines and the final
 // node chains in memory are checked against a reference model of counters, semaphores, stacks and
-// lists.
+// lists. A failing node write faults its handle in the model, and every operation of the handle
+// dispatched after it must complete MEM_ERROR with zero result words.
 module tb_atomic_seq;
   import aln_pkg::*;
 
@@ -31,6 +32,7 @@ module tb_atomic_seq;
     logic [63:0]   popped_node;
     bit            refused;
     bit            saw_fault;
+    longint        seq;
   } pending_t;
 
   logic clk_i = 1'b0;
@@ -99,8 +101,13 @@ module tb_atomic_seq;
   aln_gaddr_t handle_addr[Handles];
   aln_line_t line_of[Handles];
   bit faulted_of[Handles];
-  bit poisoned[Handles];
   int token_holder[Handles];
+
+  // Token order per handle, and the faults the model expects from failing node writes
+  longint op_seq = 0;
+  longint last_seq[Handles];
+  bit model_fault[Handles];
+  int writes_out[OtEntries];
 
   // Reference model
   logic [63:0] ref_words[Handles][8];
@@ -263,8 +270,10 @@ module tb_atomic_seq;
   int pick_handle;
 
   // Follow mode: each round is a STACK_PUSH whose node write fails and, a few cycles behind it on
-  // the same handle, a FETCH_ADD, a CAS, a second push and a pop in random order. Words 3 and 4 of
-  // the stack line are free for the counter operations.
+  // the same handle, a FETCH_ADD, a CAS, a second push and a pop in random order. Every one of
+  // them comes after the failing push in token order, so all four complete MEM_ERROR and change
+  // neither the line nor memory. Words 3 and 4 of the stack line are free for the counter
+  // operations.
   int unsigned follow_rounds = 0;
   int unsigned rounds_done = 0;
   aln_cmd_t script[$];
@@ -272,6 +281,8 @@ module tb_atomic_seq;
   int failed_entry = -1;
   logic [63:0] failed_node;
   logic [63:0] failed_node_word;
+  logic [63:0] second_node;
+  logic [63:0] second_node_word;
   bit round_active = 1'b0;
   int unsigned follow_checked = 0;
 
@@ -303,9 +314,11 @@ module tb_atomic_seq;
     follow.push_back(cmd);
     cmd = stack_cmd(OP_STACK_PUSH);
     cmd.operand0 = owned_nodes[Stack].pop_front();
+    second_node = cmd.operand0;
+    second_node_word = mem_read(second_node[35:0]);
     follow.push_back(cmd);
     follow.shuffle();
-    // The pop comes after the second push, so that it takes a node whose link was written
+    // The pop comes after the second push, so that it would take that node if it ran
     for (int i = 0; i < follow.size(); i++) begin
       if (follow[i].opcode == OP_STACK_PUSH) begin
         follow.insert($urandom_range(i + 1, follow.size()), stack_cmd(OP_STACK_POP));
@@ -319,6 +332,7 @@ module tb_atomic_seq;
 
   // Between rounds the handle is taken back as DESC_INVALIDATE and a refill would: the line as
   // the sequencer left it, the fault cleared, and the failed node's link repaired by software.
+  // The failing push is the last change of the round, so its node heads the stack.
   task automatic end_round();
     int h;
     h = Stack;
@@ -337,6 +351,15 @@ module tb_atomic_seq;
              mem_read(failed_node[35:0]));
       errors++;
     end
+    if (mem_read(second_node[35:0]) != second_node_word) begin
+      $error("round %0d: the push behind the failing one wrote its node", rounds_done);
+      errors++;
+    end
+    if (ref_chain[h].size() == 0 || ref_chain[h][0] != failed_node) begin
+      $error("round %0d: the model's stack is not headed by the failed node", rounds_done);
+      errors++;
+    end
+    owned_nodes[h].push_back(second_node);
     // The failed node is still on the chain. Its link must name the node below it.
     for (int i = 0; i < ref_chain[h].size(); i++) begin
       if (ref_chain[h][i] == failed_node) begin
@@ -344,6 +367,7 @@ module tb_atomic_seq;
       end
     end
     faulted_of[h] = 1'b0;
+    model_fault[h] = 1'b0;
     rounds_done++;
     round_active = 1'b0;
   endtask
@@ -386,7 +410,9 @@ module tb_atomic_seq;
     exec.line_valid <= 1'b1;
     exec.faulted <= faulted_of[h];
     exec.line <= line_of[h];
-    entries[e].saw_fault = faulted_of[h];
+    entries[e].saw_fault = model_fault[h];
+    entries[e].seq = ++op_seq;
+    last_seq[h] = op_seq;
     token_holder[h] = e;
   endtask
 
@@ -428,7 +454,9 @@ module tb_atomic_seq;
     exec.line_valid <= 1'b1;
     exec.faulted <= faulted_of[h];
     exec.line <= line_of[h];
-    entries[e].saw_fault = faulted_of[h];
+    entries[e].saw_fault = model_fault[h];
+    entries[e].seq = ++op_seq;
+    last_seq[h] = op_seq;
     token_holder[h] = e;
   endtask
 
@@ -436,7 +464,7 @@ module tb_atomic_seq;
     int e, h;
     e = int'(exec.op.entry);
     h = entries[e].handle;
-    if (!faulted_of[h] && !poisoned[h] && line_of[h] != words_line(h)) begin
+    if (line_of[h] != words_line(h)) begin
       $error("handle %0d line differs from the model: %h %h / %h %h", h, line_of[h][63:0], line_of[h][127:64], ref_words[h][0], ref_words[h][1]);
       errors++;
     end
@@ -460,6 +488,11 @@ module tb_atomic_seq;
     end
     if (done.line_write) line_of[h] = done.line;
     if (done.faulted) faulted_of[h] = 1'b1;
+    if ((done.release_token || done.complete || done.park) && writes_out[e] != 0) begin
+      $error("entry %0d %s passes the token on with %0d node writes unanswered", e,
+             entries[e].cmd.opcode.name(), writes_out[e]);
+      errors++;
+    end
     if ((done.release_token || done.complete || done.park) && token_holder[h] == e) begin
       token_holder[h] = -1;
     end
@@ -478,15 +511,19 @@ module tb_atomic_seq;
           ref_words[h][1] = entries[e].popped_node;
         end
       end else begin
-        if (done.status != ST_MEM_ERROR || !done.faulted) begin
-          $error("entry %0d: failed write answered %s", e, done.status.name());
+        // The line goes out as decided, and the model kept the operation's change
+        if (done.status != ST_MEM_ERROR || !done.faulted || !done.line_write
+            || done.result0 != 0 || done.result1 != 0) begin
+          $error("entry %0d: failed write answered %s faulted %0d line %0d r0 %h r1 %h", e,
+                 done.status.name(), done.faulted, done.line_write, done.result0, done.result1);
           errors++;
         end
-        if (follow_rounds == 0) poisoned[h] = 1'b1;
       end
       injected[e] = 1'b0;
-    end else if (poisoned[h]) begin
-      // Not predicted after a failed write on the handle
+    end else if (entries[e].saw_fault && (done.result0 != 0 || done.result1 != 0)) begin
+      $error("entry %0d %s on a faulted handle gave results %h %h, expected zero", e,
+             entries[e].cmd.opcode.name(), done.result0, done.result1);
+      errors++;
     end else if (done.status != entries[e].status || done.park != entries[e].parkable
         || (entries[e].check_result0 && done.result0 != entries[e].result0)) begin
       $error("entry %0d %s: %s park %0d r0 %h, model %s park %0d r0 %h", e,
@@ -504,13 +541,22 @@ module tb_atomic_seq;
 
   // Memory step, then the handles of dropped writes and the tags of failed responses
   task automatic memory_cycle();
+    if (mem_req_valid && mem_req_ready && mem_req.write) writes_out[int'(mem_req.tag)]++;
+    if (mem_rsp_valid && mem_rsp_ready && mem_rsp.write) writes_out[int'(mem_rsp.tag)]--;
     u_mem.step();
-    // Poison the handle when its write is dropped, not when the error reaches the sequencer,
-    // because the token has moved on and the next operation can read the stale word before that
+    // A dropped node write faults its handle in the model. The writing operation still holds the
+    // token, so nothing later on the handle may have been dispatched yet.
     while (u_mem.dropped_writes.size() > 0) begin
       int e;
+      int h;
       e = u_mem.dropped_writes.pop_front();
-      if (follow_rounds == 0) poisoned[entries[e].handle] = 1'b1;
+      h = entries[e].handle;
+      if (last_seq[h] != entries[e].seq) begin
+        $error("handle %0d: operations were dispatched behind the unanswered write of entry %0d",
+               h, e);
+        errors++;
+      end
+      model_fault[h] = 1'b1;
     end
     if (mem_rsp_valid && mem_rsp_ready && mem_rsp.error) injected[int'(mem_rsp.tag)] = 1'b1;
   endtask
@@ -519,11 +565,12 @@ module tb_atomic_seq;
   task automatic check_chains();
     for (int h = Stack; h <= List; h++) begin
       logic [63:0] node;
-      if (poisoned[h] || faulted_of[h]) continue;
       if (line_of[h] != words_line(h)) begin
         $error("handle %0d final line differs from the model", h);
         errors++;
       end
+      // The head of a faulted handle can be a node whose link was never stored
+      if (model_fault[h]) continue;
       node = line_of[h][63:0];
       for (int i = 0; i < ref_chain[h].size(); i++) begin
         if (node != ref_chain[h][i]) begin
@@ -556,7 +603,8 @@ module tb_atomic_seq;
       for (int i = 0; i < 8; i++) ref_words[h][i] = {$urandom, $urandom};
       token_holder[h] = -1;
       faulted_of[h] = 1'b0;
-      poisoned[h] = 1'b0;
+      model_fault[h] = 1'b0;
+      last_seq[h] = 0;
     end
     ref_words[Semaphore][1] = 64'd3;
     ref_words[Semaphore][0] = 64'd1;
@@ -575,6 +623,7 @@ module tb_atomic_seq;
     for (int e = 0; e < OtEntries; e++) begin
       free_entries.push_back(e);
       injected[e] = 1'b0;
+      writes_out[e] = 0;
       entries[e].valid = 1'b0;
     end
 
