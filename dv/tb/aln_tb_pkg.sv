@@ -955,6 +955,9 @@ package aln_tb_pkg;
     // pushed or returned to it
     bit pool_values[aln_gaddr_t][logic [63:0]];
 
+    // Values each ring's slots have held, by ring handle
+    bit ring_values[aln_gaddr_t][logic [63:0]];
+
     function void track_pool(aln_gaddr_t handle);
       aln_gaddr_t base;
       logic [31:0] top;
@@ -965,6 +968,27 @@ package aln_tb_pkg;
       for (int i = 0; i < int'(capacity); i++) begin
         pool_values[handle][rd64(base + aln_gaddr_t'(8 * i))] = 1'b1;
       end
+    endfunction
+
+    // Slots and pool of a payload ring hold the ring's buffers between them. Enqueues that
+    // overlap publish in either order, and a DEQ that fails on its destination returns its
+    // buffer without naming it, so which buffer went back can differ from the model. Where
+    // head, tail and base agree with memory, the live slots' buffers are therefore counted with
+    // the pool entries, and each live slot must hold a value that the ring has held.
+    function bit ring_shares_pool(aln_gaddr_t handle);
+      aln_ring_desc_t ring;
+      aln_ring_desc_t mem_ring;
+      aln_line_t mem_line;
+      if (!ring_values.exists(handle) || !pool_values.exists(handle)) return 1'b0;
+      if (no_compare.exists(handle)) return 1'b0;
+      ring = aln_ring_desc_t'(rd_line(handle));
+      for (int w = 0; w < WordsPerLine; w++) begin
+        mem_line[64*w+:64] = mem_read64(handle + aln_gaddr_t'(8 * w));
+      end
+      mem_ring = aln_ring_desc_t'(mem_line);
+      return ring_walk_ok(ring) && ring.flags[RingFlagPayload]
+          && mem_ring.ring_base == ring.ring_base && mem_ring.slots_log2 == ring.slots_log2
+          && mem_ring.head == ring.head && mem_ring.tail == ring.tail;
     endfunction
 
     // Concurrent pushes to one pool take either order and nothing in their results shows
@@ -1035,6 +1059,19 @@ package aln_tb_pkg;
           end
         end
 
+        if (ring_shares_pool(handle)) begin
+          aln_ring_desc_t ring;
+          ring = aln_ring_desc_t'(rd_line(handle));
+          for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
+            logic [63:0] seen;
+            logic [63:0] expected;
+            seen = 64'(mem_read64(slot_addr(ring, i)) & 64'hffff_ffff_ffff);
+            expected = 64'(rd64(slot_addr(ring, i)) & 64'hffff_ffff_ffff);
+            count[seen] = count.exists(seen) ? count[seen] + 1 : 1;
+            count[expected] = count.exists(expected) ? count[expected] - 1 : -1;
+          end
+        end
+
         // Both arrays ahead of the error, because the simulator may stop at the first one
         if (!g_quiet && count.find_first_index(x) with (x != 0).size() > 0) begin
           $display("  pool %h top %0d, entry: memory, model", handle, top);
@@ -1045,8 +1082,9 @@ package aln_tb_pkg;
         end
         foreach (count[value]) begin
           if (count[value] != 0) begin
-            tb_error($sformatf("%s: pool %h holds buffer %h %0d times more than the model",
-                               label, handle, value, count[value]));
+            tb_error($sformatf("%s: pool %h%s holds buffer %h %0d times more than the model",
+                               label, handle, ring_shares_pool(handle) ? " with its slots" : "",
+                               value, count[value]));
             failures++;
           end
         end
@@ -1058,9 +1096,6 @@ package aln_tb_pkg;
       end
       return failures;
     endfunction
-
-    // Values each ring's slots have held, by ring handle
-    bit ring_values[aln_gaddr_t][logic [63:0]];
 
     function void track_ring(aln_gaddr_t handle);
       aln_ring_desc_t ring;
@@ -1076,8 +1111,9 @@ package aln_tb_pkg;
     endfunction
 
     // Enqueues that overlap in time publish in an order that no later result need reveal, so
-    // the live slots are compared as a multiset and each stale slot must hold a value that the
-    // ring has held. Head, tail and every other byte are compared exactly.
+    // the live slots are compared as a multiset, or with the pool where the ring shares its
+    // buffers with one, and each stale slot must hold a value that the ring has held. Head,
+    // tail and every other byte are compared exactly.
     function int compare_rings(string label, ref bit skip[aln_gaddr_t], input bit adopt = 1'b0);
       int failures;
       failures = 0;
@@ -1088,6 +1124,7 @@ package aln_tb_pkg;
         aln_line_t mem_line;
         int count[logic [63:0]];
         int slots;
+        bit shared;
         if (adopt && faulted_since.exists(handle)) continue;
         earlier = failures;
         if (no_compare.exists(handle)) continue;
@@ -1101,6 +1138,7 @@ package aln_tb_pkg;
             || mem_ring.tail != ring.tail) begin
           continue;
         end
+        shared = ring_shares_pool(handle);
         slots = 1 << ring.slots_log2;
         for (int i = 0; i < slots; i++) begin
           aln_gaddr_t addr;
@@ -1110,7 +1148,13 @@ package aln_tb_pkg;
           seen = mem_read64(addr);
           expected = rd64(addr);
           for (int b = 0; b < 8; b++) skip[addr + aln_gaddr_t'(b)] = 1'b1;
-          if (32'(i - int'(ring.head)) % 32'(slots) < ring.tail - ring.head) begin
+          if (32'(i - int'(ring.head)) % 32'(slots) < ring.tail - ring.head && shared) begin
+            if (seen != expected && !ring_values[handle].exists(seen)) begin
+              tb_error($sformatf("%s: ring %h live slot %0d holds %h, never enqueued", label,
+                                 handle, i, seen));
+              failures++;
+            end
+          end else if (32'(i - int'(ring.head)) % 32'(slots) < ring.tail - ring.head) begin
             count[seen] = count.exists(seen) ? count[seen] + 1 : 1;
             count[expected] = count.exists(expected) ? count[expected] - 1 : -1;
           end else if (seen != expected && !ring_values[handle].exists(seen)) begin

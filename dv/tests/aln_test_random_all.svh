@@ -791,36 +791,49 @@
     while (ra_cores_running > 0 || ra_reset_running) cycles(8);
   endtask
 
-  // The caller counts the core in ra_cores_running before it forks it
-  task automatic ra_core(int tile, int core, int operations);
-    for (int i = 0; i < operations; i++) begin
-      automatic int home;
-      while (ra_blocked == tile) cycles(8);
-      home = ra_pick_home();
-      ra_core_ops[ra_key(tile, core)]++;
-      ra_live++;
-      ra_involving[tile]++;
-      ra_involving[home]++;
-      if ($urandom_range(2) == 0) begin
-        // Leave it running and go on, as an async launch does
-        fork
-          begin
-            ra_operation(tile, core, home, 1'b1);
-            ra_involving[tile]--;
-            ra_involving[home]--;
-            ra_live--;
-          end
-        join_none
-      end else begin
-        ra_operation(tile, core, home, 1'b0);
-        ra_involving[tile]--;
-        ra_involving[home]--;
-        ra_live--;
+  // Loop of one core. It runs as a method of an object of its own, because Verilator keeps one
+  // set of locals for all concurrent calls of a task outside a class that contains a fork, and
+  // every core would then run with the tile, core and loop count of the last one. The caller
+  // counts the core in ra_cores_running before it forks the loop.
+  class ra_core_loop;
+    int tile;
+    int core;
+
+    function new(int tile, int core);
+      this.tile = tile;
+      this.core = core;
+    endfunction
+
+    task run(int operations);
+      for (int i = 0; i < operations; i++) begin
+        automatic int home;
+        while (ra_blocked == tile) cycles(8);
+        home = ra_pick_home();
+        ra_core_ops[ra_key(tile, core)]++;
+        ra_live++;
+        ra_involving[tile]++;
+        ra_involving[home]++;
+        if ($urandom_range(2) == 0) begin
+          // Leave it running and go on, as an async launch does
+          fork
+            begin
+              ra_operation(tile, core, home, 1'b1);
+              ra_involving[tile]--;
+              ra_involving[home]--;
+              ra_live--;
+            end
+          join_none
+        end else begin
+          ra_operation(tile, core, home, 1'b0);
+          ra_involving[tile]--;
+          ra_involving[home]--;
+          ra_live--;
+        end
+        cycles($urandom_range(12));
       end
-      cycles($urandom_range(12));
-    end
-    ra_cores_running--;
-  endtask
+      ra_cores_running--;
+    endtask
+  endclass
 
   // One tile's engine reset alone while the others keep working among themselves
   task automatic ra_lone_reset(int which, string label);
@@ -1267,11 +1280,16 @@
       for (int home = 0; home < g_num_tiles; home++) ra_round_errors(home);
       for (int t = 0; t < g_num_tiles; t++) begin
         for (int c = 0; c < LocalCores; c++) begin
-          automatic int tile = t;
-          automatic int core = c;
+          automatic ra_core_loop loop;
+          automatic string state;
+          // The new object draws its seed from this thread, so the thread's state is put back
+          // to keep the stimulus of the seed
+          state = process::self().get_randstate();
+          loop = new(t, c);
+          process::self().set_randstate(state);
           ra_cores_running++;
           fork
-            ra_core(tile, core, operations);
+            loop.run(operations);
           join_none
         end
       end
