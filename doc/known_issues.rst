@@ -40,13 +40,15 @@ Failing tests
      - Reason
    * - ``perf_isolation_aggressor_small``
      - Missed target, above.
-   * - ``top_random_all_s3_small``
-     - The test's model is wrong here, not the design. Two ENQs on one payload ring overlap, so
-       their results allow either order of publishing, and the model picks the other order than
-       the design. A later DEQ then fails on its destination write and returns its buffer, and
-       since result0 is not defined on MEM_ERROR the model cannot tell which buffer came back. A
-       replay by hand of the completions gives the pool that memory holds. The model should
-       compare a ring's embedded pool and the buffers of its live slots as one multiset.
+   * - ``top_fault_atomic``, ``top_fault_atomic_small``
+     - Waits for the RTL fix. A STACK_PUSH whose node write fails is followed on the same line by
+       FETCH_ADD, CAS, STACK_PUSH, FETCH_ADD and STACK_POP from the same core. The specification
+       (Errors) has every operation that is decided behind a failing structure write complete
+       MEM_ERROR with zero result words, and its result wait until that write is answered. The
+       atomics decided before the fault is marked complete OK with their results instead, and with
+       the home's write responses held their results leave before the failing write is answered
+       (in Small the first FETCH_ADD completed 247 cycles before the failing push). The line that DESC_INVALIDATE writes back keeps
+       every change of the later atomics in both builds, so no later decision is undone.
 
 Weaknesses
 ----------
@@ -60,11 +62,8 @@ Weaknesses
   bound. The assertion ``MissProgress_A`` gives a miss 50,000 cycles, so a longer hold of an
   initiator's memory would fire it with no fault at the home. ``top_grant_pile`` (eight rings in
   one set, the initiator's memory held) passes since held operations no longer pin their lines.
-- Under Verilator (``make coverage``) the ten random tests stop in their first round: forked
-  threads of the core loop appear to run with the last loop values, so one core launches a second
-  synchronous command while its first is out and the launch is refused. The cause is inferred from
-  per-core counts and not fixed. ``top_graph_large`` needs two and a half to four hours in
-  Verilator and runs into the coverage run's 2,400-second limit.
+- ``top_graph_large`` needs two and a half to four hours in Verilator and runs into the coverage
+  run's 2,400-second limit.
 - Three reads that wait on overlapping writes fill a requester's read slots at the memory port, so
   its next, unrelated read waits behind them (row M2). Every access issues one cycle later than
   before the pick stage was added.
@@ -87,8 +86,11 @@ Weaknesses
   its array alone (base, capacity and entries that the pool has held), because operations decided
   before the fault showed may have moved its top. An OK push lost on a faulted pool is therefore
   found only by ``top_fault_pool_push``. The scoreboard's search draws from the test's random
-  state, so a change to the scoreboard shifts the stimulus of later rounds. By reading, the atomic sequencer writes its line again on
-  a failed write, which can undo a later decision on that handle (no test). The ordering table's
+  state, so a change to the scoreboard shifts the stimulus of later rounds. The atomic sequencer
+  was read to write its line again on a failed write, which could undo a later decision on that
+  handle. ``top_fault_atomic`` found no such undo in either build, with later atomics decided both
+  before and after the fault was marked, but it covers only the node write of STACK_PUSH and
+  atomics from one core. The ordering table's
   pass-on retries the next waiting head of a list when a woken entry does not park, against the
   specification's rule that only heads whose need is met are retried, which costs retries and
   latency only.

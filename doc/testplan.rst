@@ -240,6 +240,22 @@ top_fault_pool_push      A POOL_POP whose array read fails, on a pool of capacit
                          a POOL_PUSH on that pool launched 0 to 128 cycles later (twelve pools).
                          The pop completes MEM_ERROR, the push OK or MEM_ERROR, and the top that
                          DESC_INVALIDATE writes back is 4 plus one for an OK push.
+top_fault_maint          A failing write of each kind, with a DESC_FLUSH and a DESC_INVALIDATE of its
+                         handle right behind it: a STACK_PUSH whose node write fails, an ENQ_PTR on
+                         a ring whose slot write fails, an ENQ_PTR on a list queue whose link write
+                         into the tail fails and a POOL_PUSH whose array write fails. When one core
+                         launches all three, the flush and the invalidate complete MEM_ERROR, and
+                         with 300-cycle memory they complete no earlier than the failing write. From
+                         three cores on both tiles the statuses must fit an admission order. The
+                         line written back must hold the failing operation's change, and a line that
+                         software rewrites after the invalidate must serve the next operation.
+top_fault_atomic         A STACK_PUSH whose node write fails, then FETCH_ADD, CAS, STACK_PUSH,
+                         STACK_POP and FETCH_ADD on the same line from the same core, 0 to 8 cycles
+                         apart. Each later atomic must complete MEM_ERROR with zero result words.
+                         The line and nodes that DESC_INVALIDATE writes back must equal the model
+                         after the failing push and some first k of the later atomics, and all of
+                         them at 300-cycle memory, where each is decided while the failing write is
+                         out.
 top_graph_maint          GRAPH_WRITEBACK and GRAPH_INVALIDATE from each tile on a graph of four
                          objects (a cycle, a self-loop, a shared child, an object across three
                          lines, two objects in one line) with an unreachable object beside it.
@@ -354,6 +370,12 @@ buffer that the pool held at some time. Ring slots are treated the same way, bec
 overlap in time publish in an order that no later dequeue need reveal. The live slots between head
 and tail are compared as a multiset, and every other slot must hold a value that the ring has held.
 Tops, heads, tails and every other byte are compared exactly.
+
+A payload ring holds its buffers in its slots and its embedded pool together. When two enqueues
+publish in the other order than the model chose and a later DEQ then fails on its destination,
+the buffer that goes back to the pool is another one in the model, and result 0 of a MEM_ERROR does
+not name it. The buffers of the live slots are therefore counted together with the pool entries
+below top as one multiset, and each live slot must hold a value that the ring has held.
 
 A dequeue with a wait budget may take its first phase before the enqueue that later wakes it, so
 the scoreboard orders an enqueue before the dequeue that received its value only when the dequeue

@@ -410,6 +410,16 @@ package aln_tb_pkg;
       mask(rec.model_buffer + aln_gaddr_t'(offset), rec.length);
     endfunction
 
+    // A node write of STACK_PUSH or LIST_ENQ that fails leaves the line as the command decided
+    // it and faults the handle
+    function void atomic_write_failed(aln_cmd_rec rec, output aln_status_e status,
+                                      output bit check_results);
+      set_fault(rec.handle, 1'b1);
+      mask(rec.handle, LineBytes);
+      status = ST_MEM_ERROR;
+      check_results = 1'b0;
+    endfunction
+
     // First phase (or a retry of a waiter). allow_park chooses the waiting branch where the
     // specification allows both waiting and an immediate EMPTY or FULL.
     function aln_outcome_e first_phase(aln_cmd_rec rec, bit allow_park, bit retry,
@@ -515,6 +525,11 @@ package aln_tb_pkg;
         end
         OP_STACK_PUSH: begin
           node = rec.operand0[47:0];
+          if (range_hits(rec.write_err, node, 8)) begin
+            wr64(rec.handle, 64'(node));
+            atomic_write_failed(rec, status, check_results);
+            return OUT_COMPLETE;
+          end
           wr64(node, line[63:0]);
           wr64(rec.handle, 64'(node));
           result0 = 64'(node);
@@ -533,11 +548,22 @@ package aln_tb_pkg;
           return OUT_COMPLETE;
         end
         OP_LIST_ENQ: begin
+          bit failed;
           node = rec.operand0[47:0];
-          wr64(node, 64'h0);
-          if (line[111:64] == 0) wr64(rec.handle, 64'(node));
-          else wr64(line[111:64], 64'(node));
+          failed = range_hits(rec.write_err, node, 8);
+          if (!failed) wr64(node, 64'h0);
+          if (line[111:64] == 0) begin
+            wr64(rec.handle, 64'(node));
+          end else if (range_hits(rec.write_err, line[111:64], 8)) begin
+            failed = 1'b1;
+          end else begin
+            wr64(line[111:64], 64'(node));
+          end
           wr64(rec.handle + 8, 64'(node));
+          if (failed) begin
+            atomic_write_failed(rec, status, check_results);
+            return OUT_COMPLETE;
+          end
           result0 = 64'(node);
           return OUT_COMPLETE;
         end

@@ -2121,6 +2121,7 @@ package aln_tests_pkg;
   `include "dv/tests/aln_test_fault_order.svh"
   `include "dv/tests/aln_test_graph_large.svh"
   `include "dv/tests/aln_pool_wait_test.svh"
+  `include "dv/tests/aln_test_fault_maint.svh"
 
   // Tests kept in other packages, which register here before the dispatch
   virtual class aln_test_group;
@@ -2166,6 +2167,8 @@ package aln_tests_pkg;
       "list_queue": test_list_queue();
       "graph_large": test_graph_large();
       "pool_wait_limit": test_pool_wait_limit();
+      "fault_maint": test_fault_maint();
+      "fault_atomic": test_fault_atomic();
       default: begin
         bit found;
         found = 1'b0;
