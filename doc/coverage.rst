@@ -68,6 +68,9 @@ Verilator simulates two states, so the testbench had to avoid a few constructs.
   bits above its width set, so random data is built in whole words and then truncated.
 * Two nonblocking writes to one signal in the same time step can end with the first value, so a
   driver task drops its valid with a blocking write at the falling edge.
+* Verilator keeps one set of locals for all concurrent calls of a task outside a class that
+  contains a fork, so such a task must not be started once per core. The random test's core loop
+  is therefore a method of an object made for each core.
 * Tests start from zeros, not from the random state that ``make test`` uses. In a two-state start the
   reset is already low at time zero, so no reset edge occurs and the registers keep their random
   values until the first clock edge, where the reset checks of the L2 model fire. The four-state
@@ -92,9 +95,9 @@ with four jobs, and failed. 260 tests passed in Verilator. It failed on:
 * ``top_graph_large`` of both builds, which ran into the 2,400-second limit. The Large test needs
   about 2 million cycles, and Verilator ran it at 140 to 220 cycles a second, so it would take two
   and a half to four hours;
-* the ten random tests, which stop in their first round under Verilator, because forked threads
-  of the core loop run with the last loop values (the cause is inferred from the counts, not yet
-  fixed), and ``top_pool_wait_limit`` of both builds, listed at the time.
+* the ten random tests, which stopped in their first round under Verilator, because the core
+  loops shared one set of locals (fixed since, see above), and ``top_pool_wait_limit`` of both
+  builds, listed at the time.
 
 Both testbench faults were fixed, and the eighteen tests were then run with the same settings on
 the same tree and passed. The figures below merge those 18 with the 260 (278 tests). A "line" is

@@ -49,6 +49,12 @@ Failing tests
        the home's write responses held their results leave before the failing write is answered
        (in Small the first FETCH_ADD completed 247 cycles before the failing push). The line that DESC_INVALIDATE writes back keeps
        every change of the later atomics in both builds, so no later decision is undone.
+   * - ``top_random_all_s6_small``
+     - A fault of the test's stimulus, not of the design. Every round is scored and the memory
+       compare passes, but this seed issues DESC_INVALIDATE only once in the run (sync), so the
+       reach check that every class is issued both sync and async fails. DESC_FLUSH and
+       DESC_INVALIDATE are drawn with weight 1 of 86 and only in rounds without errors on shared
+       structures. A larger weight would change the stimulus of every seed.
 
 Weaknesses
 ----------
