@@ -52,9 +52,9 @@ Failing tests
    * - ``top_random_all_s6_small``
      - A fault of the test's stimulus, not of the design. Every round is scored and the memory
        compare passes, but this seed issues DESC_INVALIDATE only once in the run (sync), so the
-       reach check that every class is issued both sync and async fails. DESC_FLUSH and
-       DESC_INVALIDATE are drawn with weight 1 of 86 and only in rounds without errors on shared
-       structures. A larger weight would change the stimulus of every seed.
+       reach check that every class is issued both sync and async fails. DESC_INVALIDATE is
+       drawn with weight 1 of 72 and only in rounds without errors on shared structures. A larger
+       weight would change the stimulus of every seed.
 
 Weaknesses
 ----------
