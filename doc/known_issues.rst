@@ -96,10 +96,15 @@ Weaknesses
   was read to write its line again on a failed write, which could undo a later decision on that
   handle. ``top_fault_atomic`` found no such undo in either build, with later atomics decided both
   before and after the fault was marked, but it covers only the node write of STACK_PUSH and
-  atomics from one core. The ordering table's
-  pass-on retries the next waiting head of a list when a woken entry does not park, against the
-  specification's rule that only heads whose need is met are retried, which costs retries and
-  latency only.
+  atomics from one core. The ordering table's pass-on retries the next waiting head of a list
+  when a woken entry does not park, against the specification's rule that only heads whose need is
+  met are retried, which costs retries and latency only.
+- The scoreboard's search is looser than the specification (Errors) for operations decided behind
+  a failing structure write. It still accepts EMPTY and FULL there, takes the failing write into
+  account for only 64 cycles after its result, checks no result words of a MEM_ERROR, and lets
+  each later operation either keep or drop its changes, where the specification keeps the changes
+  of a prefix of them. Until the RTL follows the rule, a stricter search would fail the random
+  tests. ``top_fault_atomic`` checks the rule for atomics by hand.
 - While the bulk sink's error records wait for the register block, its responses wait in the
   memory port, and once the mover's response buffers are full the port's response channels stop
   for every requester until the log takes a record. This happens only in bursts of errors. The
