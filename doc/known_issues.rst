@@ -47,8 +47,9 @@ Failing tests
        MEM_ERROR with zero result words, and its result wait until that write is answered. The
        atomics decided before the fault is marked complete OK with their results instead, and with
        the home's write responses held their results leave before the failing write is answered
-       (in Small the first FETCH_ADD completed 247 cycles before the failing push). The line that DESC_INVALIDATE writes back keeps
-       every change of the later atomics in both builds, so no later decision is undone.
+       (in Small the first FETCH_ADD completed 247 cycles before the failing push). The line that
+       DESC_INVALIDATE writes back keeps every change of the later atomics in both builds, so no
+       later decision is undone.
    * - ``top_random_all_s6_small``
      - A fault of the test's stimulus, not of the design. Every round is scored and the memory
        compare passes, but this seed issues DESC_INVALIDATE only once in the run (sync), so the
