@@ -105,7 +105,9 @@ Weaknesses
   account for only 64 cycles after its result, checks no result words of a MEM_ERROR, and lets
   each later operation either keep or drop its changes, where the specification keeps the changes
   of a prefix of them. Until the RTL follows the rule, a stricter search would fail the random
-  tests. ``top_fault_atomic`` checks the rule for atomics by hand.
+  tests. ``top_fault_atomic`` checks the rule for atomics by hand. A DEQ that fails on its
+  destination leaves the command's whole length unchecked there, because its results do not name
+  the element it took.
 - While the bulk sink's error records wait for the register block, its responses wait in the
   memory port, and once the mover's response buffers are full the port's response channels stop
   for every requester until the log takes a record. This happens only in bursts of errors. The

@@ -908,7 +908,7 @@ package aln_tb_pkg;
         return;
       end
       if (range_hits(rec.write_err, rec.operand0[47:0], rec.model_bytes)) begin
-        mask(rec.operand0[47:0], rec.model_bytes);
+        mask(rec.operand0[47:0], rec.length);
         status = ST_MEM_ERROR;
         check_results = 1'b0;
       end else begin
@@ -966,7 +966,9 @@ package aln_tb_pkg;
         wr_line(rec.handle, aln_line_t'(ring));
         status = ST_MEM_ERROR;
         check_results = 1'b0;
-        mask(destination, rec.model_bytes);
+        // The results of a failed DEQ do not name its element, which may be another one than the
+        // model's, so every byte that the command may write stays open
+        mask(destination, rec.length);
         return;
       end
       copy_bytes(rec.model_buffer, destination, rec.model_bytes);
