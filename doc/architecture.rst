@@ -302,6 +302,32 @@ object graphs through the type table. The maintenance unit turns ranges into L2 
 Each unit keeps several operations in flight and answers the ordering table with what it did: a new
 line, a token release, a completion, a park or a wait for a second phase.
 
+Atomic sequencer
+~~~~~~~~~~~~~~~~
+
+An atomic passes three decision stages in ``aln_atomic_decide``: word select, then the low half of
+the sum and the compares, then the high half and the decision. ``aln_atomic_seq`` issues the node
+accesses of the decision, keeps each entry's record (the new line and what the response leads to)
+in a RAM, and finishes the operation from its responses. FETCH_ADD, CAS, SEM_WAIT and SEM_POST
+change only the line, so they complete and pass the token on at the decision, and the next atomic
+on the handle follows a few cycles later.
+
+The linked stacks and lists keep the token while their node accesses are out. A STACK_PUSH writes
+the old head into its node's link word. A LIST_ENQ writes a null link into its node and, when the
+list is not empty, the node's address into the old tail's link. The two writes go out back to back,
+and the response that answers the last of them sends the line from the record with the completion
+and the release. When a write failed, that completion is MEM_ERROR with the fault and the same line.
+The next operation on the handle therefore reads the line after the fault is marked and completes
+MEM_ERROR, as the specification (Errors) requires. A STACK_POP or LIST_DEQ reads the head node's
+link word and writes the line with that word as the new head. A failed read, or a link that the
+domain may not reach, completes MEM_ERROR without a line, so the structure stays as it was.
+
+We hold the token across node writes because a pop decided behind an open push would take the
+pushed node and read a link word that the push has not stored yet, or never stores if its write
+fails. The cost is that pushes and enqueues on one handle run one memory write round trip apart,
+as dequeues of one list queue already run one read round trip apart. No requirement sets a rate
+for linked stacks or lists, and rings and pools do not pass through the sequencer.
+
 Queue manager
 ~~~~~~~~~~~~~
 
@@ -408,11 +434,6 @@ The lingering slot is still busy, so it pins the line and is matched by the watc
 result and is not counted in the tracker's busy count that admission uses. A DESC_INVALIDATE of the
 handle ends the linger when it completes, because the operations after it run on a refilled line
 and must not be taken for late ones.
-
-The atomic sequencer keeps to the same principle for its node writes. A push or list enqueue hands
-on its new line at the decision, so a failed node write completes MEM_ERROR and faults the handle
-but sends no line, and the line keeps what later atomics of the handle made of it. The sequencer
-has no watch, so atomics decided while the node write is out complete as decided.
 
 For the payload test the snapshot costs nothing measurable. ``make test TESTS=perf_payload`` gives
 the same stage breakdown of a 2,048-byte ENQ with and without it:

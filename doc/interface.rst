@@ -966,11 +966,14 @@ written into its slot, a pool top moved, a payload moved by the first phase of a
 is faulted by then, so these changes show only in the line that DESC_INVALIDATE writes back. The
 failing write marks its handle faulted and never writes the line again.
 
-The atomics keep a rule of their own. A stack push or list enqueue whose node write fails
-completes MEM_ERROR and faults its handle, and the line keeps every change that later atomics made
-to it. Atomics of the handle that take the token before the fault is marked complete as decided,
-and later ones complete MEM_ERROR until DESC_INVALIDATE. Note that a STACK_POP or LIST_DEQ of that
-handle which takes the pushed node reads the link word that the failed write did not store.
+Atomics follow the same rule. A STACK_PUSH or LIST_ENQ keeps the token of its handle until every
+node write it issued has been answered, so no later operation on the handle is decided while one of
+those writes is out. When a node write fails, the push or enqueue completes MEM_ERROR with zero
+result words and faults the handle. Its line keeps the new head or tail as decided, although memory
+may lack the node's link word or the old tail's link, so software must repair the structure that
+DESC_INVALIDATE writes back. A STACK_POP or LIST_DEQ takes its new head only from the answered read
+of the node's link word, and a failed read leaves the structure unchanged. FETCH_ADD, CAS,
+SEM_WAIT and SEM_POST access no memory and pass the token on at their decision.
 
 For example, an ENQ_PTR on a ring whose slot write fails is followed by a DEQ_PTR from another
 core on the same ring, a POOL_PUSH on the ring's pool that finds it full, and a DEQ_PTR that reads

@@ -85,11 +85,6 @@ Weaknesses
   measured under random memory latency. The queue manager's proofs tie the watch input and the
   tracker's room to zero and inject no memory errors, so they see every write keep its token and
   no completion wait in the tracker.
-- Atomics decided behind a failing node write of a stack push or list enqueue complete as
-  decided until the fault is marked (specification, Errors). A STACK_POP or LIST_DEQ among them
-  that takes the pushed node reads the stale link word, so the stack's head can become that stale
-  word when it passes the window check. ``atomic_seq_follow`` keeps its pops off the failed node,
-  so no test makes this case.
 - A write that finds the tracker without room keeps its handle's token until it is answered (row
   O8). In the Small build, with 16 slots and 100-cycle memory, this costs the hot queue
   ``perf_hot_queue_small`` 7.4 cycles per enqueue, where it took 7.0 while such writes went
@@ -104,12 +99,11 @@ Weaknesses
   before the fault showed may have moved its top. An OK push lost on a faulted pool is therefore
   found only by ``top_fault_pool_push``. The scoreboard's search draws from the test's random
   state, so a change to the scoreboard shifts the stimulus of later rounds. The atomic sequencer
-  was read to write its line again on a failed write, which could undo a later decision on that
-  handle. ``top_fault_atomic`` found no such undo in either build, with later atomics decided both
-  before and after the fault was marked, but it covers only the node write of STACK_PUSH and
-  atomics from one core. The ordering table's pass-on retries the next waiting head of a list
-  when a woken entry does not park, against the specification's rule that only heads whose need is
-  met are retried, which costs retries and latency only.
+  writes its line on a failed node write, but only after it has held the handle's token since the
+  decision, so no later decision exists to undo. ``top_fault_atomic`` covers only the node write
+  of STACK_PUSH and atomics from one core. The ordering table's pass-on retries the next waiting
+  head of a list when a woken entry does not park, against the specification's rule that only
+  heads whose need is met are retried, which costs retries and latency only.
 - The scoreboard's search is looser than the specification (Errors) for operations decided behind
   a failing structure write. It still accepts EMPTY and FULL there, takes the failing write into
   account for only 64 cycles after its result, checks no result words of a MEM_ERROR, and lets
