@@ -1034,3 +1034,14 @@ make each case, and the row says where no test makes it.
        invalidate runs clears the probe's release, so its write is waited for as well.
      - ``top_list_queue`` (invalidate of a list with parked DEQ_PTRs, which timed out before
        parked entries were left out), ``top_park_flush``
+   * - O14
+     - A STACK_POP decided right behind a STACK_PUSH whose node write fails takes the pushed node
+       and reads the link word that the write never stored. A second pop would return that stale
+       word as a node.
+     - high
+     - Every atomic that writes memory keeps the token until its writes are answered and then
+       writes its line with the completion, or with the fault and MEM_ERROR. No atomic is decided
+       behind an open node write, and the pop runs on the faulted line.
+     - ``atomic_seq_follow``, ``atomic_seq_follow_small``, ``atomic_seq_follow_fast`` (the push
+       fails, a pop follows a second push), ``atomic_seq_mem_error`` (no token passes with a write
+       out), ``top_fault_atomic``, ``top_fault_atomic_small`` (statuses and result words)

@@ -41,15 +41,14 @@ Failing tests
    * - ``perf_isolation_aggressor_small``
      - Missed target, above.
    * - ``top_fault_atomic``, ``top_fault_atomic_small``
-     - Waits for the RTL fix. A STACK_PUSH whose node write fails is followed on the same line by
-       FETCH_ADD, CAS, STACK_PUSH, FETCH_ADD and STACK_POP from the same core. The specification
-       (Errors) has every operation that is decided behind a failing structure write complete
-       MEM_ERROR with zero result words, and its result wait until that write is answered. The
-       atomics decided before the fault is marked complete OK with their results instead, and with
-       the home's write responses held their results leave before the failing write is answered
-       (in Small the first FETCH_ADD completed 247 cycles before the failing push). The line that
-       DESC_INVALIDATE writes back keeps every change of the later atomics in both builds, so no
-       later decision is undone.
+     - The test's expectation, not the design. A STACK_PUSH whose node write fails is followed on
+       the same line by FETCH_ADD, CAS, STACK_PUSH, FETCH_ADD and STACK_POP from the same core, and
+       all six complete MEM_ERROR with zero result words in both builds. With the home's write
+       responses held, the test expects the line that DESC_INVALIDATE writes back to keep the
+       changes of at least four later atomics, as if they were decided while the failing write
+       was out. The push now keeps the token until its write is answered, so every later atomic
+       is decided on the faulted line and changes nothing. The line is then the failing push's
+       own, which the specification (Errors) allows.
    * - ``top_random_all_s6_small``
      - A fault of the test's stimulus, not of the design. Every round is scored and the memory
        compare passes, but this seed issues DESC_INVALIDATE only once in the run (sync), so the
