@@ -356,6 +356,9 @@ module aln_atomic_seq
   `ALN_ASSERT_STABLE(MemWdataStable_A, mem_wdata_valid_o, mem_wdata_ready_i, mem_wdata_o)
   `ALN_ASSERT_KNOWN(DoneValidKnown_A, done_valid_o)
   `ALN_ASSERT_KNOWN(MemValidKnown_A, {mem_req_valid_o, mem_wdata_valid_o, mem_rsp_valid_i})
+  `ALN_ASSERT(
+      TokenKeptWhileAccessOut_A,
+      done_valid_o && (done_o.complete || done_o.release_token) |-> !(|remaining_q[done_o.entry]))
   `ALN_ASSERT(FailedWriteFaults_A,
               r_done_valid && t_ctx.kind == CTX_WRITES && r_failed |-> r_done.faulted)
   `ALN_COVER(PairedWrites_C, req_fire && issue_head.pair)
