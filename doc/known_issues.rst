@@ -20,13 +20,21 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_random_all_s3_small``
-     - The test's model is wrong here, not the design. Two ENQs on one payload ring overlap, so
-       their results allow either order of publishing, and the model picks the other order than
-       the design. A later DEQ then fails on its destination write and returns its buffer, and
-       since result0 is not defined on MEM_ERROR the model cannot tell which buffer came back. A
-       replay by hand of the completions gives the pool that memory holds. The model should
-       compare a ring's embedded pool and the buffers of its live slots as one multiset.
+   * - ``top_fault_atomic``, ``top_fault_atomic_small``
+     - The test's expectation, not the design. A STACK_PUSH whose node write fails is followed on
+       the same line by FETCH_ADD, CAS, STACK_PUSH, FETCH_ADD and STACK_POP from the same core, and
+       all six complete MEM_ERROR with zero result words in both builds. With the home's write
+       responses held, the test expects the line that DESC_INVALIDATE writes back to keep the
+       changes of at least four later atomics, as if they were decided while the failing write
+       was out. The push now keeps the token until its write is answered, so every later atomic
+       is decided on the faulted line and changes nothing. The line is then the failing push's
+       own, which the specification (Errors) allows.
+   * - ``top_random_all_s6_small``
+     - A fault of the test's stimulus, not of the design. Every round is scored and the memory
+       compare passes, but this seed issues DESC_INVALIDATE only once in the run (sync), so the
+       reach check that every class is issued both sync and async fails. DESC_INVALIDATE is
+       drawn with weight 1 of 72 and only in rounds without errors on shared structures. A larger
+       weight would change the stimulus of every seed.
 
 Weaknesses
 ----------
@@ -41,11 +49,8 @@ Weaknesses
   bound. The assertion ``MissProgress_A`` gives a miss 50,000 cycles, so a longer hold of an
   initiator's memory would fire it with no fault at the home. ``top_grant_pile`` (eight rings in
   one set, the initiator's memory held) passes since held operations no longer pin their lines.
-- Under Verilator (``make coverage``) the ten random tests stop in their first round: forked
-  threads of the core loop appear to run with the last loop values, so one core launches a second
-  synchronous command while its first is out and the launch is refused. The cause is inferred from
-  per-core counts and not fixed. ``top_graph_large`` needs two and a half to four hours in
-  Verilator and runs into the coverage run's 2,400-second limit.
+- ``top_graph_large`` needs two and a half to four hours in Verilator and runs into the coverage
+  run's 2,400-second limit.
 - Three reads that wait on overlapping writes fill a requester's read slots at the memory port, so
   its next, unrelated read waits behind them (row M2). Every access issues one cycle later than
   before the pick stage was added.
@@ -67,11 +72,6 @@ Weaknesses
   measured under random memory latency. The queue manager's proofs tie the watch input and the
   tracker's room to zero and inject no memory errors, so they see every write keep its token and
   no completion wait in the tracker.
-- Atomics decided behind a failing node write of a stack push or list enqueue complete as
-  decided until the fault is marked (specification, Errors). A STACK_POP or LIST_DEQ among them
-  that takes the pushed node reads the stale link word, so the stack's head can become that stale
-  word when it passes the window check. ``atomic_seq_follow`` keeps its pops off the failed node,
-  so no test makes this case.
 - A write that finds the tracker without room keeps its handle's token until it is answered (row
   O8). In the Small build, with 16 slots and 100-cycle memory, this costs the hot queue
   ``perf_hot_queue_small`` 7.4 cycles per enqueue, where it took 7.0 while such writes went
@@ -85,10 +85,20 @@ Weaknesses
   its array alone (base, capacity and entries that the pool has held), because operations decided
   before the fault showed may have moved its top. An OK push lost on a faulted pool is therefore
   found only by ``top_fault_pool_push``. The scoreboard's search draws from the test's random
-  state, so a change to the scoreboard shifts the stimulus of later rounds. The ordering table's
-  pass-on retries the next waiting head of a list when a woken entry does not park, against the
-  specification's rule that only heads whose need is met are retried, which costs retries and
-  latency only.
+  state, so a change to the scoreboard shifts the stimulus of later rounds. The atomic sequencer
+  writes its line on a failed node write, but only after it has held the handle's token since the
+  decision, so no later decision exists to undo. ``top_fault_atomic`` covers only the node write
+  of STACK_PUSH and atomics from one core. The ordering table's pass-on retries the next waiting
+  head of a list when a woken entry does not park, against the specification's rule that only
+  heads whose need is met are retried, which costs retries and latency only.
+- The scoreboard's search is looser than the specification (Errors) for operations decided behind
+  a failing structure write. It still accepts EMPTY and FULL there, takes the failing write into
+  account for only 64 cycles after its result, checks no result words of a MEM_ERROR, and lets
+  each later operation either keep or drop its changes, where the specification keeps the changes
+  of a prefix of them. Until the RTL follows the rule, a stricter search would fail the random
+  tests. ``top_fault_atomic`` checks the rule for atomics by hand. A DEQ that fails on its
+  destination leaves the command's whole length unchecked there, because its results do not name
+  the element it took.
 - In a burst of payload errors the log keeps at most the bulk sink's queue of four records and
   the one in its holding register, and counts the rest in the overflow count, because the sink
   passes on at most one record every two cycles and never holds a response for the log.
