@@ -7,4 +7,5 @@ rtl/aln_mesh_tx.sv
 rtl/aln_mesh_rx_log.sv
 rtl/aln_mesh_rx.sv
 rtl/aln_mesh_adapter.sv
+dv/unit/mesh_adapter/aln_mesh_credit_props.sv
 dv/unit/mesh_adapter/tb_aln_mesh_adapter.sv

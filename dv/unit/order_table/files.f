@@ -11,4 +11,5 @@ rtl/aln_order_join.sv
 rtl/aln_order_sched.sv
 rtl/aln_order_hold.sv
 rtl/aln_order_table.sv
+dv/unit/order_table/aln_order_table_props.sv
 dv/unit/order_table/tb_aln_order_table.sv
