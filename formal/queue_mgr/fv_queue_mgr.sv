@@ -1,5 +1,6 @@
 // Proof harness: one 4-slot ring, or with FV_LIST one list queue of capacity 3, with an embedded
-// 4-buffer pool around the queue manager
+// 4-buffer pool around the queue manager. The ring and the pool may start partly or fully filled,
+// so a short bounded run reaches every fill level.
 //
 // The harness plays the ordering table and descriptor cache for a single handle (one operation
 // holds the token, written lines loop back) and the memory as eight words answering in order.
@@ -7,6 +8,11 @@
 // the token, in token order, and every completion must return the shadow's value. Buffers only
 // leave the pool to the harness and come back from it, so the pool conserves them. The list holds
 // four nodes that the harness owns and enqueues, and the nodes are conserved the same way.
+//
+// Memory may answer any access with an error, and the tracker's watch is free. An access that fails
+// faults the handle, and the harness then dispatches with the faulted flag as the descriptor cache
+// does. The shadow checks hold while the handle is not faulted, and a faulted handle must complete
+// every operation MEM_ERROR without touching its line or memory.
 module fv_queue_mgr
   import aln_pkg::*;
 #(
@@ -19,10 +25,15 @@ module fv_queue_mgr
   input logic                      clk_i,
   input logic [31:0]               start_index,
   input logic [3:0][63:0]          initial_buffers,
+  input logic [2:0]                initial_count,
+  input logic [3:0][63:0]          initial_ring,
+  input logic [2:0]                pool_count,
   input logic                      issue,
   input logic [1:0]                choice,
   input logic [63:0]               value,
-  input logic [1:0]                held_pick
+  input logic [1:0]                held_pick,
+  input logic                      mem_error,
+  input aln_track_watch_t          watch
 );
 
   localparam int unsigned Slots = 4;
@@ -86,7 +97,7 @@ module fv_queue_mgr
     .done_o            (done),
     .track_room_i      (1'b0),
     .watch_handle_o    (),
-    .watch_i           ('0),
+    .watch_i           (watch),
     .take_dep_o        (),
     .move_valid_o      (move_valid),
     .move_o            (move),
@@ -130,7 +141,8 @@ module fv_queue_mgr
     end
   end
 
-  function automatic aln_line_t initial_line(logic [31:0] index);
+  function automatic aln_line_t initial_line(logic [31:0] index, logic [2:0] count,
+                                            logic [2:0] pool);
     aln_ring_desc_t ring;
     aln_list_desc_t list;
     if (List) begin
@@ -138,7 +150,7 @@ module fv_queue_mgr
       list.kind = DESC_LIST;
       list.capacity = ListCapacity;
       list.pool_base = {12'd0, PoolOffset};
-      list.pool_top = Buffers;
+      list.pool_top = 32'(pool);
       list.pool_capacity = Buffers;
       return aln_line_t'(list);
     end
@@ -147,9 +159,9 @@ module fv_queue_mgr
     ring.slots_log2 = 5'd2;
     ring.ring_base = {12'd0, RingOffset};
     ring.head = index;
-    ring.tail = index;
+    ring.tail = index + 32'(count);
     ring.pool_base = {12'd0, PoolOffset};
-    ring.pool_top = Buffers;
+    ring.pool_top = 32'(pool);
     ring.pool_capacity = Buffers;
     return aln_line_t'(ring);
   endfunction
@@ -167,6 +179,8 @@ module fv_queue_mgr
   logic [2:0] in_flight_pops;
   logic [Nodes-1:0] node_held_q;
   logic [OtEntries-1:0] node_taken_q;
+  logic faulted_q;
+  logic [OtEntries-1:0] entry_faulted_q, entry_error_q;
 
   // First free place for a buffer handed to the harness
   logic [1:0] held_slot;
@@ -202,14 +216,23 @@ module fv_queue_mgr
       exec <= '0;
       token_busy_q <= 1'b0;
       entry_busy_q <= '0;
-      line_q <= initial_line(start_index);
-      fifo_count_q <= '0;
+      line_q <= initial_line(start_index, initial_count, pool_count);
+      fifo_count_q <= List ? '0 : initial_count;
+      for (int i = 0; i < Slots; i++) fifo_q[i] <= initial_ring[2'(start_index) + 2'(i)];
       stack_q <= initial_buffers;
-      stack_count_q <= 3'(Buffers);
-      held_valid_q <= '0;
+      stack_count_q <= pool_count;
+      held_q <= initial_buffers;
+      for (int i = 0; i < Buffers; i++) held_valid_q[i] <= 3'(i) >= pool_count;
       expect_valid_q <= '0;
       node_held_q <= '1;
+      faulted_q <= 1'b0;
+      entry_faulted_q <= '0;
+      entry_error_q <= '0;
     end else begin
+      if (done_valid && done.faulted) faulted_q <= 1'b1;
+      if (mem_rsp_valid && mem_rsp_ready && mem_rsp.error) begin
+        entry_error_q[aln_ot_idx_t'(mem_rsp.tag)] <= 1'b1;
+      end
       if (exec_valid && exec_ready) begin
         exec_valid <= 1'b0;
       end
@@ -281,7 +304,10 @@ module fv_queue_mgr
           exec.op.cmd.operand0 <= value;
         end
         exec.line_valid <= 1'b1;
+        exec.faulted <= faulted_q;
         exec.line <= line_q;
+        entry_faulted_q[free_entry] <= faulted_q;
+        entry_error_q[free_entry] <= 1'b0;
         token_busy_q <= 1'b1;
         token_entry_q <= free_entry;
         entry_busy_q[free_entry] <= 1'b1;
@@ -309,6 +335,7 @@ module fv_queue_mgr
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       pool_mem_q <= initial_buffers;
+      ring_mem_q <= initial_ring;
       write_owed_q <= 1'b0;
       mem_rsp_valid <= 1'b0;
       mem_rsp <= '0;
@@ -323,6 +350,7 @@ module fv_queue_mgr
           mem_rsp <= '0;
           mem_rsp.tag <= mem_req.tag;
           mem_rsp.last <= 1'b1;
+          mem_rsp.error <= mem_error;
           if (mem_req.addr[35:8] == PoolOffset[35:8]) begin
             mem_rsp.data <= {(DataWidth / 64) {pool_mem_q[word_index]}};
           end else if (mem_req.addr[35:8] == NodeOffset[35:8]) begin
@@ -339,7 +367,10 @@ module fv_queue_mgr
         mem_rsp.write <= 1'b1;
         mem_rsp.tag <= write_req_q.tag;
         mem_rsp.last <= 1'b1;
-        if (write_req_q.addr[35:8] == PoolOffset[35:8]) begin
+        mem_rsp.error <= mem_error;
+        if (mem_error) begin
+          // A failed write leaves the word as it was
+        end else if (write_req_q.addr[35:8] == PoolOffset[35:8]) begin
           pool_mem_q[write_req_q.addr[4:3]] <= mem_wdata.data[63:0];
         end else if (write_req_q.addr[35:8] == NodeOffset[35:8]) begin
           node_mem_q[write_req_q.addr[4:3]] <= mem_wdata.data[63:0];
@@ -365,6 +396,10 @@ module fv_queue_mgr
 
   DistinctBuffers_M: assume property (@(posedge clk_i) rst_ni || distinct_buffers);
 
+  // The ring may start with up to four elements, and the pool with any number of its buffers
+  InitialCount_M: assume property (@(posedge clk_i)
+      rst_ni || (initial_count <= (List ? 3'd0 : 3'(Slots)) && pool_count <= 3'(Buffers)));
+
   always_comb begin
     in_flight_pops = '0;
     for (int i = 0; i < OtEntries; i++) begin
@@ -374,7 +409,10 @@ module fv_queue_mgr
     end
   end
 
-  // Properties
+  // Properties, the shadow checks while the handle is not faulted
+  logic check;
+  assign check = rst_ni && !faulted_q && !(done_valid && done.faulted);
+
   aln_ring_desc_t ring_view;
   assign ring_view = aln_ring_desc_t'(line_q);
 
@@ -386,58 +424,97 @@ module fv_queue_mgr
 
   // No pointer lost or duplicated and FIFO order: every dequeue returns the oldest enqueued value
   DequeueOrder_A: assert property (@(posedge clk_i)
-      !(rst_ni && !List && result_check && opcode_q[done.entry] == OP_DEQ_PTR)
+      !(check && !List && result_check && opcode_q[done.entry] == OP_DEQ_PTR)
       || (done.status == ST_OK && done.result0 == expect_q[done.entry]));
 
   // The ring holds exactly the values the shadow holds
   RingCount_A: assert property (@(posedge clk_i)
-      !rst_ni || List || token_busy_q || ring_view.tail - ring_view.head == 32'(fifo_count_q));
+      !check || List || token_busy_q || ring_view.tail - ring_view.head == 32'(fifo_count_q));
 
   // A list dequeue completes with the line that takes its element off, and returns the oldest node
   ListDequeueOrder_A: assert property (@(posedge clk_i)
-      !(rst_ni && List && done_valid && done.complete && opcode_q[done.entry] == OP_DEQ_PTR)
+      !(check && List && done_valid && done.complete && opcode_q[done.entry] == OP_DEQ_PTR)
       || (done.status == ST_OK && done.line_write && done.release_token && fifo_count_q != '0
-      && done.result0 == fifo_q[0]) || (done.status == ST_EMPTY && fifo_count_q == '0));
+      && done.result0 == fifo_q[0]) || (done.status == ST_EMPTY && fifo_count_q == '0)
+      || (done.status == ST_MEM_ERROR && !done.line_write));
 
   // The list holds exactly the nodes the shadow holds, and no node is lost or held twice
   ListCount_A: assert property (@(posedge clk_i)
-      !rst_ni || !List || token_busy_q || list_view.count == 32'(fifo_count_q));
+      !check || !List || token_busy_q || list_view.count == 32'(fifo_count_q));
 
   NodesConserved_A: assert property (@(posedge clk_i)
-      !rst_ni || !List || token_busy_q || 32'(fifo_count_q) + 32'($countones(node_held_q))
+      !check || !List || token_busy_q || 32'(fifo_count_q) + 32'($countones(node_held_q))
       == Nodes);
 
   ListEnds_A: assert property (@(posedge clk_i)
-      !rst_ni || !List || token_busy_q || fifo_count_q == '0
+      !check || !List || token_busy_q || fifo_count_q == '0
       || (list_view.head_link == fifo_q[0]
       && 64'(list_view.tail) == fifo_q[fifo_count_q[1:0]-2'd1]));
 
   // Nothing refused for room below the capacity
   ListFull_A: assert property (@(posedge clk_i)
-      !(rst_ni && List && done_valid && done.park && done.status == ST_FULL
+      !(check && List && done_valid && done.park && done.status == ST_FULL
       && opcode_q[done.entry] == OP_ENQ_PTR) || fifo_count_q == 3'(ListCapacity));
 
   // A pool pop returns the buffer on top of the shadow stack
   PoolPopValue_A: assert property (@(posedge clk_i)
-      !(rst_ni && result_check && opcode_q[done.entry] == OP_POOL_POP)
+      !(check && result_check && opcode_q[done.entry] == OP_POOL_POP)
       || (done.status == ST_OK && done.result0 == expect_q[done.entry]));
 
   // Buffers are conserved between the pool, operations in flight and the harness
   PoolConserved_A: assert property (@(posedge clk_i)
-      !rst_ni || token_busy_q || 32'(stack_count_q) + 32'(in_flight_pops)
+      !check || token_busy_q || 32'(stack_count_q) + 32'(in_flight_pops)
       + 32'($countones(held_valid_q)) == Buffers);
 
   PoolTop_A: assert property (@(posedge clk_i)
-      !rst_ni || token_busy_q || ring_view.pool_top == 32'(stack_count_q));
+      !check || token_busy_q || ring_view.pool_top == 32'(stack_count_q));
 
   // Nothing refused for space that the shadow says is there
   NoSpuriousFull_A: assert property (@(posedge clk_i)
-      !(rst_ni && !List && done_valid && done.park) || (done.status == ST_FULL ? fifo_count_q == 3'(Slots)
+      !(check && !List && done_valid && done.park) || (done.status == ST_FULL ? fifo_count_q == 3'(Slots)
       || stack_count_q == 3'(Buffers) : fifo_count_q == 3'd0 || stack_count_q == 3'd0));
 
   OneDonePerCycle_A: assert property (@(posedge clk_i)
       !(rst_ni && done_valid) || entry_busy_q[done.entry]);
 
   NoMoves_A: assert property (@(posedge clk_i) !(rst_ni && (move_valid || maint_valid)));
+
+  // A failed access completes its operation MEM_ERROR, and on a ring it faults the handle
+  ErrorCompletes_A: assert property (@(posedge clk_i)
+      !(rst_ni && done_valid && done.complete && entry_error_q[done.entry])
+      || (done.status == ST_MEM_ERROR && (List || done.faulted)));
+
+  // A faulted handle completes every operation MEM_ERROR, with no line write and no access
+  FaultedCompletes_A: assert property (@(posedge clk_i)
+      !(rst_ni && done_valid && entry_faulted_q[done.entry])
+      || (done.complete && done.status == ST_MEM_ERROR && !done.line_write));
+
+  FaultedNoAccess_A: assert property (@(posedge clk_i)
+      !(rst_ni && mem_req_valid && entry_busy_q[aln_ot_idx_t'(mem_req.tag)])
+      || !entry_faulted_q[aln_ot_idx_t'(mem_req.tag)]);
+
+  // Deepest shadow states: a full ring or list, an empty pool, and a pop after a push back
+  logic pushed_back_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pushed_back_q <= 1'b0;
+    end else if (done_valid && done.complete && opcode_q[done.entry] == OP_POOL_PUSH
+                 && done.status == ST_OK) begin
+      pushed_back_q <= 1'b1;
+    end
+  end
+
+  QueueFull_C: cover property (@(posedge clk_i)
+      check && !token_busy_q && fifo_count_q == (List ? 3'(ListCapacity) : 3'(Slots)));
+  PoolEmpty_C: cover property (@(posedge clk_i) check && !token_busy_q && stack_count_q == '0);
+  FullDequeue_C: cover property (@(posedge clk_i)
+      check && done_valid && done.complete && opcode_q[done.entry] == OP_DEQ_PTR
+      && done.status == ST_OK && fifo_count_q == (List ? 3'(ListCapacity - 1) : 3'(Slots - 1)));
+  PopAfterPush_C: cover property (@(posedge clk_i)
+      check && pushed_back_q && result_check && opcode_q[done.entry] == OP_POOL_POP);
+
+  // The tracker never answers a write that it still shows open
+  WatchAnswer_M: assume property (@(posedge clk_i) !watch.answer || !watch.open[watch.answer_slot]);
 
 endmodule
