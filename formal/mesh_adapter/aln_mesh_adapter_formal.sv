@@ -104,18 +104,26 @@ module aln_mesh_adapter_formal
     end
   end
 
-  // Partner bookkeeping: credits it holds for us, and flits of ours it has not yet freed. While
-  // its link-up is low the partner is in reset, forgets both, and owes us its full buffer.
+  // Partner bookkeeping: credits it holds for us, and flits of ours it has not yet freed. After
+  // reset and after a fall of its link-up the partner has forgotten both and owes us its full
+  // buffer. Its credits may reach us before its link-up does.
+  logic link_up_q, link_fall;
+
+  assign link_fall = link_up_q && !mesh_link_up_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       partner_may_send_q <= '0;
       partner_owes_q     <= '0;
       past_valid_q       <= 1'b0;
-    end else if (past_valid_q && !mesh_link_up_i) begin
+      link_up_q          <= 1'b0;
+    end else if (link_fall) begin
       partner_may_send_q <= '0;
       partner_owes_q     <= {VcCount{CountWidth'(RxBufferFlits)}};
+      link_up_q          <= 1'b0;
     end else begin
       past_valid_q <= 1'b1;
+      link_up_q    <= mesh_link_up_i;
       for (int c = 0; c < VcCount; c++) begin
         partner_may_send_q[c] <= partner_may_send_q[c] + CountWidth'(mesh_rx_credit[c])
                                  - CountWidth'(mesh_rx_valid_i && mesh_rx_flit_i.vc == aln_vc_e'(c));
@@ -134,7 +142,7 @@ module aln_mesh_adapter_formal
         assume (mesh_link_up_i && partner_may_send_q[c] != '0);
       end
       if (mesh_tx_credit_i[c]) begin
-        assume (mesh_link_up_i && past_valid_q && partner_owes_q[c] != '0);
+        assume (past_valid_q && !link_fall && partner_owes_q[c] != '0);
       end
     end
   end

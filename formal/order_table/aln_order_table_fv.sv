@@ -1,4 +1,7 @@
 // Proof harness for the ordering table at the tiny size, with an execute model that may do anything
+//
+// Two commands of one handle are picked by free mark inputs as they arrive (A, then a later B), so
+// the order check needs no arrival numbers and holds for runs of any length.
 module aln_order_table_fv
   import aln_pkg::*;
 (
@@ -21,10 +24,10 @@ module aln_order_table_fv
     input logic        [1:0] done_bound_i,
     input logic              move_valid_i,
     input aln_ot_idx_t       move_entry_i,
-    input logic              result_ready_i
+    input logic              result_ready_i,
+    input logic        [1:0] mark_i
 );
 
-  localparam int unsigned Tags = 32;
   localparam int unsigned Entries = OtEntries;
 
   logic rst_n;
@@ -33,10 +36,14 @@ module aln_order_table_fv
   always_ff @(posedge clk_i) init_q <= 1'b0;
   assign rst_n = !init_q;
 
-  // Commands carry their arrival number in operand0 and slot
-  logic [4:0] seq_q;
+  // Marks of the two watched commands, in operand0 and the slot
+  logic a_seen_q, b_seen_q, a_handle_q;
+  logic mark_a, mark_b;
   aln_cmd_t alloc_cmd;
   logic alloc_ready;
+
+  assign mark_a = mark_i == 2'b01 && !a_seen_q;
+  assign mark_b = mark_i == 2'b10 && a_seen_q && !b_seen_q && alloc_handle_i == a_handle_q;
 
   always_comb begin
     alloc_cmd = '0;
@@ -49,9 +56,8 @@ module aln_order_table_fv
     endcase
     alloc_cmd.handle = alloc_handle_i ? aln_gaddr_t'(64) : '0;
     alloc_cmd.wait_budget = WaitBudgetWidth'(alloc_budget_i);
-    alloc_cmd.operand0 = 64'(seq_q);
-    alloc_cmd.slot = seq_q[3:0];
-    alloc_cmd.src.core = CoreIdxWidth'(seq_q[4]);
+    alloc_cmd.operand0 = {62'd0, mark_b, mark_a};
+    alloc_cmd.slot = {2'd0, mark_b, mark_a};
   end
 
   logic disp_valid, result_valid, idle_valid;
@@ -139,39 +145,45 @@ module aln_order_table_fv
   );
 
   // What the execute side has seen
-  logic [Tags-1:0] live_q, first_sent_q, tag_handle_q, tag_desc_q;
-  logic [Entries-1:0] holding_q, out_q, awaiting_q;
-  logic [Entries-1:0][4:0] entry_tag_q;
-  logic [4:0] disp_tag, result_tag;
+  logic [Entries-1:0] holding_q, out_q, awaiting_q, entry_handle_q;
+  logic a_live_q, a_first_q, b_desc_q;
+  logic disp_a, disp_b, result_a;
   logic disp_fire, result_fire, alloc_fire;
 
-  assign disp_tag = disp.cmd.operand0[4:0];
-  assign result_tag = {result.dst.core[0], result.slot};
   assign disp_fire = disp_valid && disp_ready_i;
   assign result_fire = result_valid && result_ready_i;
   assign alloc_fire = alloc_valid_i && alloc_ready;
+  assign disp_a = disp_fire && disp.cmd.operand0[0];
+  assign disp_b = disp_fire && disp.cmd.operand0[1];
+  assign result_a = result_fire && result.slot[0];
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      seq_q        <= '0;
-      live_q       <= '0;
-      first_sent_q <= '0;
-      tag_handle_q <= '0;
-      tag_desc_q   <= '0;
-      holding_q    <= '0;
-      out_q        <= '0;
-      awaiting_q   <= '0;
-      entry_tag_q  <= '0;
+      a_seen_q       <= 1'b0;
+      b_seen_q       <= 1'b0;
+      a_handle_q     <= 1'b0;
+      a_live_q       <= 1'b0;
+      a_first_q      <= 1'b0;
+      b_desc_q       <= 1'b0;
+      holding_q      <= '0;
+      out_q          <= '0;
+      awaiting_q     <= '0;
+      entry_handle_q <= '0;
     end else begin
-      if (alloc_fire) begin
-        seq_q               <= seq_q + 1'b1;
-        live_q[seq_q]       <= 1'b1;
-        first_sent_q[seq_q] <= 1'b0;
-        tag_handle_q[seq_q] <= alloc_handle_i;
-        tag_desc_q[seq_q]   <= (alloc_kind_i == 3'd3);
+      if (alloc_fire && mark_a) begin
+        a_seen_q   <= 1'b1;
+        a_handle_q <= alloc_handle_i;
+        a_live_q   <= 1'b1;
       end
-      if (result_fire) begin
-        live_q[result_tag] <= 1'b0;
+      if (alloc_fire && mark_b) begin
+        b_seen_q <= 1'b1;
+        b_desc_q <= (alloc_kind_i == 3'd3);
+      end
+      if (result_a) begin
+        a_live_q <= 1'b0;
+      end
+      if (disp_a && disp.phase == PHASE_FIRST) begin
+        a_first_q <= 1'b1;
       end
       if (done_valid_i) begin
         if (done_complete_i || done_park_i || done_await_i) begin
@@ -186,21 +198,16 @@ module aln_order_table_fv
         awaiting_q[move_entry_i] <= 1'b0;
       end
       if (disp_fire) begin
-        holding_q[disp.entry]   <= 1'b1;
-        out_q[disp.entry]       <= 1'b1;
-        entry_tag_q[disp.entry] <= disp_tag;
-        if (disp.phase == PHASE_FIRST) begin
-          first_sent_q[disp_tag] <= 1'b1;
-        end
+        holding_q[disp.entry]      <= 1'b1;
+        out_q[disp.entry]          <= 1'b1;
+        entry_handle_q[disp.entry] <= disp.cmd.handle[6];
       end
     end
   end
 
-  // The execute side answers only operations it holds, and never runs out of arrival numbers
+  // The execute side answers only operations it holds
   always_comb begin
     if (rst_n) begin
-      assume (!(alloc_valid_i && live_q[seq_q]));
-      assume (!(alloc_valid_i && seq_q == 5'd31));
       assume (!done_valid_i || out_q[done_entry_i]);
       assume (!done_valid_i || !done_park_i || holding_q[done_entry_i]);
       assume (!done_valid_i || !(done_release_i || done_await_i) || holding_q[done_entry_i]);
@@ -217,16 +224,10 @@ module aln_order_table_fv
     token_clash = 1'b0;
     for (int a = 0; a < Entries; a++) begin
       for (int b = a + 1; b < Entries; b++) begin
-        token_clash |= holding_q[a] && holding_q[b]
-                       && tag_handle_q[entry_tag_q[a]] == tag_handle_q[entry_tag_q[b]];
+        token_clash |= holding_q[a] && holding_q[b] && entry_handle_q[a] == entry_handle_q[b];
       end
     end
-    order_break = 1'b0;
-    for (int t = 0; t < Tags; t++) begin
-      order_break |= disp_fire && disp.phase == PHASE_FIRST && !tag_desc_q[disp_tag]
-                     && 5'(t) < disp_tag && live_q[t] && !first_sent_q[t]
-                     && tag_handle_q[t] == tag_handle_q[disp_tag];
-    end
+    order_break = disp_b && disp.phase == PHASE_FIRST && !b_desc_q && a_live_q && !a_first_q;
   end
 
   // Reachability: a handle passes its token on, and the wake and second phases are dispatched
@@ -235,7 +236,7 @@ module aln_order_table_fv
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       firsts_q <= '0;
-    end else if (disp_fire && disp.phase == PHASE_FIRST && !tag_handle_q[disp_tag]
+    end else if (disp_fire && disp.phase == PHASE_FIRST && !disp.cmd.handle[6]
                  && firsts_q != 2'd3) begin
       firsts_q <= firsts_q + 1'b1;
     end
