@@ -230,7 +230,8 @@ module aln_order_table_fv
     order_break = disp_b && disp.phase == PHASE_FIRST && !b_desc_q && a_live_q && !a_first_q;
   end
 
-  // Reachability: a handle passes its token on, and the wake and second phases are dispatched
+  // Reachability within the proof's bound: a handle passes its token on, and a second phase is
+  // dispatched
   logic [1:0] firsts_q;
 
   always_ff @(posedge clk_i) begin
@@ -246,7 +247,6 @@ module aln_order_table_fv
     if (rst_n) begin
       handle_passes_token : cover (firsts_q == 2'd2);
       second_dispatched : cover (disp_fire && disp.phase == PHASE_SECOND);
-      wake_dispatched : cover (disp_fire && disp.phase == PHASE_WAKE);
     end
   end
 

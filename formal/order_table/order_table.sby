@@ -1,11 +1,11 @@
-# Bounded check of 10 cycles from reset: one token per handle, first phases in arrival order, and
+# Bounded check of 14 cycles from reset: one token per handle, first phases in arrival order, and
 # no second dispatch of an entry that holds the token
 [options]
 mode bmc
-depth 10
+depth 14
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -DALN_TINY -DSYNTHESIS -DFORMAL -I. aln_pkg.sv aln_fifo.sv aln_rr_arb.sv aln_ram_1r1w.sv aln_order_join.sv aln_order_wait.sv aln_order_track.sv aln_order_result.sv aln_order_events.sv aln_order_sched.sv aln_order_hold.sv aln_order_table.sv aln_order_table_fv.sv --top aln_order_table_fv

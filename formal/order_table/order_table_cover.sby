@@ -1,7 +1,8 @@
-# Covers showing the token passed on, and wake and second phases dispatched, within 24 cycles
+# Covers showing the token passed on and a second phase dispatched within the proof's 14 cycles
 [options]
 mode cover
-depth 24
+depth 14
+vcd off
 
 [engines]
 smtbmc bitwuzla

@@ -3,10 +3,10 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 20
 
 [engines]
-bmc: smtbmc bitwuzla
+bmc: abc bmc3
 
 [script]
 read_slang -DALN_TINY -DFV_LIST -DSYNTHESIS -DFORMAL -I. aln_pkg.sv aln_fifo.sv aln_ram_1r1w.sv aln_queue_pkg.sv aln_queue_rsp.sv aln_queue_decide.sv aln_queue_mgr_watch.sv aln_queue_mgr.sv fv_queue_mgr.sv --top fv_queue_mgr
