@@ -79,9 +79,10 @@ Weaknesses
   access completes MEM_ERROR, but its own line and memory changes stay, as the specification
   (Errors) now states, and a doomed ENQ's first phase still moves its payload. The tracker's ready
   FIFO waits at its head while the head waits for earlier writes of its handle, which was not
-  measured under random memory latency. The queue manager's proofs tie the watch input to zero
-  and inject no memory errors, and the queue manager bench skips its lost-wake check for a handle
-  while an access of it is out.
+  measured under random memory latency. The queue manager's proofs have one handle and no tracked
+  writes (the tracker's room input is low), so a faulted handle's checks cover its own operations
+  only, and the queue manager bench skips its lost-wake check for a handle while an access of it
+  is out.
 - Between rounds, the random test's scoreboard takes the line of a handle faulted in the round
   from memory without its pool and ring order checks, and a pool faulted in a round is checked by
   its array alone (base, capacity and entries that the pool has held), because operations decided
@@ -146,10 +147,40 @@ Weaknesses
 - The graph walk reads one object at a time, with its record and type words fetched one object
   ahead (about 64 cycles an object in ``graph_copy_many``), and
   clearing the scratch hash costs time in proportion to the scratch size on every copy that
-  spills. The graph unit has no formal proof.
-- The proofs are bounded except the admission table and quota proof: the credit proof of the mesh
-  adapter to 24 cycles, the grant gap of admission to 16, the ordering table to 10 and the ring,
-  pool and list proofs to 24 cycles.
+  spills.
+- Only the admission table and quota proof is unbounded. Every other proof was tried twice and
+  did not close: with abc pdr for 15 to 25 minutes on a machine shared with other jobs, the grant
+  gap again with the table lemmas as helper invariants, the ordering table also with k-induction
+  (no answer in 3 minutes), the queue and the graph proofs also on reworked harnesses. They stay
+  bounded as follows.
+
+  * The grant gap of admission to 14 cycles, which holds no violation of it. The gap bound is at
+    least 4 grants, and a cover run showed a class first waiting 2 grants at cycle 8 and 3 grants at
+    cycle 13. The earlier depth of 16 could reach at most a wait of 5 grants, the smallest
+    violation, and its last step alone took more than 10 minutes, so the depth was cut to 14 to keep
+    ``make formal`` within its time. The gap bound is checked in simulation by ``GapBound`` and
+    ``WaitBound``.
+  * The ordering table to 14 cycles. A handle first passes its token from one operation to the next
+    at 12 cycles and a second phase is first dispatched at 13, so the proof covers a token pass and
+    a second phase with the dispatch after them. It does not reach a wake (17 cycles). Deeper runs
+    took more than 6 minutes a step, so the wake path rests on the checker bound into the unit bench
+    (``aln_order_table_props``) and the table's own assertions in simulation.
+  * The mesh adapter's credits to 24 cycles. Every credit of a class comes back by 19 cycles (the
+    cover ``all_full``), and the 16 credits of one class are spent and returned within the bound.
+  * The ring, pool and list proofs to 20 cycles. The ring and the pool start with any fill, so every
+    fill level is there from reset, and a dequeue takes at least 9 cycles from dispatch to
+    completion with the memory model (``queue_mgr_fv``). The bound covers an enqueue and a dequeue
+    of the same slot end to end, with a third operation dispatched behind them. The list starts
+    empty and reaches its capacity of 3 at 19 cycles, so a full list is reached but a dequeue from
+    it is not.
+  * The graph walk's visited table to 32 cycles. With the Tiny build and a memory that answers at
+    once, a key sent as soon as the table sweep after reset ends is recorded at cycle 27, and a
+    second lookup of it finds it on chip at cycle 31 (measured in simulation with the proof
+    harness). A key reaches the hash only after four others have filled its set and the hash has
+    been cleared, so the first spilled key is recorded at cycle 70 and found again at cycle 78. A
+    bounded run cannot reach that in time, since each step past 32 took more than a minute. The
+    hash's properties are therefore checked in simulation only (``graph_visit_fv``), by the same
+    harness and a second one for the hash alone.
 - The flat source arbiter grants one domain at most every other cycle.
 - Two mutants are waived, with their reasons in ``dv/mutants_waived.tsv``. The tracker's spare
   slot row rests on a bounded proof of its condition for the Tiny and Small builds, since no

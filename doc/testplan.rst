@@ -510,6 +510,75 @@ Watermarks of a list queue          test                                       l
 Every port model slow at once       test                                       backpressure
 ==================================  =========================================  ===================
 
+Formal proofs
+-------------
+
+``make formal`` runs every ``formal/*/*.sby`` with SymbiYosys at the Tiny size (``ALN_TINY``: 4
+ordering table entries, 2 domains, 4-slot rings), as many at once as the machine has cores. A
+proof in prove mode (abc pdr) holds for runs of any length from reset. A bounded proof holds for
+its depth in cycles from reset, and Known issues gives the reason for each depth. A proof that
+ends undecided or runs out of time fails the target.
+
+Every proved property also runs in ``make test`` as a concurrent assertion. It is either in the
+RTL, in a checker that the unit bench binds into the unit (``dv/unit/<unit>/*_props.sv``), or in
+the proof harness itself, which a unit test drives with random legal inputs. A checker keeps the
+harness's expression and only widens it to the bench's sizes. Tests are named by their prefix
+(``admission*`` is every test of ``dv/unit/admission/files.f``) in both builds.
+
+====================================  ========================================  ===========  ============================================  ===============
+Proof                                 Property                                  Result       Assertion in simulation                       Tests
+====================================  ========================================  ===========  ============================================  ===============
+``admission/admission``               At most 4 entries and 2 takes in use, no  unbounded    ``TableLimit``, ``TakeLimit_A``,              admission*
+                                      domain above its quota, flat round-robin               ``FlatRoundRobin`` in the RTL,
+                                      order among the sources of a class                     ``QuotaHeld_A`` (``aln_admission_props``)
+``admission/admission_gap``           Every class granted within its gap bound  14 cycles    ``GapBound``, ``WaitBound`` in the RTL        admission*
+                                      (weights up to 3)
+``order_table/order_table``           Never two operations of one handle        14 cycles    ``OneHolderPerHandle_A``,                     order_table*
+                                      between dispatch and done, first phases                ``FirstPhasesInOrder_A``,
+                                      in arrival order per handle, no dispatch               ``NoDispatchWhileHeld_A``
+                                      of an entry that holds the token (2                    (``aln_order_table_props``)
+                                      handles)
+``order_table/order_table_cover``     A token passed on and a second phase      cover, 14    none (reachability)
+                                      dispatched
+``mesh_adapter/mesh_adapter``         Link credits of every class in 0 to 16,   24 cycles    ``LinkCreditRange_A``,                        mesh_adapter*
+                                      and our count plus the partner's debt                  ``LinkCreditNoUnderflow_A`` and
+                                      equal to its buffer                                    ``ReturnRange_A`` in the RTL,
+                                                                                             ``CreditsAgree_A``, ``PartnerOwesRange_A``,
+                                                                                             ``PartnerMaySendRange_A``
+                                                                                             (``aln_mesh_credit_props``)
+``mesh_adapter/mesh_adapter_cover``   Both ends back to full credit on every    cover, 24    none (reachability)
+                                      class
+``queue_mgr/queue_mgr``               Ring: every dequeue returns the oldest    20 cycles    harness assertions (``DequeueOrder_A``,       queue_mgr_fv*
+                                      element, the ring holds what the shadow                ``RingCount_A``, ``PoolConserved_A``,
+                                      holds, the pool conserves its buffers                  ``PoolPopValue_A``, ``PoolTop_A``,
+                                      and pops its top, FULL and EMPTY only                  ``NoSpuriousFull_A``, ``ErrorCompletes_A``,
+                                      when true, a failed access completes                   ``FaultedCompletes_A``,
+                                      MEM_ERROR and faults the handle, a                     ``FaultedNoAccess_A``)
+                                      faulted handle completes MEM_ERROR with
+                                      no line write or access
+``queue_mgr/queue_mgr_list``          List: dequeues in order, nodes and        20 cycles    harness assertions (``ListDequeueOrder_A``,   queue_mgr_fv*
+                                      buffers conserved, head and tail links                 ``ListCount_A``, ``NodesConserved_A``,
+                                      right, FULL only at capacity, a failed                 ``ListEnds_A``, ``ListFull_A`` and the pool
+                                      link read leaves the list as it was,                   and fault assertions)
+                                      faults as for the ring
+``graph_visit/graph_visit``           A key joins the object list once per      32 cycles,   harness assertions (``RecordOnce_A``,         graph_visit_fv*
+                                      traversal (a lookup after its insert      on-chip      ``HashCopyOnce_A``, ``RecordFromHash_A``,
+                                      finds it), the hash gets at most one      table only   ``OnChipNotInHash_A``), and
+                                      copy and none of a key held on chip                    ``InsertOnce_A``, ``FoundOnlyInserted_A`` of
+                                                                                             the hash harness
+====================================  ========================================  ===========  ============================================  ===============
+
+The queue manager's harness has one handle. Its ring and its pool may start with any fill, and
+memory may answer any access with an error while the tracker's watch is free. The shadow checks
+hold until the handle is faulted, and from then on every operation must complete MEM_ERROR with
+no line write and no memory access. A failed link read of a list dequeue leaves the list as it was
+and does not fault the handle, so the list checks go on after it.
+
+The graph proofs follow one watched key through a discovery pass. The hash's memory is a model of
+32 slots that keeps only whether a slot is valid and whether it holds the watched key. A valid slot
+without it reads as some other free key, which allows more than real memory. The rewrite pass and
+offset updates are not covered.
+
 Specification points still open
 -------------------------------
 
