@@ -91,7 +91,11 @@ and cleared when its RESULT arrives. A GRANT whose bit is clear, usually one lef
 a reset, is dropped with its credits returned and logged with this tile, the core it names and
 ENQ (GRAPH_RECV for the engine slot). The check sits in the same cycle as the grant's other
 checks, so the grant path keeps its length. A leftover GRANT that meets a new command of its slot
-is still taken, and the DATA it causes is checked at its home like any other.
+is still taken, and the DATA it causes is checked at its home like any other. The graph unit then
+checks a grant to the engine slot against its copy's phase. It takes the buffer grant only while
+the copy waits for it, and a chunk grant only after the copy's notice has left, for the transfer
+number of its buffer grant. It drops any other grant with a bad packet record, so a chunk grant
+left over from a copy before a reset never sends the new copy's scratch data to the old buffer.
 
 When the router side of a sender's link resets in the middle of a DATA packet, the router ends the
 packet with a zero flit marked last, so the last flag and the header's flit count disagree. We
@@ -234,9 +238,10 @@ entry for the whole memory latency, and a 16-entry table cannot cover 100 cycles
 the completion tracker, which has one slot per outstanding memory write (32 in Large, 16 in Small).
 
 The queue manager hands an operation over by a done that carries its finished result and the track
-flag, and only while the tracker shows room (three free slots, because two such dones can be on
-their way when the flag is sampled). Without room the operation stays in the table and completes as
-before, so a full tracker costs speed and nothing else. At the handover the table frees the entry,
+flag, and only while the tracker shows room. Room means two free slots beyond the reservations
+(Order after a failing write), because two decisions can be on their way when the flag is sampled.
+Without room the write keeps the handle's token and stays in the table until it is answered, so a
+full tracker costs speed and nothing else. At the handover the table frees the entry,
 which admission can reuse at once, but the operation still counts against its domain's quota until
 its result leaves. Admission therefore sees two events: a vacated entry at the handover and the
 quota release with the result.
@@ -245,7 +250,8 @@ The queue manager's write carries tag bit 7. When the memory port takes it, the 
 low tag bits by the slot number, taken from a FIFO of slots in handover order, which is the order in
 which the queue manager issues its accesses. Write responses with bit 7 set end in the tracker. A slot
 whose response has arrived joins a ready FIFO, so tracked results leave in the order of their write
-responses, alternating with the table's own completions for the result queue.
+responses, alternating with the table's own completions for the result queue. A slot without a
+write of its own (below) goes ahead of the head of that FIFO.
 
 A slot's result also waits for the earlier tracked writes of its handle. The queue manager takes a
 snapshot of them at the decision (Queue manager, Order after a failing write) and hands it over with
@@ -343,41 +349,70 @@ the consumers on the same ring.
 The decision stage compares its handle with every busy tracker slot (the watch). The result is the
 set of tracked writes of the handle that have not been answered, plus the slot being taken in this
 cycle when the previous decision was a tracked write of the same handle, because that slot is not
-yet busy in the tracker. The watch also reports whether a slot of the handle has failed. What
-happens with the snapshot depends on the operation:
+yet busy in the tracker. The watch also reports whether a slot of the handle has failed. Every
+completion of a core's operation then leaves through the tracker whenever that set is not empty or
+a slot has failed:
 
 ==============================  ===================================================================
 Operation                       Use of the snapshot
 ==============================  ===================================================================
 Tracked write                   handed to the tracker with the done, the result waits for the set
+Completion at the decision      with a set or a failed slot, handed to the tracker as a slot
+                                without a write of its own, the result waits for the set
 Access answered here            kept by entry in ``aln_queue_mgr_watch``, a failure in the set
-                                dooms the entry
-Completion at the decision      not used
+                                dooms the entry, and a set that is still open when the completion
+                                leaves the response side goes to the tracker with it
 ==============================  ===================================================================
+
+A slot without a write counts as answered when it is taken and leaves as soon as its set has
+cleared, ahead of the head of the ready FIFO. The tracker has no way to refuse a completion from
+the response side, because holding the response would also hold the write responses that the set
+waits for. A read with a set therefore reserves a slot at its decision, and
+the reservation is given back when its completion leaves, with or without the slot. The decision
+stage waits while the tracker has no room for a completion or a reservation that needs one. The
+wait costs only speed, because the tracker frees its slots from write responses alone.
+
+A write that finds no room, and every write of the engine's own operations, is not tracked. Such a
+write keeps the token and leaves its new line in the entry's record, and its response writes the
+line, releases the token and completes the operation, like a held list dequeue. When it fails, the
+line is written with the fault, because no later decision can have changed it. No later operation
+of the handle is decided while the write is out, so every write is either watched or ahead of the
+next decision. With 16 slots and 100-cycle memory the Small build runs short of room on a hot
+queue, where ``make test TESTS=perf_hot_queue_small`` gives 7.4 cycles per enqueue against 7.0
+while such writes went untracked and released the token at the decision.
 
 The per-entry sets take 2,048 flops in Large (64 entries by 32 slots) and 256 in Small, and they
 clear as the tracker reports write responses.
 
 A response whose entry is doomed enters the response stage with its error bit set, so it takes
-the existing paths for a failed read or write: MEM_ERROR, the handle faulted, no payload move. A
+the existing paths for a failed read or write: MEM_ERROR, the handle faulted, no payload move. It
+logs no error record, because memory answered it, and the failing write has logged its own. A
 failed response sends only the fault to the descriptor cache and no line, because its decision
 already wrote the line and a later decision on the handle may have changed it since. The
-overlapping-word rule of the memory port makes this exact for the case that matters. A DEQ_PTR
-that reads the slot of a failing ENQ_PTR is issued after the write has been answered, so its
-response always finds the entry doomed.
+overlapping-word rule of the memory port makes the common case exact. A DEQ_PTR that reads the
+slot of a failing ENQ_PTR is issued after the write has been answered, so its response always finds
+the entry doomed.
 
-Wakes are the other path. A decision that issues an access answered here (a read, or a write when
-the tracker has no room) keeps its wake bits by entry and sends them with the response's done
-instead. A POOL_PUSH parked on a full pool and woken by a POOL_POP whose read fails therefore runs
-after the fault is in the line and completes MEM_ERROR. Tracked writes still wake at the decision,
-because their woken readers are covered by the watch.
+Wakes are the other path. A decision that issues an access answered here (a read, or a write that
+is not tracked) keeps its wake bits by entry and sends them with the response's done instead. A
+POOL_PUSH parked on a full pool and woken by a POOL_POP whose read fails therefore runs after the
+fault is in the line and completes MEM_ERROR. Tracked writes still wake at the decision, because their woken readers are covered by
+the watch.
 
-The descriptor cache marks the fault a few cycles after the response. An operation that read the
-line before that but is decided later must still see the failure, so a failed slot lingers for 64
-cycles after its result has left. It is still busy then, so it pins the line and is matched by the
-watch, but it holds no result and is not counted in the tracker's busy count that admission uses.
-A DESC_INVALIDATE of the handle ends the linger when it completes, because the operations after
-it run on a refilled line and must not be taken for late ones.
+The descriptor cache marks the fault three cycles after the failing response. An operation that
+read the line before that but is decided after the failed slot's result has left must still see
+the failure. A failed slot therefore lingers after its result. When the mark is made, the tracker
+takes from the ordering table the entry that holds the handle's token, if any, and the slot lingers
+until that entry no longer holds it. Every later holder of the token reads the line after the mark.
+The lingering slot is still busy, so it pins the line and is matched by the watch, but it holds no
+result and is not counted in the tracker's busy count that admission uses. A DESC_INVALIDATE of the
+handle ends the linger when it completes, because the operations after it run on a refilled line
+and must not be taken for late ones.
+
+The atomic sequencer keeps to the same principle for its node writes. A push or list enqueue hands
+on its new line at the decision, so a failed node write completes MEM_ERROR and faults the handle
+but sends no line, and the line keeps what later atomics of the handle made of it. The sequencer
+has no watch, so atomics decided while the node write is out complete as decided.
 
 For the payload test the snapshot costs nothing measurable. ``make test TESTS=perf_payload`` gives
 the same stage breakdown of a 2,048-byte ENQ with and without it:
@@ -610,21 +645,17 @@ initiator's core.
 Range drops, write errors and the read errors of the streams go through one four-entry record queue.
 A record leaves the queue only while the register block's holding register for the mover is empty,
 and the block serves the holding registers of all units in turn, so a record may wait for any number
-of cycles. We therefore budget every record before the sink takes what may cause it. The budget
-counts the records in the queue, the write errors in the three stages that build their records, and
-a read error that a stream may raise in the cycle after its response. The mover takes a memory
-response, and the header stage decides a range drop, only while the budget is at most two, which
-leaves room for one of each in the same cycle. A response counts as an error until its error bit is
-seen, because the response ready is a register and does not wait for that bit.
+of cycles. The mover still takes every memory response and every header at once. Records made in
+one cycle enter the queue in the order drop, write error, read error, and those that find it full
+are counted on a two-bit output that the register block adds to the log's overflow count. An
+earlier version budgeted every record and held responses and drops instead, but then the port's
+shared response channels stopped for every requester while the log fell behind.
 
-In the error-free case the budget stays at zero, so neither responses nor headers wait. When the log
-falls behind, responses wait in the memory port's response buffers, and once the mover's buffers
-are full the port's read and write response channels stop for every requester until the log takes
-a record. A holding register takes a new record in the cycle after it empties, so the sink passes on
-at most one record every two cycles, even when no other unit reports. For example, with a region
-that answers SLVERR to every write and the log serving the sink and the queue manager in turn, the
-sink passes on one record every two cycles, takes write responses at about that rate, and keeps
-every record.
+In the error-free case the queue stays empty. A holding register takes a new record in the cycle
+after it empties, so the sink passes on at most one record every two cycles, even when no other
+unit reports. For example, with a region that answers SLVERR to every write and the log held, the
+log keeps the first five records of a burst (the holding register and the queue) and counts the
+rest, while the reads and writes of other requesters keep their latency (``mover_sink_port_d3``).
 
 **Graph receives.** A graph copy's output moves under the same shares as any payload, in two
 steps. A GRAPH_RECV is listed like an ENQ receive of its command's domain, but its first pick makes
@@ -659,6 +690,17 @@ back the later transfers of its own domain at that home until its last chunk is 
 other domains keep their shares. In ``make test TESTS=top_graph_large`` the copy of 150,272 bytes
 is made while four cores of the same domain run synchronous 2,048-byte ENQs to the same home. The
 copy took 471,369 cycles, and the slowest of those ENQs 6,000 cycles.
+
+**Checks on every packet.** The header stage checks each packet against the transfer it names. It
+must come from the transfer's other end (the initiator's tile for a receive, the handle's home for
+a DEQ, which the front end records with the expectation), and carry the transfer's total (the
+ENQ's length, the notice's total, or for a DEQ the total of the first packet it took). A packet
+inside the buffer must also end within its total, and exactly at it when it is the last. A packet
+that fails one of these is a stray, which is dropped and logged but counts for nothing. A packet
+that passes them but lies outside the buffer fails its transfer, as before. The record of a drop
+names the last receive of the packet's kind on its entry, which the sink keeps after the receive
+ends, so the name does not depend on whether the drop came just before or just after the end.
+A DEQ now ends once its bytes make up its total, not on its last packet alone.
 
 A notice names its transfer by number, like every DATA packet, so the sink keeps two phase bits
 for each graph receive. The first is set when the buffer grant leaves the home's output FIFO and
@@ -700,13 +742,18 @@ Memory port
 The memory port arbitrates the six requesters by their shares (MEM_SHARE) one burst at a time, so
 a long transfer of one requester is interleaved with the others burst by burst. A granted access
 is compared in the next cycle with every outstanding read and write (by page and 8-byte word span)
-and with every access that still waits, and then takes one of the slots of its requester: four for
-reads and four for writes. A slot issues when the accesses it overlaps have finished (a read after
-a write, a write after a read) or, for a write over older writes of one AWID, at once on that AWID.
-Writes of one requester also issue in their order, because their data follows in that order. A
-waiting access thus holds up only the accesses that overlap it and the later writes of its
-requester. A read never waits for an unrelated write, even one that waits for a free write ID, and
-no number of waiting accesses stalls the other requesters.
+and with every access that still waits, and then takes one of the slots of its requester: eight
+for reads and four for writes. A slot issues when the accesses it overlaps have finished (a read
+after a write, a write after a read) or, for a write over older writes of one AWID, at once on that
+AWID. Writes of one requester also issue in their order, because their data follows in that order.
+A read is taken only while fewer than four of its requester's reads in slots can issue, so reads
+that wait for overlapping writes use the four extra slots and leave four for independent reads.
+Without them, a queue manager whose DEQ_PTRs closely follow the ENQ_PTRs of their elements held
+its read slots with reads waiting a whole memory latency, and its other reads issued one every
+four cycles. A waiting access thus holds up only the accesses that overlap it and the later
+writes of its requester, until eight reads of a requester wait. A read never waits for an
+unrelated write, even one that waits for a free write ID, and no number of waiting accesses stalls
+the other requesters.
 
 The issue stage (``aln_mem_issue``) picks one ready slot per cycle, its requester chosen by the
 shares again so that the shares hold also when every slot is full, and the picked access issues in

@@ -273,9 +273,15 @@ came from and, for a CMD, the core and opcode it carries. A field of a CMD whose
 (a packet cut short) is logged as 0. A RESULT or payload completion that finds its slot idle names
 the local core and the opcode it was for. A GRANT for a slot that has no command out on the link
 names this tile, the core slot it was sent to and ENQ (GRAPH_RECV for the engine slot). A DATA
-packet dropped out of range
-names the transfer it belongs to, and when it names no live transfer, tile 0 core 0 and the opcode
-of its kind (ENQ, DEQ or GRAPH_RECV). Word 0 is a global address, which depends on the code.
+packet dropped with code 10 is named from the transfer number it carries, never from the state of
+the transfer when it arrives. A DEQ packet names this tile, the core of its transfer number and
+DEQ. An ENQ or GRAPH_RECV packet names the initiator's tile and core of the last receive of the
+same kind that held its ordering table entry, live or ended, with that kind's opcode. A packet
+whose entry has held no receive of its kind since reset, or whose number names no entry or dequeue
+slot, names tile 0 core 0 and the opcode of its kind. For example, a stray packet that names entry
+5 in the cycle in which the ENQ of core 3 of tile 2 on entry 5 ends names tile 2 core 3 and ENQ,
+and so does one that arrives a thousand cycles later, as long as no new receive has taken entry 5.
+Word 0 is a global address, which depends on the code.
 
 ===========  ================================================================================
 Code         Address in word 0
@@ -295,9 +301,14 @@ Code         Address in word 0
 13           The handle whose watermark event was dropped
 ===========  ================================================================================
 
-The log keeps the 16 oldest records not yet cleared, and counts the ones it could not keep in the overflow count, which
-saturates at 2^32 - 1. The error interrupt is high while the log holds at least one record, and
-goes to the cores selected in CTRL. ERR_CLEAR lowers it.
+The log keeps the 16 oldest records not yet cleared, and counts the ones it could not keep in the
+overflow count, which saturates at 2^32 - 1. The payload mover's records (data out of range, memory
+read and write errors of payload data) reach the log through a queue of four records. A record that
+finds this queue full is not kept and is counted in the overflow count, so memory responses and DATA
+packets never wait for the log. Every record is therefore either kept or counted, and the records
+kept from the mover are in the order they were made. A storm of errors from one requester thus costs
+other requesters no memory latency. The error interrupt is high while the log holds at least one
+record, and goes to the cores selected in CTRL. ERR_CLEAR lowers it.
 
 The per-domain counters are cleared together by a write of CTRL with bit 8 set, and count from the
 next cycle.
@@ -805,16 +816,18 @@ Results
   A RESULT is sent only after every memory write of the operation has been acknowledged. An
   operation whose last work is a single write that it leaves to the completion tracker (ENQ_PTR,
   POOL_PUSH, a list link write, the second phase of ENQ and DEQ) also waits for the tracked writes
-  of its handle that were still out when it was decided. Results of different operations may
+  of its handle that were still out when it was decided, and so does every other queue, list or
+  pool operation (Errors). Results of different operations may
   otherwise leave the home in any order, also on one handle, while the operations still take effect
   in admission order. For example, two ENQ_PTRs of one ring publish in admission order, and the
   second may complete first, but not before the slot write of the first has been acknowledged.
 
 Wakes after a memory access
   An operation whose memory access is answered by the queue manager (a DEQ_PTR or POOL_POP read,
-  the buffer or slot read of a payload ENQ or DEQ, a write that is not tracked) retries the waiters
-  that it makes ready only once that access has been answered. A waiter woken by a tracked write
-  can run before the write is answered.
+  the buffer or slot read of a payload ENQ or DEQ, a write that found the completion tracker full
+  or that belongs to the engine's own operations) retries the waiters that it makes ready only
+  once that access has been answered. A waiter woken by a tracked write can run before the write
+  is answered.
 
 Graph receive on an empty pool
   GRAPH_RECV on an empty destination pool answers EMPTY and sends no GRANT, so the graph copy ends
@@ -927,35 +940,49 @@ like any flush but keeps it cached and faulted, and completes MEM_ERROR. A write
 (the tail advances) and faults the handle. A write error at a DEQ destination on the initiator
 completes the DEQ with MEM_ERROR, after the element has left the queue.
 
-An operation that is decided after a failing access of its handle but before the handle shows as
-faulted still completes MEM_ERROR in these cases:
+The queue manager decides an operation on a handle and passes the handle on to the next operation
+while the first one's memory access is still out. A write that fails therefore often has later
+operations of its handle decided behind it. The rule for them is:
 
-* It waits for the failing tracked write (Ordering and concurrency, Results). Its result words are
-  zero and nothing more is logged.
-* It was decided while the failing tracked write was still out, and its own memory access is
-  answered after that write. The access is then handled as failed (a read error or a write error
-  of the operation, with its own error log record), although memory may have answered it.
-* It was woken by the failing operation. It then runs on the faulted line.
+When a queue manager write to a structure word of a handle fails (a ring slot, a list link word or
+a pool array word), every operation on that handle decided after that write, up to the completion
+of a DESC_INVALIDATE of the handle, completes MEM_ERROR with zero result words.
 
-In the first two cases the operation's own changes to the line and to memory stay as it decided
-them (a pointer written into its slot, a pool top moved). The handle is faulted by then, so these
-changes show only in the line that DESC_INVALIDATE writes back.
+Operations on one handle are decided in the order in which they take its token. That is admission
+order, except that a woken waiter and a second phase run when they become ready. The rule holds
+whatever the later operation did and whenever its own access is answered: a completion without a
+memory access (EMPTY, FULL, DENIED, a list enqueue onto an empty list), a write of its own, or a
+read that memory answered before the failing write. It holds for waiters woken by the failing
+operation too. Operations decided before the failing write complete as they were decided. The
+failing operation logs one memory write error, and the operations behind it add no record.
 
-For example, a DEQ_PTR parked on an empty ring and woken by an ENQ_PTR whose slot write then fails
-reads the slot after the write has answered and completes MEM_ERROR, and a POOL_PUSH woken by a
-POOL_POP whose array read fails is retried only after that read and completes MEM_ERROR. A failed
-tracked write is taken into account for 64 cycles after its own RESULT has left, or until a
-DESC_INVALIDATE of the handle completes. Every other
-operation decided in that interval completes as decided. These are completions made without a
-memory access (EMPTY, FULL, a list enqueue onto an empty list, the dequeue of the last element of a
-list), accesses answered before the failing write, and operations that follow a failing read or an
-untracked write without being woken by it. Note that such an outcome need not match any admission
-order. For example, a POOL_PUSH that arrives without waiting on a full pool just after a POOL_POP
-whose read then fails completes OK.
+To meet the rule, the result of every such operation waits in the engine until the earlier writes
+of its handle that were still out at its decision have been answered. A result therefore never
+leaves ahead of an unanswered earlier write of its handle, and no limit of time or of tracker
+capacity applies.
 
-The failing access only marks its handle faulted and does not write its line again, so the changes
-of operations decided after it stay in the line. For example, a POOL_POP at top 5 whose array read
-fails and a POOL_PUSH decided before that read is answered leave top 5, and the push completes OK.
+The later operations' own changes to the line and to memory stay as they decided them (a pointer
+written into its slot, a pool top moved, a payload moved by the first phase of an ENQ). The handle
+is faulted by then, so these changes show only in the line that DESC_INVALIDATE writes back. The
+failing write marks its handle faulted and never writes the line again.
+
+The atomics keep a rule of their own. A stack push or list enqueue whose node write fails
+completes MEM_ERROR and faults its handle, and the line keeps every change that later atomics made
+to it. Atomics of the handle that take the token before the fault is marked complete as decided,
+and later ones complete MEM_ERROR until DESC_INVALIDATE. Note that a STACK_POP or LIST_DEQ of that
+handle which takes the pushed node reads the link word that the failed write did not store.
+
+For example, an ENQ_PTR on a ring whose slot write fails is followed by a DEQ_PTR from another
+core on the same ring, a POOL_PUSH on the ring's pool that finds it full, and a DEQ_PTR that reads
+a slot written long before. All three complete MEM_ERROR, even when the third one's read is
+answered before the failing write and the second one needs no memory access at all. An ENQ_PTR
+decided before the failing one completes OK.
+
+A failed read (a ring dequeue or pool pop whose read fails after the handle moved on) faults its
+handle when its response arrives, and the descriptor cache marks the fault a few cycles later. An
+operation woken by the failing read runs on the faulted line and completes MEM_ERROR, and so does
+every operation that takes the token after the mark. Other operations complete as decided. A read
+stores nothing, so they find the line and memory exactly as the read left them.
 
 Mesh link
 ---------
@@ -1017,10 +1044,48 @@ packet has ``last`` set, and bits above a body are zero.
 A DATA packet carries at most 512 bytes. A packet of 0 bytes has no data flits, and is only sent as
 the answer to the buffer grant of a graph transfer: either the length notice (``last`` and error
 clear, ``total`` the copy's length in bytes) or the last packet of a copy that failed (``last`` and
-error set, ``total`` 0). A receiver writes a DATA packet
-only when every byte of it lies inside the transfer that asked for it. Otherwise the packet is
-dropped whole, logged, and the transfer fails, and its bytes never count toward the transfer. A
-malformed or unexpected packet is dropped whole and logged.
+error set, ``total`` 0). A malformed packet is dropped whole and logged as a bad packet.
+
+Every well-formed DATA packet is checked against the transfer that its kind and transfer number
+name: an ENQ or GRAPH_RECV receive at this home by ordering table entry, or a DEQ of a local core by
+core and tag slot. The packet's offset is its ``dst_addr`` less the transfer's buffer address. The
+packet belongs to its transfer when all of these hold:
+
+- The transfer is live. A receive is live from its request to the queue manager's done, and a DEQ
+  from its launch to its completion.
+- It comes from the transfer's other end. The source tile of its route header is the initiator's
+  tile for a receive, and the home tile of the dequeued handle for a DEQ.
+- Its ``total`` is the transfer's. For an ENQ that is the ENQ's length. For a DEQ it is the
+  ``total`` of the first packet the DEQ took. A graph receive follows the rules of its phase
+  (below).
+
+The transfer's buffer is what the transfer may write: the first *length* bytes of the popped buffer
+for an ENQ of *length* bytes, the DEQ's destination buffer of its length operand, and the whole
+popped buffer for a GRAPH_RECV. A packet that belongs to its transfer but has a byte outside the
+transfer's buffer (an offset below 0, or ``offset + bytes`` above the buffer's length) is dropped
+whole and logged as data out of range (code 10, word 0 its ``dst_addr``), and the transfer fails.
+Its bytes count as arrived, nothing is written, and the ENQ, DEQ or GRAPH_RECV completes MEM_ERROR.
+A packet with bytes that lies inside the buffer must also end within its ``total``, and exactly at
+it when ``last`` is set (``offset + bytes <= total``, and ``offset + bytes == total`` with
+``last``). An ENQ's ``total`` is its length, so an ENQ packet that passes its total lies outside the
+buffer and fails the ENQ, even when the popped buffer is larger. A DEQ or graph packet can pass its
+total inside the buffer, and is then a stray.
+
+A packet that does not belong to its transfer, or lies inside the buffer but breaks the rule on its
+``total``, is a stray. A stray is dropped whole and logged as data out of range, and its transfer
+neither counts its bytes nor fails, so a stray can never end a transfer or write into its buffer.
+Only a packet that belongs to its transfer and lies inside its buffer is written. A stray that
+agrees with its transfer in every field checked cannot be told from the sender's own packet and is
+taken.
+
+An ENQ receive ends when its bytes have all been written, or once its last packet has come and the
+bytes written or dropped make up its length. A DEQ ends once its last packet has come and the bytes
+it took, written or dropped, make up that packet's ``total``. Every write of the transfer has been
+answered by then. For example, an ENQ of 1,024 bytes in two packets takes a packet from the
+initiator's tile that names it with ``last`` set, 256 bytes at offset 0 and a ``total`` of 256 as
+a stray, because its ``total`` is not 1,024. A packet of 512 bytes at offset 512 that names the
+ENQ but comes from another tile is a stray too, and neither is written. The ENQ still ends when its
+own two packets have been written.
 
 A DATA packet whose ``last`` flag comes before or after the flit count of its header is found out
 only after some of its beats have been passed on. From the flit that disagrees on, the receiver
@@ -1083,9 +1148,15 @@ that overlaps outstanding writes on more than one ID waits until those on all bu
 answered. The requesters share the port by MEM_SHARE one burst at a time: with equal shares, an
 access that waits sees at most one burst of every other requester issued before it. A read waits
 only for writes that overlap it, and a write only for accesses that overlap it and for earlier
-writes of the same requester. A waiting access holds one of the four places that its requester has
-for its kind (read or write). When all four wait, the requester's later accesses wait behind them
-in request order, also those that overlap nothing.
+writes of the same requester. Each requester has four places for writes and eight for reads. A
+requester's request is taken while a place of its kind is free, and a read also only while fewer
+than four of its reads in places can issue, that is, do not wait for an overlapping write. Reads
+that wait for writes therefore never take the four places that independent reads need: with up
+to four of a requester's reads waiting for writes, its next read that overlaps nothing issues at
+the pace of a requester with no waiting read, and its later writes do not wait for those writes.
+A fifth waiting read takes one of the places left, and when all places of a kind are taken (eight
+waiting reads, or four waiting writes), the requester's later accesses wait behind them in request
+order, also those that overlap nothing.
 SLVERR and DECERR are errors as stated in the Errors table.
 
 L2 port
@@ -1136,7 +1207,14 @@ others as they drain. Packets that the engine receives for a slot that has nothi
 RESULT or GRANT left over from before a reset) are dropped and logged as bad packets. A GRANT for
 a local core or for the engine slot is expected while its slot has a command out on the link whose
 RESULT has not arrived. A leftover GRANT that meets a new command of its slot is therefore taken, and the DATA it
-sends is checked at its home like any other. A GRANT or
+sends is checked at its home like any other. The engine slot takes a grant only in its copy's
+phase: the buffer grant while the running GRAPH_COPY has sent its GRAPH_RECV and has no buffer
+grant yet, and a chunk grant only after the copy's length notice has left, for the transfer number
+of its buffer grant and while the copy has not failed. Any other grant to the engine slot, such as a
+chunk grant left over from a copy before the reset that meets a new GRAPH_RECV, is dropped with its
+credits returned and logged as a bad packet (code 4, address 0) with this tile, core 8 and
+GRAPH_RECV. No DATA answers it, so it can never carry the new copy's scratch data into the old
+buffer. A GRANT or
 DATA packet that such a reset drops is not sent again, so the transfer it belonged to never ends
 at its home and its queue waits as after an initiator reset. Software therefore quiesces payload
 traffic over a link before it resets the router side alone.

@@ -71,32 +71,39 @@ Weaknesses
 - The take limit at admission (half the ordering table for commands that take a buffer or a slot)
   is one count for all domains. Without quotas, an aggressor can hold every take entry, and a
   victim's enqueue then waits at admission (row T5).
-- Order after a failing write (rows O6 to O9): completions made at the decision (EMPTY, FULL and
-  list operations) are not doomed by an earlier failing write of their handle. A write that goes
-  untracked because the tracker is full is not watched. A doomed read adds a read error record to
-  the log. A failed write stays matchable for 64 cycles after its result leaves, so a decision
-  that stalls longer can miss it (no directed test). An operation doomed by an earlier failing
-  access completes MEM_ERROR, but its own line and memory changes stay, as the specification
-  (Errors) now states, and a doomed ENQ's first phase still moves its payload. The tracker's ready
+- Order after a failing write: an operation doomed by an earlier failing write completes
+  MEM_ERROR, but its own line and memory changes stay, as the specification (Errors) states, and
+  a doomed ENQ's first phase still moves its payload. After a failing read, operations that took
+  the token before the descriptor cache marked the fault complete as decided. The tracker's ready
   FIFO waits at its head while the head waits for earlier writes of its handle, which was not
-  measured under random memory latency. The queue manager's proofs have one handle and no tracked
-  writes (the tracker's room input is low), so a faulted handle's checks cover its own operations
-  only, and the queue manager bench skips its lost-wake check for a handle while an access of it
-  is out.
+  measured under random memory latency. The queue manager's proofs have one handle and tie the
+  tracker's room to zero, so they see every write keep its token and no completion wait in the
+  tracker, and a faulted handle's checks cover its own operations only.
+- Atomics decided behind a failing node write of a stack push or list enqueue complete as
+  decided until the fault is marked (specification, Errors). A STACK_POP or LIST_DEQ among them
+  that takes the pushed node reads the stale link word, so the stack's head can become that stale
+  word when it passes the window check. ``atomic_seq_follow`` keeps its pops off the failed node,
+  so no test makes this case.
+- A write that finds the tracker without room keeps its handle's token until it is answered (row
+  O8). In the Small build, with 16 slots and 100-cycle memory, this costs the hot queue
+  ``perf_hot_queue_small`` 7.4 cycles per enqueue, where it took 7.0 while such writes went
+  untracked and unwatched. The engine's own queue writes always take this path.
+- A read decided behind an open write of its handle reserves a tracker slot for its completion, so
+  many such reads can hold room that tracked writes would use. No test measures this under load.
+  The equivalence wrapper of the tracker constrains a take to room or a reservation but does not
+  constrain the reservations themselves.
 - Between rounds, the random test's scoreboard takes the line of a handle faulted in the round
   from memory without its pool and ring order checks, and a pool faulted in a round is checked by
   its array alone (base, capacity and entries that the pool has held), because operations decided
   before the fault showed may have moved its top. An OK push lost on a faulted pool is therefore
   found only by ``top_fault_pool_push``. The scoreboard's search draws from the test's random
-  state, so a change to the scoreboard shifts the stimulus of later rounds. By reading, the atomic sequencer writes its line again on
-  a failed write, which can undo a later decision on that handle (no test). The ordering table's
+  state, so a change to the scoreboard shifts the stimulus of later rounds. The ordering table's
   pass-on retries the next waiting head of a list when a woken entry does not park, against the
   specification's rule that only heads whose need is met are retried, which costs retries and
   latency only.
-- While the bulk sink's error records wait for the register block, its responses wait in the
-  memory port, and once the mover's response buffers are full the port's response channels stop
-  for every requester until the log takes a record. This happens only in bursts of errors. The
-  sink passes on at most one record every two cycles.
+- In a burst of payload errors the log keeps at most the bulk sink's queue of four records and
+  the one in its holding register, and counts the rest in the overflow count, because the sink
+  passes on at most one record every two cycles and never holds a response for the log.
 - A GRANT left over from before a reset that meets a new command in the same slot is taken, as
   the Reset section of the specification allows. While a class of the mesh receive side holds a
   waiting bad packet record, further flits of that class that came without a credit are dropped
@@ -115,13 +122,16 @@ Weaknesses
   holds back its own domain's later transfers there (the slowest 2,048-byte ENQ beside the copy of
   ``top_graph_large`` took 6,000 cycles). The whole rewrite finishes before the first chunk is
   granted.
-- A stray length notice that matches a graph receive in every checked field (after its buffer
-  grant, for the right buffer, with a total that fits) cannot be told from the real one and is
-  taken, as the specification states. ENQ receives and DEQ expectations do not check ``total``, so
-  a stray last DATA packet can end them early, and a stray packet in range is written.
-- A chunk grant left over from before a reset that meets a new GRAPH_RECV in the same engine slot
-  trips the assertion ``ChunkAfterNotice_A``. Without assertions the chunk would be sent from the
-  new scratch area into the old buffer. No test makes this case.
+- A stray DATA packet that agrees with its transfer in every checked field (source tile, total,
+  and an end within the total and at it when last) cannot be told from the sender's own and is
+  taken, as the specification states. A copy of a non-last ENQ chunk is thus written and counted
+  a second time, and the receive can end before its own last chunk arrives, which is then dropped
+  as a stray. A DEQ takes its total from the first packet it accepts, so a well-formed stray that
+  comes before the home's first packet sets it. A stray length notice that fits its graph receive
+  is taken in the same way.
+- A chunk grant left over from before a reset that carries the new copy's transfer number and
+  comes after the new copy's length notice fits that copy and is taken. Other leftover grants to
+  the engine slot are dropped and logged (``graph_copy_leftover``).
 - A graph copy whose destination fails before it grants the buffer (with any status but EMPTY)
   still gets a record from the graph unit beside the destination's own, because the specification
   gives no rule for that case.
@@ -137,8 +147,13 @@ Weaknesses
   execute results returning a cycle after each execution, 12 lookups took 20 cycles, because the
   forward unit's write credits let at most three line operations wait for their line write.
 - The bulk sink's write IDs never run out only while the memory port holds at most its write
-  limit plus seven sink writes (assertion ``IdLeft_A``). Bursts of write errors make the sink's
-  header stage wait while two or more records are queued.
+  limit plus seven sink writes (assertion ``IdLeft_A``). ``mover_sink_port_d1`` fills the port's
+  writes with sink writes at 400-cycle memory and peaks at 36 of 64 IDs (19 of 32 in Small), but
+  no top-level test does.
+- A memory port requester with eight reads waiting for overlapping writes holds up its later
+  accesses, and one with five to seven has fewer than four slots left for independent reads.
+- ``mover_sink_port_d3`` has no stream reads of the mover, so it shows the stop of the write
+  response channel that the previous RTL had, but not that of the read channel.
 - With two event places per core, bursts of watermark crossings drop events. Every drop is logged
   and counted in EVENT_DROPS.
 - An event already waiting when its core's queue is disabled stays until the queue is enabled.
@@ -192,8 +207,9 @@ Weaknesses
   new bulk packet and the tracker's linger reload on a pick) were argued equivalent, and no
   equivalence run decided them (the mesh receive side's run does not hold even against itself).
   Their lines were then written in the mutant's simpler form, so those rows left the table. This
-  takes the first DATA header after a link reset one cycle earlier and reloads a slot's linger
+  takes the first DATA header after a link reset one cycle earlier and reloaded a slot's linger
   count on every pick. All mesh adapter, tracker and fault-order tests were rerun on it and pass.
+  The tracker's linger count has since been replaced by the token holder at the fault mark.
   The draw script can pick lines of the proof-only lemma blocks in the RTL; such a row is run
   against its proof.
 - Layout, equivalence of a routed netlist and the gate-level run of ``make pnr`` are not built.

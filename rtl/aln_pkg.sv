@@ -215,10 +215,14 @@ package aln_pkg;
     logic [TrackIdxWidth-1:0] take_slot;
   } aln_track_watch_t;
 
-  // Earlier tracked writes that a tracked result waits for
+  // Earlier tracked writes that a tracked result waits for, whether the result has a write of its
+  // own, and the queue manager's slot reservations for completions of its response side
   typedef struct packed {
     logic [TrackEntries-1:0] open;
     logic                    doomed;
+    logic                    no_write;
+    logic                    reserve;
+    logic                    unreserve;
   } aln_track_dep_t;
 
   // Home grants one chunk of a payload to the sender
@@ -397,6 +401,7 @@ package aln_pkg;
     aln_gaddr_t              dst_addr;
     logic [LengthWidth-1:0]  length;
     logic                    cancel;
+    aln_tile_t               home;
   } aln_expect_t;
 
   typedef struct packed {
@@ -579,6 +584,10 @@ package aln_pkg;
   } aln_err_t;
 
   localparam int unsigned ErrSources = 11;
+
+  // Records the payload mover made but could not queue in one cycle, 0 to 3
+  localparam int unsigned ErrLostWidth = 2;
+  typedef logic [ErrLostWidth-1:0] aln_lost_t;
 
   // Per-domain counter events
   typedef struct packed {
