@@ -82,6 +82,7 @@ module aln_mesh_adapter_formal
       .data_tx_beat_ready_o(),
       .data_rx_hdr_valid_o (),
       .data_rx_hdr_o       (),
+      .data_rx_src_o       (),
       .data_rx_hdr_ready_i (data_rx_hdr_ready_i),
       .data_rx_beat_valid_o(),
       .data_rx_beat_o      (),

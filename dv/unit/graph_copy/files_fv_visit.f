@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/aln_pkg.sv
 rtl/aln_graph_pkg.sv
+rtl/common/aln_onehot_index.sv
 rtl/common/aln_fifo.sv
 rtl/common/aln_ram_1r1w.sv
 rtl/common/aln_rr_arb.sv
