@@ -78,7 +78,8 @@ Weaknesses
   FIFO waits at its head while the head waits for earlier writes of its handle, which was not
   measured under random memory latency. The queue manager's proofs have one handle and tie the
   tracker's room to zero, so they see every write keep its token and no completion wait in the
-  tracker, and a faulted handle's checks cover its own operations only.
+  tracker. Their watch shows no open write for the same reason, and a faulted handle's checks cover
+  its own operations only.
 - Atomics decided behind a failing node write of a stack push or list enqueue complete as
   decided until the fault is marked (specification, Errors). A STACK_POP or LIST_DEQ among them
   that takes the pushed node reads the stale link word, so the stack's head can become that stale
@@ -182,12 +183,11 @@ Weaknesses
     (``aln_order_table_props``) and the table's own assertions in simulation.
   * The mesh adapter's credits to 24 cycles. Every credit of a class comes back by 19 cycles (the
     cover ``all_full``), and the 16 credits of one class are spent and returned within the bound.
-  * The ring, pool and list proofs to 20 cycles. The ring and the pool start with any fill, so every
-    fill level is there from reset, and a dequeue takes at least 9 cycles from dispatch to
-    completion with the memory model (``queue_mgr_fv``). The bound covers an enqueue and a dequeue
-    of the same slot end to end, with a third operation dispatched behind them. The list starts
-    empty and reaches its capacity of 3 at 19 cycles, so a full list is reached but a dequeue from
-    it is not.
+  * The ring, pool and list proofs to 20 cycles. The ring, the list and the pool start with any
+    fill, so every fill level is there from reset, and a dequeue takes at least 9 cycles from
+    dispatch to completion with the memory model (``queue_mgr_fv``). The bound covers an enqueue and
+    a dequeue of the same slot or node end to end, with a third operation dispatched behind them.
+    The harness has one handle and no tracked writes (the tracker's room input is low).
   * The graph walk's visited table to 32 cycles. With the Tiny build and a memory that answers at
     once, a key sent as soon as the table sweep after reset ends is recorded at cycle 27, and a
     second lookup of it finds it on chip at cycle 31 (measured in simulation with the proof

@@ -568,10 +568,12 @@ Proof                                 Property                                  
                                                                                              the hash harness
 ====================================  ========================================  ===========  ============================================  ===============
 
-The queue manager's harness has one handle. Its ring and its pool may start with any fill, and
-memory may answer any access with an error while the tracker's watch is free. The shadow checks
-hold until the handle is faulted, and from then on every operation must complete MEM_ERROR with
-no line write and no memory access. A failed link read of a list dequeue leaves the list as it was
+The queue manager's harness has one handle. Its ring or list and its pool may start with any fill,
+memory may answer any access with an error, and the tracker's watch may report a failed write of
+the handle at any time. The watch shows no open write, because a decision behind one waits for a
+tracker slot and the harness gives the tracker no room. The shadow checks hold until the handle is
+faulted, and from then on every operation must complete MEM_ERROR with no line write and no memory
+access. A failed link read of a list dequeue leaves the list as it was
 and does not fault the handle, so the list checks go on after it.
 
 The graph proofs follow one watched key through a discovery pass. The hash's memory is a model of

@@ -1,5 +1,5 @@
 // Proof harness: one 4-slot ring, or with FV_LIST one list queue of capacity 3, with an embedded
-// 4-buffer pool around the queue manager. The ring and the pool may start partly or fully filled,
+// 4-buffer pool around the queue manager. The queue and the pool may start partly or fully filled,
 // so a short bounded run reaches every fill level.
 //
 // The harness plays the ordering table and descriptor cache for a single handle (one operation
@@ -9,10 +9,11 @@
 // leave the pool to the harness and come back from it, so the pool conserves them. The list holds
 // four nodes that the harness owns and enqueues, and the nodes are conserved the same way.
 //
-// Memory may answer any access with an error, and the tracker's watch is free. An access that fails
-// faults the handle, and the harness then dispatches with the faulted flag as the descriptor cache
-// does. The shadow checks hold while the handle is not faulted, and a faulted handle must complete
-// every operation MEM_ERROR without touching its line or memory.
+// Memory may answer any access with an error, and the tracker's watch may report a failed write of
+// the handle at any time. An access that fails faults the handle, and the harness then dispatches
+// with the faulted flag as the descriptor cache does. The shadow checks hold while the handle is
+// not faulted, and a faulted handle must complete every operation MEM_ERROR without touching its
+// line or memory.
 module fv_queue_mgr
   import aln_pkg::*;
 #(
@@ -151,6 +152,12 @@ module fv_queue_mgr
       list.capacity = ListCapacity;
       list.pool_base = {12'd0, PoolOffset};
       list.pool_top = 32'(pool);
+      // Nodes 0 to count-1 in order, each linking to the next
+      list.count = 32'(count);
+      if (count != '0) begin
+        list.head_link = 64'({NodeOffset[35:5], 2'd0, 3'b000});
+        list.tail = aln_gaddr_t'({NodeOffset[35:5], 2'(count - 3'd1), 3'b000});
+      end
       list.pool_capacity = Buffers;
       return aln_line_t'(list);
     end
@@ -217,14 +224,16 @@ module fv_queue_mgr
       token_busy_q <= 1'b0;
       entry_busy_q <= '0;
       line_q <= initial_line(start_index, initial_count, pool_count);
-      fifo_count_q <= List ? '0 : initial_count;
-      for (int i = 0; i < Slots; i++) fifo_q[i] <= initial_ring[2'(start_index) + 2'(i)];
+      fifo_count_q <= initial_count;
+      for (int i = 0; i < Slots; i++) begin
+        fifo_q[i] <= List ? node_addr(2'(i)) : initial_ring[2'(start_index) + 2'(i)];
+      end
       stack_q <= initial_buffers;
       stack_count_q <= pool_count;
       held_q <= initial_buffers;
       for (int i = 0; i < Buffers; i++) held_valid_q[i] <= 3'(i) >= pool_count;
       expect_valid_q <= '0;
-      node_held_q <= '1;
+      for (int i = 0; i < Nodes; i++) node_held_q[i] <= 3'(i) >= initial_count;
       faulted_q <= 1'b0;
       entry_faulted_q <= '0;
       entry_error_q <= '0;
@@ -336,6 +345,7 @@ module fv_queue_mgr
     if (!rst_ni) begin
       pool_mem_q <= initial_buffers;
       ring_mem_q <= initial_ring;
+      for (int i = 0; i < Nodes; i++) node_mem_q[i] <= node_addr(2'(i + 1));
       write_owed_q <= 1'b0;
       mem_rsp_valid <= 1'b0;
       mem_rsp <= '0;
@@ -396,9 +406,11 @@ module fv_queue_mgr
 
   DistinctBuffers_M: assume property (@(posedge clk_i) rst_ni || distinct_buffers);
 
-  // The ring may start with up to four elements, and the pool with any number of its buffers
+  // The ring may start with up to four elements, the list with up to three nodes, and the pool with
+  // any number of its buffers
   InitialCount_M: assume property (@(posedge clk_i)
-      rst_ni || (initial_count <= (List ? 3'd0 : 3'(Slots)) && pool_count <= 3'(Buffers)));
+      rst_ni || (initial_count <= (List ? 3'(ListCapacity) : 3'(Slots))
+      && pool_count <= 3'(Buffers)));
 
   always_comb begin
     in_flight_pops = '0;
@@ -514,7 +526,10 @@ module fv_queue_mgr
   PopAfterPush_C: cover property (@(posedge clk_i)
       check && pushed_back_q && result_check && opcode_q[done.entry] == OP_POOL_POP);
 
-  // The tracker never answers a write that it still shows open
+  // The tracker never answers a write that it still shows open. It shows no open write at all,
+  // because a decision behind one waits for a tracker slot and the harness gives the tracker no
+  // room, so only a failed write of the handle reaches the queue manager through the watch.
   WatchAnswer_M: assume property (@(posedge clk_i) !watch.answer || !watch.open[watch.answer_slot]);
+  WatchNoOpen_M: assume property (@(posedge clk_i) watch.open == '0);
 
 endmodule

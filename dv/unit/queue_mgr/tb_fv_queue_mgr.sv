@@ -77,7 +77,7 @@ module tb_fv_queue_mgr;
     .clk_i          (clk_i),
     .start_index    (start_index),
     .initial_buffers(initial_buffers),
-    .initial_count  (3'd0),
+    .initial_count  (3'd2),
     .initial_ring   (initial_ring),
     .pool_count     (pool_count),
     .issue          (issue[3]),
@@ -161,11 +161,10 @@ module tb_fv_queue_mgr;
           && u_list_err.mem_req.addr[35:8] == 28'h3 && $urandom_range(0, 99) == 0;
       for (int h = 2; h < 4; h++) begin
         watch[h] = '0;
-        watch[h].open = TrackEntries'($urandom);
+        watch[h].open = '0;
         watch[h].answer = $urandom_range(0, 9) == 0;
         watch[h].answer_slot = TrackIdxWidth'($urandom);
         watch[h].answer_error = c > Cycles / 2 && $urandom_range(0, 99) == 0;
-        watch[h].open[watch[h].answer_slot] = 1'b0;
         watch[h].failed = c > Cycles / 2 && $urandom_range(0, 9999) == 0;
       end
     end
