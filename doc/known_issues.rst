@@ -185,9 +185,13 @@ Weaknesses
     cover ``all_full``), and the 16 credits of one class are spent and returned within the bound.
   * The ring, pool and list proofs to 20 cycles. The ring, the list and the pool start with any
     fill, so every fill level is there from reset, and a dequeue takes at least 9 cycles from
-    dispatch to completion with the memory model (``queue_mgr_fv``). The bound covers an enqueue and
-    a dequeue of the same slot or node end to end, with a third operation dispatched behind them.
-    The harness has one handle and no tracked writes (the tracker's room input is low).
+    dispatch to completion with the memory model, so the bound covers dequeues and pops of the
+    elements and buffers present at reset, with enqueues and pushes behind them. An enqueue followed
+    by the dequeue of the same element takes at least 20 cycles from the enqueue's dispatch, because
+    the enqueue keeps the token until its slot write is answered, and with the 3 cycles of reset
+    that is beyond the bound (measured with a probe in the ``queue_mgr_fv`` bench). A run to 24
+    cycles did not finish in 8 minutes on a machine shared with other jobs. The harness has one
+    handle and no tracked writes (the tracker's room input is low).
   * The graph walk's visited table to 32 cycles. With the Tiny build and a memory that answers at
     once, a key sent as soon as the table sweep after reset ends is recorded at cycle 27, and a
     second lookup of it finds it on chip at cycle 31 (measured in simulation with the proof
