@@ -69,9 +69,10 @@ Weaknesses
   a doomed ENQ's first phase still moves its payload. After a failing read, operations that took
   the token before the descriptor cache marked the fault complete as decided. The tracker's ready
   FIFO waits at its head while the head waits for earlier writes of its handle, which was not
-  measured under random memory latency. The queue manager's proofs tie the watch input and the
-  tracker's room to zero and inject no memory errors, so they see every write keep its token and
-  no completion wait in the tracker.
+  measured under random memory latency. The queue manager's proofs have one handle and tie the
+  tracker's room to zero, so they see every write keep its token and no completion wait in the
+  tracker. Their watch shows no open write for the same reason, and a faulted handle's checks cover
+  its own operations only.
 - A write that finds the tracker without room keeps its handle's token until it is answered (row
   O8). In the Small build, with 16 slots and 100-cycle memory, this costs the hot queue
   ``perf_hot_queue_small`` 7.4 cycles per enqueue, where it took 7.0 while such writes went
@@ -160,10 +161,43 @@ Weaknesses
 - The graph walk reads one object at a time, with its record and type words fetched one object
   ahead (about 64 cycles an object in ``graph_copy_many``), and
   clearing the scratch hash costs time in proportion to the scratch size on every copy that
-  spills. The graph unit has no formal proof.
-- The proofs are bounded except the admission table and quota proof: the credit proof of the mesh
-  adapter to 24 cycles, the grant gap of admission to 16, the ordering table to 10 and the ring,
-  pool and list proofs to 24 cycles.
+  spills.
+- Only the admission table and quota proof is unbounded. Every other proof was tried twice and
+  did not close: with abc pdr for 15 to 25 minutes on a machine shared with other jobs, the grant
+  gap again with the table lemmas as helper invariants, the ordering table also with k-induction
+  (no answer in 3 minutes), the queue and the graph proofs also on reworked harnesses. They stay
+  bounded as follows.
+
+  * The grant gap of admission to 14 cycles, which holds no violation of it. The gap bound is at
+    least 4 grants, and a cover run showed a class first waiting 2 grants at cycle 8 and 3 grants at
+    cycle 13. The earlier depth of 16 could reach at most a wait of 5 grants, the smallest
+    violation, and its last step alone took more than 10 minutes, so the depth was cut to 14 to keep
+    ``make formal`` within its time. The gap bound is checked in simulation by ``GapBound`` and
+    ``WaitBound``.
+  * The ordering table to 14 cycles. A handle first passes its token from one operation to the next
+    at 12 cycles and a second phase is first dispatched at 13, so the proof covers a token pass and
+    a second phase with the dispatch after them. It does not reach a wake (17 cycles). Deeper runs
+    took more than 6 minutes a step, so the wake path rests on the checker bound into the unit bench
+    (``aln_order_table_props``) and the table's own assertions in simulation.
+  * The mesh adapter's credits to 24 cycles. Every credit of a class comes back by 19 cycles (the
+    cover ``all_full``), and the 16 credits of one class are spent and returned within the bound.
+  * The ring, pool and list proofs to 20 cycles. The ring, the list and the pool start with any
+    fill, so every fill level is there from reset, and a dequeue takes at least 9 cycles from
+    dispatch to completion with the memory model, so the bound covers dequeues and pops of the
+    elements and buffers present at reset, with enqueues and pushes behind them. An enqueue followed
+    by the dequeue of the same element takes at least 20 cycles from the enqueue's dispatch, because
+    the enqueue keeps the token until its slot write is answered, and with the 3 cycles of reset
+    that is beyond the bound (measured with a probe in the ``queue_mgr_fv`` bench). A run to 24
+    cycles did not finish in 8 minutes on a machine shared with other jobs. The harness has one
+    handle and no tracked writes (the tracker's room input is low).
+  * The graph walk's visited table to 32 cycles. With the Tiny build and a memory that answers at
+    once, a key sent as soon as the table sweep after reset ends is recorded at cycle 27, and a
+    second lookup of it finds it on chip at cycle 31 (measured in simulation with the proof
+    harness). A key reaches the hash only after four others have filled its set and the hash has
+    been cleared, so the first spilled key is recorded at cycle 70 and found again at cycle 78. A
+    bounded run cannot reach that in time, since each step past 32 took more than a minute. The
+    hash's properties are therefore checked in simulation only (``graph_visit_fv``), by the same
+    harness and a second one for the hash alone.
 - The flat source arbiter grants one domain at most every other cycle.
 - Two mutants are waived, with their reasons in ``dv/mutants_waived.tsv``. The tracker's spare
   slot row rests on a bounded proof of its condition for the Tiny and Small builds, since no
