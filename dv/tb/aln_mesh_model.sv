@@ -45,6 +45,7 @@ module aln_mesh_model
   bit up_before[NumTiles];
   bit discard[NumTiles][VcCount];
   bit tx_mid[NumTiles][VcCount];
+  bit divert_mid[NumTiles];
   longint unsigned now;
   bit reseeded;
 
@@ -71,6 +72,7 @@ module aln_mesh_model
       up_before[t] = 1'b0;
       for (int v = 0; v < VcCount; v++) discard[t][v] = 1'b0;
       for (int v = 0; v < VcCount; v++) tx_mid[t][v] = 1'b0;
+      divert_mid[t] = 1'b0;
     end
   endfunction
 
@@ -173,9 +175,25 @@ module aln_mesh_model
             if (v == int'(VC_BULK) && !tx_mid[t][v] && tx_flit_i[t].data[32+21+:10] == '0) begin
               g_empty_data_seen++;
             end
+            if (v == int'(VC_BULK) && !tx_mid[t][v]) begin
+              g_data_heads.push_back(entry.flit);
+              g_data_head_tile.push_back(t);
+            end
+
+            // Chunk grants held back by a test; the sender gets its credits back
+            if (v == int'(VC_RSP) && !tx_mid[t][v]) begin
+              divert_mid[t] = g_grant_divert && hdr.msg == MSG_GRANT
+                  && int'(hdr.dst_tile) == g_grant_divert_tile
+                  && tx_flit_i[t].data[32+29+:10] != '0;
+            end
             tx_mid[t][v] = !tx_flit_i[t].last;
             if (v == int'(VC_REQ)) g_cmd_open[t] = !tx_flit_i[t].last;
-            in_q[t][v].push_back(entry);
+            if (v == int'(VC_RSP) && divert_mid[t]) begin
+              g_grant_diverted.push_back(entry.flit);
+              owed[t][v]++;
+            end else begin
+              in_q[t][v].push_back(entry);
+            end
           end
         end
 
@@ -274,6 +292,9 @@ module aln_mesh_model
             in_packet[t][v] = 1'b0;
             owner[dst][v] = -1;
             packets[dst][v]++;
+            if (v == int'(VC_BULK)) begin
+              g_bulk_routed[dst] = g_bulk_routed.exists(dst) ? g_bulk_routed[dst] + 1 : 1;
+            end
           end
         end
       end

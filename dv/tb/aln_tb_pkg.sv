@@ -58,6 +58,16 @@ package aln_tb_pkg;
   int g_buffer_grant_xfer[$];
   // DATA packets of 0 bytes (length notices and failed last packets) the tiles sent
   int g_empty_data_seen = 0;
+  // Chunk GRANTs (GRANTs with bytes) toward tile g_grant_divert_tile are kept here, whole packets
+  // in order, instead of being delivered while g_grant_divert is set
+  bit g_grant_divert = 1'b0;
+  int g_grant_divert_tile = 0;
+  aln_flit_t g_grant_diverted[$];
+  // Head flits of the DATA packets the tiles sent, with the sending tile, and the DATA packets
+  // routed toward each tile
+  aln_flit_t g_data_heads[$];
+  int g_data_head_tile[$];
+  int g_bulk_routed[int];
 
   function automatic aln_gaddr_t gaddr(int tile, longint unsigned offset);
     aln_gaddr_t addr;
@@ -1289,6 +1299,9 @@ package aln_tb_pkg;
     int checked;
     int outcome_count[string];
     int wakes;
+    // Set by tests of the rule that every operation decided behind a failing structure write
+    // completes MEM_ERROR, EMPTY and FULL and second phases included
+    bit write_fault_strict;
 
     function new(aln_ref_model ref_model);
       model = ref_model;
@@ -1880,6 +1893,13 @@ package aln_tb_pkg;
             end
           end
           model.second_phase(rec, status, result0, result1, check_results);
+          if (model.faulted(rec.handle) && rec.status == ST_MEM_ERROR) begin
+            status = ST_MEM_ERROR;
+            check_results = 1'b0;
+          end else if (model.faulted(rec.handle) && top.fault_by_write && write_fault_strict) begin
+            model.undo_to(mark);
+            return null;
+          end
           if (!results_match(rec, status, result0, result1, check_results)) begin
             model.undo_to(mark);
             return null;
@@ -1926,6 +1946,7 @@ package aln_tb_pkg;
           if (top.fault_by_write && !(rec.status inside {ST_MEM_ERROR, ST_EMPTY, ST_FULL})) begin
             return null;
           end
+          if (top.fault_by_write && write_fault_strict && rec.status != ST_MEM_ERROR) return null;
           foreach (source_cmds[s]) begin
             if (source_cmds[s].size() > next.next_index[s]
                 && source_cmds[s][next.next_index[s]] == index) next.next_index[s]++;
