@@ -47,6 +47,31 @@ Failing tests
        since result0 is not defined on MEM_ERROR the model cannot tell which buffer came back. A
        replay by hand of the completions gives the pool that memory holds. The model should
        compare a ring's embedded pool and the buffers of its live slots as one multiset.
+   * - ``top_fault_no_access``, ``top_fault_no_access_small``
+     - Waits for the RTL fix of the order after a failing write (Errors). An EMPTY, a FULL and a
+       list enqueue onto an empty list, each decided behind a structure write of its handle that
+       then fails, complete as decided instead of MEM_ERROR (row O7).
+   * - ``top_fault_records``, ``top_fault_records_small``
+     - Waits for the RTL fix of the order after a failing write (Errors). A doomed DEQ_PTR behind
+       a failing slot write, and a waiter woken by it, each add a memory read error record beside
+       the failing write's record (row O9).
+   * - ``top_graph_leftover_grant``, ``top_graph_leftover_grant_small``
+     - Waits for the RTL fix of grants to the engine slot (Reset). A chunk grant left over from a
+       copy before a lone reset of the sending tile meets the engine slot's next copy, is taken and
+       trips ``ChunkAfterNotice_A`` instead of being dropped and logged (row H2).
+   * - ``top_stray_data``, ``top_stray_data_small``
+     - Waits for the RTL fix of the DATA packet check (Mesh link). A last packet with a small
+       ``total``, a packet from the wrong tile and a DEQ packet from the wrong tile, each naming a
+       live transfer, are written without a record, and a packet inside the buffer that runs past
+       the transfer's ``total`` fails the ENQ.
+   * - ``top_sink_error_stray``, ``top_sink_error_stray_small``
+     - Waits for the RTL fix of the naming of code-10 records (Error log). A packet dropped just
+       after its ENQ ended on a write error names tile 0 core 0 instead of the ENQ's initiator
+       (row D2).
+   * - ``top_read_places``, ``top_read_places_small``
+     - Waits for the RTL fix of the memory port places (Memory port). With four reads of the queue
+       manager waiting for overlapping writes, its next read of an unrelated slot waits until the
+       writes are answered (row M2). With three waiting reads it keeps its pace.
 
 Weaknesses
 ----------
@@ -165,4 +190,17 @@ Weaknesses
   count on every pick. All mesh adapter, tracker and fault-order tests were rerun on it and pass.
   The draw script can pick lines of the proof-only lemma blocks in the RTL; such a row is run
   against its proof.
+- The top-level tests of the review rows reach some cases only as near as the ports allow.
+  ``top_fault_late_decision`` (row O6) decides an ENQ's publish more than 64 cycles after a
+  failing pool write, but cannot make an operation read its line before the fault is marked and
+  stall before its decision. ``top_fault_tracker_full`` (O8) holds the home's write responses so
+  that 96 writes are out, but cannot see whether the failing ENQ_PTR went untracked.
+  ``top_sink_error_stray`` (D2) and ``top_hold_holes`` (W4) sweep the arrival time instead of
+  forcing the cycle, and ``top_hold_holes`` passing may mean that the one-cycle window of a hole
+  was missed. ``top_stale_sources`` (W3) checks the time that the hold rule of Waiting gives
+  today (seven holds of 2,048 cycles in Small). ``top_log_storm`` checks at least one record per
+  failed ENQ, because the specification does not state how many records a failed payload packet
+  makes. The scoreboard applies the rule that every operation decided behind a failing
+  structure write completes MEM_ERROR only in the tests of rows O6 to O9, and the earlier, looser
+  rule elsewhere.
 - Layout, equivalence of a routed netlist and the gate-level run of ``make pnr`` are not built.
