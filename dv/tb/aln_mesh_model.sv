@@ -175,7 +175,7 @@ module aln_mesh_model
             if (v == int'(VC_BULK) && !tx_mid[t][v] && tx_flit_i[t].data[32+21+:10] == '0) begin
               g_empty_data_seen++;
             end
-            if (v == int'(VC_BULK) && !tx_mid[t][v]) begin
+            if (v == int'(VC_BULK) && !tx_mid[t][v] && g_log_data_heads) begin
               g_data_heads.push_back(entry.flit);
               g_data_head_tile.push_back(t);
             end

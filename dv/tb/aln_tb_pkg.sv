@@ -63,8 +63,9 @@ package aln_tb_pkg;
   bit g_grant_divert = 1'b0;
   int g_grant_divert_tile = 0;
   aln_flit_t g_grant_diverted[$];
-  // Head flits of the DATA packets the tiles sent, with the sending tile, and the DATA packets
-  // routed toward each tile
+  // Head flits of the DATA packets the tiles sent while g_log_data_heads is set, with the sending
+  // tile, and the DATA packets routed toward each tile
+  bit g_log_data_heads = 1'b0;
   aln_flit_t g_data_heads[$];
   int g_data_head_tile[$];
   int g_bulk_routed[int];

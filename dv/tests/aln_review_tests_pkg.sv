@@ -696,6 +696,7 @@ package aln_review_tests_pkg;
     int from;
     string label;
     clear_logs();
+    g_log_data_heads = 1'b1;
     ring = make_ring(1, 3, 1'b1, 2048, 4);
     memory_latency(300);
     for (int round = 0; round < 3; round++) begin
@@ -780,6 +781,7 @@ package aln_review_tests_pkg;
       clear_logs();
     end
     memory_latency(0);
+    g_log_data_heads = 1'b0;
     check_end("stray_data");
   endtask
 
@@ -1243,6 +1245,7 @@ package aln_review_tests_pkg;
     int routed;
     string label;
     clear_logs();
+    g_log_data_heads = 1'b1;
     ring = make_ring(1, 3, 1'b1, Bytes, 2);
     memory_latency(Latency);
     for (int round = 0; round < 24; round++) begin
@@ -1285,6 +1288,7 @@ package aln_review_tests_pkg;
       model.mask(buffer, Bytes);
     end
     memory_latency(0);
+    g_log_data_heads = 1'b0;
     check_end("sink_error_stray");
   endtask
 
