@@ -55,6 +55,11 @@ Failing tests
      - Waits for the RTL fix of the order after a failing write (Errors). A doomed DEQ_PTR behind
        a failing slot write, and a waiter woken by it, each add a memory read error record beside
        the failing write's record (row O9).
+   * - ``top_fault_atomic_line``, ``top_fault_atomic_line_small``
+     - Waits for the RTL fix of the order after a failing write (Errors). A STACK_PUSH whose node
+       write fails writes its line again, so a FETCH_ADD and a second STACK_PUSH of the same line
+       that were decided after it and completed OK are lost from the line that DESC_INVALIDATE
+       writes back.
    * - ``top_graph_leftover_grant``, ``top_graph_leftover_grant_small``
      - Waits for the RTL fix of grants to the engine slot (Reset). A chunk grant left over from a
        copy before a lone reset of the sending tile meets the engine slot's next copy, is taken and

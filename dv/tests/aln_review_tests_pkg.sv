@@ -463,6 +463,66 @@ package aln_review_tests_pkg;
     board.write_fault_strict = 1'b0;
   endtask
 
+  // A STACK_PUSH whose node write fails, with a FETCH_ADD and a second STACK_PUSH of the same
+  // line decided while that write is out. The failing write never writes the line again, so the
+  // line written back by the invalidate keeps every change decided after it.
+  task automatic test_fault_atomic_line();
+    aln_gaddr_t stack;
+    aln_gaddr_t node;
+    aln_gaddr_t second;
+    aln_cmd_rec push;
+    aln_cmd_rec add;
+    aln_cmd_rec push_again;
+    aln_cmd_rec drop;
+    aln_line_t line;
+    aln_log_rec_t expected[$];
+    clear_logs();
+    stack = make_line(1, 64'h0, 64'h0);
+    poke64(stack + 16, 64'd100);
+    node = alloc(1, LineBytes);
+    second = alloc(1, LineBytes);
+    poke64(node, 64'h1);
+    poke64(second, 64'h2);
+    memory_latency(400);
+    g_write_err[line_of(node)] = 1'b1;
+    push = cmd(1, 2, OP_STACK_PUSH, stack, 64'(node));
+    add = cmd(1, 2, OP_FETCH_ADD, stack, 64'd5, 64'd2);
+    push_again = cmd(1, 2, OP_STACK_PUSH, stack, 64'(second));
+    launch_async(push);
+    launch_async(add);
+    launch_async(push_again);
+    wait_all_done();
+    g_write_err.delete();
+    memory_latency(0);
+    expect_status(push, ST_MEM_ERROR, "fault_atomic_line failed node write");
+    if (!(add.status inside {ST_OK, ST_MEM_ERROR})) begin
+      tb_error($sformatf("fault_atomic_line: %s completed %s", add.describe(), add.status.name()));
+    end
+    if (!(push_again.status inside {ST_OK, ST_MEM_ERROR})) begin
+      tb_error($sformatf("fault_atomic_line: %s completed %s", push_again.describe(),
+                         push_again.status.name()));
+    end
+    expected.push_back(log_rec(CodeWriteError, stack, 1, 2, OP_STACK_PUSH));
+    expect_exact_log(1, "fault_atomic_line", expected);
+    drop = cmd(1, 3, OP_DESC_INVALIDATE, stack);
+    run_direct(drop);
+    expect_status(drop, ST_MEM_ERROR, "fault_atomic_line invalidate of the faulted line");
+    line = mem_line(stack);
+    $display("fault_atomic_line: add %s, second push %s, line words %h %h %h", add.status.name(),
+             push_again.status.name(), line[63:0], line[127:64], line[191:128]);
+    if (line[191:128] != 64'd105) begin
+      tb_error($sformatf("fault_atomic_line: word 2 is %0d after the FETCH_ADD of 5 to 100",
+                         line[191:128]));
+    end
+    if (line[63:0] != 64'(second)) begin
+      tb_error($sformatf("fault_atomic_line: the head is %h, the last push was of %h", line[63:0],
+                         second));
+    end
+    expect_no_record(0, "fault_atomic_line initiator");
+    clear_logs();
+    board.records.delete();
+  endtask
+
   // Graph copies
 
   // A chain of objects of 64 bytes on a tile, each pointing at the next
@@ -1618,7 +1678,8 @@ package aln_review_tests_pkg;
   class aln_review_group extends aln_test_group;
     virtual function bit owns(string name);
       return name inside {"fault_late_decision", "fault_no_access", "fault_tracker_full",
-                          "fault_records", "graph_leftover_grant", "graph_chunk_slverr",
+                          "fault_records", "fault_atomic_line", "graph_leftover_grant",
+                          "graph_chunk_slverr",
                           "stray_data", "log_storm", "home_reset_tracked", "quota_tracked",
                           "read_places", "sink_offset", "sink_error_stray", "hold_quota",
                           "quota_order", "stale_sources", "hold_holes"};
@@ -1630,6 +1691,7 @@ package aln_review_tests_pkg;
         "fault_no_access": test_fault_no_access();
         "fault_tracker_full": test_fault_tracker_full();
         "fault_records": test_fault_records();
+        "fault_atomic_line": test_fault_atomic_line();
         "graph_leftover_grant": test_graph_leftover_grant();
         "graph_chunk_slverr": test_graph_chunk_slverr();
         "stray_data": test_stray_data();
