@@ -48,9 +48,9 @@ Failing tests
        replay by hand of the completions gives the pool that memory holds. The model should
        compare a ring's embedded pool and the buffers of its live slots as one multiset.
    * - ``top_fault_no_access``, ``top_fault_no_access_small``
-     - Waits for the RTL fix of the order after a failing write (Errors). An EMPTY, a FULL and a
-       list enqueue onto an empty list, each decided behind a structure write of its handle that
-       then fails, complete as decided instead of MEM_ERROR (row O7).
+     - Waits for the RTL fix of the order after a failing write (Errors). An EMPTY, a FULL, a
+       list enqueue onto an empty list and a DENIED node, each decided behind a structure write of
+       its handle that then fails, complete as decided instead of MEM_ERROR (row O7).
    * - ``top_fault_records``, ``top_fault_records_small``
      - Waits for the RTL fix of the order after a failing write (Errors). A doomed DEQ_PTR behind
        a failing slot write, and a waiter woken by it, each add a memory read error record beside

@@ -259,14 +259,17 @@ package aln_review_tests_pkg;
     board.write_fault_strict = 1'b0;
   endtask
 
-  // Completions made at the decision behind a failing write: EMPTY, FULL and a list enqueue onto
-  // an empty list complete MEM_ERROR. A POOL_PUSH on a full pool right after a POOL_POP whose read
-  // fails completes as decided, OK.
+  // Completions made at the decision behind a failing write: EMPTY, FULL, a list enqueue onto an
+  // empty list and DENIED complete MEM_ERROR. A POOL_PUSH on a full pool right after a POOL_POP
+  // whose read fails completes as decided, OK.
   task automatic test_fault_no_access();
     aln_gaddr_t ring;
     aln_gaddr_t list;
     aln_gaddr_t pool;
     aln_gaddr_t node;
+    aln_gaddr_t region;
+    aln_gaddr_t limit;
+    aln_gaddr_t pushed;
     aln_pool_desc_t pool_desc;
     aln_cmd_rec first;
     aln_cmd_rec second;
@@ -338,6 +341,26 @@ package aln_review_tests_pkg;
       tb_error($sformatf("fault_no_access: pool top %0d after the pop and the push, expected 4",
                          pool_desc.top));
     end
+
+    // DENIED: a node outside the windows of domain 1, behind a failing pool write of its list
+    region = alloc(1, 64, 4096);
+    list = make_list(1, 1'b0, 8, 2);
+    pushed = alloc(1, 64);
+    limit = aln_gaddr_t'(64'(gaddr(1, next_free[1])) - 1);
+    node = alloc(1, LineBytes, 4096);
+    poke64(node, 64'h5301);
+    set_domain_one(5, aln_rights_t'(AllRights), region, limit);
+    run_sync(cmd(1, 5, OP_POOL_POP, list));
+    g_write_err[line_of(pool_array(list))] = 1'b1;
+    first = cmd(1, 5, OP_POOL_PUSH, list, 64'(pushed));
+    second = cmd(1, 5, OP_ENQ_PTR, list, 64'(node));
+    launch_async(first);
+    launch_async(second);
+    wait_all_done();
+    g_write_err.delete();
+    expect_doomed(first, "fault_no_access failed pool write of a domain 1 list");
+    expect_doomed(second, "fault_no_access DENIED behind the failed write");
+    run_sync(cmd(1, 3, OP_DESC_INVALIDATE, list));
     memory_latency(0);
     void'(board.check_all("fault_no_access"));
     board.records.delete();
