@@ -73,6 +73,15 @@ Failing tests
      - Waits for the RTL fix of the naming of code-10 records (Error log). A packet dropped just
        after its ENQ ended on a write error names tile 0 core 0 instead of the ENQ's initiator
        (row D2).
+   * - ``top_hold_quota``, ``top_hold_quota_small``
+     - Waits for the RTL fix of the waiting-place records (Waiting). A recorded source whose domain
+       cannot let it wait by its quota still holds the freed place, so the first wait of another
+       domain's core completes EMPTY (row W1).
+   * - ``top_stale_sources_small``
+     - Waits for the RTL fix of the waiting-place records (Waiting). Only the oldest recorded
+       source's hold runs, so 16 sources that never retry keep a new consumer's first wait refused
+       for about seven holds instead of one hold of 2,048 cycles (row W3). The Large build passes,
+       because 16 sources do not fill its 47 places.
    * - ``top_read_places``, ``top_read_places_small``
      - Waits for the RTL fix of the memory port places (Memory port). With four reads of the queue
        manager waiting for overlapping writes, its next read of an unrelated slot waits until the
@@ -202,10 +211,11 @@ Weaknesses
   that 96 writes are out, but cannot see whether the failing ENQ_PTR went untracked.
   ``top_sink_error_stray`` (D2) and ``top_hold_holes`` (W4) sweep the arrival time instead of
   forcing the cycle, and ``top_hold_holes`` passing may mean that the one-cycle window of a hole
-  was missed. ``top_stale_sources`` (W3) checks the time that the hold rule of Waiting gives
-  today (seven holds of 2,048 cycles in Small). ``top_log_storm`` checks at least one record per
+  was missed. ``top_log_storm`` checks at least one record per
   failed ENQ, because the specification does not state how many records a failed payload packet
   makes. The scoreboard applies the rule that every operation decided behind a failing
   structure write completes MEM_ERROR only in the tests of rows O6 to O9, and the earlier, looser
-  rule elsewhere.
+  rule elsewhere. These tests, the stray DATA test and the tests of rows H2, D2, M2, W1 and W3
+  expect the rules to which the sections Errors, Mesh link, Error log, Reset, Memory port and
+  Waiting are being changed, which ``doc/interface.rst`` in this tree does not have yet.
 - Layout, equivalence of a routed netlist and the gate-level run of ``make pnr`` are not built.

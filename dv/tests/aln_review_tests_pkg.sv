@@ -15,7 +15,7 @@ package aln_review_tests_pkg;
   localparam int unsigned EngineSlot = 8;
   // Wait budget of the waiting operations, in units of 16 cycles
   localparam int unsigned LongBudget = 60000;
-  // Hold of the oldest refused source, in cycles during which a place is free
+  // Hold of a refused source, in cycles during which a place is free
   localparam int unsigned HoldCycles = 2048;
   localparam int unsigned BurstBeats = 256 / DataBytes;
   localparam longint unsigned TopAddress = 64'h0000_ffff_ffff_ffff;
@@ -760,9 +760,9 @@ package aln_review_tests_pkg;
     while (g_inject_flits[dst].size() > 0) cycles(1);
   endtask
 
-  // Strays that name a live ENQ receive or a live DEQ: a last packet with a small total, a packet
-  // from the wrong tile, and one inside the buffer that runs past the total. Each is dropped and
-  // logged, and the transfer completes with its own data.
+  // Strays that name a live ENQ receive or a live DEQ: a last packet with a small total and packets
+  // from the wrong tile are dropped and logged, and the transfer completes with its own data. A
+  // packet of the ENQ that runs past its length is dropped and logged and fails the ENQ.
   task automatic test_stray_data();
     aln_gaddr_t ring;
     aln_gaddr_t source;
@@ -825,7 +825,15 @@ package aln_review_tests_pkg;
                stray.xfer_id, stray.dst_addr, stray.bytes, stray.total,
                enq.done ? "after the enqueue ended" : "while it ran");
       wait_until_done(enq);
-      expect_status(enq, ST_OK, label);
+
+      // A packet of the transfer that runs past the ENQ's length lies outside what the ENQ may
+      // write, so it fails the ENQ as a failed payload write does
+      if (round == 2) begin
+        expect_status(enq, ST_MEM_ERROR, label);
+        for (int b = 0; b < 1024; b += 64) enq.write_err[line_of(buffer + aln_gaddr_t'(b))] = 1'b1;
+      end else begin
+        expect_status(enq, ST_OK, label);
+      end
       expected.delete();
       expected.push_back(log_rec(CodeDataRange, stray.dst_addr, 0, 2 + round, OP_ENQ));
       expect_exact_log(1, label, expected);
@@ -1419,8 +1427,8 @@ package aln_review_tests_pkg;
   endtask
 
   // Small shape: 11 waiters, three of domain 1 with quota 4. Core A of domain 1 is refused first,
-  // then a waiter of domain 0 is woken. The free place is held for A, so first waits of domain 0
-  // complete EMPTY until A's hold has run 2,048 cycles with the place free.
+  // then a waiter of domain 0 is woken. A's domain cannot let it wait, so A holds no place and the
+  // freed place goes to the first domain 0 operation that asks for it.
   task automatic test_hold_quota();
     int limit;
     int value;
@@ -1429,8 +1437,7 @@ package aln_review_tests_pkg;
     aln_gaddr_t rings[$];
     aln_cmd_rec waiters[$];
     aln_cmd_rec rec;
-    aln_cmd_rec oldest;
-    longint unsigned freed;
+    aln_cmd_rec taker;
     limit = waiting_limit();
     set_domain_one(6, aln_rights_t'(AllRights), '0, aln_gaddr_t'(TopAddress));
     set_quota(1, 4);
@@ -1457,22 +1464,13 @@ package aln_review_tests_pkg;
     first_wait(1, 7, ring1, ST_EMPTY, "hold_quota A refused");
     value = 1;
     release_waiters(ring0, 1, 5, 1, value);
-    freed = g_cycle;
-    first_wait(1, 5, ring0, ST_EMPTY, "hold_quota domain 0 held off");
-    first_wait(0, 4, ring0, ST_EMPTY, "hold_quota second domain 0 source held off");
-    first_wait(1, 7, ring1, ST_EMPTY, "hold_quota A refused by its quota");
-    if (g_cycle - freed > HoldCycles - 200) begin
-      tb_error($sformatf("hold_quota: the checks took %0d cycles of A's hold", g_cycle - freed));
-    end
-
-    // A is dropped after its hold, and the oldest of the sources recorded behind it may wait
-    while (g_cycle - freed < HoldCycles + 300) cycles(16);
-    first_wait(0, 4, ring0, ST_EMPTY, "hold_quota second domain 0 source after A's hold");
-    oldest = cmd(1, 5, OP_DEQ_PTR, ring0, '0, '0, '0, 0, LongBudget);
-    launch_async(oldest);
+    taker = cmd(1, 5, OP_DEQ_PTR, ring0, '0, '0, '0, 0, LongBudget);
+    launch_async(taker);
     cycles(600);
-    expect_waiting(oldest, "hold_quota oldest recorded source after A's hold");
-    waiters.push_back(oldest);
+    expect_waiting(taker, "hold_quota domain 0 first wait beside A");
+    waiters.push_back(taker);
+    first_wait(0, 4, ring0, ST_EMPTY, "hold_quota no place left");
+    first_wait(1, 7, ring1, ST_EMPTY, "hold_quota A refused by its quota");
     release_waiters(ring0, 1, 5, limit - 3, value);
     release_waiters(ring1, 1, 7, 3, value);
     score_waiters(waiters, rings, "hold_quota");
@@ -1533,14 +1531,14 @@ package aln_review_tests_pkg;
 
   // Three tiles, home tile 0. Every core of tiles 1 and 2 has a DEQ_PTR refused while the waiting
   // places are full and never retries. The waiters are then served, and a new consumer of tile 0
-  // retries its first wait until it is given a place, at the time the hold rule gives.
+  // retries its first wait until it is given a place, which must be within one hold of the first
+  // place freed.
   task automatic test_stale_sources();
     localparam int Retry = 256;
     int limit;
     int value;
     int stale;
     int records;
-    int drops;
     aln_gaddr_t ring0;
     aln_gaddr_t ring2;
     aln_gaddr_t rings[$];
@@ -1586,13 +1584,19 @@ package aln_review_tests_pkg;
       if (i == 0) freed = rec.launch_time;
     end
 
-    // The refused consumer is recorded once a stale source is dropped. It may wait once the free
-    // places outnumber the recorded sources, after the drops that bring them below the limit.
-    drops = (records < limit) ? 0 : records - limit + 2;
-    earliest = freed + longint'(drops * HoldCycles);
-    latest = g_cycle + longint'(drops * HoldCycles) + 2 * Retry + 200;
+    // Every recorded source's hold counts the cycles with a place free from its refusal, all at
+    // once, so the stale sources hold no place 2,048 such cycles after the first place was freed.
+    // Until then the consumer waits only if the free places outnumber them.
+    if (records < limit) begin
+      earliest = freed;
+      latest = g_cycle + 2 * Retry;
+    end else begin
+      earliest = freed + HoldCycles;
+      latest = freed + HoldCycles + 2 * Retry + 200;
+      if (latest < g_cycle + 2 * Retry) latest = g_cycle + 2 * Retry;
+    end
     placed = 0;
-    while (placed == 0 && g_cycle < latest + 4 * HoldCycles) begin
+    while (placed == 0 && g_cycle < latest + OtEntries * HoldCycles) begin
       rec = cmd(0, 6, OP_DEQ_PTR, ring2, '0, '0, '0, 0, LongBudget);
       launch_async(rec);
       cycles(Retry);
@@ -1603,8 +1607,10 @@ package aln_review_tests_pkg;
         expect_status(rec, ST_EMPTY, "stale_sources consumer refused");
       end
     end
-    $display("stale_sources: %0d stale sources, %0d recorded, consumer placed %0d cycles %s",
-             stale, records, placed - freed, "after the first place was freed");
+    if (placed != 0) begin
+      $display("stale_sources: %0d stale sources, %0d recorded, consumer placed %0d cycles %s",
+               stale, records, placed - freed, "after the first place was freed");
+    end
     if (placed == 0) begin
       tb_error("stale_sources: the consumer was never given a place");
     end else if (placed < earliest || placed > latest) begin
