@@ -35,6 +35,45 @@ Failing tests
        reach check that every class is issued both sync and async fails. DESC_INVALIDATE is
        drawn with weight 1 of 72 and only in rounds without errors on shared structures. A larger
        weight would change the stimulus of every seed.
+   * - ``top_fault_no_access``, ``top_fault_no_access_small``
+     - Waits for the RTL fix of the order after a failing write (Errors). An EMPTY, a FULL, a
+       list enqueue onto an empty list and a DENIED node, each decided behind a structure write of
+       its handle that then fails, complete as decided instead of MEM_ERROR (row O7).
+   * - ``top_fault_records``, ``top_fault_records_small``
+     - Waits for the RTL fix of the order after a failing write (Errors). A doomed DEQ_PTR behind
+       a failing slot write, and a waiter woken by it, each add a memory read error record beside
+       the failing write's record (row O9).
+   * - ``top_fault_atomic_line``, ``top_fault_atomic_line_small``
+     - Waits for the RTL fix of the order after a failing write (Errors). A STACK_PUSH whose node
+       write fails writes its line again, so a FETCH_ADD and a second STACK_PUSH of the same line
+       that were decided after it and completed OK are lost from the line that DESC_INVALIDATE
+       writes back.
+   * - ``top_graph_leftover_grant``, ``top_graph_leftover_grant_small``
+     - Waits for the RTL fix of grants to the engine slot (Reset). A chunk grant left over from a
+       copy before a lone reset of the sending tile meets the engine slot's next copy, is taken and
+       trips ``ChunkAfterNotice_A`` instead of being dropped and logged (row H2).
+   * - ``top_stray_data``, ``top_stray_data_small``
+     - Waits for the RTL fix of the DATA packet check (Mesh link). A last packet with a small
+       ``total``, a packet from the wrong tile and a DEQ packet from the wrong tile, each naming a
+       live transfer, are written without a record, and a packet inside the buffer that runs past
+       the transfer's ``total`` fails the ENQ.
+   * - ``top_sink_error_stray``, ``top_sink_error_stray_small``
+     - Waits for the RTL fix of the naming of code-10 records (Error log). A packet dropped just
+       after its ENQ ended on a write error names tile 0 core 0 instead of the ENQ's initiator
+       (row D2).
+   * - ``top_hold_quota``, ``top_hold_quota_small``
+     - Waits for the RTL fix of the waiting-place records (Waiting). A recorded source whose domain
+       cannot let it wait by its quota still holds the freed place, so the first wait of another
+       domain's core completes EMPTY (row W1).
+   * - ``top_stale_sources_small``
+     - Waits for the RTL fix of the waiting-place records (Waiting). Only the oldest recorded
+       source's hold runs, so 16 sources that never retry keep a new consumer's first wait refused
+       for about seven holds instead of one hold of 2,048 cycles (row W3). The Large build passes,
+       because 16 sources do not fill its 47 places.
+   * - ``top_read_places``, ``top_read_places_small``
+     - Waits for the RTL fix of the memory port places (Memory port). With four reads of the queue
+       manager waiting for overlapping writes, its next read of an unrelated slot waits until the
+       writes are answered (row M2). With three waiting reads it keeps its pace.
 
 Weaknesses
 ----------
@@ -214,4 +253,18 @@ Weaknesses
   The tracker's linger count has since been replaced by the token holder at the fault mark.
   The draw script can pick lines of the proof-only lemma blocks in the RTL; such a row is run
   against its proof.
+- The top-level tests of the review rows reach some cases only as near as the ports allow.
+  ``top_fault_late_decision`` (row O6) decides an ENQ's publish more than 64 cycles after a
+  failing pool write, but cannot make an operation read its line before the fault is marked and
+  stall before its decision. ``top_fault_tracker_full`` (O8) holds the home's write responses so
+  that 96 writes are out, but cannot see whether the failing ENQ_PTR went untracked.
+  ``top_sink_error_stray`` (D2) and ``top_hold_holes`` (W4) sweep the arrival time instead of
+  forcing the cycle, and ``top_hold_holes`` passing may mean that the one-cycle window of a hole
+  was missed. ``top_log_storm`` checks at least one record per
+  failed ENQ, because the specification does not state how many records a failed payload packet
+  makes. The scoreboard applies the rule that every operation decided behind a failing
+  structure write completes MEM_ERROR only in the tests of rows O6 to O9, and the earlier, looser
+  rule elsewhere. These tests, the stray DATA test and the tests of rows H2, D2, M2, W1 and W3
+  expect the rules to which the sections Errors, Mesh link, Error log, Reset, Memory port and
+  Waiting are being changed, which ``doc/interface.rst`` in this tree does not have yet.
 - Layout, equivalence of a routed netlist and the gate-level run of ``make pnr`` are not built.
