@@ -328,6 +328,32 @@ object graphs through the type table. The maintenance unit turns ranges into L2 
 Each unit keeps several operations in flight and answers the ordering table with what it did: a new
 line, a token release, a completion, a park or a wait for a second phase.
 
+Atomic sequencer
+~~~~~~~~~~~~~~~~
+
+An atomic passes three decision stages in ``aln_atomic_decide``: word select, then the low half of
+the sum and the compares, then the high half and the decision. ``aln_atomic_seq`` issues the node
+accesses of the decision, keeps each entry's record (the new line and what the response leads to)
+in a RAM, and finishes the operation from its responses. FETCH_ADD, CAS, SEM_WAIT and SEM_POST
+change only the line, so they complete and pass the token on at the decision, and the next atomic
+on the handle follows a few cycles later.
+
+The linked stacks and lists keep the token while their node accesses are out. A STACK_PUSH writes
+the old head into its node's link word. A LIST_ENQ writes a null link into its node and, when the
+list is not empty, the node's address into the old tail's link. The two writes go out back to back,
+and the response that answers the last of them sends the line from the record with the completion
+and the release. When a write failed, that completion is MEM_ERROR with the fault and the same line.
+The next operation on the handle therefore reads the line after the fault is marked and completes
+MEM_ERROR, as the specification (Errors) requires. A STACK_POP or LIST_DEQ reads the head node's
+link word and writes the line with that word as the new head. A failed read, or a link that the
+domain may not reach, completes MEM_ERROR without a line, so the structure stays as it was.
+
+We hold the token across node writes because a pop decided behind an open push would take the
+pushed node and read a link word that the push has not stored yet, or never stores if its write
+fails. The cost is that pushes and enqueues on one handle run one memory write round trip apart,
+as dequeues of one list queue already run one read round trip apart. No requirement sets a rate
+for linked stacks or lists, and rings and pools do not pass through the sequencer.
+
 Queue manager
 ~~~~~~~~~~~~~
 
@@ -434,11 +460,6 @@ The lingering slot is still busy, so it pins the line and is matched by the watc
 result and is not counted in the tracker's busy count that admission uses. A DESC_INVALIDATE of the
 handle ends the linger when it completes, because the operations after it run on a refilled line
 and must not be taken for late ones.
-
-The atomic sequencer keeps to the same principle for its node writes. A push or list enqueue hands
-on its new line at the decision, so a failed node write completes MEM_ERROR and faults the handle
-but sends no line, and the line keeps what later atomics of the handle made of it. The sequencer
-has no watch, so atomics decided while the node write is out complete as decided.
 
 For the payload test the snapshot costs nothing measurable. ``make test TESTS=perf_payload`` gives
 the same stage breakdown of a 2,048-byte ENQ with and without it:
@@ -839,3 +860,69 @@ to a slot that reserved room for it at launch, and DATA goes only where the rece
 into a buffer reserved first, so responses and bulk data always sink. One ordering table entry per
 home is kept for engine commands outside every quota, so a graph copy's receive at the destination
 always finds an entry.
+
+Area
+----
+
+The table gives the Large build by unit, as ``make area`` counts it on ASAP7 at the slow corner.
+That run synthesizes the engine as ``make synth`` does, but keeps each unit's border so that every
+cell can be counted to its unit. Areas include the RAM macros. The kept borders cost 4.6% more
+cells and 2.3% more area than the flat netlist of ``make synth`` (1,168,618 cells, 214,826
+flip-flops, 238,955 um2), which is the one that is timed.
+
+========================================  =========  ===========  =======  =========  =======
+Unit                                      Cells      Flip-flops   Macros   Area       Share
+                                                                           (um2)
+========================================  =========  ===========  =======  =========  =======
+Ordering table (``aln_order_table``)      245,098    27,108       14       36,567     15.0%
+Descriptor cache (``aln_desc_cache``)     139,260    24,786       14       34,739     14.2%
+Graph copy (``aln_graph_copy``)           76,485     17,054       77       32,937     13.5%
+Payload mover (``aln_payload_mover``)     172,093    32,579       23       32,184     13.2%
+Admission (``aln_admission``)             143,542    23,429       45       32,120     13.1%
+Core front end (``aln_core_fe``)          107,503    26,460       3        16,516     6.8%
+Registers (``aln_regs``)                  105,630    20,018       0        15,658     6.4%
+Memory port (``aln_mem_port``)            84,218     17,875       0        12,959     5.3%
+Queue manager (``aln_queue_mgr``)         63,079     11,150       11       12,062     4.9%
+Mesh adapter (``aln_mesh_adapter``)       35,133     8,175        14       8,368      3.4%
+Atomic sequencer (``aln_atomic_seq``)     30,326     4,390        10       6,695      2.7%
+Notification (``aln_notify``)             17,268     4,405        2        3,275      1.3%
+Cache maintenance (``aln_cache_maint``)   3,209      456          0        419        0.2%
+Top level and reset synchronizer          75         2            0        6          0.0%
+Engine (``aln_nma``)                      1,222,919  217,887      213      244,504    100.0%
+========================================  =========  ===========  =======  =========  =======
+
+Large register arrays
+---------------------
+
+Arrays over 4,096 bits belong in RAM macros, behind ``aln_ram_1p`` or ``aln_ram_1r1w``. The
+register-file macro that ``aln_ram_1r1w`` uses has one read port and one write port, so an array
+can move into it only if it is read at most once and written at most once in a cycle, and its
+reader can take the data one cycle after the address. It also cannot be reset as a whole.
+
+The Large build has four register arrays over 4,096 bits (counted from the flip-flops of ``make
+synth``). None of them is read only once a cycle, so none can move into a macro as the RTL stands.
+
+=======================================  ======  ========================================================
+Array                                    Bits    Accesses in one cycle
+=======================================  ======  ========================================================
+``aln_regs.window_q``                    13,184  Every window goes out to admission, which checks a
+                                                 handle against all windows of its domain at once. A
+                                                 write changes one field (base, limit or rights) of
+                                                 one window.
+``aln_desc_tags.tag_handle_q``           10,752  One write (the fill). The lookup reads one set, and
+                                                 the forwarding buffer, the writeback job, the unpin
+                                                 of an idle handle and the fault of a tracked write
+                                                 each read a way or a set in the same cycle.
+``aln_admission_arb.group_cnt_q``        7,344   Every counter is read each cycle by the pick, and
+                                                 several can change at once.
+``aln_admission_arb.class_q``            5,760   One write, but the class of every source is read
+                                                 each cycle to form the group bits.
+=======================================  ======  ========================================================
+
+In the tag array the flip-flops alone take about 3,100 um2, 9% of the descriptor cache, against
+550 um2 for the two 128-word register-file macros that would hold it. With its read multiplexers
+the move could save a tenth of the unit, but this count does not separate them. It would first
+need its readers brought down to one, for example by keeping a copy of the handle with each
+forwarding entry and each writeback job, and by making the unpin and fault matches wait for the
+lookup's read. Admission's arrays and the windows are read whole every cycle, so they stay in
+flip-flops.

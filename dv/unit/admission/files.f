@@ -7,4 +7,5 @@ rtl/aln_mover_share.sv
 rtl/aln_admission_check.sv
 rtl/aln_admission_arb.sv
 rtl/aln_admission.sv
+dv/unit/admission/aln_admission_props.sv
 dv/unit/admission/tb_admission.sv
