@@ -1372,12 +1372,13 @@ package aln_tb_pkg;
     int checked;
     int outcome_count[string];
     int wakes;
-    // Set by tests of the rule that every operation decided behind a failing structure write
-    // completes MEM_ERROR, EMPTY and FULL and second phases included
+    // The rule that every operation decided behind a failing structure write completes
+    // MEM_ERROR, EMPTY and FULL and second phases included
     bit write_fault_strict;
 
     function new(aln_ref_model ref_model);
       model = ref_model;
+      write_fault_strict = 1'b1;
       void'($value$plusargs("search_budget=%d", search_budget));
     endfunction
 
