@@ -29,51 +29,15 @@ Failing tests
        was out. The push now keeps the token until its write is answered, so every later atomic
        is decided on the faulted line and changes nothing. The line is then the failing push's
        own, which the specification (Errors) allows.
-   * - ``top_random_all_s6_small``
-     - A fault of the test's stimulus, not of the design. Every round is scored and the memory
-       compare passes, but this seed issues DESC_INVALIDATE only once in the run (sync), so the
-       reach check that every class is issued both sync and async fails. DESC_INVALIDATE is
-       drawn with weight 1 of 72 and only in rounds without errors on shared structures. A larger
-       weight would change the stimulus of every seed.
    * - ``top_fault_no_access``, ``top_fault_no_access_small``
      - Waits for the RTL fix of the order after a failing write (Errors). An EMPTY, a FULL, a
        list enqueue onto an empty list and a DENIED node, each decided behind a structure write of
        its handle that then fails, complete as decided instead of MEM_ERROR (row O7).
-   * - ``top_fault_records``, ``top_fault_records_small``
-     - Waits for the RTL fix of the order after a failing write (Errors). A doomed DEQ_PTR behind
-       a failing slot write, and a waiter woken by it, each add a memory read error record beside
-       the failing write's record (row O9).
    * - ``top_fault_atomic_line``, ``top_fault_atomic_line_small``
      - Waits for the RTL fix of the order after a failing write (Errors). A STACK_PUSH whose node
        write fails writes its line again, so a FETCH_ADD and a second STACK_PUSH of the same line
        that were decided after it and completed OK are lost from the line that DESC_INVALIDATE
        writes back.
-   * - ``top_graph_leftover_grant``, ``top_graph_leftover_grant_small``
-     - Waits for the RTL fix of grants to the engine slot (Reset). A chunk grant left over from a
-       copy before a lone reset of the sending tile meets the engine slot's next copy, is taken and
-       trips ``ChunkAfterNotice_A`` instead of being dropped and logged (row H2).
-   * - ``top_stray_data``, ``top_stray_data_small``
-     - Waits for the RTL fix of the DATA packet check (Mesh link). A last packet with a small
-       ``total``, a packet from the wrong tile and a DEQ packet from the wrong tile, each naming a
-       live transfer, are written without a record, and a packet inside the buffer that runs past
-       the transfer's ``total`` fails the ENQ.
-   * - ``top_sink_error_stray``, ``top_sink_error_stray_small``
-     - Waits for the RTL fix of the naming of code-10 records (Error log). A packet dropped just
-       after its ENQ ended on a write error names tile 0 core 0 instead of the ENQ's initiator
-       (row D2).
-   * - ``top_hold_quota``, ``top_hold_quota_small``
-     - Waits for the RTL fix of the waiting-place records (Waiting). A recorded source whose domain
-       cannot let it wait by its quota still holds the freed place, so the first wait of another
-       domain's core completes EMPTY (row W1).
-   * - ``top_stale_sources_small``
-     - Waits for the RTL fix of the waiting-place records (Waiting). Only the oldest recorded
-       source's hold runs, so 16 sources that never retry keep a new consumer's first wait refused
-       for about seven holds instead of one hold of 2,048 cycles (row W3). The Large build passes,
-       because 16 sources do not fill its 47 places.
-   * - ``top_read_places``, ``top_read_places_small``
-     - Waits for the RTL fix of the memory port places (Memory port). With four reads of the queue
-       manager waiting for overlapping writes, its next read of an unrelated slot waits until the
-       writes are answered (row M2). With three waiting reads it keeps its pace.
 
 Weaknesses
 ----------

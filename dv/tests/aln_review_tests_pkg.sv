@@ -533,13 +533,18 @@ package aln_review_tests_pkg;
     line = mem_line(stack);
     $display("fault_atomic_line: add %s, second push %s, line words %h %h %h", add.status.name(),
              push_again.status.name(), line[63:0], line[127:64], line[191:128]);
-    if (line[191:128] != 64'd105) begin
-      tb_error($sformatf("fault_atomic_line: word 2 is %0d after the FETCH_ADD of 5 to 100",
-                         line[191:128]));
+    // An atomic that completed OK keeps its change. One that completed MEM_ERROR was decided
+    // either while the failing write was out, and keeps its change, or on the faulted line,
+    // and changed nothing, so both lines are allowed for it.
+    if (!(line[191:128] == 64'd105 || (add.status == ST_MEM_ERROR && line[191:128] == 64'd100)))
+        begin
+      tb_error($sformatf("fault_atomic_line: word 2 is %0d after the FETCH_ADD of 5 to 100 (%s)",
+                         line[191:128], add.status.name()));
     end
-    if (line[63:0] != 64'(second)) begin
-      tb_error($sformatf("fault_atomic_line: the head is %h, the last push was of %h", line[63:0],
-                         second));
+    if (!(line[63:0] == 64'(second)
+          || (push_again.status == ST_MEM_ERROR && line[63:0] == 64'(node)))) begin
+      tb_error($sformatf("fault_atomic_line: the head is %h, the pushes were of %h and %h (%s)",
+                         line[63:0], node, second, push_again.status.name()));
     end
     expect_no_record(0, "fault_atomic_line initiator");
     clear_logs();
