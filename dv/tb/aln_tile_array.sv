@@ -36,12 +36,26 @@ module aln_tile_array
   assign rx_valid_o = rx_valid;
   assign rx_flit_o = rx_flit;
 
+  // Resets fall at time zero, so that an engine started from random two-state values sees the
+  // edge of its asynchronous reset
   initial begin
-    mesh_rst_n = 1'b0;
+    mesh_rst_n = 1'b1;
     for (int t = 0; t < NumTiles; t++) begin
-      tile_rst_n[t] = 1'b0;
+      tile_rst_n[t] = 1'b1;
       router_on[t] = 1'b0;
     end
+    #0;
+    mesh_rst_n = 1'b0;
+    for (int t = 0; t < NumTiles; t++) tile_rst_n[t] = 1'b0;
+  end
+
+  // Checks start after the first clock edge. An engine started from random values whose reset
+  // synchronizer already reads asserted sees no reset edge, and only that clock edge clears it.
+  initial begin
+    $assertoff;
+    @(posedge clk_i);
+    @(negedge clk_i);
+    $asserton;
   end
 
   // Reset and link levels from the test, changed away from the rising edge

@@ -317,7 +317,9 @@ module tb_aln_core_fe;
     int unsigned errs;
     int unsigned cpls;
 
-    rst_n = 1'b0;
+    // Reset falls at time zero, so that an engine started from random values sees its edge
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     hold_ready = 1'b0;
     tile_id = 7'd1;
     cfg = '0;

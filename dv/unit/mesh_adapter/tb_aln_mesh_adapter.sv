@@ -402,7 +402,9 @@ module tb_aln_mesh_adapter;
   endtask
 
   initial begin
-    rst_n = '0;
+    // Resets fall at time zero, so that adapters started from random values see their edge
+    rst_n = '1;
+    #0 rst_n = '0;
     no_inject = 1'b0;
     if (!$value$plusargs("first_side=%d", first_side_arg)) first_side_arg = $urandom_range(1);
     if (!$value$plusargs("mid_reset=%d", mid_reset_cycle)) mid_reset_cycle = 0;

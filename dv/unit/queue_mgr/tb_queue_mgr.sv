@@ -1388,6 +1388,9 @@ module tb_queue_mgr;
     void'($value$plusargs("link_err=%d", link_err_pct));
     void'($value$plusargs("wait=%d", wait_mode));
 
+    // Reset falls at time zero, so that a queue manager started from random values sees its edge
+    rst_ni = 1'b1;
+    #0 rst_ni = 1'b0;
     setup_windows();
     exec_valid = 1'b0;
     exec = '0;
