@@ -6,6 +6,8 @@ SIM_CMD := poppy sim --seed 1 --stop-after-errors 1
 SIM_BUILD_CMD := poppy sim --lint-only
 # Several runs of one testbench from one build: OUT_DIR ROW_TIMEOUT LANES_FILE COMPILE_ARGS...
 SIM_BATCH_CMD := bash tools/sim_batch.sh
+# Random two-state start of the design under test; the test runner fills in its seed and module
+SIM_START := --two-state=random:@SEED@ --two-state-module @MODULE@
 
 # Synthesis lint: latches, combinational loops, undriven and multiply driven nets
 ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
