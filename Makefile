@@ -54,7 +54,7 @@ elab:
 	done
 
 test:
-	@SIM_CMD="$(SIM_CMD)" SIM_BATCH_CMD="$(SIM_BATCH_CMD)" TESTS="$(TESTS)" JOBS="$(JOBS)" BUILD="$(BUILD)" scripts/run_tests.sh
+	@SIM_CMD="$(SIM_CMD)" SIM_BATCH_CMD="$(SIM_BATCH_CMD)" SIM_START="$(SIM_START)" TESTS="$(TESTS)" JOBS="$(JOBS)" BUILD="$(BUILD)" scripts/run_tests.sh
 
 coverage:
 	@TESTS="$(TESTS)" scripts/run_coverage.sh

@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Runs the tests of dv/tests.list in parallel and prints one line per test
 # Environment: SIM_CMD (simulator command), SIM_BATCH_CMD (several runs from one build, optional),
-# TESTS (comma list, empty for all), JOBS, BUILD (overrides every test's build), TEST_TIMEOUT
-# (seconds per test)
+# SIM_START (options of a random start of the design under test, with @SEED@ and @MODULE@ to fill
+# in, optional), TESTS (comma list, empty for all), JOBS, BUILD (overrides every test's build),
+# TEST_TIMEOUT (seconds per test)
 set -euo pipefail
 
 list=dv/tests.list
@@ -19,6 +20,33 @@ memory_mb=$(awk '/MemAvailable/ { print int($2 / 1024) - 1024 }' /proc/meminfo)
 timeout_s=${TEST_TIMEOUT:-1800}
 : "${SIM_CMD:?SIM_CMD names the simulator command}"
 SIM_BATCH_CMD=${SIM_BATCH_CMD:-}
+SIM_START=${SIM_START:-}
+
+# Design under test of a testbench, whose state starts from random values; none for the
+# testbenches of the behavioural models
+dut_of() {
+  case $1 in
+    tb_top | tb_top3 | tb_hot | tb_perf*) echo aln_nma ;;
+    tb_regs_wrap) echo aln_regs ;;
+    tb_fv_queue_mgr) echo aln_queue_mgr ;;
+    tb_mesh_model | tb_ref_model) ;;
+    tb_aln_*) echo "aln_${1#tb_aln_}" ;;
+    tb_*) echo "aln_${1#tb_}" ;;
+  esac
+}
+
+# Random start options of one test: its own fixed seed, taken from its name
+start_options() {
+  local name=$1 top=$2 dut seed options
+  start=()
+  [[ -n $SIM_START ]] || return 0
+  dut=$(dut_of "$top")
+  [[ -n $dut ]] || return 0
+  seed=$(($(printf '%s' "$name" | cksum | cut -d' ' -f1) % 1000000 + 1))
+  options=${SIM_START//@SEED@/$seed}
+  options=${options//@MODULE@/$dut}
+  read -r -a start <<< "$options"
+}
 
 build_defines() {
   case $1 in
@@ -59,26 +87,46 @@ run_one() {
     return 0
   fi
 
-  local status=0
+  local status=0 start
+  start_options "$name" "$top"
   # Wall and processor seconds of the run, because the simulator runs several threads
   local TIMEFORMAT='%0R s, %0U+%0S s CPU'
   # shellcheck disable=SC2086
-  { time timeout "$timeout_s" $SIM_CMD +incdir+rtl/include "${defines[@]}" -f "$filelist" \
-    --top "$top" "$@" > "$logdir/$name.log" 2>&1 || status=$?; } 2> "$logdir/$name.time"
+  { time timeout "$timeout_s" $SIM_CMD "${start[@]}" +incdir+rtl/include "${defines[@]}" \
+    -f "$filelist" --top "$top" "$@" > "$logdir/$name.log" 2>&1 || status=$?; } \
+    2> "$logdir/$name.time"
   judge "$name" "$status" "$(tail -n 1 "$logdir/$name.time")"
 }
 
 # Tests of one build and top from a single build of the testbench, up to ROWS of them at once
 run_chunk() {
   local chunk=$1 rows=$2
-  local count
+  local count top
   count=$(wc -l < "$chunk")
+  read -r _ _ top _ < "$chunk"
   if [[ $count -eq 1 || -z $SIM_BATCH_CMD ]]; then
     local line
     while read -r line; do
       # shellcheck disable=SC2086
       run_one $line < /dev/null
     done < "$chunk"
+    return 0
+  fi
+
+  # A random start is drawn when the testbench is compiled, so every test gets a compile of its
+  # own and the chunk runs ROWS of them at once
+  if [[ -n $SIM_START && -n $(dut_of "$top") ]]; then
+    local line running=0
+    while read -r line; do
+      if [[ $running -ge $rows ]]; then
+        wait -n || true
+        running=$((running - 1))
+      fi
+      # shellcheck disable=SC2086
+      run_one $line < /dev/null &
+      running=$((running + 1))
+    done < "$chunk"
+    wait
     return 0
   fi
 
@@ -179,7 +227,8 @@ heavy_rows=2
 [[ $jobs -ge 4 ]] || heavy_rows=1
 awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" \
   -v toplevel="$toplevel_tops" -v jobs="$jobs" -v heavy_rows="$heavy_rows" \
-  -v build="${BUILD:-}" -v dir="$chunkdir" -v batch="${SIM_BATCH_CMD:+1}" '
+  -v build="${BUILD:-}" -v dir="$chunkdir" -v batch="${SIM_BATCH_CMD:+1}" \
+  -v apart="${SIM_START:+1}" -v models='^tb_(mesh|ref)_model$' '
   FILENAME == ARGV[1] { if ($0 !~ /^[[:space:]]*#/ && NF == 2) expected[$1] = $2; next }
   {
     key = ((build != "") ? build : $2) " " $3 " " $4
@@ -198,6 +247,11 @@ awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" \
       row_mb = is_heavy ? 3000 : (top[key] ~ long) ? 3500 : (top[key] ~ medium) ? 2800 \
                : (top[key] ~ toplevel) ? 1200 : 300
       base_mb = is_heavy ? 1500 : 500
+      # Tests that start from random values compile on their own and share no build
+      if (apart && top[key] !~ models) {
+        row_mb += base_mb
+        base_mb = 0
+      }
       cap = is_heavy ? heavy_rows : (top[key] ~ long || top[key] ~ medium) ? 3 : 4
       if (batch == "") cap = 1
       if (cap > jobs) cap = jobs
