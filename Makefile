@@ -14,8 +14,8 @@ BUILD ?=
 help:
 	@echo "make lint      Verilator and slang on each build, Verible format check of rtl/"
 	@echo "make elab      synthesis lint of each build: latches, loops, undriven and multiply driven nets"
-	@echo "make test      every test of dv/tests.list in the simulator (TESTS=a,b for some, BUILD=small to override)"
-	@echo "make coverage  line and branch coverage of rtl/ in Verilator from the tests but perf_* (TESTS=a,b)"
+	@echo "make test      every test of dv/tests.list in the simulator from a random start (TESTS=a,b for some, BUILD=small to override, SIM_START= for none)"
+	@echo "make coverage  line and branch coverage of rtl/ in Verilator from the tests but perf_* and top_hot_queue (TESTS=a,b)"
 	@echo "make formal    every formal/*/*.sby proof"
 	@echo "make model     every model/*.m through rumur, five minutes each (outside CI)"
 	@echo "make synth     full-size synthesis of $(TOP) for ASAP7 with syn/aln_nma.sdc (outside CI)"
@@ -57,10 +57,10 @@ test:
 	@SIM_CMD="$(SIM_CMD)" SIM_BATCH_CMD="$(SIM_BATCH_CMD)" SIM_START="$(SIM_START)" TESTS="$(TESTS)" JOBS="$(JOBS)" BUILD="$(BUILD)" scripts/run_tests.sh
 
 coverage:
-	@TESTS="$(TESTS)" scripts/run_coverage.sh
+	@TESTS="$(TESTS)" JOBS="$(JOBS)" scripts/run_coverage.sh
 
 formal:
-	@scripts/run_formal.sh
+	@JOBS="$(JOBS)" scripts/run_formal.sh
 
 model:
 	@scripts/run_models.sh

@@ -75,24 +75,21 @@ The specification is `doc/interface.rst`, the microarchitecture `doc/architectur
 register header for software `include/aln_nma_regs.h`. RTL file lists are `rtl/aln_large.f` and
 `rtl/aln_small.f`.
 
-The test command, which CI runs, is:
+The test command, which CI runs (`.ci/run`, after it has installed the tools), is:
 
 ```
-make lint elab test mutants
+make lint elab test coverage formal mutants
 ```
-
-The proofs (`make formal`) and line and branch coverage (`make coverage`) run before a release
-and are left out of CI until every feature is tested at the top level.
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator and slang on both builds, and the Verible format check |
 | `make elab` | synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | every unit and top-level test in `dv/tests.list` in the simulator |
-| `make coverage` | line and branch coverage of `rtl/` in Verilator, from every test but the target tests |
+| `make test` | every unit and top-level test in `dv/tests.list` in the simulator, each from a random start state of the design under test |
+| `make coverage` | line and branch coverage of `rtl/` in Verilator, from every test but the target tests, 90% of each required |
 | `make formal` | the SymbiYosys proofs in `formal/` |
-| `make model` | the Murphi models in `model/` (outside CI) |
 | `make mutants` | the mutation table `dv/mutants.tsv` |
+| `make model` | the Murphi models in `model/` (outside CI) |
 | `make synth` | full-size synthesis for ASAP7 (outside CI) |
 
 The tools that run each step, and their versions, are listed in `tools/README.rst`.
