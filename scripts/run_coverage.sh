@@ -24,15 +24,30 @@ build_jobs=$(memory_jobs 15)
 run_jobs=$(memory_jobs 20)
 [[ $run_jobs -lt $jobs ]] || run_jobs=$jobs
 
-# The C++ is compiled without optimization and loops are unrolled only when short, because a
-# top-level model then builds in about three minutes rather than twenty.
+# The C++ is split into many small files, each compiled on its own with light optimization, and
+# loops are unrolled only when short: a top-level model then builds in minutes and runs several
+# times faster than without optimization. The compiler cache takes the runtime files that every
+# model shares.
 # ENUMVALUE is waived because a testbench clears structs that hold enums with '{default: '0}.
+cov_opt=${COV_OPT:--O1}
 verilator_flags=(
-  --binary --timing --assert
+  --binary --timing --assert --threads 1
   --coverage-line --coverage-user
   -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE
-  --unroll-count 4 --output-groups 0
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+  --unroll-count 4 --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
+  -MAKEFLAGS "OPT_FAST=$cov_opt OPT_SLOW=$cov_opt OPT_GLOBAL=$cov_opt"
+)
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+fi
+
+# Shorter forms of tests, used only where the full form adds no line of its own. The large graph
+# copy stops after its first copy, which already holds more live objects than the visited table,
+# spills the worklist and writes 150 KB (Large) or 52 KB (Small).
+declare -A cover_form=(
+  [top_graph_large]=+first_copy
+  [top_graph_large_small]=+first_copy
 )
 
 build_one() {
@@ -40,11 +55,14 @@ build_one() {
   local define=()
   [[ $build == small ]] && define=(+define+ALN_SMALL)
   rm -rf "${covdir:?}/obj/$key"
-  if verilator "${verilator_flags[@]}" --build-jobs "$build_jobs" --verilate-jobs "$build_jobs" \
-    --Mdir "$covdir/obj/$key" --top-module "$top" \
+  local status=0 TIMEFORMAT='%0R s, %0U+%0S s CPU'
+  { time verilator "${verilator_flags[@]}" --build-jobs "$build_jobs" \
+    --verilate-jobs "$build_jobs" --Mdir "$covdir/obj/$key" --top-module "$top" \
     lint/verilator.vlt dv/tb/verilator_tb.vlt lint/coverage.vlt \
-    +incdir+rtl/include "${define[@]}" -f "$filelist" > "$covdir/obj/$key.log" 2>&1; then
-    echo "built $key"
+    +incdir+rtl/include "${define[@]}" -f "$filelist" > "$covdir/obj/$key.log" 2>&1 \
+    || status=$?; } 2> "$covdir/obj/$key.time"
+  if [[ $status -eq 0 ]]; then
+    echo "built $key ($(tail -n 1 "$covdir/obj/$key.time"))"
   else
     echo "BUILD-FAIL $key ($covdir/obj/$key.log)"
   fi
@@ -56,7 +74,7 @@ run_one() {
   local key=${top}_${build}_$(basename "$(dirname "$filelist")")_$(basename "$filelist" .f)
   local binary=$covdir/obj/$key/V$top
   local log=$covdir/log/$name.log
-  local status=0 result=fail start
+  local status=0 result=fail
   rm -f "$covdir/dat/$name.dat"
 
   # A missing model fails the test even when it is a listed failure
@@ -67,24 +85,28 @@ run_one() {
     return 0
   fi
 
-  start=$(date +%s)
-  timeout "$timeout_s" "$binary" +verilator+seed+1 \
-    "+verilator+coverage+file+$covdir/dat/$name.dat" "$@" > "$log" 2>&1 || status=$?
-  local took=$(($(date +%s) - start))
+  local form=()
+  [[ -z ${cover_form[$name]:-} ]] || read -r -a form <<< "${cover_form[$name]}"
+  local TIMEFORMAT='%0R s, %0U+%0S s CPU'
+  { time timeout "$timeout_s" "$binary" +verilator+seed+1 \
+    "+verilator+coverage+file+$covdir/dat/$name.dat" "$@" "${form[@]}" > "$log" 2>&1 \
+    || status=$?; } 2> "$covdir/log/$name.time"
+  local took
+  took=$(tail -n 1 "$covdir/log/$name.time")
   [[ $status -eq 0 ]] && grep -q 'TEST PASSED' "$log" && result=pass
 
   # A run cut off by the limit never reached its checks, so the known-issue list does not excuse it
   if [[ $result == pass ]]; then
-    echo "PASS $name ($took s)"
+    echo "PASS $name ($took)"
   elif [[ $status -eq 124 ]]; then
     echo "run stopped by the ${timeout_s}-second limit" >> "$log"
-    echo "TIMEOUT $name ($took s, $log)"
+    echo "TIMEOUT $name ($took, $log)"
     result=timeout
   elif grep -qE "^$name([[:space:]]|$)" "$known" 2>/dev/null; then
-    echo "KNOWN-FAIL $name ($took s, exit $status)"
+    echo "KNOWN-FAIL $name ($took, exit $status)"
     result=known
   else
-    echo "FAIL $name ($took s, exit $status, $log)"
+    echo "FAIL $name ($took, exit $status, $log)"
   fi
   echo "$result" > "$covdir/log/$name.result"
 }

@@ -75,6 +75,12 @@
     $display("graph_large: copy took %0d cycles, done at cycle %0d",
              rec.complete_time - rec.launch_time, g_cycle);
 
+    // +first_copy ends the test here, for runs on a slow simulator
+    if ($test$plusargs("first_copy")) begin
+      check_end("graph_large");
+      return;
+    end
+
     // Writeback and invalidate of every line of every object
     for (int k = 0; k < 2; k++) begin
       aln_opcode_e opcode;
