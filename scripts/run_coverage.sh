@@ -135,16 +135,59 @@ fi
 rm -f "$selected.all"
 [[ -s $selected ]] || { echo "error: no test selected"; exit 1; }
 
-# One model per testbench, build and file list. The top-level ones are built one at a time with
-# every job, the unit ones side by side.
-awk '{ f = $4; n = split(f, p, "/"); d = p[n - 1]; sub(/\.f$/, "", p[n]);
-       print $3 "_" $2 "_" d "_" p[n], $2, $3, $4 }' "$selected" | sort -u > "$covdir/builds.list"
+# One model per testbench, build and file list, and the tests that run on each. The large graph
+# copies and the three-tile random tests run longest (rank 0), then the other top-level tests.
+awk '{ f = $4; n = split(f, p, "/"); d = p[n - 1]; sub(/\.f$/, "", p[n])
+       key = $3 "_" $2 "_" d "_" p[n]
+       rank = ($1 ~ /^top_graph_large/ || $3 ~ /^tb_top3$/) ? 0 \
+              : ($3 ~ /^tb_(top|hot|mesh_model|ref_model)$/) ? 1 : 2
+       print key, rank, $0 }' "$selected" > "$covdir/runs.list"
+awk '{ print $1, $4, $5, $6 }' "$covdir/runs.list" | sort -u > "$covdir/builds.list"
 rm -f "$covdir"/log/*.result
-while read -r key build top filelist; do
-  build_one "$key" "$build" "$top" "$filelist" "$build_jobs"
-done < <(grep -E ' tb_(top|hot)[0-9]* ' "$covdir/builds.list")
-{ grep -vE ' tb_(top|hot)[0-9]* ' "$covdir/builds.list" || true; } \
-  | xargs -r -P "$build_jobs" -L 1 bash "$0" --build
+
+# Builds and runs share the job slots, and a model's tests start as soon as it is built. A slot
+# goes to a long run first, then to a build (top-level models first), then to any other run.
+slots=$build_jobs
+[[ $slots -le $run_jobs ]] || slots=$run_jobs
+echo "jobs: $slots at once, runs stopped after ${timeout_s} s"
+mapfile -t builds < <(awk '{ print ($3 ~ /^tb_(top|hot)[0-9]*$/) ? 0 : 1, $0 }' \
+  "$covdir/builds.list" | sort -k1,1n -k2 | cut -d' ' -f2-)
+runs=()
+declare -A job_of=()
+running=0
+while [[ $((${#builds[@]} + ${#runs[@]} + running)) -gt 0 ]]; do
+  while [[ $running -lt $slots ]]; do
+    best=-1
+    for i in "${!runs[@]}"; do
+      if [[ $best -lt 0 || ${runs[$i]%% *} -lt ${runs[$best]%% *} ]]; then best=$i; fi
+    done
+    if [[ $best -ge 0 ]] && [[ ${runs[$best]%% *} -eq 0 || ${#builds[@]} -eq 0 ]]; then
+      # shellcheck disable=SC2086
+      bash "$0" --run ${runs[$best]#* } < /dev/null &
+      job_of[$!]=run
+      unset "runs[$best]"
+      runs=("${runs[@]}")
+    elif [[ ${#builds[@]} -gt 0 ]]; then
+      # shellcheck disable=SC2086
+      bash "$0" --build ${builds[0]} < /dev/null &
+      job_of[$!]="build ${builds[0]%% *}"
+      builds=("${builds[@]:1}")
+    else
+      break
+    fi
+    running=$((running + 1))
+  done
+  finished=
+  wait -n -p finished || true
+  [[ -n $finished ]] || continue
+  running=$((running - 1))
+  if [[ ${job_of[$finished]} == build\ * ]]; then
+    while read -r key rank line; do
+      [[ $key == "${job_of[$finished]#build }" ]] && runs+=("$rank $line")
+    done < "$covdir/runs.list"
+  fi
+  unset "job_of[$finished]"
+done
 
 missing=0
 while read -r key _ top _; do
@@ -153,14 +196,6 @@ while read -r key _ top _; do
     missing=$((missing + 1))
   fi
 done < "$covdir/builds.list"
-
-# The large graph copies and the three-tile random tests run longest, then the other top-level
-# tests, so they start first
-echo "runs: $run_jobs at once, ${timeout_s} s each at most"
-awk '{ rank = ($1 ~ /^top_graph_large/ || $3 ~ /^tb_top3$/) ? 0 \
-              : ($3 ~ /^tb_(top|hot|mesh_model|ref_model)$/) ? 1 : 2
-       print rank, NR, $0 }' "$selected" | sort -k1,1n -k2,2n | cut -d' ' -f3- \
-  | xargs -P "$run_jobs" -L 1 bash "$0" --run
 
 passed=0
 failed=0
