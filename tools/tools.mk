@@ -1,8 +1,9 @@
 # Simulator, synthesis and lint commands of the flow
 
 # Simulator: compiles and runs one testbench, exits non-zero on $error or a failed assertion. A run
-# ends at its first error, because one error already fails the test or kills the mutant.
-SIM_CMD := poppy sim --seed 1 --stop-after-errors 1
+# ends at its first error, because one error already fails the test or kills the mutant. Each run
+# takes one thread, since the runners keep one run on every core.
+SIM_CMD := poppy sim --seed 1 --threads 1 --stop-after-errors 1
 SIM_BUILD_CMD := poppy sim --lint-only
 # Several runs of one testbench from one build: OUT_DIR ROW_TIMEOUT LANES_FILE COMPILE_ARGS...
 SIM_BATCH_CMD := bash tools/sim_batch.sh
