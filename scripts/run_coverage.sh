@@ -24,10 +24,11 @@ build_jobs=$(memory_jobs 15)
 run_jobs=$(memory_jobs 20)
 [[ $run_jobs -lt $jobs ]] || run_jobs=$jobs
 
-# The C++ is split into many small files, each compiled on its own with light optimization, and
-# loops are unrolled only when short: a top-level model then builds in minutes and runs several
-# times faster than without optimization. The compiler cache takes the runtime files that every
-# model shares.
+# The C++ is split into many small files, each compiled on its own, and loops are unrolled only
+# when short. The design and the bench's models are compiled with light optimization, because
+# they run on every clock edge. The code that runs once (Verilator's slow files) and the test
+# program (scripts/coverage_opt.mk) are compiled without, because their long coroutines take
+# many minutes at -O1. The compiler cache takes the runtime files that every model shares.
 # ENUMVALUE is waived because a testbench clears structs that hold enums with '{default: '0}.
 cov_opt=${COV_OPT:--O1}
 verilator_flags=(
@@ -35,7 +36,7 @@ verilator_flags=(
   --coverage-line --coverage-user
   -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE
   --unroll-count 4 --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
-  -MAKEFLAGS "OPT_FAST=$cov_opt OPT_SLOW=$cov_opt OPT_GLOBAL=$cov_opt"
+  -MAKEFLAGS "OPT_FAST=$cov_opt OPT_SLOW=-O0 OPT_GLOBAL=$cov_opt -f $PWD/scripts/coverage_opt.mk"
 )
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache
