@@ -41,14 +41,34 @@ Every unit and ``top_*`` test of ``dv/tests.list`` runs, in the build that the l
 ``doc/targets.rst`` on 5 to 16 tiles, add little coverage and would take most of the time budget.
 Tests run with ``+verilator+seed+1`` from an all-zero state.
 
-The models are built without C++ optimization (``-O0``) and with loops unrolled only up to four
-iterations, and the engine is kept as a module of its own (``lint/coverage.vlt``) so that the tiles
-of a top-level testbench share its code. A top-level model then takes about three minutes to build
-on three cores instead of twenty, and a top-level test about 45 seconds to run. As many jobs run at
-once as there are cores (``JOBS=N`` changes it), fewer when free memory is short: a compiler job
-takes about 1.5 GB and a top-level run up to about 2 GB. A test that runs past 2,400 seconds
-(``TEST_TIMEOUT``) is stopped, reported as ``TIMEOUT`` and fails the run, even when it is listed in
-``dv/known_issues.list``, and its coverage is not merged.
+The models are split into many small files (``--output-split``, no output groups), with one
+simulation thread and loops unrolled only up to four iterations. The engine is kept as a module of
+its own (``lint/coverage.vlt``) so that the tiles of a top-level testbench share its code. The
+design and the bench's models, which run on every clock edge, are compiled with light C++
+optimization (``-O1``, ``COV_OPT`` changes it). The code that runs once and the test program are
+compiled without (``scripts/coverage_opt.mk``). The test program is one long coroutine per file
+(the bench's initial block with every task of ``aln_tests_pkg`` inlined, 8.8 MB of C++ in
+``tb_top``), and at ``-O1`` that file alone had not compiled after nine processor minutes. The
+compiler cache (``ccache``) is used when it is installed, so the runtime files that every model
+compiles are built once per run.
+
+Builds and runs share the job slots. A slot goes first to a long run (the large graph copy and the
+three-tile tests), then to a build, top-level models first, and then to the other runs, so the
+tests of a model start as soon as it is built. As many slots as there are cores are used (``JOBS=N``
+changes it), fewer when free memory is short: a compiler job takes up to about 1.5 GB and a
+top-level run up to about 2 GB. A test that runs past 2,400 seconds (``TEST_TIMEOUT``) is stopped,
+reported as ``TIMEOUT`` and fails the run, even when it is listed in ``dv/known_issues.list``, and
+its coverage is not merged. Each build and test prints its wall and processor seconds.
+
+``top_graph_large`` runs in a shorter form (``+first_copy``), which stops after the first of its
+four copies. That copy already holds more live objects than the visited table (4,696 objects
+against 4,096 in Large, 1,624 against 1,024 in Small) and writes 150,272 bytes (Large) or 51,968
+bytes (Small) of output. Its worklist spills in Small, where the spill point of the list passes
+1,400 records, and this was not checked in Large. The later copies walk the same graph again with
+dirty lines and beside a payload stream, and the maintenance commands walk it without writing.
+``top_graph_maint`` makes the maintenance walks and a flushing copy on a small graph. Whether the
+later copies of the full form reach a line that no other test reaches has not been measured,
+because the full form needs about 2 million cycles in Large, which takes hours in Verilator.
 
 ``TESTS=a,b`` runs a subset, which is useful to see what one test adds. ``verilator_coverage --rank
 build/coverage/dat/*.dat`` ranks the tests by the points that only they hit.
@@ -68,10 +88,11 @@ Verilator simulates two states, so the testbench had to avoid a few constructs.
   bits above its width set, so random data is built in whole words and then truncated.
 * Two nonblocking writes to one signal in the same time step can end with the first value, so a
   driver task drops its valid with a blocking write at the falling edge.
-* Tests start from zeros, not from the random state that ``make test`` uses. In a two-state start the
-  reset is already low at time zero, so no reset edge occurs and the registers keep their random
-  values until the first clock edge, where the reset checks of the L2 model fire. The four-state
-  simulator sees an edge from X to 0 and resets the registers at once.
+* Tests start from zeros, not from the random state that ``make test`` uses. The testbenches still
+  drop their resets at time zero with an edge, because a design that starts from random two-state
+  values sees no edge from a reset that is low from the start. The top-level benches also leave
+  their checks off until the first clock edge has passed, because the engine's reset synchronizer
+  can start asserted, and then only that edge clears the engine.
 
 Exclusions
 ----------
@@ -80,6 +101,20 @@ None. Every point in ``rtl/`` counts.
 
 Results
 -------
+
+A run with the settings above was started on this tree and had not finished when this page was
+written, so it gives no figures yet. The machine was shared with other work at the time, and its
+three jobs got about a fifth of a core each. The measurements taken so far:
+
+=================================  ==========================================================
+Step                               Processor time
+=================================  ==========================================================
+Verilation of ``tb_top``           over 2 minutes
+Unit model (``tb_regs``)           11 s with the cache warm, 15 s cold
+``tb_top`` model, all at ``-O1``   the test program's file alone over 9 minutes, not finished
+=================================  ==========================================================
+
+The figures below are from the earlier run, whose models were built without optimization.
 
 The last ``make coverage`` ran the test list of an earlier tree of this round, before the final
 ordering, timing and mover changes and before the last eight cover tests were added, in 77 minutes
