@@ -6,4 +6,7 @@
 test_program_objects := $(foreach object,$(VK_OBJS_FAST),$(if $(or \
   $(findstring ___024root__0.o,$(object)),$(findstring _tests_pkg_,$(object))),$(object)))
 
+# The precompiled header is built with the other files' options, and the compiler refuses it under
+# another optimization level, so these files read the plain header
 $(test_program_objects): override OPT_FAST := -O0
+$(test_program_objects): override VK_PCH_I_FAST :=
