@@ -102,17 +102,20 @@ None. Every point in ``rtl/`` counts.
 Results
 -------
 
-A run with the settings above was started on this tree and had not finished when this page was
-written, so it gives no figures yet. The machine was shared with other work at the time, and its
-three jobs got about a fifth of a core each. The measurements taken so far:
+No run with the settings above has finished yet, so this round has no figures. The runs on this
+tree were made while the machine was shared with other work, and their three jobs got about a fifth
+of a core each. The processor times that ``make coverage`` printed so far:
 
-=================================  ==========================================================
-Step                               Processor time
-=================================  ==========================================================
-Verilation of ``tb_top``           over 2 minutes
-Unit model (``tb_regs``)           11 s with the cache warm, 15 s cold
-``tb_top`` model, all at ``-O1``   the test program's file alone over 9 minutes, not finished
-=================================  ==========================================================
+======================================  ======================================================
+Step                                    Processor time
+======================================  ======================================================
+Verilating ``tb_top`` or ``tb_top3``    over 2 minutes each
+Building the ``tb_regs`` model          15 s, and 11 s once the cache held the runtime files
+Compiling ``tb_top``'s test program     over 9 minutes at ``-O1``, not finished, which is why
+                                        it is now compiled without optimization
+======================================  ======================================================
+
+The cover points of ``doc/testplan.rst`` have not been checked against a run of this round either.
 
 The figures below are from the earlier run, whose models were built without optimization.
 
