@@ -33,11 +33,6 @@ Failing tests
      - Waits for the RTL fix of the order after a failing write (Errors). An EMPTY, a FULL, a
        list enqueue onto an empty list and a DENIED node, each decided behind a structure write of
        its handle that then fails, complete as decided instead of MEM_ERROR (row O7).
-   * - ``top_fault_atomic_line``, ``top_fault_atomic_line_small``
-     - Waits for the RTL fix of the order after a failing write (Errors). A STACK_PUSH whose node
-       write fails writes its line again, so a FETCH_ADD and a second STACK_PUSH of the same line
-       that were decided after it and completed OK are lost from the line that DESC_INVALIDATE
-       writes back.
 
 Weaknesses
 ----------

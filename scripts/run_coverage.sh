@@ -24,15 +24,31 @@ build_jobs=$(memory_jobs 15)
 run_jobs=$(memory_jobs 20)
 [[ $run_jobs -lt $jobs ]] || run_jobs=$jobs
 
-# The C++ is compiled without optimization and loops are unrolled only when short, because a
-# top-level model then builds in about three minutes rather than twenty.
+# The C++ is split into many small files, each compiled on its own, and loops are unrolled only
+# when short. The design and the bench's models are compiled with light optimization, because
+# they run on every clock edge. The code that runs once (Verilator's slow files) and the test
+# program (scripts/coverage_opt.mk) are compiled without, because their long coroutines take
+# many minutes at -O1. The compiler cache takes the runtime files that every model shares.
 # ENUMVALUE is waived because a testbench clears structs that hold enums with '{default: '0}.
+cov_opt=${COV_OPT:--O1}
 verilator_flags=(
-  --binary --timing --assert
+  --binary --timing --assert --threads 1
   --coverage-line --coverage-user
   -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE
-  --unroll-count 4 --output-groups 0
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+  --unroll-count 4 --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
+  -MAKEFLAGS "OPT_FAST=$cov_opt OPT_SLOW=-O0 OPT_GLOBAL=$cov_opt -f $PWD/scripts/coverage_opt.mk"
+)
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+fi
+
+# Shorter forms of tests, used only where the full form adds no line of its own. The large graph
+# copy stops after its first copy, which already holds more live objects than the visited table,
+# spills the worklist and writes 150 KB (Large) or 52 KB (Small).
+declare -A cover_form=(
+  [top_graph_large]=+first_copy
+  [top_graph_large_small]=+first_copy
 )
 
 build_one() {
@@ -40,11 +56,14 @@ build_one() {
   local define=()
   [[ $build == small ]] && define=(+define+ALN_SMALL)
   rm -rf "${covdir:?}/obj/$key"
-  if verilator "${verilator_flags[@]}" --build-jobs "$build_jobs" --verilate-jobs "$build_jobs" \
-    --Mdir "$covdir/obj/$key" --top-module "$top" \
+  local status=0 TIMEFORMAT='%0R s, %0U+%0S s CPU'
+  { time verilator "${verilator_flags[@]}" --build-jobs "$build_jobs" \
+    --verilate-jobs "$build_jobs" --Mdir "$covdir/obj/$key" --top-module "$top" \
     lint/verilator.vlt dv/tb/verilator_tb.vlt lint/coverage.vlt \
-    +incdir+rtl/include "${define[@]}" -f "$filelist" > "$covdir/obj/$key.log" 2>&1; then
-    echo "built $key"
+    +incdir+rtl/include "${define[@]}" -f "$filelist" > "$covdir/obj/$key.log" 2>&1 \
+    || status=$?; } 2> "$covdir/obj/$key.time"
+  if [[ $status -eq 0 ]]; then
+    echo "built $key ($(tail -n 1 "$covdir/obj/$key.time"))"
   else
     echo "BUILD-FAIL $key ($covdir/obj/$key.log)"
   fi
@@ -56,7 +75,7 @@ run_one() {
   local key=${top}_${build}_$(basename "$(dirname "$filelist")")_$(basename "$filelist" .f)
   local binary=$covdir/obj/$key/V$top
   local log=$covdir/log/$name.log
-  local status=0 result=fail start
+  local status=0 result=fail
   rm -f "$covdir/dat/$name.dat"
 
   # A missing model fails the test even when it is a listed failure
@@ -67,24 +86,28 @@ run_one() {
     return 0
   fi
 
-  start=$(date +%s)
-  timeout "$timeout_s" "$binary" +verilator+seed+1 \
-    "+verilator+coverage+file+$covdir/dat/$name.dat" "$@" > "$log" 2>&1 || status=$?
-  local took=$(($(date +%s) - start))
+  local form=()
+  [[ -z ${cover_form[$name]:-} ]] || read -r -a form <<< "${cover_form[$name]}"
+  local TIMEFORMAT='%0R s, %0U+%0S s CPU'
+  { time timeout "$timeout_s" "$binary" +verilator+seed+1 \
+    "+verilator+coverage+file+$covdir/dat/$name.dat" "$@" "${form[@]}" > "$log" 2>&1 \
+    || status=$?; } 2> "$covdir/log/$name.time"
+  local took
+  took=$(tail -n 1 "$covdir/log/$name.time")
   [[ $status -eq 0 ]] && grep -q 'TEST PASSED' "$log" && result=pass
 
   # A run cut off by the limit never reached its checks, so the known-issue list does not excuse it
   if [[ $result == pass ]]; then
-    echo "PASS $name ($took s)"
+    echo "PASS $name ($took)"
   elif [[ $status -eq 124 ]]; then
     echo "run stopped by the ${timeout_s}-second limit" >> "$log"
-    echo "TIMEOUT $name ($took s, $log)"
+    echo "TIMEOUT $name ($took, $log)"
     result=timeout
   elif grep -qE "^$name([[:space:]]|$)" "$known" 2>/dev/null; then
-    echo "KNOWN-FAIL $name ($took s, exit $status)"
+    echo "KNOWN-FAIL $name ($took, exit $status)"
     result=known
   else
-    echo "FAIL $name ($took s, exit $status, $log)"
+    echo "FAIL $name ($took, exit $status, $log)"
   fi
   echo "$result" > "$covdir/log/$name.result"
 }
@@ -113,16 +136,59 @@ fi
 rm -f "$selected.all"
 [[ -s $selected ]] || { echo "error: no test selected"; exit 1; }
 
-# One model per testbench, build and file list. The top-level ones are built one at a time with
-# every job, the unit ones side by side.
-awk '{ f = $4; n = split(f, p, "/"); d = p[n - 1]; sub(/\.f$/, "", p[n]);
-       print $3 "_" $2 "_" d "_" p[n], $2, $3, $4 }' "$selected" | sort -u > "$covdir/builds.list"
+# One model per testbench, build and file list, and the tests that run on each. The large graph
+# copies and the three-tile random tests run longest (rank 0), then the other top-level tests.
+awk '{ f = $4; n = split(f, p, "/"); d = p[n - 1]; sub(/\.f$/, "", p[n])
+       key = $3 "_" $2 "_" d "_" p[n]
+       rank = ($1 ~ /^top_graph_large/ || $3 ~ /^tb_top3$/) ? 0 \
+              : ($3 ~ /^tb_(top|hot|mesh_model|ref_model)$/) ? 1 : 2
+       print key, rank, $0 }' "$selected" > "$covdir/runs.list"
+awk '{ print $1, $4, $5, $6 }' "$covdir/runs.list" | sort -u > "$covdir/builds.list"
 rm -f "$covdir"/log/*.result
-while read -r key build top filelist; do
-  build_one "$key" "$build" "$top" "$filelist" "$build_jobs"
-done < <(grep -E ' tb_(top|hot)[0-9]* ' "$covdir/builds.list")
-{ grep -vE ' tb_(top|hot)[0-9]* ' "$covdir/builds.list" || true; } \
-  | xargs -r -P "$build_jobs" -L 1 bash "$0" --build
+
+# Builds and runs share the job slots, and a model's tests start as soon as it is built. A slot
+# goes to a long run first, then to a build (top-level models first), then to any other run.
+slots=$build_jobs
+[[ $slots -le $run_jobs ]] || slots=$run_jobs
+echo "jobs: $slots at once, runs stopped after ${timeout_s} s"
+mapfile -t builds < <(awk '{ print ($3 ~ /^tb_(top|hot)[0-9]*$/) ? 0 : 1, $0 }' \
+  "$covdir/builds.list" | sort -k1,1n -k2 | cut -d' ' -f2-)
+runs=()
+declare -A job_of=()
+running=0
+while [[ $((${#builds[@]} + ${#runs[@]} + running)) -gt 0 ]]; do
+  while [[ $running -lt $slots ]]; do
+    best=-1
+    for i in "${!runs[@]}"; do
+      if [[ $best -lt 0 || ${runs[$i]%% *} -lt ${runs[$best]%% *} ]]; then best=$i; fi
+    done
+    if [[ $best -ge 0 ]] && [[ ${runs[$best]%% *} -eq 0 || ${#builds[@]} -eq 0 ]]; then
+      # shellcheck disable=SC2086
+      bash "$0" --run ${runs[$best]#* } < /dev/null &
+      job_of[$!]=run
+      unset "runs[$best]"
+      runs=("${runs[@]}")
+    elif [[ ${#builds[@]} -gt 0 ]]; then
+      # shellcheck disable=SC2086
+      bash "$0" --build ${builds[0]} < /dev/null &
+      job_of[$!]="build ${builds[0]%% *}"
+      builds=("${builds[@]:1}")
+    else
+      break
+    fi
+    running=$((running + 1))
+  done
+  finished=
+  wait -n -p finished || true
+  [[ -n $finished ]] || continue
+  running=$((running - 1))
+  if [[ ${job_of[$finished]} == build\ * ]]; then
+    while read -r key rank line; do
+      [[ $key == "${job_of[$finished]#build }" ]] && runs+=("$rank $line")
+    done < "$covdir/runs.list"
+  fi
+  unset "job_of[$finished]"
+done
 
 missing=0
 while read -r key _ top _; do
@@ -131,14 +197,6 @@ while read -r key _ top _; do
     missing=$((missing + 1))
   fi
 done < "$covdir/builds.list"
-
-# The large graph copies and the three-tile random tests run longest, then the other top-level
-# tests, so they start first
-echo "runs: $run_jobs at once, ${timeout_s} s each at most"
-awk '{ rank = ($1 ~ /^top_graph_large/ || $3 ~ /^tb_top3$/) ? 0 \
-              : ($3 ~ /^tb_(top|hot|mesh_model|ref_model)$/) ? 1 : 2
-       print rank, NR, $0 }' "$selected" | sort -k1,1n -k2,2n | cut -d' ' -f3- \
-  | xargs -P "$run_jobs" -L 1 bash "$0" --run
 
 passed=0
 failed=0

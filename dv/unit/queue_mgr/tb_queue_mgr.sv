@@ -1656,6 +1656,9 @@ module tb_queue_mgr;
     void'($value$plusargs("room_gap=%d", room_gap));
     debug_track = $test$plusargs("debug_track");
 
+    // Reset falls at time zero, so that a queue manager started from random values sees its edge
+    rst_ni = 1'b1;
+    #0 rst_ni = 1'b0;
     setup_windows();
     exec_valid = 1'b0;
     exec = '0;
