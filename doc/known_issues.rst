@@ -56,6 +56,12 @@ Failing tests
        reach check that every class is issued both sync and async fails. DESC_INVALIDATE is
        drawn with weight 1 of 72 and only in rounds without errors on shared structures. A larger
        weight would change the stimulus of every seed.
+   * - ``top_random_lists_s2_small``
+     - Fails in Verilator only, and on the test's stimulus, not on the design. Verilator draws
+       other random numbers than the simulator, and in its run (``make coverage`` settings) every
+       round is scored and compared, but the 11 POOL_PUSHes that return a buffer after a failed
+       publish or a DEQ_PTR all run sync, so the reach check fails. Such a follow-up runs async
+       only when its operation runs beside the core's next ones. The test passes in the simulator.
 
 Weaknesses
 ----------
