@@ -77,6 +77,13 @@ Weaknesses
   one set, the initiator's memory held) passes since held operations no longer pin their lines.
 - ``top_graph_large`` needs two and a half to four hours in Verilator and runs into the coverage
   run's 2,400-second limit.
+- The random tests were run in Verilator with the settings of ``make coverage`` on a loaded
+  machine. ``top_random_all_s1_small`` to ``_s4_small`` and ``top_random_lists_s1`` passed (660 to
+  1,590 s each), and ``top_random_lists_s2_small`` failed only its reach check (above).
+  ``top_random_all_s3`` failed on a fault of the model, a DEQ that failed on its destination, which
+  is fixed. ``top_random_all_s1`` ran into the 2,400-second limit, and ``top_random_all_s2`` and
+  ``_s4`` and the seeds 5 and 6 of both builds were not run to their end in Verilator. A Large
+  random test may need more than the limit in Verilator.
 - Three reads that wait on overlapping writes fill a requester's read slots at the memory port, so
   its next, unrelated read waits behind them (row M2). Every access issues one cycle later than
   before the pick stage was added.
