@@ -78,12 +78,11 @@ Weaknesses
 - ``top_graph_large`` needs two and a half to four hours in Verilator and runs into the coverage
   run's 2,400-second limit.
 - The random tests were run in Verilator with the settings of ``make coverage`` on a loaded
-  machine. ``top_random_all_s1_small`` to ``_s4_small`` and ``top_random_lists_s1`` passed (660 to
-  1,590 s each), and ``top_random_lists_s2_small`` failed only its reach check (above).
-  ``top_random_all_s3`` failed on a fault of the model, a DEQ that failed on its destination, which
-  is fixed. ``top_random_all_s1`` ran into the 2,400-second limit, and ``top_random_all_s2`` and
-  ``_s4`` and the seeds 5 and 6 of both builds were not run to their end in Verilator. A Large
-  random test may need more than the limit in Verilator.
+  machine. All ten but ``top_random_lists_s2_small`` passed (630 to 1,620 s each), which failed
+  only its reach check (above). ``top_random_all_s3`` passed once a fault of the model was fixed
+  (a DEQ that failed on its destination), and ``top_random_all_s1`` passed in 1,339 s after a
+  first run had stopped at the 2,400-second limit. The seeds 5 and 6 of both builds have not run in
+  Verilator.
 - Three reads that wait on overlapping writes fill a requester's read slots at the memory port, so
   its next, unrelated read waits behind them (row M2). Every access issues one cycle later than
   before the pick stage was added.
