@@ -33,6 +33,19 @@ Failing tests
      - Waits for the RTL fix of the order after a failing write (Errors). An EMPTY, a FULL, a
        list enqueue onto an empty list and a DENIED node, each decided behind a structure write of
        its handle that then fails, complete as decided instead of MEM_ERROR (row O7).
+   * - ``top_random_all_s6_small``
+     - A fault of the test's stimulus, not of the design. Every round is scored and the memory
+       compare passes, but this seed issues DESC_INVALIDATE only once in the run (sync), so the
+       reach check that every class is issued both sync and async fails. DESC_INVALIDATE is
+       drawn with weight 1 of 72 and only in rounds without errors on shared structures. A larger
+       weight would change the stimulus of every seed. It passed in one run of the merged tree,
+       whose timing differs.
+   * - ``top_random_lists_s2_small``
+     - Fails in Verilator only, and on the test's stimulus, not on the design. Verilator draws
+       other random numbers than the simulator, and in its run (``make coverage`` settings) every
+       round is scored and compared, but the 11 POOL_PUSHes that return a buffer after a failed
+       publish or a DEQ_PTR all run sync, so the reach check fails. Such a follow-up runs async
+       only when its operation runs beside the core's next ones. The test passes in the simulator.
 
 Weaknesses
 ----------
@@ -49,6 +62,12 @@ Weaknesses
   one set, the initiator's memory held) passes since held operations no longer pin their lines.
 - ``top_graph_large`` needs two and a half to four hours in Verilator and runs into the coverage
   run's 2,400-second limit.
+- The random tests were run in Verilator with the settings of ``make coverage`` on a loaded
+  machine. All ten but ``top_random_lists_s2_small`` passed (630 to 1,620 s each), which failed
+  only its reach check (above). ``top_random_all_s3`` passed once a fault of the model was fixed
+  (a DEQ that failed on its destination), and ``top_random_all_s1`` passed in 1,339 s after a
+  first run had stopped at the 2,400-second limit. The seeds 5 and 6 of both builds have not run in
+  Verilator.
 - Three reads that wait on overlapping writes fill a requester's read slots at the memory port, so
   its next, unrelated read waits behind them (row M2). Every access issues one cycle later than
   before the pick stage was added.
