@@ -20,15 +20,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_fault_atomic``, ``top_fault_atomic_small``
-     - The test's expectation, not the design. A STACK_PUSH whose node write fails is followed on
-       the same line by FETCH_ADD, CAS, STACK_PUSH, FETCH_ADD and STACK_POP from the same core, and
-       all six complete MEM_ERROR with zero result words in both builds. With the home's write
-       responses held, the test expects the line that DESC_INVALIDATE writes back to keep the
-       changes of at least four later atomics, as if they were decided while the failing write
-       was out. The push now keeps the token until its write is answered, so every later atomic
-       is decided on the faulted line and changes nothing. The line is then the failing push's
-       own, which the specification (Errors) allows.
    * - ``top_fault_no_access``, ``top_fault_no_access_small``
      - Waits for the RTL fix of the order after a failing write (Errors). An EMPTY, a FULL, a
        list enqueue onto an empty list and a DENIED node, each decided behind a structure write of

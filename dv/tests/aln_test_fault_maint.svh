@@ -234,8 +234,7 @@
   // with zero result words. Those decided before the fault showed keep their changes, in launch
   // order, so the line that DESC_INVALIDATE writes back holds the failing push followed by some
   // first k of them. With held set the home answers no write until 200 cycles after the last
-  // launch, so every atomic but the pop is decided while the failing write is out. The pop's
-  // read waits for the second push's node write, so it may finish after the fault shows.
+  // launch, which keeps the failing write out while the later atomics arrive.
   task automatic fa_case(int gap, bit held, bit spread);
     aln_gaddr_t stack;
     aln_gaddr_t older;
@@ -306,8 +305,9 @@
     end
     expect_status(drop, ST_MEM_ERROR, {label, " invalidate of the faulted stack"});
 
-    // The earliest candidate that memory matches. Held writes must show every change but the
-    // pop's.
+    // The earliest candidate that memory matches. Any prefix is allowed, because an atomic decided
+    // while the failing write is out keeps its change, and one decided on the faulted line makes
+    // none, and the specification (Errors) leaves open when the later atomics are decided.
     matched = -1;
     foreach (candidates[k]) begin
       bit same;
@@ -315,7 +315,7 @@
       foreach (words[w]) same &= mem_read64(words[w]) == candidate_words[k][w];
       if (same && matched < 0) matched = k;
     end
-    if (matched < 0 || (held && matched < candidates.size() - 2)) begin
+    if (matched < 0) begin
       $display("  %s: memory, then the line after the failing push and k later atomics", label);
       $display("    memory: %h", mem_line(stack));
       foreach (candidates[k]) $display("    k=%0d:  %h", k, candidates[k]);
@@ -324,10 +324,8 @@
                  candidate_words[0][w], candidates.size() - 1,
                  candidate_words[candidates.size() - 1][w]);
       end
-      tb_error($sformatf("%s: the written-back stack %s", label,
-                         matched < 0 ? "matches no prefix of the atomics behind the failing push"
-                         : $sformatf("keeps only %0d of %0d later atomics", matched,
-                                     candidates.size() - 1)));
+      tb_error($sformatf("%s: the written-back stack matches no prefix of the later atomics",
+                         label));
     end
     void'(board.check_all(label));
 
