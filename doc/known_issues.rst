@@ -9,7 +9,20 @@ and the make target that measured them.
 Missed targets
 --------------
 
-No target of the requirements is missed.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 14 50
+
+   * - Target
+     - Required
+     - Best measured
+     - Reason
+   * - Line and branch coverage (``make coverage``)
+     - 90% of lines and of branches, and every cover point of the test plan
+     - not measured on this round's tree
+     - The coverage models were rebuilt for speed this round, and no run of them completed before
+       the tree was handed on. The previous round's run gave 96.4% of lines and 97.8% of
+       branches from the tests that passed in it, while that run failed as a whole.
 
 Failing tests
 -------------
@@ -43,25 +56,33 @@ Weaknesses
 
 - The review of cases of the completion tracker, memory port slots, waiting-place holds and bulk
   sink write IDs (``doc/design_review.rst``, rows C, M, W and D) was worked through the documents
-  only. Rows M2 and D2 are open, and most of these rows have no test that makes the case (C3,
-  C4, M2, D1, D2). Row C1 is answered by row O12. Rows W1 to W4 have directed cases on the wait
-  engine (``order_wait_w1`` to ``order_wait_w4``).
+  only. Each row now has a directed test, and rows C3, C4, M2, D1, D2 and W1 to W4 also have one
+  at the top level (``top_home_reset_tracked``, ``top_quota_tracked``, ``top_read_places``,
+  ``top_sink_offset``, ``top_sink_error_stray``, ``top_hold_quota``, ``top_quota_order``,
+  ``top_stale_sources``, ``top_hold_holes``). Row C1 is answered by row O12.
 - A miss on a fully pinned descriptor cache set waits for the operations already running on the
   set, and those can wait on an initiator's memory, whose latency the specification does not
   bound. The assertion ``MissProgress_A`` gives a miss 50,000 cycles, so a longer hold of an
   initiator's memory would fire it with no fault at the home. ``top_grant_pile`` (eight rings in
   one set, the initiator's memory held) passes since held operations no longer pin their lines.
-- ``top_graph_large`` needs two and a half to four hours in Verilator and runs into the coverage
-  run's 2,400-second limit.
+- ``make coverage`` runs ``top_graph_large`` only up to the end of its first copy
+  (``+first_copy``), because the whole test needs hours in Verilator. Whether its later parts add a
+  line of coverage was not measured.
+- No coverage run completed on this round's tree, so ``make coverage`` is not in CI yet and the
+  coverage figures of ``doc/coverage.rst`` are those of the previous round. The cover points of
+  ``doc/testplan.rst`` were not checked on this tree.
+- ``make test`` starts every design from random two-state values, and each such run is built on
+  its own, which costs about 1.5 to 3 times the processor time of a run from the reset state. On a
+  machine of two cores, ``.ci/run`` takes longer than 100 minutes by estimate (about 12,000
+  processor seconds for ``make test`` alone). A run pinned to two cores on a machine shared with
+  other jobs did not get past ``make test``, so no measured two-core figure exists.
 - The random tests were run in Verilator with the settings of ``make coverage`` on a loaded
   machine. All ten but ``top_random_lists_s2_small`` passed (630 to 1,620 s each), which failed
   only its reach check (above). ``top_random_all_s3`` passed once a fault of the model was fixed
   (a DEQ that failed on its destination), and ``top_random_all_s1`` passed in 1,339 s after a
   first run had stopped at the 2,400-second limit. The seeds 5 and 6 of both builds have not run in
   Verilator.
-- Three reads that wait on overlapping writes fill a requester's read slots at the memory port, so
-  its next, unrelated read waits behind them (row M2). Every access issues one cycle later than
-  before the pick stage was added.
+- Every access of the memory port issues one cycle later than before its pick stage was added.
 - The take limit of a domain keeps one take entry in all for the other active domains, not one
   each or a weighted part (row T4), so the victims of several domains without a quota share that
   one entry beside an aggressor without a quota.
@@ -100,12 +121,12 @@ Weaknesses
   of STACK_PUSH and atomics from one core. The ordering table's pass-on retries the next waiting
   head of a list when a woken entry does not park, against the specification's rule that only
   heads whose need is met are retried, which costs retries and latency only.
-- The scoreboard's search is looser than the specification (Errors) for operations decided behind
-  a failing structure write. It still accepts EMPTY and FULL there, takes the failing write into
-  account for only 64 cycles after its result, checks no result words of a MEM_ERROR, and lets
-  each later operation either keep or drop its changes, where the specification keeps the changes
-  of a prefix of them. Until the RTL follows the rule, a stricter search would fail the random
-  tests. ``top_fault_atomic`` checks the rule for atomics by hand. A DEQ that fails on its
+- The scoreboard's search requires MEM_ERROR of every operation decided behind a failing
+  structure write, EMPTY and FULL included, in every test. It is still looser than the
+  specification (Errors) in three ways: it takes the failing write into account for only 64
+  cycles after its result, checks no result words of a MEM_ERROR, and lets each later operation
+  either keep or drop its changes, where the specification keeps the changes of a prefix of them.
+  ``top_fault_atomic`` checks the rule for atomics by hand. A DEQ that fails on its
   destination leaves the command's whole length unchecked there, because its results do not name
   the element it took.
 - In a burst of payload errors the log keeps at most the bulk sink's queue of four records and
@@ -144,8 +165,6 @@ Weaknesses
   gives no rule for that case.
 - The graph walk takes about 89 cycles per object, and writeback and invalidate keep one
   maintenance request in flight (about 47 cycles per object).
-- The paced graph receive's review of cases (rows H1 to H7) has no top-level test for a lone
-  reset of the initiator with chunks granted (H2) or for SLVERR on a chunk write (H3).
 - In an earlier form of ``top_reset_first_cycle`` that reset the router side of a link while
   payload traffic crossed it (which the specification now rules out), two enqueues that lost
   packets never ended, as row D4 states, and local enqueues of the home on a different queue then
@@ -231,9 +250,5 @@ Weaknesses
   forcing the cycle, and ``top_hold_holes`` passing may mean that the one-cycle window of a hole
   was missed. ``top_log_storm`` checks at least one record per
   failed ENQ, because the specification does not state how many records a failed payload packet
-  makes. The scoreboard applies the rule that every operation decided behind a failing
-  structure write completes MEM_ERROR only in the tests of rows O6 to O9, and the earlier, looser
-  rule elsewhere. These tests, the stray DATA test and the tests of rows H2, D2, M2, W1 and W3
-  expect the rules to which the sections Errors, Mesh link, Error log, Reset, Memory port and
-  Waiting are being changed, which ``doc/interface.rst`` in this tree does not have yet.
+  makes.
 - Layout, equivalence of a routed netlist and the gate-level run of ``make pnr`` are not built.
