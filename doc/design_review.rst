@@ -341,9 +341,9 @@ the pool top cache, the severity is that of the case, whether or not the design 
        recovers them, as the Reset section of the specification states for a lone reset. Writes
        that are still out may be answered after the reset, and what then happens is not stated
        (M4).
-     - None. ``order_table_reset`` runs without tracked writes, ``top_reset`` cuts payload traffic
-       (whose second phases may be tracked) only with a reset of every tile and the mesh, and
-       ``top_reset_first_cycle`` quiesces a tile before its lone reset.
+     - ``top_home_reset_tracked``, ``top_home_reset_tracked_small`` (the home engine alone is reset
+       while tracked slot writes are out, and its initiators are recovered as the Reset section
+       states).
    * - C4
      - Domain 1 has quota 4 and three DEQ_PTRs waiting on empty ring R2. One of its cores runs an
        ENQ_PTR on ring R1, which is tracked, and another core then sends an ENQ_PTR to R2 that
@@ -356,9 +356,8 @@ the pool top cache, the severity is that of the case, whether or not the design 
        tracked operation frees its quota without needing any other operation, and at most
        ``Q - 1`` waiters leave the last unit to a running operation once the result has left. The
        cost is up to one write latency for each tracked operation of a domain at its quota.
-     - None. The admission bench ties its vacate and tracked release inputs to 0,
-       ``order_table_track`` runs without quotas, and ``top_park_quota`` has one tracked ENQ_PTR
-       out at a time.
+     - ``top_quota_tracked``, ``top_quota_tracked_small`` (a domain at its quota with a tracked
+       ENQ_PTR out, and an ENQ_PTR to another ring that wakes a waiter).
 
 Cases for the memory port
 -------------------------
@@ -403,7 +402,9 @@ Cases for the memory port
      - ``mem_port_read_hol``, ``mem_port_read_hol_small`` (three, then four reads of requester 1
        wait for its own writes to 400-cycle memory. Its next five reads must issue at most two
        cycles apart and its three later writes must issue, all before the first write response.
-       The case failed on the previous RTL with reads four cycles apart.)
+       The case failed on the previous RTL with reads four cycles apart.), ``top_read_places``,
+       ``top_read_places_small`` (four DEQ_PTRs wait for slot writes at 400-cycle memory and an
+       unrelated one keeps its latency)
    * - M3
      - A 72-byte write arrives while two 8-byte writes that it overlaps are out on two different
        AWIDs.
@@ -459,7 +460,7 @@ Cases for the waiting places
        of domain 0. The record keeps each source's domain, and the wait engine compares it with the
        per-domain waiting counts it already keeps (Waiting in the specification).
      - ``order_wait_w1`` and ``order_wait_w1_small`` (a domain 0 source waits beside the recorded
-       A, and A's retry is refused by its quota)
+       A, and A's retry is refused by its quota), ``top_hold_quota``, ``top_hold_quota_small``
    * - W2
      - Small. Domain 1 has quota 4 and three waiters, and four operations of other domains wait.
        Cores A and then B of domain 1 are refused by the quota and recorded in that order. A
@@ -470,7 +471,8 @@ Cases for the waiting places
        limited to refusals by the home's limit or by a hold. Holding a domain's last place for its
        oldest recorded source would need a count and an oldest source per domain in the record,
        which the one gain (order among the cores of one domain at its own quota) does not pay for.
-     - ``order_wait_w2`` and ``order_wait_w2_small`` (B waits and A is refused)
+     - ``order_wait_w2`` and ``order_wait_w2_small`` (B waits and A is refused),
+       ``top_quota_order``, ``top_quota_order_small``
    * - W3
      - Small. Sixteen cores each have a DEQ_PTR refused while 11 operations wait, which fills the
        record, and then never retry. The 11 waiters are served and leave, and new consumers start
@@ -484,7 +486,7 @@ Cases for the waiting places
      - ``order_wait_w3`` and ``order_wait_w3_small`` (a full record that never retries, a new
        source refused at once and 1,988 cycles after the waiters began to leave, and waiting at
        2,068), ``order_table_reserve`` and ``order_table_reserve_small`` (the holds of B and C run
-       out together)
+       out together), ``top_stale_sources``, ``top_stale_sources_small``
    * - W4
      - Large. Sources A, B, C and D are recorded in that order. B and C wait while the free places
        outnumber the recorded sources, which leaves two holes. Then A waits, one place is free,
@@ -494,7 +496,8 @@ Cases for the waiting places
        in the same cycle, so there are no holes, and the compare takes the oldest source that holds
        a place. D waits.
      - ``order_wait_w4`` and ``order_wait_w4_small`` (D's wait follows A's at once and is given
-       the place)
+       the place), ``top_hold_holes``, ``top_hold_holes_small`` (which sweep the arrival time and
+       may miss the one-cycle window)
 
 Cases for the bulk sink
 -----------------------
@@ -524,6 +527,7 @@ Cases for the bulk sink
        port with 400-cycle memory takes 16 receives of 2,048 bytes in 512-byte packets that start
        64 bytes into a block. The port's writes reach 32 of 32 (16 of 16 in Small), the sink uses
        at most 36 of its 64 IDs (19 of 32), and ``IdLeft_A`` holds throughout.
+       ``top_sink_offset``, ``top_sink_offset_small`` make the same packets at the top level.
    * - D2
      - Receive R (a 1,024-byte ENQ in two packets) gets SLVERR on the write of its last piece in
        cycle t. In the same cycle the header stage drops a 256-byte packet that names R but lies
@@ -541,6 +545,8 @@ Cases for the bulk sink
        moved one cycle at a time across the failed response of R's last piece in 160 runs, at
        least one run decides the drop in the cycle of that response, and every run logs the write
        error and a drop record that names R. Case "ended" names a receive after it has ended.
+       ``top_sink_error_stray``, ``top_sink_error_stray_small`` sweep the stray across the end of an
+       ENQ at the top level.
    * - D3
      - Large. A memory region answers SLVERR to everything. Two 2,048-byte ENQs into buffers
        there have at least 16 pieces whose write responses come back to back, while DEQ_PTRs of
@@ -928,7 +934,9 @@ the grant scheduler, the bulk sink and the graph unit.
      - ``graph_copy_leftover``, ``graph_copy_leftover_small``: three copies each meet a chunk
        grant of their own transfer number before the buffer grant, and a chunk grant of another
        number and a second buffer grant after the notice. All nine are logged, none becomes a
-       stream job, and every copy lands whole. No top-level test resets the initiator alone.
+       stream job, and every copy lands whole. ``top_graph_leftover_grant``,
+       ``top_graph_leftover_grant_small`` reset the initiator alone with chunks granted and start a
+       new GRAPH_RECV in the slot.
    * - H3
      - A chunk write at the destination is answered with SLVERR while later chunks are still
        granted or on the link.
@@ -942,7 +950,8 @@ the grant scheduler, the bulk sink and the graph unit.
      - ``payload_mover_graph``, ``payload_mover_graph_small`` (SLVERR from the middle of the
        second chunk of a 3,000-byte copy on, the receive ends after every chunk with the error,
        and every write error record names the engine slot, GRAPH_RECV and the first byte of a
-       chunk that reaches the failing region), ``graph_copy_errors`` (the copy completes
+       chunk that reaches the failing region), ``top_graph_chunk_slverr``,
+       ``top_graph_chunk_slverr_small``, ``graph_copy_errors`` (the copy completes
        MEM_ERROR, publishes nothing and logs nothing). The row needs no change of the RTL. No
        top-level test injects this SLVERR.
    * - H4
@@ -1052,7 +1061,9 @@ make each case, and the row says where no test makes it.
        DESC_INVALIDATE of the handle still ends the linger early.
      - ``order_track``, ``order_track_small`` and ``order_track_slow`` (random token holders, the
        watch checked in every decision against the holder at the mark, 126 failed writes held for
-       a holder in ``order_track``). No top-level test stalls a decision on purpose.
+       a holder in ``order_track``). ``top_fault_late_decision``, ``top_fault_late_decision_small``
+       decide an ENQ's publish over 64 cycles after the failed result, but no top-level test can
+       stall a decision on purpose.
    * - O7
      - A completion made at the decision without an access (EMPTY, FULL, DENIED, a list enqueue
        onto an empty list) while a write of the handle is out that then fails. Also a POOL_PUSH
@@ -1077,7 +1088,8 @@ make each case, and the row says where no test makes it.
        line from the response, with the fault when it fails. No later operation of the handle is
        decided while it is out. The engine's own writes take the same path.
      - ``queue_mgr_room``, ``queue_mgr_room_small``, ``queue_mgr_list_room``,
-       ``queue_mgr_room_mem_error`` (room hidden in 40% of the cycles), ``perf_hot_queue_small``
+       ``queue_mgr_room_mem_error`` (room hidden in 40% of the cycles), ``top_fault_tracker_full``,
+       ``top_fault_tracker_full_small``, ``perf_hot_queue_small``
        (the cost, 7.4 cycles per enqueue).
    * - O9
      - A doomed read is reported like a failed one.
