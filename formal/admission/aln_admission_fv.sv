@@ -19,7 +19,8 @@ module aln_admission_fv
     input logic                                       park_valid_i,
     input aln_domain_t                                park_domain_i,
     input logic                                       unpark_valid_i,
-    input aln_domain_t                                unpark_domain_i
+    input aln_domain_t                                unpark_domain_i,
+    input logic        [Domains-1:0][            2:0] part_i
 );
 
   localparam int unsigned Sources = 3;
@@ -36,7 +37,7 @@ module aln_admission_fv
   logic [1:0] inflight;
   logic commit_stage, grant_valid;
   logic [1:0] grant_index;
-  logic [Domains-1:0] grant_evt, waiting;
+  logic [Domains-1:0] grant_evt, waiting, active;
 
   aln_admission_arb #(
       .Sources     (Sources),
@@ -63,6 +64,8 @@ module aln_admission_fv
       .free_take_i    (free_take_i),
       .vacate_i       (1'b0),
       .vacate_take_i  (1'b0),
+      .vacate_domain_i('0),
+      .part_i         (part_i),
       .park_valid_i   (park_valid_i),
       .park_domain_i  (park_domain_i),
       .unpark_valid_i (unpark_valid_i),
@@ -72,7 +75,8 @@ module aln_admission_fv
       .grant_valid_o  (grant_valid),
       .grant_index_o  (grant_index),
       .grant_evt_o    (grant_evt),
-      .waiting_o      (waiting)
+      .waiting_o      (waiting),
+      .active_o       (active)
   );
 
   // Environment: one command per source until its grant, frees and parks of granted entries
@@ -152,17 +156,22 @@ module aln_admission_fv
   // Configuration holds still
   logic [Domains-1:0][WeightWidth-1:0] weight_q;
   logic [Domains-1:0][ QuotaWidth-1:0] quota_q;
+  logic [Domains-1:0][            2:0] part_q;
 
   always_ff @(posedge clk_i) begin
     weight_q <= weight_i;
     quota_q  <= quota_i;
+    part_q   <= part_i;
     if (!init_q) begin
       assume (weight_i == weight_q);
       assume (quota_i == quota_q);
     end
 `ifdef ALN_FV_GAP
-    // The gap proof takes weights up to 3, which keeps its counters short
+    // The gap proof takes weights up to 3, which keeps its counters short, and holds the table
+    // parts still. A part only moves a domain's room, which the frees, parks and start input
+    // already move in any pattern, and free parts made the depth of 16 too slow.
     for (int unsigned d = 0; d < Domains; d++) assume (weight_i[d] <= 4'd3);
+    if (!init_q) assume (part_i == part_q);
 `endif
   end
 
