@@ -112,6 +112,7 @@ module aln_mesh_tx
   localparam int unsigned CmdPktBits = CmdFlits * FlitWidth;
   localparam int unsigned RspPktBits = RspFlits * FlitWidth;
   localparam int unsigned LaneWidth = $clog2(DataBytes);
+  localparam int unsigned CmdIndexWidth = (CoreSlots > 1) ? $clog2(CoreSlots) : 1;
   localparam int unsigned TileIdxWidth = (Tiles > 1) ? $clog2(Tiles) : 1;
   localparam int unsigned BeatCountWidth = 9;
   localparam int unsigned LinkCreditWidth = $clog2(RxBufferFlits + 1);
@@ -186,6 +187,7 @@ module aln_mesh_tx
   aln_tile_t [CoreSlots-1:0] cmd_home;
   aln_cmd_t cmd_sel;
   logic [SlotWidth-1:0] cmd_sel_slot;
+  logic [CmdIndexWidth-1:0] cmd_grant_index;
   aln_tile_t cmd_sel_home;
   logic cmd_sel_local, cmd_take;
 
@@ -222,20 +224,20 @@ module aln_mesh_tx
       .advance_i(1'b1)
   );
 
-  always_comb begin
-    cmd_sel       = '0;
-    cmd_sel_slot  = '0;
-    cmd_sel_home  = '0;
-    cmd_sel_local = 1'b0;
-    for (int s = 0; s < CoreSlots; s++) begin
-      if (cmd_grant[s]) begin
-        cmd_sel       = fe_cmd_i[s];
-        cmd_sel_slot  = SlotWidth'(s);
-        cmd_sel_home  = cmd_home[s];
-        cmd_sel_local = cmd_local[s];
-      end
-    end
-  end
+  aln_onehot_index #(
+      .Width(CoreSlots)
+  ) u_cmd_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(cmd_grant),
+      .index_o (cmd_grant_index)
+  );
+
+  // Without a grant these follow slot 0, and every use is qualified by the take
+  assign cmd_sel          = fe_cmd_i[cmd_grant_index];
+  assign cmd_sel_slot     = SlotWidth'(cmd_grant_index);
+  assign cmd_sel_home     = cmd_home[cmd_grant_index];
+  assign cmd_sel_local    = cmd_local[cmd_grant_index];
 
   assign cmd_take         = |cmd_grant;
   assign fe_cmd_ready_o   = cmd_grant;
