@@ -156,22 +156,17 @@ module aln_admission_fv
   // Configuration holds still
   logic [Domains-1:0][WeightWidth-1:0] weight_q;
   logic [Domains-1:0][ QuotaWidth-1:0] quota_q;
-  logic [Domains-1:0][            2:0] part_q;
 
   always_ff @(posedge clk_i) begin
     weight_q <= weight_i;
     quota_q  <= quota_i;
-    part_q   <= part_i;
     if (!init_q) begin
       assume (weight_i == weight_q);
       assume (quota_i == quota_q);
     end
 `ifdef ALN_FV_GAP
-    // The gap proof takes weights up to 3, which keeps its counters short, and holds the table
-    // parts still. A part only moves a domain's room, which the frees, parks and start input
-    // already move in any pattern, and free parts made the depth of 16 too slow.
+    // The gap proof takes weights up to 3, which keeps its counters short
     for (int unsigned d = 0; d < Domains; d++) assume (weight_i[d] <= 4'd3);
-    if (!init_q) assume (part_i == part_q);
 `endif
   end
 
