@@ -45,12 +45,18 @@ module fv_queue_mgr
   localparam int unsigned Nodes = 4;
   localparam int unsigned ListCapacity = 3;
 
-  // Reset for the first cycle only
+  // The proof resets for one cycle only, to keep its bound short. The simulation resets for three,
+  // because its X checks sample the edge at which reset ends.
+`ifdef FORMAL
+  localparam logic [1:0] ResetCycles = 2'd1;
+`else
+  localparam logic [1:0] ResetCycles = 2'd3;
+`endif
   logic [1:0] init_q = 2'd0;
   logic rst_ni;
-  assign rst_ni = init_q == 2'd3;
+  assign rst_ni = init_q == ResetCycles;
   always_ff @(posedge clk_i) begin
-    if (init_q != 2'd3) init_q <= init_q + 2'd1;
+    if (init_q != ResetCycles) init_q <= init_q + 2'd1;
   end
 
   logic            exec_valid;
@@ -517,6 +523,16 @@ module fv_queue_mgr
     end
   end
 
+  // A dequeue that takes an element enqueued after reset, the longest sequence the bound must reach
+  logic started_empty_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) started_empty_q <= initial_count == '0;
+  end
+
+  EnqueueDequeue_C: cover property (@(posedge clk_i)
+      check && started_empty_q && done_valid && done.complete && opcode_q[done.entry] == OP_DEQ_PTR
+      && done.status == ST_OK);
   QueueFull_C: cover property (@(posedge clk_i)
       check && !token_busy_q && fifo_count_q == (List ? 3'(ListCapacity) : 3'(Slots)));
   PoolEmpty_C: cover property (@(posedge clk_i) check && !token_busy_q && stack_count_q == '0);
