@@ -3,7 +3,7 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 23
 
 [engines]
 bmc: abc bmc3

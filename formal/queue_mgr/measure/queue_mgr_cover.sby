@@ -1,0 +1,28 @@
+# Depth of an enqueue followed by the dequeue of the same element, run by hand (sby -f)
+[tasks]
+cover
+
+[options]
+cover: mode cover
+cover: depth 23
+
+[engines]
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -DALN_TINY -DSYNTHESIS -DFORMAL -I. aln_pkg.sv aln_fifo.sv aln_ram_1r1w.sv aln_queue_pkg.sv aln_queue_rsp.sv aln_queue_decide.sv aln_queue_mgr_watch.sv aln_queue_mgr.sv fv_queue_mgr.sv --top fv_queue_mgr
+prep -top fv_queue_mgr
+async2sync
+dffunmap
+
+[files]
+../../../rtl/aln_pkg.sv
+../../../rtl/include/aln_assert.svh
+../../../rtl/common/aln_fifo.sv
+../../../rtl/common/aln_ram_1r1w.sv
+../../../rtl/aln_queue_pkg.sv
+../../../rtl/aln_queue_rsp.sv
+../../../rtl/aln_queue_decide.sv
+../../../rtl/aln_queue_mgr_watch.sv
+../../../rtl/aln_queue_mgr.sv
+../fv_queue_mgr.sv
