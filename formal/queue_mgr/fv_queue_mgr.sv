@@ -533,6 +533,27 @@ module fv_queue_mgr
   EnqueueDequeue_C: cover property (@(posedge clk_i)
       check && started_empty_q && done_valid && done.complete && opcode_q[done.entry] == OP_DEQ_PTR
       && done.status == ST_OK);
+  // A list enqueue that links its node behind an older one, then the dequeue of that node. Only
+  // the list covers it, because a ring needs no link and is measured by the cover above.
+  logic linked_valid_q;
+  logic [63:0] linked_node_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      linked_valid_q <= 1'b0;
+    end else if (done_valid && done.line_write && done.release_token && !linked_valid_q
+                 && opcode_q[done.entry] == OP_ENQ_PTR && fifo_count_q != '0) begin
+      linked_valid_q <= 1'b1;
+      linked_node_q  <= exec.op.cmd.operand0;
+    end
+  end
+
+  if (List) begin : gen_linked_cover
+    LinkedDequeue_C: cover property (@(posedge clk_i)
+        check && linked_valid_q && done_valid && done.complete
+        && opcode_q[done.entry] == OP_DEQ_PTR && done.status == ST_OK
+        && done.result0 == linked_node_q);
+  end
   QueueFull_C: cover property (@(posedge clk_i)
       check && !token_busy_q && fifo_count_q == (List ? 3'(ListCapacity) : 3'(Slots)));
   PoolEmpty_C: cover property (@(posedge clk_i) check && !token_busy_q && stack_count_q == '0);
