@@ -162,42 +162,48 @@ Weaknesses
   ahead (about 64 cycles an object in ``graph_copy_many``), and
   clearing the scratch hash costs time in proportion to the scratch size on every copy that
   spills.
-- Only the admission table and quota proof is unbounded. Every other proof was tried twice and
-  did not close: with abc pdr for 15 to 25 minutes on a machine shared with other jobs, the grant
-  gap again with the table lemmas as helper invariants, the ordering table also with k-induction
-  (no answer in 3 minutes), the queue and the graph proofs also on reworked harnesses. They stay
-  bounded as follows.
+- Only the admission table and quota proof is unbounded. It takes the weighted parts of the table
+  as a free input that may change in every cycle, which covers whatever the share unit computes,
+  and it models the per-domain take limit in full. Every other proof stays bounded, each at the
+  depth below. No induction closed them. abc pdr on the grant gap, with the table lemmas as helper
+  invariants and the parts held still, gave no answer in 15 minutes, and the ordering table
+  (k-induction, no answer in 3 minutes) and the queue and graph proofs (abc pdr on reworked
+  harnesses) did not close either. These runs shared the machine with other jobs, so their times
+  are high.
 
-  * The grant gap of admission to 14 cycles, which holds no violation of it. The gap bound is at
-    least 4 grants, and a cover run showed a class first waiting 2 grants at cycle 8 and 3 grants at
-    cycle 13. The earlier depth of 16 could reach at most a wait of 5 grants, the smallest
-    violation, and its last step alone took more than 10 minutes, so the depth was cut to 14 to keep
-    ``make formal`` within its time. The gap bound is checked in simulation by ``GapBound`` and
-    ``WaitBound``.
-  * The ordering table to 14 cycles. A handle first passes its token from one operation to the next
-    at 12 cycles and a second phase is first dispatched at 13, so the proof covers a token pass and
-    a second phase with the dispatch after them. It does not reach a wake (17 cycles). Deeper runs
-    took more than 6 minutes a step, so the wake path rests on the checker bound into the unit bench
-    (``aln_order_table_props``) and the table's own assertions in simulation.
+  * The grant gap of admission to 14 cycles, which is too short. Its smallest violation needs a
+    class to wait 5 grants, which a depth of 16 just reaches, and a cover run showed a class first
+    waiting 2 grants at cycle 8 and 3 grants at cycle 13. The step to 14 took 43 seconds and the
+    step to 15 had not ended after 2 minutes, so 16 does not fit in ``make formal``. The gap bound
+    is checked in simulation by ``GapBound`` and ``WaitBound``.
+  * The ordering table to 14 cycles, which is too short for a wake. A handle first passes its
+    token from one operation to the next at 12 cycles and a second phase is first dispatched at
+    13, so the proof covers a token pass and a second phase with the dispatch after them. A cover
+    of a parked entry dispatched again was not reached within 16 cycles, and the search at the
+    17th had not ended after 7 minutes. The wake path therefore rests on the checker bound into
+    the unit bench (``aln_order_table_props``) and the table's own assertions in simulation.
   * The mesh adapter's credits to 24 cycles. Every credit of a class comes back by 19 cycles (the
     cover ``all_full``), and the 16 credits of one class are spent and returned within the bound.
-  * The ring, pool and list proofs to 20 cycles. The ring, the list and the pool start with any
-    fill, so every fill level is there from reset, and a dequeue takes at least 9 cycles from
-    dispatch to completion with the memory model, so the bound covers dequeues and pops of the
-    elements and buffers present at reset, with enqueues and pushes behind them. An enqueue followed
-    by the dequeue of the same element takes at least 20 cycles from the enqueue's dispatch, because
-    the enqueue keeps the token until its slot write is answered, and with the 3 cycles of reset
-    that is beyond the bound (measured with a probe in the ``queue_mgr_fv`` bench). A run to 24
-    cycles did not finish in 8 minutes on a machine shared with other jobs. The harness has one
-    handle and no tracked writes (the tracker's room input is low).
-  * The graph walk's visited table to 32 cycles. With the Tiny build and a memory that answers at
-    once, a key sent as soon as the table sweep after reset ends is recorded at cycle 27, and a
-    second lookup of it finds it on chip at cycle 31 (measured in simulation with the proof
-    harness). A key reaches the hash only after four others have filled its set and the hash has
-    been cleared, so the first spilled key is recorded at cycle 70 and found again at cycle 78. A
-    bounded run cannot reach that in time, since each step past 32 took more than a minute. The
-    hash's properties are therefore checked in simulation only (``graph_visit_fv``), by the same
-    harness and a second one for the hash alone.
+  * The ring and pool proof to 23 cycles and the list proof to 20. The harness resets for one
+    cycle, and the ring, the list and the pool start with any fill, so every fill level is there
+    from reset. The longest sequence that the checks need is an enqueue followed by the dequeue of
+    the same element, because an enqueue keeps the token until its slot write is answered. The
+    cover ``EnqueueDequeue_C`` first completes such a dequeue at cycle 22 on a ring (cycle 0 is
+    the reset cycle) and at cycle 11 on a list that starts empty, so each proof runs past it. The
+    list bound may still be too short, because the cover ``LinkedDequeue_C`` (a list enqueue that
+    writes the old tail's link, then the dequeue of its node) was not reached within 26
+    cycles, and the search was stopped there after 19 minutes. The covers are in
+    ``formal/queue_mgr/measure`` and are run by hand (``sby -f``), not by ``make formal``, because
+    each takes several minutes. The harness has one handle and no tracked writes (the tracker's
+    room input is low).
+  * The graph walk's visited table to 32 cycles, which does not reach a spilled key. With the Tiny
+    build and a memory that answers at once, a key sent as soon as the table sweep after reset
+    ends is recorded at cycle 27, and a second lookup of it finds it on chip at cycle 31 (measured
+    in simulation with the proof harness). A key reaches the hash only after four others have
+    filled its set and the hash has been cleared, so the first spilled key is recorded at cycle 70
+    and found again at cycle 78. A bounded run cannot reach that in ``make formal``, since each
+    step past 32 took more than a minute. The hash's properties are therefore checked in
+    simulation only (``graph_visit_fv``), by the same harness and a second one for the hash alone.
 - The flat source arbiter grants one domain at most every other cycle.
 - Two mutants are waived, with their reasons in ``dv/mutants_waived.tsv``. The tracker's spare
   slot row rests on a bounded proof of its condition for the Tiny and Small builds, since no

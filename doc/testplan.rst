@@ -552,14 +552,15 @@ Proof                                 Property                                  
 ====================================  ========================================  ===========  ============================================  ===============
 ``admission/admission``               At most 4 entries and 2 takes in use, no  unbounded    ``TableLimit``, ``TakeLimit_A``,              admission*
                                       domain above its quota, flat round-robin               ``FlatRoundRobin`` in the RTL,
-                                      order among the sources of a class                     ``QuotaHeld_A`` (``aln_admission_props``)
+                                      order among the sources of a class (any                ``QuotaHeld_A`` (``aln_admission_props``)
+                                      table parts)
 ``admission/admission_gap``           Every class granted within its gap bound  14 cycles    ``GapBound``, ``WaitBound`` in the RTL        admission*
-                                      (weights up to 3)
+                                      (weights up to 3, any table parts)        (too short)
 ``order_table/order_table``           Never two operations of one handle        14 cycles    ``OneHolderPerHandle_A``,                     order_table*
                                       between dispatch and done, first phases                ``FirstPhasesInOrder_A``,
                                       in arrival order per handle, no dispatch               ``NoDispatchWhileHeld_A``
                                       of an entry that holds the token (2                    (``aln_order_table_props``)
-                                      handles)
+                                      handles)                                  (no wake)
 ``order_table/order_table_cover``     A token passed on and a second phase      cover, 14    none (reachability)
                                       dispatched
 ``mesh_adapter/mesh_adapter``         Link credits of every class in 0 to 16,   24 cycles    ``LinkCreditRange_A``,                        mesh_adapter*
@@ -570,7 +571,7 @@ Proof                                 Property                                  
                                                                                              (``aln_mesh_credit_props``)
 ``mesh_adapter/mesh_adapter_cover``   Both ends back to full credit on every    cover, 24    none (reachability)
                                       class
-``queue_mgr/queue_mgr``               Ring: every dequeue returns the oldest    20 cycles    harness assertions (``DequeueOrder_A``,       queue_mgr_fv*
+``queue_mgr/queue_mgr``               Ring: every dequeue returns the oldest    23 cycles    harness assertions (``DequeueOrder_A``,       queue_mgr_fv*
                                       element, the ring holds what the shadow                ``RingCount_A``, ``PoolConserved_A``,
                                       holds, the pool conserves its buffers                  ``PoolPopValue_A``, ``PoolTop_A``,
                                       and pops its top, FULL and EMPTY only                  ``NoSpuriousFull_A``, ``ErrorCompletes_A``,
@@ -579,7 +580,7 @@ Proof                                 Property                                  
                                       faulted handle completes MEM_ERROR with
                                       no line write or access
 ``queue_mgr/queue_mgr_list``          List: dequeues in order, nodes and        20 cycles    harness assertions (``ListDequeueOrder_A``,   queue_mgr_fv*
-                                      buffers conserved, head and tail links                 ``ListCount_A``, ``NodesConserved_A``,
+                                      buffers conserved, head and tail links    (too short)  ``ListCount_A``, ``NodesConserved_A``,
                                       right, FULL only at capacity, a failed                 ``ListEnds_A``, ``ListFull_A`` and the pool
                                       link read leaves the list as it was,                   and fault assertions)
                                       faults as for the ring
