@@ -171,7 +171,8 @@ Weaknesses
   harnesses) did not close either. These runs shared the machine with other jobs, so their times
   are high. On two cores ``make formal`` took 1,424 seconds, above its budget of 15 minutes, for
   1,281 processor seconds in all, of which the ring proof took 575. With the two cores to itself
-  it would take about 11 minutes, since the ring proof and the rest each fill one core.
+  it would take about 12 minutes by those figures, with the ring proof on one core and the rest
+  (706 processor seconds) on the other.
 
   * The grant gap of admission to 14 cycles, which is too short. Its smallest violation needs a
     class to wait 5 grants, which a depth of 16 just reaches, and a cover run showed a class first
