@@ -1,4 +1,5 @@
 # Depth of an enqueue followed by the dequeue of the same element, run by hand (sby -f)
+# LinkedDequeue_C is not reached within this depth or within 26 cycles, so this run fails
 [tasks]
 cover
 
