@@ -19,7 +19,8 @@ module aln_admission_fv
     input logic                                       park_valid_i,
     input aln_domain_t                                park_domain_i,
     input logic                                       unpark_valid_i,
-    input aln_domain_t                                unpark_domain_i
+    input aln_domain_t                                unpark_domain_i,
+    input logic        [Domains-1:0][            2:0] part_i
 );
 
   localparam int unsigned Sources = 3;
@@ -36,7 +37,7 @@ module aln_admission_fv
   logic [1:0] inflight;
   logic commit_stage, grant_valid;
   logic [1:0] grant_index;
-  logic [Domains-1:0] grant_evt, waiting;
+  logic [Domains-1:0] grant_evt, waiting, active;
 
   aln_admission_arb #(
       .Sources     (Sources),
@@ -63,6 +64,8 @@ module aln_admission_fv
       .free_take_i    (free_take_i),
       .vacate_i       (1'b0),
       .vacate_take_i  (1'b0),
+      .vacate_domain_i('0),
+      .part_i         (part_i),
       .park_valid_i   (park_valid_i),
       .park_domain_i  (park_domain_i),
       .unpark_valid_i (unpark_valid_i),
@@ -72,7 +75,8 @@ module aln_admission_fv
       .grant_valid_o  (grant_valid),
       .grant_index_o  (grant_index),
       .grant_evt_o    (grant_evt),
-      .waiting_o      (waiting)
+      .waiting_o      (waiting),
+      .active_o       (active)
   );
 
   // Environment: one command per source until its grant, frees and parks of granted entries

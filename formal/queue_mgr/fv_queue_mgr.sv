@@ -45,12 +45,18 @@ module fv_queue_mgr
   localparam int unsigned Nodes = 4;
   localparam int unsigned ListCapacity = 3;
 
-  // Reset for the first cycle only
+  // The proof resets for one cycle only, to keep its bound short. The simulation resets for three,
+  // because its X checks sample the edge at which reset ends.
+`ifdef FORMAL
+  localparam logic [1:0] ResetCycles = 2'd1;
+`else
+  localparam logic [1:0] ResetCycles = 2'd3;
+`endif
   logic [1:0] init_q = 2'd0;
   logic rst_ni;
-  assign rst_ni = init_q == 2'd3;
+  assign rst_ni = init_q == ResetCycles;
   always_ff @(posedge clk_i) begin
-    if (init_q != 2'd3) init_q <= init_q + 2'd1;
+    if (init_q != ResetCycles) init_q <= init_q + 2'd1;
   end
 
   logic            exec_valid;
@@ -517,6 +523,37 @@ module fv_queue_mgr
     end
   end
 
+  // A dequeue that takes an element enqueued after reset, the longest sequence the bound must reach
+  logic started_empty_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) started_empty_q <= initial_count == '0;
+  end
+
+  EnqueueDequeue_C: cover property (@(posedge clk_i)
+      check && started_empty_q && done_valid && done.complete && opcode_q[done.entry] == OP_DEQ_PTR
+      && done.status == ST_OK);
+  // A list enqueue that links its node behind an older one, then the dequeue of that node. Only
+  // the list covers it, because a ring needs no link and is measured by the cover above.
+  logic linked_valid_q;
+  logic [63:0] linked_node_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      linked_valid_q <= 1'b0;
+    end else if (done_valid && done.line_write && done.release_token && !linked_valid_q
+                 && opcode_q[done.entry] == OP_ENQ_PTR && fifo_count_q != '0) begin
+      linked_valid_q <= 1'b1;
+      linked_node_q  <= exec.op.cmd.operand0;
+    end
+  end
+
+  if (List) begin : gen_linked_cover
+    LinkedDequeue_C: cover property (@(posedge clk_i)
+        check && linked_valid_q && done_valid && done.complete
+        && opcode_q[done.entry] == OP_DEQ_PTR && done.status == ST_OK
+        && done.result0 == linked_node_q);
+  end
   QueueFull_C: cover property (@(posedge clk_i)
       check && !token_busy_q && fifo_count_q == (List ? 3'(ListCapacity) : 3'(Slots)));
   PoolEmpty_C: cover property (@(posedge clk_i) check && !token_busy_q && stack_count_q == '0);
