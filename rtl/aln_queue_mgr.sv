@@ -56,6 +56,9 @@ module aln_queue_mgr
 
   `include "aln_assert.svh"
 
+  // Wait bound field of the descriptors
+  localparam int unsigned WaitBoundWidth = 8;
+
   // Stage registers carry whole records and synthesis trims the fields a stage does not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic a_valid_q, b_valid_q;
@@ -107,6 +110,7 @@ module aln_queue_mgr
   logic                                           c_core;
   logic                                           c_answered_here;
   logic                                           c_bare;
+  logic                                           c_refused;
   logic                                           c_reserve;
   logic                                           rsp_track;
   aln_track_dep_t                                 rsp_dep;
@@ -372,11 +376,17 @@ module aln_queue_mgr
       .done_dep_o    (rsp_dep)
   );
 
+  // A park that the wait engine is bound to refuse, for a wait budget or a wait bound of zero,
+  // would complete EMPTY or FULL there without a look at the writes of its handle. It completes
+  // here instead when such writes are open or failed, so that it waits for them in the tracker.
+  assign c_refused = c_done.park
+      && (b_q.a.op.cmd.wait_budget == '0 || c_done.result1[WaitBoundWidth-1:0] == '0);
+
   // Completions behind open writes of their handle. One made at the decision takes a slot without
   // a write. An access answered here reserves a slot for its completion, which takes it only when
   // writes of the set are still out by then.
   assign c_answered_here = (c_issue && !c_done.track) || c_inject;
-  assign c_bare = c_core && c_done.complete && !c_done.track
+  assign c_bare = c_core && ((c_done.complete && !c_done.track) || c_refused)
       && (snapshot.open != '0 || snapshot.doomed);
   assign c_reserve = c_core && c_answered_here && snapshot.open != '0;
   assign rsp_track = rsp_done.complete && reserved_q[rsp_done.entry]
@@ -428,6 +438,12 @@ module aln_queue_mgr
     end
     if (c_bare) begin
       c_done_out.track = 1'b1;
+    end
+    if (c_bare && c_refused) begin
+      c_done_out.park = 1'b0;
+      c_done_out.complete = 1'b1;
+      c_done_out.result0 = '0;
+      c_done_out.result1 = '0;
     end
     rsp_done_out = rsp_done;
     rsp_done_out.wake = rsp_done.wake | held_wake_q[rsp_done.entry];
