@@ -56,9 +56,6 @@ module aln_queue_mgr
 
   `include "aln_assert.svh"
 
-  // Wait bound field of the descriptors
-  localparam int unsigned WaitBoundWidth = 8;
-
   // Stage registers carry whole records and synthesis trims the fields a stage does not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic a_valid_q, b_valid_q;
@@ -198,7 +195,8 @@ module aln_queue_mgr
       a_d.capacity = {1'b0, list.capacity};
     end
     a_d.top_zero = pool.top == '0;
-    a_d.buffer   = buffer_q[exec_i.op.entry];
+    a_d.no_budget = exec_i.op.cmd.wait_budget == '0;
+    a_d.buffer = buffer_q[exec_i.op.entry];
 
     unique case (a_d.op_class)
       QM_DEQ, QM_DEQ_PTR: a_d.ring_index = ring.head & mask;
@@ -323,6 +321,7 @@ module aln_queue_mgr
     b_d.low_ok_push = a.top_up >= {16'd0, pool.low};
     b_d.queue_hit_publish = ring.queue_high != '0 && a.occupancy >= {16'd0, ring.queue_high};
     b_d.queue_ok_consume = a.occupancy <= {15'd0, queue_high_next};
+    b_d.no_wait = a_q.no_budget || pool.wait_bound == '0;
 
     b_d.ring_hits = window_hits(windows, ring.ring_base, a_q.ring_last, needed);
     b_d.pool_hits = window_hits(windows, pool.base, a_q.pool_last, needed);
@@ -379,8 +378,7 @@ module aln_queue_mgr
   // A park that the wait engine is bound to refuse, for a wait budget or a wait bound of zero,
   // would complete EMPTY or FULL there without a look at the writes of its handle. It completes
   // here instead when such writes are open or failed, so that it waits for them in the tracker.
-  assign c_refused = c_done.park
-      && (b_q.a.op.cmd.wait_budget == '0 || c_done.result1[WaitBoundWidth-1:0] == '0);
+  assign c_refused = c_done.park && b_q.no_wait;
 
   // Completions behind open writes of their handle. One made at the decision takes a slot without
   // a write. An access answered here reserves a slot for its completion, which takes it only when
