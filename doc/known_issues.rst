@@ -35,10 +35,6 @@ Failing tests
        reach check that every class is issued both sync and async fails. DESC_INVALIDATE is
        drawn with weight 1 of 72 and only in rounds without errors on shared structures. A larger
        weight would change the stimulus of every seed.
-   * - ``top_fault_no_access``, ``top_fault_no_access_small``
-     - Waits for the RTL fix of the order after a failing write (Errors). An EMPTY, a FULL, a
-       list enqueue onto an empty list and a DENIED node, each decided behind a structure write of
-       its handle that then fails, complete as decided instead of MEM_ERROR (row O7).
    * - ``top_fault_records``, ``top_fault_records_small``
      - Waits for the RTL fix of the order after a failing write (Errors). A doomed DEQ_PTR behind
        a failing slot write, and a waiter woken by it, each add a memory read error record beside
