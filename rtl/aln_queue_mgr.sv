@@ -614,6 +614,7 @@ module aln_queue_mgr
   `ALN_ASSERT(BareWithoutAccess_A, c_fire && c_bare |-> !c_issue && !c_inject)
   `ALN_ASSERT(ReserveOncePerEntry_A, c_fire && c_answered_here |-> !reserved_q[b_q.a.op.entry])
   `ALN_COVER(BareCompletion_C, c_fire && c_bare)
+  `ALN_COVER(RefusedParkTracked_C, c_fire && c_bare && c_refused)
   `ALN_COVER(ResponseTracked_C, rsp_done_valid && rsp_track)
   `ALN_COVER(DoomedResponseQuiet_C, rsp_done_valid && quiet_q[rsp_done.entry] && rsp_err_valid)
   `ALN_COVER(WaitForRoom_C, b_valid_q && (c_bare || c_reserve) && !track_room_i)
