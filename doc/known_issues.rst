@@ -33,10 +33,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_fault_no_access``, ``top_fault_no_access_small``
-     - Waits for the RTL fix of the order after a failing write (Errors). An EMPTY, a FULL, a
-       list enqueue onto an empty list and a DENIED node, each decided behind a structure write of
-       its handle that then fails, complete as decided instead of MEM_ERROR (row O7).
    * - ``top_random_all_s6_small``
      - A fault of the test's stimulus, not of the design. Every round is scored and the memory
        compare passes, but this seed issues DESC_INVALIDATE only once in the run (sync), so the
