@@ -48,6 +48,8 @@ for spec in "$@"; do
     failed+=("$spec")
     continue
   fi
+  top=$("${flow[@]}" print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')
+  [[ -n $top ]] || { echo "FAIL $name: no top module"; failed+=("$spec"); continue; }
   libs=$("${flow[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
   [[ -n $libs ]] || { echo "FAIL $name: no libraries"; failed+=("$spec"); continue; }
   liberty=$(for lib in $libs; do printf "'%s', " "$lib"; done)
@@ -56,8 +58,8 @@ for spec in "$@"; do
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$unit'
-verilog_design2_top: '$unit'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [${liberty%, }]
 mode: replace
 reset: {rst_ni: 0}
