@@ -62,6 +62,9 @@ aln_done_t [DoneSources-1:0] done_in;
   logic [DoneSources-1:0][ForwardEntries-1:0] write_alloc;
   logic [DoneSources-1:0][FwdIdxWidth-1:0] write_before;
   logic [DoneSources-1:0] write_need;
+  logic [DoneSources-1:0][ForwardEntries-1:0] pick_alloc_q;
+  tag_t [DoneSources-1:0] pick_handle;
+  loc_t [DoneSources-1:0] pick_loc_q;
   logic [DoneSources-1:0] write_close;
   logic [DoneSources-1:0] write_lost;
   logic [DoneSources-1:0][ForwardEntries-1:0] write_match;
@@ -71,6 +74,7 @@ aln_done_t [DoneSources-1:0] done_in;
   logic [DcWays-1:0][FwdIdxWidth-1:0] drain_idx;
   logic [DcWays-1:0] drain_way;
   logic [DoneSources-1:0] fault_valid;
+  tag_t [ForwardEntries-1:0] fwd_handle;
   tag_t [ForwardEntries-1:0] fwd_handle_q;
   aln_line_t [ForwardEntries-1:0] fwd_line_q;
   loc_t [ForwardEntries-1:0] fwd_loc_q;
@@ -261,10 +265,9 @@ aln_done_t [DoneSources-1:0] done_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fwd_valid_q  <= '0;
-      fwd_pend_q   <= '0;
-      fwd_handle_q <= '0;
-      fwd_loc_q    <= '0;
+      fwd_valid_q <= '0;
+      fwd_pend_q  <= '0;
+      fwd_loc_q   <= '0;
       for (int i = 0; i < ForwardEntries; i++) begin
         for (int j = 0; j < ForwardEntries; j++) begin
           fwd_newer_q[i][j] <= i > j;
@@ -289,11 +292,43 @@ aln_done_t [DoneSources-1:0] done_in;
         for (int i = 0; i < ForwardEntries; i++) begin
           if (write_alloc[d][i]) begin
             fwd_valid_q[i] <= 1'b1;
-            fwd_pend_q[i] <= 1'b1;
-            fwd_loc_q[i] <= write_loc[d];
-            fwd_handle_q[i] <= write_loc[d].extra ? ex_handle_i :
-                tag_handle_i[write_loc[d].set][write_loc[d].way];
+            fwd_pend_q[i]  <= 1'b1;
+            fwd_loc_q[i]   <= write_loc[d];
           end
+        end
+      end
+    end
+  end
+
+  // Handles of written entries
+  //
+  // The handle of a written line is picked from the tag array a cycle after its done, from the
+  // registered location, because the done's entry selects the location late in the cycle and the
+  // pick covers the whole array. In that cycle the entry reads the picked handle directly, so a
+  // lookup sees the same handle as if it had been stored with the line.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_alloc_q <= '0;
+      pick_loc_q   <= '0;
+      fwd_handle_q <= '0;
+    end else begin
+      pick_alloc_q <= write_alloc;
+      pick_loc_q   <= write_loc;
+      fwd_handle_q <= fwd_handle;
+    end
+  end
+
+  for (genvar d = 0; d < DoneSources; d++) begin : gen_pick
+    assign pick_handle[d] = pick_loc_q[d].extra ? ex_handle_i :
+        tag_handle_i[pick_loc_q[d].set][pick_loc_q[d].way];
+  end
+
+  always_comb begin
+    fwd_handle = fwd_handle_q;
+    for (int d = 0; d < DoneSources; d++) begin
+      for (int i = 0; i < ForwardEntries; i++) begin
+        if (pick_alloc_q[d][i]) begin
+          fwd_handle[i] = pick_handle[d];
         end
       end
     end
@@ -315,7 +350,7 @@ aln_done_t [DoneSources-1:0] done_in;
   assign drain_idx_o = drain_idx;
   assign drain_way_o = drain_way;
   assign fault_valid_o = fault_valid;
-  assign fwd_handle_o = fwd_handle_q;
+  assign fwd_handle_o = fwd_handle;
   assign fwd_line_o = fwd_line_q;
   assign fwd_loc_o = fwd_loc_q;
   assign fwd_new_o = fwd_new;
