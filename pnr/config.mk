@@ -10,7 +10,13 @@ ifeq ($(strip $(PNR_UNIT)),)
 endif
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(PNR_UNIT)
+# A part is a module laid out with the parameters of one of its instances, where the unit that
+# holds it does not fit whole. The launch FIFO is one of the eight of the core front end's write
+# side (a command of 294 bits at the Large size, one entry per slot of a core).
+part_module_aln_core_fe_launch_fifo = aln_fifo
+part_params_aln_core_fe_launch_fifo = Width 294 Depth 9
+export DESIGN_NAME = $(or $(part_module_$(PNR_UNIT)),$(PNR_UNIT))
+export VERILOG_TOP_PARAMS = $(part_params_$(PNR_UNIT))
 export DESIGN_NICKNAME = $(PNR_UNIT)_$(PNR_BUILD)
 
 # Sources: every RTL file of the engine; elaboration starts at the unit
@@ -53,6 +59,15 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 
 # Recovery and removal of the reset are timed from the clock tree on (see the SDC)
 export PRE_CTS_TCL = $(repo)/pnr/time_reset.tcl
+
+# Hold. The miss registers take their inputs almost straight into registers that sit about
+# 120 ps later in the tree than the earliest one, which the port delays follow. They get a margin
+# and a second hold repair after the clock tree with a higher buffer limit.
+hold_units = aln_desc_miss_regs
+ifneq ($(filter $(PNR_UNIT),$(hold_units)),)
+  export HOLD_SLACK_MARGIN = 8
+  export POST_CTS_TCL = $(repo)/pnr/repair_hold.tcl
+endif
 
 # Count of unrouted nets for pnr/check_reports.py
 export POST_FINAL_REPORT_TCL = $(repo)/pnr/route_check.tcl
