@@ -79,6 +79,7 @@ aln_done_t [DoneSources-1:0] done_in;
   aln_line_t [ForwardEntries-1:0] fwd_line_q;
   loc_t [ForwardEntries-1:0] fwd_loc_q;
   logic [ForwardEntries-1:0] fwd_new;
+  logic [ForwardEntries-1:0] fwd_new_q;
   logic [ForwardEntries-1:0] fwd_pend_q;
   logic [ForwardEntries-1:0] fwd_valid_q;
   logic write_credit;
@@ -304,17 +305,20 @@ aln_done_t [DoneSources-1:0] done_in;
   //
   // The handle of a written line is picked from the tag array a cycle after its done, from the
   // registered location, because the done's entry selects the location late in the cycle and the
-  // pick covers the whole array. In that cycle the entry reads the picked handle directly, so a
-  // lookup sees the same handle as if it had been stored with the line.
+  // pick covers the whole array. In that cycle the entry reads the picked handle directly. The
+  // entries newly taken by a write are also told a cycle late, so the lookup drops a stage 2
+  // match of an entry that was replaced as the match was made.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_alloc_q <= '0;
       pick_loc_q   <= '0;
       fwd_handle_q <= '0;
+      fwd_new_q    <= '0;
     end else begin
       pick_alloc_q <= write_alloc;
       pick_loc_q   <= write_loc;
       fwd_handle_q <= fwd_handle;
+      fwd_new_q    <= fwd_new;
     end
   end
 
@@ -353,7 +357,7 @@ aln_done_t [DoneSources-1:0] done_in;
   assign fwd_handle_o = fwd_handle;
   assign fwd_line_o = fwd_line_q;
   assign fwd_loc_o = fwd_loc_q;
-  assign fwd_new_o = fwd_new;
+  assign fwd_new_o = fwd_new_q;
   assign fwd_pend_o = fwd_pend_q;
   assign fwd_valid_o = fwd_valid_q;
   assign write_credit_o = write_credit;

@@ -78,6 +78,7 @@ module aln_desc_lookup
   logic [DcWays-1:0] s2_row_valid_q;
   tag_t [DcWays-1:0] s2_row_handle_q;
   logic [ForwardEntries-1:0] s2_fwd_q;
+  logic [ForwardEntries-1:0] s2_fwd;
   logic s2_ex_hit_q;
   logic s3_valid_q;
   aln_op_t s3_op_q;
@@ -120,11 +121,9 @@ module aln_desc_lookup
   assign disp_ready_o = (!s1_valid_q || s1_adv) && !victim_block_i;
   assign s1_load = (!s1_valid_q || s1_adv) && disp_valid_i && !victim_block_i;
 
-  // A forwarding entry that is being replaced this cycle no longer matches
   always_comb begin
     for (int i = 0; i < ForwardEntries; i++) begin
-      s1_fwd_match[i] = fwd_valid_i[i] && fwd_handle_i[i] == tag_of(s1_op_q.cmd.handle) &&
-          !fwd_new_i[i];
+      s1_fwd_match[i] = fwd_valid_i[i] && fwd_handle_i[i] == tag_of(s1_op_q.cmd.handle);
     end
   end
 
@@ -167,8 +166,11 @@ module aln_desc_lookup
         s2_row_handle_q <= tag_handle_i[s1_set_q];
         s2_fwd_q        <= s1_fwd_match;
         s2_ex_hit_q     <= s1_ex_match;
-      end else if (s2_adv) begin
-        s2_valid_q <= 1'b0;
+      end else begin
+        s2_fwd_q <= s2_fwd;
+        if (s2_adv) begin
+          s2_valid_q <= 1'b0;
+        end
       end
     end
   end
@@ -185,9 +187,13 @@ module aln_desc_lookup
     end
   end
 
+  // A forwarding entry that was replaced in the cycle of the stage 1 match no longer matches,
+  // and the op reads its line from the bank, where the old line has drained
+  assign s2_fwd = s2_fwd_q & ~fwd_new_i;
+
   assign s2_hit = |s2_hit_way;
   assign s2_cached = s2_hit || s2_ex_hit_q;
-  assign s2_fwd_hit = |s2_fwd_q;
+  assign s2_fwd_hit = |s2_fwd;
   assign s2_loc = '{extra: s2_ex_hit_q, set: s2_set_q, way: s2_way};
   assign s2_faulted = s2_ex_hit_q ? ex_faulted_i : tag_faulted_i[s2_set_q][s2_way];
   assign s2_is_desc = is_desc_op(s2_op_q.cmd.opcode);
@@ -196,7 +202,7 @@ module aln_desc_lookup
   always_comb begin
     s2_line = s2_ex_hit_q ? ex_line_i : '0;
     for (int i = 0; i < ForwardEntries; i++) begin
-      if (s2_fwd_q[i]) begin
+      if (s2_fwd[i]) begin
         s2_line = fwd_line_i[i];
       end
     end
@@ -239,7 +245,7 @@ module aln_desc_lookup
   assign s2_valid_o = s2_valid_q;
   assign s2_op_o = s2_op_q;
   assign s2_set_o = s2_set_q;
-  assign s2_fwd_o = s2_fwd_q;
+  assign s2_fwd_o = s2_fwd;
   assign s2_cached_o = s2_cached;
   assign s2_loc_o = s2_loc;
   assign s2_desc_ok_o = s2_desc_ok;
