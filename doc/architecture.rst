@@ -315,7 +315,10 @@ fifth ring of the set and one more command for each of the four, the four lines 
 DEQ_PTRs finish and the miss takes one of them. A miss that finds no free miss register waits in
 a queue of its own so that hits behind it go on. A bank write lands a cycle after its line is
 written, or later when a dispatch read holds the bank, so the forwarding entries are needed for
-correctness as well as speed. DESC_INVALIDATE also drops the handle's forwarding entry. A
+correctness as well as speed. An entry is only replaced once its line has drained, so a
+forwarding match made in the cycle that its entry takes a new line is dropped at the hit decision,
+and that operation reads the old line from its bank. DESC_INVALIDATE also drops the handle's
+forwarding entry. A
 DESC_FLUSH or DESC_INVALIDATE of a faulted line completes MEM_ERROR even when its writeback passes,
 and only the invalidate drops the line.
 
