@@ -47,7 +47,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # spare.
 utilization_aln_notify = 20
 utilization_aln_desc_lookup = 15
-utilization_aln_desc_forward = 24
+utilization_aln_desc_forward = 20
 utilization_aln_desc_ops = 7
 export CORE_UTILIZATION = $(or $(utilization_$(PNR_UNIT)),30)
 export IO_PLACER_H = M4 M6
