@@ -17,6 +17,17 @@ Missed targets
      - Required
      - Best measured
      - Reason
+   * - Payload, Large (``perf_payload``, ``make test``)
+     - 2,048-byte remote enqueues at 85% or more of the link rate
+     - 0.8172 of the link rate (seed 1), 0.8011 and 0.8429 with the simulator's seeds 2 and 3
+     - The figure was 0.8900 on the tree before this round's admission and perf bench changes,
+       and 0.8900 again on this round's RTL with the earlier perf bench, whose probes change no
+       stimulus by intent but shift the test's random timing. So the rate depends on the producers'
+       timing more than the earlier single seed showed, and on most seeds it is below the target.
+       The breakdown puts the time in the grant wait: 400 of 1,230 cycles of the average ENQ wait
+       in the domain's FIFO at the grant scheduler behind the domain's own receives, while the
+       admission, the table and the pool take under 100 cycles each. Why the grants come slower
+       than the link could take them was not traced before the tree was handed on.
    * - Line and branch coverage (``make coverage``)
      - 90% of lines and of branches, and every cover point of the test plan
      - not measured on this round's tree
@@ -33,6 +44,8 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``perf_payload``
+     - Missed target, above.
    * - ``top_random_all_s6_small``
      - A fault of the test's stimulus, not of the design. Every round is scored and the memory
        compare passes, but this seed issues DESC_INVALIDATE only once in the run (sync), so the
