@@ -23,7 +23,9 @@ Missed targets
      - The figure was 0.8900 on the tree before this round's admission and perf bench changes,
        and 0.8900 again on this round's RTL with the earlier perf bench, whose probes change no
        stimulus by intent but shift the test's random timing. So the rate depends on the producers'
-       timing more than the earlier single seed showed, and on most seeds it is below the target.
+       timing more than the earlier single seed showed. The tree of the previous round gives
+       0.8325 with the simulator's seed 2, so the target was met there only on some seeds too, and
+       the tree after this round's ordering change gives 0.8474 with seed 2.
        The breakdown puts the time in the grant wait: 400 of 1,230 cycles of the average ENQ wait
        in the domain's FIFO at the grant scheduler behind the domain's own receives, while the
        admission, the table and the pool take under 100 cycles each. Why the grants come slower
