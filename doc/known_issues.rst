@@ -30,6 +30,15 @@ Missed targets
        in the domain's FIFO at the grant scheduler behind the domain's own receives, while the
        admission, the table and the pool take under 100 cycles each. Why the grants come slower
        than the link could take them was not traced before the tree was handed on.
+   * - Clock, slow corner, Large (``make synth``)
+     - 1,739 ps (575 MHz)
+     - missed by 1,333 ps by the layout estimate, 1,197,141 cells
+     - The previous round's RTL met the clock with 16 ps to spare. On this round's tree synthesis
+       finds the clock out of reach, and then builds every path for the longer period, so the
+       reported paths (the descriptor cache's execute buffer into the queue manager's first stage,
+       the bulk sink's header stages, the admission arbiter) show where long paths are, not the one
+       that is out of reach. Every reworked unit met the clock when synthesized alone, so the path
+       crosses units. It was not found before the tree was handed on.
    * - Line and branch coverage (``make coverage``)
      - 90% of lines and of branches, and every cover point of the test plan
      - not measured on this round's tree
@@ -269,4 +278,19 @@ Weaknesses
   was missed. ``top_log_storm`` checks at least one record per
   failed ENQ, because the specification does not state how many records a failed payload packet
   makes.
-- Layout, equivalence of a routed netlist and the gate-level run of ``make pnr`` are not built.
+- ``make pnr`` lays out units one at a time (``syn/README.rst``). In its last runs 20 units or
+  parts passed (every net routed, no router DRC violation, no negative setup or hold slack at WC
+  and BC, the routed netlist proved equal to its RTL). The mesh adapter meets timing, but its
+  equivalence run gave no answer, because synthesis removed a column of one receive buffer macro
+  that the reference keeps. The write side of the core front end beside its launch FIFOs, the bulk
+  sink (41,036 cells at the reduced size) and the memory port (53,699 at the reduced size) have no
+  split under 40,000 cells and are laid out only in part. The ordering table, queue manager,
+  payload mover and graph copy as wholes were not laid out. Several units ran on the tree before
+  the last RTL changes of this round.
+- The miss registers of the descriptor cache need about 5,800 hold buffers for 7,000 cells in
+  layout, because the port delays follow the earliest register of the clock tree.
+- A stray ENQ packet on an ordering table entry whose last receive was a graph receive is logged
+  as coming from tile 0, core 0, where the specification (Error log) asks for the earlier ENQ's
+  initiator. This was seen with a probe and has no test.
+- The one-shot measurement covers (``formal/queue_mgr/measure``) are run by hand, and the list's
+  linked-dequeue cover was not reached within 26 cycles, so that file fails as it stands.

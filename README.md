@@ -44,19 +44,22 @@ protection.
 - Per-handle ordering with a forwarded descriptor line, so operations on one hot queue pipeline.
 - A 4-way write-back descriptor cache with flush and invalidate, and fault containment.
 - Grant-before-data payload transfer, with the grant budget split among domains by weight, a
-  byte-deficit weighted pick, and DATA of different domains interleaved per packet.
+  byte-deficit weighted pick, DATA of different domains interleaved per packet, and every DATA
+  packet checked against its transfer, so a stray packet is dropped and logged, never written.
 - Graph copy through a software-defined type table, with pointer rewrite, cycles and shared objects,
   a visited table that spills to a hash in memory, a worklist that spills to memory, and outputs up
   to 256 KB that move in chunks of at most 512 bytes under the domain's share of the grant budget.
 - Range and per-object L2 writeback and invalidate.
 - Admission with one entry per source core, domain windows and rights, weighted round-robin over
-  domains, a flat round-robin over sources, per-domain quotas, and a limit on the ordering table
-  entries that commands taking a buffer or a ring slot may hold.
+  domains, a flat round-robin over sources, per-domain quotas, weighted parts of the ordering table
+  for domains whose commands wait for room, and a per-domain limit on the entries that commands
+  taking a buffer or a ring slot may hold.
 - Per-core completion queues with count and timeout interrupt coalescing and bounded write
   retries, an error log whose records name the core, opcode and address of every logged error
   (payload writes included), and per-domain counters.
 - Write-completion tracking, so an operation that only waits for write responses leaves the
-  ordering table.
+  ordering table, and one rule for every operation decided behind a failing structure write: it
+  completes MEM_ERROR, and its result never leaves before that write is answered.
 
 Two builds have every feature:
 
@@ -94,6 +97,9 @@ this round's tree (`doc/coverage.rst`).
 | `make mutants` | the mutation table `dv/mutants.tsv` |
 | `make model` | the Murphi models in `model/` (outside CI) |
 | `make synth` | full-size synthesis for ASAP7 (outside CI) |
+| `make pnr` | synthesis, layout and equivalence of the units in `PNR_UNITS`, one at a time (outside CI) |
+| `make gate` | the synthesized Small netlist in the simulator: reset from unknown values and one top-level test (outside CI) |
+| `make area` | cells, flip-flops and area per unit (outside CI) |
 
 The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
