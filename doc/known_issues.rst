@@ -32,13 +32,15 @@ Missed targets
        than the link could take them was not traced before the tree was handed on.
    * - Clock, slow corner, Large (``make synth``)
      - 1,739 ps (575 MHz)
-     - missed by 1,333 ps by the layout estimate, 1,197,141 cells
+     - 1,834 ps with the period left free (1,127,816 cells); missed by 1,333 ps in ``make synth``,
+       1,197,141 cells
      - The previous round's RTL met the clock with 16 ps to spare. On this round's tree synthesis
-       finds the clock out of reach, and then builds every path for the longer period, so the
-       reported paths (the descriptor cache's execute buffer into the queue manager's first stage,
-       the bulk sink's header stages, the admission arbiter) show where long paths are, not the one
-       that is out of reach. Every reworked unit met the clock when synthesized alone, so the path
-       crosses units. It was not found before the tree was handed on.
+       finds the clock out of reach and then builds every path for the longer period. A run with
+       the period left free reaches 1,834 ps, 95 ps over. Its latest paths are the queue manager's
+       stage A to stage B (the ring sums beside this round's no-wait flag), the admission arbiter's
+       stage 2 class into the per-domain take counts, and the quota registers into the wait
+       engine's reserve hold. Each of these units met the clock when synthesized alone with the
+       default port budgets. The paths were not pipelined before the tree was handed on.
    * - Line and branch coverage (``make coverage``)
      - 90% of lines and of branches, and every cover point of the test plan
      - not measured on this round's tree
