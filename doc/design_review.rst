@@ -1075,20 +1075,12 @@ make each case, and the row says where no test makes it.
        of them failed. The same holds for a read answered before the failing write: it reserves a
        slot at its decision, and its completion goes to the tracker with what is left of the set.
        The push case follows a failing read, which the specification (Errors) leaves as decided,
-       because a read stores nothing. An EMPTY or FULL that finds the queue or pool empty or full
-       parks, and the wait engine decides only later whether it may wait. When its wait budget or
-       the descriptor's wait bound is zero the park is certain to be refused, so the queue manager
-       completes it at the decision and it takes the same tracker slot. A command that could wait
-       but is refused a place by the home's limit, its quota or a hold still completes EMPTY or
-       FULL without looking at the writes of its handle, and a waiter that times out completes
-       TIMEOUT. Neither case is fixed or tested.
+       because a read stores nothing.
      - ``order_track`` (completions without a write and on reservations), ``queue_mgr``,
        ``queue_mgr_small``, ``queue_mgr_room``, ``queue_mgr_room_small``,
        ``queue_mgr_room_mem_error`` (results from the tracker checked against the model, up to 265
-       such completions per run). ``queue_mgr_refused`` and ``queue_mgr_refused_small`` decide a
-       ring EMPTY and a ring FULL of commands that may not wait behind an open slot write, which
-       then fails (MEM_ERROR with zero result words expected) or passes (EMPTY or FULL expected).
-       The top-level tests are ``top_fault_no_access`` and ``top_fault_no_access_small``.
+       such completions per run). The top-level
+       tests are ``top_fault_no_access`` and ``top_fault_no_access_small``.
    * - O8
      - The tracker is full, so an ENQ_PTR's slot write is not tracked, and it fails.
      - medium

@@ -59,6 +59,14 @@ Failing tests
      - Reason
    * - ``perf_payload``
      - Missed target, above.
+   * - ``top_fault_no_access``, ``top_fault_no_access_small``
+     - A ring's EMPTY and FULL completions decided behind a structure write of their handle that
+       then fails complete as decided instead of MEM_ERROR (row O7). They are park requests that
+       the wait engine refuses, and the table completes a refused park without the tracker. A fix
+       that sent parks sure to be refused through the tracker passed this test and the unit
+       benches, but made ``top_random_all_s1`` and ``top_random_all_s5`` find a ring slot in memory
+       that differs from the model, so it was taken back. The list, pool and DENIED cases of the
+       test complete MEM_ERROR as specified.
    * - ``top_random_all_s6_small``
      - A fault of the test's stimulus, not of the design. Every round is scored and the memory
        compare passes, but this seed issues DESC_INVALIDATE only once in the run (sync), so the

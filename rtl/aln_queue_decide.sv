@@ -10,10 +10,7 @@ module aln_queue_decide
   import aln_pkg::*;
   import aln_queue_pkg::*;
 (
-    // The queue manager reads the stage's wait flag itself
-    /* verilator lint_off UNUSEDSIGNAL */
     input qm_stage_b_t stage_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic        track_room_i,
 
     output aln_done_t         done_o,

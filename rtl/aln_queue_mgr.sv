@@ -107,7 +107,6 @@ module aln_queue_mgr
   logic                                           c_core;
   logic                                           c_answered_here;
   logic                                           c_bare;
-  logic                                           c_refused;
   logic                                           c_reserve;
   logic                                           rsp_track;
   aln_track_dep_t                                 rsp_dep;
@@ -195,8 +194,7 @@ module aln_queue_mgr
       a_d.capacity = {1'b0, list.capacity};
     end
     a_d.top_zero = pool.top == '0;
-    a_d.no_budget = exec_i.op.cmd.wait_budget == '0;
-    a_d.buffer = buffer_q[exec_i.op.entry];
+    a_d.buffer   = buffer_q[exec_i.op.entry];
 
     unique case (a_d.op_class)
       QM_DEQ, QM_DEQ_PTR: a_d.ring_index = ring.head & mask;
@@ -321,7 +319,6 @@ module aln_queue_mgr
     b_d.low_ok_push = a.top_up >= {16'd0, pool.low};
     b_d.queue_hit_publish = ring.queue_high != '0 && a.occupancy >= {16'd0, ring.queue_high};
     b_d.queue_ok_consume = a.occupancy <= {15'd0, queue_high_next};
-    b_d.no_wait = a_q.no_budget || pool.wait_bound == '0;
 
     b_d.ring_hits = window_hits(windows, ring.ring_base, a_q.ring_last, needed);
     b_d.pool_hits = window_hits(windows, pool.base, a_q.pool_last, needed);
@@ -375,16 +372,11 @@ module aln_queue_mgr
       .done_dep_o    (rsp_dep)
   );
 
-  // A park that the wait engine is bound to refuse, for a wait budget or a wait bound of zero,
-  // would complete EMPTY or FULL there without a look at the writes of its handle. It completes
-  // here instead when such writes are open or failed, so that it waits for them in the tracker.
-  assign c_refused = c_done.park && b_q.no_wait;
-
   // Completions behind open writes of their handle. One made at the decision takes a slot without
   // a write. An access answered here reserves a slot for its completion, which takes it only when
   // writes of the set are still out by then.
   assign c_answered_here = (c_issue && !c_done.track) || c_inject;
-  assign c_bare = c_core && ((c_done.complete && !c_done.track) || c_refused)
+  assign c_bare = c_core && c_done.complete && !c_done.track
       && (snapshot.open != '0 || snapshot.doomed);
   assign c_reserve = c_core && c_answered_here && snapshot.open != '0;
   assign rsp_track = rsp_done.complete && reserved_q[rsp_done.entry]
@@ -436,12 +428,6 @@ module aln_queue_mgr
     end
     if (c_bare) begin
       c_done_out.track = 1'b1;
-    end
-    if (c_bare && c_refused) begin
-      c_done_out.park = 1'b0;
-      c_done_out.complete = 1'b1;
-      c_done_out.result0 = '0;
-      c_done_out.result1 = '0;
     end
     rsp_done_out = rsp_done;
     rsp_done_out.wake = rsp_done.wake | held_wake_q[rsp_done.entry];
@@ -614,7 +600,6 @@ module aln_queue_mgr
   `ALN_ASSERT(BareWithoutAccess_A, c_fire && c_bare |-> !c_issue && !c_inject)
   `ALN_ASSERT(ReserveOncePerEntry_A, c_fire && c_answered_here |-> !reserved_q[b_q.a.op.entry])
   `ALN_COVER(BareCompletion_C, c_fire && c_bare)
-  `ALN_COVER(RefusedParkTracked_C, c_fire && c_bare && c_refused)
   `ALN_COVER(ResponseTracked_C, rsp_done_valid && rsp_track)
   `ALN_COVER(DoomedResponseQuiet_C, rsp_done_valid && quiet_q[rsp_done.entry] && rsp_err_valid)
   `ALN_COVER(WaitForRoom_C, b_valid_q && (c_bare || c_reserve) && !track_room_i)

@@ -303,24 +303,6 @@ module tb_queue_mgr;
   bit pick_seen = 1'b0;
   bit debug_track = 1'b0;
 
-  // Directed case: EMPTY and FULL completions of commands that may not wait, decided behind an
-  // open slot write of their ring that then fails or passes
-  typedef struct {
-    int          handle;
-    aln_opcode_e opcode;
-    bit          fail;
-    bit          refused;
-    aln_status_e status;
-  } directed_op_t;
-
-  int unsigned refused_mode = 0;
-  directed_op_t directed[$];
-  int directed_next = 0;
-  int directed_of_entry[OtEntries];
-  int directed_of_id[int];
-  bit directed_seen[$];
-  int unsigned directed_bare = 0;
-
   localparam int unsigned IdBits = $bits(aln_core_id_t) + SlotWidth;
 
   function automatic int track_id(int e);
@@ -1090,10 +1072,6 @@ module tb_queue_mgr;
       int h;
       h = (start + k) % Handles;
       if (hot_only != 0 && h != HotHandle) continue;
-      if (refused_mode != 0 && (directed_next >= directed.size()
-          || h != directed[directed_next].handle)) begin
-        continue;
-      end
       if (list_mode == 0 && is_list(h)) continue;
       if (list_mode == 2 && !is_list(h)) continue;
       if (token_holder[h] >= 0 || cycle < ready_at[h]) continue;
@@ -1135,12 +1113,6 @@ module tb_queue_mgr;
       entries[e].valid = 1'b1;
       entries[e].handle = pick_handle;
       entries[e].cmd = random_cmd(pick_handle);
-      directed_of_entry[e] = -1;
-      if (refused_mode != 0) begin
-        entries[e].cmd = directed_cmd(directed_next);
-        directed_of_entry[e] = directed_next;
-        directed_next++;
-      end
       entries[e].phase = PHASE_FIRST;
       entry_gen[e] <= entry_gen[e] + 1;
       // Buffers of payload rings and pools are conserved, so only owned ones are pushed
@@ -1201,10 +1173,6 @@ module tb_queue_mgr;
       for (int list = 0; list < 5; list++) met_before[list] = need_met(h, list);
       ref_execute(e);
       note_need_sources(h, e, met_before);
-    end
-    if (refused_mode != 0 && entries[e].phase == PHASE_FIRST && directed_of_entry[e] >= 0
-        && directed[directed_of_entry[e]].fail) begin
-      u_mem.fail_tag[e] = 1'b1;
     end
     // Link writes fail only late in the run, because a failed one faults its handle
     if ((entries[e].link_read || (link_write(e) && entries[e].status == ST_OK
@@ -1327,9 +1295,6 @@ module tb_queue_mgr;
       ready_at[h] = cycle + loop_delay;
     end
     if (done.park) begin
-      if (entries[e].cmd.wait_budget == 0) begin
-        directed_check(directed_of_entry[e], done.status, '0, '0);
-      end
       if (poisoned[h]) begin
         // Outcomes after an injected error on the same handle are not predicted
       end else if (!entries[e].parkable || done.status != entries[e].status) begin
@@ -1381,9 +1346,6 @@ module tb_queue_mgr;
     end
     if (done.complete) begin
       status_count[done.status]++;
-      if (!done.track) begin
-        directed_check(directed_of_entry[e], done.status, done.result0, done.result1);
-      end
       // Only a failure of memory or of the windows is logged. A completion doomed by an earlier
       // failed write of its handle logs nothing.
       if (done.status == ST_MEM_ERROR && err_valid && !injected[e] && !entries[e].expect_fault
@@ -1460,61 +1422,6 @@ module tb_queue_mgr;
       finish_entry(e);
     end
   endtask
-
-  // Four rings of two slots. The last command of each may not wait and finds its ring EMPTY or
-  // FULL while the slot write before it is still out.
-  function automatic void directed_setup();
-    directed_op_t ops[$];
-    ops = '{
-        '{0, OP_ENQ_PTR, 1'b1, 1'b0, ST_MEM_ERROR},
-        '{0, OP_DEQ_PTR, 1'b0, 1'b0, ST_MEM_ERROR},
-        '{0, OP_DEQ_PTR, 1'b0, 1'b1, ST_MEM_ERROR},
-        '{1, OP_ENQ_PTR, 1'b0, 1'b0, ST_OK},
-        '{1, OP_DEQ_PTR, 1'b0, 1'b0, ST_OK},
-        '{1, OP_DEQ_PTR, 1'b0, 1'b1, ST_EMPTY},
-        '{2, OP_ENQ_PTR, 1'b0, 1'b0, ST_OK},
-        '{2, OP_ENQ_PTR, 1'b1, 1'b0, ST_MEM_ERROR},
-        '{2, OP_ENQ_PTR, 1'b0, 1'b1, ST_MEM_ERROR},
-        '{3, OP_ENQ_PTR, 1'b0, 1'b0, ST_OK},
-        '{3, OP_ENQ_PTR, 1'b0, 1'b0, ST_OK},
-        '{3, OP_ENQ_PTR, 1'b0, 1'b1, ST_FULL}
-    };
-    directed = ops;
-    foreach (directed[i]) directed_seen.push_back(1'b0);
-    ops_total = directed.size();
-  endfunction
-
-  function automatic aln_cmd_t directed_cmd(int i);
-    aln_cmd_t cmd;
-    cmd = '0;
-    cmd.opcode = directed[i].opcode;
-    cmd.handle = handle_addr[directed[i].handle];
-    cmd.src = '{tile: 7'(1), core: 4'(i % 4)};
-    cmd.slot = 4'(i);
-    cmd.domain = '0;
-    cmd.operand0 = 64'(global_addr(36'h20000 + 36'(i) * 36'h40));
-    return cmd;
-  endfunction
-
-  function automatic void directed_check(int i, aln_status_e status, logic [63:0] result0,
-                                         logic [63:0] result1);
-    if (i < 0 || refused_mode == 0) return;
-    if (directed_seen[i]) begin
-      $error("directed command %0d completed twice", i);
-      errors++;
-    end
-    directed_seen[i] = 1'b1;
-    if (status != directed[i].status) begin
-      $error("directed command %0d %s on ring %0d completed %s, expected %s", i,
-             directed[i].opcode.name(), directed[i].handle, status.name(),
-             directed[i].status.name());
-      errors++;
-    end else if (status != ST_OK && (result0 != '0 || result1 != '0)) begin
-      $error("directed command %0d completed %s with results %h %h", i, status.name(), result0,
-             result1);
-      errors++;
-    end
-  endfunction
 
   // A tracked link write, whose entry may be in use again by the time its write fails
   function automatic bit link_write_kind(int h, aln_opcode_e opcode);
@@ -1611,11 +1518,6 @@ module tb_queue_mgr;
         errors++;
       end else begin
         tracked_results++;
-        if (directed_of_id.exists(id)) begin
-          directed_check(directed_of_id[id], track_result.status, track_result.result0,
-                         track_result.result1);
-          directed_of_id.delete(id);
-        end
         if (tracked[id].write_failed) begin
           tracked_failed++;
           if (track_result.status != ST_MEM_ERROR) begin
@@ -1655,10 +1557,8 @@ module tb_queue_mgr;
       tracked[id] = '{handle: entries[e].handle, entry: e, opcode: entry_opcode[e],
                       status: done.status,
                       result0: done.result0, result1: done.result1, write_failed: 1'b0};
-      if (directed_of_entry[e] >= 0) directed_of_id[id] = directed_of_entry[e];
       if (take_dep.no_write) begin
         tracked_bare++;
-        if (directed_of_entry[e] >= 0 && directed[directed_of_entry[e]].refused) directed_bare++;
       end else begin
         slot_id[watch.take_slot] = id;
         open_write_handle[watch.take_slot] = entries[e].handle;
@@ -1800,7 +1700,6 @@ module tb_queue_mgr;
     void'($value$plusargs("link_err=%d", link_err_pct));
     void'($value$plusargs("wait=%d", wait_mode));
     void'($value$plusargs("room_gap=%d", room_gap));
-    void'($value$plusargs("refused=%d", refused_mode));
     debug_track = $test$plusargs("debug_track");
 
     // Reset falls at time zero, so that a queue manager started from random values sees its edge
@@ -1817,15 +1716,10 @@ module tb_queue_mgr;
     maint_done = 1'b0;
     rst_ni = 1'b0;
 
-    if (refused_mode != 0) begin
-      for (int h = 0; h < 4; h++) setup_handle(h, KIND_POINTER, 1, 3, 8, 1, 3, 5);
-      directed_setup();
-    end else begin
-      setup_handle(0, KIND_PAYLOAD, 2, 6, 8, 2, 5, 2);
-      setup_handle(1, KIND_POINTER, hot_only != 0 ? 12 : 3, 3, 8, 1, 3, 5);
-      setup_handle(2, KIND_POOL, 0, 4, 6, 2, 4, 0);
-      setup_handle(3, KIND_PAYLOAD, 4, 12, 16, 3, 10, 6);
-    end
+    setup_handle(0, KIND_PAYLOAD, 2, 6, 8, 2, 5, 2);
+    setup_handle(1, KIND_POINTER, hot_only != 0 ? 12 : 3, 3, 8, 1, 3, 5);
+    setup_handle(2, KIND_POOL, 0, 4, 6, 2, 4, 0);
+    setup_handle(3, KIND_PAYLOAD, 4, 12, 16, 3, 10, 6);
     setup_handle(BadHandle, KIND_BAD, 2, 2, 4, 0, 0, 0);
     setup_handle(ListPayloadHandle, KIND_LIST_PAYLOAD, 0, 6, 8, 2, 5, 2);
     setup_handle(ListPointerHandle, KIND_LIST_POINTER, 0, 3, 8, 1, 3, 3);
@@ -1845,7 +1739,6 @@ module tb_queue_mgr;
       open_write_handle[s] = -1;
     end
     for (int e = 0; e < OtEntries; e++) begin
-      directed_of_entry[e] = -1;
       free_entries.push_back(e);
       injected[e] = 1'b0;
       entries[e].valid = 1'b0;
@@ -1915,21 +1808,6 @@ module tb_queue_mgr;
     if (wait_mode != 0 && woken_ok == 0) begin
       $error("no parked operation was woken and completed");
       errors++;
-    end
-    if (refused_mode != 0) begin
-      $display("directed commands %0d, refused ones taken by the tracker without a write %0d",
-               directed.size(), directed_bare);
-      foreach (directed_seen[i]) begin
-        if (!directed_seen[i]) begin
-          $error("directed command %0d never completed", i);
-          errors++;
-        end
-      end
-      // Every refused command must have been decided behind the open write
-      if (directed_bare != 4) begin
-        $error("%0d of 4 refused commands waited in the tracker", directed_bare);
-        errors++;
-      end
     end
     if (denied_mode == 1 && status_count[ST_DENIED] == 0) begin
       $error("no operation was denied");
