@@ -233,13 +233,13 @@ module aln_mesh_tx
       .index_o (cmd_grant_index)
   );
 
-  // Without a grant these follow slot 0, and every use is qualified by the take
-  assign cmd_sel          = fe_cmd_i[cmd_grant_index];
-  assign cmd_sel_slot     = SlotWidth'(cmd_grant_index);
-  assign cmd_sel_home     = cmd_home[cmd_grant_index];
-  assign cmd_sel_local    = cmd_local[cmd_grant_index];
-
+  // Without a grant these stay zero, because the receive side sees the link command fields
+  // while the pick is idle
   assign cmd_take         = |cmd_grant;
+  assign cmd_sel          = cmd_take ? fe_cmd_i[cmd_grant_index] : '0;
+  assign cmd_sel_slot     = cmd_take ? SlotWidth'(cmd_grant_index) : '0;
+  assign cmd_sel_home     = cmd_take ? cmd_home[cmd_grant_index] : '0;
+  assign cmd_sel_local    = cmd_take && cmd_local[cmd_grant_index];
   assign fe_cmd_ready_o   = cmd_grant;
   assign loop_cmd_valid_o = cmd_take && cmd_sel_local;
   assign loop_cmd_o       = cmd_sel;
