@@ -67,6 +67,13 @@ Failing tests
        benches, but made ``top_random_all_s1`` and ``top_random_all_s5`` find a ring slot in memory
        that differs from the model, so it was taken back. The list, pool and DENIED cases of the
        test complete MEM_ERROR as specified.
+   * - ``top_random_all_s5``
+     - A seed added this round. In round 3 a ring ENQ_PTR decided behind a failing slot write of
+       its handle completes MEM_ERROR and its own slot write stays in memory, as the specification
+       (Errors) states, but the scoreboard's search chose the form of that operation that drops
+       its change, so the memory compare finds the slot word (0x2e) where the model has 0. This is
+       a fault of the test's search, which lets each later operation keep or drop its change
+       without checking the choice against memory. It was not fixed.
    * - ``top_random_all_s6_small``
      - A fault of the test's stimulus, not of the design. Every round is scored and the memory
        compare passes, but this seed issues DESC_INVALIDATE only once in the run (sync), so the
