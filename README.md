@@ -106,20 +106,30 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 ## Measured results
 
 Targets are the requirements' figures. Each result names the test, run by `make test`, or the make
-target that measured it.
+target that measured it. The figures of `make test` come from one run of the whole suite on this
+tree, each test from a random start state.
 
 | target | required | measured | by |
 |---|---|---|---|
-| hot queue, Large and Small | at most 8 cycles per enqueue | 7.0 cycles in both | `perf_hot_queue`, `perf_hot_queue_small` |
-| fair sharing, Large, 1, 4 and 15 producer tiles, 4, 128 and 2,048 bytes | Jain's index at least 0.99 | 0.9978 or more (lowest at 15 tiles, 4 bytes) | `perf_fair_t1_*`, `perf_fair_t4_*`, `perf_fair_t15_*` |
+| hot queue, Large and Small | at most 8 cycles per enqueue | 7.0 (Large), 7.4 (Small) | `perf_hot_queue`, `perf_hot_queue_small` |
+| fair sharing, Large, 1, 4 and 15 producer tiles, 4, 128 and 2,048 bytes | Jain's index at least 0.99 | 0.9979 or more (lowest at 15 tiles, 4 bytes) | `perf_fair_t1_*`, `perf_fair_t4_*`, `perf_fair_t15_*` |
 | fair sharing, Small, 1, 4 and 15 producer tiles, 128 bytes | Jain's index at least 0.99 | 0.9984, 0.9999 and 0.9990 | `perf_fair_t1_128_small`, `perf_fair_t4_128_small`, `perf_fair_t15_128_small` |
-| weighted shares 1:2:4:8 | within 5% | within 1.1% (Large), 1.5% (Small) | `perf_isolation_weights`, `_small` |
+| weighted shares 1:2:4:8 | within 5% | within 1.1% (Large), 0.1% (Small) | `perf_isolation_weights`, `_small` |
 | aggressor against victim p99 | at most 1.2 times solo | 1.03 times (Large), 0.88 times (Small) | `perf_isolation_aggressor`, `_small` |
-| payload rate | at least 85% of the link | 89.0% (Large), 88.4% (Small) | `perf_payload`, `perf_payload_small` |
-| clock, slow corner, Large | 1,739 ps | met with 16 ps to spare, 1,168,618 cells (layout estimate) | `make synth` |
-| line and branch coverage | 90% | 96.4% lines, 97.8% branches from 278 tests that passed in Verilator on an earlier tree of this round; the run failed (`doc/coverage.rst`) | `make coverage` |
+| payload rate | at least 85% of the link | 81.7% (Large, missed), 88.4% (Small) | `perf_payload`, `perf_payload_small` |
+| clock, slow corner, Large | 1,739 ps | missed by 1,333 ps (layout estimate, 1,197,141 cells); a run of the same script with the period left free reaches 1,834 ps | `make synth` |
+| line and branch coverage | 90% | not measured on this tree; 96.4% lines and 97.8% branches in the previous round, from a run that failed (`doc/coverage.rst`) | `make coverage` |
 
 ## Status
 
-Every feature of the requirements has RTL in the top. Layout (`make pnr`) is not built. Known issues, missed targets and failing
-tests are listed in `doc/known_issues.rst`.
+Every feature of the requirements has RTL in the top. This tree is not a release: the payload rate
+of the Large build and the clock of the whole design are missed, coverage was not measured, and
+layout is partial. `make pnr` lays out the units one at a time from `pnr/config.mk` and
+`pnr/aln_unit.sdc` at 575 MHz with the WC and BC corners, each at the Large size when it fits
+under 40,000 cells, else at the Small or the reduced (`ALN_TINY`) size, else by its parts, and
+proves each routed netlist equal to its RTL. In its last runs 20 units or parts passed. The mesh
+adapter meets timing but its equivalence run gave no answer, and the core front end's write side,
+the bulk sink and the memory port are laid out only in part (`syn/README.rst`). `make gate` runs
+the synthesized Small netlist from unknown values through reset and one top-level test, and
+passed on an earlier tree of this round. Known issues, missed targets and failing tests are listed in `doc/known_issues.rst`. The
+tools and their versions are in `tools/README.rst`.
