@@ -250,6 +250,16 @@ module aln_order_table_fv
     end
   end
 
+`ifdef FV_WAKE_COVER
+  // A parked entry woken and dispatched again lies past the proof's bound, so only the hand-run
+  // measurement in measure/ covers it
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      wake_dispatched : cover (disp_fire && disp.phase == PHASE_WAKE);
+    end
+  end
+`endif
+
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
       one_token_per_handle : assert (!token_clash);
