@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 14
+depth 16
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DALN_TINY -DSYNTHESIS -DFORMAL -DALN_FV_GAP -I. aln_pkg.sv aln_admission_arb.sv aln_admission_fv.sv --top aln_admission_fv
