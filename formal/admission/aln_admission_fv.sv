@@ -170,4 +170,23 @@ module aln_admission_fv
 `endif
   end
 
+`ifdef ALN_FV_GAP_COVER
+  // Longest grant gap reached, run by hand from measure/ because the searches take many minutes
+  logic [7:0] longest_gap;
+
+  always_comb begin
+    longest_gap = '0;
+    for (int unsigned c = 0; c < Classes; c++) begin
+      if (u_arb.gap_q[c] > longest_gap) longest_gap = u_arb.gap_q[c];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      gap_of_three : cover (longest_gap == 8'd3);
+      gap_of_four : cover (longest_gap == 8'd4);
+    end
+  end
+`endif
+
 endmodule
