@@ -229,26 +229,66 @@ Weaknesses
 - Only the admission table and quota proof is unbounded. It takes the weighted parts of the table
   as a free input that may change in every cycle, which covers whatever the share unit computes,
   and it models the per-domain take limit in full. Every other proof stays bounded, each at the
-  depth below. No induction closed them. abc pdr on the grant gap, with the table lemmas as helper
-  invariants and the parts held still, gave no answer in 15 minutes, and the ordering table
-  (k-induction, no answer in 3 minutes) and the queue and graph proofs (abc pdr on reworked
-  harnesses) did not close either. These runs shared the machine with other jobs, so their times
-  are high. On two cores ``make formal`` took 1,424 seconds, above its budget of 15 minutes, for
+  depth below. On two cores ``make formal`` took 1,424 seconds, above its budget of 15 minutes, for
   1,281 processor seconds in all, of which the ring proof took 575. With the two cores to itself
   it would take about 12 minutes by those figures, with the ring proof on one core and the rest
-  (706 processor seconds) on the other.
+  (706 processor seconds) on the other. Since then the grant gap proof has grown from 7 to 60
+  processor seconds (``make formal``'s runner on that proof alone), and ``make formal`` as a whole
+  has not been timed again.
 
-  * The grant gap of admission to 14 cycles, which is too short. Its smallest violation needs a
-    class to wait 5 grants, which a depth of 16 just reaches, and a cover run showed a class first
-    waiting 2 grants at cycle 8 and 3 grants at cycle 13. The step to 14 took 43 seconds and the
-    step to 15 had not ended after 2 minutes, so 16 does not fit in ``make formal``. The gap bound
-    is checked in simulation by ``GapBound`` and ``WaitBound``.
+  We tried twice to close each bounded proof of ordering, the grant gap, the list queue and the
+  graph walk without a bound, and none closed. The runs shared the machine with other jobs (a load
+  of 40 to 90 on 8 cores), so their times are high.
+
+  ==============================  ======================================  ======================================
+  Proof                           First attempt                           Second attempt
+  ==============================  ======================================  ======================================
+  ``admission/admission_gap``     abc pdr with the table lemmas,          k-induction (smtbmc, yices, 12 steps)
+                                  invariants that tie the harness's held  with the same invariants and others on
+                                  sources to the arbiter's ready bits,    the budgets, the round-robin pointer
+                                  and weights up to 1: no answer in 15    and the picks in flight: the step
+                                  minutes                                 fails
+  ``order_table/order_table``     abc pdr: no answer in 25 minutes        k-induction (8 steps) with invariants
+                                                                          that tie the harness's held and
+                                                                          outstanding entries to the entry
+                                                                          states: the step fails
+  ``queue_mgr/queue_mgr_list``    abc pdr: no answer in 20 minutes        k-induction (6 steps) without helper
+                                                                          invariants: the step fails on
+                                                                          ``PoolTop_A``
+  ``graph_visit/graph_visit``     abc pdr: no answer in 20 minutes        k-induction (10 steps) without helper
+                                                                          invariants: the step fails on
+                                                                          ``RecordOnce_A``
+  ==============================  ======================================  ======================================
+
+  The failing steps of the grant gap start from a state in which a class with pending sources and
+  budget left loses its room for one cycle at its turn in the round-robin. The classes after it are
+  then picked, and their grants count once its room is back. Our invariants hold for 12 cycles from
+  reset, but we could not show such a state unreachable, so the proof does not settle whether the
+  gap bound holds for runs of any length. The ordering table's step fails on the dispatch path (the
+  read-ahead standby register and the dispatch FIFO), for which we wrote no invariants. The graph
+  step starts with the watched key marked as recorded while neither the visited table nor the hash
+  holds it, and the list step from a similar mismatch between the shadow models and the queue
+  manager. Closing them needs invariants over every pipeline register of the queue manager or the
+  visited table, the memory model and the shadow models, which we did not write.
+
+  * The grant gap of admission to 16 cycles, with smtbmc and yices in place of abc bmc3, whose
+    step to 15 had not ended after 2 minutes. This is still too short. A class first waits 3
+    grants at cycle 13 (cycle 0 is the reset cycle), and no class waits 4 grants by cycle 14. The
+    smallest violation needs a class to wait 5 grants (every weight 1, so a bound of 4), which lies
+    further out. The covers are in ``formal/admission/measure``, and their search at cycle 15 was
+    stopped after 19 minutes. A run to 18 cycles had not finished the step to 16 after 7 minutes,
+    so a longer bound does not fit in ``make formal``. The gap bound is checked in simulation by
+    ``GapBound`` and ``WaitBound``.
   * The ordering table to 14 cycles, which is too short for a wake. A handle first passes its
     token from one operation to the next at 12 cycles and a second phase is first dispatched at
-    13, so the proof covers a token pass and a second phase with the dispatch after them. A cover
-    of a parked entry dispatched again was not reached within 16 cycles, and the search at the
-    17th had not ended after 7 minutes. The wake path therefore rests on the checker bound into
-    the unit bench (``aln_order_table_props``) and the table's own assertions in simulation.
+    13, so the proof covers a token pass and a second phase with the dispatch after them. A woken
+    entry is first dispatched again at cycle 17 (the hand-run cover in ``formal/order_table/measure``,
+    99 processor seconds), so a bound would need 18 cycles to include a wake. With abc bmc3 the
+    search took 212 seconds to clear cycle 15, and the step to 16 had not ended nearly 4 minutes
+    later. smtbmc with
+    yices took 6.5 minutes for the step to 13 alone, and btormc took 2.5 minutes to reach 12. The
+    wake path therefore rests on the checker bound into the unit bench
+    (``aln_order_table_props``) and the table's own assertions in simulation.
   * The mesh adapter's credits to 24 cycles. Every credit of a class comes back by 19 cycles (the
     cover ``all_full``), and the 16 credits of one class are spent and returned within the bound.
   * The ring and pool proof to 23 cycles and the list proof to 20. The harness resets for one
@@ -259,7 +299,8 @@ Weaknesses
     the reset cycle) and at cycle 11 on a list that starts empty, so each proof runs past it. The
     list bound may still be too short, because the cover ``LinkedDequeue_C`` (a list enqueue that
     writes the old tail's link, then the dequeue of its node) was not reached within 26
-    cycles, and the search was stopped there after 19 minutes. The covers are in
+    cycles, and the search was stopped there after 19 minutes. At 20 cycles the list proof already
+    takes 390 processor seconds, so no longer bound fits in ``make formal``. The covers are in
     ``formal/queue_mgr/measure`` and are run by hand (``sby -f``), not by ``make formal``, because
     each takes several minutes. The harness has one handle and no tracked writes (the tracker's
     room input is low).
@@ -309,5 +350,6 @@ Weaknesses
 - A stray ENQ packet on an ordering table entry whose last receive was a graph receive is logged
   as coming from tile 0, core 0, where the specification (Error log) asks for the earlier ENQ's
   initiator. This was seen with a probe and has no test.
-- The one-shot measurement covers (``formal/queue_mgr/measure``) are run by hand, and the list's
-  linked-dequeue cover was not reached within 26 cycles, so that file fails as it stands.
+- The one-shot measurement covers (``formal/*/measure``) are run by hand. The list's
+  linked-dequeue cover was not reached within 26 cycles and the grant gap's cover of a 4-grant
+  wait was not reached by cycle 14, so those two files fail as they stand.

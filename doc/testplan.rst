@@ -539,7 +539,9 @@ Formal proofs
 ordering table entries, 2 domains, 4-slot rings), as many at once as the machine has cores. A
 proof in prove mode (abc pdr) holds for runs of any length from reset. A bounded proof holds for
 its depth in cycles from reset, and Known issues gives the reason for each depth. A proof that
-ends undecided or runs out of time fails the target.
+ends undecided or runs out of time fails the target. The covers in ``formal/*/measure`` find the
+first cycle of the longest sequences that a bound must reach. They take many minutes, so they are
+run by hand (``sby -f``) and not by ``make formal``.
 
 Every proved property also runs in ``make test`` as a concurrent assertion. It is either in the
 RTL, in a checker that the unit bench binds into the unit (``dv/unit/<unit>/*_props.sv``), or in
@@ -554,7 +556,7 @@ Proof                                 Property                                  
                                       domain above its quota, flat round-robin               ``FlatRoundRobin`` in the RTL,
                                       order among the sources of a class (any                ``QuotaHeld_A`` (``aln_admission_props``)
                                       table parts)
-``admission/admission_gap``           Every class granted within its gap bound  14 cycles    ``GapBound``, ``WaitBound`` in the RTL        admission*
+``admission/admission_gap``           Every class granted within its gap bound  16 cycles    ``GapBound``, ``WaitBound`` in the RTL        admission*
                                       (weights up to 3, any table parts)        (too short)
 ``order_table/order_table``           Never two operations of one handle        14 cycles    ``OneHolderPerHandle_A``,                     order_table*
                                       between dispatch and done, first phases                ``FirstPhasesInOrder_A``,
