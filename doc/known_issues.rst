@@ -261,15 +261,20 @@ Weaknesses
   ==============================  ======================================  ======================================
 
   The failing steps of the grant gap start from a state in which a class with pending sources and
-  budget left loses its room for one cycle at its turn in the round-robin. The classes after it are
-  then picked, and their grants count once its room is back. Our invariants hold for 12 cycles from
+  budget left loses its room for one cycle at its turn in the round-robin. Other classes are then
+  picked, and their grants count once its room is back. Our invariants hold for 12 cycles from
   reset, but we could not show such a state unreachable, so the proof does not settle whether the
-  gap bound holds for runs of any length. The ordering table's step fails on the dispatch path (the
-  read-ahead standby register and the dispatch FIFO), for which we wrote no invariants. The graph
-  step starts with the watched key marked as recorded while neither the visited table nor the hash
-  holds it, and the list step from a similar mismatch between the shadow models and the queue
-  manager. Closing them needs invariants over every pipeline register of the queue manager or the
-  visited table, the memory model and the shadow models, which we did not write.
+  gap bound holds for runs of any length. With the arbiter's room cut to a free input the bound
+  fails at cycle 15, where domain 1 (weight 2) sees 5 grants of others against a bound of 4 while
+  its room drops and returns from cycle to cycle (``admission_gap_free_room.sby`` in
+  ``formal/admission/measure``, run by hand). The bound therefore rests on how room can change from
+  cycle to cycle, which the specification's rule of counting only grants made while the domain has
+  room does not limit. The ordering table's step fails on the dispatch path (the read-ahead standby
+  register and the dispatch FIFO), for which we wrote no invariants. The graph step starts with the
+  watched key marked as recorded while neither the visited table nor the hash holds it, and the list
+  step from a similar mismatch between the shadow models and the queue manager. Closing them needs
+  invariants over every pipeline register of the queue manager or the visited table, the memory
+  model and the shadow models, which we did not write.
 
   * The grant gap of admission to 16 cycles, with smtbmc and yices in place of abc bmc3, whose
     step to 15 had not ended after 2 minutes. This is still too short. A class first waits 3
@@ -350,6 +355,7 @@ Weaknesses
 - A stray ENQ packet on an ordering table entry whose last receive was a graph receive is logged
   as coming from tile 0, core 0, where the specification (Error log) asks for the earlier ENQ's
   initiator. This was seen with a probe and has no test.
-- The one-shot measurement covers (``formal/*/measure``) are run by hand. The list's
-  linked-dequeue cover was not reached within 26 cycles and the grant gap's cover of a 4-grant
-  wait was not reached by cycle 14, so those two files fail as they stand.
+- The one-shot measurement runs (``formal/*/measure``) are run by hand. The list's linked-dequeue
+  cover was not reached within 26 cycles and the grant gap's cover of a 4-grant wait was not
+  reached by cycle 14, so those two files fail as they stand. The gap run with room as a free
+  input fails by design, as the proof part above describes.

@@ -540,8 +540,9 @@ ordering table entries, 2 domains, 4-slot rings), as many at once as the machine
 proof in prove mode (abc pdr) holds for runs of any length from reset. A bounded proof holds for
 its depth in cycles from reset, and Known issues gives the reason for each depth. A proof that
 ends undecided or runs out of time fails the target. The covers in ``formal/*/measure`` find the
-first cycle of the longest sequences that a bound must reach. They take many minutes, so they are
-run by hand (``sby -f``) and not by ``make formal``.
+first cycle of the longest sequences that a bound must reach, and one run there takes the gap
+proof with room as a free input. They take many minutes, so they are run by hand (``sby -f``) and
+not by ``make formal``.
 
 Every proved property also runs in ``make test`` as a concurrent assertion. It is either in the
 RTL, in a checker that the unit bench binds into the unit (``dv/unit/<unit>/*_props.sv``), or in
