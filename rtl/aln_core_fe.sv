@@ -111,6 +111,9 @@ module aln_core_fe
   logic wr_err_valid, stale_valid, stale_wait_d, stale_wait_q;
   aln_err_t wr_err, stale, stale_held_q;
 
+  logic [LocalCores-1:0] launch_push, launch_full, launch_empty;
+  aln_cmd_t launch_cmd;
+
   aln_core_fe_write u_write (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -140,9 +143,8 @@ module aln_core_fe
       .stage_op0_o    (stage_op0),
       .stage_op1_o    (stage_op1),
       .stage_op2_o    (stage_op2),
-      .cmd_valid_o    (cmd_valid_o[LocalCores-1:0]),
-      .cmd_o          (cmd_o[LocalCores-1:0]),
-      .cmd_ready_i    (cmd_ready_i[LocalCores-1:0]),
+      .launch_push_o  (launch_push),
+      .launch_cmd_o   (launch_cmd),
       .expect_valid_o (expect_valid_o),
       .expect_o       (expect_o),
       .expect_ready_i (expect_ready_i),
@@ -155,6 +157,30 @@ module aln_core_fe
       .err_valid_o    (wr_err_valid),
       .err_o          (wr_err)
   );
+
+  // Launch FIFOs, so commands leave each core in launch order
+  for (genvar c = 0; c < LocalCores; c++) begin : gen_launch_fifo
+    logic [$clog2(CoreSlots+1)-1:0] count;
+
+    aln_fifo #(
+        .Width($bits(aln_cmd_t)),
+        .Depth(CoreSlots)
+    ) u_launch_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (launch_push[c]),
+        .data_i (launch_cmd),
+        .full_o (launch_full[c]),
+        .pop_i  (cmd_valid_o[c] && cmd_ready_i[c]),
+        .data_o (cmd_o[c]),
+        .empty_o(launch_empty[c]),
+        .count_o(count)
+    );
+
+    assign cmd_valid_o[c] = !launch_empty[c];
+
+    `ALN_ASSERT(LaunchFifoBound_A, 32'(count) <= 32'($countones(busy[c])))
+  end
 
   aln_core_fe_read u_read (
       .clk_i              (clk_i),
@@ -269,6 +295,8 @@ module aln_core_fe
   // Assertions
   `ALN_ASSERT(RegResponseExpected_A, reg_rsp_valid_i |-> reg_owner_q != RegFree)
   `ALN_ASSERT(RegOneOwner_A, !(wr_reg_rsp_valid && rd_reg_rsp_valid))
+  `ALN_ASSERT(LaunchFifoNoOverflow_A, (launch_push & launch_full) == '0)
+  `ALN_ASSERT_KNOWN(CmdValidKnown_A, cmd_valid_o[LocalCores-1:0])
   `ALN_ASSERT_KNOWN(RegReqValidKnown_A, reg_req_valid_o)
   `ALN_COVER(RegBothSides_C, wr_reg_valid && rd_reg_valid)
 

@@ -43,10 +43,9 @@ module aln_core_fe_write
     output fe_stage_t stage_op1_o,
     output fe_stage_t stage_op2_o,
 
-    // Launched commands
-    output logic     [LocalCores-1:0] cmd_valid_o,
-    output aln_cmd_t [LocalCores-1:0] cmd_o,
-    input  logic     [LocalCores-1:0] cmd_ready_i,
+    // Launched commands, into the launch FIFO of each core
+    output logic     [LocalCores-1:0] launch_push_o,
+    output aln_cmd_t                  launch_cmd_o,
 
     // Dequeue payload expectations
     output logic        expect_valid_o,
@@ -66,8 +65,6 @@ module aln_core_fe_write
 );
 
   `include "aln_assert.svh"
-
-  localparam int unsigned LaunchDepth = CoreSlots;
 
   typedef enum logic [2:0] {
     WrIdle,
@@ -101,8 +98,6 @@ module aln_core_fe_write
   aln_window_t [WindowsPerDomain-1:0] launch_windows_q;
   logic launch_busy_q, launch_rights_ok_q, launch_needs_check_q, launch_needs_write_q;
   logic launch_no_queue_q;
-
-  logic [LocalCores-1:0] fifo_push, fifo_full, fifo_empty;
 
   logic [FeSlots-1:0] cancel_vec, cancel_grant;
   logic [FeCoreWidth-1:0] cancel_core, cancel_core_q;
@@ -147,11 +142,11 @@ module aln_core_fe_write
 
   // Launch decision: busy first, then the completion queue, then the buffer rights
   always_comb begin
-    busy_set_o   = '0;
-    fifo_push    = '0;
-    launch_deq_o = '0;
-    err_launch   = 1'b0;
-    err_code     = ERR_LAUNCH_BUSY;
+    busy_set_o    = '0;
+    launch_push_o = '0;
+    launch_deq_o  = '0;
+    err_launch    = 1'b0;
+    err_code      = ERR_LAUNCH_BUSY;
     if (wr_state_q == WrDecide) begin
       if (launch_busy_q) begin
         err_launch = 1'b1;
@@ -163,12 +158,12 @@ module aln_core_fe_write
         err_code   = ERR_LAUNCH_RIGHTS;
       end else if (!launch_needs_write_q) begin
         busy_set_o[wr_core][launch_cmd_q.slot] = 1'b1;
-        fifo_push[wr_core] = 1'b1;
+        launch_push_o[wr_core] = 1'b1;
       end
     end else if (wr_state_q == WrExpect && expect_launch && expect_ready_i) begin
       busy_set_o[wr_core][launch_cmd_q.slot] = 1'b1;
       launch_deq_o[wr_core][launch_cmd_q.slot] = 1'b1;
-      fifo_push[wr_core] = 1'b1;
+      launch_push_o[wr_core] = 1'b1;
     end
   end
 
@@ -322,29 +317,7 @@ module aln_core_fe_write
     end
   end
 
-  // Launch FIFOs, so commands leave each core in launch order
-  for (genvar c = 0; c < LocalCores; c++) begin : gen_launch_fifo
-    logic [$clog2(LaunchDepth+1)-1:0] count;
-
-    aln_fifo #(
-        .Width($bits(aln_cmd_t)),
-        .Depth(LaunchDepth)
-    ) u_launch_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (fifo_push[c]),
-        .data_i (launch_cmd_q),
-        .full_o (fifo_full[c]),
-        .pop_i  (cmd_valid_o[c] && cmd_ready_i[c]),
-        .data_o (cmd_o[c]),
-        .empty_o(fifo_empty[c]),
-        .count_o(count)
-    );
-
-    assign cmd_valid_o[c] = !fifo_empty[c];
-
-    `ALN_ASSERT(LaunchFifoBound_A, 32'(count) <= 32'($countones(busy_i[c])))
-  end
+  assign launch_cmd_o = launch_cmd_q;
 
   // Expectations: cancels first, then the DEQ launch waiting in the write path
   always_comb begin
@@ -446,12 +419,11 @@ module aln_core_fe_write
   assign unused_inputs = ^{launch_word, wr_req_q.len, cfg_i};
 
   // Assertions
-  `ALN_ASSERT(LaunchFifoNoOverflow_A, (fifo_push & fifo_full) == '0)
   `ALN_ASSERT(LaunchOnlyIdleSlot_A, (busy_set_o & busy_i) == '0)
   `ALN_ASSERT(OneWriteSlotSet_A, $onehot0(busy_set_o))
   `ALN_ASSERT(CancelOnlyMarked_A, (cancel_done_o & ~cancel_i) == '0)
   `ALN_ASSERT_STABLE(BStable_A, s_axi_bvalid_o, s_axi_bready_i, {s_axi_bid_o, s_axi_bresp_o})
   `ALN_ASSERT_STABLE(ExpectStable_A, expect_valid_o, expect_ready_i, expect_o)
-  `ALN_ASSERT_KNOWN(CmdValidKnown_A, cmd_valid_o)
+  `ALN_ASSERT_KNOWN(LaunchPushKnown_A, launch_push_o)
 
 endmodule
