@@ -11,6 +11,7 @@ rtl/aln_mover_share.sv
 rtl/aln_mover_grant.sv
 rtl/aln_mover_sink_log.sv
 rtl/aln_mover_sink_write.sv
+rtl/aln_mover_sink_track.sv
 rtl/aln_mover_sink.sv
 rtl/aln_mover_pick.sv
 rtl/aln_mover_stream.sv

@@ -5,6 +5,7 @@ rtl/common/aln_fifo.sv
 rtl/common/aln_ram_1r1w.sv
 rtl/aln_mover_sink_log.sv
 rtl/aln_mover_sink_write.sv
+rtl/aln_mover_sink_track.sv
 rtl/aln_mover_sink.sv
 rtl/common/aln_rr_arb.sv
 rtl/common/aln_wrr_arb.sv
