@@ -71,6 +71,7 @@ rtl/aln_graph_walk.sv
 rtl/aln_graph_copy.sv
 rtl/aln_cache_maint.sv
 rtl/aln_mem_tables.sv
+rtl/aln_mem_slots.sv
 rtl/aln_mem_issue.sv
 rtl/aln_mem_port.sv
 rtl/aln_notify.sv

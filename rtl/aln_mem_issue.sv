@@ -44,22 +44,23 @@ module aln_mem_issue
     output logic                      issue_read_o,
     output logic                      issue_write_o,
     output access_t                   issue_o,
-    output logic     [ManIdWidth-1:0] issue_awid_o
+    output logic     [ManIdWidth-1:0] issue_awid_o,
+
+    // Slot contents, kept beside the issue stage
+    output logic                            slot_load_o,
+    output logic    [IssueSlotIdxWidth-1:0] slot_load_idx_o,
+    output access_t                         slot_access_o,
+    input  logic    [       IssueSlots-1:0] slot_overlap_i,
+    input  logic    [       IssueSlots-1:0] slot_write_i,
+    output logic    [IssueSlotIdxWidth-1:0] slot_read_idx_o,
+    input  access_t                         slot_read_i
 );
 
   `include "aln_assert.svh"
 
-  // Four slots of a kind let one requester stream an access per cycle, because a slot is counted
-  // busy from the grant until the cycle after its access issues, two cycles after its pick. Reads
-  // that wait for an overlapping write may take four more read slots, so they never hold up an
-  // independent read of their requester.
-  localparam int unsigned KindSlots = 4;
-  localparam int unsigned WaitSlots = 4;
-  localparam int unsigned ReadSlots = KindSlots + WaitSlots;
-  localparam int unsigned ReqSlots = ReadSlots + KindSlots;
   localparam int unsigned UsedWidth = $clog2(ReadSlots + 2);
-  localparam int unsigned Slots = MemRequesters * ReqSlots;
-  localparam int unsigned SlotIdxWidth = $clog2(Slots);
+  localparam int unsigned Slots = IssueSlots;
+  localparam int unsigned SlotIdxWidth = IssueSlotIdxWidth;
 
   typedef logic [SlotIdxWidth-1:0] slot_idx_t;
   typedef logic [Slots-1:0] slot_vec_t;
@@ -75,7 +76,7 @@ module aln_mem_issue
 
   // Slots
   slot_vec_t slot_valid_q, slot_valid_d;
-  access_t [Slots-1:0] slot_q;
+  slot_vec_t slot_write;
   logic [Slots-1:0][ReadIds-1:0] slot_rd_hit_q;
   logic [Slots-1:0][WriteMax-1:0] slot_wr_hit_q;
   slot_vec_t [Slots-1:0] slot_after_q;
@@ -296,7 +297,6 @@ module aln_mem_issue
 
   assign fire      = pick_valid_q;
   assign fire_idx  = pick_idx_q;
-  assign sel       = slot_q[fire_idx];
   assign iss_awid  = pick_chain_q ? pick_chain_id_q : wr_free_id_i;
   assign iss_chain = iss_write && pick_chain_q;
 
@@ -316,8 +316,7 @@ module aln_mem_issue
       cmp_wr_hit[i] = wr_busy_i[i] && spans_overlap(wr_span_i[i], cmp_q.span);
     end
     for (int k = 0; k < Slots; k++) begin
-      cmp_overlap[k] = spans_overlap(slot_q[k].span, cmp_q.span);
-      cmp_after[k] = slot_valid_q[k] && !pick_grant_q[k] && (slot_q[k].write || cmp_q.write)
+      cmp_after[k] = slot_valid_q[k] && !pick_grant_q[k] && (slot_write[k] || cmp_q.write)
                      && cmp_overlap[k];
     end
     cmp_meets_fire = ((cmp_overlap & pick_grant_q) != '0);
@@ -417,12 +416,20 @@ module aln_mem_issue
     end
   end
 
+  // Slot contents: the compared access loads its slot, and the issuing access is read out
+  assign slot_load_o     = cmp_valid_q;
+  assign slot_load_idx_o = load_idx;
+  assign slot_access_o   = cmp_q;
+  assign cmp_overlap     = slot_overlap_i;
+  assign slot_write      = slot_write_i;
+  assign slot_read_idx_o = fire_idx;
+  assign sel             = slot_read_i;
+
   // Slot update. The issuing access becomes a hazard of every slot that overlaps it and waited for
   // it, and releases the later writes of its requester.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q  <= '0;
-      slot_q        <= '0;
       slot_rd_hit_q <= '0;
       slot_wr_hit_q <= '0;
       slot_after_q  <= '0;
@@ -446,7 +453,6 @@ module aln_mem_issue
         end
       end
       if (cmp_valid_q) begin
-        slot_q[load_idx]        <= cmp_q;
         slot_rd_hit_q[load_idx] <= cmp_rd_load;
         slot_wr_hit_q[load_idx] <= cmp_wr_load;
         slot_after_q[load_idx]  <= cmp_after;

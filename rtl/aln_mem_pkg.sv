@@ -13,6 +13,17 @@ package aln_mem_pkg;
   localparam int unsigned AddrCountWidth = $clog2(AddrDepth + 1);
   localparam int unsigned WorderCountWidth = $clog2(WriteMax + 1);
 
+  // Four slots of a kind let one requester stream an access per cycle, because a slot is counted
+  // busy from the grant until the cycle after its access issues, two cycles after its pick. Reads
+  // that wait for an overlapping write may take four more read slots, so they never hold up an
+  // independent read of their requester.
+  localparam int unsigned KindSlots = 4;
+  localparam int unsigned WaitSlots = 4;
+  localparam int unsigned ReadSlots = KindSlots + WaitSlots;
+  localparam int unsigned ReqSlots = ReadSlots + KindSlots;
+  localparam int unsigned IssueSlots = MemRequesters * ReqSlots;
+  localparam int unsigned IssueSlotIdxWidth = $clog2(IssueSlots);
+
   typedef logic [ReqIdxWidth-1:0] req_idx_t;
   typedef logic [RdIdxWidth-1:0] rd_idx_t;
   typedef logic [WrIdxWidth-1:0] wr_idx_t;

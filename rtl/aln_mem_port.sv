@@ -2,9 +2,9 @@
 //
 // Requests are picked by weighted round-robin over the requesters (cfg.mem_share), one burst per
 // grant, and handed to the issue stage (aln_mem_issue), which holds each access in a slot until its
-// hazards allow it to issue. Issued accesses enter the outstanding tables (aln_mem_tables) and the
-// AXI address FIFOs, write data follows in issue order, and responses are routed back through one
-// buffer per requester.
+// hazards allow it to issue. The accesses in the slots are kept beside it (aln_mem_slots). Issued
+// accesses enter the outstanding tables (aln_mem_tables) and the AXI address FIFOs, write data
+// follows in issue order, and responses are routed back through one buffer per requester.
 module aln_mem_port
   import aln_pkg::*;
   import aln_mem_pkg::*;
@@ -166,6 +166,10 @@ module aln_mem_port
   logic [ManIdWidth-1:0] iss_awid;
   logic [AddrCountWidth-1:0] ar_count, aw_count;
   logic [WorderCountWidth-1:0] worder_count;
+  logic slot_load;
+  logic [IssueSlotIdxWidth-1:0] slot_load_idx, slot_read_idx;
+  access_t slot_access, slot_read;
+  logic [IssueSlots-1:0] slot_overlap, slot_write;
 
   aln_mem_issue u_issue (
       .clk_i            (clk_i),
@@ -196,7 +200,26 @@ module aln_mem_port
       .issue_read_o     (iss_read),
       .issue_write_o    (iss_write),
       .issue_o          (sel),
-      .issue_awid_o     (iss_awid)
+      .issue_awid_o     (iss_awid),
+      .slot_load_o      (slot_load),
+      .slot_load_idx_o  (slot_load_idx),
+      .slot_access_o    (slot_access),
+      .slot_overlap_i   (slot_overlap),
+      .slot_write_i     (slot_write),
+      .slot_read_idx_o  (slot_read_idx),
+      .slot_read_i      (slot_read)
+  );
+
+  aln_mem_slots u_slots (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .load_i    (slot_load),
+      .load_idx_i(slot_load_idx),
+      .access_i  (slot_access),
+      .overlap_o (slot_overlap),
+      .write_o   (slot_write),
+      .read_idx_i(slot_read_idx),
+      .read_o    (slot_read)
   );
 
   // Address channels

@@ -13,6 +13,7 @@ rtl/common/aln_onehot_index.sv
 rtl/common/aln_lowest_free.sv
 rtl/aln_mem_pkg.sv
 rtl/aln_mem_tables.sv
+rtl/aln_mem_slots.sv
 rtl/aln_mem_issue.sv
 rtl/aln_mem_port.sv
 dv/unit/payload_mover/tb_aln_sink_port.sv
