@@ -13,7 +13,7 @@ set -uo pipefail
 repo=$(pwd -P)
 config=$repo/pnr/config.mk
 budget_s=${EQUIV_BUDGET_S:-1800}
-threads=${PNR_THREADS:-3}
+threads=${PNR_THREADS:-2}
 for tool in gatesyn eqcheck; do
   command -v $tool > /dev/null || { echo "error: $tool is not installed"; exit 1; }
 done
@@ -71,6 +71,7 @@ hints: ['in/stages']
 report_json: report.json
 trace_vcd: difference.vcd
 budget_wall_s: $budget_s
+threads: $threads
 JOB
 
   start=$(date +%s)

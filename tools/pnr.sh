@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Synthesis and layout of engine units: tools/pnr.sh UNIT[:BUILD] ...
-# gatesyn reads pnr/config.mk through the flow's variables (gatesyn --orfs), and laypnr runs the
-# stock flow on its netlist. Each unit gets build/pnr/UNIT_BUILD with the flow's logs, reports
+# gatesyn reads pnr/config.mk through the flow's variables (gatesyn --orfs) and the settings of
+# tools/pnr_synth.tcl, and laypnr runs the stock flow on its netlist. Each unit gets build/pnr/UNIT_BUILD with the flow's logs, reports
 # and results, and a line in build/pnr/times.txt. The script ends non-zero if a step of any unit
 # failed or if pnr/check_reports.py refuses a unit's reports.
 set -uo pipefail
@@ -9,7 +9,7 @@ set -uo pipefail
 : "${FLOW_HOME:?FLOW_HOME must point to the layout flow}"
 repo=$(pwd -P)
 config=$repo/pnr/config.mk
-threads=${PNR_THREADS:-3}
+threads=${PNR_THREADS:-2}
 max_cells=${PNR_MAX_CELLS:-40000}
 laypnr_exe=$(command -v laypnr) || { echo "error: laypnr is not installed"; exit 1; }
 command -v gatesyn > /dev/null || { echo "error: gatesyn is not installed"; exit 1; }
@@ -37,7 +37,8 @@ for spec in "$@"; do
   mkdir -p "$work/synth"
 
   flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$config" "WORK_HOME=$work" "PNR_UNIT=$unit"
-    "PNR_BUILD=$build" "NUM_CORES=$threads" PNR_TOOL=laypnr "POST_FLOORPLAN_TCL=$repo/tools/align_clocks.tcl")
+    "PNR_BUILD=$build" "NUM_CORES=$threads" PNR_TOOL=laypnr "POST_FLOORPLAN_TCL=$repo/tools/align_clocks.tcl"
+    "SYNTH_GATESYN_TCL=$repo/tools/pnr_synth.tcl")
 
   # Synthesis from the flow's variables, with the stages that equivalence takes as hints
   start=$(date +%s)
