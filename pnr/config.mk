@@ -49,7 +49,10 @@ utilization_aln_notify = 20
 utilization_aln_desc_lookup = 15
 utilization_aln_desc_forward = 20
 utilization_aln_desc_ops = 7
-utilization_aln_core_fe_write = 3
+utilization_aln_core_fe_write = 15
+# The mesh adapter's command ready depends on the command inputs, a path with about 500 ps between
+# the two port budgets, so its cells sit closer for a shorter clock tree and shorter wires.
+utilization_aln_mesh_adapter = 40
 export CORE_UTILIZATION = $(or $(utilization_$(PNR_UNIT)),30)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
@@ -66,17 +69,10 @@ export PRE_CTS_TCL = $(repo)/pnr/time_reset.tcl
 # tables drive most of their outputs straight from registers that see the clock up to 90 ps before
 # the latest one. Both get a margin and a second hold repair after the clock tree with a higher
 # buffer limit.
-hold_units = aln_desc_miss_regs aln_mem_tables
+hold_units = aln_desc_miss_regs aln_mem_tables aln_core_fe_write
 ifneq ($(filter $(PNR_UNIT),$(hold_units)),)
   export HOLD_SLACK_MARGIN = 8
   export POST_CTS_TCL = $(repo)/pnr/repair_hold.tcl
-endif
-
-# Setup. The mesh adapter's command ready depends on the command inputs, and that path has about
-# 500 ps between the two port budgets, so timing repair aims 40 ps past it.
-setup_units = aln_mesh_adapter
-ifneq ($(filter $(PNR_UNIT),$(setup_units)),)
-  export SETUP_SLACK_MARGIN = 40
 endif
 
 # Count of unrouted nets for pnr/check_reports.py
