@@ -66,9 +66,9 @@ export PRE_CTS_TCL = $(repo)/pnr/time_reset.tcl
 
 # Hold. The miss registers take their inputs almost straight into registers that sit about
 # 120 ps later in the tree than the earliest one, which the port delays follow. The memory port's
-# tables drive most of their outputs straight from registers that see the clock up to 90 ps before
-# the latest one. Both get a margin and a second hold repair after the clock tree with a higher
-# buffer limit.
+# tables and the core front end's write side drive most of their outputs straight from registers
+# that see the clock before the latest one (by up to 90 ps in the tables). All three get a margin
+# and a second hold repair after the clock tree with a higher buffer limit.
 hold_units = aln_desc_miss_regs aln_mem_tables aln_core_fe_write
 ifneq ($(filter $(PNR_UNIT),$(hold_units)),)
   export HOLD_SLACK_MARGIN = 8
