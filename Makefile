@@ -82,7 +82,8 @@ clean:
 PNR_UNITS ?= aln_notify aln_regs:small aln_cache_maint aln_core_fe_read aln_admission:tiny aln_fifo \
   aln_desc_lookup aln_desc_forward aln_desc_ops aln_desc_miss aln_desc_miss_regs aln_desc_banks \
   aln_desc_tags:small aln_core_fe_launch_fifo aln_mesh_adapter aln_atomic_seq aln_order_track \
-  aln_order_wait:small aln_mover_sink_write aln_mover_sink_log
+  aln_order_wait:small aln_mover_sink_write aln_mover_sink_log aln_mover_sink_track:tiny \
+  aln_core_fe_write aln_mem_tables aln_mem_slots aln_mem_issue:tiny
 AREA_UNITS := aln_core_fe aln_mesh_adapter aln_admission aln_order_table aln_desc_cache \
   aln_atomic_seq aln_queue_mgr aln_payload_mover aln_graph_copy aln_cache_maint aln_mem_port \
   aln_notify aln_regs
