@@ -295,15 +295,23 @@ Weaknesses
   was missed. ``top_log_storm`` checks at least one record per
   failed ENQ, because the specification does not state how many records a failed payload packet
   makes.
-- ``make pnr`` lays out units one at a time (``syn/README.rst``). In its last runs 20 units or
+- ``make pnr`` lays out units one at a time (``syn/README.rst``). In its last runs 25 units or
   parts passed (every net routed, no router DRC violation, no negative setup or hold slack at WC
-  and BC, the routed netlist proved equal to its RTL). The mesh adapter meets timing, but its
-  equivalence run gave no answer, because synthesis removed a column of one receive buffer macro
-  that the reference keeps. The write side of the core front end beside its launch FIFOs, the bulk
-  sink (41,036 cells at the reduced size) and the memory port (53,699 at the reduced size) have no
-  split under 40,000 cells and are laid out only in part. The ordering table, queue manager,
-  payload mover and graph copy as wholes were not laid out. Several units ran on the tree before
-  the last RTL changes of this round.
+  and BC, the routed netlist proved equal to its RTL). The memory port's own
+  module (arbitration, address and write FIFOs, response buffers) was not laid out apart from its
+  three parts, and the ordering table, queue manager, payload mover and graph copy as wholes were
+  not laid out. Several units ran on the tree before the last RTL changes of this round.
+- The mesh adapter's response buffer stores whole 257-bit flits, while a response at the Large size
+  uses the low 185 bits, so one ``fakeregfile_64x64`` of each tile is written and never read.
+  Synthesis for layout keeps it so that equivalence can pair every macro, and ``make synth`` drops
+  it. A buffer of only the used bits (187 bits of 16 entries) would fall under the FIFO's threshold
+  for a RAM and become flip-flops, with one cycle less from push to head, so it was left as it is.
+- The rest of the memory port's issue stage has 55,591 cells at the Large size, because every
+  access slot keeps a hazard bit for each of the 32 read IDs and 32 write entries, and the sink's
+  tracking part has 42,444 at the Small size. Both are laid out only at the reduced size.
+- The core front end's write side has 17,116 pins for 18,329 cells, so its layout needs a
+  utilization of 15%, and its registers drive the staging outputs directly, which needs the second
+  hold repair.
 - The miss registers of the descriptor cache need about 5,800 hold buffers for 7,000 cells in
   layout, because the port delays follow the earliest register of the clock tree.
 - A stray ENQ packet on an ordering table entry whose last receive was a graph receive is logged

@@ -127,9 +127,12 @@ of the Large build and the clock of the whole design are missed, coverage was no
 layout is partial. `make pnr` lays out the units one at a time from `pnr/config.mk` and
 `pnr/aln_unit.sdc` at 575 MHz with the WC and BC corners, each at the Large size when it fits
 under 40,000 cells, else at the Small or the reduced (`ALN_TINY`) size, else by its parts, and
-proves each routed netlist equal to its RTL. In its last runs 20 units or parts passed. The mesh
-adapter meets timing but its equivalence run gave no answer, and the core front end's write side,
-the bulk sink and the memory port are laid out only in part (`syn/README.rst`). `make gate` runs
+proves each routed netlist equal to its RTL. The core front end's write side, the bulk sink and
+the memory port were split so that their parts fit. All 25 units or parts of `PNR_UNITS` passed
+in their last runs (every net routed, no router DRC violation, no negative setup or hold slack at
+WC and BC, the routed netlist proved equal to its RTL), the mesh adapter among them. The sink's tracking part and
+the rest of the memory port's issue stage pass only at the reduced size, and the memory port's own
+arbitration and FIFOs were not laid out apart from its parts (`syn/README.rst`). `make gate` runs
 the synthesized Small netlist from unknown values through reset and one top-level test, and
 passed on an earlier tree of this round. Known issues, missed targets and failing tests are listed in `doc/known_issues.rst`. The
 tools and their versions are in `tools/README.rst`.
