@@ -52,6 +52,7 @@ rtl/aln_mover_share.sv
 rtl/aln_mover_grant.sv
 rtl/aln_mover_sink_log.sv
 rtl/aln_mover_sink_write.sv
+rtl/aln_mover_sink_track.sv
 rtl/aln_mover_sink.sv
 rtl/aln_mover_pick.sv
 rtl/aln_mover_stream.sv
@@ -70,6 +71,7 @@ rtl/aln_graph_walk.sv
 rtl/aln_graph_copy.sv
 rtl/aln_cache_maint.sv
 rtl/aln_mem_tables.sv
+rtl/aln_mem_slots.sv
 rtl/aln_mem_issue.sv
 rtl/aln_mem_port.sv
 rtl/aln_notify.sv
