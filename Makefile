@@ -8,6 +8,7 @@ RTL_SOURCES := $(wildcard rtl/*.sv rtl/common/*.sv rtl/include/*.svh)
 JOBS ?= $(shell nproc)
 TESTS ?=
 BUILD ?=
+COV_SET ?= unit
 
 .PHONY: help lint lint-verilator lint-slang lint-format elab test coverage formal model synth mutants clean
 
@@ -15,7 +16,7 @@ help:
 	@echo "make lint      Verilator and slang on each build, Verible format check of rtl/"
 	@echo "make elab      synthesis lint of each build: latches, loops, undriven and multiply driven nets"
 	@echo "make test      every test of dv/tests.list in the simulator from a random start (TESTS=a,b for some, BUILD=small to override, SIM_START= for none)"
-	@echo "make coverage  line and branch coverage of rtl/ in Verilator from the tests but perf_* and top_hot_queue (TESTS=a,b)"
+	@echo "make coverage  line and branch coverage of rtl/ in Verilator from the unit tests (COV_SET=all adds the top-level tests but the long ones, TESTS=a,b for some)"
 	@echo "make formal    every formal/*/*.sby proof"
 	@echo "make model     every model/*.m through rumur, five minutes each (outside CI)"
 	@echo "make synth     full-size synthesis of $(TOP) for ASAP7 with syn/aln_nma.sdc (outside CI)"
@@ -60,7 +61,7 @@ test:
 	@SIM_CMD="$(SIM_CMD)" SIM_BATCH_CMD="$(SIM_BATCH_CMD)" SIM_START="$(SIM_START)" TESTS="$(TESTS)" JOBS="$(JOBS)" BUILD="$(BUILD)" scripts/run_tests.sh
 
 coverage:
-	@TESTS="$(TESTS)" JOBS="$(JOBS)" scripts/run_coverage.sh
+	@TESTS="$(TESTS)" COV_SET="$(COV_SET)" JOBS="$(JOBS)" scripts/run_coverage.sh
 
 formal:
 	@JOBS="$(JOBS)" scripts/run_formal.sh

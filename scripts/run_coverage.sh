@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Line and branch coverage of rtl/ from the tests of dv/tests.list, built and run in Verilator
-# Environment: TESTS (comma list, empty for all but perf_* and top_hot_queue), JOBS (runs at once,
+# Environment: TESTS (comma list), COV_SET (unit, the default, or all), JOBS (runs at once,
 # all cores by default), COV_DIR (build folder), COV_THRESHOLD (percent), TEST_TIMEOUT (seconds per
 # test)
 set -euo pipefail
@@ -120,10 +120,22 @@ esac
 [[ -f $list ]] || { echo "error: $list is missing"; exit 1; }
 mkdir -p "$covdir/obj" "$covdir/log" "$covdir/dat"
 
-# Selected tests. The perf_* runs and top_hot_queue (16 tiles) measure targets and are left out for
-# run time.
+# Selected tests. By default the unit tests run (COV_SET=unit), because a top-level bench takes
+# about an hour of processor time to build here and its tests run at a few hundred cycles a second.
+# COV_SET=all adds the top-level tests but the long ones, which run only in make test: the perf_*
+# runs and top_hot_queue (5 to 16 tiles) and the random runs on three tiles.
+toplevel_benches='^tb_(top|top3|hot|perf[0-9]*|mesh_model|ref_model)$'
+long_tests='^(perf_|top_hot_queue |top_random_(all|lists)_)'
 selected=$covdir/selected.list
-grep -vE '^[[:space:]]*(#|$)' "$list" | grep -vE '^(perf_|top_hot_queue )' > "$selected.all" || true
+grep -vE '^[[:space:]]*(#|$)' "$list" > "$selected.all" || true
+if [[ -z ${TESTS:-} ]]; then
+  case ${COV_SET:-unit} in
+    unit) awk -v benches="$toplevel_benches" '$3 !~ benches' "$selected.all" > "$selected.set" ;;
+    all) grep -vE "$long_tests" "$selected.all" > "$selected.set" || true ;;
+    *) echo "error: COV_SET must be unit or all"; exit 1 ;;
+  esac
+  mv "$selected.set" "$selected.all"
+fi
 if [[ -n ${TESTS:-} ]]; then
   : > "$selected"
   for name in ${TESTS//,/ }; do
