@@ -25,7 +25,10 @@ module tb_order_track;
   longint cycle = 0;
   int errors = 0;
 
-  always #5 clk = !clk;
+  // The steps after a falling edge take up to five 1-unit delays. With a half period of 5 the last
+  // one ended on the rising edge, and Verilator then dropped that edge in the tracker, so the half
+  // period is kept longer than the steps.
+  always #10 clk = !clk;
 
   // DUT ports
   logic take_valid;
