@@ -1093,6 +1093,14 @@ module tb_aln_order_table;
             idle_held_try = 1'b0;
           end
         end
+        // A finished op keeps its entry until its result is queued, and results of one handle can
+        // be queued out of order. The model cannot see when that happens, so we also wait until
+        // no completed entry of the handle is left in the table.
+        for (int i = 0; i < OtEntries; i++) begin
+          if (u_dut.is_complete[i] && handle_index(u_dut.handle_q[i]) == 2) begin
+            idle_held_try = 1'b0;
+          end
+        end
         cmd = '0;
         cmd.opcode = OP_FETCH_ADD;
         cmd.handle = handle_addr(2);
