@@ -249,6 +249,7 @@ module tb_queue_mgr;
   logic [63:0] free_nodes[$];
   int unsigned link_reads = 0, link_read_errors = 0, list_published = 0, list_taken = 0;
   int unsigned link_write_errors = 0;
+  bit link_write_fail_planned = 1'b0;
   int unsigned cache_hits = 0;
   logic [LengthWidth-1:0] elem_bytes[Handles];
 
@@ -1150,6 +1151,7 @@ module tb_queue_mgr;
   // On the cycle the dispatch is taken, the reference model runs the phase
   task automatic dispatch_taken();
     int e, h;
+    bit late_link_write;
     aln_ring_desc_t ring_view;
     e = int'(exec.op.entry);
     h = entries[e].handle;
@@ -1174,10 +1176,15 @@ module tb_queue_mgr;
       ref_execute(e);
       note_need_sources(h, e, met_before);
     end
-    // Link writes fail only late in the run, because a failed one faults its handle
-    if ((entries[e].link_read || (link_write(e) && entries[e].status == ST_OK
-        && ref_list[h].size() > 1 && ops_issued > ops_total * 9 / 10))
-        && $urandom_range(0, 99) < link_err_pct) begin
+    // Link writes fail only late in the run, because a failed one faults its handle. The first late
+    // link write always fails, so that a run meets a failed one whatever its random numbers.
+    late_link_write = link_write(e) && entries[e].status == ST_OK && ref_list[h].size() > 1
+        && ops_issued > ops_total * 9 / 10;
+    if (late_link_write && link_err_pct != 0 && !link_write_fail_planned) begin
+      u_mem.fail_tag[e] = 1'b1;
+      link_write_fail_planned = 1'b1;
+    end else if ((entries[e].link_read || late_link_write)
+                 && $urandom_range(0, 99) < link_err_pct) begin
       u_mem.fail_tag[e] = 1'b1;
     end
   endtask
