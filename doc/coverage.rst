@@ -96,6 +96,20 @@ Verilator simulates two states, so the testbench had to avoid a few constructs.
   values sees no edge from a reset that is low from the start. The top-level benches also leave
   their checks off until the first clock edge has passed, because the engine's reset synchronizer
   can start asserted, and then only that edge clears the engine.
+* A delay in the bench that ends at the time of a clock edge can make Verilator drop that edge in
+  the design. The completion tracker bench (``tb_order_track``) took up to five 1-unit steps after
+  each falling edge on a half period of 5, and on a cycle with a decision the last step ended on
+  the rising edge. The tracker then missed the take of that edge, and ``order_track_hold`` failed
+  its first hold check. The bench now runs on a half period of 10. Every step after a falling edge
+  must end before the next rising edge.
+* ``$urandom`` draws other numbers than in the simulator, so stimulus that reaches a case only by
+  chance can miss it or meet a corner that the simulator's runs never met. The queue manager bench
+  made no failed link write in ``queue_mgr_list_link_error_small``, so it now fails the first link
+  write of the late part of the run on purpose. In ``order_table_idle_held`` a held allocation met
+  the idle check of handle 2 while a completed entry of that handle was still waiting for its
+  result to be queued, because results of one handle can leave out of order. The table is right
+  not to report idle then, and the bench now also waits until no completed entry of handle 2 is
+  left before it makes such an allocation.
 
 Exclusions
 ----------
