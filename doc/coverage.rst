@@ -101,7 +101,9 @@ Verilator simulates two states, so the testbench had to avoid a few constructs.
   each falling edge on a half period of 5, and on a cycle with a decision the last step ended on
   the rising edge. The tracker then missed the take of that edge, and ``order_track_hold`` failed
   its first hold check. The bench now runs on a half period of 10. Every step after a falling edge
-  must end before the next rising edge.
+  must end before the next rising edge. A ten-cycle bench that waits five 1-unit steps after each
+  falling edge of a half period of 5 counts 1 rising edge in Verilator 5.052 and 10 in the
+  simulator, and 10 in both with four steps.
 * ``$urandom`` draws other numbers than in the simulator, so stimulus that reaches a case only by
   chance can miss it or meet a corner that the simulator's runs never met. The queue manager bench
   made no failed link write in ``queue_mgr_list_link_error_small``, so it now fails the first link
