@@ -170,6 +170,89 @@ module tb_perf
     end
   end
 
+  // Grant loop of the payload test: the scheduler, GRANT and DATA heads on every tile's port and
+  // the sink's arrivals, with the scheduler's state in every cycle
+  bit loop_tx_mid [NumTiles][VcCount];
+  bit loop_rx_mid [NumTiles][VcCount];
+
+  always @(posedge clk) begin : grant_loop_monitor
+    aln_route_hdr_t route;
+    aln_grant_t grant;
+    aln_data_hdr_t data;
+    longint unsigned out_bytes;
+    int state;
+    int link;
+    if (tile_rst_n[HomeTile] && loop_expected != 0) begin
+      if (u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.s2_valid_q) begin
+        loop_mark(0, u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.s3_grant.dst_addr);
+      end
+      if (u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.grant_valid_o
+          && u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.grant_ready_i) begin
+        loop_mark(1, u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.grant_o.dst_addr);
+      end
+
+      for (int t = 0; t < NumTiles; t++) begin
+        if (tx_valid[t]) begin
+          if (!loop_tx_mid[t][tx_flit[t].vc]) begin
+            route = aln_route_hdr_t'(tx_flit[t].data[RouteHdrWidth-1:0]);
+            if (t == HomeTile && route.msg == MSG_GRANT) begin
+              grant = aln_grant_t'(tx_flit[t].data[MsgBodyLsb+:$bits(aln_grant_t)]);
+              loop_mark(2, grant.dst_addr);
+            end
+            if (t != HomeTile && route.msg == MSG_DATA) begin
+              data = aln_data_hdr_t'(tx_flit[t].data[MsgBodyLsb+:$bits(aln_data_hdr_t)]);
+              loop_mark(4, data.dst_addr);
+            end
+          end
+          loop_tx_mid[t][tx_flit[t].vc] = !tx_flit[t].last;
+        end
+        if (rx_valid[t]) begin
+          if (!loop_rx_mid[t][rx_flit[t].vc]) begin
+            route = aln_route_hdr_t'(rx_flit[t].data[RouteHdrWidth-1:0]);
+            if (t != HomeTile && route.msg == MSG_GRANT) begin
+              grant = aln_grant_t'(rx_flit[t].data[MsgBodyLsb+:$bits(aln_grant_t)]);
+              loop_mark(3, grant.dst_addr);
+            end
+            if (t == HomeTile && route.msg == MSG_DATA) begin
+              data = aln_data_hdr_t'(rx_flit[t].data[MsgBodyLsb+:$bits(aln_data_hdr_t)]);
+              loop_mark(5, data.dst_addr);
+            end
+          end
+          loop_rx_mid[t][rx_flit[t].vc] = !rx_flit[t].last;
+        end
+      end
+      if (u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_sink.arrival_valid_o) begin
+        loop_mark(6, u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_sink.h1_hdr_q.dst_addr);
+      end
+
+      if (u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.pick) state = 0;
+      else if (u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.listed_q == '0) state = 1;
+      else if (!u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.room) state = 2;
+      else if (u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.fits == '0) state = 3;
+      else if (u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.candidate == '0) state = 4;
+      else state = 5;
+      out_bytes = 0;
+      for (int d = 0; d < Domains; d++) begin
+        out_bytes += longint'(u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.out_domain_q[d]);
+      end
+      if (!rx_valid[HomeTile]) link = 2;
+      else if (rx_flit[HomeTile].vc == VC_BULK) link = 0;
+      else link = 1;
+      loop_cycle(state, out_bytes, link);
+      loop_flags({u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_sink.u_write.beat_empty
+                      && !u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_sink.u_write.seg_empty,
+                  u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_sink.u_write.wdata_valid_o
+                      && !u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_sink.u_write.wdata_ready_i,
+                  u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_sink.u_write.wr_req_valid_o
+                      && !u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_sink.u_write.wr_req_ready_i,
+                  u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_sink.u_write.decision_full_o,
+                  u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_sink.u_write.beat_full,
+                  u_tiles.u_mesh.out_q[HomeTile][VC_BULK].size() > 0
+                      && u_tiles.u_mesh.credits[HomeTile][VC_BULK] == 0},
+                 int'(u_tiles.g_tile[HomeTile].u_nma.u_mesh_adapter.u_rx.buf_count[VC_BULK]));
+    end
+  end
+
   // Progress lines with +progress
   initial begin
     if ($test$plusargs("progress")) begin

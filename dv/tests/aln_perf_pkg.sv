@@ -43,6 +43,8 @@ package aln_perf_pkg;
   result_event_t results[$];
   data_event_t arrivals[$];
   longint unsigned bulk_flits;
+  longint unsigned loop_expected;
+  longint unsigned loop_bytes;
 
   // Stage times of one traced remote ENQ, each seen at a port: the home's mesh port, the home's
   // memory port and the producer's core port
@@ -512,10 +514,135 @@ package aln_perf_pkg;
     event_rec.error = hdr.error;
     arrivals.push_back(event_rec);
     home_data_trace(hdr.dst_addr);
+    if (!hdr.error) loop_bytes += longint'(hdr.bytes);
   endfunction
 
   function automatic void home_bulk_flit();
     bulk_flits++;
+  endfunction
+
+  // Grant loop of the payload test: every chunk from the scheduler's pick to its DATA head in the
+  // home's sink, keyed by the chunk's destination address, and the scheduler's state per cycle.
+  // Only the steady part between 10% and 90% of the expected bytes is counted.
+  localparam int unsigned LoopMarks = 7;
+  localparam int unsigned LoopStates = 6;
+
+  function automatic string loop_name(int mark);
+    case (mark)
+      0: return "pick to the output FIFO";
+      1: return "output FIFO to the link";
+      2: return "GRANT across the mesh";
+      3: return "source turnaround";
+      4: return "DATA across the mesh";
+      default: return "home port to the sink";
+    endcase
+  endfunction
+
+  function automatic string loop_state_name(int state);
+    case (state)
+      0: return "picked";
+      1: return "no receive listed";
+      2: return "output FIFO full";
+      3: return "share does not fit";
+      4: return "no deficit credit";
+      default: return "other";
+    endcase
+  endfunction
+
+  longint unsigned loop_at[aln_gaddr_t][LoopMarks];
+  longint unsigned loop_sum[LoopMarks];
+  longint unsigned loop_max[LoopMarks];
+  int loop_chunks;
+  longint unsigned loop_state[LoopStates];
+  longint unsigned loop_out_sum;
+  longint unsigned loop_link[3];
+  localparam int unsigned LoopFlags = 6;
+  longint unsigned loop_flag[LoopFlags];
+  longint unsigned loop_rx_sum;
+
+  function automatic string loop_flag_name(int flag);
+    case (flag)
+      0: return "bulk waits for link credit";
+      1: return "sink beat queue full";
+      2: return "sink decisions full";
+      3: return "sink write request held";
+      4: return "sink write data held";
+      default: return "sink piece waits for beats";
+    endcase
+  endfunction
+
+  function automatic void loop_flags(logic [LoopFlags-1:0] flags, int rx_count);
+    if (!loop_steady()) return;
+    foreach (loop_flag[f]) if (flags[f]) loop_flag[f]++;
+    loop_rx_sum += longint'(rx_count);
+  endfunction
+
+  function automatic bit loop_steady();
+    return loop_expected != 0 && loop_bytes >= loop_expected / 10
+        && loop_bytes < loop_expected - loop_expected / 10;
+  endfunction
+
+  function automatic void loop_mark(int mark, aln_gaddr_t key);
+    if (loop_expected == 0) return;
+    if (mark == 0) begin
+      longint unsigned fresh[LoopMarks];
+      foreach (fresh[i]) fresh[i] = 0;
+      loop_at[key] = fresh;
+    end
+    if (!loop_at.exists(key)) return;
+    loop_at[key][mark] = g_cycle;
+    if (mark == LoopMarks - 1) begin
+      if (loop_steady()) begin
+        for (int m = 0; m < LoopMarks - 1; m++) begin
+          longint unsigned span;
+          span = (loop_at[key][m + 1] >= loop_at[key][m]) ? loop_at[key][m + 1] - loop_at[key][m]
+                                                          : 0;
+          loop_sum[m] += span;
+          if (span > loop_max[m]) loop_max[m] = span;
+        end
+        loop_chunks++;
+      end
+      loop_at.delete(key);
+    end
+  endfunction
+
+  function automatic void loop_cycle(int state, longint unsigned bytes_out, int link);
+    if (!loop_steady()) return;
+    loop_state[state]++;
+    loop_out_sum += bytes_out;
+    loop_link[link]++;
+  endfunction
+
+  function automatic void loop_report(string label);
+    longint unsigned cycles;
+    longint unsigned round;
+    cycles = 0;
+    foreach (loop_state[s]) cycles += loop_state[s];
+    if (loop_chunks == 0 || cycles == 0) begin
+      tb_error($sformatf("%s: no chunk crossed the grant loop in the steady part", label));
+      return;
+    end
+    round = 0;
+    foreach (loop_sum[m]) round += loop_sum[m];
+    $display("%s grant loop over %0d chunks, mean (largest) cycles:", label, loop_chunks);
+    for (int m = 0; m < LoopMarks - 1; m++) begin
+      $display("  %s %0.1f (%0d)", padded(loop_name(m)), real'(loop_sum[m]) / loop_chunks,
+               loop_max[m]);
+    end
+    $display("  %s %0.1f", padded("round trip"), real'(round) / loop_chunks);
+    $display("%s grant scheduler over %0d cycles, mean %0.0f bytes out:", label, cycles,
+             real'(loop_out_sum) / cycles);
+    foreach (loop_state[s]) begin
+      $display("  %s %0.3f", padded(loop_state_name(s)), real'(loop_state[s]) / cycles);
+    end
+    $display("%s home link: %0.3f bulk, %0.3f other classes, %0.3f idle", label,
+             real'(loop_link[0]) / cycles, real'(loop_link[1]) / cycles,
+             real'(loop_link[2]) / cycles);
+    $display("%s home receive side, mean %0.1f flits in the bulk buffer:", label,
+             real'(loop_rx_sum) / cycles);
+    foreach (loop_flag[f]) begin
+      $display("  %s %0.3f", padded(loop_flag_name(f)), real'(loop_flag[f]) / cycles);
+    end
   endfunction
 
   // One line per target, and an error when it is missed
@@ -1294,6 +1421,8 @@ package aln_perf_pkg;
       for (int c = 0; c < ProducersPerTile; c++) stage_traced[producer_key(t, c)] = 1'b1;
     end
     stage_clear();
+    loop_bytes = 0;
+    loop_expected = longint'(producers) * longint'(per_core) * 2048;
     start_consumers(ring, 0, ConsumerCores, ConsumerLanes);
     for (int t = 1; t < g_num_tiles; t++) begin
       for (int c = 0; c < ProducersPerTile; c++) begin
@@ -1331,6 +1460,8 @@ package aln_perf_pkg;
     stop_all_consumers();
     show_counters("payload", 1);
     stage_report("payload");
+    loop_report("payload");
+    loop_expected = 0;
 
     // Payload bytes between the arrivals at 10% and at 90% of the total
     total = 0;
