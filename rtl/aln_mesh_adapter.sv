@@ -123,7 +123,7 @@ module aln_mesh_adapter
   aln_data_hdr_t  rx_hdr;
   aln_tile_t      rx_src;
   aln_data_beat_t rx_beat;
-  data_owner_e owner_d, owner_q, hdr_source;
+  data_owner_e owner_d, owner_q, hdr_source, beat_owner;
   logic hdr_take, hdr_has_beats, beat_phase;
   logic hdr_pending_d, hdr_pending_q;
 
@@ -350,12 +350,16 @@ module aln_mesh_adapter
   assign rx_hdr_ready = hdr_source == OwnerLink && data_rx_hdr_ready_i;
   assign loop_hdr_ready = hdr_source == OwnerLoop && data_rx_hdr_ready_i;
 
-  assign beat_phase = owner_q != OwnerNone && !hdr_pending_q;
-  assign sink_beat_valid = beat_phase && (owner_q == OwnerLoop ? loop_beat_valid : rx_beat_valid);
+  // The first beat may pass in the cycle that its header is taken, so a packet of n beats holds
+  // the sink for n cycles and not n + 1
+  assign beat_owner = hdr_take ? hdr_source : owner_q;
+  assign beat_phase = (owner_q != OwnerNone && !hdr_pending_q) || (hdr_take && hdr_has_beats);
+  assign sink_beat_valid = beat_phase && (beat_owner == OwnerLoop ? loop_beat_valid
+                                                                  : rx_beat_valid);
   assign data_rx_beat_valid_o = rst_ni && sink_beat_valid;
-  assign data_rx_beat_o = (owner_q == OwnerLoop) ? loop_beat : rx_beat;
-  assign rx_beat_ready = beat_phase && owner_q == OwnerLink && data_rx_beat_ready_i;
-  assign loop_beat_ready = beat_phase && owner_q == OwnerLoop && data_rx_beat_ready_i;
+  assign data_rx_beat_o = (beat_owner == OwnerLoop) ? loop_beat : rx_beat;
+  assign rx_beat_ready = beat_phase && beat_owner == OwnerLink && data_rx_beat_ready_i;
+  assign loop_beat_ready = beat_phase && beat_owner == OwnerLoop && data_rx_beat_ready_i;
 
   // The source is fixed as soon as its header is offered, so the offer never changes under the sink
   always_comb begin

@@ -170,7 +170,7 @@ module aln_mesh_rx
   // Bulk class
   logic [BeatCountWidth-1:0] bulk_left_d, bulk_left_q, head_beats;
   logic bulk_drop_d, bulk_drop_q;
-  logic bulk_hdr_valid_d, bulk_hdr_valid_q;
+  logic bulk_hdr_valid_d, bulk_hdr_valid_q, hdr_leaving;
   aln_data_hdr_t bulk_hdr_d, bulk_hdr_q, head_hdr;
   logic bulk_first_d, bulk_first_q;
   logic [DataBytes-1:0] first_strb_d, first_strb_q, last_strb_d, last_strb_q;
@@ -445,7 +445,10 @@ module aln_mesh_rx
   // A flit whose last flag disagrees with the header's count is the router's filler after a cut
   // at the sender, so it is passed on the same way and the packet ends there.
   assign beat_misframed = head_last[VC_BULK] != (bulk_left_q == BeatCountWidth'(1));
-  assign data_beat_valid_o = !bulk_drop_q && !bulk_hdr_valid_q && bulk_left_q != '0
+  // The first beat leaves in the cycle that the sink takes its header. Waiting a cycle more cost
+  // every packet a bubble, and 512-byte packets then filled at most 17 of 18 link cycles.
+  assign hdr_leaving = bulk_hdr_valid_q && data_hdr_ready_i;
+  assign data_beat_valid_o = !bulk_drop_q && (!bulk_hdr_valid_q || hdr_leaving) && bulk_left_q != '0
                              && (bulk_pad_q || (!buf_empty[VC_BULK] && !abandon_due[VC_BULK]
                                                 && !rec_waiting[VC_BULK]));
   assign data_beat_o.data = bulk_pad_q ? '0 : head_data[VC_BULK];
@@ -473,10 +476,12 @@ module aln_mesh_rx
       bulk_pad_d  = bulk_left_q != '0;
     end
 
-    if (bulk_hdr_valid_q) begin
-      if (data_hdr_ready_i) begin
-        bulk_hdr_valid_d = 1'b0;
-      end
+    if (hdr_leaving) begin
+      bulk_hdr_valid_d = 1'b0;
+    end
+
+    if (bulk_hdr_valid_q && !hdr_leaving) begin
+      // Header still waits for the sink
     end else if (bulk_drop_q) begin
       bulk_pop = !buf_empty[VC_BULK] && !abandon_due[VC_BULK];
       if (bulk_pop && head_last[VC_BULK]) begin
@@ -510,7 +515,7 @@ module aln_mesh_rx
           bulk_hdr_d       = closing_hdr(bulk_hdr_q);
         end
       end
-    end else if (!buf_empty[VC_BULK] && !rec_waiting[VC_BULK]) begin
+    end else if (!bulk_hdr_valid_q && !buf_empty[VC_BULK] && !rec_waiting[VC_BULK]) begin
       bulk_pop   = 1'b1;
       bulk_src_d = head_route[VC_BULK].src_tile;
       if (head_route[VC_BULK].msg != MSG_DATA || head_route[VC_BULK].dst_tile != tile_id_i
