@@ -18,6 +18,7 @@ module tb_aln_mesh_adapter;
   localparam int unsigned BadPackets = 12;
   localparam int unsigned GrantFlits = (MsgBodyLsb + $bits(aln_grant_t) + FlitWidth - 1) / FlitWidth;
   localparam int unsigned RateGrants = 6;
+  localparam int unsigned RatePackets = 4;
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned LaneWidth = $clog2(DataBytes);
 
@@ -152,6 +153,11 @@ module tb_aln_mesh_adapter;
   logic rate_hold[Sides];
   logic rate_ready[Sides];
   logic rate_cmd[Sides];
+
+  // Data bursts of the rate check: the data sinks' ready held high, and the cycles in which they
+  // took a header meanwhile
+  logic data_hold[Sides];
+  int unsigned data_hdr_cycles[Sides][$];
 
   // A stray CREDIT for core slot 0 is only seen as one while that slot's credit is home, so it is
   // injected only then, and the slot sends nothing until it has been logged
@@ -498,6 +504,7 @@ module tb_aln_mesh_adapter;
       rate_left[i]  = 0;
       rate_hold[i]  = 1'b0;
       rate_ready[i] = 1'b0;
+      data_hold[i]  = 1'b0;
       rate_cmd[i]   = 1'b0;
     end
     rsp_mid = '0;
@@ -847,8 +854,8 @@ module tb_aln_mesh_adapter;
         // Grant and data sinks with random backpressure
         grant_rx_ready[i]  <= rate_hold[i] ? rate_ready[i] : $urandom_range(2) != 0;
         eng_grant_ready[i] <= rate_hold[i] ? rate_ready[i] : $urandom_range(3) == 0;
-        drx_hdr_ready[i]   <= $urandom_range(2) != 0;
-        drx_beat_ready[i]  <= $urandom_range(3) != 0;
+        drx_hdr_ready[i]   <= ($urandom_range(2) != 0) || data_hold[i];
+        drx_beat_ready[i]  <= ($urandom_range(3) != 0) || data_hold[i];
         err_ready[i]       <= !err_hold[i] && $urandom_range(3) != 0;
       end
     end
@@ -886,6 +893,7 @@ module tb_aln_mesh_adapter;
         end
         if (drx_hdr_valid[i] && drx_hdr_ready[i]) begin
           int unsigned src;
+          if (data_hold[i]) data_hdr_cycles[i].push_back(cycle);
           src = 32'(drx_hdr[i].xfer_id[8]);
           if (drx_src[i] != tile_id[src]) begin
             failures++;
@@ -1077,6 +1085,77 @@ module tb_aln_mesh_adapter;
     rate_hold[dst] = 1'b0;
   endtask
 
+  // Data rate. Back-to-back DATA packets of 512 bytes from the link must reach a sink that is
+  // always ready at the link's pace, one header every beats + 1 cycles, so the first beat has to
+  // pass in the cycle its header is taken. The link model puts the packets on an idle link and
+  // keeps back the credits that their flits take from the sender.
+  task automatic data_burst(int unsigned dir);
+    int unsigned dst, beats, waited;
+    string label;
+    dst = 1 - dir;
+    label = $sformatf("data burst from side %0d to side %0d", dir, dst);
+    beats = MaxChunkBytes / DataBytes;
+    data_hold[dst] = 1'b1;
+    data_hdr_cycles[dst].delete();
+    repeat (4) @(negedge clk);
+    for (int p = 0; p < RatePackets; p++) begin
+      aln_route_hdr_t route;
+      aln_data_hdr_t hdr;
+      aln_flit_t flit;
+      hdr = '0;
+      hdr.kind = XFER_ENQ;
+      hdr.xfer_id = 9'(p);
+      hdr.xfer_id[8] = 1'(dir);
+      hdr.dst_addr[HomeTileLsb+:TileWidth] = tile_id[dst];
+      hdr.dst_addr[MemAddrWidth-1:0] = MemAddrWidth'(p * MaxChunkBytes);
+      hdr.bytes = ChunkLenWidth'(MaxChunkBytes);
+      hdr.total = XferLenWidth'(RatePackets * MaxChunkBytes);
+      hdr.last = p == RatePackets - 1;
+      route = '0;
+      route.src_tile = tile_id[dir];
+      route.dst_tile = tile_id[dst];
+      route.flits = 9'(beats + 1);
+      route.msg = MSG_DATA;
+      flit = '0;
+      flit.vc = VC_BULK;
+      flit.data = FlitWidth'({hdr, 6'b0, route});
+      burst_flits[dir].push_back(flit);
+      data_hdr_expect[dir][dst].push_back(hdr);
+      for (int b = 0; b < beats; b++) begin
+        aln_data_beat_t beat;
+        beat.data = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        beat.strb = '1;
+        beat.last = b == beats - 1;
+        flit.data = beat.data;
+        flit.last = beat.last;
+        burst_flits[dir].push_back(flit);
+        data_beat_expect[dir][dst].push_back(beat);
+      end
+      credit_debt[dir][VC_BULK] += beats + 1;
+    end
+    waited = 0;
+    while ((data_beat_expect[dir][dst].size() != 0 || burst_flits[dir].size() != 0)
+           && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (data_beat_expect[dir][dst].size() != 0) begin
+      fail($sformatf("%s: %0d beats not delivered", label, data_beat_expect[dir][dst].size()));
+    end else if (data_hdr_cycles[dst].size() != RatePackets) begin
+      fail($sformatf("%s: %0d headers taken", label, data_hdr_cycles[dst].size()));
+    end else begin
+      for (int p = 1; p < RatePackets; p++) begin
+        if (data_hdr_cycles[dst][p] - data_hdr_cycles[dst][p-1] != beats + 1) begin
+          fail($sformatf("%s: header %0d taken %0d cycles after the one before, not %0d", label,
+                         p, data_hdr_cycles[dst][p] - data_hdr_cycles[dst][p-1], beats + 1));
+        end
+      end
+      $display("%s: %0d packets of %0d beats, headers %0d cycles apart", label, RatePackets,
+               beats, data_hdr_cycles[dst][1] - data_hdr_cycles[dst][0]);
+    end
+    data_hold[dst] = 1'b0;
+  endtask
+
   // A command or CREDIT lost with the link keeps its request credit away, so the bursts over the
   // link, which need an engine command out, run only without a link reset
   task automatic grant_rates();
@@ -1254,6 +1333,8 @@ module tb_aln_mesh_adapter;
       end
     end
     grant_rates();
+    data_burst(0);
+    data_burst(1);
     record_burst(0);
     record_burst(1);
     idle = 0;
