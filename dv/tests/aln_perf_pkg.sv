@@ -521,16 +521,16 @@ package aln_perf_pkg;
     bulk_flits++;
   endfunction
 
-  // Grant loop of the payload test: every chunk from the scheduler's pick to its DATA head in the
-  // home's sink, keyed by the chunk's destination address, and the scheduler's state per cycle.
-  // Only the steady part between 10% and 90% of the expected bytes is counted.
+  // Grant loop of the payload test: every chunk from the scheduler's output FIFO to its DATA head
+  // in the home's sink, keyed by the chunk's destination address, and the scheduler's state per
+  // cycle. Only the steady part between 10% and 90% of the expected bytes is counted.
   localparam int unsigned LoopMarks = 7;
   localparam int unsigned LoopStates = 6;
 
   function automatic string loop_name(int mark);
     case (mark)
-      0: return "pick to the output FIFO";
-      1: return "output FIFO to the link";
+      0: return "output FIFO";
+      1: return "mesh transmit";
       2: return "GRANT across the mesh";
       3: return "source turnaround";
       4: return "DATA across the mesh";
