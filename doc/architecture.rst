@@ -105,6 +105,14 @@ count are dropped up to the one marked last, and an empty packet with the error 
 transfer. For example, a packet of four beats cut after its first beat reaches the mover as one
 real beat, three beats without strobes and the closing packet. The packet is logged once.
 
+A DATA packet goes to the bulk sink at the pace of the link. The sink takes the header, and the
+first beat follows in the same cycle, from the link as from the loopback, so a 512-byte packet of
+16 beats holds the sink for the 17 cycles it took on the link. With a free cycle between the header
+and the first beat, as before, the bulk receive buffer filled whenever the home's link was busy.
+The router then waited for bulk credits in about a third of the cycles, each header sat some 14
+cycles in the buffer before the sink reported its bytes as arrived, and the payload rate could
+not pass 16 beats in 18 cycles (0.89 of the link rate).
+
 Bad packet records sit in their own module (``aln_mesh_rx_log``). Each class keeps one waiting
 record and the link input keeps one more, and a round-robin passes them through one register to
 the error log. A class whose record waits pops nothing more, and a packet cut by a link reset is

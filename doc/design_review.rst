@@ -41,7 +41,8 @@ Findings of the first review
      - high
      - The home grants chunks of at most 512 bytes within a programmable budget of bytes granted
        but not arrived, chosen by weighted round-robin over domains.
-     - ``payload_mover`` (pacing), ``perf_isolation_aggressor``, ``perf_payload`` (both listed as missed targets)
+     - ``payload_mover`` (pacing), ``perf_isolation_aggressor``, ``perf_payload`` (both met in
+       their runs after the bulk receive change, B7)
    * - R4
      - The memory port held a write behind any older write to the same line. Eight ring slots share
        a line, so pointer enqueues ran about one per 88 cycles.
@@ -887,6 +888,19 @@ Cases for the mesh receive side
      - The register is refilled in the same cycle. The bench sends bursts of six grants to the engine and to a core, looped back and over the link
        into a full grant buffer, and requires each burst to leave in six consecutive cycles.
      - ``mesh_adapter``, ``mesh_adapter_small`` and the other mesh adapter tests
+   * - B7
+     - The bulk receive side passed a DATA packet's first beat only in the cycle after the sink
+       took its header, so a packet of 16 beats held the sink for 18 cycles against 17 on the
+       link. At the home of ``perf_payload`` the bulk buffer then filled, the router waited for
+       bulk credits in 28% to 34% of the cycles, each header waited about 14 cycles before the
+       sink counted its bytes as arrived, and the payload rate could not pass 0.89 of the link
+       rate. The mesh adapter tests passed with the extra cycle.
+     - high
+     - The first beat passes in the cycle its header is taken, from the link as from the
+       loopback. The bench puts four back-to-back packets of 512 bytes on an idle link into a
+       sink that is always ready and requires their headers to be taken exactly beats + 1 cycles
+       apart. With the previous receive side the check fails at 18 cycles.
+     - ``mesh_adapter``, ``mesh_adapter_small`` and the other mesh adapter tests, ``perf_payload``
 
 Cases for the paced graph receive
 ---------------------------------

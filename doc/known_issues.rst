@@ -17,19 +17,6 @@ Missed targets
      - Required
      - Best measured
      - Reason
-   * - Payload, Large (``perf_payload``, ``make test``)
-     - 2,048-byte remote enqueues at 85% or more of the link rate
-     - 0.8172 of the link rate (seed 1), 0.8011 and 0.8429 with the simulator's seeds 2 and 3
-     - The figure was 0.8900 on the tree before this round's admission and perf bench changes,
-       and 0.8900 again on this round's RTL with the earlier perf bench, whose probes change no
-       stimulus by intent but shift the test's random timing. So the rate depends on the producers'
-       timing more than the earlier single seed showed. The tree of the previous round gives
-       0.8325 with the simulator's seed 2, so the target was met there only on some seeds too, and
-       the tree after this round's ordering change gives 0.8474 with seed 2.
-       The breakdown puts the time in the grant wait: 400 of 1,230 cycles of the average ENQ wait
-       in the domain's FIFO at the grant scheduler behind the domain's own receives, while the
-       admission, the table and the pool take under 100 cycles each. Why the grants come slower
-       than the link could take them was not traced before the tree was handed on.
    * - Clock, slow corner, Large (``make synth``)
      - 1,739 ps (575 MHz)
      - 1,834 ps with the period left free (1,127,816 cells); missed by 1,333 ps in ``make synth``,
@@ -57,8 +44,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``perf_payload``
-     - Missed target, above.
    * - ``top_fault_no_access``, ``top_fault_no_access_small``
      - A ring's EMPTY and FULL completions decided behind a structure write of their handle that
        then fails complete as decided instead of MEM_ERROR (row O7). They are park requests that
@@ -91,6 +76,19 @@ Failing tests
 Weaknesses
 ----------
 
+- The payload rate of the Large build has about 6% of room. ``make test TESTS=perf_payload``
+  gives 0.8919, 0.8909 and 0.9139 of the link rate with the simulator's seeds 1, 2 and 3, against
+  a ceiling of about 0.91 (packet heads and commands on the same link), and other seeds were not
+  run. The grant loop (about 171 cycles) is longer than the 160 cycles that the test's budget of
+  5,120 bytes covers, so the scheduler waits for the share in about nine cycles of ten, and with
+  seeds 1 and 2 it had no receive listed in 3.4% of the cycles (``doc/targets.rst``, Grant loop).
+  Before the bulk receive side passed a packet's first beat with its header, the same runs gave
+  0.8104 to 0.8893, and with seed 1 the scheduler had nothing listed in 13.4% of the cycles.
+- Since the first beat of a DATA packet passes with its header, the bulk sink's header ready
+  reaches the beat valid of the mesh receive side and the sink's beat queue in the same cycle,
+  through the adapter. The receive side and the adapter met 575 MHz when synthesized alone
+  (``tools/logs/unit_synth_mesh.txt``), but the path across both units into the payload mover was
+  not timed, because ``make synth`` was not run after the change.
 - The review of cases of the completion tracker, memory port slots, waiting-place holds and bulk
   sink write IDs (``doc/design_review.rst``, rows C, M, W and D) was worked through the documents
   only. Each row now has a directed test, and rows C3, C4, M2, D1, D2 and W1 to W4 also have one

@@ -243,3 +243,71 @@ wait budget and come back as soon as it ends, so their domain held up to 12 entr
 that domain back only while a victim waits for room at that moment, and they never take back an
 entry that is parked (Known issues). ``make test TESTS=perf_isolation_aggressor`` gives 1.03 times
 in Large (p99 660 cycles solo, 682 loaded).
+
+Grant loop
+~~~~~~~~~~
+
+``perf_payload`` also follows every chunk around the loop that the grant budget bounds, and prints
+what the grant scheduler did in each cycle. Only the steady part between 10% and 90% of the bytes
+is counted, as for the figure. A chunk is known by its destination address, from the scheduler's
+output FIFO to the sink's report that its bytes have arrived. The pick takes two cycles more before
+the FIFO, which the lines leave out.
+
+=========================  ===============================================================
+Line                       From and to
+=========================  ===============================================================
+output FIFO                The grant entering the scheduler's output FIFO to leaving it
+mesh transmit              Leaving the FIFO to the GRANT at the home's mesh port
+GRANT across the mesh      The home's port to the producer tile's port
+source turnaround          The GRANT at the producer tile to its DATA head leaving there,
+                           which holds the stream's source read of 100 cycles
+DATA across the mesh       The producer tile's port to the home's port, including the wait
+                           for the home's link behind other packets
+home port to the sink      The DATA head at the home's port to the sink's arrival report,
+                           which returns the bytes to the budget
+=========================  ===============================================================
+
+Each cycle of the scheduler is counted once, in this order: a pick, no receive listed, the output
+FIFO full, no listed domain whose chunk fits its share, no fitting domain with deficit credit. The
+run also gives the bytes out on average, how the home's link was used (bulk flits, other classes,
+idle), the bulk receive buffer's mean fill and the cycles in which the router held a bulk flit
+for lack of a credit or the sink's write side was held.
+
+Before and after the change to the bulk receive side (Mesh adapter in ``doc/architecture.rst``),
+``make test TESTS=perf_payload`` with the simulator's seeds 1 to 3 gave the lines below. Seed 2
+was not run with the probes before the change. The probes themselves shift the test's random
+timing, so the figures before the change differ from the runs without them (0.8172 with seed 1
+and 0.8429 with seed 3).
+
+==============================  ==========  ==========  ==========  ==========  ==========
+Line                            Seed 1      Seed 3      Seed 1      Seed 2      Seed 3
+                                before      before      after       after       after
+==============================  ==========  ==========  ==========  ==========  ==========
+figure (of the link rate)       0.8104      0.8893      0.8919      0.8909      0.9139
+round trip, mean cycles         177.9       175.2       171.9       171.1       170.4
+  source turnaround             138.6       135.2       138.8       138.0       137.3
+  DATA across the mesh          14.3        14.7        18.4        18.4        18.3
+  home port to the sink         14.1        14.7        4.0         4.0         4.0
+share does not fit              0.815       0.944       0.910       0.910       0.943
+no receive listed               0.134       0.001       0.034       0.034       0.000
+link, bulk flits                0.860       0.944       0.947       0.946       0.970
+link, other classes             0.025       0.028       0.028       0.028       0.028
+link, idle                      0.115       0.029       0.025       0.027       0.002
+bulk buffer, mean flits         10.2        11.8        0.9         0.9         1.0
+bulk held for a link credit     0.280       0.339       0           0           0
+==============================  ==========  ==========  ==========  ==========  ==========
+
+Before the change the scheduler was out of budget in most cycles, because the loop ran longer
+than the 160 cycles that a budget of 5,120 bytes covers at the link rate. Each 17-flit DATA packet
+took 18 cycles to drain at the home, so the bulk buffer stayed nearly full, the router waited for
+credits, and the headers sat about 14 cycles in the buffer before the sink reported them. With
+seed 3 the bulk class filled 0.944 of the link cycles, which is the 17 of 18 that the receive side
+could take. After the change the buffer holds about one flit, the loop is 5 to 6 cycles shorter,
+and with seed 3 the link carries bulk flits in 0.970 of the cycles. The wait for the link now shows
+in the DATA line instead of the home's buffer.
+
+The loop is still longer than the budget covers, so the scheduler waits for the share in about
+nine cycles of ten, and the source's read of 100 cycles is most of the loop. What separates the
+seeds is how evenly the enqueues reach the scheduler. With seeds 1 and 2 it had nothing listed
+in 3.4% of the cycles, and the link was idle in about as many. Where the 16 enqueues were in those
+cycles was not traced. The ceiling of about 0.91 leaves the target some 6% of room.
