@@ -107,23 +107,25 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 
 Targets are the requirements' figures. Each result names the test, run by `make test`, or the make
 target that measured it. The figures of `make test` come from one run of the whole suite on this
-tree, each test from a random start state.
+tree, each test from a random start state. The rows of the hot queue, the Small fair sharing at 15
+tiles, the weighted shares, the aggressor and the payload rate were measured again after the bulk
+receive change (first beat with its header), each test in a run of its own.
 
 | target | required | measured | by |
 |---|---|---|---|
 | hot queue, Large and Small | at most 8 cycles per enqueue | 7.0 (Large), 7.4 (Small) | `perf_hot_queue`, `perf_hot_queue_small` |
 | fair sharing, Large, 1, 4 and 15 producer tiles, 4, 128 and 2,048 bytes | Jain's index at least 0.99 | 0.9979 or more (lowest at 15 tiles, 4 bytes) | `perf_fair_t1_*`, `perf_fair_t4_*`, `perf_fair_t15_*` |
 | fair sharing, Small, 1, 4 and 15 producer tiles, 128 bytes | Jain's index at least 0.99 | 0.9984, 0.9999 and 0.9990 | `perf_fair_t1_128_small`, `perf_fair_t4_128_small`, `perf_fair_t15_128_small` |
-| weighted shares 1:2:4:8 | within 5% | within 1.1% (Large), 0.1% (Small) | `perf_isolation_weights`, `_small` |
-| aggressor against victim p99 | at most 1.2 times solo | 1.03 times (Large), 0.88 times (Small) | `perf_isolation_aggressor`, `_small` |
-| payload rate | at least 85% of the link | 81.7% (Large, missed), 88.4% (Small) | `perf_payload`, `perf_payload_small` |
+| weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
+| aggressor against victim p99 | at most 1.2 times solo | 1.05 times (Large), 0.97 times (Small) | `perf_isolation_aggressor`, `_small` |
+| payload rate | at least 85% of the link | 89.2%, 89.1% and 91.4% (Large, simulator seeds 1, 2 and 3), 88.5% (Small) | `perf_payload`, `perf_payload_small` |
 | clock, slow corner, Large | 1,739 ps | missed by 1,333 ps (layout estimate, 1,197,141 cells); a run of the same script with the period left free reaches 1,834 ps | `make synth` |
 | line and branch coverage | 90% | not measured on this tree; 96.4% lines and 97.8% branches in the previous round, from a run that failed (`doc/coverage.rst`) | `make coverage` |
 
 ## Status
 
-Every feature of the requirements has RTL in the top. This tree is not a release: the payload rate
-of the Large build and the clock of the whole design are missed, coverage was not measured, and
+Every feature of the requirements has RTL in the top. This tree is not a release: the clock of the
+whole design is missed, coverage was not measured, and
 layout is partial. `make pnr` lays out the units one at a time from `pnr/config.mk` and
 `pnr/aln_unit.sdc` at 575 MHz with the WC and BC corners, each at the Large size when it fits
 under 40,000 cells, else at the Small or the reduced (`ALN_TINY`) size, else by its parts, and
