@@ -109,7 +109,8 @@ Targets are the requirements' figures. Each result names the test, run by `make 
 target that measured it. The figures of `make test` come from one run of the whole suite on this
 tree, each test from a random start state. The rows of the hot queue, the Small fair sharing at 15
 tiles, the weighted shares, the aggressor and the payload rate were measured again after the bulk
-receive change (first beat with its header), each test in a run of its own.
+receive change (first beat with its header), each test in a run of its own. In the same way
+`perf_fair_t15_128` gave 0.9988 in Large.
 
 | target | required | measured | by |
 |---|---|---|---|
