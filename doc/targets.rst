@@ -274,10 +274,10 @@ idle), the bulk receive buffer's mean fill and the cycles in which the router he
 for lack of a credit or the sink's write side was held.
 
 Before and after the change to the bulk receive side (Mesh adapter in ``doc/architecture.rst``),
-``make test TESTS=perf_payload`` with the simulator's seeds 1 to 3 gave the lines below. Seed 2
-was not run with the probes before the change. The probes themselves shift the test's random
-timing, so the figures before the change differ from the runs without them (0.8172 with seed 1
-and 0.8429 with seed 3).
+``make test TESTS=perf_payload`` with the simulator's seeds 1 to 3 (``--seed`` in ``SIM_CMD``)
+gave the lines below. Seed 2 was not run with the probes before the change. The probes
+themselves shift the test's random timing, so the figures before the change differ from the runs
+without them (0.8172 with seed 1 and 0.8429 with seed 3).
 
 ==============================  ==========  ==========  ==========  ==========  ==========
 Line                            Seed 1      Seed 3      Seed 1      Seed 2      Seed 3
