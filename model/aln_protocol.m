@@ -5,6 +5,7 @@ const
   HOME: 2;          -- tile that holds the shared ring queue
   RETRIES: 1;       -- retries of a command after FULL, EMPTY or TIMEOUT
   CHUNKS: 2;        -- GRANT chunks per payload
+  RECV_CHUNKS: 1;   -- chunk grants of a graph receive after its length notice
   LINKBUF: 1;       -- receive buffers per class at every tile
   CORE_ENTRIES: 2;  -- ordering table entries for core commands at the home
   COPY_ENTRIES: 1;  -- the same at tiles 0 and 1, all held by the running graph copy
@@ -23,13 +24,15 @@ type
   BufCount: 0..LINKBUF;
   EntryCount: 0..CORE_ENTRIES;
 
-  -- op on CMD and DATA, last on GRANT and DATA, status on RESULT; the rest stays undefined
+  -- op on CMD and DATA, last on GRANT and DATA, status on RESULT; the rest stays undefined.
+  -- notice marks the buffer grant of a graph receive and the length notice that answers it.
   Msg: record
     kind: MsgKind;
     src: Tile;
     slot: SlotKind;
     op: Op;
     last: boolean;
+    notice: boolean;
     status: Status;
   end;
 
@@ -49,7 +52,10 @@ type
     cq_full: boolean;
   end;
 
-  EntryState: enum {E_FREE, E_ADMITTED, E_READY, E_XFER, E_PARKED, E_PUSH, E_REPLY};
+  -- E_BUFFER: a graph receive has its buffer and owes the buffer grant; E_NOTICE: it waits for
+  -- the length notice before its chunks are granted
+  EntryState: enum {E_FREE, E_ADMITTED, E_READY, E_BUFFER, E_NOTICE, E_XFER, E_PARKED, E_PUSH,
+                    E_REPLY};
   Entry: record
     state: EntryState;
     op: Op;
@@ -58,8 +64,9 @@ type
     status: Status;
   end;
 
-  -- the graph copy holds a core entry on its own tile from G_IDLE to G_WAIT_RESULT
-  EngineState: enum {G_IDLE, G_WAIT_GRANT, G_STREAM, G_WAIT_RESULT, G_DONE};
+  -- the graph copy holds a core entry on its own tile until its result; G_NOTICE: the buffer
+  -- grant has come and the length notice is owed; G_STREAM: chunk grants are answered
+  EngineState: enum {G_IDLE, G_WAIT_GRANT, G_NOTICE, G_STREAM, G_DONE};
 
 var
   link: array [Tile] of array [VClass] of LinkBuf;
@@ -94,6 +101,11 @@ begin
   endswitch;
 end;
 
+function chunks_of(o: Op): Chunk;
+begin
+  return (o = OP_RECV) ? RECV_CHUNKS : CHUNKS;
+end;
+
 function has_room(dst: Tile; kind: MsgKind): boolean;
 begin
   return link[dst][class_of(kind)].count < LINKBUF;
@@ -126,6 +138,7 @@ begin
   m.kind := kind;
   m.src := src;
   m.slot := slot;
+  m.notice := false;
   return m;
 end;
 
@@ -137,20 +150,22 @@ begin
   return m;
 end;
 
-function grant(src: Tile; slot: SlotKind; last: boolean): Msg;
+function grant(src: Tile; slot: SlotKind; last: boolean; notice: boolean): Msg;
 var m: Msg;
 begin
   m := message(M_GRANT, src, slot);
   m.last := last;
+  m.notice := notice;
   return m;
 end;
 
-function data(src: Tile; slot: SlotKind; op: Op; last: boolean): Msg;
+function data(src: Tile; slot: SlotKind; op: Op; last: boolean; notice: boolean): Msg;
 var m: Msg;
 begin
   m := message(M_DATA, src, slot);
   m.op := op;
   m.last := last;
+  m.notice := notice;
   return m;
 end;
 
@@ -311,12 +326,12 @@ ruleset t: Tile do
     send(1 - t, command(t, ENGINE_SLOT, OP_RECV));
   end;
 
-  rule "engine streams its output"
-    engine[t] = G_STREAM & has_room(1 - t, M_DATA)
+  rule "engine sends its length notice"
+    engine[t] = G_NOTICE & has_room(1 - t, M_DATA)
   ==>
   begin
-    engine[t] := G_WAIT_RESULT;
-    send(1 - t, data(t, ENGINE_SLOT, OP_RECV, true));
+    engine[t] := G_STREAM;
+    send(1 - t, data(t, ENGINE_SLOT, OP_RECV, false, true));
   end;
 end;
 
@@ -349,11 +364,20 @@ ruleset d: Tile do
         assert !credit[d][m.src][m.slot] "credit returned twice";
         credit[d][m.src][m.slot] := true;
       case M_GRANT:
-        if m.slot = ENGINE_SLOT then
+        if m.slot = ENGINE_SLOT & m.notice then
           if engine[d] != G_WAIT_GRANT then
-            error "grant for an engine that expects none";
+            error "buffer grant for an engine that expects none";
           endif;
-          engine[d] := G_STREAM;
+          engine[d] := G_NOTICE;
+        elsif m.slot = ENGINE_SLOT then
+          -- the copy streams each chunk as its grant comes, like a core's payload mover
+          if engine[d] != G_STREAM then
+            error "chunk grant for an engine that has sent no notice";
+          endif;
+          if !has_room(m.src, M_DATA) then
+            return;
+          endif;
+          send(m.src, data(d, ENGINE_SLOT, OP_RECV, m.last, false));
         else
           -- the core's payload mover reads the chunk and streams it; it holds nothing else
           if core[d].state != C_SENT | core[d].op != OP_ENQ then
@@ -362,11 +386,11 @@ ruleset d: Tile do
           if !has_room(m.src, M_DATA) then
             return;
           endif;
-          send(m.src, data(d, CORE_SLOT, OP_ENQ, m.last));
+          send(m.src, data(d, CORE_SLOT, OP_ENQ, m.last, false));
         endif;
       case M_RESULT:
         if m.slot = ENGINE_SLOT then
-          if engine[d] != G_WAIT_RESULT & !(engine[d] = G_WAIT_GRANT & m.status = ST_EMPTY) then
+          if engine[d] != G_STREAM & !(engine[d] = G_WAIT_GRANT & m.status = ST_EMPTY) then
             error "result for an engine that expects none";
           endif;
           engine[d] := G_DONE;
@@ -398,6 +422,13 @@ ruleset d: Tile do
         error "dequeue data that nobody asked for";
       endif;
       core[d].got_data := true;
+    elsif m.notice then
+      if entry[d][m.src][m.slot].state != E_NOTICE then
+        error "length notice for a receive that expects none";
+      endif;
+      entry[d][m.src][m.slot].state := E_XFER;
+      entry[d][m.src][m.slot].granted := 0;
+      entry[d][m.src][m.slot].arrived := 0;
     else
       if entry[d][m.src][m.slot].state != E_XFER
          | entry[d][m.src][m.slot].arrived >= entry[d][m.src][m.slot].granted then
@@ -481,31 +512,30 @@ ruleset h: Tile; src: Tile; s: SlotKind do
           reply(h, src, s, ST_EMPTY);
         else
           pool[h] := pool[h] - 1;
-          entry[h][src][s].state := E_XFER;
-          entry[h][src][s].granted := 0;
-          entry[h][src][s].arrived := 0;
+          entry[h][src][s].state := E_BUFFER;
         endif;
     endswitch;
   end;
 
-  rule "home grants a chunk"
-    entry[h][src][s].state = E_XFER & entry[h][src][s].granted < CHUNKS
-    & entry[h][src][s].granted = entry[h][src][s].arrived & has_room(src, M_GRANT)
-    & (entry[h][src][s].op != OP_RECV | entry[h][src][s].granted = 0)
+  rule "home grants the buffer of a graph receive"
+    entry[h][src][s].state = E_BUFFER & has_room(src, M_GRANT)
   ==>
   begin
-    if entry[h][src][s].op = OP_RECV then
-      -- one grant names the whole buffer
-      entry[h][src][s].granted := CHUNKS;
-      entry[h][src][s].arrived := CHUNKS - 1;
-    else
-      entry[h][src][s].granted := entry[h][src][s].granted + 1;
-    endif;
-    send(src, grant(h, s, entry[h][src][s].granted = CHUNKS));
+    entry[h][src][s].state := E_NOTICE;
+    send(src, grant(h, s, false, true));
+  end;
+
+  rule "home grants a chunk"
+    entry[h][src][s].state = E_XFER & entry[h][src][s].granted < chunks_of(entry[h][src][s].op)
+    & entry[h][src][s].granted = entry[h][src][s].arrived & has_room(src, M_GRANT)
+  ==>
+  begin
+    entry[h][src][s].granted := entry[h][src][s].granted + 1;
+    send(src, grant(h, s, entry[h][src][s].granted = chunks_of(entry[h][src][s].op), false));
   end;
 
   rule "second phase publishes"
-    entry[h][src][s].state = E_XFER & entry[h][src][s].arrived = CHUNKS
+    entry[h][src][s].state = E_XFER & entry[h][src][s].arrived = chunks_of(entry[h][src][s].op)
   ==>
   begin
     if entry[h][src][s].op = OP_ENQ then
@@ -520,7 +550,7 @@ ruleset h: Tile; src: Tile; s: SlotKind do
     entry[h][src][s].state = E_PUSH & has_room(src, M_DATA)
   ==>
   begin
-    send(src, data(h, s, OP_DEQ, true));
+    send(src, data(h, s, OP_DEQ, true, false));
     dequeued := dequeued - 1;
     pool[h] := pool[h] + 1;
     wake(h);
