@@ -17,7 +17,7 @@ help:
 	@echo "make test      every test of dv/tests.list in the simulator from a random start (TESTS=a,b for some, BUILD=small to override, SIM_START= for none)"
 	@echo "make coverage  line and branch coverage of rtl/ in Verilator from the tests but perf_* and top_hot_queue (TESTS=a,b)"
 	@echo "make formal    every formal/*/*.sby proof"
-	@echo "make model     every model/*.m through rumur, five minutes each (outside CI)"
+	@echo "make model     every model/*.m through rumur, five minutes each (outside CI, MODEL_THREADS=n)"
 	@echo "make synth     full-size synthesis of $(TOP) for ASAP7 with syn/aln_nma.sdc (outside CI)"
 	@echo "make mutants   every row of dv/mutants.tsv against its test"
 	@echo "make pnr       layout of the units in PNR_UNITS (unit or unit:small), then equivalence of each routed netlist (outside CI)"
