@@ -38,7 +38,9 @@ entry of its own tile while it waits. Every tile has one receive buffer per clas
 A graph receive is paced like an ENQ. Its home pops the buffer and sends a buffer grant, and the
 copy answers it with a length notice (a DATA packet of 0 bytes). Only then is the output granted
 chunk by chunk, and the copy streams each chunk as its grant comes. The model grants the output in
-one chunk, because the chunk loop is the ENQ's, which runs with two.
+one chunk, because the chunk loop is the ENQ's, which runs with two. With ``RECV_CHUNKS`` set to 2
+the model explored 1,133,344 states in 209 s on two threads without an error. That run was made
+once by hand, and it leaves too little room under the five minutes for ``make model``.
 
 The model follows a command through its request credit, its admission entry, the entry grant (which
 returns the credit in a CREDIT message), execution, parking on a full or empty ring, wake-up,
