@@ -8,7 +8,7 @@ RTL_SOURCES := $(wildcard rtl/*.sv rtl/common/*.sv rtl/include/*.svh)
 JOBS ?= $(shell nproc)
 TESTS ?=
 BUILD ?=
-COV_SET ?= unit
+COV_SET ?= small
 
 .PHONY: help lint lint-verilator lint-slang lint-format elab test coverage formal model synth mutants clean
 
@@ -16,7 +16,7 @@ help:
 	@echo "make lint      Verilator and slang on each build, Verible format check of rtl/"
 	@echo "make elab      synthesis lint of each build: latches, loops, undriven and multiply driven nets"
 	@echo "make test      every test of dv/tests.list in the simulator from a random start (TESTS=a,b for some, BUILD=small to override, SIM_START= for none)"
-	@echo "make coverage  line and branch coverage of rtl/ in Verilator from the unit tests (COV_SET=all adds the top-level tests but the long ones, TESTS=a,b for some)"
+	@echo "make coverage  line and branch coverage of rtl/ in Verilator from the unit tests and the Small top-level tests but the long ones (COV_SET=unit or all, TESTS=a,b)"
 	@echo "make formal    every formal/*/*.sby proof"
 	@echo "make model     every model/*.m through rumur, five minutes each (outside CI, MODEL_THREADS=n)"
 	@echo "make synth     full-size synthesis of $(TOP) for ASAP7 with syn/aln_nma.sdc (outside CI)"

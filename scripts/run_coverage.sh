@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Line and branch coverage of rtl/ from the tests of dv/tests.list, built and run in Verilator
-# Environment: TESTS (comma list), COV_SET (unit, the default, or all), JOBS (runs at once,
+# Environment: TESTS (comma list), COV_SET (small, the default, unit or all), JOBS (runs at once,
 # all cores by default), COV_DIR (build folder), COV_THRESHOLD (percent), TEST_TIMEOUT (seconds per
 # test)
 set -euo pipefail
@@ -120,21 +120,25 @@ esac
 [[ -f $list ]] || { echo "error: $list is missing"; exit 1; }
 mkdir -p "$covdir/obj" "$covdir/log" "$covdir/dat"
 
-# Selected tests. By default the unit tests run (COV_SET=unit), because a top-level bench takes
-# about an hour of processor time to build here and its tests run at a few hundred cycles a second.
-# COV_SET=all adds the top-level tests but the long ones, which run only in make test: the perf_*
-# runs and top_hot_queue (5 to 16 tiles) and the random runs on three tiles.
+# Selected tests. The long ones run only in make test: the perf_* runs and top_hot_queue (5 to 16
+# tiles) measure targets, and the random runs on three tiles. By default (COV_SET=small) the unit
+# tests of both builds and the top-level tests of the Small build run, because each top-level model
+# takes about 20 processor minutes to build. COV_SET=unit leaves out the top-level tests, and
+# COV_SET=all adds those of the Large build.
 toplevel_benches='^tb_(top|top3|hot|perf[0-9]*|mesh_model|ref_model)$'
 long_tests='^(perf_|top_hot_queue |top_random_(all|lists)_)'
 selected=$covdir/selected.list
 grep -vE '^[[:space:]]*(#|$)' "$list" > "$selected.all" || true
 if [[ -z ${TESTS:-} ]]; then
-  case ${COV_SET:-unit} in
-    unit) awk -v benches="$toplevel_benches" '$3 !~ benches' "$selected.all" > "$selected.set" ;;
-    all) grep -vE "$long_tests" "$selected.all" > "$selected.set" || true ;;
-    *) echo "error: COV_SET must be unit or all"; exit 1 ;;
+  grep -vE "$long_tests" "$selected.all" > "$selected.set" || true
+  case ${COV_SET:-small} in
+    unit) awk -v benches="$toplevel_benches" '$3 !~ benches' "$selected.set" > "$selected.all" ;;
+    small) awk -v benches="$toplevel_benches" '$3 !~ benches || $2 == "small"' "$selected.set" \
+      > "$selected.all" ;;
+    all) cp "$selected.set" "$selected.all" ;;
+    *) echo "error: COV_SET must be small, unit or all"; exit 1 ;;
   esac
-  mv "$selected.set" "$selected.all"
+  rm -f "$selected.set"
 fi
 if [[ -n ${TESTS:-} ]]; then
   : > "$selected"
@@ -181,8 +185,12 @@ while [[ $((${#builds[@]} + ${#runs[@]} + running)) -gt 0 ]]; do
       unset "runs[$best]"
       runs=("${runs[@]}")
     elif [[ ${#builds[@]} -gt 0 ]]; then
+      # A top-level model compiles its C++ on half of the slots, since it takes longest
+      read -r _ _ build_top _ <<< "${builds[0]}"
+      build_jobs_now=1
+      [[ ! $build_top =~ $toplevel_benches ]] || build_jobs_now=$(((slots + 1) / 2))
       # shellcheck disable=SC2086
-      bash "$0" --build ${builds[0]} < /dev/null &
+      bash "$0" --build ${builds[0]} "$build_jobs_now" < /dev/null &
       job_of[$!]="build ${builds[0]%% *}"
       builds=("${builds[@]:1}")
     else
