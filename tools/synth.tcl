@@ -74,7 +74,13 @@ read_rtl -top $top {*}$sources
 link_design $top
 read_sdc $sdc
 
-synthesize
+# SYNTH_TRADEOFF frees the period, so that the run reports the least period the design reaches and
+# the paths that set it, where a missed clock would otherwise relax every path
+if {[info exists ::env(SYNTH_TRADEOFF)] && $::env(SYNTH_TRADEOFF) ne ""} {
+  synthesize -tradeoff $::env(SYNTH_TRADEOFF)
+} else {
+  synthesize
+}
 if {[llength $keep_units] > 0} {
   write_netlist -flat -paths $outdir/$top.v
   report_cell_usage
