@@ -124,7 +124,8 @@ module aln_admission_arb
   kinds_t s1_mask_q, s2_mask_q;
   logic s1_resume_q, s2_resume_q;
   group_t s2_group_q;
-  logic [GroupBits:0] s2_lower_q;
+  logic [GroupSize-1:0] s2_lower_q;
+  logic [Padded-1:0] s1_match, s2_match_d, s2_match_q;
 
   logic commit;
   index_t commit_index;
@@ -139,19 +140,12 @@ module aln_admission_arb
     return index_t'((Padded)'(group) << GroupBits) | index_t'(offset);
   endfunction
 
-  // Pending sources of one class and of the kinds in a mask in one group
-  function automatic logic [GroupSize-1:0] group_bits(
-      logic [Padded-1:0] ready, class_t [Padded-1:0] classes, logic [Padded-1:0] takes,
-      group_t group, class_t cls, kinds_t mask);
+  // Pending sources of one group
+  function automatic logic [GroupSize-1:0] group_bits(logic [Padded-1:0] pending, group_t group);
     logic [GroupSize-1:0] bits;
     bits = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
-      if (group_t'(g) == group) begin
-        for (int unsigned k = 0; k < GroupSize; k++) begin
-          bits[k] = ready[g*GroupSize+k] && (classes[g*GroupSize+k] == cls)
-              && mask[takes[g*GroupSize+k]];
-        end
-      end
+      if (group_t'(g) == group) bits = pending[g*GroupSize+:GroupSize];
     end
     return bits;
   endfunction
@@ -389,7 +383,7 @@ module aln_admission_arb
   logic [Groups-1:0] s1_row, s1_row_after;
   group_t s1_last_group, s1_group;
   offset_t s1_last_offset;
-  logic [GroupBits:0] s1_lower;
+  logic [GroupSize-1:0] s1_lower;
 
   index_t s1_last;
 
@@ -406,7 +400,7 @@ module aln_admission_arb
     end
     s1_last_group = group_of(s1_last);
     s1_last_offset = s1_last[GroupBits-1:0];
-    s1_bits = group_bits(ready_q, class_q, take_q, s1_last_group, s1_class_q, s1_mask_q);
+    s1_bits = group_bits(ready_q & s1_match, s1_last_group);
     for (int unsigned k = 0; k < GroupSize; k++) begin
       s1_after[k] = s1_bits[k] && (offset_t'(k) > s1_last_offset);
     end
@@ -415,25 +409,37 @@ module aln_admission_arb
     end
     if (|s1_after) begin
       s1_group = s1_last_group;
-      s1_lower = (GroupBits + 1)'(s1_last_offset) + 1'b1;
+      for (int unsigned k = 0; k < GroupSize; k++) begin
+        s1_lower[k] = offset_t'(k) > s1_last_offset;
+      end
     end else begin
       s1_group = (|s1_row_after) ? first_group(s1_row_after) : first_group(s1_row);
-      s1_lower = '0;
+      s1_lower = '1;
+    end
+  end
+
+  // Sources of the stage 1 class and mask, registered for stage 2 so that its pick starts from
+  // flops rather than from 1,152 class compares. A source set in this cycle takes its new tags.
+  always_comb begin
+    for (int unsigned s = 0; s < Padded; s++) begin
+      s1_match[s] = (class_q[s] == s1_class_q) && s1_mask_q[take_q[s]];
+      s2_match_d[s] = s1_match[s];
+    end
+    if (set_valid_i) begin
+      s2_match_d[set_index_i] = (set_class_i == s1_class_q) && s1_mask_q[set_take_i];
     end
   end
 
   // Stage 2: source choice and commit
-  logic [GroupSize-1:0] s2_bits, s2_graph_bits, s2_take_bits;
+  logic [GroupSize-1:0] s2_bits, s2_first, s2_graph_bits, s2_take_bits;
   logic s2_found, s2_blocked, s2_take;
   offset_t s2_offset;
 
   always_comb begin
-    s2_bits = group_bits(ready_q, class_q, take_q, s2_group_q, s2_class_q, s2_mask_q);
-    for (int unsigned k = 0; k < GroupSize; k++) begin
-      if ((GroupBits + 1)'(k) < s2_lower_q) s2_bits[k] = 1'b0;
-    end
+    s2_bits = group_bits(ready_q & s2_match_q, s2_group_q) & s2_lower_q;
     s2_found = s2_valid_q && |s2_bits;
     s2_offset = first_offset(s2_bits);
+    s2_first = s2_bits & ~(s2_bits - 1'b1);
     commit_index = index_of(s2_group_q, s2_offset);
     s2_graph_bits = '0;
     s2_take_bits = '0;
@@ -443,8 +449,8 @@ module aln_admission_arb
         s2_take_bits  = take_q[g*GroupSize+:GroupSize];
       end
     end
-    s2_blocked = s2_found && s2_graph_bits[s2_offset] && !graph_room_i;
-    s2_take = s2_take_bits[s2_offset];
+    s2_blocked = s2_found && |(s2_first & s2_graph_bits) && !graph_room_i;
+    s2_take = |(s2_first & s2_take_bits);
     commit = s2_found && !s2_blocked;
   end
 
@@ -550,6 +556,7 @@ module aln_admission_arb
       s2_resume_q   <= 1'b0;
       s2_group_q    <= '0;
       s2_lower_q    <= '0;
+      s2_match_q    <= '0;
       grant_valid_o <= 1'b0;
       grant_index_o <= '0;
       grant_class_q <= '0;
@@ -585,6 +592,7 @@ module aln_admission_arb
       s2_resume_q   <= s1_resume_q;
       s2_group_q    <= s1_group;
       s2_lower_q    <= s1_lower;
+      s2_match_q    <= s2_match_d;
       grant_valid_o <= commit;
       grant_index_o <= commit_index;
       grant_class_q <= s2_class_q;
@@ -801,6 +809,9 @@ module aln_admission_arb
         assert (!(ready_q[s] && take_q[s] && class_q[s] == class_t'(EngineClass)));
       end
       for (int unsigned s = Sources; s < Padded; s++) assert (!ready_q[s]);
+      for (int unsigned s = 0; s < Padded; s++) begin
+        assert (s2_match_q[s] == ((class_q[s] == s2_class_q) && s2_mask_q[take_q[s]]));
+      end
       assert (!(s1_valid_q && s2_valid_q && s1_class_q == s2_class_q));
     end
   end
