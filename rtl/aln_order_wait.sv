@@ -252,7 +252,7 @@ module aln_order_wait
   logic [ReserveDepth-1:0] reserve_valid_q, reserve_expired, reserve_holds, reserve_ahead;
   logic [ReserveDepth-1:0] reserve_hit, reserve_remove, reserve_shift, reserve_slot_free;
   logic [ReserveCountWidth-1:0] reserve_live;
-  logic [Domains-1:0] dom_free;
+  logic [Domains-1:0] dom_free_q;
   logic reserve_known, reserve_first, reserve_first_q, reserve_held, reserve_held_q;
   logic reserve_block, reserve_push, reserve_take, reserve_expire;
   aln_ot_idx_t park_pick_idx;
@@ -307,40 +307,46 @@ module aln_order_wait
 
   assign park_room = (parked_count_q < CountWidth'(ParkLimit));
 
-  // A domain keeps quota for one running entry, so its own producer can still be admitted to wake
-  // its waiters. A quota of 0 leaves only the table limit.
-  always_comb begin
-    for (int d = 0; d < Domains; d++) begin
-      dom_free[d] = (quota_i[d] == '0)
-          || ((CountWidth + 1)'(dom_parked_q[d]) + (CountWidth + 1)'(1)
-              < (CountWidth + 1)'(quota_i[d]));
-    end
-    dom_room = dom_free[DomIdxWidth'(domain_i[park_idx_q])];
-  end
-
   // The domain counts follow a park or an unpark a cycle late, to keep the wait engine's pick off
   // their adders. The entries keep their domain that long, and the next park decision reads the
   // counts two cycles after a commit at the earliest. A late unpark only refuses a park early.
   logic park_done_q, unpark_done_q;
   aln_ot_idx_t unpark_idx_q;
+  logic [Domains-1:0][CountWidth-1:0] dom_parked_d;
 
+  always_comb begin
+    for (int d = 0; d < Domains; d++) begin
+      dom_parked_d[d] = dom_parked_q[d]
+          + CountWidth'(park_done_q && domain_i[park_idx_q] == aln_domain_t'(d))
+          - CountWidth'(unpark_done_q && domain_i[unpark_idx_q] == aln_domain_t'(d));
+    end
+  end
+
+  // A domain keeps quota for one running entry, so its own producer can still be admitted to wake
+  // its waiters. A quota of 0 leaves only the table limit. The compare is registered with the new
+  // counts, because the reserve count below sums it over every recorded source, so a quota write
+  // reaches the wait engine a cycle later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       park_done_q   <= 1'b0;
       unpark_done_q <= 1'b0;
       unpark_idx_q  <= '0;
       dom_parked_q  <= '0;
+      dom_free_q    <= '1;
     end else begin
       park_done_q   <= park_commit_o && park_accept_o;
       unpark_done_q <= engine_valid_o;
       unpark_idx_q  <= engine_idx_o;
+      dom_parked_q  <= dom_parked_d;
       for (int d = 0; d < Domains; d++) begin
-        dom_parked_q[d] <= dom_parked_q[d]
-            + CountWidth'(park_done_q && domain_i[park_idx_q] == aln_domain_t'(d))
-            - CountWidth'(unpark_done_q && domain_i[unpark_idx_q] == aln_domain_t'(d));
+        dom_free_q[d] <= (quota_i[d] == '0)
+            || ((CountWidth + 1)'(dom_parked_d[d]) + (CountWidth + 1)'(1)
+                < (CountWidth + 1)'(quota_i[d]));
       end
     end
   end
+
+  assign dom_room = dom_free_q[DomIdxWidth'(domain_i[park_idx_q])];
 
   assign park_wants = (armed_q[park_idx_q] || deadline_q[park_idx_q] != '0)
                       && (match_hit_q || match_free_q)
@@ -404,7 +410,7 @@ module aln_order_wait
       reserve_hit[k] = reserve_valid_q[k] && (reserve_src_q[k] == src_i[park_idx_q]);
       reserve_expired[k] = reserve_valid_q[k]
           && (reserve_age_q[k] == ReserveAgeWidth'(ReserveHold - 1));
-      reserve_holds[k] = reserve_valid_q[k] && !reserve_expired[k] && dom_free[DomIdxWidth'(reserve_domain_q[k])];
+      reserve_holds[k] = reserve_valid_q[k] && !reserve_expired[k] && dom_free_q[DomIdxWidth'(reserve_domain_q[k])];
     end
     ahead = 1'b0;
     for (int k = 0; k < ReserveDepth; k++) begin
