@@ -263,6 +263,15 @@ module aln_queue_mgr
     end
   end
 
+  // A ring's used count (tail - head, modulo 2^32) against a level plus a constant, as one
+  // three-input sum. The sign of the sum decides, read over one more bit when tail is below head.
+  function automatic logic ring_at_least(logic [31:0] tail, logic [31:0] head, logic [15:0] level,
+                                         logic [1:0] offset);
+    logic [33:0] rest;
+    rest = {2'b00, tail} - {2'b00, head} - {18'd0, level} - {32'd0, offset};
+    return (tail < head) ? (rest[33:32] != 2'b10) : !rest[33];
+  endfunction
+
   // Stage B: counts, sums, addresses and watermark comparisons
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
@@ -312,13 +321,18 @@ module aln_queue_mgr
     b_d.slot_addr = a_q.list_desc ? a_q.link_addr :
         ring.ring_base[MemAddrWidth-1:0] + MemAddrWidth'({a_q.ring_index, 3'b000});
     b_d.pool_addr = pool.base[MemAddrWidth-1:0] + MemAddrWidth'({pool_index, 3'b000});
-    b_d.occupancy_zero = a.occupancy == '0;
+    b_d.occupancy_zero = a_q.list_desc ? list.count == '0 : ring.tail == ring.head;
     b_d.low_hit_pop = a.top_down < {16'd0, pool.low};
     b_d.high_ok_pop = a.top_down <= {16'd0, pool.high};
     b_d.high_hit_push = pool.high != '0 && a.top_up > {16'd0, pool.high};
     b_d.low_ok_push = a.top_up >= {16'd0, pool.low};
-    b_d.queue_hit_publish = ring.queue_high != '0 && a.occupancy >= {16'd0, ring.queue_high};
-    b_d.queue_ok_consume = a.occupancy <= {15'd0, queue_high_next};
+    // The level compares take the ring's count from tail and head directly, to keep a subtract
+    // and a compare out of one path
+    b_d.queue_hit_publish = ring.queue_high != '0 && (a_q.list_desc ?
+        list.count >= {16'd0, ring.queue_high} : ring_at_least(ring.tail, ring.head,
+                                                               ring.queue_high, 2'd0));
+    b_d.queue_ok_consume = a_q.list_desc ? list.count <= {15'd0, queue_high_next}
+        : !ring_at_least(ring.tail, ring.head, ring.queue_high, 2'd2);
 
     b_d.ring_hits = window_hits(windows, ring.ring_base, a_q.ring_last, needed);
     b_d.pool_hits = window_hits(windows, pool.base, a_q.pool_last, needed);
