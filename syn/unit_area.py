@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Cells, flip-flops, macros and area per unit of a flat netlist.
 
-Usage: syn/unit_area.py NETLIST LIBERTY... [--depth N]
+Usage: syn/unit_area.py NETLIST LIBERTY... [--depth N] [--registers BITS]
 
 A cell belongs to the unit named by the first N parts of its instance name (u_admission, or
 u_admission.u_arb with N=2). Areas come from the Liberty files; flip-flops are the cells with an ff
-group there. A cell type that no library defines stops the script.
+group there. A cell type that no library defines stops the script. With --registers, the script
+lists instead every register of more than BITS flip-flops, named as in the RTL (the flip-flop's
+instance name without its bit indices and cell suffix).
 """
 import argparse
 import collections
@@ -37,6 +39,7 @@ def main():
     parser.add_argument("netlist")
     parser.add_argument("liberty", nargs="+")
     parser.add_argument("--depth", type=int, default=1)
+    parser.add_argument("--registers", type=int)
     args = parser.parse_args()
 
     areas = {}
@@ -46,6 +49,7 @@ def main():
 
     instance = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$.\[\]]*)\s*\(")
     units = collections.defaultdict(lambda: [0, 0, 0, 0.0])
+    registers = collections.Counter()
     in_module = False
     with open(args.netlist) as handle:
         for line in handle:
@@ -67,6 +71,16 @@ def main():
             row[1] += cell in flops
             row[2] += cell.startswith("fake")
             row[3] += areas[cell]
+            if cell in flops:
+                register = re.sub(r"(\[\d+\])+$", "", name.lstrip("\\").split("$")[0])
+                registers[register] += 1
+
+    if args.registers is not None:
+        print(f"{'register':70} {'bits':>8}")
+        for register, bits in sorted(registers.items(), key=lambda item: -item[1]):
+            if bits > args.registers:
+                print(f"{register:70} {bits:>8}")
+        return
 
     total = [0, 0, 0, 0.0]
     print(f"{'unit':40} {'cells':>10} {'flops':>9} {'macros':>7} {'area_um2':>12}")
