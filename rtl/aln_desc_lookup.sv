@@ -309,9 +309,12 @@ module aln_desc_lookup
   assign replay_push = replay_valid_i && !s3_valid_q && !exec_full && write_credit_i;
   assign exec_push   = s3_push || replay_push || s2_push_ok;
 
+  // The head sits in fixed flops, because the line fans out to every execute unit and the queue
+  // manager's first stage adds on it in the same cycle
   aln_fifo #(
       .Width($bits(aln_exec_t)),
-      .Depth(2)
+      .Depth(2),
+      .HeadFlop(1'b1)
   ) u_exec_buffer (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

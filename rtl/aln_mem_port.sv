@@ -282,9 +282,11 @@ module aln_mem_port
     end
   end
 
+  // The write data leaves from the head flops, with the output budget of the port
   aln_fifo #(
       .Width($bits(aln_mem_wdata_t)),
-      .Depth(2)
+      .Depth(2),
+      .HeadFlop(1'b1)
   ) u_wout_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

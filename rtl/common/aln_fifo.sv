@@ -3,9 +3,12 @@
 // data_o shows the oldest entry whenever empty_o is low. Up to 4,096 bits of storage the entries are
 // flops. Larger FIFOs keep their entries in a two-port RAM and prefetch the head into a two-entry
 // output buffer, so a push reaches data_o after two cycles and a pop every cycle never starves.
+// With HeadFlop set, a flop FIFO shifts its entries towards a fixed head register on every pop, so
+// data_o comes straight from flops for a reader far away.
 module aln_fifo #(
     parameter int unsigned Width = 8,
     parameter int unsigned Depth = 4,
+    parameter bit HeadFlop = 1'b0,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input  logic                  clk_i,
@@ -54,7 +57,25 @@ module aln_fifo #(
     return (ptr == PtrWidth'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  if (Width * Depth <= RamThreshold) begin : gen_flops
+  if (HeadFlop && Width * Depth <= RamThreshold) begin : gen_shift
+
+    logic [Depth-1:0][Width-1:0] store_q;
+
+    // Data storage is not reset. A push lands behind the entries that stay.
+    always_ff @(posedge clk_i) begin
+      for (int unsigned i = 0; i < Depth; i++) begin
+        if (push && (32'(count_q) - 32'(pop)) == i) begin
+          store_q[i] <= data_i;
+        end else if (pop && i + 1 < Depth) begin
+          store_q[i] <= store_q[i+1];
+        end
+      end
+    end
+
+    assign data_o  = store_q[0];
+    assign empty_o = (count_q == '0);
+
+  end else if (Width * Depth <= RamThreshold) begin : gen_flops
 
     logic [Depth-1:0][Width-1:0] store_q;
     logic [PtrWidth-1:0] wr_ptr_q, rd_ptr_q;

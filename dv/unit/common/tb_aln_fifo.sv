@@ -1,4 +1,4 @@
-// FIFO testbench, flop and RAM storage against a queue model
+// FIFO testbench, flop, shifting head and RAM storage against a queue model
 module tb_aln_fifo;
 
   localparam int unsigned Cycles = 20000;
@@ -18,10 +18,18 @@ module tb_aln_fifo;
   typedef struct packed {
     int width;
     int depth;
+    bit head_flop;
   } shape_t;
 
-  localparam int unsigned Shapes = 3;
-  localparam shape_t ShapeTable[Shapes] = '{'{16, 5}, '{8, 1}, '{64, 100}};
+  localparam int unsigned Shapes = 6;
+  localparam shape_t ShapeTable[Shapes] = '{
+      '{16, 5, 1'b0},
+      '{8, 1, 1'b0},
+      '{64, 100, 1'b0},
+      '{16, 2, 1'b1},
+      '{16, 5, 1'b1},
+      '{8, 1, 1'b1}
+  };
 
   logic [Shapes-1:0] done;
 
@@ -38,7 +46,8 @@ module tb_aln_fifo;
 
     aln_fifo #(
         .Width(W),
-        .Depth(D)
+        .Depth(D),
+        .HeadFlop(ShapeTable[s].head_flop)
     ) u_dut (
         .clk_i  (clk),
         .rst_ni (rst_n),
