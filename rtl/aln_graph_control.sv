@@ -156,6 +156,19 @@ module aln_graph_control
   logic [WindowsPerDomain-1:0] range_low_ok_q, range_high_ok_q, range_right_q;
   logic range_ok;
 
+  // Room for the object in the output, registered every cycle so that its sum stays off the state
+  // and error logic. W_RANGE always comes first and changes neither term, and the scratch layout
+  // does not change while a graph operation runs.
+  logic over_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      over_limit_q <= 1'b0;
+    end else begin
+      over_limit_q <= 33'(bump_q) + 33'(obj_size_q) > out_limit_i;
+    end
+  end
+
   assign range_ok = |(range_low_ok_q & range_high_ok_q & range_right_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -279,7 +292,7 @@ module aln_graph_control
       end
       W_RANGE: state_d = W_RANGE_DONE;
       W_RANGE_DONE: begin
-        if (!range_ok || (33'(bump_q) + 33'(obj_size_q) > out_limit_i)) begin
+        if (!range_ok || over_limit_q) begin
           state_d = W_DRAIN;
         end else if (!offset_ready_i) begin
           state_d = W_RANGE_DONE;
