@@ -422,7 +422,7 @@ module aln_admission_arb
   // flops rather than from 1,152 class compares. A source set in this cycle takes its new tags.
   always_comb begin
     for (int unsigned s = 0; s < Padded; s++) begin
-      s1_match[s] = (class_q[s] == s1_class_q) && s1_mask_q[take_q[s]];
+      s1_match[s]   = (class_q[s] == s1_class_q) && s1_mask_q[take_q[s]];
       s2_match_d[s] = s1_match[s];
     end
     if (set_valid_i) begin

@@ -331,8 +331,8 @@ module aln_queue_mgr
     b_d.queue_hit_publish = ring.queue_high != '0 && (a_q.list_desc ?
         list.count >= {16'd0, ring.queue_high} : ring_at_least(ring.tail, ring.head,
                                                                ring.queue_high, 2'd0));
-    b_d.queue_ok_consume = a_q.list_desc ? list.count <= {15'd0, queue_high_next}
-        : !ring_at_least(ring.tail, ring.head, ring.queue_high, 2'd2);
+    b_d.queue_ok_consume = a_q.list_desc ? list.count <= {15'd0, queue_high_next} :
+        !ring_at_least(ring.tail, ring.head, ring.queue_high, 2'd2);
 
     b_d.ring_hits = window_hits(windows, ring.ring_base, a_q.ring_last, needed);
     b_d.pool_hits = window_hits(windows, pool.base, a_q.pool_last, needed);
