@@ -267,7 +267,10 @@ module aln_queue_mgr
   // three-input sum. The sign of the sum decides, read over one more bit when tail is below head.
   function automatic logic ring_at_least(logic [31:0] tail, logic [31:0] head, logic [15:0] level,
                                          logic [1:0] offset);
+    // Only the two top bits of the sum are read
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [33:0] rest;
+    /* verilator lint_on UNUSEDSIGNAL */
     rest = {2'b00, tail} - {2'b00, head} - {18'd0, level} - {32'd0, offset};
     return (tail < head) ? (rest[33:32] != 2'b10) : !rest[33];
   endfunction
