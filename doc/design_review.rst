@@ -458,7 +458,9 @@ Cases for the waiting places
      - Fixed. A recorded source holds a place only while its own domain could let it wait, so A
        holds none while domain 1 has three waiting, and the free place goes to the first consumer
        of domain 0. The record keeps each source's domain, and the wait engine compares it with the
-       per-domain waiting counts it already keeps (Waiting in the specification).
+       per-domain waiting counts it already keeps (Waiting in the specification). That compare is
+       now registered from the next counts, so a quota write reaches it a cycle later. The tests
+       of this row and of W2 were run again after that change and pass.
      - ``order_wait_w1`` and ``order_wait_w1_small`` (a domain 0 source waits beside the recorded
        A, and A's retry is refused by its quota), ``top_hold_quota``, ``top_hold_quota_small``
    * - W2

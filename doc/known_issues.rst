@@ -32,15 +32,19 @@ Missed targets
        than the link could take them was not traced before the tree was handed on.
    * - Clock, slow corner, Large (``make synth``)
      - 1,739 ps (575 MHz)
-     - 1,834 ps with the period left free (1,127,816 cells); missed by 1,333 ps in ``make synth``,
-       1,197,141 cells
+     - missed by 1,104 ps in ``make synth`` (1,188,822 cells); 1,915 ps with the period left free
+       (``SYNTH_TRADEOFF=30``), one change before the last
      - The previous round's RTL met the clock with 16 ps to spare. On this round's tree synthesis
-       finds the clock out of reach and then builds every path for the longer period. A run with
-       the period left free reaches 1,834 ps, 95 ps over. Its latest paths are the queue manager's
-       stage A to stage B (the ring sums beside this round's no-wait flag), the admission arbiter's
-       stage 2 class into the per-domain take counts, and the quota registers into the wait
-       engine's reserve hold. Each of these units met the clock when synthesized alone with the
-       default port budgets. The paths were not pipelined before the tree was handed on.
+       finds the clock out of reach and then builds every path for a longer period, so its path
+       report does not name the path that is too long. Six paths were shortened this round
+       (``syn/README.rst``, Results): admission's stage 2 into its per-class counters, the quota
+       registers into the wait engine's reserve hold, the queue manager's level compares, the
+       descriptor cache's execute buffer and the memory port's write FIFO, whose heads now sit in
+       flops, and the graph walk's room test, which set the free period of 1,915 ps. Each unit
+       changed meets the clock alone. No free-period run was made after the last change, so the path
+       that now keeps the clock out of reach is not known. The latest path of the last
+       ``make synth`` ends in the payload grant scheduler (``u_payload_mover.u_grant``), which was
+       not changed here, and in that run ``s_axi_wready_o`` misses its output budget by 268 ps.
    * - Line and branch coverage (``make coverage``)
      - 90% of lines and of branches, and every cover point of the test plan
      - not measured on this round's tree
