@@ -283,7 +283,7 @@ module aln_queue_mgr
     qm_pool_view_t pool;
     /* verilator lint_on UNUSEDSIGNAL */
     qm_stage_a_t a;
-    logic [31:0] pool_index;
+    aln_maddr_t pool_step;
     logic [16:0] queue_high_next;
     logic [32:0] ring_sum;
     aln_window_t [WindowsPerDomain-1:0] windows;
@@ -310,8 +310,14 @@ module aln_queue_mgr
     a.top_full = pool.top >= pool.capacity;
 
     unique case (a_q.op_class)
-      QM_ENQ, QM_POOL_POP, QM_RECV: pool_index = a_q.second ? pool.top : a.top_down;
-      default:                      pool_index = pool.top;
+      QM_ENQ, QM_POOL_POP, QM_RECV: begin
+        if (a_q.second) begin
+          pool_step = '0;
+        end else begin
+          pool_step = a_q.top_zero ? 36'h7_ffff_fff8 : 36'hf_ffff_fff8;
+        end
+      end
+      default: pool_step = '0;
     endcase
 
     b_d = '0;
@@ -323,7 +329,9 @@ module aln_queue_mgr
              : {ring_sum[32] ^ (ring.tail < ring.head), ring_sum[31:0]};
     b_d.slot_addr = a_q.list_desc ? a_q.link_addr :
         ring.ring_base[MemAddrWidth-1:0] + MemAddrWidth'({a_q.ring_index, 3'b000});
-    b_d.pool_addr = pool.base[MemAddrWidth-1:0] + MemAddrWidth'({pool_index, 3'b000});
+    // The slot below the top is base + 8 * top - 8, one three-input sum rather than a decrement
+    // followed by a sum. An empty pool gives the address of slot 2^32 - 1, as the decrement would.
+    b_d.pool_addr = pool.base[MemAddrWidth-1:0] + {1'b0, pool.top, 3'b000} + pool_step;
     b_d.occupancy_zero = a_q.list_desc ? list.count == '0 : ring.tail == ring.head;
     b_d.low_hit_pop = a.top_down < {16'd0, pool.low};
     b_d.high_ok_pop = a.top_down <= {16'd0, pool.high};
