@@ -162,6 +162,11 @@ pick, so that their adders stay off the pick path. A class in stage 1 cannot be 
 count is exact, and the terms of other classes are only ever counted high.
 
 The arbiter keeps the ready sources of each class counted apart by kind, per group and per class.
+Stage 1 compares the class and kind of all 1,152 sources with its pick anyway, and registers that
+match for stage 2, with the tags of a source set in the same cycle. Stage 2 then starts its source
+choice from flip-flops, and the grant's kind comes from the one-hot first source rather than from
+an index. This took the class compares off the path from stage 2 into the per-class counters,
+which had the least slack of the Large build in the previous round's ``make synth``.
 Stage 0 counts the takes in the table plus the picks in stages 1 and 2 that may grant one, and when
 that reaches the limit it offers a class only for its other commands. Stages 1 and 2 then mask the
 takes out of the group choice and the source choice. While the takes have room, a class is granted
@@ -202,7 +207,10 @@ quota entry of the domain. Without that rule a domain could park its whole quota
 and its own producer would then wait at admission until a waiter timed out. The per-domain counts
 take a park or an unpark a cycle after the decision, to keep them off the path of the pick. That is
 safe because the next park decision reads them two cycles after a commit at the earliest, and an
-unpark that shows a cycle late can only refuse a park that would have fitted.
+unpark that shows a cycle late can only refuse a park that would have fitted. The test of each
+domain's count against its quota is registered as well, from the count of the next cycle, because
+the reserve stage below sums it over every recorded source. A write of DOM_QUOTA therefore reaches
+the wait engine one cycle after the register changes.
 
 The descriptor cache hands operations to every execute unit through one queue, so an operation
 that its unit cannot take stops the others behind it. The graph unit takes at most four commands
@@ -869,30 +877,35 @@ Area
 
 The table gives the Large build by unit, as ``make area`` counts it on ASAP7 at the slow corner.
 That run synthesizes the engine as ``make synth`` does, but keeps each unit's border so that every
-cell can be counted to its unit. Areas include the RAM macros. The kept borders cost 4.6% more
-cells and 2.3% more area than the flat netlist of ``make synth`` (1,168,618 cells, 214,826
-flip-flops, 238,955 um2), which is the one that is timed.
+cell can be counted to its unit. Areas include the RAM macros. The run was made on this tree
+before its last change, which rewrote one sum in the queue manager's stage B. The kept borders cost
+4.9% more cells and 2.1% more area than the flat netlist of the ``make synth`` run on the same tree
+(1,188,822 cells, 225,201 flip-flops, 244,336 um2).
 
 ========================================  =========  ===========  =======  =========  =======
 Unit                                      Cells      Flip-flops   Macros   Area       Share
                                                                            (um2)
 ========================================  =========  ===========  =======  =========  =======
-Ordering table (``aln_order_table``)      245,098    27,108       14       36,567     15.0%
-Descriptor cache (``aln_desc_cache``)     139,260    24,786       14       34,739     14.2%
-Graph copy (``aln_graph_copy``)           76,485     17,054       77       32,937     13.5%
-Payload mover (``aln_payload_mover``)     172,093    32,579       23       32,184     13.2%
-Admission (``aln_admission``)             143,542    23,429       45       32,120     13.1%
-Core front end (``aln_core_fe``)          107,503    26,460       3        16,516     6.8%
-Registers (``aln_regs``)                  105,630    20,018       0        15,658     6.4%
-Memory port (``aln_mem_port``)            84,218     17,875       0        12,959     5.3%
-Queue manager (``aln_queue_mgr``)         63,079     11,150       11       12,062     4.9%
-Mesh adapter (``aln_mesh_adapter``)       35,133     8,175        14       8,368      3.4%
-Atomic sequencer (``aln_atomic_seq``)     30,326     4,390        10       6,695      2.7%
-Notification (``aln_notify``)             17,268     4,405        2        3,275      1.3%
-Cache maintenance (``aln_cache_maint``)   3,209      456          0        419        0.2%
-Top level and reset synchronizer          75         2            0        6          0.0%
-Engine (``aln_nma``)                      1,222,919  217,887      213      244,504    100.0%
+Ordering table (``aln_order_table``)      263,818    28,043       14       38,772     15.5%
+Descriptor cache (``aln_desc_cache``)     138,149    24,814       14       34,560     13.9%
+Payload mover (``aln_payload_mover``)     184,083    34,240       23       33,868     13.6%
+Graph copy (``aln_graph_copy``)           76,184     17,059       77       32,913     13.2%
+Admission (``aln_admission``)             142,912    25,468       45       32,375     13.0%
+Core front end (``aln_core_fe``)          107,716    26,460       3        16,568     6.6%
+Memory port (``aln_mem_port``)            104,500    22,506       0        16,220     6.5%
+Registers (``aln_regs``)                  75,783     20,018       0        12,742     5.1%
+Queue manager (``aln_queue_mgr``)         66,957     11,412       12       12,711     5.1%
+Mesh adapter (``aln_mesh_adapter``)       35,694     8,175        14       8,394      3.4%
+Atomic sequencer (``aln_atomic_seq``)     30,372     4,390        10       6,702      2.7%
+Notification (``aln_notify``)             17,333     4,405        2        3,276      1.3%
+Cache maintenance (``aln_cache_maint``)   3,076      456          0        414        0.2%
+Top level and reset synchronizer          76         2            0        6          0.0%
+Engine (``aln_nma``)                      1,246,653  227,448      214      249,523    100.0%
 ========================================  =========  ===========  =======  =========  =======
+
+With its borders kept, the engine misses the clock by 157 ps in that run, and synthesis does not
+find it out of reach. Its four latest paths all end in the queue manager's pool slot address
+(stage A to stage B), which the last change shortened.
 
 Large register arrays
 ---------------------
@@ -902,8 +915,9 @@ register-file macro that ``aln_ram_1r1w`` uses has one read port and one write p
 can move into it only if it is read at most once and written at most once in a cycle, and its
 reader can take the data one cycle after the address. It also cannot be reset as a whole.
 
-The Large build has four register arrays over 4,096 bits (counted from the flip-flops of ``make
-synth``). None of them is read only once a cycle, so none can move into a macro as the RTL stands.
+The Large build has six register arrays over 4,096 bits, listed by ``syn/unit_area.py --registers
+4096`` from the netlist of the last ``make synth``. None of them is read only once a cycle, so none
+can move into a macro as the RTL stands, and none was moved.
 
 =======================================  ======  ========================================================
 Array                                    Bits    Accesses in one cycle
@@ -919,7 +933,14 @@ Array                                    Bits    Accesses in one cycle
 ``aln_admission_arb.group_cnt_q``        7,344   Every counter is read each cycle by the pick, and
                                                  several can change at once.
 ``aln_admission_arb.class_q``            5,760   One write, but the class of every source is read
-                                                 each cycle to form the group bits.
+                                                 each cycle to form the stage 1 match.
+``aln_mem_issue.slot_after_q``           5,184   Every row drops the bits of the slots that issue in
+                                                 the cycle, and every row is read to find the slots
+                                                 that may issue.
+``aln_mem_issue.slot_q``                 4,248   One write (the slot that takes the compared access),
+                                                 but every slot's byte span is compared with the new
+                                                 access each cycle, beside the read of the issuing
+                                                 slot.
 =======================================  ======  ========================================================
 
 In the tag array the flip-flops alone take about 3,100 um2, 9% of the descriptor cache, against
