@@ -32,19 +32,20 @@ Missed targets
        than the link could take them was not traced before the tree was handed on.
    * - Clock, slow corner, Large (``make synth``)
      - 1,739 ps (575 MHz)
-     - missed by 1,104 ps in ``make synth`` (1,188,822 cells); 1,915 ps with the period left free
-       (``SYNTH_TRADEOFF=30``), one change before the last
-     - The previous round's RTL met the clock with 16 ps to spare. On this round's tree synthesis
-       finds the clock out of reach and then builds every path for a longer period, so its path
-       report does not name the path that is too long. Six paths were shortened this round
-       (``syn/README.rst``, Results): admission's stage 2 into its per-class counters, the quota
-       registers into the wait engine's reserve hold, the queue manager's level compares, the
-       descriptor cache's execute buffer and the memory port's write FIFO, whose heads now sit in
-       flops, and the graph walk's room test, which set the free period of 1,915 ps. Each unit
-       changed meets the clock alone. No free-period run was made after the last change, so the path
-       that now keeps the clock out of reach is not known. The latest path of the last
-       ``make synth`` ends in the payload grant scheduler (``u_payload_mover.u_grant``), which was
-       not changed here, and in that run ``s_axi_wready_o`` misses its output budget by 268 ps.
+     - missed by 1,068 ps in ``make synth`` (1,189,296 cells); missed by 157 ps in ``make area``,
+       which keeps the unit borders, one change before the last
+     - The previous round's RTL met the clock with 16 ps to spare. On this round's tree the flat
+       synthesis of ``make synth`` finds the clock out of reach and then builds every path for a
+       longer period, so its path report does not name the path that is too long. Seven paths were
+       shortened this round (``syn/README.rst``, Results): admission's stage 2 into its per-class
+       counters, the quota registers into the wait engine's reserve hold, the queue manager's level
+       compares and pool slot address, the descriptor cache's execute buffer and the memory port's
+       write FIFO, whose heads now sit in flops, and the graph walk's room test, which set a free
+       period of 1,915 ps (``SYNTH_TRADEOFF=30``). Each unit changed meets the clock alone. With the
+       unit borders kept, the miss before the last change was 157 ps, all of it on the pool slot
+       address that the last change shortened, but the flat build stays out of reach, and the path
+       that keeps it there is not known. No free-period run was made after the last change. In the
+       last ``make synth`` run ``s_axi_wready_o`` also misses its output budget by 214 ps.
    * - Line and branch coverage (``make coverage``)
      - 90% of lines and of branches, and every cover point of the test plan
      - not measured on this round's tree

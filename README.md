@@ -117,7 +117,7 @@ tree, each test from a random start state.
 | weighted shares 1:2:4:8 | within 5% | within 1.1% (Large), 0.1% (Small) | `perf_isolation_weights`, `_small` |
 | aggressor against victim p99 | at most 1.2 times solo | 1.03 times (Large), 0.88 times (Small) | `perf_isolation_aggressor`, `_small` |
 | payload rate | at least 85% of the link | 81.7% (Large, missed), 88.4% (Small) | `perf_payload`, `perf_payload_small` |
-| clock, slow corner, Large | 1,739 ps | missed by 1,104 ps (layout estimate, 1,188,822 cells); with the period left free, 1,915 ps before the last change (`SYNTH_TRADEOFF=30`) | `make synth` |
+| clock, slow corner, Large | 1,739 ps | missed by 1,068 ps (layout estimate, 1,189,296 cells); missed by 157 ps with unit borders kept (`make area`), one change before the last | `make synth` |
 | line and branch coverage | 90% | not measured on this tree; 96.4% lines and 97.8% branches in the previous round, from a run that failed (`doc/coverage.rst`) | `make coverage` |
 
 ## Status
