@@ -41,10 +41,12 @@ Missed targets
        counters, the quota registers into the wait engine's reserve hold, the queue manager's level
        compares and pool slot address, the descriptor cache's execute buffer and the memory port's
        write FIFO, whose heads now sit in flops, and the graph walk's room test, which set a free
-       period of 1,915 ps (``SYNTH_TRADEOFF=30``). Each unit changed meets the clock alone. With the
-       unit borders kept, the miss before the last change was 157 ps, all of it on the pool slot
-       address that the last change shortened, but the flat build stays out of reach, and the path
-       that keeps it there is not known. No free-period run was made after the last change. In the
+       period of 1,915 ps (``SYNTH_TRADEOFF=30``). The admission arbiter, wait engine, queue
+       manager and graph walk control meet the clock when synthesized alone, and the descriptor
+       cache and memory port were not synthesized alone. With the unit borders kept, the miss
+       before the last change was 157 ps, and its four latest paths ended in the pool slot address
+       that the last change shortened. The flat build stays out of reach, and the path that keeps
+       it there is not known. No free-period run was made after the last change. In the
        last ``make synth`` run ``s_axi_wready_o`` also misses its output budget by 214 ps.
    * - Line and branch coverage (``make coverage``)
      - 90% of lines and of branches, and every cover point of the test plan
