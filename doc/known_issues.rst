@@ -19,15 +19,22 @@ Missed targets
      - Reason
    * - Clock, slow corner, Large (``make synth``)
      - 1,739 ps (575 MHz)
-     - 1,834 ps with the period left free (1,127,816 cells); missed by 1,333 ps in ``make synth``,
-       1,197,141 cells
-     - The previous round's RTL met the clock with 16 ps to spare. On this round's tree synthesis
-       finds the clock out of reach and then builds every path for the longer period. A run with
-       the period left free reaches 1,834 ps, 95 ps over. Its latest paths are the queue manager's
-       stage A to stage B (the ring sums beside this round's no-wait flag), the admission arbiter's
-       stage 2 class into the per-domain take counts, and the quota registers into the wait
-       engine's reserve hold. Each of these units met the clock when synthesized alone with the
-       default port budgets. The paths were not pipelined before the tree was handed on.
+     - missed by 1,068 ps in ``make synth`` (1,189,296 cells); missed by 157 ps in ``make area``,
+       which keeps the unit borders, one change before the last
+     - The previous round's RTL met the clock with 16 ps to spare. On this round's tree the flat
+       synthesis of ``make synth`` finds the clock out of reach and then builds every path for a
+       longer period, so its path report does not name the path that is too long. Seven paths were
+       shortened this round (``syn/README.rst``, Results): admission's stage 2 into its per-class
+       counters, the quota registers into the wait engine's reserve hold, the queue manager's level
+       compares and pool slot address, the descriptor cache's execute buffer and the memory port's
+       write FIFO, whose heads now sit in flops, and the graph walk's room test, which set a free
+       period of 1,915 ps (``SYNTH_TRADEOFF=30``). The admission arbiter, wait engine, queue
+       manager and graph walk control meet the clock when synthesized alone, and the descriptor
+       cache and memory port were not synthesized alone. With the unit borders kept, the miss
+       before the last change was 157 ps, and its four latest paths ended in the pool slot address
+       that the last change shortened. The flat build stays out of reach, and the path that keeps
+       it there is not known. No free-period run was made after the last change. In the
+       last ``make synth`` run ``s_axi_wready_o`` also misses its output budget by 214 ps.
    * - Line and branch coverage (``make coverage``)
      - 90% of lines and of branches, and every cover point of the test plan
      - not measured on this round's tree
