@@ -36,10 +36,15 @@ Output (under ``build/coverage``)  Contents
 Tests and settings
 ------------------
 
-Every unit and ``top_*`` test of ``dv/tests.list`` runs, in the build that the list gives it. The
-``perf_*`` tests and ``top_hot_queue`` are left out. They measure the targets of
-``doc/targets.rst`` on 5 to 16 tiles, add little coverage and would take most of the time budget.
-Tests run with ``+verilator+seed+1`` from an all-zero state.
+``make coverage`` runs every unit test of ``dv/tests.list`` in both builds and every top-level test
+of the Small build, in the build that the list gives it, and it runs in CI. The long tests run only
+in ``make test``: the ``perf_*`` tests and ``top_hot_queue`` measure the targets of
+``doc/targets.rst`` on 5 to 16 tiles, and the random tests (``top_random_all_*``,
+``top_random_lists_*``) take 10 to 30 minutes each in Verilator. The top-level tests of the Large
+build are left out by default because a top-level model takes about 20 processor minutes to build
+(1,273 processor seconds for ``tb_top`` in the Small build), which would add a third model build to
+the CI run. ``COV_SET=all`` adds them, and ``COV_SET=unit`` runs the unit tests alone. Tests run
+with ``+verilator+seed+1`` from an all-zero state.
 
 The models are split into many small files (``--output-split``, no output groups), with one
 simulation thread and loops unrolled only up to four iterations. The engine is kept as a module of
