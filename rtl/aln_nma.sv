@@ -161,6 +161,7 @@ module aln_nma
   aln_gaddr_t                                           qm_watch_handle;
   aln_track_watch_t                                     ot_watch;
   aln_track_dep_t                                       qm_take_dep;
+  aln_entry_deps_t                                      qm_entry_deps;
   logic                                                 ot_fault_valid;
   aln_gaddr_t                                           ot_fault_handle;
   logic                                                 qm_req_valid;
@@ -503,6 +504,7 @@ module aln_nma
       .watch_handle_i     (qm_watch_handle),
       .watch_o            (ot_watch),
       .take_dep_i         (qm_take_dep),
+      .entry_deps_i       (qm_entry_deps),
       .queue_req_valid_i  (qm_req_valid),
       .queue_req_i        (qm_req),
       .queue_req_ready_o  (qm_req_ready),
@@ -607,6 +609,7 @@ module aln_nma
       .watch_handle_o   (qm_watch_handle),
       .watch_i          (ot_watch),
       .take_dep_o       (qm_take_dep),
+      .entry_deps_o     (qm_entry_deps),
       .move_valid_o     (queue_move_valid),
       .move_o           (queue_move),
       .move_ready_i     (queue_move_ready),

@@ -54,6 +54,7 @@ module aln_order_table
     input  aln_gaddr_t                                      watch_handle_i,
     output aln_track_watch_t                                watch_o,
     input  aln_track_dep_t                                  take_dep_i,
+    input  aln_entry_deps_t                                 entry_deps_i,
     input  logic                                            queue_req_valid_i,
     input  aln_mem_req_t                                    queue_req_i,
     output logic                                            queue_req_ready_o,
@@ -90,7 +91,8 @@ module aln_order_table
     EntParkReq  = 4'd8,
     EntParked   = 4'd9,
     EntWoken    = 4'd10,
-    EntComplete = 4'd11
+    EntComplete = 4'd11,
+    EntRefused  = 4'd12
   } ent_state_e;
 
 
@@ -116,7 +118,7 @@ module aln_order_table
 
   // State classes
   vec_t is_free, is_held, is_chain, is_exec, is_flight, is_await, is_second;
-  vec_t is_park_req, is_parked, is_woken, is_complete;
+  vec_t is_park_req, is_parked, is_woken, is_complete, is_refused;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
@@ -131,6 +133,7 @@ module aln_order_table
       is_parked[i]   = (state_q[i] == EntParked);
       is_woken[i]    = (state_q[i] == EntWoken);
       is_complete[i] = (state_q[i] == EntComplete);
+      is_refused[i]  = (state_q[i] == EntRefused);
     end
   end
 
@@ -516,6 +519,19 @@ module aln_order_table
       .idle_handle_o  (idle_handle_o)
   );
 
+  // Writes of its handle that the queue manager saw still out at a park decision, and whether one
+  // of them failed. Only queue operations have such a record.
+  vec_t queue_entry, park_open, park_doomed;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      queue_entry[i] = unit_of(opcode_q[i]) == UNIT_QUEUE;
+    end
+  end
+
+  assign park_open   = entry_deps_i.open & queue_entry;
+  assign park_doomed = entry_deps_i.doomed & queue_entry;
+
   // Entry state update
   always_comb begin
     state_d      = state_q;
@@ -575,14 +591,28 @@ module aln_order_table
       end
     end
 
+    // A refused park or a waiter that leaves without a wake was decided behind the writes in its
+    // record. Its result waits here until they are answered, and is MEM_ERROR when one failed,
+    // whatever the reason for the refusal.
+    for (int i = 0; i < Entries; i++) begin
+      if (is_refused[i] && !park_open[i]) begin
+        state_d[i] = EntComplete;
+        if (park_doomed[i]) begin
+          status_d[i] = ST_MEM_ERROR;
+        end
+      end
+    end
+
     // wait engine
     if (park_commit) begin
       if (park_accept) begin
         state_d[park_idx] = EntParked;
       end else begin
-        state_d[park_idx]   = EntComplete;
+        state_d[park_idx]   = park_open[park_idx] ? EntRefused : EntComplete;
         res_src_d[park_idx] = RES_NONE;
-        if (park_cancel) begin
+        if (park_doomed[park_idx]) begin
+          status_d[park_idx] = ST_MEM_ERROR;
+        end else if (park_cancel) begin
           status_d[park_idx] = ST_CANCELLED;
         end
         from_park_d[park_idx] = 1'b0;
@@ -592,8 +622,8 @@ module aln_order_table
       if (engine_wake) begin
         state_d[engine_idx] = EntWoken;
       end else begin
-        state_d[engine_idx]     = EntComplete;
-        status_d[engine_idx]    = engine_status;
+        state_d[engine_idx]     = park_open[engine_idx] ? EntRefused : EntComplete;
+        status_d[engine_idx]    = park_doomed[engine_idx] ? ST_MEM_ERROR : engine_status;
         res_src_d[engine_idx]   = RES_NONE;
         from_park_d[engine_idx] = 1'b1;
       end
@@ -729,6 +759,9 @@ module aln_order_table
   `ALN_COVER(SecondPhase_C, pick && pick_phase == PHASE_SECOND)
   `ALN_COVER(WakePhase_C, pick && pick_phase == PHASE_WAKE)
   `ALN_ASSERT(FireOnlyFromChain_A, fire |-> is_chain[fire_idx])
+  `ALN_ASSERT(RefusedOnlyQueue_A, (is_refused & ~queue_entry) == '0)
+  `ALN_COVER(RefusedHeld_C, is_refused != '0)
+  `ALN_COVER(RefusedDoomed_C, (is_refused & ~park_open & park_doomed) != '0)
 `endif
 
 endmodule

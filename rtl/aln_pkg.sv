@@ -225,6 +225,13 @@ package aln_pkg;
     logic                    unreserve;
   } aln_track_dep_t;
 
+  // Per ordering table entry, the tracked writes of its handle that were out at its last park or
+  // access in the queue manager: whether some are still out and whether one of them failed
+  typedef struct packed {
+    logic [OtEntries-1:0] open;
+    logic [OtEntries-1:0] doomed;
+  } aln_entry_deps_t;
+
   // Home grants one chunk of a payload to the sender
   typedef struct packed {
     aln_core_id_t             dst;

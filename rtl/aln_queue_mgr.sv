@@ -28,6 +28,7 @@ module aln_queue_mgr
     output aln_gaddr_t       watch_handle_o,
     input  aln_track_watch_t watch_i,
     output aln_track_dep_t   take_dep_o,
+    output aln_entry_deps_t  entry_deps_o,
 
     output logic           move_valid_o,
     output aln_move_t      move_o,
@@ -353,7 +354,8 @@ module aln_queue_mgr
       || c_done.release_token;
 
   // Tracked writes of the handle that are still out. The tracked done of the previous decision is
-  // being taken into the tracker in this cycle.
+  // being taken into the tracker in this cycle. A park records its set as well, because the table
+  // holds the completion of a refused park until that set has been answered.
   assign watch_handle_o = b_q.a.op.cmd.handle;
   assign take_now = done_valid_q && done_q.complete && done_q.track && !take_dep_q.no_write
       && decided_handle_q == b_q.a.op.cmd.handle;
@@ -364,12 +366,13 @@ module aln_queue_mgr
       .watch_i       (watch_i),
       .take_now_i    (take_now),
       .snapshot_o    (snapshot),
-      .record_i      (c_fire && c_answered_here),
+      .record_i      (c_fire && (c_answered_here || c_done.park)),
       .record_entry_i(b_q.a.op.entry),
       .rsp_entry_i   (aln_ot_idx_t'(mem_rsp_i.tag)),
       .rsp_doomed_o  (rsp_doomed),
       .done_entry_i  (rsp_done.entry),
-      .done_dep_o    (rsp_dep)
+      .done_dep_o    (rsp_dep),
+      .entry_deps_o  (entry_deps_o)
   );
 
   // Completions behind open writes of their handle. One made at the decision takes a slot without

@@ -5,7 +5,8 @@
 // response is then treated as failed, so the operation completes MEM_ERROR like one that ran after
 // the fault. The same snapshot goes to the tracker for a tracked write, whose result waits there.
 // When the response side completes an entry whose writes are still partly out, what is left of
-// the set goes to the tracker with the completion.
+// the set goes to the tracker with the completion. A park records its set too, and the ordering
+// table holds a refused park's completion until that set has been answered.
 module aln_queue_mgr_watch
   import aln_pkg::*;
 (
@@ -23,7 +24,9 @@ module aln_queue_mgr_watch
     output logic        rsp_doomed_o,
 
     input  aln_ot_idx_t    done_entry_i,
-    output aln_track_dep_t done_dep_o
+    output aln_track_dep_t done_dep_o,
+
+    output aln_entry_deps_t entry_deps_o
 );
 
   `include "aln_assert.svh"
@@ -73,6 +76,13 @@ module aln_queue_mgr_watch
         doomed_q[record_entry_i] <= snapshot_o.doomed;
       end
     end
+  end
+
+  always_comb begin
+    for (int e = 0; e < OtEntries; e++) begin
+      entry_deps_o.open[e] = open_q[e] != '0;
+    end
+    entry_deps_o.doomed = doomed_q;
   end
 
   assign rsp_doomed_o = doomed_q[rsp_entry_i] || (watch_i.answer && watch_i.answer_error

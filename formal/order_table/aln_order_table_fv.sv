@@ -126,6 +126,7 @@ module aln_order_table_fv
       .watch_handle_i     ('0),
       .watch_o            (),
       .take_dep_i         ('0),
+      .entry_deps_i       ('0),
       .queue_req_valid_i  (1'b0),
       .queue_req_i        ('0),
       .queue_req_ready_o  (),

@@ -106,6 +106,7 @@ module fv_queue_mgr
     .watch_handle_o    (),
     .watch_i           (watch),
     .take_dep_o        (),
+    .entry_deps_o      (),
     .move_valid_o      (move_valid),
     .move_o            (move),
     .move_ready_i      (1'b1),

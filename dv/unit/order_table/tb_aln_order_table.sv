@@ -144,6 +144,7 @@ module tb_aln_order_table;
       .watch_handle_i     ('0),
       .watch_o            (),
       .take_dep_i         ('0),
+      .entry_deps_i       ('0),
       .queue_req_valid_i  (queue_req_valid),
       .queue_req_i        (queue_req),
       .queue_req_ready_o  (queue_req_ready),

@@ -135,6 +135,7 @@ module tb_queue_mgr;
     .watch_handle_o    (watch_handle),
     .watch_i           (watch),
     .take_dep_o        (take_dep),
+    .entry_deps_o      (),
     .move_valid_o      (move_valid),
     .move_o            (move),
     .move_ready_i      (move_ready),
