@@ -367,6 +367,44 @@ package aln_review_tests_pkg;
     board.write_fault_strict = 1'b0;
   endtask
 
+  // Waiters behind a failing slot write at 400-cycle memory. The first DEQ_PTR that may wait parks
+  // and runs out of its budget while the write is out, and the second is refused a place by the
+  // ring's wait bound of one. Both complete MEM_ERROR once the write has failed.
+  task automatic test_fault_refused_wait();
+    aln_gaddr_t ring;
+    aln_cmd_rec put;
+    aln_cmd_rec take;
+    aln_cmd_rec waiter;
+    aln_cmd_rec refused;
+    board.write_fault_strict = 1'b1;
+    memory_latency(400);
+
+    ring = make_ring(1, 2, 1'b0, 8, 0, 1);
+    g_write_err[line_of(slot_of(ring, 0))] = 1'b1;
+    put = cmd(1, 0, OP_ENQ_PTR, ring, 64'h5401);
+    take = cmd(1, 0, OP_DEQ_PTR, ring);
+    waiter = cmd(1, 1, OP_DEQ_PTR, ring, '0, '0, '0, 0, 8);
+    refused = cmd(1, 2, OP_DEQ_PTR, ring, '0, '0, '0, 0, 8);
+    launch_async(put);
+    launch_async(take);
+    launch_async(waiter);
+    launch_async(refused);
+    wait_all_done();
+    g_write_err.delete();
+    expect_doomed(put, "fault_refused_wait failed slot write");
+    expect_doomed(take, "fault_refused_wait dequeue of the failed slot");
+    expect_doomed(waiter, "fault_refused_wait waiter out of budget behind the failed write");
+    expect_doomed(refused, "fault_refused_wait park refused by the wait bound");
+    $display("fault_refused_wait: waiter %0d and refused park %0d cycles after the failed write",
+             longint'(waiter.complete_time) - longint'(put.complete_time),
+             longint'(refused.complete_time) - longint'(put.complete_time));
+    run_sync(cmd(1, 3, OP_DESC_INVALIDATE, ring));
+    memory_latency(0);
+    void'(board.check_all("fault_refused_wait"));
+    board.records.delete();
+    board.write_fault_strict = 1'b0;
+  endtask
+
   // Tracked writes fill the tracker at 400-cycle memory. An ENQ_PTR whose slot write fails is then
   // answered by the queue manager, and a DEQ_PTR of the same core reads that slot without waiting.
   task automatic test_fault_tracker_full();
@@ -1711,7 +1749,8 @@ package aln_review_tests_pkg;
 
   class aln_review_group extends aln_test_group;
     virtual function bit owns(string name);
-      return name inside {"fault_late_decision", "fault_no_access", "fault_tracker_full",
+      return name inside {"fault_late_decision", "fault_no_access", "fault_refused_wait",
+                          "fault_tracker_full",
                           "fault_records", "fault_atomic_line", "graph_leftover_grant",
                           "graph_chunk_slverr",
                           "stray_data", "log_storm", "home_reset_tracked", "quota_tracked",
@@ -1723,6 +1762,7 @@ package aln_review_tests_pkg;
       case (name)
         "fault_late_decision": test_fault_late_decision();
         "fault_no_access": test_fault_no_access();
+        "fault_refused_wait": test_fault_refused_wait();
         "fault_tracker_full": test_fault_tracker_full();
         "fault_records": test_fault_records();
         "fault_atomic_line": test_fault_atomic_line();
