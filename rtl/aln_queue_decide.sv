@@ -137,9 +137,11 @@ module aln_queue_decide
       link = slot_word(cmd.operand0[GlobalAddrWidth-1:0], '0);
     end
 
+    // Result 1 carries the wait bound for a park and must not leak into a MEM_ERROR
     if (stage_i.a.faulted) begin
       done_o.complete = 1'b1;
       done_o.status   = ST_MEM_ERROR;
+      done_o.result1  = '0;
     end else if (stage_i.a.op_class == QM_BAD) begin
       done_o.complete = 1'b1;
       done_o.status = ST_BAD_OP;

@@ -369,13 +369,15 @@ package aln_review_tests_pkg;
 
   // Waiters behind a failing slot write at 400-cycle memory. The first DEQ_PTR that may wait parks
   // and runs out of its budget while the write is out, and the second is refused a place by the
-  // ring's wait bound of one. Both complete MEM_ERROR once the write has failed.
+  // ring's wait bound of one. Both complete MEM_ERROR once the write has failed, and so does a
+  // DEQ_PTR decided later on the faulted line. Each of them has zero result words.
   task automatic test_fault_refused_wait();
     aln_gaddr_t ring;
     aln_cmd_rec put;
     aln_cmd_rec take;
     aln_cmd_rec waiter;
     aln_cmd_rec refused;
+    aln_cmd_rec late;
     board.write_fault_strict = 1'b1;
     memory_latency(400);
 
@@ -395,6 +397,11 @@ package aln_review_tests_pkg;
     expect_doomed(take, "fault_refused_wait dequeue of the failed slot");
     expect_doomed(waiter, "fault_refused_wait waiter out of budget behind the failed write");
     expect_doomed(refused, "fault_refused_wait park refused by the wait bound");
+
+    // Decided on the faulted line, whose wait bound must not show in the result words
+    late = cmd(1, 4, OP_DEQ_PTR, ring);
+    run_sync(late);
+    expect_doomed(late, "fault_refused_wait dequeue on the faulted line");
     $display("fault_refused_wait: waiter %0d and refused park %0d cycles after the failed write",
              longint'(waiter.complete_time) - longint'(put.complete_time),
              longint'(refused.complete_time) - longint'(put.complete_time));
