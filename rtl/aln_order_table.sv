@@ -565,6 +565,19 @@ module aln_order_table
       xfer_bytes_d[move_done_i.entry] = move_done_i.bytes;
     end
 
+    // A refused park or a waiter that leaves without a wake was decided behind the writes in its
+    // record. Its result waits here until they are answered, and is MEM_ERROR when one failed,
+    // whatever the reason for the refusal. No done names such an entry, so this goes ahead of the
+    // dones to keep it off their path.
+    for (int i = 0; i < Entries; i++) begin
+      if (is_refused[i] && !park_open[i]) begin
+        state_d[i] = EntComplete;
+        if (park_doomed[i]) begin
+          status_d[i] = ST_MEM_ERROR;
+        end
+      end
+    end
+
     // dones, the lowest source first when two name one entry
     for (int s = DoneSources - 1; s >= 0; s--) begin
       if (done_ok[s]) begin
@@ -587,18 +600,6 @@ module aln_order_table
                                    ? EntSecond : EntAwait;
         end else if (done[s].release_token && is_exec[done[s].entry]) begin
           state_d[done[s].entry] = EntFlight;
-        end
-      end
-    end
-
-    // A refused park or a waiter that leaves without a wake was decided behind the writes in its
-    // record. Its result waits here until they are answered, and is MEM_ERROR when one failed,
-    // whatever the reason for the refusal.
-    for (int i = 0; i < Entries; i++) begin
-      if (is_refused[i] && !park_open[i]) begin
-        state_d[i] = EntComplete;
-        if (park_doomed[i]) begin
-          status_d[i] = ST_MEM_ERROR;
         end
       end
     end
