@@ -1152,7 +1152,9 @@ package aln_tb_pkg;
     // Enqueues that overlap in time publish in an order that no later result need reveal, so
     // the live slots are compared as a multiset, or with the pool where the ring shares its
     // buffers with one, and each stale slot must hold a value that the ring has held. Head,
-    // tail and every other byte are compared exactly.
+    // tail and every other byte are compared exactly. A ring faulted in the round has its line
+    // masked, but its slots are still compared this way when memory's head and tail agree with
+    // the model's, and byte by byte otherwise.
     function int compare_rings(string label, ref bit skip[aln_gaddr_t], input bit adopt = 1'b0);
       int failures;
       failures = 0;
@@ -1166,7 +1168,7 @@ package aln_tb_pkg;
         bit shared;
         if (adopt && faulted_since.exists(handle)) continue;
         earlier = failures;
-        if (no_compare.exists(handle)) continue;
+        if (adopt && no_compare.exists(handle)) continue;
         ring = aln_ring_desc_t'(rd_line(handle));
         for (int w = 0; w < WordsPerLine; w++) begin
           mem_line[64*w+:64] = mem_read64(handle + aln_gaddr_t'(8 * w));
