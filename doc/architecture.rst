@@ -417,6 +417,8 @@ Completion at the decision      with a set or a failed slot, handed to the track
 Access answered here            kept by entry in ``aln_queue_mgr_watch``, a failure in the set
                                 dooms the entry, and a set that is still open when the completion
                                 leaves the response side goes to the tracker with it
+Park                            kept by entry like an access, and read by the ordering table when
+                                the park is refused or the waiter leaves without a wake
 ==============================  ===================================================================
 
 A slot without a write counts as answered when it is taken and leaves as soon as its set has
@@ -435,6 +437,17 @@ of the handle is decided while the write is out, so every write is either watche
 next decision. With 16 slots and 100-cycle memory the Small build runs short of room on a hot
 queue, where ``make test TESTS=perf_hot_queue_small`` gives 7.4 cycles per enqueue against 7.0
 while such writes went untracked and released the token at the decision.
+
+The wait engine decides a park a few cycles after the decision stage, and it may refuse it for
+reasons that the queue manager cannot see (the home's limit, the domain's quota, a hold or a
+cancel). A refused park, or a waiter that times out or is cancelled, therefore goes to a state of
+its own in the ordering table while its recorded set is still open, and completes when the set
+has cleared, as MEM_ERROR with zero result words when a write of the set failed. The table reads
+two bits per entry from the watch (a write of the set still out, a write failed), so the hold
+takes no tracker slot and a full tracker does not change the outcome. For example, take an
+ENQ_PTR on an empty ring followed by two DEQ_PTRs without a wait budget. The second DEQ_PTR finds
+the ring empty while the ENQ_PTR's slot write is still out, and when that write fails it completes
+MEM_ERROR once the write has been answered, not EMPTY.
 
 The per-entry sets take 2,048 flops in Large (64 entries by 32 slots) and 256 in Small, and they
 clear as the tracker reports write responses.

@@ -1058,12 +1058,13 @@ make each case, and the row says where no test makes it.
      - A failed slot lingers after its result until the mark is made and the entry that held the
        handle's token at the mark has let it go. Every later holder reads the line after the mark,
        so no stall between the line read and the decision can miss the failure. A completed
-       DESC_INVALIDATE of the handle still ends the linger early.
+       DESC_INVALIDATE of the handle still ends the linger early. A park decided while the failed
+       slot lingers is recorded as failed, so a refusal of it completes MEM_ERROR.
      - ``order_track``, ``order_track_small`` and ``order_track_slow`` (random token holders, the
        watch checked in every decision against the holder at the mark, 126 failed writes held for
        a holder in ``order_track``). ``top_fault_late_decision``, ``top_fault_late_decision_small``
        decide an ENQ's publish over 64 cycles after the failed result, but no top-level test can
-       stall a decision on purpose.
+       stall a decision on purpose. No test parks an operation while a failed slot lingers.
    * - O7
      - A completion made at the decision without an access (EMPTY, FULL, DENIED, a list enqueue
        onto an empty list) while a write of the handle is out that then fails. Also a POOL_PUSH
@@ -1075,18 +1076,30 @@ make each case, and the row says where no test makes it.
        of them failed. The same holds for a read answered before the failing write: it reserves a
        slot at its decision, and its completion goes to the tracker with what is left of the set.
        The push case follows a failing read, which the specification (Errors) leaves as decided,
-       because a read stores nothing.
+       because a read stores nothing. An EMPTY or FULL that finds the queue or pool empty or full
+       parks, and the wait engine decides a few cycles later whether it may wait. The park records
+       its set in the watch like an access. When the wait engine refuses it, for whatever reason
+       (no wait budget, a wait bound of zero, the home's limit, the quota, a hold or a cancel), or
+       a waiter leaves without a wake (time-out or cancel), the ordering table keeps the entry in
+       a state of its own until the set has been answered. It then completes as decided, or
+       MEM_ERROR with zero result words when a write of the set failed. A decision on a faulted
+       line clears result 1, which otherwise carried the ring's wait bound into the MEM_ERROR.
      - ``order_track`` (completions without a write and on reservations), ``queue_mgr``,
        ``queue_mgr_small``, ``queue_mgr_room``, ``queue_mgr_room_small``,
        ``queue_mgr_room_mem_error`` (results from the tracker checked against the model, up to 265
-       such completions per run). The top-level
-       tests are ``top_fault_no_access`` and ``top_fault_no_access_small``.
+       such completions per run). At the top level ``top_fault_no_access`` and
+       ``top_fault_no_access_small`` decide an EMPTY and a FULL without a wait budget behind a
+       failing slot write, and ``top_fault_refused_wait`` and ``top_fault_refused_wait_small`` a
+       waiter that runs out of its budget while the write is out, a park refused by the ring's
+       wait bound and a DEQ_PTR on the faulted line of a ring whose wait bound is one. No test
+       refuses such a park by the home's limit, a quota or a hold, or cancels it.
    * - O8
      - The tracker is full, so an ENQ_PTR's slot write is not tracked, and it fails.
      - medium
      - A write that finds no room keeps the handle's token until it is answered and writes its
        line from the response, with the fault when it fails. No later operation of the handle is
-       decided while it is out. The engine's own writes take the same path.
+       decided while it is out. The engine's own writes take the same path. The hold of a refused
+       park (row O7) takes no tracker slot, so a full tracker does not change its outcome.
      - ``queue_mgr_room``, ``queue_mgr_room_small``, ``queue_mgr_list_room``,
        ``queue_mgr_room_mem_error`` (room hidden in 40% of the cycles), ``top_fault_tracker_full``,
        ``top_fault_tracker_full_small``, ``perf_hot_queue_small``
@@ -1095,7 +1108,9 @@ make each case, and the row says where no test makes it.
      - A doomed read is reported like a failed one.
      - low
      - A doomed response completes MEM_ERROR without an error record, because memory answered it
-       and the failing write has logged its own.
+       and the failing write has logged its own. A refused park or a waiter that completes
+       MEM_ERROR behind a failed write (row O7) logs nothing either, because the table completes
+       it without the error port.
      - ``queue_mgr_mem_error``, ``queue_mgr_room_mem_error`` (a MEM_ERROR completion without a
        failure of its own must log nothing, 2,169 and 2,309 of them), ``order_track`` (a doomed
        result logs nothing). The top-level tests are ``top_fault_records`` and

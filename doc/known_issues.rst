@@ -59,14 +59,6 @@ Failing tests
      - Reason
    * - ``perf_payload``
      - Missed target, above.
-   * - ``top_fault_no_access``, ``top_fault_no_access_small``
-     - A ring's EMPTY and FULL completions decided behind a structure write of their handle that
-       then fails complete as decided instead of MEM_ERROR (row O7). They are park requests that
-       the wait engine refuses, and the table completes a refused park without the tracker. A fix
-       that sent parks sure to be refused through the tracker passed this test and the unit
-       benches, but made ``top_random_all_s1`` and ``top_random_all_s5`` find a ring slot in memory
-       that differs from the model, so it was taken back. The list, pool and DENIED cases of the
-       test complete MEM_ERROR as specified.
    * - ``top_random_all_s5``
      - A seed added this round. In round 3 a ring ENQ_PTR decided behind a failing slot write of
        its handle completes MEM_ERROR and its own slot write stays in memory, as the specification
@@ -139,6 +131,13 @@ Weaknesses
   tracker's room to zero, so they see every write keep its token and no completion wait in the
   tracker. Their watch shows no open write for the same reason, and a faulted handle's checks cover
   its own operations only.
+- A refused park behind a failing write (row O7) is tested at the top level without a wait budget,
+  with a wait bound that is full and with a waiter that runs out of its budget. A refusal by the
+  home's limit, a quota or a hold, and a cancel, take the same path in the ordering table but no
+  test makes them behind a failing write. The ordering table's unit bench and proofs tie the queue
+  manager's per-entry record to zero, so the hold of a refused park is checked only by the
+  top-level tests. A waiter whose recorded write fails after it parked stays parked until it is
+  woken, runs out of its budget or is cancelled, and completes MEM_ERROR only then.
 - A write that finds the tracker without room keeps its handle's token until it is answered (row
   O8). In the Small build, with 16 slots and 100-cycle memory, this costs the hot queue
   ``perf_hot_queue_small`` 7.4 cycles per enqueue, where it took 7.0 while such writes went

@@ -256,6 +256,11 @@ top_fault_atomic         A STACK_PUSH whose node write fails, then FETCH_ADD, CA
                          after the failing push and some first k of the later atomics, and all of
                          them at 300-cycle memory, where each is decided while the failing write is
                          out.
+top_fault_refused_wait   An ENQ_PTR whose slot write fails at 400-cycle memory and a DEQ_PTR of its
+                         slot, then two DEQ_PTRs with a wait budget on a ring with a wait bound of
+                         one. The first parks and runs out of its budget while the write is out,
+                         the second is refused a place. Both, and a DEQ_PTR decided afterwards on
+                         the faulted line, must complete MEM_ERROR with zero result words.
 top_graph_maint          GRAPH_WRITEBACK and GRAPH_INVALIDATE from each tile on a graph of four
                          objects (a cycle, a self-loop, a shared child, an object across three
                          lines, two objects in one line) with an unreachable object beside it.
@@ -369,7 +374,11 @@ pool array below top are therefore compared as a multiset, and an entry at or ab
 buffer that the pool held at some time. Ring slots are treated the same way, because enqueues that
 overlap in time publish in an order that no later dequeue need reveal. The live slots between head
 and tail are compared as a multiset, and every other slot must hold a value that the ring has held.
-Tops, heads, tails and every other byte are compared exactly.
+Tops, heads, tails and every other byte are compared exactly. This holds for a ring faulted in the
+round as well, whose line the model masks, as long as memory's head and tail equal the model's. Its
+slots are compared byte by byte otherwise. For example, ``top_random_all_s1`` has three ENQ_PTRs
+from three cores within four cycles on a ring whose slot write fails later in the round, and memory
+holds their values in another order than the model chose.
 
 A payload ring holds its buffers in its slots and its embedded pool together. When two enqueues
 publish in the other order than the model chose and a later DEQ then fails on its destination,
