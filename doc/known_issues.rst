@@ -65,7 +65,8 @@ Failing tests
        (Errors) states, but the scoreboard's search chose the form of that operation that drops
        its change, so the memory compare finds the slot word (0x2e) where the model has 0. This is
        a fault of the test's search, which lets each later operation keep or drop its change
-       without checking the choice against memory. It was not fixed.
+       without checking the choice against memory. It was not fixed. With refused parks held
+       behind their writes (row O7) the test stops at the same byte of the same round.
    * - ``top_random_all_s6_small``
      - A fault of the test's stimulus, not of the design. Every round is scored and the memory
        compare passes, but this seed issues DESC_INVALIDATE only once in the run (sync), so the
