@@ -1095,7 +1095,7 @@ make each case, and the row says where no test makes it.
        refuses such a park by the home's limit, a quota or a hold, or cancels it. With the hold
        in place, ``make test`` passed these four, ``top_fault_cases`` and its Small form, every
        ``order_table`` and ``queue_mgr`` unit test, ``top_random_all`` seeds 1 to 4 and 6 of the
-       Large build and 1 to 4 of the Small build, ``top_random_lists_s1``, ``perf_hot_queue`` (7.0
+       Large build and all six of the Small build, ``top_random_lists_s1``, ``perf_hot_queue`` (7.0
        cycles per enqueue) and ``perf_hot_queue_small`` (7.4), and ``top_random_all_s5`` stopped
        at its listed difference.
    * - O8
