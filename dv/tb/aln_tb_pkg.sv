@@ -1358,7 +1358,8 @@ package aln_tb_pkg;
   // many commands, because a move costs time in proportion to them (work_budget is moves times
   // commands). Four moves per command are always allowed, so that a long history in one order
   // (thousands of commands on one ring) can still be decided. States that led nowhere are kept as 64-bit hashes, at most dead_limit of them. A
-  // handle that runs out of moves fails as undecided.
+  // handle that runs out of moves fails as undecided. On a ring faulted during the search, an
+  // order must also leave every slot as memory holds it.
   class aln_scoreboard;
     aln_ref_model model;
     aln_cmd_rec records[$];
@@ -1372,6 +1373,7 @@ package aln_tb_pkg;
     int checked;
     int outcome_count[string];
     int wakes;
+    int rejected;
     // The rule that every operation decided behind a failing structure write completes
     // MEM_ERROR, EMPTY and FULL and second phases included
     bit write_fault_strict;
@@ -1479,6 +1481,7 @@ package aln_tb_pkg;
       bit dead[longint unsigned];
       int deepest;
       int depth_resolved;
+      int dropped;
       aln_move_kind_e deepest_kind[$];
       int deepest_arg[$];
       bit deepest_resolved[$];
@@ -1547,6 +1550,17 @@ package aln_tb_pkg;
           end
         end
 
+        // A masked ring's slots are compared exactly with memory at the end, and operations
+        // decided before its fault showed may keep or drop their slot writes. An order whose
+        // slots differ from memory is dropped here, and the search goes on past it.
+        if (all_resolved(top) && top.fault_end != 0 && !slots_match(handle)) begin
+          rejected++;
+          dropped++;
+          void'(frames.pop_back());
+          model.undo_to(top.mark);
+          continue;
+        end
+
         if (all_resolved(top)) begin
           // The replay builds frames, and every new object draws from this thread's random
           // state, so that state is put back to keep the stimulus the same as without the option
@@ -1610,9 +1624,27 @@ package aln_tb_pkg;
       end
       note_steps(steps);
       show_failure(handle, cmds, deepest_kind, deepest_arg, deepest_resolved);
-      tb_error($sformatf("%s: no legal order explains the completions on handle %h", label,
-                         handle));
+      tb_error($sformatf("%s: no legal order explains the completions on handle %h%s", label,
+                         handle, dropped > 0
+                         ? $sformatf(" (%0d orders left its slots unlike memory)", dropped) : ""));
       return 1;
+    endfunction
+
+    // Every slot of a masked ring against memory, as compare_memory sees them
+    function bit slots_match(aln_gaddr_t handle);
+      aln_ring_desc_t ring;
+      aln_gaddr_t addr;
+      if (!model.no_compare.exists(handle)) return 1'b1;
+      ring = aln_ring_desc_t'(model.rd_line(handle));
+      if (!model.ring_ok(ring)) return 1'b1;
+      for (int i = 0; i < (1 << ring.slots_log2) && i < 4096; i++) begin
+        for (int b = 0; b < 8; b++) begin
+          addr = model.slot_addr(ring, 32'(i)) + aln_gaddr_t'(b);
+          if (!model.image.exists(addr) || model.no_compare.exists(addr)) continue;
+          if (mem_byte(addr) != model.image[addr]) return 1'b0;
+        end
+      end
+      return 1'b1;
     endfunction
 
     function void note_steps(int steps);
@@ -1705,6 +1737,12 @@ package aln_tb_pkg;
       if (model.ring_walk_ok(ring)) begin
         for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
           hash = mix(hash, model.rd64(model.slot_addr(ring, i)));
+        end
+      end
+      // Stale slots count as well where the end of the search compares them with memory
+      if (frame.fault_end != 0 && model.ring_ok(ring) && model.no_compare.exists(handle)) begin
+        for (int i = 0; i < (1 << ring.slots_log2) && i < 4096; i++) begin
+          hash = mix(hash, model.rd64(model.slot_addr(ring, 32'(i))));
         end
       end
       if (ok && model.pool_walk_ok(top, capacity)) begin
@@ -2053,6 +2091,7 @@ package aln_tb_pkg;
     function void report();
       $display("scoreboard: %0d commands checked, %0d wakes, %0d search moves (%0d on one handle)",
                checked, wakes, total_steps, largest_steps);
+      if (rejected > 0) $display("  orders dropped on a ring's slots in memory: %0d", rejected);
       foreach (outcome_count[name]) $display("  %s: %0d", name, outcome_count[name]);
     endfunction
   endclass
