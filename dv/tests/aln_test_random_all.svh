@@ -549,7 +549,8 @@
   // One operation of a core on one home, with its follow-up where a core owns a buffer or node.
   // A core has one sync slot, so an operation that runs beside the core's next ones is async
   // throughout.
-  task automatic ra_operation(int tile, int core, int home, bit concurrent);
+  task automatic ra_operation(int tile, int core, int home, bit concurrent, int forced = -1,
+                              int forced_variant = 0);
     int lengths[7] = '{4, 5, 64, 100, 512, 1000, 2048};
     int weights[28] = '{5, 4, 3, 3, 3, 3, 3, 3, 6, 5, 5, 5, 3, 3, 3, 3, 2, 2, 1, 2, 2, 1, 1, 1,
                         4, 4, 3, 3};
@@ -565,23 +566,31 @@
     if (!ra_lists) for (int i = 24; i < 28; i++) weights[i] = 0;
     total = 0;
     foreach (weights[i]) total += weights[i];
-    pick = $urandom_range(total - 1);
-    foreach (weights[i]) begin
-      if (pick < weights[i]) begin
-        pick = i;
-        break;
+    if (forced >= 0) begin
+      pick = forced;
+    end else begin
+      pick = $urandom_range(total - 1);
+      foreach (weights[i]) begin
+        if (pick < weights[i]) begin
+          pick = i;
+          break;
+        end
+        pick -= weights[i];
       end
-      pick -= weights[i];
     end
     // Variants of a pick, so that each class is issued both sync and async
-    unique case (pick)
-      16, 17, 19: variant = $urandom_range(1);
-      23: variant = ra_tried.exists("23.2 sync") && ra_tried.exists("23.2 async")
-                    ? $urandom_range(2) : 2;
-      default: variant = 0;
-    endcase
+    if (forced >= 0) begin
+      variant = forced_variant;
+    end else begin
+      unique case (pick)
+        16, 17, 19: variant = $urandom_range(1);
+        23: variant = ra_tried.exists("23.2 sync") && ra_tried.exists("23.2 async")
+                      ? $urandom_range(2) : 2;
+        default: variant = 0;
+      endcase
+    end
     key = $sformatf("%0d.%0d", pick, variant);
-    async = ra_choose_async(key, concurrent);
+    async = (forced >= 0) ? concurrent : ra_choose_async(key, concurrent);
     key = {key, async ? " async" : " sync"};
     unique case (pick)
       0: rec = cmd(tile, core, OP_FETCH_ADD, ra_counter[home], 64'($urandom_range(9, 1)),
@@ -1161,11 +1170,8 @@
     end
   endtask
 
-  // Every class with its sync and async counts, outcomes and payload lengths, then the reach
-  // checks: each class issued both ways, payloads of several lengths, every core busy, errors
-  // injected on reads and writes and the lone reset made
-  function automatic void ra_report();
-    string required[$];
+  // Classes that every run must issue both sync and async
+  function automatic void ra_required(output string required[$]);
     required = '{"OP_FETCH_ADD", "OP_CAS", "OP_SEM_WAIT", "OP_SEM_POST", "OP_STACK_PUSH",
                  "OP_STACK_POP", "OP_LIST_ENQ", "OP_LIST_DEQ", "OP_ENQ ring", "OP_DEQ ring",
                  "OP_ENQ_PTR ring", "OP_DEQ_PTR ring", "OP_POOL_POP", "OP_POOL_PUSH",
@@ -1180,6 +1186,124 @@
       required.push_back("OP_ENQ_PTR list");
       required.push_back("OP_DEQ_PTR list");
     end
+  endfunction
+
+  function automatic int ra_issued_way(string name, bit async);
+    int async_count;
+    if (!ra_issued.exists(name)) return 0;
+    async_count = ra_async.exists(name) ? ra_async[name] : 0;
+    return async ? async_count : ra_issued[name] - async_count;
+  endfunction
+
+  // Picks and variants that issue a class. A buffer is first put in the ring before one is taken
+  // to be returned, and one is first returned to the ring's pool before one is popped to be
+  // published.
+  function automatic void ra_picks_of(string name, output int picks[$], output int variants[$]);
+    picks = '{};
+    variants = '{};
+    case (name)
+      "OP_FETCH_ADD": picks = '{0};
+      "OP_CAS": picks = '{1};
+      "OP_SEM_WAIT": picks = '{2};
+      "OP_SEM_POST": picks = '{3};
+      "OP_STACK_PUSH": picks = '{4};
+      "OP_STACK_POP": picks = '{5};
+      "OP_LIST_ENQ": picks = '{6};
+      "OP_LIST_DEQ": picks = '{7};
+      "OP_ENQ ring": picks = '{8};
+      "OP_DEQ ring": picks = '{9};
+      "OP_ENQ_PTR ring": picks = '{10};
+      "OP_DEQ_PTR ring": picks = '{11};
+      "OP_POOL_POP": picks = '{12};
+      "OP_POOL_PUSH": picks = '{13};
+      "OP_POOL_POP of a queue buffer": picks = '{14};
+      "OP_ENQ_PTR ring publishing a popped buffer": picks = '{15, 14};
+      "OP_DEQ_PTR ring taking a buffer": picks = '{15};
+      "OP_POOL_PUSH returning a buffer": picks = '{14, 15};
+      "OP_GRAPH_COPY": picks = '{16};
+      "OP_GRAPH_COPY flushing": begin
+        picks = '{16};
+        variants = '{1};
+      end
+      "OP_GRAPH_WRITEBACK": begin
+        picks = '{17};
+        variants = '{1};
+      end
+      "OP_GRAPH_INVALIDATE": picks = '{17};
+      "OP_RANGE_WRITEBACK": begin
+        picks = '{19};
+        variants = '{1};
+      end
+      "OP_RANGE_INVALIDATE": picks = '{19};
+      "OP_DESC_FLUSH": picks = '{20};
+      "OP_DESC_INVALIDATE": picks = '{21};
+      "OP_FLUSH_ALL": picks = '{22};
+      "unknown opcode": begin
+        picks = '{23};
+        variants = '{2};
+      end
+      "OP_ENQ list": picks = '{24};
+      "OP_DEQ list": picks = '{25};
+      "OP_ENQ_PTR list": picks = '{26};
+      "OP_DEQ_PTR list": picks = '{27};
+      default: ;
+    endcase
+    while (variants.size() < picks.size()) variants.push_back(0);
+  endfunction
+
+  // A last round, only where the draws left a class without a sync or an async issue. Each such
+  // class is issued that way from a random core, up to eight times until it counts, with no
+  // errors injected on shared structures.
+  task automatic ra_fill_reach(int round);
+    string required[$];
+    string label;
+    bit any;
+    label = $sformatf("random_all round %0d", round);
+    ra_required(required);
+    ra_error_round = 1'b0;
+    ra_round = round;
+    any = 1'b0;
+    foreach (required[i]) begin
+      int picks[$];
+      int variants[$];
+      ra_picks_of(required[i], picks, variants);
+      if (picks.size() == 0) tb_error($sformatf("random_all: no pick issues %s", required[i]));
+      for (int way = 0; way < 2; way++) begin
+        for (int attempt = 0; attempt < 8 && picks.size() > 0
+             && ra_issued_way(required[i], way) == 0; attempt++) begin
+          int tile;
+          int core;
+          int home;
+          if (!any) $display("%s issues what the draws left out", label);
+          any = 1'b1;
+          tile = $urandom_range(g_num_tiles - 1);
+          core = $urandom_range(LocalCores - 1);
+          foreach (picks[p]) begin
+            home = ra_pick_home();
+            ra_core_ops[ra_key(tile, core)]++;
+            ra_live++;
+            ra_involving[tile]++;
+            ra_involving[home]++;
+            ra_operation(tile, core, home, way == 1, picks[p], variants[p]);
+            ra_involving[tile]--;
+            ra_involving[home]--;
+            ra_live--;
+          end
+        end
+      end
+    end
+    if (!any) return;
+    ra_stamp($sformatf("%s traffic", label));
+    ra_settle(label);
+    ra_stamp($sformatf("%s checked", label));
+  endtask
+
+  // Every class with its sync and async counts, outcomes and payload lengths, then the reach
+  // checks: each class issued both ways, payloads of several lengths, every core busy, errors
+  // injected on reads and writes and the lone reset made
+  function automatic void ra_report();
+    string required[$];
+    ra_required(required);
     $display("random_all reach, seed %0d:", g_seed);
     foreach (ra_issued[name]) begin
       string line;
@@ -1305,6 +1429,7 @@
       ra_settle(label);
       ra_stamp($sformatf("%s checked", label));
     end
+    ra_fill_reach(rounds);
     ra_watching = 1'b0;
 
     // Every line back in memory, then the image compared
