@@ -1209,9 +1209,10 @@ package aln_tb_pkg;
             failures++;
           end
         end
+        // Stale slots are taken too, because a ring that faults later is compared exactly
         if (adopt && failures == earlier) begin
-          for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
-            wr64(slot_addr(ring, i), mem_read64(slot_addr(ring, i)));
+          for (int i = 0; i < slots; i++) begin
+            wr64(slot_addr(ring, 32'(i)), mem_read64(slot_addr(ring, 32'(i))));
           end
         end
       end
@@ -1624,10 +1625,26 @@ package aln_tb_pkg;
       end
       note_steps(steps);
       show_failure(handle, cmds, deepest_kind, deepest_arg, deepest_resolved);
+      if (dropped > 0) show_slots(handle);
       tb_error($sformatf("%s: no legal order explains the completions on handle %h%s", label,
                          handle, dropped > 0
                          ? $sformatf(" (%0d orders left its slots unlike memory)", dropped) : ""));
       return 1;
+    endfunction
+
+    // Slots that memory holds otherwise than the model before the commands
+    function void show_slots(aln_gaddr_t handle);
+      aln_ring_desc_t ring;
+      aln_gaddr_t addr;
+      if (g_quiet) return;
+      ring = aln_ring_desc_t'(model.rd_line(handle));
+      if (!model.ring_ok(ring)) return;
+      $display("  slots in memory unlike the model before these commands:");
+      for (int i = 0; i < (1 << ring.slots_log2) && i < 4096; i++) begin
+        addr = model.slot_addr(ring, 32'(i));
+        if (mem_read64(addr) == model.rd64(addr)) continue;
+        $display("    slot %0d: memory %h, model %h", i, mem_read64(addr), model.rd64(addr));
+      end
     endfunction
 
     // Every slot of a masked ring against memory, as compare_memory sees them
