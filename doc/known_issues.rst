@@ -118,7 +118,12 @@ Weaknesses
   only its reach check (above). ``top_random_all_s3`` passed once a fault of the model was fixed
   (a DEQ that failed on its destination), and ``top_random_all_s1`` passed in 1,339 s after a
   first run had stopped at the 2,400-second limit. The seeds 5 and 6 of both builds have not run in
-  Verilator.
+  Verilator, and neither has the test since its last round and the scoreboard's slot check were
+  added. A build of the Small three-tile model with the settings of ``make coverage`` had compiled
+  110 of its 252 files after 50 minutes on the loaded machine and was stopped.
+- The random test's last round runs only where the draws left a class without a sync or an async
+  issue. It issues each such class alone from a random core, not beside other traffic, so it adds
+  the missing way of issue but none of the overlap of the earlier rounds.
 - Every access of the memory port issues one cycle later than before its pick stage was added.
 - The take limit of a domain keeps one take entry in all for the other active domains, not one
   each or a weighted part (row T4), so the victims of several domains without a quota share that
@@ -163,6 +168,11 @@ Weaknesses
   specification (Errors) in three ways: it takes the failing write into account for only 64
   cycles after its result, checks no result words of a MEM_ERROR, and lets each later operation
   either keep or drop its changes, where the specification keeps the changes of a prefix of them.
+  On a ring that faults during a check, an order must leave every slot as memory holds it, so the
+  choice is held to memory for slot writes. It is not for changes to the line, which the fault
+  masks, nor for pool entries, which a faulted pool checks only against the values it has held.
+  The slots are read once the last completion of the check has been seen, so a slot write that
+  landed after its own MEM_ERROR completion would fail the check. No run showed one.
   ``top_fault_atomic`` checks the rule for atomics by hand. A DEQ that fails on its
   destination leaves the command's whole length unchecked there, because its results do not name
   the element it took.

@@ -362,6 +362,14 @@ top_backpressure         Every port model slow at once: memory, core and L2 read
                          DEQ_PTR, with some sync DEQs, all scored. Two crossed GRAPH_COPYs of
                          48-object chains with the flush bit then run on the same slow ports and are
                          checked isomorphic.
+top_random_all_sN        Three tiles, seeds 1 to 6 of each build. Every core runs six rounds of six
+                         random commands of every class, sync and async, on shared structures of
+                         all homes. Ring slots, a pool array and payload buffers fail in every
+                         other round, ENQ sources and DEQ destinations at random, and one tile's
+                         engine is reset alone. Each round is scored and memory is compared. A last round runs only where the draws left a
+                         class without a sync or an async issue, and issues it that way. Every
+                         class must then have been issued both ways.
+top_random_lists_sN      The same with list queues of the queue manager in the mix.
 =======================  ==============================================================================
 
 Concurrent pushes to one pool can take either order, and no result shows which. The entries of a
@@ -380,6 +388,15 @@ below top as one multiset, and each live slot must hold a value that the ring ha
 A dequeue with a wait budget may take its first phase before the enqueue that later wakes it, so
 the scoreboard orders an enqueue before the dequeue that received its value only when the dequeue
 could not wait.
+
+Operations decided behind a failing access before the handle showed as faulted keep their own
+changes, and results do not always tell which operations those were. When a ring becomes faulted
+during a check, its line is masked and its slots are compared exactly, so the search accepts an
+order only if it leaves every slot of the ring as memory holds it, and otherwise backtracks. For
+example, an ENQ_PTR that completes MEM_ERROR behind a failing slot write may or may not have
+written its own slot, and memory decides which. Between the rounds of the random test, every slot
+of a ring that passed its compare is taken from memory, stale ones included, so that a ring that
+faults in a later round starts from what memory holds.
 
 Error coverage
 --------------
