@@ -1483,6 +1483,7 @@ package aln_tb_pkg;
       int deepest;
       int depth_resolved;
       int dropped;
+      int first_drop;
       aln_move_kind_e deepest_kind[$];
       int deepest_arg[$];
       bit deepest_resolved[$];
@@ -1556,7 +1557,7 @@ package aln_tb_pkg;
         // slots differ from memory is dropped here, and the search goes on past it.
         if (all_resolved(top) && top.fault_end != 0 && !slots_match(handle)) begin
           rejected++;
-          dropped++;
+          if (dropped++ == 0) first_drop = steps;
           void'(frames.pop_back());
           model.undo_to(top.mark);
           continue;
@@ -1592,13 +1593,18 @@ package aln_tb_pkg;
           return 0;
         end
         steps++;
+        // Once an order has failed on the slots, the search gets a short budget of its own,
+        // because a slot that no order explains would otherwise cost the whole budget
         if (steps > search_budget
-            || (steps > 4 * total && longint'(steps) * longint'(total) > work_budget)) begin
+            || (steps > 4 * total && longint'(steps) * longint'(total) > work_budget)
+            || (dropped > 0 && steps - first_drop > 4 * total + 1000)) begin
           note_steps(steps);
           model.undo_to(frames[0].mark);
           show_failure(handle, cmds, deepest_kind, deepest_arg, deepest_resolved);
-          tb_error($sformatf("%s: no decision on handle %h after %0d steps (%0d commands)", label,
-                             handle, steps, total));
+          if (dropped > 0) show_slots(handle);
+          tb_error($sformatf({"%s: no decision on handle %h after %0d steps (%0d commands, ",
+                              "%0d orders left its slots unlike memory)"}, label, handle, steps,
+                             total, dropped));
           return 1;
         end
         progress = 1'b0;
