@@ -67,26 +67,22 @@ Failing tests
        benches, but made ``top_random_all_s1`` and ``top_random_all_s5`` find a ring slot in memory
        that differs from the model, so it was taken back. The list, pool and DENIED cases of the
        test complete MEM_ERROR as specified.
-   * - ``top_random_all_s5``
-     - A seed added this round. In round 3 a ring ENQ_PTR decided behind a failing slot write of
-       its handle completes MEM_ERROR and its own slot write stays in memory, as the specification
-       (Errors) states, but the scoreboard's search chose the form of that operation that drops
-       its change, so the memory compare finds the slot word (0x2e) where the model has 0. This is
-       a fault of the test's search, which lets each later operation keep or drop its change
-       without checking the choice against memory. It was not fixed.
+   * - ``top_random_all_s2``
+     - A design failure of row O7, as in ``top_fault_no_access``. In round 1 an ENQ_PTR (tile 0,
+       core 4) on the pointer ring of tile 1, which holds one element, fails its slot write and
+       completes MEM_ERROR. Two DEQ_PTRs launched beside it complete MEM_ERROR, and a third one
+       (tile 0, core 6), launched 142 cycles after the ENQ_PTR and before its completion,
+       completes EMPTY. It can only be EMPTY after both elements have left, so it was decided
+       behind the failing write and must complete MEM_ERROR. The seed's stimulus reached this
+       case once the scoreboard's search changed, because the search draws from the test's random
+       state.
    * - ``top_random_all_s6_small``
-     - A fault of the test's stimulus, not of the design. Every round is scored and the memory
-       compare passes, but this seed issues DESC_INVALIDATE only once in the run (sync), so the
-       reach check that every class is issued both sync and async fails. DESC_INVALIDATE is
-       drawn with weight 1 of 72 and only in rounds without errors on shared structures. A larger
-       weight would change the stimulus of every seed. It passed in one run of the merged tree,
-       whose timing differs.
-   * - ``top_random_lists_s2_small``
-     - Fails in Verilator only, and on the test's stimulus, not on the design. Verilator draws
-       other random numbers than the simulator, and in its run (``make coverage`` settings) every
-       round is scored and compared, but the 11 POOL_PUSHes that return a buffer after a failed
-       publish or a DEQ_PTR all run sync, so the reach check fails. Such a follow-up runs async
-       only when its operation runs beside the core's next ones. The test passes in the simulator.
+     - Passes in the simulator (``make test``). In Verilator (``make coverage`` settings), on the
+       tree before the scoreboard took every ring slot from memory between rounds, round 1 found
+       no order for the pointer ring of tile 2 after a DEQ_PTR completed MEM_ERROR. A simulator
+       run of ``top_random_lists_s2_small`` on that tree failed the same way, on two stale slots
+       that the model held in the other order than memory, and passes since that change. The
+       Verilator run was not repeated on this tree.
 
 Weaknesses
 ----------
@@ -117,10 +113,10 @@ Weaknesses
   machine. All ten but ``top_random_lists_s2_small`` passed (630 to 1,620 s each), which failed
   only its reach check (above). ``top_random_all_s3`` passed once a fault of the model was fixed
   (a DEQ that failed on its destination), and ``top_random_all_s1`` passed in 1,339 s after a
-  first run had stopped at the 2,400-second limit. The seeds 5 and 6 of both builds have not run in
-  Verilator, and neither has the test since its last round and the scoreboard's slot check were
-  added. A build of the Small three-tile model with the settings of ``make coverage`` had compiled
-  110 of its 252 files after 50 minutes on the loaded machine and was stopped.
+  first run had stopped at the 2,400-second limit. The Large seeds 5 and 6 have not run in
+  Verilator. On the tree with the random test's last round and the scoreboard's slot check, but
+  before ring slots were taken from memory between rounds, ``top_random_lists_s2_small`` passed
+  in Verilator in 955 s (its last round ran) and ``top_random_all_s6_small`` failed (above).
 - The random test's last round runs only where the draws left a class without a sync or an async
   issue. It issues each such class alone from a random core, not beside other traffic, so it adds
   the missing way of issue but none of the overlap of the earlier rounds.
