@@ -51,27 +51,22 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_random_all_s5``
-     - A seed added this round. In round 3 a ring ENQ_PTR decided behind a failing slot write of
-       its handle completes MEM_ERROR and its own slot write stays in memory, as the specification
-       (Errors) states, but the scoreboard's search chose the form of that operation that drops
-       its change, so the memory compare finds the slot word (0x2e) where the model has 0. This is
-       a fault of the test's search, which lets each later operation keep or drop its change
-       without checking the choice against memory. It was not fixed. With refused parks held
-       behind their writes (row O7) the test stops at the same byte of the same round.
+   * - ``top_random_all_s2``
+     - A design failure of row O7, as in ``top_fault_no_access``. In round 1 an ENQ_PTR (tile 0,
+       core 4) on the pointer ring of tile 1, which holds one element, fails its slot write and
+       completes MEM_ERROR. Two DEQ_PTRs launched beside it complete MEM_ERROR, and a third one
+       (tile 0, core 6), launched 142 cycles after the ENQ_PTR and before its completion,
+       completes EMPTY. It can only be EMPTY after both elements have left, so it was decided
+       behind the failing write and must complete MEM_ERROR. The seed's stimulus reached this
+       case once the scoreboard's search changed, because the search draws from the test's random
+       state.
    * - ``top_random_all_s6_small``
-     - A fault of the test's stimulus, not of the design. Every round is scored and the memory
-       compare passes, but this seed issues DESC_INVALIDATE only once in the run (sync), so the
-       reach check that every class is issued both sync and async fails. DESC_INVALIDATE is
-       drawn with weight 1 of 72 and only in rounds without errors on shared structures. A larger
-       weight would change the stimulus of every seed. It passed in one run of the merged tree,
-       whose timing differs.
-   * - ``top_random_lists_s2_small``
-     - Fails in Verilator only, and on the test's stimulus, not on the design. Verilator draws
-       other random numbers than the simulator, and in its run (``make coverage`` settings) every
-       round is scored and compared, but the 11 POOL_PUSHes that return a buffer after a failed
-       publish or a DEQ_PTR all run sync, so the reach check fails. Such a follow-up runs async
-       only when its operation runs beside the core's next ones. The test passes in the simulator.
+     - Passes in the simulator (``make test``). In Verilator (``make coverage`` settings), on the
+       tree before the scoreboard took every ring slot from memory between rounds, round 1 found
+       no order for the pointer ring of tile 2 after a DEQ_PTR completed MEM_ERROR. A simulator
+       run of ``top_random_lists_s2_small`` on that tree failed the same way, on two stale slots
+       that the model held in the other order than memory, and passes since that change. The
+       Verilator run was not repeated on this tree.
 
 Weaknesses
 ----------
@@ -115,8 +110,13 @@ Weaknesses
   machine. All ten but ``top_random_lists_s2_small`` passed (630 to 1,620 s each), which failed
   only its reach check (above). ``top_random_all_s3`` passed once a fault of the model was fixed
   (a DEQ that failed on its destination), and ``top_random_all_s1`` passed in 1,339 s after a
-  first run had stopped at the 2,400-second limit. The seeds 5 and 6 of both builds have not run in
-  Verilator.
+  first run had stopped at the 2,400-second limit. The Large seeds 5 and 6 have not run in
+  Verilator. On the tree with the random test's last round and the scoreboard's slot check, but
+  before ring slots were taken from memory between rounds, ``top_random_lists_s2_small`` passed
+  in Verilator in 955 s (its last round ran) and ``top_random_all_s6_small`` failed (above).
+- The random test's last round runs only where the draws left a class without a sync or an async
+  issue. It issues each such class alone from a random core, not beside other traffic, so it adds
+  the missing way of issue but none of the overlap of the earlier rounds.
 - Every access of the memory port issues one cycle later than before its pick stage was added.
 - The take limit of a domain keeps one take entry in all for the other active domains, not one
   each or a weighted part (row T4), so the victims of several domains without a quota share that
@@ -168,6 +168,11 @@ Weaknesses
   specification (Errors) in three ways: it takes the failing write into account for only 64
   cycles after its result, checks no result words of a MEM_ERROR, and lets each later operation
   either keep or drop its changes, where the specification keeps the changes of a prefix of them.
+  On a ring that faults during a check, an order must leave every slot as memory holds it, so the
+  choice is held to memory for slot writes. It is not for changes to the line, which the fault
+  masks, nor for pool entries, which a faulted pool checks only against the values it has held.
+  The slots are read once the last completion of the check has been seen, so a slot write that
+  landed after its own MEM_ERROR completion would fail the check. No run showed one.
   ``top_fault_atomic`` checks the rule for atomics by hand. A DEQ that fails on its
   destination leaves the command's whole length unchecked there, because its results do not name
   the element it took.

@@ -1211,9 +1211,10 @@ package aln_tb_pkg;
             failures++;
           end
         end
+        // Stale slots are taken too, because a ring that faults later is compared exactly
         if (adopt && failures == earlier) begin
-          for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
-            wr64(slot_addr(ring, i), mem_read64(slot_addr(ring, i)));
+          for (int i = 0; i < slots; i++) begin
+            wr64(slot_addr(ring, 32'(i)), mem_read64(slot_addr(ring, 32'(i))));
           end
         end
       end
@@ -1360,7 +1361,8 @@ package aln_tb_pkg;
   // many commands, because a move costs time in proportion to them (work_budget is moves times
   // commands). Four moves per command are always allowed, so that a long history in one order
   // (thousands of commands on one ring) can still be decided. States that led nowhere are kept as 64-bit hashes, at most dead_limit of them. A
-  // handle that runs out of moves fails as undecided.
+  // handle that runs out of moves fails as undecided. On a ring faulted during the search, an
+  // order must also leave every slot as memory holds it.
   class aln_scoreboard;
     aln_ref_model model;
     aln_cmd_rec records[$];
@@ -1374,6 +1376,7 @@ package aln_tb_pkg;
     int checked;
     int outcome_count[string];
     int wakes;
+    int rejected;
     // The rule that every operation decided behind a failing structure write completes
     // MEM_ERROR, EMPTY and FULL and second phases included
     bit write_fault_strict;
@@ -1481,6 +1484,8 @@ package aln_tb_pkg;
       bit dead[longint unsigned];
       int deepest;
       int depth_resolved;
+      int dropped;
+      int first_drop;
       aln_move_kind_e deepest_kind[$];
       int deepest_arg[$];
       bit deepest_resolved[$];
@@ -1549,6 +1554,17 @@ package aln_tb_pkg;
           end
         end
 
+        // A masked ring's slots are compared exactly with memory at the end, and operations
+        // decided before its fault showed may keep or drop their slot writes. An order whose
+        // slots differ from memory is dropped here, and the search goes on past it.
+        if (all_resolved(top) && top.fault_end != 0 && !slots_match(handle)) begin
+          rejected++;
+          if (dropped++ == 0) first_drop = steps;
+          void'(frames.pop_back());
+          model.undo_to(top.mark);
+          continue;
+        end
+
         if (all_resolved(top)) begin
           // The replay builds frames, and every new object draws from this thread's random
           // state, so that state is put back to keep the stimulus the same as without the option
@@ -1579,13 +1595,18 @@ package aln_tb_pkg;
           return 0;
         end
         steps++;
+        // Once an order has failed on the slots, the search gets a short budget of its own,
+        // because a slot that no order explains would otherwise cost the whole budget
         if (steps > search_budget
-            || (steps > 4 * total && longint'(steps) * longint'(total) > work_budget)) begin
+            || (steps > 4 * total && longint'(steps) * longint'(total) > work_budget)
+            || (dropped > 0 && steps - first_drop > 4 * total + 1000)) begin
           note_steps(steps);
           model.undo_to(frames[0].mark);
           show_failure(handle, cmds, deepest_kind, deepest_arg, deepest_resolved);
-          tb_error($sformatf("%s: no decision on handle %h after %0d steps (%0d commands)", label,
-                             handle, steps, total));
+          if (dropped > 0) show_slots(handle);
+          tb_error($sformatf({"%s: no decision on handle %h after %0d steps (%0d commands, ",
+                              "%0d orders left its slots unlike memory)"}, label, handle, steps,
+                             total, dropped));
           return 1;
         end
         progress = 1'b0;
@@ -1612,9 +1633,43 @@ package aln_tb_pkg;
       end
       note_steps(steps);
       show_failure(handle, cmds, deepest_kind, deepest_arg, deepest_resolved);
-      tb_error($sformatf("%s: no legal order explains the completions on handle %h", label,
-                         handle));
+      if (dropped > 0) show_slots(handle);
+      tb_error($sformatf("%s: no legal order explains the completions on handle %h%s", label,
+                         handle, dropped > 0
+                         ? $sformatf(" (%0d orders left its slots unlike memory)", dropped) : ""));
       return 1;
+    endfunction
+
+    // Slots that memory holds otherwise than the model before the commands
+    function void show_slots(aln_gaddr_t handle);
+      aln_ring_desc_t ring;
+      aln_gaddr_t addr;
+      if (g_quiet) return;
+      ring = aln_ring_desc_t'(model.rd_line(handle));
+      if (!model.ring_ok(ring)) return;
+      $display("  slots in memory unlike the model before these commands:");
+      for (int i = 0; i < (1 << ring.slots_log2) && i < 4096; i++) begin
+        addr = model.slot_addr(ring, 32'(i));
+        if (mem_read64(addr) == model.rd64(addr)) continue;
+        $display("    slot %0d: memory %h, model %h", i, mem_read64(addr), model.rd64(addr));
+      end
+    endfunction
+
+    // Every slot of a masked ring against memory, as compare_memory sees them
+    function bit slots_match(aln_gaddr_t handle);
+      aln_ring_desc_t ring;
+      aln_gaddr_t addr;
+      if (!model.no_compare.exists(handle)) return 1'b1;
+      ring = aln_ring_desc_t'(model.rd_line(handle));
+      if (!model.ring_ok(ring)) return 1'b1;
+      for (int i = 0; i < (1 << ring.slots_log2) && i < 4096; i++) begin
+        for (int b = 0; b < 8; b++) begin
+          addr = model.slot_addr(ring, 32'(i)) + aln_gaddr_t'(b);
+          if (!model.image.exists(addr) || model.no_compare.exists(addr)) continue;
+          if (mem_byte(addr) != model.image[addr]) return 1'b0;
+        end
+      end
+      return 1'b1;
     endfunction
 
     function void note_steps(int steps);
@@ -1707,6 +1762,12 @@ package aln_tb_pkg;
       if (model.ring_walk_ok(ring)) begin
         for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
           hash = mix(hash, model.rd64(model.slot_addr(ring, i)));
+        end
+      end
+      // Stale slots count as well where the end of the search compares them with memory
+      if (frame.fault_end != 0 && model.ring_ok(ring) && model.no_compare.exists(handle)) begin
+        for (int i = 0; i < (1 << ring.slots_log2) && i < 4096; i++) begin
+          hash = mix(hash, model.rd64(model.slot_addr(ring, 32'(i))));
         end
       end
       if (ok && model.pool_walk_ok(top, capacity)) begin
@@ -2055,6 +2116,7 @@ package aln_tb_pkg;
     function void report();
       $display("scoreboard: %0d commands checked, %0d wakes, %0d search moves (%0d on one handle)",
                checked, wakes, total_steps, largest_steps);
+      if (rejected > 0) $display("  orders dropped on a ring's slots in memory: %0d", rejected);
       foreach (outcome_count[name]) $display("  %s: %0d", name, outcome_count[name]);
     endfunction
   endclass
