@@ -9,11 +9,14 @@
 // leave the pool to the harness and come back from it, so the pool conserves them. The list holds
 // four nodes that the harness owns and enqueues, and the nodes are conserved the same way.
 //
-// Memory may answer any access with an error, and the tracker's watch may report a failed write of
-// the handle at any time. An access that fails faults the handle, and the harness then dispatches
-// with the faulted flag as the descriptor cache does. The shadow checks hold while the handle is
-// not faulted, and a faulted handle must complete every operation MEM_ERROR without touching its
-// line or memory.
+// Memory may answer any access with an error. The harness also plays the completion tracker. A
+// completion handed over with a write takes a slot, its write takes the slot's tag, and the slot
+// shows open until memory answers it, so later decisions run behind open writes of the handle. An
+// access that fails faults the handle, and the harness then dispatches with the faulted flag as the
+// descriptor cache does. The shadow checks hold while the handle is not faulted and no tracked
+// write has failed. A faulted handle must complete every operation MEM_ERROR without touching its
+// line or memory, and an operation dispatched behind a tracked write that fails must complete
+// MEM_ERROR.
 module fv_queue_mgr
   import aln_pkg::*;
 #(
@@ -34,7 +37,7 @@ module fv_queue_mgr
   input logic [63:0]               value,
   input logic [1:0]                held_pick,
   input logic                      mem_error,
-  input aln_track_watch_t          watch
+  input logic                      mem_wait
 );
 
   localparam int unsigned Slots = 4;
@@ -82,6 +85,15 @@ module fv_queue_mgr
   aln_gaddr_t      wm_handle;
   logic            err_valid;
   aln_err_t        err;
+  aln_track_watch_t watch;
+  aln_track_dep_t  take_dep;
+  logic            room;
+
+  // Memory response, and the tracker's answer when it is for a tracked write
+  logic            rsp_valid_q;
+  aln_mem_rsp_t    rsp_q;
+  logic            answer;
+  logic [TrackEntries-1:0] answer_vec;
 
   // Every domain reaches all memory, so the proof covers the queue and not the window check
   aln_cfg_t cfg;
@@ -102,10 +114,10 @@ module fv_queue_mgr
     .exec_ready_o      (exec_ready),
     .done_valid_o      (done_valid),
     .done_o            (done),
-    .track_room_i      (1'b0),
+    .track_room_i      (room),
     .watch_handle_o    (),
     .watch_i           (watch),
-    .take_dep_o        (),
+    .take_dep_o        (take_dep),
     .move_valid_o      (move_valid),
     .move_o            (move),
     .move_ready_i      (1'b1),
@@ -194,6 +206,15 @@ module fv_queue_mgr
   logic [OtEntries-1:0] node_taken_q;
   logic faulted_q;
   logic [OtEntries-1:0] entry_faulted_q, entry_error_q;
+  logic write_failed_q;
+
+  // The descriptor cache marks the fault of a failed tracked write this many cycles after it
+  localparam int unsigned MarkDelay = 3;
+  logic [MarkDelay-1:0] mark_q;
+
+  // Tracked writes that each operation was dispatched behind, and whether one of them failed
+  logic [OtEntries-1:0][TrackEntries-1:0] entry_behind_q;
+  logic [OtEntries-1:0] entry_doomed_q;
 
   // First free place for a buffer handed to the harness
   logic [1:0] held_slot;
@@ -243,8 +264,17 @@ module fv_queue_mgr
       faulted_q <= 1'b0;
       entry_faulted_q <= '0;
       entry_error_q <= '0;
+      entry_behind_q <= '0;
+      entry_doomed_q <= '0;
     end else begin
       if (done_valid && done.faulted) faulted_q <= 1'b1;
+      if (mark_q[MarkDelay-1]) faulted_q <= 1'b1;
+      for (int i = 0; i < OtEntries; i++) begin
+        entry_behind_q[i] <= entry_behind_q[i] & ~answer_vec;
+        if (answer && rsp_q.error && entry_behind_q[i][rsp_q.tag[TrackIdxWidth-1:0]]) begin
+          entry_doomed_q[i] <= 1'b1;
+        end
+      end
       if (mem_rsp_valid && mem_rsp_ready && mem_rsp.error) begin
         entry_error_q[aln_ot_idx_t'(mem_rsp.tag)] <= 1'b1;
       end
@@ -323,6 +353,8 @@ module fv_queue_mgr
         exec.line <= line_q;
         entry_faulted_q[free_entry] <= faulted_q;
         entry_error_q[free_entry] <= 1'b0;
+        entry_behind_q[free_entry] <= watch.open;
+        entry_doomed_q[free_entry] <= watch.failed;
         token_busy_q <= 1'b1;
         token_entry_q <= free_entry;
         entry_busy_q[free_entry] <= 1'b1;
@@ -335,17 +367,29 @@ module fv_queue_mgr
     end
   end
 
-  // Memory: eight words, in order, one access at a time
+  // Memory: eight words, in order, one access at a time. A write may wait for its data beat to be
+  // taken, so that later decisions can run while it is out.
   logic [Slots-1:0][63:0] ring_mem_q;
   logic [Buffers-1:0][63:0] pool_mem_q;
   logic [Nodes-1:0][63:0] node_mem_q;
   logic write_owed_q;
   aln_mem_req_t write_req_q;
   logic [1:0] word_index;
+  logic req_tracked, rsp_tracked;
+
+  // Order of the tracker slots whose writes have not left the queue manager yet
+  logic [TrackEntries-1:0][TrackIdxWidth-1:0] order_q;
+  logic [TrackIdxWidth:0] order_count_q;
+
+  // A tracked write waits until its slot is taken, and its response ends in the tracker
+  assign req_tracked = mem_req.write && mem_req.tag[TrackTagBit];
+  assign rsp_tracked = rsp_q.write && rsp_q.tag[TrackTagBit];
+  assign mem_rsp_valid = rsp_valid_q && !rsp_tracked;
+  assign mem_rsp = rsp_q;
 
   assign word_index = mem_req.addr[4:3];
-  assign mem_req_ready = !mem_rsp_valid && !write_owed_q;
-  assign mem_wdata_ready = write_owed_q;
+  assign mem_req_ready = !rsp_valid_q && !write_owed_q && !(req_tracked && order_count_q == '0);
+  assign mem_wdata_ready = write_owed_q && !mem_wait;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -353,37 +397,42 @@ module fv_queue_mgr
       ring_mem_q <= initial_ring;
       for (int i = 0; i < Nodes; i++) node_mem_q[i] <= node_addr(2'(i + 1));
       write_owed_q <= 1'b0;
-      mem_rsp_valid <= 1'b0;
-      mem_rsp <= '0;
+      rsp_valid_q <= 1'b0;
+      rsp_q <= '0;
     end else begin
-      if (mem_rsp_valid && mem_rsp_ready) mem_rsp_valid <= 1'b0;
+      if (rsp_valid_q && (rsp_tracked || mem_rsp_ready)) rsp_valid_q <= 1'b0;
       if (mem_req_valid && mem_req_ready) begin
         if (mem_req.write) begin
           write_owed_q <= 1'b1;
           write_req_q <= mem_req;
+          if (req_tracked) begin
+            write_req_q.tag <= '0;
+            write_req_q.tag[TrackTagBit] <= 1'b1;
+            write_req_q.tag[TrackIdxWidth-1:0] <= order_q[0];
+          end
         end else begin
-          mem_rsp_valid <= 1'b1;
-          mem_rsp <= '0;
-          mem_rsp.tag <= mem_req.tag;
-          mem_rsp.last <= 1'b1;
-          mem_rsp.error <= mem_error;
+          rsp_valid_q <= 1'b1;
+          rsp_q <= '0;
+          rsp_q.tag <= mem_req.tag;
+          rsp_q.last <= 1'b1;
+          rsp_q.error <= mem_error;
           if (mem_req.addr[35:8] == PoolOffset[35:8]) begin
-            mem_rsp.data <= {(DataWidth / 64) {pool_mem_q[word_index]}};
+            rsp_q.data <= {(DataWidth / 64) {pool_mem_q[word_index]}};
           end else if (mem_req.addr[35:8] == NodeOffset[35:8]) begin
-            mem_rsp.data <= {(DataWidth / 64) {node_mem_q[word_index]}};
+            rsp_q.data <= {(DataWidth / 64) {node_mem_q[word_index]}};
           end else begin
-            mem_rsp.data <= {(DataWidth / 64) {ring_mem_q[word_index]}};
+            rsp_q.data <= {(DataWidth / 64) {ring_mem_q[word_index]}};
           end
         end
       end
       if (mem_wdata_valid && mem_wdata_ready) begin
         write_owed_q <= 1'b0;
-        mem_rsp_valid <= 1'b1;
-        mem_rsp <= '0;
-        mem_rsp.write <= 1'b1;
-        mem_rsp.tag <= write_req_q.tag;
-        mem_rsp.last <= 1'b1;
-        mem_rsp.error <= mem_error;
+        rsp_valid_q <= 1'b1;
+        rsp_q <= '0;
+        rsp_q.write <= 1'b1;
+        rsp_q.tag <= write_req_q.tag;
+        rsp_q.last <= 1'b1;
+        rsp_q.error <= mem_error;
         if (mem_error) begin
           // A failed write leaves the word as it was
         end else if (write_req_q.addr[35:8] == PoolOffset[35:8]) begin
@@ -396,6 +445,92 @@ module fv_queue_mgr
       end
     end
   end
+
+  // Completion tracker. A slot is taken by a completion handed over, and one with a write stays
+  // open until memory answers that write. An answered slot frees in the next cycle, as when its
+  // result is picked at once. A failed one lingers until the descriptor cache has marked the fault
+  // and the operation that held the token at the mark has given it up. Room and the mark follow
+  // the tracker exactly, because free choices there made the bound too slow for make formal.
+  localparam int unsigned RoomMargin = 2;
+  logic [TrackEntries-1:0] slot_busy_q, slot_answered_q, slot_error_q;
+  logic [TrackEntries-1:0] free_vec;
+  logic [TrackIdxWidth-1:0] take_slot;
+  logic track_take, linger_over;
+  logic [$clog2(OtEntries + 1)-1:0] reserved_q;
+
+  assign track_take = rst_ni && done_valid && done.complete && done.track;
+  assign answer = rsp_valid_q && rsp_tracked;
+  assign answer_vec = answer ? (TrackEntries'(1) << rsp_q.tag[TrackIdxWidth-1:0]) : '0;
+  assign linger_over = faulted_q && !(token_busy_q && !entry_faulted_q[token_entry_q]);
+  assign free_vec = slot_busy_q & slot_answered_q & (linger_over ? '1 : ~slot_error_q);
+  assign room = 32'($countones(~slot_busy_q)) >= RoomMargin + 32'(reserved_q);
+
+  always_comb begin
+    take_slot = '0;
+    for (int k = TrackEntries - 1; k >= 0; k--) begin
+      if (!slot_busy_q[k]) take_slot = TrackIdxWidth'(k);
+    end
+  end
+
+  always_comb begin
+    watch = '0;
+    for (int k = 0; k < TrackEntries; k++) begin
+      watch.open[k] = slot_busy_q[k] && !slot_answered_q[k] && !answer_vec[k];
+      if (slot_busy_q[k] && (slot_error_q[k] || (answer_vec[k] && rsp_q.error))) begin
+        watch.failed = 1'b1;
+      end
+    end
+    watch.answer = answer;
+    watch.answer_slot = rsp_q.tag[TrackIdxWidth-1:0];
+    watch.answer_error = rsp_q.error;
+    watch.take_slot = take_slot;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slot_busy_q <= '0;
+      slot_answered_q <= '0;
+      slot_error_q <= '0;
+      order_count_q <= '0;
+      reserved_q <= '0;
+      mark_q <= '0;
+      write_failed_q <= 1'b0;
+    end else begin
+      logic [TrackEntries-1:0][TrackIdxWidth-1:0] order_next;
+      logic [TrackIdxWidth:0] count_next;
+
+      slot_busy_q <= slot_busy_q & ~free_vec;
+      slot_answered_q <= slot_answered_q | answer_vec;
+      mark_q <= {mark_q[MarkDelay-2:0], answer && rsp_q.error};
+      if (answer && rsp_q.error) begin
+        slot_error_q[rsp_q.tag[TrackIdxWidth-1:0]] <= 1'b1;
+        write_failed_q <= 1'b1;
+      end
+      if (track_take) begin
+        slot_busy_q[take_slot] <= 1'b1;
+        slot_answered_q[take_slot] <= take_dep.no_write;
+        slot_error_q[take_slot] <= 1'b0;
+      end
+
+      // Slots in the order their writes leave
+      order_next = order_q;
+      count_next = order_count_q;
+      if (mem_req_valid && mem_req_ready && req_tracked) begin
+        for (int i = 0; i < TrackEntries - 1; i++) order_next[i] = order_q[i+1];
+        count_next = count_next - 1'b1;
+      end
+      if (track_take && !take_dep.no_write) begin
+        order_next[count_next[TrackIdxWidth-1:0]] = take_slot;
+        count_next = count_next + 1'b1;
+      end
+      order_q <= order_next;
+      order_count_q <= count_next;
+
+      if (take_dep.reserve && !take_dep.unreserve) reserved_q <= reserved_q + 1'b1;
+      if (take_dep.unreserve && !take_dep.reserve) reserved_q <= reserved_q - 1'b1;
+    end
+  end
+
 
   // Environment: the pool starts with distinct buffers on the home tile (tile 0), taken while
   // reset is asserted
@@ -429,7 +564,7 @@ module fv_queue_mgr
 
   // Properties, the shadow checks while the handle is not faulted
   logic check;
-  assign check = rst_ni && !faulted_q && !(done_valid && done.faulted);
+  assign check = rst_ni && !faulted_q && !write_failed_q && !(done_valid && done.faulted);
 
   aln_ring_desc_t ring_view;
   assign ring_view = aln_ring_desc_t'(line_q);
@@ -508,8 +643,23 @@ module fv_queue_mgr
       || (done.complete && done.status == ST_MEM_ERROR && !done.line_write));
 
   FaultedNoAccess_A: assert property (@(posedge clk_i)
-      !(rst_ni && mem_req_valid && entry_busy_q[aln_ot_idx_t'(mem_req.tag)])
+      !(rst_ni && mem_req_valid && !req_tracked && entry_busy_q[aln_ot_idx_t'(mem_req.tag)])
       || !entry_faulted_q[aln_ot_idx_t'(mem_req.tag)]);
+
+  // A tracked write is checked when its completion takes the slot, because its entry is free by the
+  // time the write leaves
+  FaultedNoTrackedWrite_A: assert property (@(posedge clk_i)
+      !(track_take && !take_dep.no_write) || !entry_faulted_q[done.entry]);
+
+  // A completion handed over finds a free slot
+  TrackTakeFree_A: assert property (@(posedge clk_i) !track_take || slot_busy_q != '1);
+
+  // Order after a failing write: an operation dispatched behind a tracked write that fails
+  // completes MEM_ERROR, here or through the tracker
+  DoomedCompletes_A: assert property (@(posedge clk_i)
+      !(rst_ni && done_valid && done.complete && !done.track && (entry_doomed_q[done.entry]
+      || (answer && rsp_q.error && entry_behind_q[done.entry][rsp_q.tag[TrackIdxWidth-1:0]])))
+      || done.status == ST_MEM_ERROR);
 
   // Deepest shadow states: a full ring or list, an empty pool, and a pop after a push back
   logic pushed_back_q;
@@ -563,10 +713,10 @@ module fv_queue_mgr
   PopAfterPush_C: cover property (@(posedge clk_i)
       check && pushed_back_q && result_check && opcode_q[done.entry] == OP_POOL_POP);
 
-  // The tracker never answers a write that it still shows open. It shows no open write at all,
-  // because a decision behind one waits for a tracker slot and the harness gives the tracker no
-  // room, so only a failed write of the handle reaches the queue manager through the watch.
-  WatchAnswer_M: assume property (@(posedge clk_i) !watch.answer || !watch.open[watch.answer_slot]);
-  WatchNoOpen_M: assume property (@(posedge clk_i) watch.open == '0);
+  // Decisions behind an open tracked write, and one behind a write that then fails
+  OpenWriteDecision_C: cover property (@(posedge clk_i)
+      check && done_valid && done.complete && watch.open != '0);
+  DoomedDecision_C: cover property (@(posedge clk_i)
+      rst_ni && done_valid && done.complete && !done.track && entry_doomed_q[done.entry]);
 
 endmodule

@@ -17,7 +17,7 @@ module tb_fv_queue_mgr;
   logic [3:0][63:0] value;
   logic [3:0][1:0] held_pick;
   logic [3:0] mem_error;
-  aln_track_watch_t [3:0] watch;
+  logic [3:0] mem_wait;
 
   fv_queue_mgr #(
     .List(1'b0)
@@ -33,7 +33,7 @@ module tb_fv_queue_mgr;
     .value          (value[0]),
     .held_pick      (held_pick[0]),
     .mem_error      (mem_error[0]),
-    .watch          (watch[0])
+    .mem_wait       (mem_wait[0])
   );
 
   fv_queue_mgr #(
@@ -50,10 +50,10 @@ module tb_fv_queue_mgr;
     .value          (value[1]),
     .held_pick      (held_pick[1]),
     .mem_error      (mem_error[1]),
-    .watch          (watch[1])
+    .mem_wait       (mem_wait[1])
   );
 
-  // The same with memory errors and a free tracker watch
+  // The same with memory errors
   fv_queue_mgr #(
     .List(1'b0)
   ) u_ring_err (
@@ -68,7 +68,7 @@ module tb_fv_queue_mgr;
     .value          (value[2]),
     .held_pick      (held_pick[2]),
     .mem_error      (mem_error[2]),
-    .watch          (watch[2])
+    .mem_wait       (mem_wait[2])
   );
 
   fv_queue_mgr #(
@@ -85,12 +85,24 @@ module tb_fv_queue_mgr;
     .value          (value[3]),
     .held_pick      (held_pick[3]),
     .mem_error      (mem_error[3]),
-    .watch          (watch[3])
+    .mem_wait       (mem_wait[3])
   );
 
   // Operations seen by each harness, by opcode and status
   int unsigned list_deq_ok = 0, list_full = 0, ring_deq_ok = 0;
   int unsigned ring_err_done = 0, list_err_done = 0;
+  int unsigned tracked = 0, behind_open = 0, doomed = 0;
+
+  // Completions handed to the tracker, decisions behind its open writes, and completions doomed
+  // by a tracked write that failed
+  always @(posedge clk_i) begin
+    tracked += u_ring.track_take + u_list.track_take + u_ring_err.track_take
+        + u_list_err.track_take;
+    behind_open += (u_ring.dut.c_fire && u_ring.dut.snapshot.open != '0)
+        + (u_list.dut.c_fire && u_list.dut.snapshot.open != '0);
+    doomed += u_ring_err.done_valid && u_ring_err.done.complete && !u_ring_err.done.track
+        && u_ring_err.entry_doomed_q[u_ring_err.done.entry];
+  end
 
   always @(posedge clk_i) begin
     if (u_list.done_valid && u_list.done.complete && u_list.opcode_q[u_list.done.entry] == OP_DEQ_PTR
@@ -116,20 +128,20 @@ module tb_fv_queue_mgr;
     force u_list.rst_ni = 1'b1;
     force u_ring_err.rst_ni = 1'b1;
     force u_list_err.rst_ni = 1'b1;
-    force u_ring.mem_rsp_valid = 1'b0;
-    force u_list.mem_rsp_valid = 1'b0;
-    force u_ring_err.mem_rsp_valid = 1'b0;
-    force u_list_err.mem_rsp_valid = 1'b0;
+    force u_ring.rsp_valid_q = 1'b0;
+    force u_list.rsp_valid_q = 1'b0;
+    force u_ring_err.rsp_valid_q = 1'b0;
+    force u_list_err.rsp_valid_q = 1'b0;
     #2;
     release u_ring.rst_ni;
     release u_list.rst_ni;
     release u_ring_err.rst_ni;
     release u_list_err.rst_ni;
     #5;
-    release u_ring.mem_rsp_valid;
-    release u_list.mem_rsp_valid;
-    release u_ring_err.mem_rsp_valid;
-    release u_list_err.mem_rsp_valid;
+    release u_ring.rsp_valid_q;
+    release u_list.rsp_valid_q;
+    release u_ring_err.rsp_valid_q;
+    release u_list_err.rsp_valid_q;
   end
 
   initial begin
@@ -144,7 +156,7 @@ module tb_fv_queue_mgr;
     value = '0;
     held_pick = '0;
     mem_error = '0;
-    watch = '0;
+    mem_wait = '0;
     for (int c = 0; c < Cycles; c++) begin
       @(negedge clk_i);
       for (int h = 0; h < 4; h++) begin
@@ -159,23 +171,21 @@ module tb_fv_queue_mgr;
       mem_error[2] = c > Cycles / 2 && $urandom_range(0, 999) == 0;
       mem_error[3] = !u_list_err.write_owed_q && !u_list_err.mem_req.write
           && u_list_err.mem_req.addr[35:8] == 28'h3 && $urandom_range(0, 99) == 0;
-      for (int h = 2; h < 4; h++) begin
-        watch[h] = '0;
-        watch[h].open = '0;
-        watch[h].answer = $urandom_range(0, 9) == 0;
-        watch[h].answer_slot = TrackIdxWidth'($urandom);
-        watch[h].answer_error = c > Cycles / 2 && $urandom_range(0, 99) == 0;
-        watch[h].failed = c > Cycles / 2 && $urandom_range(0, 9999) == 0;
-      end
+
+      for (int h = 0; h < 4; h++) mem_wait[h] = $urandom_range(0, 2) == 0;
     end
     $display("ring dequeues %0d, list dequeues %0d, list enqueues refused FULL %0d", ring_deq_ok,
              list_deq_ok, list_full);
     $display("errors seen: ring %0d, list %0d; faulted: ring %0d, list %0d", ring_err_done,
              list_err_done, u_ring_err.faulted_q, u_list_err.faulted_q);
+    $display("tracked completions %0d, decisions behind an open write %0d, doomed completions %0d",
+             tracked, behind_open, doomed);
     if (ring_deq_ok == 0 || list_deq_ok == 0 || list_full == 0) begin
       $error("the harnesses did not reach dequeues and a full list");
     end else if (!u_ring_err.faulted_q || list_err_done == 0) begin
       $error("the error harnesses did not reach a fault and a failed list access");
+    end else if (tracked == 0 || behind_open == 0) begin
+      $error("the harnesses did not hand completions to the tracker or decide behind its writes");
     end else begin
       $display("TEST PASSED");
     end
