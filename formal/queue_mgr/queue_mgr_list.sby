@@ -9,7 +9,7 @@ bmc: depth 20
 bmc: abc bmc3
 
 [script]
-read_slang -DALN_TINY -DFV_LIST -DSYNTHESIS -DFORMAL -I. aln_pkg.sv aln_fifo.sv aln_ram_1r1w.sv aln_queue_pkg.sv aln_queue_rsp.sv aln_queue_decide.sv aln_queue_mgr_watch.sv aln_queue_mgr.sv fv_queue_mgr.sv --top fv_queue_mgr
+read_slang -DALN_TINY -DFV_LIST -DFV_TRACK -DSYNTHESIS -DFORMAL -I. aln_pkg.sv aln_fifo.sv aln_ram_1r1w.sv aln_queue_pkg.sv aln_queue_rsp.sv aln_queue_decide.sv aln_queue_mgr_watch.sv aln_queue_mgr.sv fv_queue_mgr.sv --top fv_queue_mgr
 prep -top fv_queue_mgr
 async2sync
 dffunmap

@@ -20,7 +20,8 @@ module tb_fv_queue_mgr;
   logic [3:0] mem_wait;
 
   fv_queue_mgr #(
-    .List(1'b0)
+    .List(1'b0),
+    .Track(1'b1)
   ) u_ring (
     .clk_i          (clk_i),
     .start_index    (start_index),
@@ -37,7 +38,8 @@ module tb_fv_queue_mgr;
   );
 
   fv_queue_mgr #(
-    .List(1'b1)
+    .List(1'b1),
+    .Track(1'b1)
   ) u_list (
     .clk_i          (clk_i),
     .start_index    (start_index),
@@ -55,7 +57,8 @@ module tb_fv_queue_mgr;
 
   // The same with memory errors
   fv_queue_mgr #(
-    .List(1'b0)
+    .List(1'b0),
+    .Track(1'b1)
   ) u_ring_err (
     .clk_i          (clk_i),
     .start_index    (start_index),
@@ -72,7 +75,8 @@ module tb_fv_queue_mgr;
   );
 
   fv_queue_mgr #(
-    .List(1'b1)
+    .List(1'b1),
+    .Track(1'b1)
   ) u_list_err (
     .clk_i          (clk_i),
     .start_index    (start_index),
