@@ -9,8 +9,8 @@
 // leave the pool to the harness and come back from it, so the pool conserves them. The list holds
 // four nodes that the harness owns and enqueues, and the nodes are conserved the same way.
 //
-// Memory may answer any access with an error. The harness also plays the completion tracker. A
-// completion handed over with a write takes a slot, its write takes the slot's tag, and the slot
+// Memory may answer any access with an error. With Track the harness also plays the completion
+// tracker. A completion handed over with a write takes a slot, its write takes the slot's tag, and the slot
 // shows open until memory answers it, so later decisions run behind open writes of the handle. An
 // access that fails faults the handle, and the harness then dispatches with the faulted flag as the
 // descriptor cache does. The shadow checks hold while the handle is not faulted and no tracked
@@ -463,8 +463,8 @@ module fv_queue_mgr
   // and the operation that held the token at the mark has given it up. Room and the mark follow
   // the tracker exactly, because free choices there made the bound too slow for make formal.
   // Without Track the tracker never has room, so no completion is handed over and every write
-  // keeps its token until it is answered. The ring proof runs so, because with the tracker it
-  // reached only 17 of its 23 cycles in the time make formal allows.
+  // keeps its token until it is answered. The ring proof runs so, because with the tracker each
+  // cycle of its bound took more than twice as long as the one before.
   localparam int unsigned RoomMargin = 2;
   logic [TrackEntries-1:0] slot_busy_q, slot_answered_q, slot_error_q;
   logic [TrackEntries-1:0] free_vec;
