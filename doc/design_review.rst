@@ -1042,7 +1042,9 @@ make each case, and the row says where no test makes it.
      - high
      - Same as O1 without the wake. Both reads overlap the failing write, so they are issued after
        it has answered and find their entries doomed.
-     - ``top_fault_order``, ``top_fault_order_small``
+     - ``top_fault_order``, ``top_fault_order_small``. The proof ``queue_mgr/queue_mgr_list``
+       checks the rule on a list and its pool for operations that complete in the queue manager
+       (``DoomedCompletes_A``, one handle, 20 cycles, no cover of how deep such a case lies).
    * - O5
      - The previous decision was a tracked write of the same handle, and its take into the
        tracker happens in the cycle of the next decision, so the watch does not show it yet.

@@ -135,10 +135,21 @@ Weaknesses
   a doomed ENQ's first phase still moves its payload. After a failing read, operations that took
   the token before the descriptor cache marked the fault complete as decided. The tracker's ready
   FIFO waits at its head while the head waits for earlier writes of its handle, which was not
-  measured under random memory latency. The queue manager's proofs have one handle and tie the
-  tracker's room to zero, so they see every write keep its token and no completion wait in the
-  tracker. Their watch shows no open write for the same reason, and a faulted handle's checks cover
-  its own operations only.
+  measured under random memory latency. The queue manager's proofs have one handle. The list
+  proof runs with a model of the tracker, so decisions are taken behind open tracked writes of the
+  handle and an operation dispatched behind one that fails must complete MEM_ERROR. The model
+  frees an answered slot in the next cycle, marks a fault exactly 3 cycles after the failed write
+  and lets a tracked write's data beat wait at most 3 cycles, so a slot held longer by a slow pick
+  or a later mark is not proved. These and every memory wait were free in a first version, whose
+  solver took 124 seconds to reach 15 of the list's 20 cycles, where it was stopped. The proofs
+  do not follow a result out of the tracker, so the status of a completion handed over is left to
+  the unit bench (``queue_mgr_mem_error``). Once a tracked write has failed, the shadow checks
+  stop for the rest of the run, as they do for a faulted handle. The ring proof still gives the
+  tracker no room, so it sees every write keep its token, no completion wait in the tracker and no
+  open write in the watch. With the tracker model, run as ``make formal`` runs it, its solver took
+  115 seconds to reach 17 of its 23 cycles, and each cycle took more than twice as long as the one
+  before, so it would not end within the proof time-out of ``make formal``. Open writes on a ring
+  are checked in simulation only (``queue_mgr_fv`` and the unit and top-level tests).
 - A write that finds the tracker without room keeps its handle's token until it is answered (row
   O8). In the Small build, with 16 slots and 100-cycle memory, this costs the hot queue
   ``perf_hot_queue_small`` 7.4 cycles per enqueue, where it took 7.0 while such writes went
@@ -234,7 +245,9 @@ Weaknesses
   it would take about 12 minutes by those figures, with the ring proof on one core and the rest
   (706 processor seconds) on the other. Since then the grant gap proof has grown from 7 to 60
   processor seconds (``make formal``'s runner on that proof alone), and ``make formal`` as a whole
-  has not been timed again.
+  has not been timed again. With the tracker model in the list proof, the list proof took 401
+  processor seconds and the ring proof 497 (``make formal``'s runner on each proof alone, the two
+  at once on a shared machine).
 
   We tried twice to close each bounded proof of ordering, the grant gap, the list queue and the
   graph walk without a bound, and none closed. The runs shared the machine with other jobs (a load
@@ -305,10 +318,12 @@ Weaknesses
     list bound may still be too short, because the cover ``LinkedDequeue_C`` (a list enqueue that
     writes the old tail's link, then the dequeue of its node) was not reached within 26
     cycles, and the search was stopped there after 19 minutes. At 20 cycles the list proof already
-    takes 390 processor seconds, so no longer bound fits in ``make formal``. The covers are in
+    takes 401 processor seconds, so no longer bound fits in ``make formal``. The covers are in
     ``formal/queue_mgr/measure`` and are run by hand (``sby -f``), not by ``make formal``, because
-    each takes several minutes. The harness has one handle and no tracked writes (the tracker's
-    room input is low).
+    each takes several minutes. The covers were measured while both proofs gave the tracker no
+    room, so every enqueue kept its token until its write was answered. In the list proof an
+    enqueue can now hand its completion over at its decision. The covers were not run again, and
+    no cover measures how deep a decision behind an open write or a doomed completion lies.
   * The graph walk's visited table to 32 cycles, which does not reach a spilled key. With the Tiny
     build and a memory that answers at once, a key sent as soon as the table sweep after reset
     ends is recorded at cycle 27, and a second lookup of it finds it on chip at cycle 31 (measured

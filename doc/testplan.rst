@@ -581,12 +581,17 @@ Proof                                 Property                                  
                                       when true, a failed access completes                   ``FaultedCompletes_A``,
                                       MEM_ERROR and faults the handle, a                     ``FaultedNoAccess_A``)
                                       faulted handle completes MEM_ERROR with
-                                      no line write or access
+                                      no line write or access (no tracked
+                                      writes)
 ``queue_mgr/queue_mgr_list``          List: dequeues in order, nodes and        20 cycles    harness assertions (``ListDequeueOrder_A``,   queue_mgr_fv*
                                       buffers conserved, head and tail links    (too short)  ``ListCount_A``, ``NodesConserved_A``,
-                                      right, FULL only at capacity, a failed                 ``ListEnds_A``, ``ListFull_A`` and the pool
-                                      link read leaves the list as it was,                   and fault assertions)
-                                      faults as for the ring
+                                      right, FULL only at capacity, a failed                 ``ListEnds_A``, ``ListFull_A``, the pool and
+                                      link read leaves the list as it was,                   fault assertions, ``TrackTakeFree_A``,
+                                      faults as for the ring, and with                       ``FaultedNoTrackedWrite_A``,
+                                      tracked writes a completion handed over                ``DoomedCompletes_A``)
+                                      finds a free slot and an operation
+                                      dispatched behind a tracked write that
+                                      fails completes MEM_ERROR
 ``graph_visit/graph_visit``           A key joins the object list once per      32 cycles,   harness assertions (``RecordOnce_A``,         graph_visit_fv*
                                       traversal (a lookup after its insert      on-chip      ``HashCopyOnce_A``, ``RecordFromHash_A``,
                                       finds it), the hash gets at most one      table only   ``OnChipNotInHash_A``), and
@@ -595,12 +600,25 @@ Proof                                 Property                                  
 ====================================  ========================================  ===========  ============================================  ===============
 
 The queue manager's harness has one handle. Its ring or list and its pool may start with any fill,
-memory may answer any access with an error, and the tracker's watch may report a failed write of
-the handle at any time. The watch shows no open write, because a decision behind one waits for a
-tracker slot and the harness gives the tracker no room. The shadow checks hold until the handle is
-faulted, and from then on every operation must complete MEM_ERROR with no line write and no memory
-access. A failed link read of a list dequeue leaves the list as it was
-and does not fault the handle, so the list checks go on after it.
+memory may answer any access with an error, and a tracked write's data beat may wait up to 3
+cycles. The harness also plays the completion tracker. In the list proof it shows room while two
+slots beyond the reservations are free, as the tracker does, and a completion handed over takes
+the lowest free slot. When it comes with a write, the write leaves with the slot's tag and the
+slot shows open in the watch until memory answers it, once, with or without an error. An answered slot frees in the
+next cycle. A failed one frees only after the descriptor cache has marked the fault, 3 cycles after
+the error, and after the operation that held the token at the mark has given it up. Decisions
+therefore run behind open writes of the handle, and a write that fails dooms them. The ring proof
+gives the tracker no room, so every write keeps its token until it is answered and the watch shows
+no open write. Known issues gives the reason.
+
+The shadow checks hold until the handle is faulted or a tracked write fails. From then on every
+operation dispatched with the fault must complete MEM_ERROR with no line write and no memory
+access, and every operation dispatched behind the failed write must complete MEM_ERROR unless its
+completion goes to the tracker (``DoomedCompletes_A``). A failed link read of a list dequeue
+leaves the list as it was and does not fault the handle, so the list checks go on after it. The
+tests ``queue_mgr_fv*`` drive the same harness, ring and list, with the tracker's room and random
+legal inputs, and fail unless completions are handed to the tracker and decisions are taken behind
+its open writes.
 
 The graph proofs follow one watched key through a discovery pass. The hash's memory is a model of
 32 slots that keeps only whether a slot is valid and whether it holds the watched key. A valid slot
