@@ -245,7 +245,7 @@ Weaknesses
   it would take about 12 minutes by those figures, with the ring proof on one core and the rest
   (706 processor seconds) on the other. Since then the grant gap proof has grown from 7 to 60
   processor seconds (``make formal``'s runner on that proof alone), and ``make formal`` as a whole
-  has not been timed again. With the tracker model in the list proof, the list proof took 401
+  has not been timed again. With the tracker model in the list proof, the list proof took 357
   processor seconds and the ring proof 497 (``make formal``'s runner on each proof alone, the two
   at once on a shared machine).
 
@@ -318,7 +318,7 @@ Weaknesses
     list bound may still be too short, because the cover ``LinkedDequeue_C`` (a list enqueue that
     writes the old tail's link, then the dequeue of its node) was not reached within 26
     cycles, and the search was stopped there after 19 minutes. At 20 cycles the list proof already
-    takes 401 processor seconds, so no longer bound fits in ``make formal``. The covers are in
+    takes 357 processor seconds, so no longer bound fits in ``make formal``. The covers are in
     ``formal/queue_mgr/measure`` and are run by hand (``sby -f``), not by ``make formal``, because
     each takes several minutes. The covers were measured while both proofs gave the tracker no
     room, so every enqueue kept its token until its write was answered. In the list proof an
