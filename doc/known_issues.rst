@@ -45,31 +45,18 @@ Missed targets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top_random_all_s2``
-     - A design failure of row O7, as in ``top_fault_no_access``. In round 1 an ENQ_PTR (tile 0,
-       core 4) on the pointer ring of tile 1, which holds one element, fails its slot write and
-       completes MEM_ERROR. Two DEQ_PTRs launched beside it complete MEM_ERROR, and a third one
-       (tile 0, core 6), launched 142 cycles after the ENQ_PTR and before its completion,
-       completes EMPTY. It can only be EMPTY after both elements have left, so it was decided
-       behind the failing write and must complete MEM_ERROR. The seed's stimulus reached this
-       case once the scoreboard's search changed, because the search draws from the test's random
-       state.
-   * - ``top_random_all_s6_small``
-     - Passes in the simulator (``make test``). In Verilator (``make coverage`` settings), on the
-       tree before the scoreboard took every ring slot from memory between rounds, round 1 found
-       no order for the pointer ring of tile 2 after a DEQ_PTR completed MEM_ERROR. A simulator
-       run of ``top_random_lists_s2_small`` on that tree failed the same way, on two stale slots
-       that the model held in the other order than memory, and passes since that change. The
-       Verilator run was not repeated on this tree.
+No test is listed as failing, so ``dv/known_issues.list`` is empty. A test that fails in ``make test``
+or ``make coverage`` fails the run.
 
 Weaknesses
 ----------
+
+- ``top_random_all_s6_small`` failed in Verilator (``make coverage`` settings) on a tree before the
+  scoreboard took every ring slot from memory between rounds: round 1 found no order for the
+  pointer ring of tile 2 after a DEQ_PTR completed MEM_ERROR. It passes in the simulator on this
+  tree, and the Verilator run was not repeated, because the random tests are not part of
+  ``make coverage``. ``top_random_all_s2`` failed on row O7 on a tree before refused parks were held
+  behind their writes, and passes on this tree.
 
 - The payload rate of the Large build has about 6% of room. ``make test TESTS=perf_payload``
   gives 0.8919, 0.8909 and 0.9139 of the link rate with the simulator's seeds 1, 2 and 3, against
