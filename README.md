@@ -81,18 +81,15 @@ register header for software `include/aln_nma_regs.h`. RTL file lists are `rtl/a
 The test command, which CI runs (`.ci/run`, after it has installed the tools), is:
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
-
-Line and branch coverage (`make coverage`) is not in CI yet, because its run has not completed on
-this round's tree (`doc/coverage.rst`).
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator and slang on both builds, and the Verible format check |
 | `make elab` | synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test in `dv/tests.list` in the simulator, each from a random start state of the design under test |
-| `make coverage` | line and branch coverage of `rtl/` in Verilator, from every test but the target tests, 90% of each required (outside CI) |
+| `make coverage` | line and branch coverage of `rtl/` in Verilator from the unit tests of both builds and the top-level tests of the Small build but the long ones, 90% of each required (`doc/coverage.rst`) |
 | `make formal` | the SymbiYosys proofs in `formal/` |
 | `make mutants` | the mutation table `dv/mutants.tsv` |
 | `make model` | the Murphi models in `model/` (outside CI) |
