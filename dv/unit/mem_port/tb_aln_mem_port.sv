@@ -115,6 +115,8 @@ module tb_aln_mem_port;
   int unsigned lat_max = 80;
   int unsigned ready_pct = 80;
   bit random_on = 1'b0;
+  bit order_on = 1'b0;
+  int unsigned read_extra = 0;
   longint unsigned cycle = 0;
   int errors_seen = 0;
 
@@ -214,7 +216,7 @@ module tb_aln_mem_port;
         r.addr = araddr;
         r.beats = arlen + 1;
         r.sent = 0;
-        r.due = pick_due();
+        r.due = pick_due() + read_extra;
         r.performed = 1'b0;
         r.error = poisoned(araddr, (arlen + 1) * DataBytes);
         foreach (r_pending[i]) begin
@@ -363,6 +365,16 @@ module tb_aln_mem_port;
     return s;
   endfunction
 
+  // Small accesses to a few words, so most of them overlap an older one. Requester 0 mostly
+  // reads, so its reads sit in its first read slot while the others write the same words.
+  function automatic script_t order_request(int r);
+    script_t s;
+    s.write = ($urandom % 100) < ((r == 0) ? 25 : 60);
+    s.addr  = 64'h60000 + ($urandom % 40);
+    s.bytes = 1 + ($urandom % 16);
+    return s;
+  endfunction
+
   task automatic load_request(int r, script_t s);
     req_valid[r] <= 1'b1;
     req[r].write <= s.write;
@@ -440,6 +452,8 @@ module tb_aln_mem_port;
               load_request(r, script[r].pop_front());
             end else if (random_on && ($urandom % 100) < 30) begin
               load_request(r, random_request());
+            end else if (order_on && ($urandom % 100) < 50) begin
+              load_request(r, order_request(r));
             end
           end
         end
@@ -847,6 +861,61 @@ module tb_aln_mem_port;
     end
   endtask
 
+  // Memory against the last accepted write of every byte
+  function automatic void check_memory();
+    int unsigned wrong = 0;
+    foreach (ref_mem[a]) begin
+      if (model_read(a) != ref_mem[a]) begin
+        if (wrong < 10) begin
+          fail($sformatf("memory byte %0h is %0h, expected %0h", a, model_read(a), ref_mem[a]));
+        end
+        wrong++;
+      end
+    end
+    foreach (model_mem[a]) begin
+      if (!ref_mem.exists(a) && model_mem[a] != init_byte(a)) begin
+        if (wrong < 10) begin
+          fail($sformatf("memory byte %0h was written to %0h, expected no write", a, model_mem[a]));
+        end
+        wrong++;
+      end
+    end
+    if (wrong != 0) begin
+      fail($sformatf("%0d memory bytes differ from the last write", wrong));
+    end
+  endfunction
+
+  // Every requester reads and writes the same few words at random latencies. A read issued
+  // ahead of an older overlapping write sees stale data, and one issued behind a younger write
+  // sees that write's data. Reads are slowed in two phases so a younger write often lands first.
+  task automatic run_order();
+    localparam int unsigned PhaseCycles = 4000;
+
+    ready_pct = 100;
+    rsp_ready_pct = 100;
+    for (int r = 0; r < Requesters; r++) begin
+      cfg.mem_share[r] = WeightWidth'(1);
+    end
+
+    for (int phase = 0; phase < 4; phase++) begin
+      lat_min = (phase % 2 == 0) ? 1 : 10;
+      lat_max = (phase % 2 == 0) ? 30 : 80;
+      read_extra = (phase < 2) ? 0 : 40;
+      order_on = 1'b1;
+      repeat (PhaseCycles) @(posedge clk);
+      order_on = 1'b0;
+      wait_idle();
+      check_memory();
+    end
+
+    for (int r = 0; r < Requesters; r++) begin
+      $display("order: requester %0d made %0d accesses", r, done_count[r]);
+      if (done_count[r] < 100) begin
+        fail($sformatf("requester %0d made too little progress", r));
+      end
+    end
+  endtask
+
   // Shares per burst: with equal shares a waiting access sees at most one burst of every other
   // requester before its own, and with shares 1 to 6 the bursts follow the shares
   task automatic run_shares();
@@ -948,6 +1017,11 @@ module tb_aln_mem_port;
     if ($test$plusargs("read_hol")) begin
       run_read_hol();
       run_read_room();
+      if (fails == 0) $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("order")) begin
+      run_order();
       if (fails == 0) $display("TEST PASSED");
       $finish;
     end
