@@ -328,6 +328,15 @@ Weaknesses
     step past 32 took more than a minute. The hash's properties are therefore checked in
     simulation only (``graph_visit_fv``), by the same harness and a second one for the hash alone.
 - The flat source arbiter grants one domain at most every other cycle.
+- Row 103 of ``dv/mutants.tsv`` leaves issue slot 0 out of the overlap loop of
+  ``aln_mem_slots``, so that slot's overlap and write bits are never driven. ``make mutants``
+  runs in four states, where the bits stay X. A write compared while slot 0 issues then misses
+  the hazard on that read's ID, and ``mem_port_order`` finds a read that returns the younger
+  write's data. With the random start of ``make test`` the bits keep their start value. For the
+  start seeds of ``mem_port_order`` and ``mem_port_order_small`` that value is 1, so slot 0
+  overlaps every access. This only adds waits, and the test passes on the mutant. On start seeds
+  where the bits start at 0 it fails on the mutant. The kill therefore holds in
+  ``make mutants`` only, and no test checks that slot 0 adds no needless wait.
 - One mutant is waived, with its reason in ``dv/mutants_waived.tsv``. The graph walk's type-wait
   row differs from the product only in the cycle in which the walk drains, which no specified
   outcome shows, and its equivalence runs gave no answer (Small in 1,914 s, Tiny in 1,500 s).

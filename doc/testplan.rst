@@ -407,6 +407,45 @@ written its own slot, and memory decides which. Between the rounds of the random
 of a ring that passed its compare is taken from memory, stale ones included, so that a ring that
 faults in a later round starts from what memory holds.
 
+Memory port unit tests
+----------------------
+
+The memory port's own testbench (``dv/unit/mem_port/tb_aln_mem_port.sv``) drives the six
+requesters against an AXI4 memory model that answers every read and every write after its own
+random latency, and performs writes of one AWID in their order. Each read is checked against a
+reference that takes every access in the order the port accepted it, which is the issue order of
+the specification (Two accesses to one memory word). Every test runs in both builds, the Small
+one with the suffix ``_small``.
+
+========================  ==========================================================================
+Test                      Stimulus and check
+========================  ==========================================================================
+mem_port                  Directed cases first: same-line writes issue on consecutive cycles, a read
+                          after a write and a write after a read of the same word wait, the other
+                          word passes, an overlapping write joins the older write's AWID, and a write
+                          over two writes of different AWIDs waits. Then 30,000 cycles of random
+                          traffic with injected errors, a reset in mid-traffic and 7,500 more cycles.
+mem_port_write_fill       Every write entry is taken by writes to separate lines at 400-cycle memory
+                          before the first write response.
+mem_port_read_past_write  Unrelated reads issue ahead of writes that wait for a write entry, and reads
+                          of a written word from five requesters wait for its response.
+mem_port_read_hol         Three, then four reads wait for writes. The requester's next five reads
+                          issue at most two cycles apart and its later writes issue, all before the
+                          first write response. Then the read room case: five requests are taken on
+                          consecutive cycles while every read ID is out.
+mem_port_shares           At equal shares a waiting access sees at most one burst of every other
+                          requester, and with shares 1 to 6 each requester's share of bursts is
+                          within 5% of its weight.
+mem_port_order            Four phases of 4,000 cycles in which every requester reads and writes 1 to
+                          16 bytes within the same 40 bytes, so nearly every access overlaps an
+                          older one. Requester 0 mostly reads, so its reads wait in its first slot
+                          while the others write those words. Latencies are 1 to 30 or 10 to 80
+                          cycles, and in two phases every read takes 40 cycles more, so that a
+                          younger write often lands before an older read. Each read is checked
+                          against the accepted order, and after each phase every byte of memory
+                          must hold the last write accepted for it.
+========================  ==========================================================================
+
 Error coverage
 --------------
 
