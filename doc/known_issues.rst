@@ -19,8 +19,9 @@ Missed targets
      - Reason
    * - Clock, slow corner, Large (``make synth``)
      - 1,739 ps (575 MHz)
-     - missed by 1,068 ps in ``make synth`` (1,189,296 cells); missed by 157 ps in ``make area``,
-       which keeps the unit borders, one change before the last
+     - missed by 1,068 ps in ``make synth`` (1,189,296 cells) before the last merges of this
+       round, and by 1,509 ps on the merged tree (1,189,409 cells); missed by 157 ps in
+       ``make area``, which keeps the unit borders, on an earlier tree
      - The previous round's RTL met the clock with 16 ps to spare. On this round's tree the flat
        synthesis of ``make synth`` finds the clock out of reach and then builds every path for a
        longer period, so its path report does not name the path that is too long. Seven paths were
@@ -34,7 +35,12 @@ Missed targets
        before the last change was 157 ps, and its four latest paths ended in the pool slot address
        that the last change shortened. The flat build stays out of reach, and the path that keeps
        it there is not known. No free-period run was made after the last change. In the
-       last ``make synth`` run ``s_axi_wready_o`` also misses its output budget by 214 ps.
+       last ``make synth`` run ``s_axi_wready_o`` also misses its output budget by 214 ps. The run
+       on the merged tree, after refused parks came to be held behind their writes and the bulk
+       receive change, reports its latest path from the tracker's ready FIFO to the ordering
+       table's free take output, beside the wait engine's reserve ages, the queue manager's
+       response stage and the sink's header stage, all within 12 ps of each other, and
+       ``s_axi_wready_o`` misses its output budget by 461 ps.
    * - Line and branch coverage (``make coverage``)
      - 90% of lines and of branches, and every cover point of the test plan
      - not measured on this round's tree

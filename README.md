@@ -117,7 +117,7 @@ receive change (first beat with its header), each test in a run of its own. In t
 | weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
 | aggressor against victim p99 | at most 1.2 times solo | 1.05 times (Large), 0.97 times (Small) | `perf_isolation_aggressor`, `_small` |
 | payload rate | at least 85% of the link | 89.2%, 89.1% and 91.4% (Large, simulator seeds 1, 2 and 3), 88.5% (Small) | `perf_payload`, `perf_payload_small` |
-| clock, slow corner, Large | 1,739 ps | missed by 1,068 ps (layout estimate, 1,189,296 cells); missed by 157 ps with unit borders kept (`make area`), one change before the last | `make synth` |
+| clock, slow corner, Large | 1,739 ps | missed by 1,509 ps on this tree (layout estimate, 1,189,409 cells), by 1,068 ps before the last merges; missed by 157 ps with unit borders kept (`make area`) on an earlier tree | `make synth` |
 | line and branch coverage | 90% | not measured on this tree; 96.4% lines and 97.8% branches in the previous round, from a run that failed (`doc/coverage.rst`) | `make coverage` |
 
 ## Status
