@@ -222,7 +222,7 @@ module tb_perf
         end
       end
       if (u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_sink.arrival_valid_o) begin
-        loop_mark(6, u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_sink.h1_hdr_q.dst_addr);
+        loop_mark(6, u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_sink.u_track.h1_hdr_q.dst_addr);
       end
 
       if (u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.pick) state = 0;
