@@ -1655,13 +1655,15 @@ package aln_tb_pkg;
       end
     endfunction
 
-    // Every slot of a masked ring against memory, as compare_memory sees them
+    // Every slot of a masked pointer ring against memory, as compare_memory sees them. A payload
+    // ring's slots hold buffers that also pass through its pool, whose doomed pushes and pops may
+    // keep or drop their writes, so its slots are left to the memory compare.
     function bit slots_match(aln_gaddr_t handle);
       aln_ring_desc_t ring;
       aln_gaddr_t addr;
       if (!model.no_compare.exists(handle)) return 1'b1;
       ring = aln_ring_desc_t'(model.rd_line(handle));
-      if (!model.ring_ok(ring)) return 1'b1;
+      if (!model.ring_ok(ring) || ring.flags[RingFlagPayload]) return 1'b1;
       for (int i = 0; i < (1 << ring.slots_log2) && i < 4096; i++) begin
         for (int b = 0; b < 8; b++) begin
           addr = model.slot_addr(ring, 32'(i)) + aln_gaddr_t'(b);
