@@ -80,6 +80,10 @@ package aln_review_tests_pkg;
 
   // Status of a command the test launched itself, MEM_ERROR with zero results
   function automatic void expect_doomed(aln_cmd_rec rec, string label);
+    if (!rec.done) begin
+      tb_error($sformatf("%s: %s never completed", label, rec.describe()));
+      return;
+    end
     expect_status(rec, ST_MEM_ERROR, label);
     if (rec.status == ST_MEM_ERROR) expect_zero_results(rec, label);
   endfunction
@@ -410,6 +414,328 @@ package aln_review_tests_pkg;
     void'(board.check_all("fault_refused_wait"));
     board.records.delete();
     board.write_fault_strict = 1'b0;
+  endtask
+
+  // Refused parks behind a failing slot write
+
+  // A ring of two slots at home tile 1 with its line cached. Its next ENQ_PTR writes slot 1. A
+  // dequeue ring is empty, so a park follows the DEQ_PTR that takes that slot. An enqueue ring
+  // holds one element, so an ENQ_PTR parks on it once slot 1 is taken.
+  task automatic park_ring(bit dequeue, output aln_gaddr_t ring);
+    ring = make_ring(1, 1, 1'b0, 8, 0, 255);
+    run_sync(cmd(1, 0, OP_ENQ_PTR, ring, 64'h0a01));
+    if (dequeue) run_sync(cmd(1, 0, OP_DEQ_PTR, ring));
+  endtask
+
+  // The ENQ_PTR of slot 1 from tile 1 core 0, the DEQ_PTR of that core that takes it on a
+  // dequeue ring, and the operation that would park, from another source right behind them
+  task automatic park_behind(aln_gaddr_t ring, bit dequeue, bit failing, int tile, int core,
+                             int budget, output aln_cmd_rec put, output aln_cmd_rec take,
+                             output aln_cmd_rec parker);
+    if (failing) g_write_err[line_of(slot_of(ring, 1))] = 1'b1;
+    put = cmd(1, 0, OP_ENQ_PTR, ring, 64'h0b01);
+    take = dequeue ? cmd(1, 0, OP_DEQ_PTR, ring) : null;
+    parker = cmd(tile, core, dequeue ? OP_DEQ_PTR : OP_ENQ_PTR, ring, dequeue ? '0 : 64'h0c01,
+                 '0, '0, 0, budget);
+    launch_async(put);
+    if (dequeue) launch_async(take);
+    launch_async(parker);
+  endtask
+
+  task automatic wait_behind(aln_cmd_rec put, aln_cmd_rec take, aln_cmd_rec parker);
+    wait_until_done(put);
+    if (take != null) wait_until_done(take);
+    wait_until_done(parker);
+    g_write_err.delete();
+    if (!put.done || (take != null && !take.done) || !parker.done) begin
+      tb_error($sformatf("fault_refused_causes: %s still open after 40,000 cycles",
+                         !parker.done ? parker.describe() : !put.done ? put.describe()
+                         : take.describe()));
+    end
+  endtask
+
+  // Admission wait cycles of domain 1, whose only commands at admission here are the parks
+  task automatic admission_waits(output logic [63:0] waited);
+    priv_rd(1, PRIV_COUNTERS + 12'd64 + 12'd16, waited);
+  endtask
+
+  // A park launched right behind the failing ENQ_PTR must be granted well within the slot
+  // write's latency, so that it is decided while the write is out. Its result then waits for the
+  // write, as every result behind an open write of its handle does.
+  task automatic expect_early_grant(aln_cmd_rec put, aln_cmd_rec parker, logic [63:0] earlier,
+                                    int latency, string name);
+    logic [63:0] after;
+    longint unsigned granted_by;
+    admission_waits(after);
+    granted_by = (parker.launch_time - put.launch_time) + (after - earlier);
+    $display("%s: park launched %0d cycles after the failing ENQ_PTR, %0d cycles at %s %0d", name,
+             parker.launch_time - put.launch_time, after - earlier, "admission, completed after it",
+             longint'(parker.complete_time) - longint'(put.complete_time));
+    if (granted_by + 50 > longint'(latency)) begin
+      tb_error($sformatf("%s: the park was granted %0d cycles after the ENQ_PTR's launch, %s %0d",
+                         name, granted_by, "too late for a write latency of", latency));
+    end
+  endtask
+
+  // One refusal, first without the failing write and then with it. Without it, the park must
+  // complete EMPTY or FULL, which shows that it was refused. With it, every operation from the
+  // slot write on is doomed. The rings are made at 0-cycle memory, so that a hold loses few of
+  // its cycles to them.
+  task automatic refused_behind(string label, bit dequeue, int tile, int core, int latency);
+    aln_gaddr_t ring;
+    aln_cmd_rec put;
+    aln_cmd_rec take;
+    aln_cmd_rec parker;
+    logic [63:0] earlier;
+    string name;
+    name = $sformatf("fault_refused_causes %s, %s", label, dequeue ? "DEQ_PTR" : "ENQ_PTR");
+
+    park_ring(dequeue, ring);
+    admission_waits(earlier);
+    memory_latency(latency);
+    park_behind(ring, dequeue, 1'b0, tile, core, LongBudget, put, take, parker);
+    wait_behind(put, take, parker);
+    memory_latency(0);
+    expect_status(put, ST_OK, {name, " without the failing write"});
+    if (take != null) expect_status(take, ST_OK, {name, " take without the failing write"});
+    expect_status(parker, dequeue ? ST_EMPTY : ST_FULL,
+                  {name, " refused without the failing write"});
+    expect_early_grant(put, parker, earlier, latency, {name, " without the failing write"});
+
+    park_ring(dequeue, ring);
+    admission_waits(earlier);
+    memory_latency(latency);
+    park_behind(ring, dequeue, 1'b1, tile, core, LongBudget, put, take, parker);
+    wait_behind(put, take, parker);
+    memory_latency(0);
+    expect_early_grant(put, parker, earlier, latency, name);
+    expect_doomed(put, {name, " failed slot write"});
+    if (take != null) expect_doomed(take, {name, " dequeue of the failed slot"});
+    expect_doomed(parker, {name, " park refused behind the failed write"});
+    run_sync(cmd(1, 3, OP_DESC_INVALIDATE, ring));
+  endtask
+
+  // The home's waiting places are taken by DEQ_PTRs of domain 0 on one ring
+  task automatic fill_places(aln_gaddr_t ring, int count, ref aln_cmd_rec waiters[$]);
+    aln_cmd_rec rec;
+    for (int i = 0; i < count; i++) begin
+      rec = cmd(i % 2, 1 + (i / 2) % 4, OP_DEQ_PTR, ring, '0, '0, '0, 0, LongBudget);
+      waiters.push_back(rec);
+      launch_async(rec);
+      cycles(10);
+    end
+    cycles(1000);
+    foreach (waiters[i]) expect_waiting(waiters[i], "fault_refused_causes waiter");
+  endtask
+
+  task automatic retry_waits(int tile, int core, aln_gaddr_t ring, ref aln_cmd_rec waiters[$],
+                             input string label);
+    aln_cmd_rec rec;
+    rec = cmd(tile, core, OP_DEQ_PTR, ring, '0, '0, '0, 0, LongBudget);
+    launch_async(rec);
+    waiters.push_back(rec);
+    cycles(300);
+    expect_waiting(rec, label);
+  endtask
+
+  // Cancel of a parked waiter behind the failing write, with the DESC_INVALIDATE launched while
+  // the write is out (early) or after its MEM_ERROR (late). Without the failing write the waiter
+  // completes CANCELLED.
+  task automatic cancelled_behind(bit dequeue, bit failing, bit early);
+    aln_gaddr_t ring;
+    aln_cmd_rec put;
+    aln_cmd_rec take;
+    aln_cmd_rec parker;
+    aln_cmd_rec drop;
+    string name;
+    name = $sformatf("fault_refused_causes cancel %s, %s", !failing ? "without the failing write"
+                     : early ? "while the write is out" : "after the failed write",
+                     dequeue ? "DEQ_PTR" : "ENQ_PTR");
+    park_ring(dequeue, ring);
+    memory_latency(400);
+    park_behind(ring, dequeue, failing, 1, 2, LongBudget, put, take, parker);
+    drop = cmd(1, 3, OP_DESC_INVALIDATE, ring);
+    cycles(60);
+    expect_waiting(parker, {name, " waiter"});
+    if (early) begin
+      if (put.done) tb_error({name, ": the slot write was answered before the invalidate"});
+      launch_async(drop);
+      wait_until_done(drop);
+    end else begin
+      wait_until_done(put);
+      cycles(300);
+      expect_waiting(parker, {name, " waiter after the failed write"});
+      run_sync(drop);
+    end
+    wait_behind(put, take, parker);
+    if (failing) begin
+      expect_doomed(put, {name, " failed slot write"});
+      if (take != null) expect_doomed(take, {name, " dequeue of the failed slot"});
+      expect_doomed(parker, {name, " cancelled waiter"});
+      expect_status(drop, ST_MEM_ERROR, {name, " invalidate of the faulted ring"});
+    end else begin
+      expect_status(put, ST_OK, name);
+      if (take != null) expect_status(take, ST_OK, {name, " take"});
+      expect_status(parker, ST_CANCELLED, {name, " waiter"});
+      expect_status(drop, ST_OK, {name, " invalidate"});
+    end
+    memory_latency(0);
+  endtask
+
+  // The failing write's result, and the park decided around it, swept by one cycle. A park
+  // decided after that result reads the line before the fault is marked (row O6 of the design
+  // review) or after it, and both must complete MEM_ERROR. The park has no wait budget.
+  task automatic linger_sweep();
+    aln_gaddr_t ring;
+    aln_cmd_rec put;
+    aln_cmd_rec parker;
+    logic [1:0] resp;
+    longint unsigned write_time;
+    longint unsigned refuse_time;
+    longint unsigned target;
+    longint gap;
+    longint first_gap;
+    longint last_gap;
+    int tag;
+    int doomed;
+
+    // Latency of the failing ENQ_PTR alone and of a refused park alone
+    park_ring(1'b0, ring);
+    memory_latency(400);
+    g_write_err[line_of(slot_of(ring, 1))] = 1'b1;
+    put = cmd(1, 0, OP_ENQ_PTR, ring, 64'h0b01);
+    run_sync(put);
+    g_write_err.delete();
+    expect_doomed(put, "fault_refused_causes linger calibration");
+    write_time = put.complete_time - put.launch_time;
+    run_sync(cmd(1, 3, OP_DESC_INVALIDATE, ring));
+    memory_latency(0);
+    park_ring(1'b0, ring);
+    run_sync(cmd(1, 0, OP_ENQ_PTR, ring, 64'h0b01));
+    memory_latency(400);
+    parker = cmd(1, 2, OP_ENQ_PTR, ring, 64'h0c01);
+    run_sync(parker);
+    expect_status(parker, ST_FULL, "fault_refused_causes linger calibration park");
+    refuse_time = parker.complete_time - parker.launch_time;
+
+    doomed = 0;
+    for (int offset = -24; offset <= 24; offset++) begin
+      string name;
+      name = $sformatf("fault_refused_causes linger offset %0d", offset);
+      memory_latency(0);
+      park_ring(1'b0, ring);
+      memory_latency(400);
+      g_write_err[line_of(slot_of(ring, 1))] = 1'b1;
+      put = cmd(1, 0, OP_ENQ_PTR, ring, 64'h0b01);
+      parker = cmd(1, 2, OP_ENQ_PTR, ring, 64'h0c01);
+      stage_fields(parker);
+      tag = drivers[1].free_tag(2);
+      board.add(parker);
+      launch_async(put);
+      target = put.launch_time + write_time - refuse_time + longint'(offset);
+      while (g_cycle < target) cycles(1);
+      launch_word(parker, tag, resp);
+      if (resp != RESP_OKAY) tb_error({name, ": launch refused"});
+      wait_behind(put, null, parker);
+      expect_doomed(put, {name, " failed slot write"});
+      expect_doomed(parker, {name, " park"});
+      if (parker.status == ST_MEM_ERROR) doomed++;
+      gap = longint'(parker.complete_time) - longint'(put.complete_time);
+      if (offset == -24 || gap < first_gap) first_gap = gap;
+      if (offset == -24 || gap > last_gap) last_gap = gap;
+      run_sync(cmd(1, 3, OP_DESC_INVALIDATE, ring));
+    end
+    $display("fault_refused_causes: failing ENQ_PTR %0d cycles, refused park %0d cycles, %0d of %s",
+             write_time, refuse_time, doomed, "49 parks around the failed result doomed");
+    $display("fault_refused_causes: the parks completed %0d to %0d cycles after the %s", first_gap,
+             last_gap, "failing ENQ_PTR");
+  endtask
+
+  // Parks behind a failing slot write that the wait engine refuses by the home's limit, by the
+  // domain's quota and by a hold, a waiter cancelled behind it, and parks swept across the failed
+  // result. Every one of them completes MEM_ERROR with zero result
+  // words. Cores 5 to 7 are in domain 1.
+  task automatic test_fault_refused_causes();
+    int limit;
+    int value;
+    aln_gaddr_t ring0;
+    aln_gaddr_t rings[$];
+    aln_cmd_rec waiters[$];
+    board.write_fault_strict = 1'b1;
+    limit = waiting_limit();
+    set_domain_one(5, aln_rights_t'(AllRights), '0, aln_gaddr_t'(TopAddress));
+    value = 1;
+
+    // Home's limit: every waiting place is taken, and tile 1 core 5 is refused
+    ring0 = make_ring(1, 6, 1'b0, 8, 0, 255);
+    rings.push_back(ring0);
+    fill_places(ring0, limit, waiters);
+    for (int dequeue = 1; dequeue >= 0; dequeue--) refused_behind("limit", dequeue, 1, 5, 400);
+    release_waiters(ring0, 1, 0, limit, value);
+    score_waiters(waiters, rings, "fault_refused_causes limit");
+    void'(board.check_all("fault_refused_causes limit"));
+    board.records.delete();
+    cycles(HoldCycles + 500);
+
+    // Hold: core 5 is refused by the limit, and the place that frees next is held for it, so the
+    // first wait of core 6 is refused by the hold. Core 5 then waits on its place. A hold runs
+    // out 2,048 free cycles after the refusal, so memory is fast here and each round starts
+    // without a recorded source.
+    for (int dequeue = 0; dequeue < 2; dequeue++) begin
+      waiters.delete();
+      rings.delete();
+      ring0 = make_ring(1, 6, 1'b0, 8, 0, 255);
+      rings.push_back(ring0);
+      fill_places(ring0, limit, waiters);
+      first_wait(1, 5, ring0, ST_EMPTY, "fault_refused_causes core 5 refused by the limit");
+      release_waiters(ring0, 1, 0, 1, value);
+      refused_behind("hold", dequeue, 1, 6, 150);
+      retry_waits(1, 5, ring0, waiters, "fault_refused_causes core 5 on its held place");
+      release_waiters(ring0, 1, 0, limit, value);
+      score_waiters(waiters, rings, "fault_refused_causes hold");
+      void'(board.check_all("fault_refused_causes hold"));
+      board.records.delete();
+      cycles(HoldCycles + 500);
+    end
+
+    // Quota: domain 1 has quota 4 and three DEQ_PTRs waiting, so its next park is refused
+    waiters.delete();
+    rings.delete();
+    set_quota(1, 4);
+    ring0 = make_ring(1, 3, 1'b0, 8, 0, 255);
+    rings.push_back(ring0);
+    for (int c = 5; c < LocalCores; c++) begin
+      waiters.push_back(cmd(0, c, OP_DEQ_PTR, ring0, '0, '0, '0, 0, LongBudget));
+      launch_async(waiters[$]);
+      cycles(20);
+    end
+    cycles(1000);
+    foreach (waiters[i]) expect_waiting(waiters[i], "fault_refused_causes domain 1 waiter");
+    for (int dequeue = 1; dequeue >= 0; dequeue--) refused_behind("quota", dequeue, 1, 5, 400);
+    release_waiters(ring0, 1, 0, LocalCores - 5, value);
+    score_waiters(waiters, rings, "fault_refused_causes quota");
+    set_quota(1, 0);
+    void'(board.check_all("fault_refused_causes quota"));
+    board.records.delete();
+    cycles(HoldCycles + 500);
+
+    // Cancel
+    for (int dequeue = 1; dequeue >= 0; dequeue--) begin
+      cancelled_behind(dequeue, 1'b0, 1'b1);
+      cancelled_behind(dequeue, 1'b1, 1'b1);
+      cancelled_behind(dequeue, 1'b1, 1'b0);
+    end
+    void'(board.check_all("fault_refused_causes cancel"));
+    board.records.delete();
+
+    // Parks around the failed result
+    value = g_ready_percent;
+    g_ready_percent = 100;
+    linger_sweep();
+    g_ready_percent = value;
+    memory_latency(0);
+    void'(board.check_all("fault_refused_causes linger"));
+    board.records.delete();
   endtask
 
   // Tracked writes fill the tracker at 400-cycle memory. An ENQ_PTR whose slot write fails is then
@@ -1757,7 +2083,7 @@ package aln_review_tests_pkg;
   class aln_review_group extends aln_test_group;
     virtual function bit owns(string name);
       return name inside {"fault_late_decision", "fault_no_access", "fault_refused_wait",
-                          "fault_tracker_full",
+                          "fault_refused_causes", "fault_tracker_full",
                           "fault_records", "fault_atomic_line", "graph_leftover_grant",
                           "graph_chunk_slverr",
                           "stray_data", "log_storm", "home_reset_tracked", "quota_tracked",
@@ -1770,6 +2096,7 @@ package aln_review_tests_pkg;
         "fault_late_decision": test_fault_late_decision();
         "fault_no_access": test_fault_no_access();
         "fault_refused_wait": test_fault_refused_wait();
+        "fault_refused_causes": test_fault_refused_causes();
         "fault_tracker_full": test_fault_tracker_full();
         "fault_records": test_fault_records();
         "fault_atomic_line": test_fault_atomic_line();
