@@ -1082,7 +1082,11 @@ make each case, and the row says where no test makes it.
        watch checked in every decision against the holder at the mark, 126 failed writes held for
        a holder in ``order_track``). ``top_fault_late_decision``, ``top_fault_late_decision_small``
        decide an ENQ's publish over 64 cycles after the failed result, but no top-level test can
-       stall a decision on purpose. No test parks an operation while a failed slot lingers.
+       stall a decision on purpose. ``top_fault_refused_causes`` and its Small form launch a
+       park without a wait budget at 49 offsets one cycle apart around the failed result, and all
+       49 complete MEM_ERROR (``make test``). Their completions spread from 4 cycles before to 21
+       cycles after the failing ENQ_PTR's, so the decisions cross the result, but which of them
+       fell in the linger cannot be seen at the ports.
    * - O7
      - A completion made at the decision without an access (EMPTY, FULL, DENIED, a list enqueue
        onto an empty list) while a write of the handle is out that then fails. Also a POOL_PUSH
@@ -1109,13 +1113,16 @@ make each case, and the row says where no test makes it.
        ``top_fault_no_access_small`` decide an EMPTY and a FULL without a wait budget behind a
        failing slot write, and ``top_fault_refused_wait`` and ``top_fault_refused_wait_small`` a
        waiter that runs out of its budget while the write is out, a park refused by the ring's
-       wait bound and a DEQ_PTR on the faulted line of a ring whose wait bound is one. No test
-       refuses such a park by the home's limit, a quota or a hold, or cancels it. With the hold
-       in place, ``make test`` passed these four, ``top_fault_cases`` and its Small form, every
+       wait bound and a DEQ_PTR on the faulted line of a ring whose wait bound is one. With the
+       hold in place, ``make test`` passed these four, ``top_fault_cases`` and its Small form, every
        ``order_table`` and ``queue_mgr`` unit test, ``top_random_all`` seeds 1 to 4 and 6 of the
        Large build and all six of the Small build, ``top_random_lists_s1``, ``perf_hot_queue`` (7.0
        cycles per enqueue) and ``perf_hot_queue_small`` (7.4), and ``top_random_all_s5`` stopped
-       at its listed difference.
+       at its listed difference. ``top_fault_refused_causes`` and ``top_fault_refused_causes_small``
+       refuse a DEQ_PTR and an ENQ_PTR park behind a failing slot write by the home's limit, by a
+       domain quota of 4 and by a hold, and cancel a waiter behind it while the write is out and
+       after it has failed. All of them complete MEM_ERROR with zero result words in ``make
+       test``.
    * - O8
      - The tracker is full, so an ENQ_PTR's slot write is not tracked, and it fails.
      - medium

@@ -136,12 +136,25 @@ Weaknesses
   before, so it would not end within the proof time-out of ``make formal``. Open writes on a ring
   are checked in simulation only (``queue_mgr_fv`` and the unit and top-level tests).
 - A refused park behind a failing write (row O7) is tested at the top level without a wait budget,
-  with a wait bound that is full and with a waiter that runs out of its budget. A refusal by the
-  home's limit, a quota or a hold, and a cancel, take the same path in the ordering table but no
-  test makes them behind a failing write. The ordering table's unit bench and proofs tie the queue
-  manager's per-entry record to zero, so the hold of a refused park is checked only by the
-  top-level tests. A waiter whose recorded write fails after it parked stays parked until it is
-  woken, runs out of its budget or is cancelled, and completes MEM_ERROR only then.
+  with a wait bound that is full, with a waiter that runs out of its budget
+  (``top_fault_refused_wait``), and refused by the home's limit, a domain quota and a hold, and
+  cancelled (``top_fault_refused_causes``). Those cases use DEQ_PTR and ENQ_PTR on pointer rings
+  only, so a payload DEQ or ENQ that would park behind a failing write is not tested. The
+  refusal is shown by a run of each case without the failing write, and the decision while the
+  write is out only by the park's grant time, because a result behind an open write waits for
+  it either way. The hold case runs at 150-cycle memory, because a hold runs out after 2,048
+  cycles with a place free and a slower case would outlast it. The ordering table's unit bench
+  and proofs tie the queue manager's per-entry record to zero, so the hold of a refused park is
+  checked only by the top-level tests. A waiter whose recorded write fails after it parked stays
+  parked until it is woken, runs out of its budget or is cancelled, and completes MEM_ERROR only
+  then.
+- ``expect_status`` of the top-level tests compares the status of a record that never completed,
+  whose status is unknown, and then reports nothing. Tests that end with ``wait_all_done`` or
+  ``run_sync`` find such a record anyway. ``expect_doomed`` now fails a record that never
+  completed. With that check ``make test`` passed ``top_fault_no_access``,
+  ``top_fault_refused_wait``, ``top_fault_tracker_full`` and ``top_fault_records`` in both builds.
+  ``top_fault_late_decision`` and its Small form failed in the scoreboard (no order of the payload
+  ring's completions leaves its slots as memory holds them) with and without the check.
 - A write that finds the tracker without room keeps its handle's token until it is answered (row
   O8). In the Small build, with 16 slots and 100-cycle memory, this costs the hot queue
   ``perf_hot_queue_small`` 7.4 cycles per enqueue, where it took 7.0 while such writes went

@@ -261,6 +261,18 @@ top_fault_refused_wait   An ENQ_PTR whose slot write fails at 400-cycle memory a
                          one. The first parks and runs out of its budget while the write is out,
                          the second is refused a place. Both, and a DEQ_PTR decided afterwards on
                          the faulted line, must complete MEM_ERROR with zero result words.
+top_fault_refused_causes An ENQ_PTR whose slot write fails, then a DEQ_PTR on an empty ring (behind
+                         the DEQ_PTR that takes the failed slot) or an ENQ_PTR on a full ring that
+                         would park, from another source. The park is refused by the home's limit
+                         (every waiting place taken), by a domain quota of 4 with three waiting
+                         and by a hold for a source refused earlier. Each case first runs without
+                         the failing write and must complete EMPTY or FULL, and the park's grant
+                         must come well within the write latency. A parked waiter behind the
+                         failing write is cancelled by DESC_INVALIDATE while the write is out and
+                         after the write has failed (CANCELLED without the failing write). A park
+                         without a wait budget is then launched at 49 offsets, one cycle apart,
+                         around the failed result. Every doomed operation must complete MEM_ERROR
+                         with zero result words, and the waiters of other rings complete OK.
 top_graph_maint          GRAPH_WRITEBACK and GRAPH_INVALIDATE from each tile on a graph of four
                          objects (a cycle, a self-loop, a shared child, an object across three
                          lines, two objects in one line) with an unreachable object beside it.
