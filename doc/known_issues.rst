@@ -160,7 +160,11 @@ Weaknesses
   completed. With that check ``make test`` passed ``top_fault_no_access``,
   ``top_fault_refused_wait``, ``top_fault_tracker_full`` and ``top_fault_records`` in both builds.
   ``top_fault_late_decision`` and its Small form failed in the scoreboard (no order of the payload
-  ring's completions leaves its slots as memory holds them) with and without the check.
+  ring's completions left its slots as memory holds them) with and without the check. The
+  search's slot check now covers masked pointer rings only, because a payload ring's slots hold
+  buffers that also pass through its pool, whose doomed pushes may keep or drop their writes, and
+  the test passes. A payload ring's slots behind a fault are compared by the memory compare only,
+  as before the slot check.
 - A write that finds the tracker without room keeps its handle's token until it is answered (row
   O8). In the Small build, with 16 slots and 100-cycle memory, this costs the hot queue
   ``perf_hot_queue_small`` 7.4 cycles per enqueue, where it took 7.0 while such writes went
