@@ -103,36 +103,39 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 ## Measured results
 
 Targets are the requirements' figures. Each result names the test, run by `make test`, or the make
-target that measured it. The figures of `make test` come from one run of the whole suite on this
-tree, each test from a random start state. The rows of the hot queue, the Small fair sharing at 15
-tiles, the weighted shares, the aggressor and the payload rate were measured again after the bulk
-receive change (first beat with its header), each test in a run of its own. In the same way
-`perf_fair_t15_128` gave 0.9988 in Large.
+target that measured it. The figures of `make test` come from one run of `.ci/run` on this tree,
+each test from a random start state. The payload rate with the simulator's seeds 2 and 3 comes from
+runs of that test alone.
 
 | target | required | measured | by |
 |---|---|---|---|
 | hot queue, Large and Small | at most 8 cycles per enqueue | 7.0 (Large), 7.4 (Small) | `perf_hot_queue`, `perf_hot_queue_small` |
-| fair sharing, Large, 1, 4 and 15 producer tiles, 4, 128 and 2,048 bytes | Jain's index at least 0.99 | 0.9979 or more (lowest at 15 tiles, 4 bytes) | `perf_fair_t1_*`, `perf_fair_t4_*`, `perf_fair_t15_*` |
-| fair sharing, Small, 1, 4 and 15 producer tiles, 128 bytes | Jain's index at least 0.99 | 0.9984, 0.9999 and 0.9990 | `perf_fair_t1_128_small`, `perf_fair_t4_128_small`, `perf_fair_t15_128_small` |
+| fair sharing, Large, 1, 4 and 15 producer tiles, 4, 128 and 2,048 bytes | Jain's index at least 0.99 | 0.9985 or more (lowest at 15 tiles, 4 bytes) | `perf_fair_t1_*`, `perf_fair_t4_*`, `perf_fair_t15_*` |
+| fair sharing, Small, 1, 4 and 15 producer tiles, 128 bytes | Jain's index at least 0.99 | 0.9981, 0.9999 and 0.9990 | `perf_fair_t1_128_small`, `perf_fair_t4_128_small`, `perf_fair_t15_128_small` |
 | weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
-| aggressor against victim p99 | at most 1.2 times solo | 1.05 times (Large), 0.97 times (Small) | `perf_isolation_aggressor`, `_small` |
-| payload rate | at least 85% of the link | 89.2%, 89.1% and 91.4% (Large, simulator seeds 1, 2 and 3), 88.5% (Small) | `perf_payload`, `perf_payload_small` |
+| aggressor against victim p99 | at most 1.2 times solo | 1.07 times (Large), 0.97 times (Small) | `perf_isolation_aggressor`, `_small` |
+| payload rate | at least 85% of the link | 89.2% (Large; 89.1% and 91.4% with the simulator's seeds 2 and 3), 88.5% (Small) | `perf_payload`, `perf_payload_small` |
 | clock, slow corner, Large | 1,739 ps | missed by 1,509 ps on this tree (layout estimate, 1,189,409 cells), by 1,068 ps before the last merges; missed by 157 ps with unit borders kept (`make area`) on an earlier tree | `make synth` |
 | line and branch coverage | 90% | not measured on this tree; 96.4% lines and 97.8% branches in the previous round, from a run that failed (`doc/coverage.rst`) | `make coverage` |
 
 ## Status
 
-Every feature of the requirements has RTL in the top. This tree is not a release: the clock of the
-whole design is missed, coverage was not measured, and
-layout is partial. `make pnr` lays out the units one at a time from `pnr/config.mk` and
-`pnr/aln_unit.sdc` at 575 MHz with the WC and BC corners, each at the Large size when it fits
-under 40,000 cells, else at the Small or the reduced (`ALN_TINY`) size, else by its parts, and
-proves each routed netlist equal to its RTL. The core front end's write side, the bulk sink and
-the memory port were split so that their parts fit. All 25 units or parts of `PNR_UNITS` passed
-in their last runs (every net routed, no router DRC violation, no negative setup or hold slack at
-WC and BC, the routed netlist proved equal to its RTL), the mesh adapter among them. The sink's tracking part and
-the rest of the memory port's issue stage pass only at the reduced size, and the memory port's own
-arbitration and FIFOs were not laid out apart from its parts (`syn/README.rst`). `make gate` runs
-the synthesized Small netlist from unknown values through reset and one top-level test, and
-passed on an earlier tree of this round. Known issues, missed targets and failing tests are listed in `doc/known_issues.rst`. The
-tools and their versions are in `tools/README.rst`.
+Every feature of the requirements has RTL in the top, and every test of `dv/tests.list` passes in
+`make test`. This tree is not release 1.0, because the clock of the whole design is missed
+(`make synth`, above), and some units pass layout only at a reduced size.
+
+`make pnr` lays out the units one at a time from `pnr/config.mk` and `pnr/aln_unit.sdc` at 575 MHz
+with the WC and BC corners, each at the Large size when it fits under 40,000 cells, else at the
+Small or the reduced (`ALN_TINY`) size, else by its parts, and proves each routed netlist equal to
+its RTL. The core front end's write side, the bulk sink and the memory port were split so that
+their parts fit. All 25 units or parts of `PNR_UNITS` passed in their last runs (every net
+routed, no router DRC violation, no negative setup or hold slack at WC and BC, the routed netlist
+proved equal to its RTL), the mesh adapter among them. Units changed after their last layout run
+were not laid out again. The sink's tracking part and the rest of the memory port's issue stage
+pass only at the reduced size, and the memory port's own arbitration and FIFOs were not laid out
+apart from its parts (`syn/README.rst`). `make gate` runs the synthesized Small netlist from
+unknown values through reset and one top-level test, and passed on an earlier tree of this round;
+it was not run on this tree.
+
+Known issues, missed targets and weaknesses are listed in `doc/known_issues.rst`. The tools and
+their versions are in `tools/README.rst`.
