@@ -51,8 +51,20 @@ Missed targets
 Failing tests
 -------------
 
-No test is listed as failing, so ``dv/known_issues.list`` is empty. A test that fails in ``make test``
-or ``make coverage`` fails the run.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``mesh_adapter_cut_data_small``
+     - Passes in ``make test`` but fails in Verilator (``make coverage``): the bench sees a data beat
+       on side 1 that it does not expect ("unexpected data beat" at 6,695), in the test that cuts a
+       DATA packet at the sender. It passed in Verilator on the tree before the bulk receive
+       change, which lets the first beat of a packet leave in the cycle its header is taken, and
+       it fails after it. Whether the adapter passes a beat it must drop after a cut, or the bench
+       does not expect a beat beside a header in this case, was not traced. Until it is, a data
+       beat after a cut packet on the receive side may be a data fault.
 
 Weaknesses
 ----------
