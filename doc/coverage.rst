@@ -126,86 +126,40 @@ None. Every point in ``rtl/`` counts.
 Results
 -------
 
-No run with the settings above has finished yet, so this round has no figures. The runs on this
-tree were made while the machine was shared with other work, and their three jobs got about a fifth
-of a core each. The processor times that ``make coverage`` printed so far:
-
-======================================  ======================================================
-Step                                    Processor time
-======================================  ======================================================
-Verilating ``tb_top`` or ``tb_top3``    over 2 minutes each
-Building the ``tb_regs`` model          15 s, and 11 s once the cache held the runtime files
-Compiling ``tb_top``'s test program     over 9 minutes at ``-O1``, not finished, which is why
-                                        it is now compiled without optimization
-======================================  ======================================================
-
-The cover points of ``doc/testplan.rst`` have not been checked against a run of this round either.
-
-The figures below are from the earlier run, whose models were built without optimization.
-
-The last ``make coverage`` ran the test list of an earlier tree of this round, before the final
-ordering, timing and mover changes and before the last eight cover tests were added, in 77 minutes
-with four jobs, and failed. 260 tests passed in Verilator. It failed on:
-
-* the payload mover unit testbench, which did not build in Verilator (``name()`` of an enum
-  constant), so its sixteen tests did not run;
-* ``mesh_adapter_cut_data_late``, whose link model could hand back every bulk credit before a late
-  cut needed one (a hang of the testbench under Verilator's random numbers);
-* ``top_graph_large`` of both builds, which ran into the 2,400-second limit. The Large test needs
-  about 2 million cycles, and Verilator ran it at 140 to 220 cycles a second, so it would take two
-  and a half to four hours;
-* the ten random tests, which stopped in their first round under Verilator, because the core
-  loops shared one set of locals (fixed since, see above), and ``top_pool_wait_limit`` of both
-  builds, listed at the time.
-
-Both testbench faults were fixed, and the eighteen tests were then run with the same settings on
-the same tree and passed. The figures below merge those 18 with the 260 (278 tests). A "line" is
-one of Verilator's statement blocks.
+The last run is the ``make coverage`` of one ``.ci/run`` on this tree, on eight cores, which took
+814 seconds and about 5,600 processor seconds. 295 tests passed and were merged, and
+``mesh_adapter_cut_data_small`` failed in Verilator (``doc/known_issues.rst``); it has been listed
+since, so the same run now passes. No test timed out. A "line" is one of Verilator's statement
+blocks.
 
 ===============  =============  ========  ===============  ========
 Unit             Lines          %         Branches         %
 ===============  =============  ========  ===============  ========
-common           46/46          100.0     87/88            98.9
-mesh_adapter     79/84          94.0      216/222          97.3
-core_fe          101/106        95.3      136/144          94.4
-admission        83/83          100.0     160/160          100.0
-order_table      157/161        97.5      238/242          98.3
-desc_cache       132/136        97.1      278/288          96.5
-atomic_seq       48/61          78.7      56/56            100.0
-queue_mgr        123/128        96.1      173/174          99.4
-payload_mover    166/169        98.2      310/312          99.4
-graph_copy       194/201        96.5      401/416          96.4
-cache_maint      17/18          94.4      25/26            96.2
-mem_port         60/60          100.0     88/88            100.0
+common           51/51          100.0     89/90            98.9
+mesh_adapter     77/82          93.9      224/230          97.4
+core_fe          99/104         95.2      134/142          94.4
+admission        100/100        100.0     180/180          100.0
+order_table      168/172        97.7      252/254          99.2
+desc_cache       135/139        97.1      284/294          96.6
+atomic_seq       49/61          80.3      58/58            100.0
+queue_mgr        131/136        96.3      207/208          99.5
+payload_mover    166/169        98.2      307/310          99.0
+graph_copy       188/195        96.4      396/412          96.1
+cache_maint      15/16          93.8      23/24            95.8
+mem_port         66/66          100.0     94/94            100.0
 notify           43/43          100.0     89/90            98.9
 regs             74/75          98.7      73/76            96.1
 top              5/6            83.3      0/0              100.0
-Total            1328/1377      96.4      2330/2382        97.8
+Total            1367/1415      96.6      2410/2462        97.9
 ===============  =============  ========  ===============  ========
 
 Both totals reach 90%, and no point is excluded. The atomic sequencer is below 90% of lines on its
-own. Of 304 cover points (counted per testbench), 230 were hit. Not hit:
+own, as it was in the previous round's run with every top-level test of both builds. Its missed
+lines are listed in ``build/coverage/missed.txt`` and were not traced on this tree.
 
-* FIFO-full points whose neighbours never back up in these tests, even with every port model held
-  (``top_mem_hold``, ``top_core_hold``, ``top_mesh_hold``, ``top_l2_hold``): the core front end's
-  launch, completion and bulk buffers, admission's allocation and credit FIFOs, the atomic
-  sequencer's issue FIFO, the descriptor cache's miss queue, the memory port's write order FIFO,
-  the graph copy's output FIFOs and hash requests, the grant output and the sink's decision FIFO.
-  The front end holds one request credit per home and eight tags per core, which may bound them,
-  but this was not shown.
-* Points that only the large graph copy reaches at the top level (spill, refill, hash slot held,
-  queue full), since ``top_graph_large`` did not finish in Verilator.
-* Points of the order after a failing write at the top level (doomed results and entries, the
-  linger drop, a result waiting for an earlier write, the tracker full), since the random tests
-  did not run under Verilator.
-* The mesh receive side's cut command, late data end, waiting and same-cycle records and the grant
-  buffer full, and the sink's three records in one cycle. ``top_cmd_cut``, ``top_sink_burst`` and
-  ``top_grant_pile_small`` reached some of these in runs of their own, but they came after the
-  tree of this run.
-* ``StrayNotice_C`` of the grant scheduler, which cannot be reached any more, because the sink
-  passes on only the first notice of a live receive whose buffer grant has left and the scheduler
-  waits for exactly that notice.
-* The descriptor cache's spare line and the front end's stale expectation at the top level, the
-  queue manager's maintenance move wait and the held domain share of the mover.
-
-``build/coverage/summary.txt`` lists all of them by name.
+Cover points are counted per testbench, so a point of a unit counts once in its unit bench and once
+in each top-level bench. 344 of 593 were hit. The points not hit are listed by name in
+``build/coverage/summary.txt``. They were not checked one by one against the cover points of
+``doc/testplan.rst`` on this tree, and many of them are hit in another bench (for example FIFO-full
+points of a unit that its own bench fills but the top-level bench does not). Which of them no legal
+stimulus reaches was not worked out.
