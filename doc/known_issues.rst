@@ -41,12 +41,20 @@ Missed targets
        table's free take output, beside the wait engine's reserve ages, the queue manager's
        response stage and the sink's header stage, all within 12 ps of each other, and
        ``s_axi_wready_o`` misses its output budget by 461 ps.
-   * - Line and branch coverage (``make coverage``)
-     - 90% of lines and of branches, and every cover point of the test plan
-     - not measured on this round's tree
-     - The coverage models were rebuilt for speed this round, and no run of them completed before
-       the tree was handed on. The previous round's run gave 96.4% of lines and 97.8% of
-       branches from the tests that passed in it, while that run failed as a whole.
+   * - Cover points of the test plan (``make coverage``)
+     - every cover point of the test plan hit, or listed with the reason that no legal stimulus
+       reaches it
+     - 344 of 593 points hit, counted per testbench
+     - Lines (96.6%) and branches (97.9%) reach their 90% (``doc/coverage.rst``). The cover points
+       not hit were not checked one by one on this tree, and ``make coverage`` runs the top-level
+       tests of the Small build only, and none of the long tests.
+   * - CI time on two cores (``.ci/run``)
+     - within 100 minutes on a machine of two cores
+     - not measured; about 27,000 processor seconds on eight cores
+     - The run on eight cores took about 4,000 seconds. Its tests took 20,085 processor seconds and
+       its coverage about 5,600, so two cores would need well over two hours. The tests of
+       ``make test`` are run one at a time from a random start, each with its own compile, and
+       the perf and random tests take most of the time.
 
 Failing tests
 -------------
