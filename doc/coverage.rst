@@ -129,7 +129,7 @@ Results
 The last run is the ``make coverage`` of one ``.ci/run`` on this tree, on eight cores, which took
 814 seconds and about 5,600 processor seconds. 295 tests passed and were merged, and
 ``mesh_adapter_cut_data_small`` failed in Verilator (``doc/known_issues.rst``); it has been listed
-since, so the same run now passes. No test timed out. A "line" is one of Verilator's statement
+since, and ``make coverage`` was not run again. No test timed out. A "line" is one of Verilator's statement
 blocks.
 
 ===============  =============  ========  ===============  ========
