@@ -30,10 +30,12 @@ run_jobs=$(memory_jobs 20)
 # program (scripts/coverage_opt.mk) are compiled without, because their long coroutines take
 # many minutes at -O1. The compiler cache takes the runtime files that every model shares.
 # ENUMVALUE is waived because a testbench clears structs that hold enums with '{default: '0}.
+# Points are kept per instance, because otherwise the instances of one FIFO variant in a model share
+# one count, and the report could not tell which of them filled.
 cov_opt=${COV_OPT:--O1}
 verilator_flags=(
   --binary --timing --assert --threads 1
-  --coverage-line --coverage-user
+  --coverage-line --coverage-user --coverage-per-instance
   -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE
   --unroll-count 4 --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
   -MAKEFLAGS "OPT_FAST=$cov_opt OPT_SLOW=-O0 OPT_GLOBAL=$cov_opt -f $PWD/scripts/coverage_opt.mk"
@@ -246,14 +248,19 @@ verilator_coverage --write "$covdir/merged.dat" "${passed_dats[@]}" > "$covdir/m
 rm -rf "$covdir/annotate"
 verilator_coverage --annotate "$covdir/annotate" --annotate-points "$covdir/merged.dat" \
   >> "$covdir/merge.log" 2>&1 || { cat "$covdir/merge.log"; echo "error: annotation failed"; exit 1; }
+# Cover points are gated only on a run of every test of a set
+gate=()
+[[ -n ${TESTS:-} || ${COV_SET:-small} == unit ]] || gate=(--gate)
 report_status=0
 {
   echo "tests: $passed passed and merged, $failed failed, $timed_out timed out," \
     "$known_failed listed failures"
   python3 scripts/coverage_report.py --threshold "$threshold" --missed "$covdir/missed.txt" \
-    "$covdir/merged.dat"
+    --listed doc/coverage.rst --plan doc/testplan.rst --detail "$covdir/cover_benches.txt" \
+    "${gate[@]}" "$covdir/merged.dat"
 } | tee "$covdir/summary.txt" || report_status=$?
-echo "missed points in $covdir/missed.txt, annotated sources in $covdir/annotate"
+echo "missed points in $covdir/missed.txt, cover points per testbench in $covdir/cover_benches.txt,"
+echo "annotated sources in $covdir/annotate"
 
 [[ $missing -eq 0 ]] || echo "error: $missing models were not built"
 [[ $failed -eq 0 ]] || echo "error: $failed tests failed that are not listed in $known"
