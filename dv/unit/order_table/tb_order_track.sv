@@ -145,6 +145,14 @@ module tb_order_track;
   int drop_every = 200;
   int hold_checks = 0;
 
+  // Fill windows: writes held until every slot waits for its write, then picks held until every
+  // write is answered
+  int fill_every = 0;
+  int fill_phase = 0;
+  longint fill_start = 0;
+  int order_fills = 0;
+  int ready_fills = 0;
+
   typedef struct {
     int     slot;
     longint due;
@@ -253,6 +261,7 @@ module tb_order_track;
     void'($value$plusargs("MEM_MIN=%d", lat_min));
     void'($value$plusargs("MEM_MAX=%d", lat_max));
     void'($value$plusargs("DROP_EVERY=%d", drop_every));
+    void'($value$plusargs("FILL_EVERY=%d", fill_every));
     check_hold = $test$plusargs("HOLD");
     if (total_ops > MaxOps) total_ops = MaxOps;
     take_valid = 1'b0;
@@ -282,6 +291,22 @@ module tb_order_track;
       @(negedge clk);
       cycle++;
       drive_tokens();
+
+      // Fill window steps
+      if (fill_every > 0) begin
+        if (fill_phase == 0 && cycle % fill_every == 0 && ops + TrackEntries < total_ops) begin
+          fill_phase = 1;
+          fill_start = cycle;
+        end else if (fill_phase == 1 && write_queue.size() == TrackEntries) begin
+          fill_phase = 2;
+          order_fills++;
+        end else if (fill_phase == 2 && write_queue.size() == 0 && mem_queue.size() == 0) begin
+          fill_phase = 3;
+          ready_fills++;
+        end else if (fill_phase == 3 || cycle > fill_start + 4 * fill_every) begin
+          fill_phase = 0;
+        end
+      end
 
       // Hold of a DESC_INVALIDATE: the handle has a write that was taken and is not answered
       if (check_hold) begin
@@ -404,7 +429,17 @@ module tb_order_track;
       decide_q = 1'b0;
       reserve_q = 1'b0;
       unreserve_q = 1'b0;
-      if (ops < total_ops && reserved > 0 && $urandom_range(99) < 8) begin
+      if (fill_phase != 0) begin
+        if (reserved > 0) begin
+          unreserve_q = 1'b1;
+        end else if (fill_phase == 1 && ops < total_ops && room_seen) begin
+          op_bare[ops] = 1'b0;
+          decide(ops);
+          decided_op = ops;
+          decide_q = 1'b1;
+          ops++;
+        end
+      end else if (ops < total_ops && reserved > 0 && $urandom_range(99) < 8) begin
         op_bare[ops] = 1'b1;
         decide(ops);
         decided_op = ops;
@@ -444,7 +479,7 @@ module tb_order_track;
       end
 
       // Writes in take order
-      req_valid_in = write_queue.size() > 0 && $urandom_range(3) != 0;
+      req_valid_in = fill_phase != 1 && write_queue.size() > 0 && $urandom_range(3) != 0;
       req_in = '0;
       if (req_valid_in) begin
         req_in.write = 1'b1;
@@ -467,7 +502,7 @@ module tb_order_track;
       // Picks
       pick = 1'b0;
       #1;
-      if (ready && $urandom_range(2) != 0) pick = 1'b1;
+      if (ready && fill_phase != 2 && $urandom_range(2) != 0) pick = 1'b1;
       pick_q = pick;
     end
 
@@ -510,6 +545,14 @@ module tb_order_track;
       errors++;
     end
     if (check_hold) $display("%0d cycles with an open write of the held handle", hold_checks);
+    if (fill_every > 0) begin
+      $display("%0d fills of the write order, %0d of the answered writes", order_fills,
+               ready_fills);
+      if (order_fills == 0 || ready_fills == 0) begin
+        $error("no fill window completed");
+        errors++;
+      end
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
