@@ -24,6 +24,9 @@ module aln_unit_mem_model
   int unsigned min_latency = 1;
   int unsigned max_latency = 40;
   int unsigned error_percent = 0;
+  // Requests refused for stall_len cycles in every stall_every, none by default
+  int unsigned stall_every = 0;
+  int unsigned stall_len = 0;
   int errors = 0;
 
   // Tags of writes answered with SLVERR, for the testbench to take after each step
@@ -43,6 +46,8 @@ module aln_unit_mem_model
     void'($value$plusargs("mem_min=%d", min_latency));
     void'($value$plusargs("mem_max=%d", max_latency));
     void'($value$plusargs("mem_err=%d", error_percent));
+    void'($value$plusargs("mem_stall_every=%d", stall_every));
+    void'($value$plusargs("mem_stall_len=%d", stall_len));
     req_ready_o = 1'b0;
     wdata_ready_o = 1'b0;
     rsp_valid_o = 1'b0;
@@ -59,6 +64,10 @@ module aln_unit_mem_model
     memory[longint'(addr >> 3)] = value;
   endfunction
 
+  function automatic bit stalled();
+    return stall_every > 0 && longint'(cycle % stall_every) < longint'(stall_len);
+  endfunction
+
   function automatic longint due_cycle();
     return cycle + $urandom_range(min_latency, max_latency);
   endfunction
@@ -68,7 +77,7 @@ module aln_unit_mem_model
   task automatic step();
     aln_mem_rsp_t rsp;
     cycle++;
-    req_ready_o <= ($urandom_range(0, 3) != 0) && !wdata_wait;
+    req_ready_o <= ($urandom_range(0, 3) != 0) && !wdata_wait && !stalled();
     wdata_ready_o <= $urandom_range(0, 3) != 0;
 
     // Requests: a write waits for its one data beat
