@@ -34,6 +34,7 @@ module tb_aln_core_fe;
   logic [LocalCores-1:0][AsyncTags-1:0] cpl_free;
   bit hold_free;
   bit cpl_fast;
+  bit hold_cpl;
   int unsigned cpl_cycle[$];
   logic reg_req_valid, reg_req_write, reg_req_ready, reg_rsp_valid, reg_rsp_error;
   logic [15:0] reg_req_addr;
@@ -147,7 +148,7 @@ module tb_aln_core_fe;
     end
     cmd_ready    <= hold_ready ? '0 : CoreSlots'($urandom);
     expect_ready <= !hold_ready && $urandom_range(2) != 0;
-    cpl_ready    <= !hold_ready && (cpl_fast || $urandom_range(2) != 0);
+    cpl_ready    <= !hold_ready && !hold_cpl && (cpl_fast || $urandom_range(2) != 0);
     rready       <= !hold_ready && $urandom_range(3) != 0;
     bready       <= $urandom_range(3) != 0;
     for (int c = 0; c < CoreSlots; c++) begin
@@ -321,6 +322,7 @@ module tb_aln_core_fe;
     rst_n = 1'b1;
     #0 rst_n = 1'b0;
     hold_ready = 1'b0;
+    hold_cpl = 1'b0;
     tile_id = 7'd1;
     cfg = '0;
     for (int c = 0; c < LocalCores; c++) begin
@@ -680,6 +682,50 @@ module tb_aln_core_fe;
     axi_read_issue(8'h0f, page_addr(3, PG_SLOT_BUSY), 1, 1'b0);
     axi_read_wait(8'h0f, 1);
     if (rbeats[15].pop_front() != 64'h0) fail("stale RESULT marked a slot");
+
+    // Every slot of one core launched while its commands are held: all nine wait in launch
+    // order, and the async results wait two deep while the completions are held
+    begin
+      int unsigned first;
+      first = cmd_log[7].size();
+      hold_ready = 1'b1;
+      stage(7, 48'h0001_0000_03c0, 64'h4);
+      for (int t = 0; t < AsyncTags; t++) begin
+        launch(7, OP_FETCH_ADD, 1'b1, t, 0, resp);
+        if (resp != RESP_OKAY) fail("async launch of a held core refused");
+      end
+      launch(7, OP_FETCH_ADD, 1'b0, 0, 0, resp);
+      if (resp != RESP_OKAY) fail("sync launch behind eight async ones refused");
+      repeat (10) @(posedge clk);
+      if (cmd_log[7].size() != first) fail("held command left");
+      hold_cpl = 1'b1;
+      hold_ready = 1'b0;
+      wait_cmd(7, first + CoreSlots);
+      for (int i = 0; i < CoreSlots; i++) begin
+        if (cmd_log[7][first+i].slot != SlotWidth'((i < AsyncTags) ? i : SyncSlot)) begin
+          fail("commands of a full launch queue out of launch order");
+        end
+      end
+      cpls = cpl_log.size();
+      for (int t = 0; t < AsyncTags; t++) begin
+        send_result(7, t, OP_FETCH_ADD, ST_OK, 64'(7 * 16 + t), 64'h0);
+      end
+      repeat (10) @(posedge clk);
+      if (cpl_log.size() != cpls) fail("completion handed over while held");
+      hold_cpl = 1'b0;
+      while (cpl_log.size() < cpls + AsyncTags) @(posedge clk);
+      for (int i = cpls; i < cpl_log.size(); i++) begin
+        if (cpl_log[i].dst.core != 7 || cpl_log[i].result0 != 64'(7 * 16 + cpl_log[i].slot)) begin
+          fail("held completion with the wrong core or result");
+        end
+      end
+      send_result(7, SyncSlot, OP_FETCH_ADD, ST_OK, 64'h7e, 64'h0);
+      axi_read_issue(8'h12, page_addr(7, PG_SYNC_STATUS), 2, 1'b0);
+      axi_read_wait(8'h12, 2);
+      check_status(18, 1'b1, OP_FETCH_ADD, ST_OK, "sync behind a full launch queue");
+      if (rbeats[18].pop_front() != 64'h7e) fail("sync result behind a full launch queue");
+      rresps[18].delete();
+    end
 
     repeat (20) @(posedge clk);
     if (failures == 0) $display("TEST PASSED");
