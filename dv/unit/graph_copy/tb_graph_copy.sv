@@ -143,9 +143,14 @@ module tb_graph_copy;
 
   always @(posedge clk_i) cycle <= cycle + 1;
 
+  // Write stall windows, write_stall cycles in every 4 * write_stall: a write request at the head
+  // and all write data are refused
+  int unsigned write_stall = 0;
   always @(posedge clk_i) begin
-    mem_req_ready   <= ($urandom_range(3) != 0);
-    mem_wdata_ready <= ($urandom_range(3) != 0);
+    bit stall;
+    stall = write_stall > 0 && (cycle % (4 * write_stall)) < write_stall;
+    mem_req_ready   <= ($urandom_range(3) != 0) && !(stall && mem_req_valid && mem_req.write);
+    mem_wdata_ready <= ($urandom_range(3) != 0) && !stall;
   end
 
   // Paired mode holds the read that carries the SLVERR until the next type word read, then
@@ -370,6 +375,10 @@ module tb_graph_copy;
   // after the length notice
   bit leftovers = 0;
   int unsigned leftovers_sent = 0;
+  // Buffer grants of the next engine slot, one a cycle from the copy's GRAPH_RECV on
+  bit flood = 0;
+  int flood_slot = -1;
+  int unsigned flood_sent = 0;
 
   function automatic aln_grant_t chunk_grant(int unsigned offset, int unsigned bytes);
     aln_grant_t g;
@@ -409,6 +418,7 @@ module tb_graph_copy;
           chunk_queue.push_back(g);
           leftovers_sent++;
         end
+        if (flood) flood_slot = (int'(eng_cmd.slot) + 1) % EngineCmds;
         if (pool_empty) begin
           recv_status  = ST_EMPTY;
           result_timer = $urandom_range(40, 2);
@@ -439,6 +449,16 @@ module tb_graph_copy;
         if (left > 512 && $urandom_range(3) == 0) bytes = 256 + 8 * $urandom_range(31);
         chunk_queue.push_back(chunk_grant(granted_bytes, bytes));
         granted_bytes += bytes;
+      end
+      if (flood && flood_slot >= 0 && chunk_queue.size() == 0) begin
+        automatic aln_grant_t g = chunk_grant(0, 0);
+        g.slot = SlotWidth'(flood_slot);
+        g.src_addr = '0;
+        g.dst_addr = DstBuffer;
+        g.total = XferLenWidth'(buffer_bytes);
+        g.last = 1'b0;
+        chunk_queue.push_back(g);
+        flood_sent++;
       end
       if ((!grant_valid || grant_ready) && chunk_queue.size() != 0) begin
         grant_valid <= 1'b1;
@@ -1081,6 +1101,7 @@ module tb_graph_copy;
     if (!$value$plusargs("case=%s", test_case)) test_case = "all";
     void'($value$plusargs("mem_min=%d", mem_min));
     void'($value$plusargs("mem_max=%d", mem_max));
+    void'($value$plusargs("write_stall=%d", write_stall));
     exec_valid = 1'b0;
     exec = '0;
     cfg = make_cfg(32'h1_0000);
@@ -1436,6 +1457,36 @@ module tb_graph_copy;
       wait_done(result);
       expect_status(result, ST_OK, "copy after the leftover grants");
       check_copy(obj_addr[shared_root], result);
+    end else if (test_case == "drop_at_finish") begin
+      // Buffer grants of another engine slot arrive every cycle while copies fail on a read
+      // error, so that one is dropped in the cycle that the copy reports its failure. Every
+      // dropped grant is logged as well as the failure.
+      for (int trial = 0; trial < 4; trial++) begin
+        int unsigned records;
+        records = bad_records;
+        flood_sent = 0;
+        error_word = (obj_addr[cycle_root+2] >> 3) + 1;
+        flood = 1'b1;
+        launch(OP_GRAPH_COPY, obj_addr[cycle_root], 1'b0);
+        wait_done(result);
+        flood = 1'b0;
+        flood_slot = -1;
+        expect_status(result, ST_MEM_ERROR, $sformatf("read error %0d beside dropped grants", trial));
+        error_word = '1;
+        while (chunk_queue.size() != 0 || grant_valid) @(posedge clk_i);
+        repeat (10) @(posedge clk_i);
+        $display("copy %0d: %0d grants dropped and %0d logged", trial, flood_sent,
+                 bad_records - records);
+        if (flood_sent == 0 || bad_records - records != flood_sent) begin
+          `TB_ERROR(("%0d bad packet records for %0d dropped grants", bad_records - records,
+                     flood_sent));
+        end
+      end
+      clear_dst();
+      launch(OP_GRAPH_COPY, obj_addr[tree_root], 1'b0);
+      wait_done(result);
+      expect_status(result, ST_OK, "copy after the dropped grants");
+      check_copy(obj_addr[tree_root], result);
     end else if (test_case == "type_wait") begin
       int unsigned bits;
       int unsigned first_hits;
