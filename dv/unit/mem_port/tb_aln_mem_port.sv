@@ -114,6 +114,7 @@ module tb_aln_mem_port;
   int unsigned lat_min = 1;
   int unsigned lat_max = 80;
   int unsigned ready_pct = 80;
+  bit w_hold = 1'b0;
   bit random_on = 1'b0;
   bit order_on = 1'b0;
   int unsigned read_extra = 0;
@@ -312,7 +313,7 @@ module tb_aln_mem_port;
       end
 
       awready <= ($urandom % 100) < ready_pct;
-      wready  <= ($urandom % 100) < ready_pct;
+      wready  <= !w_hold && ($urandom % 100) < ready_pct;
       arready <= ($urandom % 100) < ready_pct;
     end
   end
@@ -673,6 +674,36 @@ module tb_aln_mem_port;
     $display("write fill: %0d writes outstanding at once", issued);
   endtask
 
+  // Every write slot in use by burst writes whose data is held on W: all WriteMax writes wait in
+  // the write order at once, and the data then leaves in AW order
+  task automatic run_write_order_fill();
+    longint unsigned start;
+    int issued;
+
+    lat_min = 40;
+    lat_max = 40;
+    ready_pct = 100;
+    rsp_ready_pct = 100;
+    w_hold = 1'b1;
+
+    start = cycle;
+    for (int i = 0; i < WriteMax; i++) begin
+      script[i % Requesters].push_back('{1'b1, 64'h10000 + 256 * i, 256});
+    end
+    do begin
+      @(posedge clk);
+      issued = 0;
+      foreach (aw_log[i]) if (aw_log[i].t >= start) issued++;
+    end while (issued < WriteMax && cycle < start + 4000);
+    repeat (20) @(posedge clk);
+    if (issued != WriteMax) begin
+      fail($sformatf("%0d of %0d burst writes issued while W was held", issued, WriteMax));
+    end
+    w_hold = 1'b0;
+    wait_idle();
+    $display("write order fill: %0d burst writes issued while W was held", issued);
+  endtask
+
   // A read never waits for an unrelated write: not for writes that wait for a write entry, not
   // for a waiting write of its own requester, and not while more than four accesses of other
   // requesters wait for an overlapping write
@@ -1006,6 +1037,11 @@ module tb_aln_mem_port;
 
     if ($test$plusargs("write_fill")) begin
       run_write_fill();
+      if (fails == 0) $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("write_order_fill")) begin
+      run_write_order_fill();
       if (fails == 0) $display("TEST PASSED");
       $finish;
     end
