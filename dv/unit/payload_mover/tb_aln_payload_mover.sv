@@ -451,6 +451,12 @@ module tb_aln_payload_mover;
   longint unsigned link_bytes = 0;
   bit measuring = 1'b0;
   bit drain_tx = 1'b0;
+  // Packets for other tiles are dropped, packets for this tile come back
+  bit drain_remote = 1'b0;
+
+  function automatic bit drained(aln_data_hdr_t h);
+    return drain_tx || (drain_remote && home_of(h.dst_addr) != Tile);
+  endfunction
   longint unsigned drained_bytes = 0;
   bit rx_measuring = 1'b0;
   longint unsigned rx_first = 0;
@@ -466,7 +472,7 @@ module tb_aln_payload_mover;
     end else begin
       if (tx_hdr_valid && tx_hdr_ready) begin
         tx_cur_hdr.push_back(tx_hdr);
-        if (home_of(tx_hdr.dst_addr) != Tile && !drain_tx) begin
+        if (home_of(tx_hdr.dst_addr) != Tile && !drain_tx && !drain_remote) begin
           fail("DATA sent to another tile");
         end
       end
@@ -493,7 +499,7 @@ module tb_aln_payload_mover;
                    "packet of %0d bytes at %0h has %0d beats", h.bytes, h.dst_addr, tx_beats_in_pkt
                    ));
             end
-            if (drain_tx) begin
+            if (drained(h)) begin
               drained_bytes += h.bytes;
               repeat (tx_beats_in_pkt) void'(pkt_beats.pop_back());
             end else begin
@@ -511,13 +517,13 @@ module tb_aln_payload_mover;
       ) == 0) begin
         automatic aln_data_hdr_t h = tx_cur_hdr.pop_front();
         empty_packets.push_back(h);
-        if (!drain_tx) begin
+        if (!drained(h)) begin
           pkt_hdr.push_back(h);
           pkt_src.push_back(Tile);
           pkt_beat_count.push_back(0);
         end
         // A copy of a length notice right behind it, as a link that delivers it twice would
-        if (!drain_tx && echo_notices && h.kind == XFER_GRAPH && !h.last && !h.error) begin
+        if (!drained(h) && echo_notices && h.kind == XFER_GRAPH && !h.last && !h.error) begin
           pkt_hdr.push_back(h);
           pkt_src.push_back(Tile);
           pkt_beat_count.push_back(0);
@@ -940,6 +946,53 @@ module tb_aln_payload_mover;
     end
     if (drained_bytes != 4 * StreamGrants * MaxChunkBytes) begin
       fail("stream bytes lost or repeated");
+    end
+    if ($countones(u_dut.busy) != 0) begin
+      fail("contexts still busy after the streams ended");
+    end
+  endtask
+
+  // Stream grants of one domain beside long pushes of another, against a slow memory, so that the
+  // contexts split eight and eight and both sources wait at their share when a context frees
+  task automatic run_share_held();
+    longint unsigned start_bytes;
+    lat_min = 100;
+    lat_max = 100;
+    ready_pct = 100;
+    link_pct = 100;
+    drain_remote = 1'b1;
+    for (int c = 0; c < LocalCores; c++) begin
+      cfg.core_domain[c] = aln_domain_t'(1);
+    end
+    start_bytes = drained_bytes;
+    for (int i = 0; i < 2 * StreamGrants; i++) begin
+      automatic aln_grant_t g = '0;
+      g.dst.tile = Tile;
+      g.dst.core = CoreIdxWidth'(i % LocalCores);
+      g.slot = SlotWidth'(i % 4);
+      g.src_addr = to_global(SrcBase + (i / 4) * Slot + (i % 4) * MaxChunkBytes);
+      g.dst_addr = (64'(Tile + 1) << HomeTileLsb) | (DstBase + (i / 4) * Slot
+                                                     + (i % 4) * MaxChunkBytes);
+      g.bytes = ChunkLenWidth'(MaxChunkBytes);
+      g.total = XferLenWidth'(4 * MaxChunkBytes);
+      g.last = (i % 4 == 3);
+      g.xfer_id = XferIdWidth'(i / 4);
+      grant_loop.push_back(g);
+    end
+    forced_domain = 2;
+    for (int i = 0; i < 48; i++) begin
+      launch(T_PUSH, 1024 + ($urandom % 3072), 1'b0, $urandom % 64, $urandom % 64, 1'b0);
+    end
+    forced_domain = -1;
+    while (grant_loop.size() != 0) @(posedge clk);
+    wait_quiet();
+    repeat (200) @(posedge clk);
+    drain_remote = 1'b0;
+    check_images();
+    $display("share held: %0d contexts busy at most, %0d stream bytes drained", peak_busy,
+             drained_bytes - start_bytes);
+    if (drained_bytes - start_bytes < 2 * StreamGrants * MaxChunkBytes) begin
+      fail("stream bytes lost");
     end
     if ($countones(u_dut.busy) != 0) begin
       fail("contexts still busy after the streams ended");
@@ -1511,6 +1564,7 @@ module tb_aln_payload_mover;
     if ($value$plusargs("case=%s", test_case)) begin
       case (test_case)
         "full_streams": run_full_streams();
+        "share_held":   run_share_held();
         "all_expects":  run_all_expects();
         "done_pairs":   run_done_pairs();
         "interleave":   run_interleave();
