@@ -215,8 +215,11 @@ module tb_aln_mover_grant;
   end
 
   // Notices of graph receives. Each is sent twice in a row, and the repeat must not list the
-  // receive a second time.
+  // receive a second time. With late_notice set, each is sent a third time a few cycles later,
+  // when the receive is no longer parked, and that copy must be ignored as well.
   int unsigned repeats = 0;
+  int unsigned late_repeats = 0;
+  bit late_notice = 1'b0;
 
   always @(posedge clk) begin
     notice_valid <= 1'b0;
@@ -228,6 +231,10 @@ module tb_aln_mover_grant;
       if (!n.repeated) begin
         notices.push_front('{due: cycle + 1, entry: n.entry, bytes: n.bytes, repeated: 1'b1});
         repeats++;
+        if (late_notice) begin
+          notices.push_back('{due: cycle + 6, entry: n.entry, bytes: n.bytes, repeated: 1'b1});
+          late_repeats++;
+        end
       end
     end
   end
@@ -681,6 +688,7 @@ module tb_aln_mover_grant;
       out_bytes[d] = 0;
     end
     if (!$value$plusargs("case=%s", test_case)) test_case = "shares";
+    late_notice = $test$plusargs("late_notice");
     wait_cycles(3);
     #1 rst_n = 1'b1;
     wait_cycles(5);
@@ -693,6 +701,10 @@ module tb_aln_mover_grant;
       "graph_late": case_graph_late();
       default: fail($sformatf("unknown case %s", test_case));
     endcase
+    if (late_notice) begin
+      $display("%0d late notices sent", late_repeats);
+      if (late_repeats == 0) fail("no late notice was sent");
+    end
     if (fails == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", fails);
     $finish;
