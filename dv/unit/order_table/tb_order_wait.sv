@@ -318,6 +318,23 @@ module tb_order_wait;
     end
   endtask
 
+  // W6: a recorded source behind an older record that its quota holds. A of domain 1 (quota 4,
+  // three waiters) and then B of domain 0 are refused at the limit and recorded in that order. A
+  // waiter of domain 0 leaves, and B, the oldest record that holds a place, waits at once.
+  task automatic case_w6();
+    int entry, b;
+    quota = '0;
+    quota[1] = QuotaWidth'(4);
+    fill(3, 1, 0);
+    fill(ParkLimit - 3, 0, 10);
+    expect_wait("W6 A at the limit", 100, 1, 1'b0, entry);
+    expect_wait("W6 B at the limit", 101, 0, 1'b0, entry);
+    leave(waiter_of(0));
+    repeat (4) @(negedge clk);
+    expect_wait("W6 B behind quota-held A", 101, 0, 1'b1, b);
+    expect_wait("W6 A still held by its quota", 100, 1, 1'b0, entry);
+  endtask
+
   initial begin
     string name;
     for (int i = 0; i < Entries; i++) begin
@@ -338,6 +355,7 @@ module tb_order_wait;
       "w3": case_w3();
       "w4": case_w4();
       "w5": case_w5();
+      "w6": case_w6();
       default: $fatal(1, "unknown case %s", name);
     endcase
     repeat (10) @(negedge clk);
