@@ -707,9 +707,20 @@ module tb_aln_core_fe;
         end
       end
       cpls = cpl_log.size();
+      // Driven here rather than by send_result, whose valid drops between calls in Verilator
       for (int t = 0; t < AsyncTags; t++) begin
-        send_result(7, t, OP_FETCH_ADD, ST_OK, 64'(7 * 16 + t), 64'h0);
+        result_valid <= 1'b1;
+        result <= '{
+            dst: '{tile: tile_id, core: CoreIdxWidth'(7)},
+            slot: SlotWidth'(t),
+            opcode: OP_FETCH_ADD,
+            status: ST_OK,
+            result0: 64'(7 * 16 + t),
+            result1: 64'h0
+        };
+        @(posedge clk);
       end
+      result_valid <= 1'b0;
       repeat (10) @(posedge clk);
       if (cpl_log.size() != cpls) fail("completion handed over while held");
       hold_cpl = 1'b0;
