@@ -9,12 +9,14 @@
 module tb_atomic_seq;
   import aln_pkg::*;
 
-  localparam int unsigned Handles = 5;
+  localparam int unsigned Handles = 9;
   localparam int unsigned Counter = 0;
   localparam int unsigned Semaphore = 1;
   localparam int unsigned Stack = 2;
   localparam int unsigned List = 3;
   localparam int unsigned Remote = 4;
+  // Handles past Remote are further stacks, used only with +stacks=N
+  localparam int unsigned MoreStacks = 5;
   localparam int unsigned Nodes = 12;
   localparam int unsigned FollowNodes = 48;
   localparam aln_tile_t HomeTile = 7'd2;
@@ -98,6 +100,7 @@ module tb_atomic_seq;
   longint cycle = 0;
   int errors = 0;
 
+  int unsigned live_handles = MoreStacks;
   aln_gaddr_t handle_addr[Handles];
   aln_line_t line_of[Handles];
   bit faulted_of[Handles];
@@ -140,6 +143,14 @@ module tb_atomic_seq;
 
   function automatic logic [63:0] mem_read(aln_maddr_t addr);
     return u_mem.read(addr);
+  endfunction
+
+  function automatic int role(int h);
+    return (h >= MoreStacks) ? Stack : h;
+  endfunction
+
+  function automatic bit is_list(int h);
+    return role(h) == Stack || role(h) == List;
   endfunction
 
   function automatic aln_line_t words_line(int h);
@@ -249,7 +260,7 @@ module tb_atomic_seq;
     cmd.operand1 = {$urandom, $urandom};
     cmd.operand2 = {$urandom, $urandom};
     pick = $urandom_range(0, 99);
-    unique case (h)
+    unique case (role(h))
       Counter: begin
         if (pick < 50) begin
           cmd.opcode = OP_FETCH_ADD;
@@ -420,9 +431,9 @@ module tb_atomic_seq;
     int start, e, h;
     pick_handle = -1;
     if (ops_issued < ops_total && free_entries.size() > 0) begin
-      start = $urandom_range(0, Handles - 1);
-      for (int k = 0; k < Handles; k++) begin
-        h = (start + k) % Handles;
+      start = $urandom_range(0, live_handles - 1);
+      for (int k = 0; k < live_handles; k++) begin
+        h = (start + k) % live_handles;
         if (token_holder[h] < 0) begin
           pick_handle = h;
           break;
@@ -445,7 +456,7 @@ module tb_atomic_seq;
       if (owned_nodes[h].size() > 0 && $urandom_range(0, 19) != 0) begin
         entries[e].cmd.operand0 = owned_nodes[h].pop_front();
       end else if (h != Remote) begin
-        entries[e].cmd.opcode = (h == Stack) ? OP_STACK_POP : OP_LIST_DEQ;
+        entries[e].cmd.opcode = (role(h) == Stack) ? OP_STACK_POP : OP_LIST_DEQ;
       end
     end
     exec_valid <= 1'b1;
@@ -563,8 +574,9 @@ module tb_atomic_seq;
 
   // Walk each chain in memory from the line's head
   task automatic check_chains();
-    for (int h = Stack; h <= List; h++) begin
+    for (int h = 0; h < live_handles; h++) begin
       logic [63:0] node;
+      if (!is_list(h)) continue;
       if (line_of[h] != words_line(h)) begin
         $error("handle %0d final line differs from the model", h);
         errors++;
@@ -590,6 +602,12 @@ module tb_atomic_seq;
   initial begin
     void'($value$plusargs("ops=%d", ops_total));
     void'($value$plusargs("follow=%d", follow_rounds));
+    begin
+      int unsigned stacks;
+      if ($value$plusargs("stacks=%d", stacks)) begin
+        live_handles = MoreStacks + ((stacks > Handles - MoreStacks) ? Handles - MoreStacks : stacks);
+      end
+    end
     if (follow_rounds != 0) ops_total = follow_rounds * 5;
 
     exec_valid = 1'b0;
@@ -598,7 +616,7 @@ module tb_atomic_seq;
     void'($value$plusargs("denied=%d", denied_mode));
     setup_windows();
 
-    for (int h = 0; h < Handles; h++) begin
+    for (int h = 0; h < live_handles; h++) begin
       handle_addr[h] = global_addr(36'h4000 + 36'(h) * 64);
       for (int i = 0; i < 8; i++) ref_words[h][i] = {$urandom, $urandom};
       token_holder[h] = -1;
@@ -608,7 +626,7 @@ module tb_atomic_seq;
     end
     ref_words[Semaphore][1] = 64'd3;
     ref_words[Semaphore][0] = 64'd1;
-    for (int h = Stack; h <= Remote; h++) begin
+    for (int h = Stack; h < live_handles; h++) begin
       ref_words[h][0] = 64'h0;
       ref_words[h][1] = 64'h0;
       for (int n = 0; n < ((follow_rounds != 0) ? FollowNodes : Nodes); n++) begin
@@ -619,7 +637,7 @@ module tb_atomic_seq;
     for (int n = 0; n < Nodes; n++) begin
       owned_nodes[Remote][n][HomeTileLsb+:TileWidth] = HomeTile + 7'd1;
     end
-    for (int h = 0; h < Handles; h++) line_of[h] = words_line(h);
+    for (int h = 0; h < live_handles; h++) line_of[h] = words_line(h);
     for (int e = 0; e < OtEntries; e++) begin
       free_entries.push_back(e);
       injected[e] = 1'b0;
