@@ -130,12 +130,14 @@ class Sources:
                 continue
             for instance, module in instances.items():
                 if self.is_cell(module):
-                    points.update(f"{parent}.{instance}.{name}" for name in self.covers.get(module, []))
+                    names = self.covers.get(module, [])
+                    points.update(f"{parent}.{instance}.{name}" for name in names)
         return points
 
     def place(self, hier):
-        """Walks an exact instance path from its bench down and returns (parent, instance) of the
-        last instance, or None. A step that names no instance is taken as a generate block."""
+        """Walks an instance path from its bench down and returns the module that places the last
+        instance, the instance and its module, or None. A step that names no instance of the
+        current module is taken as a generate block, and generate indices are left out."""
         parts = re.sub(r"\[[^\]]*\]", "", hier).split(".")
         module = parts[0]
         if module not in self.body:
@@ -186,42 +188,44 @@ def read_data(path):
     return points, user
 
 
-def read_listed(path):
-    """Returns {point: reason} from the tables of the given document whose first column is
-    "Cover point". A row's reason continues on the lines below whose first column is empty."""
-    listed = {}
-    with open(path, encoding="utf-8") as doc:
-        lines = doc.read().splitlines()
-    in_table = False
+def read_point_tables(path):
+    """Returns {name: text} from the simple tables of a document whose header starts with "Cover
+    point", for the rows whose first cell is a literal (``name``). A row's text continues on the
+    lines below whose first column is empty."""
+    rows = {}
     rule = re.compile(r"^=+(\s+=+)+\s*$")
+    state = None
     last = None
-    rules = 0
-    for line in lines:
-        if rule.match(line):
-            rules += 1
-            if in_table and rules == 3:
-                in_table, last = False, None
-            continue
-        if re.match(r"^Cover point\s{2,}\S", line) and rules % 3 == 1:
-            in_table = True
-            rules = 1
-            continue
-        if not in_table or rules != 2:
-            continue
-        match = LISTED_ROW.match(line)
-        if match:
-            last = match.group(1)
-            listed[last] = match.group(2).strip()
-        elif last and line.startswith(" ") and line.strip():
-            listed[last] += " " + line.strip()
-    return listed
+    with open(path, encoding="utf-8") as doc:
+        for line in doc.read().splitlines():
+            if rule.match(line):
+                state = {"header": "body", "body": None}.get(state, "top")
+                last = None
+                continue
+            if state == "top":
+                state = "header" if re.match(r"^Cover point\s{2,}\S", line) else "other"
+                continue
+            if state != "body":
+                continue
+            match = LISTED_ROW.match(line)
+            if match:
+                last = match.group(1)
+                rows[last] = match.group(2).strip()
+            elif last and line.startswith(" ") and line.strip():
+                rows[last] += " " + line.strip()
+            else:
+                last = None
+    return rows
+
+
+def read_listed(path):
+    """Returns {point: reason} of the points that the document lists as unreachable."""
+    return {name: text for name, text in read_point_tables(path).items() if text}
 
 
 def read_plan(path):
-    """Returns every ``name`` of a cover point in the given document that has the form of an RTL
-    place (module.cover or module.instance.cover, module starting with aln_)."""
-    with open(path, encoding="utf-8") as doc:
-        return set(re.findall(r"``(aln_\w+(?:\.\w+){1,2})``", doc.read()))
+    """Returns the RTL places that the cover point tables of the test plan name."""
+    return {name for name in read_point_tables(path) if name.startswith("aln_")}
 
 
 def percent(hit, total):
@@ -294,7 +298,8 @@ def cover_report(sources, user, listed, plan, gate, detail_path):
 
         # A common cell's point belongs to the design module that places the cell. Verilator
         # merges the instances of one module variant into one record unless the model is built
-        # per instance, and a merged path that leads to no single place is not credited.
+        # per instance. A merged path whose only wildcards are generate indices is walked as it
+        # stands, and any other merged path is not credited.
         merged = "*" in hier
         place = None if "*" in hier.replace("[*]", "") else sources.place(hier)
         if place is None or place[2] != module:
@@ -328,10 +333,16 @@ def cover_report(sources, user, listed, plan, gate, detail_path):
     unlisted = [p for p in missed if p not in listed]
     print(f"cover points of the RTL: {len(points)}, hit {len(points) - len(missed)}, "
           f"not hit {len(missed)} ({len(missed) - len(unlisted)} listed with a reason)")
+    # A subset run names only the points of the models it built
+    absent = [p for p in missed if p not in simulated]
     for point in missed:
+        if not gate and point not in simulated:
+            continue
         state = "listed" if point in listed else "NOT LISTED"
         where = "" if point in simulated else ", in no model of this run"
         print(f"  not hit: {point} ({state}{where})")
+    if not gate and absent:
+        print(f"  {len(absent)} points lie in no model of this run")
     for point in sorted(p for p in listed if p in hit and hit[p]):
         print(f"  listed but hit: {point}")
     if unattributed:

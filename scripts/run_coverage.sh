@@ -248,6 +248,7 @@ verilator_coverage --write "$covdir/merged.dat" "${passed_dats[@]}" > "$covdir/m
 rm -rf "$covdir/annotate"
 verilator_coverage --annotate "$covdir/annotate" --annotate-points "$covdir/merged.dat" \
   >> "$covdir/merge.log" 2>&1 || { cat "$covdir/merge.log"; echo "error: annotation failed"; exit 1; }
+
 # Cover points are gated only on a run of every test of a set
 gate=()
 [[ -n ${TESTS:-} || ${COV_SET:-small} == unit ]] || gate=(--gate)
