@@ -7,8 +7,10 @@ Verilator's line coverage, runs the tests on the same fixed seed as ``make test`
 coverage files with ``verilator_coverage`` and reports the points that lie in ``rtl/`` per unit and
 in total. The testbench, the macro models of ``syn/models`` and the reference model are not counted.
 
-The target is 90% of the RTL's lines and 90% of its branches. ``make coverage`` fails when a test
-fails in Verilator or either figure is below 90%, and it prints the figures either way.
+The target is 90% of the RTL's lines and 90% of its branches, and every cover point of the RTL hit
+or listed below with the reason that no legal stimulus reaches it. ``make coverage`` fails when a
+test fails in Verilator, when either figure is below 90%, or when a cover point of the RTL is
+neither hit nor listed, and it prints the figures either way.
 
 How the points are counted
 --------------------------
@@ -19,14 +21,33 @@ Verilator places a line point on every block of statements and a branch point on
 point once per source position. A point that sits in several instances, builds or testbenches is hit
 when any of them hit it, so a FIFO that fills in one unit covers its full path for every unit.
 
-Cover points (``cover property`` and the ``ALN_COVER`` macro in the RTL and the testbench) are
-collected with ``--coverage-user`` and listed with the missed ones by name. They do not gate the
-target.
+Cover points (``cover property`` and the ``ALN_COVER`` macro) are collected with
+``--coverage-user``. A cover point of the RTL is counted once by its place: a point of a design
+module by module and name (``aln_order_wait.ReserveTaken_C``), and the full point of a common FIFO
+by the module that places the FIFO, its instance and the name (``aln_order_track.u_order_fifo.Full_C``),
+with generate indices left out. It is hit when any instance in any build or testbench hits it. A
+FIFO placed only in a testbench, and the points of the testbenches and proof harnesses, are kept in
+the per-testbench list but not counted.
+
+The models are built with ``--coverage-per-instance``. Without it Verilator adds up the instances of
+one module variant in a model into one record, and the record's path names none of them exactly
+(``u_a*_fifo`` for the two address FIFOs of the memory port). The report places a FIFO's record by
+walking its instance path through the module and instance names of ``rtl/``, ``dv/`` and ``formal/``.
+A record that still names several places, as in a coverage file from a build without the option,
+is not credited and is counted in the per-testbench list.
+
+The summary gives the number of cover points of the RTL, how many were hit, and each one not hit
+with whether it is listed below. A listed point that a test hits is reported and does not fail the
+run. The report also fails when a listed point is no cover point of the RTL, and when the cover
+point table of the test plan (Top-level test plan, Cover points of the RTL) misses a point of the
+RTL or names one that does not exist. A run of a subset (``TESTS=a,b`` or ``COV_SET=unit``) prints
+the points not hit of the models it built and fails on no cover point.
 
 =================================  ================================================================
 Output (under ``build/coverage``)  Contents
 =================================  ================================================================
 ``summary.txt``                    Per-unit table, total and the cover points not hit
+``cover_benches.txt``              Cover points per testbench, every instance and build counted
 ``missed.txt``                     Every missed point as file, line, column, kind and arm
 ``annotate/``                      The RTL sources annotated by ``verilator_coverage``
 ``merged.dat``                     Merged coverage of every test, for ``verilator_coverage --rank``
@@ -121,7 +142,58 @@ Verilator simulates two states, so the testbench had to avoid a few constructs.
 Exclusions
 ----------
 
-None. Every point in ``rtl/`` counts.
+None. Every line and branch point in ``rtl/`` counts.
+
+Cover points that no test reaches
+---------------------------------
+
+The cover points below are not hit by any test, because no legal stimulus reaches them. Each
+reason was worked out from the point's condition and the logic that drives the signals it names,
+not proved. ``make coverage`` reads this table, and a point listed here that a test does hit is
+reported in the summary.
+
+================================================  ==============================================
+Cover point                                       Reason
+================================================  ==============================================
+``aln_desc_miss_regs.u_miss_queue.Full_C``        The miss queue is as deep as the ordering table
+                                                  (64 entries in Large, 16 in Small). It grows
+                                                  only while every miss register (4 in Large, 2
+                                                  in Small) serves a miss, because a free register
+                                                  takes the head in the same cycle, and each of
+                                                  those misses is an operation that holds its own
+                                                  table entry outside the queue. A full queue
+                                                  would need more operations than the table holds.
+``aln_graph_hash.SlotHeld_C``                     A probe issues only while no other probe entry
+                                                  has a read or an insert on its slot, and the
+                                                  request register loads at most every other
+                                                  cycle, so the hold that the next load sees is
+                                                  current. Two entries are therefore never in the
+                                                  read or insert state on one slot, and an entry
+                                                  that inserts is never held.
+``aln_graph_hash.u_requests.Full_C``              The request queue is as deep as the visited
+                                                  table's reorder buffer (16 entries), and each
+                                                  request keeps its own reorder entry until the
+                                                  hash answers it. The queue grows only while both
+                                                  fold stages behind it are held, so a full queue
+                                                  would need 18 requests out.
+``aln_graph_pack.u_out_reqs.Full_C``              A write request is cut only at a 256-byte
+                                                  boundary of the output area and at the copy's
+                                                  last word, and the next request leaves only once
+                                                  every beat of the one before it has left, so the
+                                                  beats of every queued request are still in the
+                                                  beat FIFO. Eight queued requests would need at
+                                                  least six whole bursts there (48 beats in Large,
+                                                  96 in Small), and the beat FIFO holds four (32
+                                                  and 64). A copy ends only once its writes are
+                                                  answered, so two copies never share the queues.
+``aln_graph_pack.u_out_beats.Full_C``             The scan hands a word on only while the beat
+                                                  FIFO has room for 32 more words and two partial
+                                                  beats (10 beats in Large, 18 in Small). The
+                                                  words already past the scan wait in the visited
+                                                  table's reorder buffer of 16 entries and a few
+                                                  pipeline stages, which is fewer than the 32
+                                                  words that the room allows for.
+================================================  ==============================================
 
 Results
 -------
@@ -157,9 +229,16 @@ Both totals reach 90%, and no point is excluded. The atomic sequencer is below 9
 own, as it was in the previous round's run with every top-level test of both builds. Its missed
 lines are listed in ``build/coverage/missed.txt`` and were not traced on this tree.
 
-Cover points are counted per testbench, so a point of a unit counts once in its unit bench and once
-in each top-level bench. 344 of 593 were hit. The points not hit are listed by name in
-``build/coverage/summary.txt``. They were not checked one by one against the cover points of
-``doc/testplan.rst`` on this tree, and many of them are hit in another bench (for example FIFO-full
-points of a unit that its own bench fills but the top-level bench does not). Which of them no legal
-stimulus reaches was not worked out.
+The cover point figures of that run counted each testbench apart (344 of 593 hit). Counted by
+place as above, the RTL has 159 cover points. 154 of them are hit in the merge of that run's
+coverage file with the ``make coverage COV_SET=unit TESTS=...`` runs of this tree's changed unit
+benches, both builds each, and the 5 others are listed above with their reasons. The unit runs took
+the tests added for the cover points (``order_track_fill``, ``atomic_seq_mem_stall``,
+``graph_copy_write_stall``, ``graph_copy_many_write_stall``, ``graph_copy_many_short_stall``,
+``graph_copy_hash_write_stall``, ``graph_copy_drop_at_finish``, ``mem_port_write_order_fill``,
+``payload_mover_share_held``, ``mover_grant_graph_late_notice`` and ``order_wait_w6``), and
+``core_fe``, ``mem_port``, ``order_track``, ``mesh_adapter`` and ``mesh_adapter_link_reset`` again
+with points per instance. The CI run's file has no points per instance, so nine of its FIFO records
+name several places and are not credited there, and the unit runs credit those FIFOs again. Every
+top-level point is credited from the CI run alone. ``make coverage`` has not been run in full with
+these changes, so its cover point gate has not run on a whole set of tests.
