@@ -44,10 +44,14 @@ Missed targets
    * - Cover points of the test plan (``make coverage``)
      - every cover point of the test plan hit, or listed with the reason that no legal stimulus
        reaches it
-     - 344 of 593 points hit, counted per testbench
-     - Lines (96.6%) and branches (97.9%) reach their 90% (``doc/coverage.rst``). The cover points
-       not hit were not checked one by one on this tree, and ``make coverage`` runs the top-level
-       tests of the Small build only, and none of the long tests.
+     - 154 of 159 points hit and 5 listed with a reason, each counted once by its place in the RTL
+     - Lines (96.6%) and branches (97.9%) reach their 90% (``doc/coverage.rst``). The point count
+       merges the last CI run's coverage with ``make coverage COV_SET=unit TESTS=...`` runs of the
+       changed unit benches in both builds. ``make coverage`` was not run in full after the change,
+       so its cover point gate has not run in CI. The reasons of the five listed points were worked
+       out from the RTL, not proved, and the one for the graph copy's beat FIFO rests on a bound of
+       the words in flight behind the scan that was not checked in detail. ``make coverage`` runs
+       the top-level tests of the Small build only, and none of the long tests.
    * - CI time on two cores (``.ci/run``)
      - within 100 minutes on a machine of two cores
      - not measured; about 27,000 processor seconds on eight cores
@@ -112,8 +116,9 @@ Weaknesses
   (``+first_copy``), because the whole test needs hours in Verilator. Whether its later parts add a
   line of coverage was not measured.
 - No coverage run completed on this round's tree, so ``make coverage`` is not in CI yet and the
-  coverage figures of ``doc/coverage.rst`` are those of the previous round. The cover points of
-  ``doc/testplan.rst`` were not checked on this tree.
+  coverage figures of ``doc/coverage.rst`` are those of the previous round. The cover point table
+  of ``doc/testplan.rst`` now names every cover point of the RTL, and the coverage report checks it
+  against the sources on every run.
 - ``make test`` starts every design from random two-state values, and each such run is built on
   its own, which costs about 1.5 to 3 times the processor time of a run from the reset state. On a
   machine of two cores, ``.ci/run`` takes longer than 100 minutes by estimate (about 12,000

@@ -89,7 +89,7 @@ make lint elab test coverage formal mutants
 | `make lint` | Verilator and slang on both builds, and the Verible format check |
 | `make elab` | synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test in `dv/tests.list` in the simulator, each from a random start state of the design under test |
-| `make coverage` | line and branch coverage of `rtl/` in Verilator from the unit tests of both builds and the top-level tests of the Small build but the long ones, 90% of each required (`doc/coverage.rst`) |
+| `make coverage` | line and branch coverage of `rtl/` in Verilator from the unit tests of both builds and the top-level tests of the Small build but the long ones, 90% of each required, and every cover point of the RTL hit or listed with a reason (`doc/coverage.rst`) |
 | `make formal` | the SymbiYosys proofs in `formal/` |
 | `make mutants` | the mutation table `dv/mutants.tsv` |
 | `make model` | the Murphi models in `model/` (outside CI) |
@@ -117,6 +117,7 @@ runs of that test alone.
 | payload rate | at least 85% of the link | 89.2% (Large; 89.1% and 91.4% with the simulator's seeds 2 and 3), 88.5% (Small) | `perf_payload`, `perf_payload_small` |
 | clock, slow corner, Large | 1,739 ps | missed by 1,509 ps on this tree (layout estimate, 1,189,409 cells), by 1,068 ps before the last merges; missed by 157 ps with unit borders kept (`make area`) on an earlier tree | `make synth` |
 | line and branch coverage | 90% | 96.6% of lines, 97.9% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
+| cover points of the RTL | every one hit or listed with a reason | 154 of 159 hit, 5 listed (the last full run merged with unit runs of the changed benches; no full run since) | `make coverage` |
 
 ## Status
 
