@@ -234,11 +234,14 @@ place as above, the RTL has 159 cover points. 154 of them are hit in the merge o
 coverage file with the ``make coverage COV_SET=unit TESTS=...`` runs of this tree's changed unit
 benches, both builds each, and the 5 others are listed above with their reasons. The unit runs took
 the tests added for the cover points (``order_track_fill``, ``atomic_seq_mem_stall``,
-``graph_copy_write_stall``, ``graph_copy_many_write_stall``, ``graph_copy_many_short_stall``,
-``graph_copy_hash_write_stall``, ``graph_copy_drop_at_finish``, ``mem_port_write_order_fill``,
-``payload_mover_share_held``, ``mover_grant_graph_late_notice`` and ``order_wait_w6``), and
-``core_fe``, ``mem_port``, ``order_track``, ``mesh_adapter`` and ``mesh_adapter_link_reset`` again
-with points per instance. The CI run's file has no points per instance, so nine of its FIFO records
+``graph_copy_drop_at_finish``, ``mem_port_write_order_fill``, ``payload_mover_share_held``,
+``mover_grant_graph_late_notice``, ``order_wait_w6`` and the new case of ``core_fe``), and
+``mem_port``, ``order_track``, ``mesh_adapter`` and ``mesh_adapter_link_reset`` again with points
+per instance. Each added test hits its points in both builds. ``graph_copy_many_write_stall`` and
+``graph_copy_hash_write_stall`` hold the graph copy's writes in windows of 150 cycles in every 600.
+They hit no new point, and the beat, request and hash request FIFOs of the graph copy stayed short
+of full in them, as in two more such runs (all writes with short windows, and the large graph with
+windows of 60 cycles) that were not kept. The CI run's file has no points per instance, so nine of its FIFO records
 name several places and are not credited there, and the unit runs credit those FIFOs again. Every
 top-level point is credited from the CI run alone. ``make coverage`` has not been run in full with
 these changes, so its cover point gate has not run on a whole set of tests.
