@@ -41,7 +41,7 @@ with whether it is listed below. A listed point that a test hits is reported and
 run. The report also fails when a listed point is no cover point of the RTL, and when the cover
 point table of the test plan (Top-level test plan, Cover points of the RTL) misses a point of the
 RTL or names one that does not exist. A run of a subset (``TESTS=a,b`` or ``COV_SET=unit``) prints
-the points not hit of the models it built and fails on no cover point.
+the points not hit of the models it built, and a point that it does not hit does not fail it.
 
 =================================  ================================================================
 Output (under ``build/coverage``)  Contents
