@@ -605,7 +605,8 @@ module tb_atomic_seq;
     begin
       int unsigned stacks;
       if ($value$plusargs("stacks=%d", stacks)) begin
-        live_handles = MoreStacks + ((stacks > Handles - MoreStacks) ? Handles - MoreStacks : stacks);
+        if (stacks > Handles - MoreStacks) stacks = Handles - MoreStacks;
+        live_handles = MoreStacks + stacks;
       end
     end
     if (follow_rounds != 0) ops_total = follow_rounds * 5;

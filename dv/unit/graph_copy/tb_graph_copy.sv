@@ -1471,7 +1471,8 @@ module tb_graph_copy;
         wait_done(result);
         flood = 1'b0;
         flood_slot = -1;
-        expect_status(result, ST_MEM_ERROR, $sformatf("read error %0d beside dropped grants", trial));
+        expect_status(result, ST_MEM_ERROR,
+                      $sformatf("read error %0d beside dropped grants", trial));
         error_word = '1;
         while (chunk_queue.size() != 0 || grant_valid) @(posedge clk_i);
         repeat (10) @(posedge clk_i);
