@@ -187,12 +187,14 @@ Cover point                                       Reason
                                                   and 64). A copy ends only once its writes are
                                                   answered, so two copies never share the queues.
 ``aln_graph_pack.u_out_beats.Full_C``             The scan hands a word on only while the beat
-                                                  FIFO has room for 32 more words and two partial
-                                                  beats (10 beats in Large, 18 in Small). The
-                                                  words already past the scan wait in the visited
-                                                  table's reorder buffer of 16 entries and a few
-                                                  pipeline stages, which is fewer than the 32
-                                                  words that the room allows for.
+                                                  FIFO holds at most 22 beats in Large or 46 in
+                                                  Small (10 and 18 below full). Behind the scan at
+                                                  most 25 words are in flight: six lookup stages,
+                                                  the 16-entry reorder buffer and three retire
+                                                  stages of the visited table. They fill at most
+                                                  8 beats in Large and 14 in Small with a partial
+                                                  beat, so the FIFO peaks at 30 of 32 or 60 of 64
+                                                  beats.
 ================================================  ==============================================
 
 Results
