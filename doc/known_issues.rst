@@ -50,7 +50,7 @@ Missed targets
        changed unit benches in both builds. ``make coverage`` was not run in full after the change,
        so its cover point gate has not run in CI. The reasons of the five listed points were worked
        out from the RTL, not proved. The one for the graph copy's beat FIFO counts the stages
-       behind the scan and leaves a margin of two beats. ``make coverage`` runs
+       behind the scan and leaves a margin of two beats or more. ``make coverage`` runs
        the top-level tests of the Small build only, and none of the long tests.
    * - CI time on two cores (``.ci/run``)
      - within 100 minutes on a machine of two cores
