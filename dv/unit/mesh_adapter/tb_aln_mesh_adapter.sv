@@ -131,6 +131,10 @@ module tb_aln_mesh_adapter;
   aln_grant_t  grant_expect[Sides][Sides][2][$];
   aln_data_hdr_t  data_hdr_expect[Sides][Sides][$];
   aln_data_beat_t data_beat_expect[Sides][Sides][$];
+  // A receiver makes up the missing beats of a cut packet at its own pace, often before the
+  // sender has offered the beats they stand for. Those beats are counted here and struck off as
+  // the sender offers them, which it does up to the packet's end.
+  int unsigned beats_ahead[Sides][Sides];
   aln_core_id_t credit_owed[Sides][$];
 
   int unsigned cmds_sent[Sides][CoreSlots];
@@ -370,6 +374,7 @@ module tb_aln_mesh_adapter;
         grant_expect[i][j][1].delete();
         data_hdr_expect[i][j].delete();
         data_beat_expect[i][j].delete();
+        beats_ahead[i][j] = 0;
       end
       credit_owed[i].delete();
       link_queue[i].delete();
@@ -814,6 +819,7 @@ module tb_aln_mesh_adapter;
             ) == 0) begin
           if (tx_beats_left[i] != 0) begin
             aln_data_beat_t beat;
+            int unsigned dst;
             beat.data = {
               $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
             };
@@ -821,7 +827,12 @@ module tb_aln_mesh_adapter;
             beat.last = tx_beats_left[i] == 1;
             dtx_beat_valid[i] <= 1'b1;
             dtx_beat[i]       <= beat;
-            data_beat_expect[i][side_of(home_of(tx_hdr_cur[i].dst_addr))].push_back(beat);
+            dst = side_of(home_of(tx_hdr_cur[i].dst_addr));
+            if (beats_ahead[i][dst] != 0) begin
+              beats_ahead[i][dst]--;
+            end else begin
+              data_beat_expect[i][dst].push_back(beat);
+            end
             tx_beats_left[i]--;
             tx_beat_idx[i]++;
           end else if (data_sent[i] < DataPerSide && !dtx_hdr_valid[i]) begin
@@ -847,6 +858,10 @@ module tb_aln_mesh_adapter;
             tx_beats_left[i] <= beats;
             tx_beat_idx[i]   <= 0;
             data_hdr_expect[i][side_of(home_of(hdr.dst_addr))].push_back(hdr);
+            if (beats_ahead[i][side_of(home_of(hdr.dst_addr))] != 0) begin
+              fail($sformatf("side %0d: %0d beats made up beyond the cut packet's end", 1 - i,
+                             beats_ahead[i][side_of(home_of(hdr.dst_addr))]));
+            end
             data_sent[i]++;
           end
         end
@@ -932,24 +947,34 @@ module tb_aln_mesh_adapter;
           received++;
         end
         if (drx_beat_valid[i] && drx_beat_ready[i]) begin
-          if (!rx_data_busy[i] || data_beat_expect[rx_data_src[i]][i].size() == 0) begin
+          logic cut_beat, made_up;
+          cut_beat = i == 1 && cut_active && (cut_late ? cut_beat_idx == cut_beats - 1
+                                                       : cut_beat_idx >= 1);
+          made_up = cut_beat || (lossy && drx_beat[i].strb == '0);
+          if (!rx_data_busy[i] || (data_beat_expect[rx_data_src[i]][i].size() == 0 && !made_up))
+          begin
             failures++;
             $error("side %0d: unexpected data beat", i);
-          end else if (i == 1 && cut_active && (cut_late ? cut_beat_idx == cut_beats - 1
-                                                         : cut_beat_idx >= 1)) begin
+          end else begin
             // Beats from the zero flit on are passed with no byte enabled
-            void'(data_beat_expect[rx_data_src[i]][i].pop_front());
-            if (drx_beat[i].strb != '0 || drx_beat[i].last != (cut_beat_idx == cut_beats - 1)) begin
-              fail($sformatf("side 1: beat %0d of the cut packet has strobes %h last %0d", cut_beat_idx,
-                             drx_beat[i].strb, drx_beat[i].last));
+            if (cut_beat && (drx_beat[i].strb != '0
+                             || drx_beat[i].last != (cut_beat_idx == cut_beats - 1))) begin
+              fail($sformatf("side 1: beat %0d of the cut packet has strobes %h last %0d",
+                             cut_beat_idx, drx_beat[i].strb, drx_beat[i].last));
             end
-          end else if (lossy && drx_beat[i].strb == '0
-                       && data_beat_expect[rx_data_src[i]][i][0] != drx_beat[i]) begin
-            void'(data_beat_expect[rx_data_src[i]][i].pop_front());
-            padded_beats++;
-          end else if (data_beat_expect[rx_data_src[i]][i].pop_front() != drx_beat[i]) begin
-            failures++;
-            $error("side %0d: data beat mismatch from %0d", i, rx_data_src[i]);
+            if (data_beat_expect[rx_data_src[i]][i].size() == 0) begin
+              beats_ahead[rx_data_src[i]][i]++;
+              if (!cut_beat) padded_beats++;
+            end else if (cut_beat) begin
+              void'(data_beat_expect[rx_data_src[i]][i].pop_front());
+            end else if (lossy && drx_beat[i].strb == '0
+                         && data_beat_expect[rx_data_src[i]][i][0] != drx_beat[i]) begin
+              void'(data_beat_expect[rx_data_src[i]][i].pop_front());
+              padded_beats++;
+            end else if (data_beat_expect[rx_data_src[i]][i].pop_front() != drx_beat[i]) begin
+              failures++;
+              $error("side %0d: data beat mismatch from %0d", i, rx_data_src[i]);
+            end
           end
           if (i == 1 && cut_active) begin
             cut_beat_idx++;
@@ -1353,6 +1378,14 @@ module tb_aln_mesh_adapter;
     if (cut_cycle != 0 && (cut_state != CutDone || cut_active || cut_close_wait)) begin
       fail($sformatf("cut data packet: cut %0d, beats still due %0d, close still due %0d",
                      cut_state == CutDone, cut_active, cut_close_wait));
+    end
+    for (int i = 0; i < Sides; i++) begin
+      for (int j = 0; j < Sides; j++) begin
+        if (beats_ahead[i][j] != 0) begin
+          fail($sformatf("side %0d: %0d beats made up that side %0d never sent", j,
+                         beats_ahead[i][j], i));
+        end
+      end
     end
     if (stall_cut && stall_cycles == 0) begin
       fail("side 1 never had to wait with the cut packet for its record");
