@@ -530,6 +530,12 @@ module tb_aln_mesh_adapter;
       int unsigned dst;
       dst = 1 - dir;
       if (link_down) begin
+        // A GRANT for an idle slot that loses its second flit here is logged as a packet cut by
+        // the link reset, which the count of open packets already covers
+        if (inject_next_valid[dir] && inject_next[dir].vc == VC_RSP) begin
+          bad_injected--;
+          idle_grants[dst]--;
+        end
         inject_next_valid[dir] = 1'b0;
         for (int c = 0; c < VcCount; c++) class_open[dir][c] = 1'b0;
         link_queue[dir].delete();
