@@ -266,11 +266,16 @@ module aln_notify
       .advance_i(b_free)
   );
 
+  aln_onehot_index #(
+      .Width(LocalCores)
+  ) u_grant_index (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(grant),
+      .index_o (a_core)
+  );
+
   always_comb begin
-    a_core = '0;
-    for (int unsigned c = 0; c < LocalCores; c++) begin
-      if (grant[c]) a_core = core_t'(c);
-    end
     a_fire = active_q && b_free && want != '0;
     a_write = want_write[a_core];
     a_event = a_write && evt_valid_q[a_core][0]

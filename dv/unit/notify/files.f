@@ -2,5 +2,6 @@
 rtl/aln_pkg.sv
 rtl/common/aln_ram_1r1w.sv
 rtl/common/aln_rr_arb.sv
+rtl/common/aln_onehot_index.sv
 rtl/aln_notify.sv
 dv/unit/notify/tb_notify.sv
