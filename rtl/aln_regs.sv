@@ -232,6 +232,7 @@ module aln_regs
   logic hold_take;
   logic [SourceIdxWidth-1:0] hold_pick;
   logic [SourceIdxWidth:0] dropped;
+  logic [ErrSources-1:0] hold_taken;
 
   always_comb begin
     hold_pick = '0;
@@ -243,13 +244,9 @@ module aln_regs
       if (hold_after[s]) hold_pick = SourceIdxWidth'(s);
     end
     hold_take = |hold_valid_q;
+    hold_taken = ErrSources'(hold_take) << hold_pick;
 
-    dropped   = '0;
-    for (int unsigned s = 0; s < ErrSources; s++) begin
-      if (err_valid_i[s] && hold_valid_q[s] && !(hold_take && hold_pick == SourceIdxWidth'(s))) begin
-        dropped = dropped + 1'b1;
-      end
-    end
+    dropped = (SourceIdxWidth + 1)'($countones(err_valid_i & hold_valid_q & ~hold_taken));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
