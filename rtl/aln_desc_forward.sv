@@ -93,12 +93,7 @@ aln_done_t [DoneSources-1:0] done_in;
   // cycle, so a burst of writes to one way would overrun the forwarding entries. We count the
   // line ops sent out whose write is still to come, and send a new one only while every such
   // write and every undrained entry can have its own entry, with one spare for the stage 2 lock.
-  always_comb begin
-    pend_count = '0;
-    for (int i = 0; i < ForwardEntries; i++) begin
-      pend_count += PendCountWidth'(fwd_valid_q[i] && fwd_pend_q[i]);
-    end
-  end
+  assign pend_count = PendCountWidth'($countones(fwd_valid_q & fwd_pend_q));
 
   assign write_credit = (OpenCountWidth + 1)'(open_count_q) + (OpenCountWidth + 1)'(pend_count)
                         < (OpenCountWidth + 1)'(ForwardEntries - 1);
@@ -173,12 +168,8 @@ aln_done_t [DoneSources-1:0] done_in;
 
   always_comb begin
     for (int i = 0; i < ForwardEntries; i++) begin
-      fwd_older_free[i] = '0;
-      for (int j = 0; j < ForwardEntries; j++) begin
-        if (j != i) begin
-          fwd_older_free[i] += FwdIdxWidth'(fwd_free[j] && fwd_newer_q[i][j]);
-        end
-      end
+      fwd_older_free[i] =
+          FwdIdxWidth'($countones(fwd_free & fwd_newer_q[i] & ~(ForwardEntries'(1) << i)));
     end
   end
 
