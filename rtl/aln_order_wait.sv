@@ -289,10 +289,7 @@ module aln_order_wait
       end
     end
     slot_hit_any = (slot_hit != '0);
-    list_count   = '0;
-    for (int i = 0; i < Entries; i++) begin
-      list_count += CountWidth'(same_i[park_idx_q][i] && in_list[list_i[park_idx_q]][i]);
-    end
+    list_count   = CountWidth'($countones(same_i[park_idx_q] & in_list[list_i[park_idx_q]]));
   end
 
   // Parked entries, counted as they commit and as the wait engine takes them out
