@@ -128,8 +128,9 @@ Results
 
 The last run is the ``make coverage`` of one ``.ci/run`` on this tree, on eight cores, which took
 814 seconds and about 5,600 processor seconds. 295 tests passed and were merged, and
-``mesh_adapter_cut_data_small`` failed in Verilator (``doc/known_issues.rst``); it has been listed
-since, and ``make coverage`` was not run again. No test timed out. A "line" is one of Verilator's statement
+``mesh_adapter_cut_data_small`` failed in Verilator. Its bench has since been corrected
+(``doc/known_issues.rst``, Failing tests), and the 16 mesh adapter tests pass in
+``make coverage TESTS=... COV_SET=unit``, but the whole of ``make coverage`` was not run again. No test timed out. A "line" is one of Verilator's statement
 blocks.
 
 ===============  =============  ========  ===============  ========

@@ -901,8 +901,12 @@ Cases for the mesh receive side
      - The first beat passes in the cycle its header is taken, from the link as from the
        loopback. The bench puts four back-to-back packets of 512 bytes on an idle link into a
        sink that is always ready and requires their headers to be taken exactly beats + 1 cycles
-       apart. With the previous receive side the check fails at 18 cycles.
-     - ``mesh_adapter``, ``mesh_adapter_small`` and the other mesh adapter tests, ``perf_payload``
+       apart. With the previous receive side the check fails at 18 cycles. The Verilator failure
+       of ``mesh_adapter_cut_data_small`` after this change was traced to the bench, whose
+       scoreboard fell behind the made-up beats of the cut packet, and not to the receive side
+       (``doc/known_issues.rst``, Failing tests).
+     - ``mesh_adapter``, ``mesh_adapter_small`` and the other mesh adapter tests, in the simulator
+       and in Verilator, ``perf_payload``
 
 Cases for the paced graph receive
 ---------------------------------

@@ -59,20 +59,31 @@ Missed targets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
+No test fails. ``mesh_adapter_cut_data_small``, listed here until now, failed in Verilator with
+"unexpected data beat" on side 1. The fault was in the bench, not in the adapter. After the cut,
+the receive side makes up the packet's missing beats with no byte enabled, at the sink's pace,
+while side 0 still offers the rest of the packet's beats, which its link side drops. The bench
+only expected a beat once side 0 had offered it, so a receiver that ran ahead found no beat to
+match. In a failing run the packet had 26 beats. Beat 0 passed with its data, beats 1 to 25
+passed with no strobe and the last flag on beat 25, and the empty packet with the error flag
+followed, as the specification asks (``doc/interface.rst``, Mesh link). The simulator with seed
+1, as ``make test`` runs it, did not hit the race. With seeds 1 to 40 (without the random start)
+the old bench failed in the same way in 12 runs on this tree and in 7 on the tree before the bulk
+receive change, so that change only moved the Verilator run onto it.
 
-   * - Test
-     - Reason
-   * - ``mesh_adapter_cut_data_small``
-     - Passes in ``make test`` but fails in Verilator (``make coverage``): the bench sees a data beat
-       on side 1 that it does not expect ("unexpected data beat" at 6,695), in the test that cuts a
-       DATA packet at the sender. It passed in Verilator on the tree before the bulk receive
-       change, which lets the first beat of a packet leave in the cycle its header is taken, and
-       it fails after it. Whether the adapter passes a beat it must drop after a cut, or the bench
-       does not expect a beat beside a header in this case, was not traced. Until it is, a data
-       beat after a cut packet on the receive side may be a data fault.
+The bench now counts beats made up ahead of the sender and strikes them off as side 0 offers
+them, and it fails if more are made up than the packet has. The same race failed
+``mesh_adapter_link_reset_small`` (seed 8) and ``mesh_adapter_link_reset_open_small`` (seed 7) on
+packets cut by the link reset, and is mended in the same way. A second bench fault showed with
+seed 17 of ``mesh_adapter_link_reset_stall_small``: an injected GRANT for an idle slot whose
+second flit was lost with the link was counted both as an injected bad packet and as a packet
+open at the reset, while the receiver rightly logs it once, as a cut packet. It is now counted as
+the cut packet only.
+
+With the corrected bench all 16 mesh adapter tests pass in ``make test`` and in
+``make coverage TESTS=... COV_SET=unit``. The four cut-data tests passed with the simulator's seeds
+1 to 40, and ``mesh_adapter_cut_data``, ``mesh_adapter_cut_data_small`` and
+``mesh_adapter_cut_data_late_small`` passed in their Verilator models with seeds 1 to 25.
 
 Weaknesses
 ----------
@@ -94,9 +105,25 @@ Weaknesses
   0.8104 to 0.8893, and with seed 1 the scheduler had nothing listed in 13.4% of the cycles.
 - Since the first beat of a DATA packet passes with its header, the bulk sink's header ready
   reaches the beat valid of the mesh receive side and the sink's beat queue in the same cycle,
-  through the adapter. The receive side and the adapter met 575 MHz when synthesized alone
-  (``tools/logs/unit_synth_mesh.txt``), but the path across both units into the payload mover was
-  not timed, because ``make synth`` was not run after the change.
+  through the adapter. The adapter and the payload mover synthesized together meet 575 MHz, and
+  no path between registers has less than 32 ps (``syn/README.rst``, Results), but
+  ``make synth`` was not run after the change.
+- The corrected mesh adapter bench was run with the simulator's seeds 1 to 40 (without the
+  random start) for each link reset and cut test of both builds, beside the one seed of
+  ``make test``. ``mesh_adapter_link_reset`` failed with 6 seeds and
+  ``mesh_adapter_link_reset_open`` with 3, each because fewer than the required 500 messages
+  (468 to 499) arrived after the link reset. The traffic that is left at the reset depends on the
+  seed, and the stimulus does not make sure that enough of it follows. No data or record was
+  wrong in those runs. ``mesh_adapter_link_reset_stall_small`` failed with seed 29, because side 0
+  never had both classes closed with a credit of each within 5,000 cycles, so the cut behind a
+  waiting record was not applied. Every other run passed.
+- The notification unit synthesized alone misses 575 MHz by 27 ps, on the 32-bit subtraction
+  from the completion queue head input into ``used_q``. The tree before the common encoder took
+  the granted core's index missed by 2 ps on the same kind of path, into ``pending_q``
+  (``tools/logs/unit_synth_common.txt``, synthesis script as in ``syn/README.rst``, Results).
+  Neither path passes through the encoder. In the tile the head comes straight from a register
+  of the register unit, so the 30% input budget of the unit alone is pessimistic there, and the
+  path was not pipelined, because that would delay the room check by a cycle.
 - The review of cases of the completion tracker, memory port slots, waiting-place holds and bulk
   sink write IDs (``doc/design_review.rst``, rows C, M, W and D) was worked through the documents
   only. Each row now has a directed test, and rows C3, C4, M2, D1, D2 and W1 to W4 also have one

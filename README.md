@@ -121,8 +121,8 @@ runs of that test alone.
 ## Status
 
 Every feature of the requirements has RTL in the top, and every test of `dv/tests.list` passes in
-`make test`. One unit test of the mesh adapter fails in Verilator under `make coverage` and is
-listed in `doc/known_issues.rst`. This tree is not release 1.0, because the clock of the whole design is missed
+`make test`. The mesh adapter test that failed in Verilator passes there since its bench was
+corrected (`doc/known_issues.rst`). This tree is not release 1.0, because the clock of the whole design is missed
 (`make synth`, above), and some units pass layout only at a reduced size.
 
 `make pnr` lays out the units one at a time from `pnr/config.mk` and `pnr/aln_unit.sdc` at 575 MHz
