@@ -116,7 +116,9 @@ Weaknesses
   seed, and the stimulus does not make sure that enough of it follows. No data or record was
   wrong in those runs. ``mesh_adapter_link_reset_stall_small`` failed with seed 29, because side 0
   never had both classes closed with a credit of each within 5,000 cycles, so the cut behind a
-  waiting record was not applied. Every other run passed.
+  waiting record was not applied. Every other run passed. In the Verilator models, with seeds 2
+  to 15, ``mesh_adapter_link_reset`` fell short of the 500 messages in the same way with seeds 3
+  and 14, and the other link reset tests of both builds passed.
 - The notification unit synthesized alone misses 575 MHz by 27 ps, on the 32-bit subtraction
   from the completion queue head input into ``used_q``. The tree before the common encoder took
   the granted core's index missed by 2 ps on the same kind of path, into ``pending_q``
