@@ -738,6 +738,184 @@ package aln_review_tests_pkg;
     board.records.delete();
   endtask
 
+  // Payload parks behind a failing write
+
+  typedef enum int {PARK_EMPTY_RING, PARK_FULL_RING, PARK_EMPTY_POOL} payload_park_e;
+  typedef enum int {PARK_REFUSED, PARK_TIMEOUT, PARK_CANCEL} park_end_e;
+
+  localparam int unsigned PayloadBytes = 256;
+  // 128 cycles, well within the 400-cycle write
+  localparam int unsigned ShortBudget = 8;
+
+  function automatic string park_name(payload_park_e kind, park_end_e ending, bit failing);
+    string what;
+    string how;
+    case (kind)
+      PARK_EMPTY_RING: what = "DEQ on an empty ring behind a POOL_PUSH";
+      PARK_FULL_RING: what = "ENQ on a full ring behind a POOL_PUSH";
+      default: what = "ENQ on an empty pool behind an ENQ_PTR";
+    endcase
+    case (ending)
+      PARK_REFUSED: how = "without a wait budget";
+      PARK_TIMEOUT: how = "out of its budget";
+      default: how = "cancelled";
+    endcase
+    return $sformatf("fault_payload_park %s, %s%s", what, how,
+                     failing ? "" : ", without the failing write");
+  endfunction
+
+  // A payload ring at tile 1 with 256-byte elements and a wait bound of 255, brought to the state
+  // in which the next operation of the kind parks, at 0-cycle memory. The failing write is then a
+  // POOL_PUSH of the ring's pool (empty and full ring) or an ENQ_PTR of slot 2 (empty pool).
+  task automatic payload_park_ring(payload_park_e kind, output aln_gaddr_t ring,
+                                   output aln_gaddr_t fail_line, output aln_cmd_rec put);
+    aln_cmd_rec pop;
+    aln_gaddr_t source;
+    ring = make_ring(1, kind == PARK_EMPTY_POOL ? 2 : 1, 1'b1, PayloadBytes, 2, 255);
+    if (kind == PARK_EMPTY_RING) begin
+      pop = cmd(1, 0, OP_POOL_POP, ring);
+      run_sync(pop);
+      expect_status(pop, ST_OK, "fault_payload_park pop before the push");
+      put = cmd(1, 0, OP_POOL_PUSH, ring, pop.result0);
+      fail_line = line_of(pool_array(ring));
+      return;
+    end
+
+    // Both buffers enqueued, so the pool is empty and a ring of two slots is full
+    for (int i = 0; i < 2; i++) begin
+      aln_cmd_rec enq;
+      source = alloc(0, PayloadBytes + 64) + 5;
+      poke_random(source, PayloadBytes);
+      enq = cmd(0, 1, OP_ENQ, ring, 64'(source), '0, '0, PayloadBytes);
+      run_sync(enq);
+      expect_status(enq, ST_OK, "fault_payload_park enqueue before the park");
+    end
+    if (kind == PARK_FULL_RING) begin
+      put = cmd(1, 0, OP_POOL_PUSH, ring, 64'(alloc(1, PayloadBytes)));
+      fail_line = line_of(pool_array(ring));
+    end else begin
+      put = cmd(1, 0, OP_ENQ_PTR, ring,
+                (64'(PayloadBytes) << SlotLengthLsb) | 64'(alloc(1, PayloadBytes)));
+      fail_line = line_of(slot_of(ring, 2));
+    end
+  endtask
+
+  // One park of a remote payload ENQ or DEQ right behind the write of tile 1 core 0, at 400-cycle
+  // memory. Without the failing write the park must end EMPTY or FULL, TIMEOUT or CANCELLED, which
+  // shows that it parked or was refused. With it, the park and everything after the write must
+  // complete MEM_ERROR with zero result words, and a DEQ must leave its destination alone.
+  task automatic payload_park_case(payload_park_e kind, park_end_e ending, bit failing);
+    aln_gaddr_t ring;
+    aln_gaddr_t fail_line;
+    aln_gaddr_t buffer;
+    aln_cmd_rec put;
+    aln_cmd_rec parker;
+    aln_cmd_rec drop;
+    aln_status_e refusal;
+    string name;
+    int budget;
+    name = park_name(kind, ending, failing);
+    refusal = kind == PARK_FULL_RING ? ST_FULL : ST_EMPTY;
+    budget = ending == PARK_REFUSED ? 0 : ending == PARK_TIMEOUT ? ShortBudget : LongBudget;
+
+    memory_latency(0);
+    payload_park_ring(kind, ring, fail_line, put);
+    if (kind == PARK_EMPTY_RING) begin
+      buffer = alloc(0, PayloadBytes + 64);
+      for (int i = 0; i < PayloadBytes + 8; i += 8) begin
+        poke64(buffer + aln_gaddr_t'(i), 64'h5a5a_0000 + 64'(i));
+      end
+      parker = cmd(0, 2, OP_DEQ, ring, 64'(buffer), '0, '0, PayloadBytes, budget);
+    end else begin
+      buffer = alloc(0, PayloadBytes + 64) + 3;
+      poke_random(buffer, PayloadBytes);
+      parker = cmd(0, 2, OP_ENQ, ring, 64'(buffer), '0, '0, PayloadBytes, budget);
+    end
+
+    // The scoreboard takes a command's failing lines from its record
+    memory_latency(400);
+    if (failing) begin
+      g_write_err[fail_line] = 1'b1;
+      put.write_err = g_write_err;
+      parker.write_err = g_write_err;
+    end
+    launch_async(put);
+    launch_async(parker);
+    if (parker.launch_time > put.launch_time + 100) begin
+      tb_error($sformatf("%s: park launched %0d cycles after the write", name,
+                         parker.launch_time - put.launch_time));
+    end
+
+    // A waiter that is cancelled must still wait once the write has been answered
+    if (ending == PARK_CANCEL) begin
+      wait_until_done(put);
+      cycles(300);
+      expect_waiting(parker, {name, " waiter"});
+      drop = cmd(1, 3, OP_DESC_INVALIDATE, ring);
+      run_sync(drop);
+    end
+    wait_until_done(put);
+    wait_until_done(parker);
+    g_write_err.delete();
+    memory_latency(0);
+    if (!put.done || !parker.done) begin
+      tb_error($sformatf("%s: %s still open after 40,000 cycles", name,
+                         !parker.done ? parker.describe() : put.describe()));
+    end
+    if (failing && put.complete_time - put.launch_time < 400) begin
+      tb_error($sformatf("%s: the failing write completed after %0d cycles", name,
+                         put.complete_time - put.launch_time));
+    end
+
+    if (failing) begin
+      expect_doomed(put, {name, " failing write"});
+      expect_doomed(parker, {name, " park"});
+    end else begin
+      expect_status(put, ST_OK, {name, " write"});
+      expect_status(parker, ending == PARK_REFUSED ? refusal : ending == PARK_TIMEOUT ? ST_TIMEOUT
+                    : ST_CANCELLED, {name, " park"});
+    end
+    $display("%s: park launched %0d cycles after the write, completed %0d cycles after it, %s",
+             name, parker.launch_time - put.launch_time,
+             longint'(parker.complete_time) - longint'(put.complete_time), parker.status.name());
+
+    if (kind == PARK_EMPTY_RING) begin
+      for (int i = 0; i < PayloadBytes + 8; i += 8) begin
+        if (mem_read64(buffer + aln_gaddr_t'(i)) != 64'h5a5a_0000 + 64'(i)) begin
+          tb_error($sformatf("%s: destination word %0d written by a DEQ that took nothing", name,
+                             i / 8));
+          break;
+        end
+      end
+    end
+
+    if (ending == PARK_CANCEL) begin
+      expect_status(drop, failing ? ST_MEM_ERROR : ST_OK, {name, " invalidate"});
+    end else begin
+      drop = cmd(1, 3, OP_DESC_INVALIDATE, ring);
+      run_sync(drop);
+      expect_status(drop, failing ? ST_MEM_ERROR : ST_OK, {name, " invalidate"});
+    end
+  endtask
+
+  // Payload ENQs and DEQs from tile 0 that park on a ring of tile 1 right behind a write of that
+  // ring which fails: a DEQ on an empty ring and an ENQ on a full ring behind a POOL_PUSH of the
+  // ring's pool, and an ENQ on an empty pool behind an ENQ_PTR. Each is refused, runs out of its
+  // budget, or is cancelled by DESC_INVALIDATE after the write has failed, first without the
+  // failing write and then with it.
+  task automatic test_fault_payload_park();
+    board.write_fault_strict = 1'b1;
+    for (int kind = PARK_EMPTY_RING; kind <= PARK_EMPTY_POOL; kind++) begin
+      for (int ending = PARK_REFUSED; ending <= PARK_CANCEL; ending++) begin
+        payload_park_case(payload_park_e'(kind), park_end_e'(ending), 1'b0);
+        payload_park_case(payload_park_e'(kind), park_end_e'(ending), 1'b1);
+      end
+      void'(board.check_all("fault_payload_park"));
+      board.records.delete();
+    end
+    board.write_fault_strict = 1'b0;
+  endtask
+
   // Tracked writes fill the tracker at 400-cycle memory. An ENQ_PTR whose slot write fails is then
   // answered by the queue manager, and a DEQ_PTR of the same core reads that slot without waiting.
   task automatic test_fault_tracker_full();
@@ -2083,7 +2261,7 @@ package aln_review_tests_pkg;
   class aln_review_group extends aln_test_group;
     virtual function bit owns(string name);
       return name inside {"fault_late_decision", "fault_no_access", "fault_refused_wait",
-                          "fault_refused_causes", "fault_tracker_full",
+                          "fault_refused_causes", "fault_payload_park", "fault_tracker_full",
                           "fault_records", "fault_atomic_line", "graph_leftover_grant",
                           "graph_chunk_slverr",
                           "stray_data", "log_storm", "home_reset_tracked", "quota_tracked",
@@ -2097,6 +2275,7 @@ package aln_review_tests_pkg;
         "fault_no_access": test_fault_no_access();
         "fault_refused_wait": test_fault_refused_wait();
         "fault_refused_causes": test_fault_refused_causes();
+        "fault_payload_park": test_fault_payload_park();
         "fault_tracker_full": test_fault_tracker_full();
         "fault_records": test_fault_records();
         "fault_atomic_line": test_fault_atomic_line();
