@@ -1430,6 +1430,135 @@ package aln_review_tests_pkg;
     check_end("stray_data");
   endtask
 
+  // A stray must leave the bytes at its address as they were
+  function automatic void expect_unwritten(aln_gaddr_t addr, int bytes, byte unsigned pattern,
+                                           string label);
+    if (all_bytes(addr, bytes, pattern)) tb_error({label, ": the stray packet was written"});
+  endfunction
+
+  // Strays that name no live transfer, or break a live DEQ's total. An ENQ packet on an ordering
+  // table entry that has held no receive since reset, copies of an ENQ's and of a DEQ's own first
+  // packet sent again after the transfer has ended, and a packet from the home with half the
+  // total of a live DEQ. Each is dropped and logged as code 10 under the name that the Error log
+  // section gives, nothing is written, and the transfers keep their own data.
+  task automatic test_stray_data_ended();
+    aln_gaddr_t ring;
+    aln_gaddr_t source;
+    aln_gaddr_t destination;
+    aln_gaddr_t landing;
+    aln_data_hdr_t real_hdr;
+    aln_data_hdr_t stray;
+    aln_cmd_rec enq;
+    aln_cmd_rec deq;
+    aln_log_rec_t expected[$];
+    int index;
+    int from;
+    clear_logs();
+    g_log_data_heads = 1'b1;
+    ring = make_ring(1, 3, 1'b1, 2048, 4);
+
+    // An entry that has held no receive: tile 0, core 0
+    landing = alloc(1, 512);
+    for (int i = 0; i < 512; i += 8) poke64(landing + aln_gaddr_t'(i), '0);
+    stray = '0;
+    stray.kind = XFER_ENQ;
+    stray.xfer_id = XferIdWidth'(OtEntries - 1);
+    stray.dst_addr = landing;
+    stray.bytes = 10'd256;
+    stray.last = 1'b1;
+    stray.total = XferLenWidth'(256);
+    inject_data(1, 0, stray, 8'hb1);
+    expected.delete();
+    expected.push_back(log_rec(CodeDataRange, landing, 0, 0, OP_ENQ));
+    expect_exact_log(1, "stray_data_ended entry without a receive", expected);
+    clear_logs();
+    expect_unwritten(landing, 256, 8'hb1, "stray_data_ended entry without a receive");
+
+    // The first packet of an ENQ sent again once the ENQ has completed
+    source = alloc(0, 1024 + 64) + 8;
+    poke_random(source, 1024);
+    from = g_data_heads.size();
+    enq = cmd(0, 3, OP_ENQ, ring, 64'(source), '0, '0, 1024);
+    launch_async(enq);
+    next_data_head(from, 1, index, real_hdr);
+    wait_until_done(enq);
+    expect_status(enq, ST_OK, "stray_data_ended enqueue");
+    if (index < 0) begin
+      tb_error("stray_data_ended: no DATA packet of the enqueue");
+    end else begin
+      inject_data(1, 0, real_hdr, 8'hb2);
+      expected.delete();
+      expected.push_back(log_rec(CodeDataRange, real_hdr.dst_addr, 0, 3, OP_ENQ));
+      expect_exact_log(1, "stray_data_ended enqueue sent again", expected);
+      clear_logs();
+      expect_unwritten(real_hdr.dst_addr, int'(real_hdr.bytes), 8'hb2,
+                       "stray_data_ended enqueue sent again");
+    end
+
+    // The first packet of a DEQ sent again once the DEQ has completed: this tile, its core, DEQ
+    destination = alloc(0, 1024 + 64) + 16;
+    poke_random(destination, 1024);
+    from = g_data_heads.size();
+    deq = cmd(0, 6, OP_DEQ, ring, 64'(destination), '0, '0, 1024);
+    launch_async(deq);
+    next_data_head(from, 0, index, real_hdr);
+    wait_until_done(deq);
+    expect_status(deq, ST_OK, "stray_data_ended dequeue");
+    if (index < 0) begin
+      tb_error("stray_data_ended: no DATA packet of the dequeue");
+    end else begin
+      inject_data(0, 1, real_hdr, 8'hb3);
+      expected.delete();
+      expected.push_back(log_rec(CodeDataRange, real_hdr.dst_addr, 0, 6, OP_DEQ));
+      expect_exact_log(0, "stray_data_ended dequeue sent again", expected);
+      clear_logs();
+      expect_unwritten(real_hdr.dst_addr, int'(real_hdr.bytes), 8'hb3,
+                       "stray_data_ended dequeue sent again");
+    end
+
+    // A DEQ at 300-cycle memory whose packets have all been sent, and a packet from the home with
+    // half its total, which lies inside the DEQ's buffer
+    source = alloc(1, 1024 + 64) + 8;
+    poke_random(source, 1024);
+    run_sync(cmd(1, 1, OP_ENQ, ring, 64'(source), '0, '0, 1024));
+    memory_latency(300);
+    destination = alloc(0, 1024 + 64) + 24;
+    poke_random(destination, 1024);
+    from = g_data_heads.size();
+    deq = cmd(0, 5, OP_DEQ, ring, 64'(destination), '0, '0, 1024);
+    launch_async(deq);
+    real_hdr = '0;
+    index = from - 1;
+    do begin
+      next_data_head(index + 1, 0, index, real_hdr);
+    end while (index >= 0 && !real_hdr.last);
+    if (index < 0) begin
+      tb_error("stray_data_ended: no last DATA packet of the second dequeue");
+    end else begin
+      cycles(100);
+      stray = real_hdr;
+      stray.dst_addr = destination;
+      stray.bytes = 10'd256;
+      stray.last = 1'b0;
+      stray.total = real_hdr.total / 2;
+      $display("stray_data_ended: stray of total %0d sent while the dequeue %s", stray.total,
+               deq.done ? "had completed" : "was live");
+      inject_data(0, 1, stray, 8'hb4);
+    end
+    wait_until_done(deq);
+    expect_status(deq, ST_OK, "stray_data_ended dequeue beside a stray of another total");
+    if (index >= 0) begin
+      expected.delete();
+      expected.push_back(log_rec(CodeDataRange, destination, 0, 5, OP_DEQ));
+      expect_exact_log(0, "stray_data_ended stray of another total", expected);
+      expect_unwritten(destination, 256, 8'hb4, "stray_data_ended stray of another total");
+    end
+    clear_logs();
+    memory_latency(0);
+    g_log_data_heads = 1'b0;
+    check_end("stray_data_ended");
+  endtask
+
   // Error log under load
 
   // Mean and largest latency of synchronous DEQ_PTRs on a ring that holds enough elements
@@ -2264,7 +2393,7 @@ package aln_review_tests_pkg;
                           "fault_refused_causes", "fault_payload_park", "fault_tracker_full",
                           "fault_records", "fault_atomic_line", "graph_leftover_grant",
                           "graph_chunk_slverr",
-                          "stray_data", "log_storm", "home_reset_tracked", "quota_tracked",
+                          "stray_data", "stray_data_ended", "log_storm", "home_reset_tracked", "quota_tracked",
                           "read_places", "sink_offset", "sink_error_stray", "hold_quota",
                           "quota_order", "stale_sources", "hold_holes"};
     endfunction
@@ -2282,6 +2411,7 @@ package aln_review_tests_pkg;
         "graph_leftover_grant": test_graph_leftover_grant();
         "graph_chunk_slverr": test_graph_chunk_slverr();
         "stray_data": test_stray_data();
+        "stray_data_ended": test_stray_data_ended();
         "log_storm": test_log_storm();
         "home_reset_tracked": test_home_reset_tracked();
         "quota_tracked": test_quota_tracked();
