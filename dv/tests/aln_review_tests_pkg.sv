@@ -898,17 +898,93 @@ package aln_review_tests_pkg;
     end
   endtask
 
+  // A payload park woken by the failing write itself: a DEQ waiting on an empty ring woken by an
+  // ENQ_PTR whose slot write fails, and an ENQ waiting on an empty pool woken by a POOL_PUSH whose
+  // array write fails. The woken park is decided after that write, so it must complete MEM_ERROR
+  // with zero result words. Without the failing write it completes OK.
+  task automatic payload_woken_case(payload_park_e kind, bit failing);
+    aln_gaddr_t ring;
+    aln_gaddr_t fail_line;
+    aln_gaddr_t buffer;
+    aln_gaddr_t element;
+    aln_cmd_rec pop;
+    aln_cmd_rec put;
+    aln_cmd_rec parker;
+    aln_cmd_rec drop;
+    string name;
+    name = $sformatf("fault_payload_park %s woken by the write%s", kind == PARK_EMPTY_RING
+                     ? "DEQ on an empty ring" : "ENQ on an empty pool",
+                     failing ? "" : ", without the failing write");
+
+    memory_latency(0);
+    if (kind == PARK_EMPTY_RING) begin
+      // The element is a buffer of the ring's own pool, so that the DEQ's return finds room
+      ring = make_ring(1, 1, 1'b1, PayloadBytes, 2, 255);
+      pop = cmd(1, 0, OP_POOL_POP, ring);
+      run_sync(pop);
+      expect_status(pop, ST_OK, {name, " pop of the element"});
+      element = aln_gaddr_t'(pop.result0);
+      buffer = alloc(0, PayloadBytes + 64);
+      parker = cmd(0, 2, OP_DEQ, ring, 64'(buffer), '0, '0, PayloadBytes, LongBudget);
+      put = cmd(1, 0, OP_ENQ_PTR, ring, (64'(PayloadBytes) << SlotLengthLsb) | 64'(element));
+      fail_line = line_of(slot_of(ring, 0));
+    end else begin
+      payload_park_ring(PARK_EMPTY_POOL, ring, fail_line, put);
+      buffer = alloc(0, PayloadBytes + 64) + 3;
+      poke_random(buffer, PayloadBytes);
+      parker = cmd(0, 2, OP_ENQ, ring, 64'(buffer), '0, '0, PayloadBytes, LongBudget);
+      put = cmd(1, 0, OP_POOL_PUSH, ring, 64'(alloc(1, PayloadBytes)));
+      fail_line = line_of(pool_array(ring));
+    end
+    launch_async(parker);
+    cycles(300);
+    expect_waiting(parker, {name, " waiter"});
+
+    memory_latency(400);
+    if (failing) begin
+      g_write_err[fail_line] = 1'b1;
+      put.write_err = g_write_err;
+      parker.write_err = g_write_err;
+    end
+    launch_async(put);
+    wait_until_done(put);
+    wait_until_done(parker);
+    g_write_err.delete();
+    memory_latency(0);
+    if (!put.done || !parker.done) begin
+      tb_error($sformatf("%s: %s still open after 40,000 cycles", name,
+                         !parker.done ? parker.describe() : put.describe()));
+    end
+    if (failing) begin
+      expect_doomed(put, {name, " failing write"});
+      expect_doomed(parker, {name, " woken park"});
+    end else begin
+      expect_status(put, ST_OK, {name, " write"});
+      expect_status(parker, ST_OK, {name, " woken park"});
+    end
+    $display("%s: woken park completed %0d cycles after the write, %s", name,
+             longint'(parker.complete_time) - longint'(put.complete_time), parker.status.name());
+    drop = cmd(1, 3, OP_DESC_INVALIDATE, ring);
+    run_sync(drop);
+    expect_status(drop, failing ? ST_MEM_ERROR : ST_OK, {name, " invalidate"});
+  endtask
+
   // Payload ENQs and DEQs from tile 0 that park on a ring of tile 1 right behind a write of that
   // ring which fails: a DEQ on an empty ring and an ENQ on a full ring behind a POOL_PUSH of the
   // ring's pool, and an ENQ on an empty pool behind an ENQ_PTR. Each is refused, runs out of its
   // budget, or is cancelled by DESC_INVALIDATE after the write has failed, first without the
-  // failing write and then with it.
+  // failing write and then with it. Then parks on an empty ring and an empty pool that the
+  // failing write itself wakes.
   task automatic test_fault_payload_park();
     board.write_fault_strict = 1'b1;
     for (int kind = PARK_EMPTY_RING; kind <= PARK_EMPTY_POOL; kind++) begin
       for (int ending = PARK_REFUSED; ending <= PARK_CANCEL; ending++) begin
         payload_park_case(payload_park_e'(kind), park_end_e'(ending), 1'b0);
         payload_park_case(payload_park_e'(kind), park_end_e'(ending), 1'b1);
+      end
+      if (kind != PARK_FULL_RING) begin
+        payload_woken_case(payload_park_e'(kind), 1'b0);
+        payload_woken_case(payload_park_e'(kind), 1'b1);
       end
       void'(board.check_all("fault_payload_park"));
       board.records.delete();
