@@ -78,316 +78,418 @@ Tests
 Every test runs on a fixed seed in both builds unless noted, prints ``TEST PASSED`` on success and
 reports each mismatch with ``$error``. ``make test TESTS=<name>`` runs one.
 
-=======================  ==============================================================================
-Test                     Stimulus and check
-=======================  ==============================================================================
-top_mesh_model           Mesh model alone with three endpoints: every flit arrives in order per source
-                         and class, credits never overrun.
-top_ref_model            Scoreboard alone on hand-made histories: legal orders are accepted, a
-                         program-order violation and a duplicated dequeue are refused.
-top_remote_sync          Sync ENQ and DEQ with payload between two tiles at 4, 128, 2,048 and 4,096
-                         bytes, unaligned source and destination, then twelve in flight at once.
-top_remote_async         The same with async launches completed through the completion queue.
-top_local_ptr            ENQ_PTR, DEQ_PTR, POOL_POP and POOL_PUSH on the local tile including EMPTY and
-                         FULL, then eight cores at once, then the same ring from the remote tile.
-top_atomics              FETCH_ADD, CAS (swap and CAS_FAIL), SEM_WAIT and SEM_POST (bound, EMPTY, a
-                         parked waiter released by a post), STACK_PUSH and STACK_POP, LIST_ENQ and
-                         LIST_DEQ, and the ABA case on one stack from two tiles.
-top_denied               A domain with one window touches lines cached for domain 0 and gets DENIED,
-                         memory unchanged. An ENQ whose source is outside its read windows is refused
-                         at launch with SLVERR.
-top_random               Every core of every tile issues random sync and async commands on counters,
-                         rings and pools of all tiles with ready at 50% on every port.
-top_slverr               A read error in the middle of a 2,048-byte remote ENQ source (MEM_ERROR, the
-                         element is never published, the buffer returns to the pool), a read error
-                         on a descriptor fill, and a write error on a ring slot that faults the
-                         handle until DESC_INVALIDATE.
-top_reset                Payload traffic is cut by a reset of every tile and the mesh. A status read
-                         is issued in the first cycle after reset, and the remote payload test then
-                         runs again.
-top_graph                GRAPH_COPY of a graph with a cycle, a self-loop and shared children, two of
-                         its lines still dirty in the L2. The copy is checked isomorphic with no
-                         pointer into the source region.
-top_hot_queue            Large only, 16 tiles. 60 producers on 15 tiles send ENQ_PTR to one ring with
-                         100-cycle memory. The rate between first and last completion is printed and
-                         must be at most 8 cycles per enqueue. The ring is then checked for every
-                         value once and FIFO order per producer.
-top_aba                  A stack node and a pool buffer are popped, pushed back and popped by a core
-                         of the other tile, with the second pop launched 0 to 5 cycles after the
-                         first. Each pop must return what the admission order puts at the head.
-top_park_flush           Dequeues and a pool pop park on an empty ring and pool. DESC_FLUSH and
-                         FLUSH_ALL keep them parked, and later enqueues and a push wake them OK. A
-                         second set is completed CANCELLED by DESC_INVALIDATE.
-top_enq_read_error       SLVERR on a line in the middle of a 2,048-byte sync remote ENQ source.
-                         The ENQ completes MEM_ERROR, the flushed descriptor shows the pool full
-                         and nothing published or pending, a DEQ answers EMPTY, and both buffers
-                         then carry elements again.
-top_denied_cached        A counter, a ring and a pool are cached for domain 0. Domain 1 gets DENIED
-                         for every opcode on them from both tiles, their memory lines do not change,
-                         and domain 0 then reads the values it left.
-top_wait_buffer          Second review S1. The only buffer of a payload ring is popped, a payload
-                         ENQ parks for a buffer, and an ENQ_PTR of the popped buffer must complete
-                         at once while it waits. A DEQ_PTR then gets that element, and a push of
-                         the buffer wakes the parked ENQ.
-top_window_pointer       Second review S2. Domain 1 owns a ring and a pool descriptor whose arrays
-                         lie in domain 0's memory. ENQ_PTR, DEQ_PTR, POOL_PUSH and POOL_POP from
-                         domain 1 complete DENIED and domain 0's words are unchanged.
-top_parked_full          Small only, second review S4. Dequeues of two domains with wait budgets
-                         park on four rings until the table is full, and enqueues of both domains
-                         must still be admitted. No dequeue may end TIMEOUT.
-top_pool_wait_limit      Payload ENQs from both tiles find the embedded pool empty. The first
-                         ``entries - domains - 1`` (11 in Small, 47 in Large) wait, the four
-                         after them and a sync ENQ complete EMPTY at once, and pushed buffers wake
-                         the waiters. Each waiter's bytes must come out of the ring exactly once.
-top_deq_write_ack        Second review S5. At fixed 100-cycle memory, a remote DEQ of 128, 2,048
-                         and 4,096 bytes must find every destination byte in memory when it
-                         completes. A write SLVERR at the destination ends MEM_ERROR, and the
-                         element is gone from the queue.
-top_link_reset           Second review S6. Tile 0's engine leaves reset 9 cycles before its mesh
-                         link partner and tile 1's after it, then the other way round. Payload
-                         traffic runs both ways after each, and the mesh must then hold all 16
-                         credits of every class from both tiles.
-top_model_cases          The counterexamples of the models: ENQ_PTR pairs from two tiles on one
-                         ring with the second launched 0 to 5 cycles later, ENQ_PTR then
-                         DESC_INVALIDATE then a rewrite of the descriptor in memory then ENQ_PTR
-                         (the slot at the rewritten tail must hold it), and graph copies from
-                         tile 0 to 1 and back at once while other cores keep both tables busy.
-top_reset_first_cycle    Four resets, each of 12 cycles, with an access in the first cycle after it
-                         ends. (1, 2) Each tile's engine alone: traffic to and from the tile is
-                         quiesced and its ring flushed while the other tile keeps its own local
-                         traffic running through the reset. A SYNC_STATUS read of the reset tile
-                         must answer valid=0, and traffic then runs both ways without a full
-                         reset. (3) The router side of tile 0's link alone, in mid-traffic, with
-                         a FETCH_ADD across the link from each tile launched as it comes back up.
-                         The local traffic and the two FETCH_ADDs are scored, the cross rings are
-                         left out because their commands may be lost, and a full reset follows.
-                         (4) Every tile and the mesh together, with a SYNC_STATUS read of each
-                         tile. Every link credit must be back at the mesh after each.
-top_range_maint          FLUSH_ALL after ring, pool and counter updates from both tiles completes OK,
-                         and the descriptors read straight from memory show every update. Then
-                         RANGE_WRITEBACK and RANGE_INVALIDATE from a core of each tile on tile 0, at
-                         1 byte (aligned and at offset 63), 2 bytes across a line, 64, 100, 4,096,
-                         5,000 (unaligned) and 200 bytes across a 4 KB boundary, and 0 bytes. Every
-                         line of the range and one line either side are dirty in the L2. Each line
-                         of the range must get exactly one command of the right kind, acknowledged
-                         before the command completes OK, and no other line may get one. A domain
-                         whose window lacks the write right, or whose window ends inside the
-                         range, gets DENIED with no line command, and the write right alone is
-                         enough.
-top_notify_counters      Every core of both tiles, cores 4 to 7 in domain 1, runs FETCH_ADD, ENQ_PTR
-                         and DEQ_PTR on both tiles after a clear through CTRL. Grants per tile and
-                         domain must equal the commands the test launched there, parked waits and
-                         current must be 0, wait cycles at most the cycles since the clear, the
-                         occupancy sum between the grants and the cycles times the table size, and
-                         every idle domain must read 0. Three DEQ_PTR of domain 1 then park on
-                         tile 0: grants, parked waits, current and peak must read 3, and over
-                         1,000 quiet cycles the occupancy sum must grow by 3 per cycle (within 16
-                         cycles) while grants and wait cycles stand still. A clear while they wait
-                         zeroes the counts and keeps current and peak at 3. With a quota of 1, a
-                         FETCH_ADD behind a parked DEQ_PTR of its domain must add one wait cycle
-                         per cycle (within 16) until the waiter is woken.
-top_notify_coalesce      The eight cores of tile 0 at once with count 1, count 0, count 3 with
-                         timeout 400, count 5 with timeout 200 and count 1 with timeout 100, each
-                         served on its interrupt, while held queues check a count of 4 (no edge at
-                         3 entries, one rise at 4, a fall when the head moves by one) and a lone
-                         entry under a count of 8 (the level must rise 300 cycles after CQ_TAIL
-                         moved, bounded by the two CQ_TAIL reads around the move, plus 8). Core 4
-                         never drains its queue of 4: the other cores finish every command while
-                         four of its completions wait in their tags, and a drain then delivers all
-                         eight. The interrupt controller model checks every level throughout.
-top_notify_watermarks    A standalone pool of 16 with marks 4 and 12 is popped from 8 to 1 and
-                         pushed back to 8 twice, then pushed to 15 and popped to 8 twice. A ring of
-                         16 with a queue mark of 8 is filled to 12 and drained to 2 twice from both
-                         tiles, and the embedded pool of 8 of a payload ring with a low mark of 3
-                         is taken to 2 by remote ENQ and back to 8 by remote DEQ twice. Each
-                         crossing must post exactly one event (opcode 0x3f, tag 0,
-                         status OK, result 0 the handle) and none while the level returns inside
-                         the band. Three pools then cross their low mark for a core whose queue of
-                         2 is full and which has a completion waiting: two events wait, the third
-                         is dropped, counted in EVENT_DROPS and logged with code 13. Of the two
-                         entries written when two slots are freed, one must be the completion and
-                         one an event.
-top_notify_error_log     One record for each class the log keeps, checked for code, tile, core,
-                         opcode and address: launch busy, launch rights, DENIED from a local and a
-                         remote core, BAD_DESC, BAD_OP, a read error, a write error, an async
-                         launch with the queue disabled (also ahead of a rights failure), a parked
-                         completion whose queue is disabled, a completion entry that fails every
-                         attempt, and watermark events for core 9 and for a disabled queue. The
-                         error interrupt must be high on the CTRL cores only. Past 16 records the
-                         first 16 must stay unchanged and the overflow count must grow by one per
-                         error. ERR_CLEAR empties the log, the overflow count and EVENT_DROPS and
-                         lowers the interrupt, and a new CTRL moves it to other cores.
-top_notify_cq_slverr     A completion entry write fails once (exactly one failed attempt, the entry
-                         arrives, nothing logged), then on every attempt at 100-cycle memory:
-                         exactly four attempts, a record with the entry's global address, the tag
-                         free, CQ_TAIL past the slot, the slot unchanged, and the next entry of the
-                         core written while the failing one is retried. The error interrupt rises
-                         on the CTRL core and falls with ERR_CLEAR, and the queue keeps working
-                         past the skipped slot. A completion waiting for room is dropped when its
-                         queue is disabled (code 12, address 0, tag free).
-top_error_table          The rows of the Errors table that no other test reaches: TIMEOUT, a write
-                         error on the payload buffer at the home (MEM_ERROR, nothing published,
-                         both buffers usable again), a read error on a ring slot and on a pool
-                         entry after the handle moved (faulted until DESC_INVALIDATE), a failed
-                         descriptor writeback on DESC_FLUSH and again on DESC_INVALIDATE, and a
-                         graph copy with a type of size 0 (GRAPH_TYPE, destination pool top
-                         unchanged). Statuses only.
-top_error_records        The same, also checking the log record of each error for code, tile,
-                         core, opcode and address as the record table of the specification gives
-                         them, and a completion entry write error on tile 1 for its global
-                         address.
-top_fault_pool_push      A POOL_POP whose array read fails, on a pool of capacity 8 at top 5, and
-                         a POOL_PUSH on that pool launched 0 to 128 cycles later (twelve pools).
-                         The pop completes MEM_ERROR, the push OK or MEM_ERROR, and the top that
-                         DESC_INVALIDATE writes back is 4 plus one for an OK push.
-top_fault_maint          A failing write of each kind, with a DESC_FLUSH and a DESC_INVALIDATE of its
-                         handle right behind it: a STACK_PUSH whose node write fails, an ENQ_PTR on
-                         a ring whose slot write fails, an ENQ_PTR on a list queue whose link write
-                         into the tail fails and a POOL_PUSH whose array write fails. When one core
-                         launches all three, the flush and the invalidate complete MEM_ERROR, and
-                         with 300-cycle memory they complete no earlier than the failing write. From
-                         three cores on both tiles the statuses must fit an admission order. The
-                         line written back must hold the failing operation's change, and a line that
-                         software rewrites after the invalidate must serve the next operation.
-top_fault_atomic         A STACK_PUSH whose node write fails, then FETCH_ADD, CAS, STACK_PUSH,
-                         STACK_POP and FETCH_ADD on the same line from the same core, 0 to 8 cycles
-                         apart. Each later atomic must complete MEM_ERROR with zero result words.
-                         The line and nodes that DESC_INVALIDATE writes back must equal the model
-                         after the failing push and some first k of the later atomics, and all of
-                         them at 300-cycle memory, where each is decided while the failing write is
-                         out.
-top_fault_refused_wait   An ENQ_PTR whose slot write fails at 400-cycle memory and a DEQ_PTR of its
-                         slot, then two DEQ_PTRs with a wait budget on a ring with a wait bound of
-                         one. The first parks and runs out of its budget while the write is out,
-                         the second is refused a place. Both, and a DEQ_PTR decided afterwards on
-                         the faulted line, must complete MEM_ERROR with zero result words.
-top_fault_refused_causes An ENQ_PTR whose slot write fails, then a DEQ_PTR on an empty ring (behind
-                         the DEQ_PTR that takes the failed slot) or an ENQ_PTR on a full ring that
-                         would park, from another source. The park is refused by the home's limit
-                         (every waiting place taken), by a domain quota of 4 with three waiting
-                         and by a hold for a source refused earlier. Each case first runs without
-                         the failing write and must complete EMPTY or FULL, and the park's grant
-                         must come well within the write latency. A parked waiter behind the
-                         failing write is cancelled by DESC_INVALIDATE while the write is out and
-                         after the write has failed (CANCELLED without the failing write). A park
-                         without a wait budget is then launched at 49 offsets, one cycle apart,
-                         around the failed result. Every doomed operation must complete MEM_ERROR
-                         with zero result words, and the waiters of other rings complete OK.
-top_graph_maint          GRAPH_WRITEBACK and GRAPH_INVALIDATE from each tile on a graph of four
-                         objects (a cycle, a self-loop, a shared child, an object across three
-                         lines, two objects in one line) with an unreachable object beside it.
-                         Every line of every reachable object gets at least one command of the
-                         right kind, no other line gets one, and result 0 equals the commands the
-                         L2 received. A flushing GRAPH_COPY of the same graph, with every source
-                         line dirty, leaves none dirty and an isomorphic copy.
-top_graph_errors         Graph copies that fail, each checked for status, one code-9 record on the
-                         root's tile naming the core and opcode, and the destination pool top
-                         unchanged after a flush: a 96-byte copy into 64-byte buffers (GRAPH_SIZE), a
-                         pointer to the other tile (GRAPH_ADDR), a chain of 40 objects of 64 bytes
-                         with 4 KB of scratch, whose output area is 2 KB (GRAPH_SPACE), a copy with
-                         SCRATCH_SIZE 0 (GRAPH_SPACE), and a pointer outside the one window of
-                         domain 1 (GRAPH_ADDR). A copy into an empty pool, remote and local,
-                         completes EMPTY and logs nothing on either tile. The chain then copies OK
-                         with the scratch region restored, and domain 0 copies the last graph.
-top_bad_packets          The mesh model puts packets on tile 1's receive link: a RESULT and a GRANT
-                         for an idle slot of core 2 (code 4, address 0, no DATA may follow the
-                         GRANT), and a FETCH_ADD CMD whose header counts one flit more than arrive
-                         (code 4 with its core, opcode and handle, the counter unchanged, no record
-                         at the sender). A CMD whose header counts one flit fewer than arrive must
-                         also be logged as code 4 from tile 0 (later records of its tail are not
-                         checked) and leave the counter alone. A CREDIT that tile 1 never owed to a core of tile 0 is
-                         logged there as code 4 from tile 1 with address 0, and three async
-                         commands of that core to tile 1 then complete. Then the mesh moves the
-                         DATA head of a 256-byte remote ENQ
-                         1 MB past its buffer, and later that of a remote DEQ: each command ends
-                         MEM_ERROR, a code-10 record names the moved address and the launching
-                         core, nothing is written at either address, the ENQ publishes nothing and
-                         returns its buffer, and the DEQ's element has left the ring.
-top_payload_records      A source read error on a 2,048-byte ENQ and a destination write error on a
-                         2,048-byte DEQ, from a remote core and from a core of the home tile. Each
-                         completes MEM_ERROR and leaves exactly one record (code 5 or 6) on either
-                         tile, naming the launching core and opcode and, as its address, the first
-                         byte of a packet that covers the failing line.
-top_list_watermarks      A payload list queue of 8 buffers with pool marks 3 and 5 and a queue mark
-                         of 3, armed bits written as 0, is filled by six remote ENQs and drained by
-                         six remote DEQs, twice. Each fill posts two events (queue high and pool
-                         low) and each drain one (pool high), and the armed bits read after a
-                         flush must be 010 after a fill and 101 after a drain. Six POOL_POPs and six
-                         POOL_PUSHes on the embedded pool post pool low and pool high once each. A
-                         pointer-only list with a queue mark of 4, armed as 111, is filled to 7,
-                         drained to 1 and filled to 7 from both tiles and posts exactly two events.
-top_log_refill           Four rounds of eleven BAD_OP launches on tile 0, each followed by
-                         ERR_CLEAR, so that the log's storage is reused past its sixteenth place.
-                         Every round must read back eleven records in launch order with their
-                         handles and cores, nothing lost. Then 72 errors reach tile 0 at once from
-                         three checks (BAD_OP from four local cores, refused ENQ launches of four
-                         domain-1 cores, DENIED from four domain-1 cores of tile 1). The log must
-                         hold 16 records of those codes and count the other 56 as lost.
-top_status_burst         A sync DEQ_PTR waits on an empty ring while its core reads 3 beats from
-                         0x38 and then, for a second command, 4 beats from 0x30. Each burst must
-                         be held until a core of the other tile enqueues 300 cycles later, and then
-                         return zeros below SYNC_STATUS, a valid DEQ_PTR status OK and the enqueued
-                         value as result 0. A status read with nothing in flight then answers at
-                         once with valid=0.
-top_partner_reset        The router side of each tile's link is reset alone while idle, then
-                         payload traffic runs both ways and every credit must be back. Then, with
-                         one-cycle hops, tile 0's router side is reset one cycle after the first
-                         DATA head of a 4 KB remote ENQ was routed. The mesh cuts the open packet,
-                         and tile 1 must log code 4 naming tile 0 with address 0. The same is done
-                         to tile 1's router side while a DATA packet arrives there. The ENQs may be
-                         lost and are not scored, and every link credit must be back after each.
-top_graph_set_full       GRAPH_COPY from each tile of a 256-byte root of 31 pointers and 24 objects
-                         of 32 bytes in three groups of eight. The first group's addresses differ
-                         only in 8 MB steps and the second's in steps of 8 MB plus 8 bytes, for
-                         which the hash fold of the specification gives one slot. The third group
-                         folds to the last slot of the hash, so a probe wraps to slot 0. A visited
-                         set fills and keys go to the hash. The copy is checked isomorphic, 1,024
-                         bytes used, and nothing is logged.
-top_cmd_cut              The mesh holds back tile 0's request credits until a CMD toward tile 1 has
-                         left its head and waits for the credit of its next flit, and then tile 0's
-                         router side is reset. Tile 1 must log exactly one code-4 record from the
-                         launching core of tile 0 with opcode 0 and address 0 (the handle and opcode
-                         travel in flits that never arrived) and tile 0 nothing. Every other core
-                         of tile 0 then completes a FETCH_ADD at tile 1, and every link credit is
-                         back.
-top_sink_burst           Four cores of tile 0 run 2,048-byte DEQs into destinations that refuse
-                         every write while the mesh moves their DATA packets 1 MB away, and four
-                         other cores run 2,048-byte ENQs from sources that refuse every read, all
-                         at once. Every command ends MEM_ERROR, each kept record names tile 0, the
-                         failing core, its opcode and a code that fits (6 or 10 for a DEQ, 5 for an
-                         ENQ), the records and lost count add up to at least eight, and the DEQs'
-                         elements have left their rings.
-top_stray_notice         Four length notices of graph transfers 0 to 3 that tile 1 never granted
-                         arrive there. Each is dropped, nothing is written at its address, and it
-                         is logged as code 4 or as code 10 naming tile 0, core 0, GRAPH_RECV and
-                         its address. A remote ENQ and DEQ through tile 1 then complete.
-top_duplicate_notice     GRAPH_COPY of a chain of 64 objects from tile 0 into a pool on tile 1. After
-                         the copy's own length notice has left, a second notice for the same
-                         transfer arrives at tile 1. It must be logged (code 4 or 10), and the
-                         copy must complete OK and be checked isomorphic.
-top_tracker_fill         Tile 1's write responses are held for 3,000 cycles while every core of both
-                         tiles launches four POOL_PUSHes and four ENQ_PTRs to pools and rings of
-                         its own at tile 1. Every command must complete OK and be scored.
-top_grant_pile           On three tiles with GRANT_BUDGET 0xffff at both homes, tile 0's memory
-                         answers nothing for 3,000 cycles while every core of tile 0 launches four
-                         2,048-byte ENQs alternating between tiles 1 and 2. Every ENQ must complete
-                         OK and be scored.
-top_backpressure         Every port model slow at once: memory, core and L2 ready at 12%, mesh
-                         delivery at 22%, mesh credit return at 20%, write responses at 50% and hops
-                         up to 40 cycles. Every core of both tiles runs async payload ENQ and DEQ
-                         (128 to 2,048 bytes), FETCH_ADD on shared counters and ENQ_PTR and
-                         DEQ_PTR, with some sync DEQs, all scored. Two crossed GRAPH_COPYs of
-                         48-object chains with the flush bit then run on the same slow ports and are
-                         checked isomorphic.
-top_random_all_sN        Three tiles, seeds 1 to 6 of each build. Every core runs six rounds of six
-                         random commands of every class, sync and async, on shared structures of
-                         all homes. Ring slots, a pool array and payload buffers fail in every
-                         other round, ENQ sources and DEQ destinations at random, and one tile's
-                         engine is reset alone. Each round is scored and memory is compared. A last round runs only where the draws left a
-                         class without a sync or an async issue, and issues it that way. Every
-                         class must then have been issued both ways.
-top_random_lists_sN      The same with list queues of the queue manager in the mix.
-=======================  ==============================================================================
+=========================  ==============================================================================
+Test                       Stimulus and check
+=========================  ==============================================================================
+top_mesh_model             Mesh model alone with three endpoints: every flit arrives in order per source
+                           and class, credits never overrun.
+top_ref_model              Scoreboard alone on hand-made histories: legal orders are accepted, a
+                           program-order violation and a duplicated dequeue are refused.
+top_remote_sync            Sync ENQ and DEQ with payload between two tiles at 4, 128, 2,048 and 4,096
+                           bytes, unaligned source and destination, then twelve in flight at once.
+top_remote_async           The same with async launches completed through the completion queue.
+top_local_ptr              ENQ_PTR, DEQ_PTR, POOL_POP and POOL_PUSH on the local tile including EMPTY and
+                           FULL, then eight cores at once, then the same ring from the remote tile.
+top_atomics                FETCH_ADD, CAS (swap and CAS_FAIL), SEM_WAIT and SEM_POST (bound, EMPTY, a
+                           parked waiter released by a post), STACK_PUSH and STACK_POP, LIST_ENQ and
+                           LIST_DEQ, and the ABA case on one stack from two tiles.
+top_denied                 A domain with one window touches lines cached for domain 0 and gets DENIED,
+                           memory unchanged. An ENQ whose source is outside its read windows is refused
+                           at launch with SLVERR.
+top_random                 Every core of every tile issues random sync and async commands on counters,
+                           rings and pools of all tiles with ready at 50% on every port.
+top_slverr                 A read error in the middle of a 2,048-byte remote ENQ source (MEM_ERROR, the
+                           element is never published, the buffer returns to the pool), a read error
+                           on a descriptor fill, and a write error on a ring slot that faults the
+                           handle until DESC_INVALIDATE.
+top_reset                  Payload traffic is cut by a reset of every tile and the mesh. A status read
+                           is issued in the first cycle after reset, and the remote payload test then
+                           runs again.
+top_graph                  GRAPH_COPY of a graph with a cycle, a self-loop and shared children, two of
+                           its lines still dirty in the L2. The copy is checked isomorphic with no
+                           pointer into the source region.
+top_hot_queue              Large only, 16 tiles. 60 producers on 15 tiles send ENQ_PTR to one ring with
+                           100-cycle memory. The rate between first and last completion is printed and
+                           must be at most 8 cycles per enqueue. The ring is then checked for every
+                           value once and FIFO order per producer.
+top_aba                    A stack node and a pool buffer are popped, pushed back and popped by a core
+                           of the other tile, with the second pop launched 0 to 5 cycles after the
+                           first. Each pop must return what the admission order puts at the head.
+top_park_flush             Dequeues and a pool pop park on an empty ring and pool. DESC_FLUSH and
+                           FLUSH_ALL keep them parked, and later enqueues and a push wake them OK. A
+                           second set is completed CANCELLED by DESC_INVALIDATE.
+top_enq_read_error         SLVERR on a line in the middle of a 2,048-byte sync remote ENQ source.
+                           The ENQ completes MEM_ERROR, the flushed descriptor shows the pool full
+                           and nothing published or pending, a DEQ answers EMPTY, and both buffers
+                           then carry elements again.
+top_denied_cached          A counter, a ring and a pool are cached for domain 0. Domain 1 gets DENIED
+                           for every opcode on them from both tiles, their memory lines do not change,
+                           and domain 0 then reads the values it left.
+top_wait_buffer            Second review S1. The only buffer of a payload ring is popped, a payload
+                           ENQ parks for a buffer, and an ENQ_PTR of the popped buffer must complete
+                           at once while it waits. A DEQ_PTR then gets that element, and a push of
+                           the buffer wakes the parked ENQ.
+top_window_pointer         Second review S2. Domain 1 owns a ring and a pool descriptor whose arrays
+                           lie in domain 0's memory. ENQ_PTR, DEQ_PTR, POOL_PUSH and POOL_POP from
+                           domain 1 complete DENIED and domain 0's words are unchanged.
+top_parked_full            Small only, second review S4. Dequeues of two domains with wait budgets
+                           park on four rings until the table is full, and enqueues of both domains
+                           must still be admitted. No dequeue may end TIMEOUT.
+top_pool_wait_limit        Payload ENQs from both tiles find the embedded pool empty. The first
+                           ``entries - domains - 1`` (11 in Small, 47 in Large) wait, the four
+                           after them and a sync ENQ complete EMPTY at once, and pushed buffers wake
+                           the waiters. Each waiter's bytes must come out of the ring exactly once.
+top_deq_write_ack          Second review S5. At fixed 100-cycle memory, a remote DEQ of 128, 2,048
+                           and 4,096 bytes must find every destination byte in memory when it
+                           completes. A write SLVERR at the destination ends MEM_ERROR, and the
+                           element is gone from the queue.
+top_link_reset             Second review S6. Tile 0's engine leaves reset 9 cycles before its mesh
+                           link partner and tile 1's after it, then the other way round. Payload
+                           traffic runs both ways after each, and the mesh must then hold all 16
+                           credits of every class from both tiles.
+top_model_cases            The counterexamples of the models: ENQ_PTR pairs from two tiles on one
+                           ring with the second launched 0 to 5 cycles later, ENQ_PTR then
+                           DESC_INVALIDATE then a rewrite of the descriptor in memory then ENQ_PTR
+                           (the slot at the rewritten tail must hold it), and graph copies from
+                           tile 0 to 1 and back at once while other cores keep both tables busy.
+top_reset_first_cycle      Four resets, each of 12 cycles, with an access in the first cycle after it
+                           ends. (1, 2) Each tile's engine alone: traffic to and from the tile is
+                           quiesced and its ring flushed while the other tile keeps its own local
+                           traffic running through the reset. A SYNC_STATUS read of the reset tile
+                           must answer valid=0, and traffic then runs both ways without a full
+                           reset. (3) The router side of tile 0's link alone, in mid-traffic, with
+                           a FETCH_ADD across the link from each tile launched as it comes back up.
+                           The local traffic and the two FETCH_ADDs are scored, the cross rings are
+                           left out because their commands may be lost, and a full reset follows.
+                           (4) Every tile and the mesh together, with a SYNC_STATUS read of each
+                           tile. Every link credit must be back at the mesh after each.
+top_range_maint            FLUSH_ALL after ring, pool and counter updates from both tiles completes OK,
+                           and the descriptors read straight from memory show every update. Then
+                           RANGE_WRITEBACK and RANGE_INVALIDATE from a core of each tile on tile 0, at
+                           1 byte (aligned and at offset 63), 2 bytes across a line, 64, 100, 4,096,
+                           5,000 (unaligned) and 200 bytes across a 4 KB boundary, and 0 bytes. Every
+                           line of the range and one line either side are dirty in the L2. Each line
+                           of the range must get exactly one command of the right kind, acknowledged
+                           before the command completes OK, and no other line may get one. A domain
+                           whose window lacks the write right, or whose window ends inside the
+                           range, gets DENIED with no line command, and the write right alone is
+                           enough.
+top_notify_counters        Every core of both tiles, cores 4 to 7 in domain 1, runs FETCH_ADD, ENQ_PTR
+                           and DEQ_PTR on both tiles after a clear through CTRL. Grants per tile and
+                           domain must equal the commands the test launched there, parked waits and
+                           current must be 0, wait cycles at most the cycles since the clear, the
+                           occupancy sum between the grants and the cycles times the table size, and
+                           every idle domain must read 0. Three DEQ_PTR of domain 1 then park on
+                           tile 0: grants, parked waits, current and peak must read 3, and over
+                           1,000 quiet cycles the occupancy sum must grow by 3 per cycle (within 16
+                           cycles) while grants and wait cycles stand still. A clear while they wait
+                           zeroes the counts and keeps current and peak at 3. With a quota of 1, a
+                           FETCH_ADD behind a parked DEQ_PTR of its domain must add one wait cycle
+                           per cycle (within 16) until the waiter is woken.
+top_notify_coalesce        The eight cores of tile 0 at once with count 1, count 0, count 3 with
+                           timeout 400, count 5 with timeout 200 and count 1 with timeout 100, each
+                           served on its interrupt, while held queues check a count of 4 (no edge at
+                           3 entries, one rise at 4, a fall when the head moves by one) and a lone
+                           entry under a count of 8 (the level must rise 300 cycles after CQ_TAIL
+                           moved, bounded by the two CQ_TAIL reads around the move, plus 8). Core 4
+                           never drains its queue of 4: the other cores finish every command while
+                           four of its completions wait in their tags, and a drain then delivers all
+                           eight. The interrupt controller model checks every level throughout.
+top_notify_watermarks      A standalone pool of 16 with marks 4 and 12 is popped from 8 to 1 and
+                           pushed back to 8 twice, then pushed to 15 and popped to 8 twice. A ring of
+                           16 with a queue mark of 8 is filled to 12 and drained to 2 twice from both
+                           tiles, and the embedded pool of 8 of a payload ring with a low mark of 3
+                           is taken to 2 by remote ENQ and back to 8 by remote DEQ twice. Each
+                           crossing must post exactly one event (opcode 0x3f, tag 0,
+                           status OK, result 0 the handle) and none while the level returns inside
+                           the band. Three pools then cross their low mark for a core whose queue of
+                           2 is full and which has a completion waiting: two events wait, the third
+                           is dropped, counted in EVENT_DROPS and logged with code 13. Of the two
+                           entries written when two slots are freed, one must be the completion and
+                           one an event.
+top_notify_error_log       One record for each class the log keeps, checked for code, tile, core,
+                           opcode and address: launch busy, launch rights, DENIED from a local and a
+                           remote core, BAD_DESC, BAD_OP, a read error, a write error, an async
+                           launch with the queue disabled (also ahead of a rights failure), a parked
+                           completion whose queue is disabled, a completion entry that fails every
+                           attempt, and watermark events for core 9 and for a disabled queue. The
+                           error interrupt must be high on the CTRL cores only. Past 16 records the
+                           first 16 must stay unchanged and the overflow count must grow by one per
+                           error. ERR_CLEAR empties the log, the overflow count and EVENT_DROPS and
+                           lowers the interrupt, and a new CTRL moves it to other cores.
+top_notify_cq_slverr       A completion entry write fails once (exactly one failed attempt, the entry
+                           arrives, nothing logged), then on every attempt at 100-cycle memory:
+                           exactly four attempts, a record with the entry's global address, the tag
+                           free, CQ_TAIL past the slot, the slot unchanged, and the next entry of the
+                           core written while the failing one is retried. The error interrupt rises
+                           on the CTRL core and falls with ERR_CLEAR, and the queue keeps working
+                           past the skipped slot. A completion waiting for room is dropped when its
+                           queue is disabled (code 12, address 0, tag free).
+top_error_table            The rows of the Errors table that no other test reaches: TIMEOUT, a write
+                           error on the payload buffer at the home (MEM_ERROR, nothing published,
+                           both buffers usable again), a read error on a ring slot and on a pool
+                           entry after the handle moved (faulted until DESC_INVALIDATE), a failed
+                           descriptor writeback on DESC_FLUSH and again on DESC_INVALIDATE, and a
+                           graph copy with a type of size 0 (GRAPH_TYPE, destination pool top
+                           unchanged). Statuses only.
+top_error_records          The same, also checking the log record of each error for code, tile,
+                           core, opcode and address as the record table of the specification gives
+                           them, and a completion entry write error on tile 1 for its global
+                           address.
+top_fault_pool_push        A POOL_POP whose array read fails, on a pool of capacity 8 at top 5, and
+                           a POOL_PUSH on that pool launched 0 to 128 cycles later (twelve pools).
+                           The pop completes MEM_ERROR, the push OK or MEM_ERROR, and the top that
+                           DESC_INVALIDATE writes back is 4 plus one for an OK push.
+top_fault_maint            A failing write of each kind, with a DESC_FLUSH and a DESC_INVALIDATE of its
+                           handle right behind it: a STACK_PUSH whose node write fails, an ENQ_PTR on
+                           a ring whose slot write fails, an ENQ_PTR on a list queue whose link write
+                           into the tail fails and a POOL_PUSH whose array write fails. When one core
+                           launches all three, the flush and the invalidate complete MEM_ERROR, and
+                           with 300-cycle memory they complete no earlier than the failing write. From
+                           three cores on both tiles the statuses must fit an admission order. The
+                           line written back must hold the failing operation's change, and a line that
+                           software rewrites after the invalidate must serve the next operation.
+top_fault_atomic           A STACK_PUSH whose node write fails, then FETCH_ADD, CAS, STACK_PUSH,
+                           STACK_POP and FETCH_ADD on the same line from the same core, 0 to 8 cycles
+                           apart. Each later atomic must complete MEM_ERROR with zero result words.
+                           The line and nodes that DESC_INVALIDATE writes back must equal the model
+                           after the failing push and some first k of the later atomics, and all of
+                           them at 300-cycle memory, where each is decided while the failing write is
+                           out.
+top_fault_refused_wait     An ENQ_PTR whose slot write fails at 400-cycle memory and a DEQ_PTR of its
+                           slot, then two DEQ_PTRs with a wait budget on a ring with a wait bound of
+                           one. The first parks and runs out of its budget while the write is out,
+                           the second is refused a place. Both, and a DEQ_PTR decided afterwards on
+                           the faulted line, must complete MEM_ERROR with zero result words.
+top_fault_refused_causes   An ENQ_PTR whose slot write fails, then a DEQ_PTR on an empty ring (behind
+                           the DEQ_PTR that takes the failed slot) or an ENQ_PTR on a full ring that
+                           would park, from another source. The park is refused by the home's limit
+                           (every waiting place taken), by a domain quota of 4 with three waiting
+                           and by a hold for a source refused earlier. Each case first runs without
+                           the failing write and must complete EMPTY or FULL, and the park's grant
+                           must come well within the write latency. A parked waiter behind the
+                           failing write is cancelled by DESC_INVALIDATE while the write is out and
+                           after the write has failed (CANCELLED without the failing write). A park
+                           without a wait budget is then launched at 49 offsets, one cycle apart,
+                           around the failed result. Every doomed operation must complete MEM_ERROR
+                           with zero result words, and the waiters of other rings complete OK.
+top_fault_payload_park     Payload ENQs and DEQs of tile 0 that park on a payload ring of tile 1 right
+                           behind a write of that ring from tile 1, at 400-cycle memory: a DEQ on an
+                           empty ring and an ENQ on a full ring behind a POOL_PUSH of the ring's pool,
+                           and an ENQ on an empty pool behind an ENQ_PTR. Each park is refused (no
+                           wait budget), runs out of a 128-cycle budget, or waits and is cancelled by
+                           a DESC_INVALIDATE 300 cycles after the write was answered. Every case first
+                           runs without the failing write and must end EMPTY or FULL, TIMEOUT or
+                           CANCELLED. With the write failing, the write and the park must complete
+                           MEM_ERROR with zero result words, the invalidate MEM_ERROR, and a DEQ's
+                           destination must stay as it was. Then a DEQ waiting on an empty ring is
+                           woken by an ENQ_PTR whose slot write fails, and an ENQ waiting on an
+                           empty pool by a POOL_PUSH whose array write fails. Both must complete OK
+                           without the failing write and MEM_ERROR with zero result words with it.
+top_fault_cases            A DEQ_PTR parked on an empty ring, then an ENQ_PTR whose slot write fails
+                           (the waiter must not complete OK), and DESC_FLUSH and DESC_INVALIDATE of the
+                           faulted ring (MEM_ERROR). A POOL_PUSH parked on a full pool, then a POOL_POP
+                           whose array read fails. GRAPH_RECV from a core and an unknown opcode
+                           (BAD_OP).
+top_fault_order            Operations decided right behind a failing write of their handle, without
+                           waiting: a second ENQ_PTR whose own slot write passes, a DEQ_PTR that reads
+                           the failed slot, and a POOL_POP that reads the word a failed POOL_PUSH was
+                           writing. Each must complete MEM_ERROR.
+top_invalidate_waits       A DESC_INVALIDATE launched while a slot write of its ring is out at
+                           400-cycle memory must wait for it. The write fails, so the invalidate
+                           completes MEM_ERROR and drops the line, and the ring that software then
+                           rewrites must work.
+top_fault_no_access        Completions made at the decision behind a failing write: EMPTY, FULL, a
+                           list enqueue onto an empty list and DENIED must complete MEM_ERROR. A
+                           POOL_PUSH on a full pool right after a POOL_POP whose read fails completes
+                           as decided, OK.
+top_fault_late_decision    A DEQ_PTR decided 300 cycles after a failed slot write, and the publish
+                           of a payload ENQ decided more than 64 cycles after the result of a POOL_PUSH
+                           whose pool write fails (its packets held in the mesh). Both must complete
+                           MEM_ERROR.
+top_fault_tracker_full     Tracked writes of twelve cores fill the tracker at 400-cycle memory. An
+                           ENQ_PTR whose slot write fails and a DEQ_PTR of the same core that reads
+                           that slot must both complete MEM_ERROR.
+top_fault_records          The failing write must log exactly one memory write error. A doomed read
+                           behind it and a waiter woken by it must add no record.
+top_fault_atomic_line      A STACK_PUSH whose node write fails, with a FETCH_ADD and a second
+                           STACK_PUSH of the same line decided while that write is out. The line that
+                           DESC_INVALIDATE writes back must keep every change decided after the
+                           failing push.
+top_graph_leftover_grant   The tile that runs a graph copy resets alone while chunk grants of the
+                           copy are held in the mesh. A copy of domain 1 from the same engine slot then
+                           meets a leftover grant after its notice. It must be dropped and logged, the
+                           new copy must complete OK, and nothing may be written into the old buffer.
+top_graph_chunk_slverr     A chunk write of a graph copy at the destination answers SLVERR. The copy
+                           must complete MEM_ERROR, the buffer go back to its pool, and exactly one
+                           write error record appear at the destination and none at the sending tile.
+top_stray_data             Stray DATA packets from the mesh model that name a live ENQ receive: a last
+                           packet with a small total, a packet from the wrong tile, and a packet that
+                           runs past the ENQ's length (which fails the ENQ). Then a stray from the
+                           wrong tile that names a live DEQ. Each must be logged as code 10 naming the
+                           launching core, the others must complete OK with their own data, and memory
+                           is compared at the end.
+top_stray_data_ended       Strays that name no live transfer or break a live DEQ's total: an ENQ
+                           packet on an ordering table entry that has held no receive since reset
+                           (logged as tile 0, core 0, ENQ), the first packet of an ENQ and of a DEQ
+                           sent again after the transfer completed (logged with the ENQ's initiator,
+                           and with the receiving tile and the DEQ's core), and a packet from the home
+                           with half the total of a DEQ whose packets have all been sent, at 300-cycle
+                           memory. Each must leave exactly one code-10 record naming its address, no
+                           byte of it may be written, both transfers must complete OK, and memory is
+                           compared at the end.
+top_log_storm              Twenty-four 2,048-byte ENQs into buffers whose lines answer SLVERR, beside
+                           a local core's DEQ_PTRs on a healthy ring at 40-cycle memory. The longest
+                           DEQ_PTR in the storm must stay within its time alone plus one 256-byte burst
+                           of each other requester and two arbitration rounds. The log must hold 16
+                           records and count the rest.
+top_home_reset_tracked     The engine of home tile 1 resets alone while 20 tracked slot writes of
+                           tile 0's cores are out at its 400-cycle memory. Those commands are lost,
+                           and the tile must work again after the reset.
+top_quota_tracked          Domain 1 has quota 4 and three DEQ_PTRs waiting on one ring. A tracked
+                           ENQ_PTR of the domain on another ring is out at 400-cycle memory when
+                           another core of the domain sends the ENQ_PTR that wakes the oldest waiter.
+top_read_places            Three DEQ_PTRs read slots whose ENQ_PTR writes are still out at 100-cycle
+                           memory. A fourth DEQ_PTR of a slot written long before, and the slot writes
+                           of a hot ring, must not wait a memory latency behind them.
+top_sink_offset            2,048-byte ENQs from tile 0 into buffers that start 64 bytes into a
+                           256-byte block, so that each 512-byte packet is written in three pieces, at
+                           400-cycle memory. The sink's writes keep the home's write limit full, and
+                           every ENQ must complete OK.
+top_sink_error_stray       A 1,024-byte ENQ whose last piece answers SLVERR, and a packet that names
+                           it and lies outside its buffer, swept in arrival time across that write's
+                           response. The ENQ must complete MEM_ERROR, the log must hold exactly the
+                           drop record and the write error record, both naming the ENQ's core, and the
+                           stray's bytes must not be written.
+top_hold_quota             Eleven waiters, three of them of domain 1 with quota 4. Core A of domain 1
+                           is refused first, then a waiter of domain 0 is woken. The freed place must
+                           go to the first operation of domain 0 that asks for it.
+top_quota_order            Domain 1 has quota 4 and three waiters, and four operations of domain 0
+                           wait. Cores A and then B of domain 1 are refused by the quota, a waiter of
+                           domain 1 leaves, and B retries before A. B must wait and A's retry complete
+                           EMPTY.
+top_stale_sources          Three tiles, home tile 0. Every core of tiles 1 and 2 has a DEQ_PTR refused
+                           while the places are full and never retries. After the waiters are served,
+                           a new consumer of tile 0 must be given a place within one hold of the
+                           first place freed.
+top_hold_holes             Sources A, B, C and D are refused by the limit, and B and C are placed,
+                           which leaves two holes in the record. With one place free after A waits,
+                           D's first wait one to six cycles later must be placed too.
+top_graph_maint            GRAPH_WRITEBACK and GRAPH_INVALIDATE from each tile on a graph of four
+                           objects (a cycle, a self-loop, a shared child, an object across three
+                           lines, two objects in one line) with an unreachable object beside it.
+                           Every line of every reachable object gets at least one command of the
+                           right kind, no other line gets one, and result 0 equals the commands the
+                           L2 received. A flushing GRAPH_COPY of the same graph, with every source
+                           line dirty, leaves none dirty and an isomorphic copy.
+top_graph_errors           Graph copies that fail, each checked for status, one code-9 record on the
+                           root's tile naming the core and opcode, and the destination pool top
+                           unchanged after a flush: a 96-byte copy into 64-byte buffers (GRAPH_SIZE), a
+                           pointer to the other tile (GRAPH_ADDR), a chain of 40 objects of 64 bytes
+                           with 4 KB of scratch, whose output area is 2 KB (GRAPH_SPACE), a copy with
+                           SCRATCH_SIZE 0 (GRAPH_SPACE), and a pointer outside the one window of
+                           domain 1 (GRAPH_ADDR). A copy into an empty pool, remote and local,
+                           completes EMPTY and logs nothing on either tile. The chain then copies OK
+                           with the scratch region restored, and domain 0 copies the last graph.
+top_bad_packets            The mesh model puts packets on tile 1's receive link: a RESULT and a GRANT
+                           for an idle slot of core 2 (code 4, address 0, no DATA may follow the
+                           GRANT), and a FETCH_ADD CMD whose header counts one flit more than arrive
+                           (code 4 with its core, opcode and handle, the counter unchanged, no record
+                           at the sender). A CMD whose header counts one flit fewer than arrive must
+                           also be logged as code 4 from tile 0 (later records of its tail are not
+                           checked) and leave the counter alone. A CREDIT that tile 1 never owed to a core of tile 0 is
+                           logged there as code 4 from tile 1 with address 0, and three async
+                           commands of that core to tile 1 then complete. Then the mesh moves the
+                           DATA head of a 256-byte remote ENQ
+                           1 MB past its buffer, and later that of a remote DEQ: each command ends
+                           MEM_ERROR, a code-10 record names the moved address and the launching
+                           core, nothing is written at either address, the ENQ publishes nothing and
+                           returns its buffer, and the DEQ's element has left the ring.
+top_payload_records        A source read error on a 2,048-byte ENQ and a destination write error on a
+                           2,048-byte DEQ, from a remote core and from a core of the home tile. Each
+                           completes MEM_ERROR and leaves exactly one record (code 5 or 6) on either
+                           tile, naming the launching core and opcode and, as its address, the first
+                           byte of a packet that covers the failing line.
+top_list_watermarks        A payload list queue of 8 buffers with pool marks 3 and 5 and a queue mark
+                           of 3, armed bits written as 0, is filled by six remote ENQs and drained by
+                           six remote DEQs, twice. Each fill posts two events (queue high and pool
+                           low) and each drain one (pool high), and the armed bits read after a
+                           flush must be 010 after a fill and 101 after a drain. Six POOL_POPs and six
+                           POOL_PUSHes on the embedded pool post pool low and pool high once each. A
+                           pointer-only list with a queue mark of 4, armed as 111, is filled to 7,
+                           drained to 1 and filled to 7 from both tiles and posts exactly two events.
+top_log_refill             Four rounds of eleven BAD_OP launches on tile 0, each followed by
+                           ERR_CLEAR, so that the log's storage is reused past its sixteenth place.
+                           Every round must read back eleven records in launch order with their
+                           handles and cores, nothing lost. Then 72 errors reach tile 0 at once from
+                           three checks (BAD_OP from four local cores, refused ENQ launches of four
+                           domain-1 cores, DENIED from four domain-1 cores of tile 1). The log must
+                           hold 16 records of those codes and count the other 56 as lost.
+top_status_burst           A sync DEQ_PTR waits on an empty ring while its core reads 3 beats from
+                           0x38 and then, for a second command, 4 beats from 0x30. Each burst must
+                           be held until a core of the other tile enqueues 300 cycles later, and then
+                           return zeros below SYNC_STATUS, a valid DEQ_PTR status OK and the enqueued
+                           value as result 0. A status read with nothing in flight then answers at
+                           once with valid=0.
+top_partner_reset          The router side of each tile's link is reset alone while idle, then
+                           payload traffic runs both ways and every credit must be back. Then, with
+                           one-cycle hops, tile 0's router side is reset one cycle after the first
+                           DATA head of a 4 KB remote ENQ was routed. The mesh cuts the open packet,
+                           and tile 1 must log code 4 naming tile 0 with address 0. The same is done
+                           to tile 1's router side while a DATA packet arrives there. The ENQs may be
+                           lost and are not scored, and every link credit must be back after each.
+top_graph_set_full         GRAPH_COPY from each tile of a 256-byte root of 31 pointers and 24 objects
+                           of 32 bytes in three groups of eight. The first group's addresses differ
+                           only in 8 MB steps and the second's in steps of 8 MB plus 8 bytes, for
+                           which the hash fold of the specification gives one slot. The third group
+                           folds to the last slot of the hash, so a probe wraps to slot 0. A visited
+                           set fills and keys go to the hash. The copy is checked isomorphic, 1,024
+                           bytes used, and nothing is logged.
+top_cmd_cut                The mesh holds back tile 0's request credits until a CMD toward tile 1 has
+                           left its head and waits for the credit of its next flit, and then tile 0's
+                           router side is reset. Tile 1 must log exactly one code-4 record from the
+                           launching core of tile 0 with opcode 0 and address 0 (the handle and opcode
+                           travel in flits that never arrived) and tile 0 nothing. Every other core
+                           of tile 0 then completes a FETCH_ADD at tile 1, and every link credit is
+                           back.
+top_sink_burst             Four cores of tile 0 run 2,048-byte DEQs into destinations that refuse
+                           every write while the mesh moves their DATA packets 1 MB away, and four
+                           other cores run 2,048-byte ENQs from sources that refuse every read, all
+                           at once. Every command ends MEM_ERROR, each kept record names tile 0, the
+                           failing core, its opcode and a code that fits (6 or 10 for a DEQ, 5 for an
+                           ENQ), the records and lost count add up to at least eight, and the DEQs'
+                           elements have left their rings.
+top_stray_notice           Four length notices of graph transfers 0 to 3 that tile 1 never granted
+                           arrive there. Each is dropped, nothing is written at its address, and it
+                           is logged as code 4 or as code 10 naming tile 0, core 0, GRAPH_RECV and
+                           its address. A remote ENQ and DEQ through tile 1 then complete.
+top_duplicate_notice       GRAPH_COPY of a chain of 64 objects from tile 0 into a pool on tile 1. After
+                           the copy's own length notice has left, a second notice for the same
+                           transfer arrives at tile 1. It must be logged (code 4 or 10), and the
+                           copy must complete OK and be checked isomorphic.
+top_tracker_fill           Tile 1's write responses are held for 3,000 cycles while every core of both
+                           tiles launches four POOL_PUSHes and four ENQ_PTRs to pools and rings of
+                           its own at tile 1. Every command must complete OK and be scored.
+top_grant_pile             On three tiles with GRANT_BUDGET 0xffff at both homes, tile 0's memory
+                           answers nothing for 3,000 cycles while every core of tile 0 launches four
+                           2,048-byte ENQs alternating between tiles 1 and 2. Every ENQ must complete
+                           OK and be scored.
+top_backpressure           Every port model slow at once: memory, core and L2 ready at 12%, mesh
+                           delivery at 22%, mesh credit return at 20%, write responses at 50% and hops
+                           up to 40 cycles. Every core of both tiles runs async payload ENQ and DEQ
+                           (128 to 2,048 bytes), FETCH_ADD on shared counters and ENQ_PTR and
+                           DEQ_PTR, with some sync DEQs, all scored. Two crossed GRAPH_COPYs of
+                           48-object chains with the flush bit then run on the same slow ports and are
+                           checked isomorphic.
+top_random_all_sN          Three tiles, seeds 1 to 6 of each build. Every core runs six rounds of six
+                           random commands of every class, sync and async, on shared structures of
+                           all homes. Ring slots, a pool array and payload buffers fail in every
+                           other round, ENQ sources and DEQ destinations at random, and one tile's
+                           engine is reset alone. Each round is scored and memory is compared. A last round runs only where the draws left a
+                           class without a sync or an async issue, and issues it that way. Every
+                           class must then have been issued both ways.
+top_random_lists_sN        The same with list queues of the queue manager in the mix.
+=========================  ==============================================================================
 
 Concurrent pushes to one pool can take either order, and no result shows which. The entries of a
 pool array below top are therefore compared as a multiset, and an entry at or above top must hold a
