@@ -968,8 +968,8 @@ the grant scheduler, the bulk sink and the graph unit.
        and every write error record names the engine slot, GRAPH_RECV and the first byte of a
        chunk that reaches the failing region), ``top_graph_chunk_slverr``,
        ``top_graph_chunk_slverr_small``, ``graph_copy_errors`` (the copy completes
-       MEM_ERROR, publishes nothing and logs nothing). The row needs no change of the RTL. No
-       top-level test injects this SLVERR.
+       MEM_ERROR, publishes nothing and logs nothing). The row needs no change of the RTL.
+       ``top_graph_chunk_slverr`` injects the SLVERR at the top level.
    * - H4
      - The copy's output is smaller than one chunk (for example 224 bytes).
      - low
@@ -1122,7 +1122,12 @@ make each case, and the row says where no test makes it.
        refuse a DEQ_PTR and an ENQ_PTR park behind a failing slot write by the home's limit, by a
        domain quota of 4 and by a hold, and cancel a waiter behind it while the write is out and
        after it has failed. All of them complete MEM_ERROR with zero result words in ``make
-       test``.
+       test``. ``top_fault_payload_park`` and ``top_fault_payload_park_small`` do the same for
+       payload parks from the other tile: a DEQ on an empty ring and an ENQ on a full ring behind
+       a failing POOL_PUSH of the ring's pool, and an ENQ on an empty pool behind a failing
+       ENQ_PTR, each refused, out of its budget, or cancelled after the failed write, and a DEQ
+       and an ENQ woken by the failing write itself. Each first runs without the failing write
+       and ends EMPTY or FULL, TIMEOUT, CANCELLED or OK. Both builds pass in ``make test``.
    * - O8
      - The tracker is full, so an ENQ_PTR's slot write is not tracked, and it fails.
      - medium
@@ -1166,7 +1171,10 @@ make each case, and the row says where no test makes it.
        unanswered write of their handle. The write error therefore faults the old line, the
        invalidate completes MEM_ERROR and drops it, and the refilled ring is clean.
      - ``top_invalidate_waits``, ``top_invalidate_waits_small`` (400-cycle memory, fail before the
-       change). DESC_FLUSH takes the same path but has no directed test.
+       change). ``top_fault_maint`` and ``top_fault_maint_small`` hold the home's write
+       responses for 300 cycles and send a DESC_FLUSH and a DESC_INVALIDATE right behind a
+       failing write of an atomic, a ring, a list queue and a pool. A flush or invalidate that
+       finds the handle faulted must complete after the failing write was answered.
    * - O13
      - A DESC_INVALIDATE with waiters parked on its handle. Waiting for every older entry would
        wait for the waiters, which only the invalidate can cancel.

@@ -164,16 +164,28 @@ Weaknesses
 - A refused park behind a failing write (row O7) is tested at the top level without a wait budget,
   with a wait bound that is full, with a waiter that runs out of its budget
   (``top_fault_refused_wait``), and refused by the home's limit, a domain quota and a hold, and
-  cancelled (``top_fault_refused_causes``). Those cases use DEQ_PTR and ENQ_PTR on pointer rings
-  only, so a payload DEQ or ENQ that would park behind a failing write is not tested. The
+  cancelled (``top_fault_refused_causes``). Those cases use DEQ_PTR and ENQ_PTR on pointer rings.
+  Payload parks are tested by ``top_fault_payload_park``: a remote DEQ on an empty payload ring
+  and a remote ENQ on a full one behind a failing POOL_PUSH of the ring's pool, and a remote ENQ
+  on an empty pool behind a failing ENQ_PTR, each refused, out of its budget or cancelled, and a
+  payload DEQ and ENQ that the failing write itself wakes. It covers neither the limit, quota and
+  hold refusals nor the sweep across the failed result for payload parks. The
   refusal is shown by a run of each case without the failing write, and the decision while the
   write is out only by the park's grant time, because a result behind an open write waits for
-  it either way. The hold case runs at 150-cycle memory, because a hold runs out after 2,048
+  it either way. ``top_fault_payload_park`` reads no grant time. It launches the park from the
+  other tile at most 100 cycles after the write (23 to 28 cycles in its runs) and requires the
+  failing write to take at least 400 cycles, so the park is decided while the write is out by
+  construction only. The hold case runs at 150-cycle memory, because a hold runs out after 2,048
   cycles with a place free and a slower case would outlast it. The ordering table's unit bench
   and proofs tie the queue manager's per-entry record to zero, so the hold of a refused park is
   checked only by the top-level tests. A waiter whose recorded write fails after it parked stays
   parked until it is woken, runs out of its budget or is cancelled, and completes MEM_ERROR only
   then.
+- ``top_fault_cases`` accepts MEM_ERROR or TIMEOUT from the DEQ_PTR that waits on an empty ring
+  when an ENQ_PTR whose slot write fails arrives, and fails only on OK. The specification (Errors,
+  Waiting) has that waiter woken by the ENQ_PTR and complete MEM_ERROR, so a waiter that the
+  failing write never woke would pass there. ``top_fault_payload_park`` requires MEM_ERROR of a
+  payload DEQ and a payload ENQ woken by their failing write.
 - ``expect_status`` of the top-level tests compares the status of a record that never completed,
   whose status is unknown, and then reports nothing. Tests that end with ``wait_all_done`` or
   ``run_sync`` find such a record anyway. ``expect_doomed`` now fails a record that never
