@@ -738,6 +738,260 @@ package aln_review_tests_pkg;
     board.records.delete();
   endtask
 
+  // Payload parks behind a failing write
+
+  typedef enum int {PARK_EMPTY_RING, PARK_FULL_RING, PARK_EMPTY_POOL} payload_park_e;
+  typedef enum int {PARK_REFUSED, PARK_TIMEOUT, PARK_CANCEL} park_end_e;
+
+  localparam int unsigned PayloadBytes = 256;
+  // 128 cycles, well within the 400-cycle write
+  localparam int unsigned ShortBudget = 8;
+
+  function automatic string park_name(payload_park_e kind, park_end_e ending, bit failing);
+    string what;
+    string how;
+    case (kind)
+      PARK_EMPTY_RING: what = "DEQ on an empty ring behind a POOL_PUSH";
+      PARK_FULL_RING: what = "ENQ on a full ring behind a POOL_PUSH";
+      default: what = "ENQ on an empty pool behind an ENQ_PTR";
+    endcase
+    case (ending)
+      PARK_REFUSED: how = "without a wait budget";
+      PARK_TIMEOUT: how = "out of its budget";
+      default: how = "cancelled";
+    endcase
+    return $sformatf("fault_payload_park %s, %s%s", what, how,
+                     failing ? "" : ", without the failing write");
+  endfunction
+
+  // A payload ring at tile 1 with 256-byte elements and a wait bound of 255, brought to the state
+  // in which the next operation of the kind parks, at 0-cycle memory. The failing write is then a
+  // POOL_PUSH of the ring's pool (empty and full ring) or an ENQ_PTR of slot 2 (empty pool).
+  task automatic payload_park_ring(payload_park_e kind, output aln_gaddr_t ring,
+                                   output aln_gaddr_t fail_line, output aln_cmd_rec put);
+    aln_cmd_rec pop;
+    aln_gaddr_t source;
+    ring = make_ring(1, kind == PARK_EMPTY_POOL ? 2 : 1, 1'b1, PayloadBytes, 2, 255);
+    if (kind == PARK_EMPTY_RING) begin
+      pop = cmd(1, 0, OP_POOL_POP, ring);
+      run_sync(pop);
+      expect_status(pop, ST_OK, "fault_payload_park pop before the push");
+      put = cmd(1, 0, OP_POOL_PUSH, ring, pop.result0);
+      fail_line = line_of(pool_array(ring));
+      return;
+    end
+
+    // Both buffers enqueued, so the pool is empty and a ring of two slots is full
+    for (int i = 0; i < 2; i++) begin
+      aln_cmd_rec enq;
+      source = alloc(0, PayloadBytes + 64) + 5;
+      poke_random(source, PayloadBytes);
+      enq = cmd(0, 1, OP_ENQ, ring, 64'(source), '0, '0, PayloadBytes);
+      run_sync(enq);
+      expect_status(enq, ST_OK, "fault_payload_park enqueue before the park");
+    end
+    if (kind == PARK_FULL_RING) begin
+      put = cmd(1, 0, OP_POOL_PUSH, ring, 64'(alloc(1, PayloadBytes)));
+      fail_line = line_of(pool_array(ring));
+    end else begin
+      put = cmd(1, 0, OP_ENQ_PTR, ring,
+                (64'(PayloadBytes) << SlotLengthLsb) | 64'(alloc(1, PayloadBytes)));
+      fail_line = line_of(slot_of(ring, 2));
+    end
+  endtask
+
+  // One park of a remote payload ENQ or DEQ right behind the write of tile 1 core 0, at 400-cycle
+  // memory. Without the failing write the park must end EMPTY or FULL, TIMEOUT or CANCELLED, which
+  // shows that it parked or was refused. With it, the park and everything after the write must
+  // complete MEM_ERROR with zero result words, and a DEQ must leave its destination alone.
+  task automatic payload_park_case(payload_park_e kind, park_end_e ending, bit failing);
+    aln_gaddr_t ring;
+    aln_gaddr_t fail_line;
+    aln_gaddr_t buffer;
+    aln_cmd_rec put;
+    aln_cmd_rec parker;
+    aln_cmd_rec drop;
+    aln_status_e refusal;
+    string name;
+    int budget;
+    name = park_name(kind, ending, failing);
+    refusal = kind == PARK_FULL_RING ? ST_FULL : ST_EMPTY;
+    budget = ending == PARK_REFUSED ? 0 : ending == PARK_TIMEOUT ? ShortBudget : LongBudget;
+
+    memory_latency(0);
+    payload_park_ring(kind, ring, fail_line, put);
+    if (kind == PARK_EMPTY_RING) begin
+      buffer = alloc(0, PayloadBytes + 64);
+      for (int i = 0; i < PayloadBytes + 8; i += 8) begin
+        poke64(buffer + aln_gaddr_t'(i), 64'h5a5a_0000 + 64'(i));
+      end
+      parker = cmd(0, 2, OP_DEQ, ring, 64'(buffer), '0, '0, PayloadBytes, budget);
+    end else begin
+      buffer = alloc(0, PayloadBytes + 64) + 3;
+      poke_random(buffer, PayloadBytes);
+      parker = cmd(0, 2, OP_ENQ, ring, 64'(buffer), '0, '0, PayloadBytes, budget);
+    end
+
+    // The scoreboard takes a command's failing lines from its record
+    memory_latency(400);
+    if (failing) begin
+      g_write_err[fail_line] = 1'b1;
+      put.write_err = g_write_err;
+      parker.write_err = g_write_err;
+    end
+    launch_async(put);
+    launch_async(parker);
+    if (parker.launch_time > put.launch_time + 100) begin
+      tb_error($sformatf("%s: park launched %0d cycles after the write", name,
+                         parker.launch_time - put.launch_time));
+    end
+
+    // A waiter that is cancelled must still wait once the write has been answered
+    if (ending == PARK_CANCEL) begin
+      wait_until_done(put);
+      cycles(300);
+      expect_waiting(parker, {name, " waiter"});
+      drop = cmd(1, 3, OP_DESC_INVALIDATE, ring);
+      run_sync(drop);
+    end
+    wait_until_done(put);
+    wait_until_done(parker);
+    g_write_err.delete();
+    memory_latency(0);
+    if (!put.done || !parker.done) begin
+      tb_error($sformatf("%s: %s still open after 40,000 cycles", name,
+                         !parker.done ? parker.describe() : put.describe()));
+    end
+    if (failing && put.complete_time - put.launch_time < 400) begin
+      tb_error($sformatf("%s: the failing write completed after %0d cycles", name,
+                         put.complete_time - put.launch_time));
+    end
+
+    if (failing) begin
+      expect_doomed(put, {name, " failing write"});
+      expect_doomed(parker, {name, " park"});
+    end else begin
+      expect_status(put, ST_OK, {name, " write"});
+      expect_status(parker, ending == PARK_REFUSED ? refusal : ending == PARK_TIMEOUT ? ST_TIMEOUT
+                    : ST_CANCELLED, {name, " park"});
+    end
+    $display("%s: park launched %0d cycles after the write, completed %0d cycles after it, %s",
+             name, parker.launch_time - put.launch_time,
+             longint'(parker.complete_time) - longint'(put.complete_time), parker.status.name());
+
+    if (kind == PARK_EMPTY_RING) begin
+      for (int i = 0; i < PayloadBytes + 8; i += 8) begin
+        if (mem_read64(buffer + aln_gaddr_t'(i)) != 64'h5a5a_0000 + 64'(i)) begin
+          tb_error($sformatf("%s: destination word %0d written by a DEQ that took nothing", name,
+                             i / 8));
+          break;
+        end
+      end
+    end
+
+    if (ending == PARK_CANCEL) begin
+      expect_status(drop, failing ? ST_MEM_ERROR : ST_OK, {name, " invalidate"});
+    end else begin
+      drop = cmd(1, 3, OP_DESC_INVALIDATE, ring);
+      run_sync(drop);
+      expect_status(drop, failing ? ST_MEM_ERROR : ST_OK, {name, " invalidate"});
+    end
+  endtask
+
+  // A payload park woken by the failing write itself: a DEQ waiting on an empty ring woken by an
+  // ENQ_PTR whose slot write fails, and an ENQ waiting on an empty pool woken by a POOL_PUSH whose
+  // array write fails. The woken park is decided after that write, so it must complete MEM_ERROR
+  // with zero result words. Without the failing write it completes OK.
+  task automatic payload_woken_case(payload_park_e kind, bit failing);
+    aln_gaddr_t ring;
+    aln_gaddr_t fail_line;
+    aln_gaddr_t buffer;
+    aln_gaddr_t element;
+    aln_cmd_rec pop;
+    aln_cmd_rec put;
+    aln_cmd_rec parker;
+    aln_cmd_rec drop;
+    string name;
+    name = $sformatf("fault_payload_park %s woken by the write%s", kind == PARK_EMPTY_RING
+                     ? "DEQ on an empty ring" : "ENQ on an empty pool",
+                     failing ? "" : ", without the failing write");
+
+    memory_latency(0);
+    if (kind == PARK_EMPTY_RING) begin
+      // The element is a buffer of the ring's own pool, so that the DEQ's return finds room
+      ring = make_ring(1, 1, 1'b1, PayloadBytes, 2, 255);
+      pop = cmd(1, 0, OP_POOL_POP, ring);
+      run_sync(pop);
+      expect_status(pop, ST_OK, {name, " pop of the element"});
+      element = aln_gaddr_t'(pop.result0);
+      buffer = alloc(0, PayloadBytes + 64);
+      parker = cmd(0, 2, OP_DEQ, ring, 64'(buffer), '0, '0, PayloadBytes, LongBudget);
+      put = cmd(1, 0, OP_ENQ_PTR, ring, (64'(PayloadBytes) << SlotLengthLsb) | 64'(element));
+      fail_line = line_of(slot_of(ring, 0));
+    end else begin
+      payload_park_ring(PARK_EMPTY_POOL, ring, fail_line, put);
+      buffer = alloc(0, PayloadBytes + 64) + 3;
+      poke_random(buffer, PayloadBytes);
+      parker = cmd(0, 2, OP_ENQ, ring, 64'(buffer), '0, '0, PayloadBytes, LongBudget);
+      put = cmd(1, 0, OP_POOL_PUSH, ring, 64'(alloc(1, PayloadBytes)));
+      fail_line = line_of(pool_array(ring));
+    end
+    launch_async(parker);
+    cycles(300);
+    expect_waiting(parker, {name, " waiter"});
+
+    memory_latency(400);
+    if (failing) begin
+      g_write_err[fail_line] = 1'b1;
+      put.write_err = g_write_err;
+      parker.write_err = g_write_err;
+    end
+    launch_async(put);
+    wait_until_done(put);
+    wait_until_done(parker);
+    g_write_err.delete();
+    memory_latency(0);
+    if (!put.done || !parker.done) begin
+      tb_error($sformatf("%s: %s still open after 40,000 cycles", name,
+                         !parker.done ? parker.describe() : put.describe()));
+    end
+    if (failing) begin
+      expect_doomed(put, {name, " failing write"});
+      expect_doomed(parker, {name, " woken park"});
+    end else begin
+      expect_status(put, ST_OK, {name, " write"});
+      expect_status(parker, ST_OK, {name, " woken park"});
+    end
+    $display("%s: woken park completed %0d cycles after the write, %s", name,
+             longint'(parker.complete_time) - longint'(put.complete_time), parker.status.name());
+    drop = cmd(1, 3, OP_DESC_INVALIDATE, ring);
+    run_sync(drop);
+    expect_status(drop, failing ? ST_MEM_ERROR : ST_OK, {name, " invalidate"});
+  endtask
+
+  // Payload ENQs and DEQs from tile 0 that park on a ring of tile 1 right behind a write of that
+  // ring which fails: a DEQ on an empty ring and an ENQ on a full ring behind a POOL_PUSH of the
+  // ring's pool, and an ENQ on an empty pool behind an ENQ_PTR. Each is refused, runs out of its
+  // budget, or is cancelled by DESC_INVALIDATE after the write has failed, first without the
+  // failing write and then with it. Then parks on an empty ring and an empty pool that the
+  // failing write itself wakes.
+  task automatic test_fault_payload_park();
+    board.write_fault_strict = 1'b1;
+    for (int kind = PARK_EMPTY_RING; kind <= PARK_EMPTY_POOL; kind++) begin
+      for (int ending = PARK_REFUSED; ending <= PARK_CANCEL; ending++) begin
+        payload_park_case(payload_park_e'(kind), park_end_e'(ending), 1'b0);
+        payload_park_case(payload_park_e'(kind), park_end_e'(ending), 1'b1);
+      end
+      if (kind != PARK_FULL_RING) begin
+        payload_woken_case(payload_park_e'(kind), 1'b0);
+        payload_woken_case(payload_park_e'(kind), 1'b1);
+      end
+      void'(board.check_all("fault_payload_park"));
+      board.records.delete();
+    end
+    board.write_fault_strict = 1'b0;
+  endtask
+
   // Tracked writes fill the tracker at 400-cycle memory. An ENQ_PTR whose slot write fails is then
   // answered by the queue manager, and a DEQ_PTR of the same core reads that slot without waiting.
   task automatic test_fault_tracker_full();
@@ -1250,6 +1504,135 @@ package aln_review_tests_pkg;
     memory_latency(0);
     g_log_data_heads = 1'b0;
     check_end("stray_data");
+  endtask
+
+  // A stray must leave the bytes at its address as they were
+  function automatic void expect_unwritten(aln_gaddr_t addr, int bytes, byte unsigned pattern,
+                                           string label);
+    if (all_bytes(addr, bytes, pattern)) tb_error({label, ": the stray packet was written"});
+  endfunction
+
+  // Strays that name no live transfer, or break a live DEQ's total. An ENQ packet on an ordering
+  // table entry that has held no receive since reset, copies of an ENQ's and of a DEQ's own first
+  // packet sent again after the transfer has ended, and a packet from the home with half the
+  // total of a live DEQ. Each is dropped and logged as code 10 under the name that the Error log
+  // section gives, nothing is written, and the transfers keep their own data.
+  task automatic test_stray_data_ended();
+    aln_gaddr_t ring;
+    aln_gaddr_t source;
+    aln_gaddr_t destination;
+    aln_gaddr_t landing;
+    aln_data_hdr_t real_hdr;
+    aln_data_hdr_t stray;
+    aln_cmd_rec enq;
+    aln_cmd_rec deq;
+    aln_log_rec_t expected[$];
+    int index;
+    int from;
+    clear_logs();
+    g_log_data_heads = 1'b1;
+    ring = make_ring(1, 3, 1'b1, 2048, 4);
+
+    // An entry that has held no receive: tile 0, core 0
+    landing = alloc(1, 512);
+    for (int i = 0; i < 512; i += 8) poke64(landing + aln_gaddr_t'(i), '0);
+    stray = '0;
+    stray.kind = XFER_ENQ;
+    stray.xfer_id = XferIdWidth'(OtEntries - 1);
+    stray.dst_addr = landing;
+    stray.bytes = 10'd256;
+    stray.last = 1'b1;
+    stray.total = XferLenWidth'(256);
+    inject_data(1, 0, stray, 8'hb1);
+    expected.delete();
+    expected.push_back(log_rec(CodeDataRange, landing, 0, 0, OP_ENQ));
+    expect_exact_log(1, "stray_data_ended entry without a receive", expected);
+    clear_logs();
+    expect_unwritten(landing, 256, 8'hb1, "stray_data_ended entry without a receive");
+
+    // The first packet of an ENQ sent again once the ENQ has completed
+    source = alloc(0, 1024 + 64) + 8;
+    poke_random(source, 1024);
+    from = g_data_heads.size();
+    enq = cmd(0, 3, OP_ENQ, ring, 64'(source), '0, '0, 1024);
+    launch_async(enq);
+    next_data_head(from, 1, index, real_hdr);
+    wait_until_done(enq);
+    expect_status(enq, ST_OK, "stray_data_ended enqueue");
+    if (index < 0) begin
+      tb_error("stray_data_ended: no DATA packet of the enqueue");
+    end else begin
+      inject_data(1, 0, real_hdr, 8'hb2);
+      expected.delete();
+      expected.push_back(log_rec(CodeDataRange, real_hdr.dst_addr, 0, 3, OP_ENQ));
+      expect_exact_log(1, "stray_data_ended enqueue sent again", expected);
+      clear_logs();
+      expect_unwritten(real_hdr.dst_addr, int'(real_hdr.bytes), 8'hb2,
+                       "stray_data_ended enqueue sent again");
+    end
+
+    // The first packet of a DEQ sent again once the DEQ has completed: this tile, its core, DEQ
+    destination = alloc(0, 1024 + 64) + 16;
+    poke_random(destination, 1024);
+    from = g_data_heads.size();
+    deq = cmd(0, 6, OP_DEQ, ring, 64'(destination), '0, '0, 1024);
+    launch_async(deq);
+    next_data_head(from, 0, index, real_hdr);
+    wait_until_done(deq);
+    expect_status(deq, ST_OK, "stray_data_ended dequeue");
+    if (index < 0) begin
+      tb_error("stray_data_ended: no DATA packet of the dequeue");
+    end else begin
+      inject_data(0, 1, real_hdr, 8'hb3);
+      expected.delete();
+      expected.push_back(log_rec(CodeDataRange, real_hdr.dst_addr, 0, 6, OP_DEQ));
+      expect_exact_log(0, "stray_data_ended dequeue sent again", expected);
+      clear_logs();
+      expect_unwritten(real_hdr.dst_addr, int'(real_hdr.bytes), 8'hb3,
+                       "stray_data_ended dequeue sent again");
+    end
+
+    // A DEQ at 300-cycle memory whose packets have all been sent, and a packet from the home with
+    // half its total, which lies inside the DEQ's buffer
+    source = alloc(1, 1024 + 64) + 8;
+    poke_random(source, 1024);
+    run_sync(cmd(1, 1, OP_ENQ, ring, 64'(source), '0, '0, 1024));
+    memory_latency(300);
+    destination = alloc(0, 1024 + 64) + 24;
+    poke_random(destination, 1024);
+    from = g_data_heads.size();
+    deq = cmd(0, 5, OP_DEQ, ring, 64'(destination), '0, '0, 1024);
+    launch_async(deq);
+    real_hdr = '0;
+    index = from - 1;
+    do begin
+      next_data_head(index + 1, 0, index, real_hdr);
+    end while (index >= 0 && !real_hdr.last);
+    if (index < 0) begin
+      tb_error("stray_data_ended: no last DATA packet of the second dequeue");
+    end else begin
+      cycles(100);
+      stray = real_hdr;
+      stray.dst_addr = destination;
+      stray.bytes = 10'd256;
+      stray.last = 1'b0;
+      stray.total = real_hdr.total / 2;
+      $display("stray_data_ended: stray of total %0d sent while the dequeue %s", stray.total,
+               deq.done ? "had completed" : "was live");
+      inject_data(0, 1, stray, 8'hb4);
+    end
+    wait_until_done(deq);
+    expect_status(deq, ST_OK, "stray_data_ended dequeue beside a stray of another total");
+    if (index >= 0) begin
+      expected.delete();
+      expected.push_back(log_rec(CodeDataRange, destination, 0, 5, OP_DEQ));
+      expect_exact_log(0, "stray_data_ended stray of another total", expected);
+      expect_unwritten(destination, 256, 8'hb4, "stray_data_ended stray of another total");
+    end
+    clear_logs();
+    memory_latency(0);
+    g_log_data_heads = 1'b0;
+    check_end("stray_data_ended");
   endtask
 
   // Error log under load
@@ -2083,10 +2466,10 @@ package aln_review_tests_pkg;
   class aln_review_group extends aln_test_group;
     virtual function bit owns(string name);
       return name inside {"fault_late_decision", "fault_no_access", "fault_refused_wait",
-                          "fault_refused_causes", "fault_tracker_full",
+                          "fault_refused_causes", "fault_payload_park", "fault_tracker_full",
                           "fault_records", "fault_atomic_line", "graph_leftover_grant",
                           "graph_chunk_slverr",
-                          "stray_data", "log_storm", "home_reset_tracked", "quota_tracked",
+                          "stray_data", "stray_data_ended", "log_storm", "home_reset_tracked", "quota_tracked",
                           "read_places", "sink_offset", "sink_error_stray", "hold_quota",
                           "quota_order", "stale_sources", "hold_holes"};
     endfunction
@@ -2097,12 +2480,14 @@ package aln_review_tests_pkg;
         "fault_no_access": test_fault_no_access();
         "fault_refused_wait": test_fault_refused_wait();
         "fault_refused_causes": test_fault_refused_causes();
+        "fault_payload_park": test_fault_payload_park();
         "fault_tracker_full": test_fault_tracker_full();
         "fault_records": test_fault_records();
         "fault_atomic_line": test_fault_atomic_line();
         "graph_leftover_grant": test_graph_leftover_grant();
         "graph_chunk_slverr": test_graph_chunk_slverr();
         "stray_data": test_stray_data();
+        "stray_data_ended": test_stray_data_ended();
         "log_storm": test_log_storm();
         "home_reset_tracked": test_home_reset_tracked();
         "quota_tracked": test_quota_tracked();
