@@ -14,8 +14,8 @@ shift 3
 
 rm -rf "$out"
 mkdir -p "$out"
-poppy batch --plain --seed 1 --threads 1 --stop-after-errors 1 -j "$row_jobs" --timeout "$row_timeout" \
-  --lanes "$lanes" --out "$out/batch" "$@" > "$out/batch.log" 2>&1
+poppy batch --plain --seed 1 --threads 1 --build-threads 1 --stop-after-errors 1 -j "$row_jobs" \
+  --timeout "$row_timeout" --lanes "$lanes" --out "$out/batch" "$@" > "$out/batch.log" 2>&1
 status=$?
 
 rows=$(grep -c . "$lanes")

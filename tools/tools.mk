@@ -2,8 +2,10 @@
 
 # Simulator: compiles and runs one testbench, exits non-zero on $error or a failed assertion. A run
 # ends at its first error, because one error already fails the test or kills the mutant. Each run
-# takes one thread, since the runners keep one run on every core.
-SIM_CMD := poppy sim --seed 1 --threads 1 --stop-after-errors 1
+# takes one thread, since the runners keep one run on every core. Code generation gets one thread
+# too, because by default it starts one per core, and that cost top-level tests about 30% more
+# processor time for the same log.
+SIM_CMD := poppy sim --seed 1 --threads 1 --build-threads 1 --stop-after-errors 1
 SIM_BUILD_CMD := poppy sim --lint-only
 # Several runs of one testbench from one build: OUT_DIR ROW_TIMEOUT LANES_FILE COMPILE_ARGS...
 SIM_BATCH_CMD := bash tools/sim_batch.sh
