@@ -36,15 +36,19 @@ Output (under ``build/coverage``)  Contents
 Tests and settings
 ------------------
 
-``make coverage`` runs every unit test of ``dv/tests.list`` in both builds and every top-level test
-of the Small build, in the build that the list gives it, and it runs in CI. The long tests run only
-in ``make test``: the ``perf_*`` tests and ``top_hot_queue`` measure the targets of
-``doc/targets.rst`` on 5 to 16 tiles, and the random tests (``top_random_all_*``,
-``top_random_lists_*``) take 10 to 30 minutes each in Verilator. The top-level tests of the Large
-build are left out by default because a top-level model takes about 20 processor minutes to build
-(1,273 processor seconds for ``tb_top`` in the Small build), which would add a third model build to
-the CI run. ``COV_SET=all`` adds them, and ``COV_SET=unit`` runs the unit tests alone. Tests run
-with ``+verilator+seed+1`` from an all-zero state.
+``make coverage`` runs every unit test of ``dv/tests.list`` in both builds and every two-tile
+top-level test of the Small build (``tb_top``), in the build that the list gives it, and it runs in
+CI. The long tests run only in ``make test``: the ``perf_*`` tests and ``top_hot_queue`` measure
+the targets of ``doc/targets.rst`` on 5 to 16 tiles, and the random tests (``top_random_all_*``,
+``top_random_lists_*``) take 10 to 30 minutes each in Verilator. A top-level model takes about 20
+processor minutes to build (1,190 processor seconds for ``tb_top`` and 1,298 for ``tb_top3`` in the
+Small build, in the last full run of ``make coverage``), so the default set builds only one. The
+top-level tests of the Large build are left out, and so are the two three-tile tests that are not
+random (``top_grant_pile_small`` and ``top_stale_sources_small``). In that last run they hit no
+line or branch of ``rtl/`` that the other tests of the set missed (checked from the per-test
+coverage files), and they cost a model of their own. ``COV_SET=all`` adds them all, and
+``COV_SET=unit`` runs the unit tests alone. Tests run with ``+verilator+seed+1`` from an all-zero
+state.
 
 The models are split into many small files (``--output-split``, no output groups), with one
 simulation thread and loops unrolled only up to four iterations. The engine is kept as a module of

@@ -122,9 +122,11 @@ mkdir -p "$covdir/obj" "$covdir/log" "$covdir/dat"
 
 # Selected tests. The long ones run only in make test: the perf_* runs and top_hot_queue (5 to 16
 # tiles) measure targets, and the random runs on three tiles. By default (COV_SET=small) the unit
-# tests of both builds and the top-level tests of the Small build run, because each top-level model
-# takes about 20 processor minutes to build. COV_SET=unit leaves out the top-level tests, and
-# COV_SET=all adds those of the Large build.
+# tests of both builds and the two-tile top-level tests of the Small build run, because each
+# top-level model takes about 20 processor minutes to build. The two other three-tile tests hit no
+# line or branch that the rest miss, so they do not pay for a model of their own there.
+# COV_SET=unit leaves out the top-level tests, and COV_SET=all adds the three-tile tests and those
+# of the Large build.
 toplevel_benches='^tb_(top|top3|hot|perf[0-9]*|mesh_model|ref_model)$'
 long_tests='^(perf_|top_hot_queue |top_random_(all|lists)_)'
 selected=$covdir/selected.list
@@ -133,8 +135,8 @@ if [[ -z ${TESTS:-} ]]; then
   grep -vE "$long_tests" "$selected.all" > "$selected.set" || true
   case ${COV_SET:-small} in
     unit) awk -v benches="$toplevel_benches" '$3 !~ benches' "$selected.set" > "$selected.all" ;;
-    small) awk -v benches="$toplevel_benches" '$3 !~ benches || $2 == "small"' "$selected.set" \
-      > "$selected.all" ;;
+    small) awk -v benches="$toplevel_benches" '$3 !~ benches || ($2 == "small" && $3 != "tb_top3")' \
+      "$selected.set" > "$selected.all" ;;
     all) cp "$selected.set" "$selected.all" ;;
     *) echo "error: COV_SET must be small, unit or all"; exit 1 ;;
   esac

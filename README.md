@@ -89,7 +89,7 @@ make lint elab test coverage formal mutants
 | `make lint` | Verilator and slang on both builds, and the Verible format check |
 | `make elab` | synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test in `dv/tests.list` in the simulator, each from a random start state of the design under test |
-| `make coverage` | line and branch coverage of `rtl/` in Verilator from the unit tests of both builds and the top-level tests of the Small build but the long ones, 90% of each required (`doc/coverage.rst`) |
+| `make coverage` | line and branch coverage of `rtl/` in Verilator from the unit tests of both builds and the two-tile top-level tests of the Small build but the long ones, 90% of each required (`doc/coverage.rst`) |
 | `make formal` | the SymbiYosys proofs in `formal/` |
 | `make mutants` | the mutation table `dv/mutants.tsv` |
 | `make model` | the Murphi models in `model/` (outside CI) |
