@@ -54,7 +54,11 @@ Missed targets
      - The run on eight cores took about 4,000 seconds. Its tests took 20,085 processor seconds and
        its coverage about 5,600, so two cores would need well over two hours. The tests of
        ``make test`` are run one at a time from a random start, each with its own compile, and
-       the perf and random tests take most of the time.
+       the perf and random tests take most of the time (the 30 longest took 10,465 processor
+       seconds). Since that run the simulator's code generation runs on one thread, which took
+       27% to 32% off three top-level tests on six cores and about 5% off one on two cores
+       (``tools/README.rst``), and ``make coverage`` no longer builds the three-tile model, which
+       took 1,298 of its processor seconds. Neither ``.ci/run`` nor a two-core run was repeated.
 
 Failing tests
 -------------
@@ -114,11 +118,19 @@ Weaknesses
 - No coverage run completed on this round's tree, so ``make coverage`` is not in CI yet and the
   coverage figures of ``doc/coverage.rst`` are those of the previous round. The cover points of
   ``doc/testplan.rst`` were not checked on this tree.
-- ``make test`` starts every design from random two-state values, and each such run is built on
-  its own, which costs about 1.5 to 3 times the processor time of a run from the reset state. On a
-  machine of two cores, ``.ci/run`` takes longer than 100 minutes by estimate (about 12,000
-  processor seconds for ``make test`` alone). A run pinned to two cores on a machine shared with
-  other jobs did not get past ``make test``, so no measured two-core figure exists.
+- ``make test`` starts every design from random two-state values, and the simulator compiles each
+  such run on its own. Drawing the start at run time does not help, because the simulator then
+  still compiles every run apart, and the run itself was slower (``tools/README.rst``). A compile
+  of ``tb_top`` up to its first test step took 10 to 20 processor seconds, so a top-level test pays
+  for its compile only a small part of its time, and the long tests are bound by the run. On a
+  machine of two cores, ``.ci/run`` takes longer than 100 minutes by estimate (``make test`` alone
+  needs about 10,000 seconds there by the processor time of the last full run). A run pinned to two
+  cores on a machine shared with other jobs did not get past ``make test``, so no measured
+  two-core figure exists.
+- ``make test`` sizes its memory once, from what is free when it starts. On a machine shared with
+  other jobs it can then run too much at once, and a run that the system stops for lack of memory
+  fails (``perf_fair_t15_128`` on this tree, exit 137). ``perf_fair_t15_2048`` was seen at 9.1 GB,
+  while the runner allows 4.5 GB for a sixteen-tile run from a random start.
 - The random tests were run in Verilator with the settings of ``make coverage`` on a loaded
   machine. All ten but ``top_random_lists_s2_small`` passed (630 to 1,620 s each), which failed
   only its reach check (above). ``top_random_all_s3`` passed once a fault of the model was fixed

@@ -100,6 +100,11 @@ make lint elab test coverage formal mutants
 
 The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
+The last full `.ci/run`, on eight cores and an earlier tree of this round, took 4,102 s: `make test`
+2,623 s, `make coverage` 814 s, `make formal` 490 s, `make mutants` 132 s and `make lint` 39 s.
+CI must finish within 100 minutes on two cores, which it does not by estimate
+(`doc/known_issues.rst`).
+
 ## Measured results
 
 Targets are the requirements' figures. Each result names the test, run by `make test`, or the make
