@@ -89,7 +89,7 @@ make lint elab test coverage formal mutants
 | `make lint` | Verilator and slang on both builds, and the Verible format check |
 | `make elab` | synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test in `dv/tests.list` in the simulator, each from a random start state of the design under test |
-| `make coverage` | line and branch coverage of `rtl/` in Verilator from the unit tests of both builds and the top-level tests of the Small build but the long ones, 90% of each required, and every cover point of the RTL hit or listed with a reason (`doc/coverage.rst`) |
+| `make coverage` | line and branch coverage of `rtl/` in Verilator from the unit tests of both builds and the two-tile top-level tests of the Small build but the long ones, 90% of each required, and every cover point of the RTL hit or listed with a reason (`doc/coverage.rst`) |
 | `make formal` | the SymbiYosys proofs in `formal/` |
 | `make mutants` | the mutation table `dv/mutants.tsv` |
 | `make model` | the Murphi models in `model/` (outside CI) |
@@ -99,6 +99,11 @@ make lint elab test coverage formal mutants
 | `make area` | cells, flip-flops and area per unit (outside CI) |
 
 The tools that run each step, and their versions, are listed in `tools/README.rst`.
+
+The last full `.ci/run`, on eight cores and an earlier tree of this round, took 4,102 s: `make test`
+2,623 s, `make coverage` 814 s, `make formal` 490 s, `make mutants` 132 s and `make lint` 39 s.
+CI must finish within 100 minutes on two cores, which it does not by estimate
+(`doc/known_issues.rst`).
 
 ## Measured results
 
