@@ -206,7 +206,8 @@ package aln_core_pkg;
       write(id, page_addr(rec.core, PG_LAUNCH), word, 1'b0, resp);
       core_lock[rec.core].put(1);
       rec.launched = (resp == RESP_OKAY);
-      note($sformatf("launch %s tag %0d -> resp %0d", rec.describe(), rec.tag, resp));
+      if (g_verbose) note($sformatf("launch %s tag %0d -> resp %0d", rec.describe(), rec.tag,
+                                    resp));
       if (!rec.launched && rec.async) begin
         async_recs[rec.core][rec.tag] = null;
         tag_busy[rec.core][rec.tag] = 1'b0;
@@ -233,8 +234,10 @@ package aln_core_pkg;
       rec.result1 = data[2];
       rec.done = 1'b1;
       sync_rec[rec.core] = null;
-      note($sformatf("done %s -> %s r0=%h r1=%h", rec.describe(), rec.status.name(), rec.result0,
-                     rec.result1));
+      if (g_verbose) begin
+        note($sformatf("done %s -> %s r0=%h r1=%h", rec.describe(), rec.status.name(),
+                       rec.result0, rec.result1));
+      end
     endtask
 
     function int free_tag(int core);
@@ -304,8 +307,10 @@ package aln_core_pkg;
       rec.result1 = 64'(entry.result1);
       rec.complete_time = g_cycle;
       rec.done = 1'b1;
-      note($sformatf("done %s -> %s r0=%h r1=%h", rec.describe(), rec.status.name(), rec.result0,
-                     rec.result1));
+      if (g_verbose) begin
+        note($sformatf("done %s -> %s r0=%h r1=%h", rec.describe(), rec.status.name(),
+                       rec.result0, rec.result1));
+      end
       async_recs[core][entry.tag] = null;
       tag_busy[core][entry.tag] = 1'b0;
     endfunction

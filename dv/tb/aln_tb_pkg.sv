@@ -109,7 +109,8 @@ package aln_tb_pkg;
     for (int i = 0; i < 8; i++) g_mem[addr + aln_gaddr_t'(i)] = value[8*i+:8];
   endfunction
 
-  // Per-command launch and completion lines with +verbose
+  // Per-command launch and completion lines with +verbose. Callers on a per-command path test
+  // g_verbose first, so that the line is not formatted when nobody prints it.
   bit g_verbose = 1'b0;
 
   function automatic void note(string text);
