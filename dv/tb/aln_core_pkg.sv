@@ -256,13 +256,15 @@ package aln_core_pkg;
         bit expected_phase;
         entry_addr = cq_base(core) + aln_gaddr_t'((cq_head[core] % (1 << cq_log2)) * 16);
         expected_phase = ((cq_head[core] >> cq_log2) % 2) == 0;
-        raw = {mem_read64(entry_addr + 8), mem_read64(entry_addr)};
-        entry = aln_cq_entry_t'(raw);
-        if (!running || entry.phase != expected_phase) begin
+        // Only the byte that holds the phase bit is read while the queue is empty, because every
+        // core polls in every cycle
+        if (!running || mem_byte(entry_addr + 15) >> 7 != 8'(expected_phase)) begin
           waited = 0;
           @(posedge vif.clk_i);
           continue;
         end
+        raw = {mem_read64(entry_addr + 8), mem_read64(entry_addr)};
+        entry = aln_cq_entry_t'(raw);
 
         // A new entry must raise the level within the coalescing timeout
         waited = 0;
