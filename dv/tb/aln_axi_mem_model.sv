@@ -83,6 +83,7 @@ module aln_axi_mem_model
   function automatic int pick(ref burst_t queue[$]);
     int candidates[$];
     bit older[int];
+    if (queue.size() == 0) return -1;
     foreach (queue[i]) begin
       if (!older.exists(queue[i].id) && queue[i].due <= now) candidates.push_back(i);
       older[queue[i].id] = 1'b1;
