@@ -657,8 +657,9 @@ package aln_perf_pkg;
   endfunction
 
   // Hang check of the waits: RESULTs and DATA at the home and consumed elements count as progress,
-  // and once nothing moved for StallLimit cycles every wait gives up
-  function automatic bit no_progress(string label);
+  // and once nothing moved for StallLimit cycles every wait gives up. A wait on one command passes
+  // the command, whose text is only made for the error.
+  function automatic bit no_progress(string label, aln_cmd_rec rec = null);
     longint unsigned mark;
     mark = longint'(results.size()) + longint'(arrivals.size()) + longint'(consumed);
     if (mark != progress_seen || progress_cycle == 0) begin
@@ -666,6 +667,7 @@ package aln_perf_pkg;
       progress_cycle = g_cycle;
     end
     if (!stalled && g_cycle - progress_cycle >= StallLimit) begin
+      if (rec != null) label = rec.describe();
       tb_error($sformatf("%s: nothing completed for %0d cycles", label, StallLimit));
       stalled = 1'b1;
     end
@@ -831,7 +833,7 @@ package aln_perf_pkg;
       return;
     end
     waited = 0;
-    while (!rec.done && waited < StepLimit && !no_progress(rec.describe())) begin
+    while (!rec.done && waited < StepLimit && !no_progress("", rec)) begin
       cycles(4);
       waited += 4;
     end
