@@ -119,6 +119,21 @@ Weaknesses
   machine of two cores, ``.ci/run`` takes longer than 100 minutes by estimate (about 12,000
   processor seconds for ``make test`` alone). A run pinned to two cores on a machine shared with
   other jobs did not get past ``make test``, so no measured two-core figure exists.
+- The testbench is not where the long tests spend their processor time, as far as could be
+  measured. The figures here are processor seconds of the simulator with the options of
+  ``make test``, run by hand on copies of the testbench on a heavily loaded machine.
+  ``perf_fair_t15_4`` took 659 s for its compile and first 30,000 cycles before the completion
+  queue poll, the memory model's burst search and the per-command text were made cheaper, and 677 s
+  after. ``perf_fair_t1_128`` took 114 s before and 105 s after and ``perf_fair_t4_128_small``
+  323 s and 338 s, each pair with the same output, where the last full run of ``make test`` had
+  given the latter 111 s on a less loaded machine. The idle three-tile bench of the random tests
+  ran at 0.5 ms a cycle before and 0.6 ms after (its simulation thread over 8,000 cycles). In
+  another run of the same bench the simulator's other threads stayed idle and the simulation thread
+  needed 3.5 ms a cycle, so the simulator alone changes the time of one test by several times from
+  run to run. In ``top_random_all_s6`` the checking part of a round, with the scoreboard's search
+  and the memory compares, cost about as much a cycle as its traffic. The simulator's profile
+  option gives value statistics of signals and no time, so no finer split between the engines and
+  the testbench was made.
 - The random tests were run in Verilator with the settings of ``make coverage`` on a loaded
   machine. All ten but ``top_random_lists_s2_small`` passed (630 to 1,620 s each), which failed
   only its reach check (above). ``top_random_all_s3`` passed once a fault of the model was fixed
