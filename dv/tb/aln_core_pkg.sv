@@ -206,7 +206,8 @@ package aln_core_pkg;
       write(id, page_addr(rec.core, PG_LAUNCH), word, 1'b0, resp);
       core_lock[rec.core].put(1);
       rec.launched = (resp == RESP_OKAY);
-      note($sformatf("launch %s tag %0d -> resp %0d", rec.describe(), rec.tag, resp));
+      if (g_verbose) note($sformatf("launch %s tag %0d -> resp %0d", rec.describe(), rec.tag,
+                                    resp));
       if (!rec.launched && rec.async) begin
         async_recs[rec.core][rec.tag] = null;
         tag_busy[rec.core][rec.tag] = 1'b0;
@@ -233,8 +234,10 @@ package aln_core_pkg;
       rec.result1 = data[2];
       rec.done = 1'b1;
       sync_rec[rec.core] = null;
-      note($sformatf("done %s -> %s r0=%h r1=%h", rec.describe(), rec.status.name(), rec.result0,
-                     rec.result1));
+      if (g_verbose) begin
+        note($sformatf("done %s -> %s r0=%h r1=%h", rec.describe(), rec.status.name(),
+                       rec.result0, rec.result1));
+      end
     endtask
 
     function int free_tag(int core);
@@ -253,13 +256,15 @@ package aln_core_pkg;
         bit expected_phase;
         entry_addr = cq_base(core) + aln_gaddr_t'((cq_head[core] % (1 << cq_log2)) * 16);
         expected_phase = ((cq_head[core] >> cq_log2) % 2) == 0;
-        raw = {mem_read64(entry_addr + 8), mem_read64(entry_addr)};
-        entry = aln_cq_entry_t'(raw);
-        if (!running || entry.phase != expected_phase) begin
+        // Only the byte that holds the phase bit is read while the queue is empty, because every
+        // core polls in every cycle
+        if (!running || mem_byte(entry_addr + 15) >> 7 != 8'(expected_phase)) begin
           waited = 0;
           @(posedge vif.clk_i);
           continue;
         end
+        raw = {mem_read64(entry_addr + 8), mem_read64(entry_addr)};
+        entry = aln_cq_entry_t'(raw);
 
         // A new entry must raise the level within the coalescing timeout
         waited = 0;
@@ -304,8 +309,10 @@ package aln_core_pkg;
       rec.result1 = 64'(entry.result1);
       rec.complete_time = g_cycle;
       rec.done = 1'b1;
-      note($sformatf("done %s -> %s r0=%h r1=%h", rec.describe(), rec.status.name(), rec.result0,
-                     rec.result1));
+      if (g_verbose) begin
+        note($sformatf("done %s -> %s r0=%h r1=%h", rec.describe(), rec.status.name(),
+                       rec.result0, rec.result1));
+      end
       async_recs[core][entry.tag] = null;
       tag_busy[core][entry.tag] = 1'b0;
     endfunction
