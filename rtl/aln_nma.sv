@@ -296,11 +296,20 @@ module aln_nma
       .rst_no(rst_n)
   );
 
+  // The tile number is a strap, so we register it once and its compares in every unit start at a
+  // clock edge, not behind the port's input delay. It may change only in reset, and the synchronizer
+  // keeps the engine in reset for two edges after the input, by which time the register has it.
+  aln_tile_t tile_q;
+
+  always_ff @(posedge clk_i) begin
+    tile_q <= tile_id_i;
+  end
+
   // Core front end
   aln_core_fe u_core_fe (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
-      .tile_id_i          (tile_id_i),
+      .tile_id_i          (tile_q),
       .cfg_i              (cfg),
       .s_axi_awid_i       (s_axi_awid_i),
       .s_axi_awaddr_i     (s_axi_awaddr_i),
@@ -368,7 +377,7 @@ module aln_nma
   aln_mesh_adapter u_mesh_adapter (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
-      .tile_id_i           (tile_id_i),
+      .tile_id_i           (tile_q),
       .mesh_tx_valid_o     (mesh_tx_valid_o),
       .mesh_tx_flit_o      (mesh_tx_flit_o),
       .mesh_tx_credit_i    (mesh_tx_credit_i),
@@ -424,7 +433,7 @@ module aln_nma
   aln_admission u_admission (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
-      .tile_id_i      (tile_id_i),
+      .tile_id_i      (tile_q),
       .cfg_i          (cfg),
       .cmd_valid_i    (adm_cmd_valid),
       .cmd_i          (adm_cmd),
@@ -527,7 +536,7 @@ module aln_nma
   aln_desc_cache u_desc_cache (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
-      .tile_id_i           (tile_id_i),
+      .tile_id_i           (tile_q),
       .disp_valid_i        (ot_disp_valid),
       .disp_i              (ot_disp),
       .disp_ready_o        (ot_disp_ready),
@@ -637,7 +646,7 @@ module aln_nma
   aln_payload_mover u_payload_mover (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
-      .tile_id_i           (tile_id_i),
+      .tile_id_i           (tile_q),
       .cfg_i               (cfg),
       .queue_move_valid_i  (queue_move_valid),
       .queue_move_i        (queue_move),
@@ -692,7 +701,7 @@ module aln_nma
   aln_graph_copy u_graph_copy (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
-      .tile_id_i         (tile_id_i),
+      .tile_id_i         (tile_q),
       .cfg_i             (cfg),
       .exec_valid_i      (dc_exec_valid && exec_unit == UNIT_GRAPH),
       .exec_i            (dc_exec),
@@ -802,7 +811,7 @@ module aln_nma
   aln_notify u_notify (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .tile_id_i        (tile_id_i),
+      .tile_id_i        (tile_q),
       .cfg_i            (cfg),
       .cpl_valid_i      (cpl_valid),
       .cpl_i            (cpl),
