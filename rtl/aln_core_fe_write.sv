@@ -86,6 +86,8 @@ module aln_core_fe_write
   fe_access_e wr_access;
   logic [63:0] wr_mask;
   logic wr_reg_sent_q;
+  logic [SubAddrWidth-1:0] wr_next_addr;
+  logic beat_ready_q;
   logic bvalid_q;
   logic [SubIdWidth-1:0] bid_q;
   logic [1:0] bresp_q;
@@ -126,11 +128,22 @@ module aln_core_fe_write
   assign launch_word     = aln_launch_t'(s_axi_wdata_i);
   assign s_axi_awready_o = rst_ni && wr_state_q == WrIdle;
 
+  // A beat is taken at once unless it goes to the registers or launches. The test is made for the
+  // next address when the burst starts or a beat is taken, because the ready output has only a short
+  // budget to the port and must come straight from a register.
+  function automatic logic beat_at_once(logic [SubAddrWidth-1:0] addr, logic priv);
+    fe_access_e access;
+    access = fe_classify(addr, priv);
+    return access != AccessReg
+           && !(access == AccessLocal && {addr[OffsetWidth-1:3], 3'b000} == PG_LAUNCH);
+  endfunction
+
+  assign wr_next_addr = wr_req_q.addr + (wr_req_q.fixed ? '0 : SubAddrWidth'(8));
+
   always_comb begin
     s_axi_wready_o = 1'b0;
-    if (wr_state_q == WrBeat && s_axi_wvalid_i) begin
-      s_axi_wready_o = wr_access != AccessReg
-                       && !(wr_access == AccessLocal && wr_offset == PG_LAUNCH);
+    if (wr_state_q == WrBeat) begin
+      s_axi_wready_o = beat_ready_q;
     end else if (wr_state_q == WrReg) begin
       s_axi_wready_o = wr_reg_sent_q && reg_rsp_valid_i;
     end else if (wr_state_q == WrDecide) begin
@@ -174,6 +187,7 @@ module aln_core_fe_write
       wr_req_q       <= '0;
       wr_resp_q      <= RESP_OKAY;
       wr_reg_sent_q  <= 1'b0;
+      beat_ready_q   <= 1'b0;
       bvalid_q       <= 1'b0;
       bid_q          <= '0;
       bresp_q        <= RESP_OKAY;
@@ -186,7 +200,8 @@ module aln_core_fe_write
         bvalid_q <= 1'b0;
       end
       if (s_axi_wvalid_i && s_axi_wready_o) begin
-        wr_req_q.addr <= wr_req_q.addr + (wr_req_q.fixed ? '0 : SubAddrWidth'(8));
+        wr_req_q.addr <= wr_next_addr;
+        beat_ready_q  <= beat_at_once(wr_next_addr, wr_req_q.priv);
         wr_state_q    <= s_axi_wlast_i ? WrResp : WrBeat;
       end
 
@@ -201,6 +216,7 @@ module aln_core_fe_write
                 priv: s_axi_awprot0_i
             };
             wr_resp_q <= RESP_OKAY;
+            beat_ready_q <= beat_at_once(s_axi_awaddr_i, s_axi_awprot0_i);
             wr_state_q <= WrBeat;
           end
         end
