@@ -158,13 +158,16 @@ module aln_core_fe
       .err_o          (wr_err)
   );
 
-  // Launch FIFOs, so commands leave each core in launch order
+  // Launch FIFOs, so commands leave each core in launch order. Their heads sit in fixed flops,
+  // because the mesh adapter's command pick reads all of them and a read mux behind the pointer
+  // left the pick too little of the cycle.
   for (genvar c = 0; c < LocalCores; c++) begin : gen_launch_fifo
     logic [$clog2(CoreSlots+1)-1:0] count;
 
     aln_fifo #(
         .Width($bits(aln_cmd_t)),
-        .Depth(CoreSlots)
+        .Depth(CoreSlots),
+        .HeadFlop(1'b1)
     ) u_launch_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
