@@ -171,12 +171,14 @@ module aln_order_result
     end
   end
 
+  // The arbiter sees every completion, not only those of a cycle with a pick, so the entry index
+  // does not wait for the tracker's ready test. Its pointer still moves only on a pick.
   aln_rr_arb #(
       .Width(Entries)
   ) u_complete_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (complete_pick ? complete_i : '0),
+      .req_i    (complete_i),
       .grant_o  (complete_grant),
       .advance_i(complete_pick)
   );
