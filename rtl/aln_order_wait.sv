@@ -245,12 +245,20 @@ module aln_order_wait
   logic [Domains-1:0][CountWidth-1:0] dom_parked_q;
   logic park_ok, park_wants, park_place, park_room, dom_room, dom_room_q;
 
+  // Fields of the parking entry, taken at the match for the commit. They hold still in between,
+  // because only a commit or an allocation of the entry changes them.
+  aln_core_id_t park_src_q;
+  aln_domain_t  park_domain_q;
+  logic park_armed_q, park_live_q;
+  logic [7:0] park_bound_q;
+
   // Refused sources, oldest in slot 0 and packed without holes
   aln_core_id_t [ReserveDepth-1:0] reserve_src_q;
   aln_domain_t [ReserveDepth-1:0] reserve_domain_q;
   logic [ReserveDepth-1:0][ReserveAgeWidth-1:0] reserve_age_q;
   logic [ReserveDepth-1:0] reserve_valid_q, reserve_expired, reserve_holds, reserve_ahead;
-  logic [ReserveDepth-1:0] reserve_hit, reserve_remove, reserve_shift, reserve_slot_free;
+  logic [ReserveDepth-1:0] reserve_hit, commit_hit, reserve_remove, reserve_shift;
+  logic [ReserveDepth-1:0] reserve_slot_free;
   logic [ReserveCountWidth-1:0] reserve_live;
   logic [Domains-1:0] dom_free_q;
   logic reserve_known, reserve_first, reserve_first_q, reserve_held, reserve_held_q;
@@ -348,9 +356,8 @@ module aln_order_wait
 
   assign dom_room = dom_free_q[DomIdxWidth'(domain_i[park_idx_q])];
 
-  assign park_wants = (armed_q[park_idx_q] || deadline_q[park_idx_q] != '0)
-                      && (match_hit_q || match_free_q)
-                      && (list_count_q < CountWidth'(bound_i[park_idx_q]));
+  assign park_wants = park_live_q && (match_hit_q || match_free_q)
+                      && (list_count_q < CountWidth'(park_bound_q));
   assign park_place = park_room && dom_room_q && !reserve_block;
   assign park_ok = park_wants && park_place;
 
@@ -370,6 +377,11 @@ module aln_order_wait
       dom_room_q <= 1'b0;
       reserve_first_q <= 1'b0;
       reserve_held_q <= 1'b0;
+      park_src_q <= '0;
+      park_domain_q <= '0;
+      park_armed_q <= 1'b0;
+      park_live_q <= 1'b0;
+      park_bound_q <= '0;
     end else begin
       unique case (park_state_q)
         ParkIdle: begin
@@ -386,6 +398,11 @@ module aln_order_wait
           dom_room_q <= dom_room;
           reserve_first_q <= reserve_first;
           reserve_held_q <= reserve_held;
+          park_src_q <= src_i[park_idx_q];
+          park_domain_q <= domain_i[park_idx_q];
+          park_armed_q <= armed_q[park_idx_q];
+          park_live_q <= armed_q[park_idx_q] || deadline_q[park_idx_q] != '0;
+          park_bound_q <= bound_i[park_idx_q];
           park_state_q <= ParkCommit;
         end
         default: begin
@@ -408,6 +425,7 @@ module aln_order_wait
     logic ahead;
     for (int k = 0; k < ReserveDepth; k++) begin
       reserve_hit[k] = reserve_valid_q[k] && (reserve_src_q[k] == src_i[park_idx_q]);
+      commit_hit[k] = reserve_valid_q[k] && (reserve_src_q[k] == park_src_q);
       reserve_expired[k] = reserve_valid_q[k]
           && (reserve_age_q[k] == ReserveAgeWidth'(ReserveHold - 1));
       reserve_holds[k] = reserve_valid_q[k] && !reserve_expired[k] && dom_free_q[DomIdxWidth'(reserve_domain_q[k])];
@@ -420,14 +438,15 @@ module aln_order_wait
     reserve_live = ReserveCountWidth'($countones(reserve_holds));
   end
 
-  assign reserve_known = (reserve_hit != '0);
+  assign reserve_known = (commit_hit != '0);
   assign reserve_first = ((reserve_hit & reserve_holds & ~reserve_ahead) != '0);
   assign reserve_held = ((CountWidth + 1)'(reserve_live) + (CountWidth + 1)'(parked_count_q))
                         >= (CountWidth + 1)'(ParkLimit);
-  assign reserve_block = !armed_q[park_idx_q] && reserve_held_q && !reserve_first_q;
+  assign reserve_block = !park_armed_q && reserve_held_q && !reserve_first_q;
 
   // Record on a refusal for want of a place, drop on the source's park or on expiry. The list is
-  // read again at the commit, because an expiry may have moved it since the match.
+  // read again at the commit, because an expiry may have moved it since the match. The match finds
+  // the source's first place from src_i, and the commit finds its slot from the registered source.
   assign reserve_push = park_commit_o && !park_cancel_o && park_wants && !park_place
                         && !reserve_known && !reserve_valid_q[ReserveDepth-1];
   assign reserve_take = park_commit_o && park_accept_o && reserve_known;
@@ -437,7 +456,7 @@ module aln_order_wait
     logic shifting;
     reserve_remove = '0;
     if (reserve_take) begin
-      reserve_remove = reserve_hit;
+      reserve_remove = commit_hit;
     end else if (reserve_expire) begin
       reserve_remove[0] = 1'b1;
     end
@@ -479,8 +498,8 @@ module aln_order_wait
         reserve_age_d[k] = reserve_age_d[k] + 1'b1;
       end
       if (reserve_push && reserve_slot_free[k]) begin
-        reserve_src_d[k]    = src_i[park_idx_q];
-        reserve_domain_d[k] = domain_i[park_idx_q];
+        reserve_src_d[k]    = park_src_q;
+        reserve_domain_d[k] = park_domain_q;
         reserve_age_d[k]    = '0;
         reserve_valid_d[k]  = 1'b1;
       end
@@ -570,6 +589,11 @@ module aln_order_wait
 `endif
   `ALN_ASSERT(ParkLimit_A, 32'(parked_count_q) <= ParkLimit)
   `ALN_ASSERT(ReserveHitOneHot_A, $onehot0(reserve_hit))
+  `ALN_ASSERT(CommitHitOneHot_A, $onehot0(commit_hit))
+  `ALN_ASSERT(CommitSourceHeld_A, park_commit_o |-> park_src_q == src_i[park_idx_q])
+  `ALN_ASSERT(CommitDomainHeld_A, park_commit_o |-> park_domain_q == domain_i[park_idx_q])
+  `ALN_ASSERT(CommitArmHeld_A, park_commit_o |-> park_armed_q == armed_q[park_idx_q])
+  `ALN_ASSERT(CommitBoundHeld_A, park_commit_o |-> park_bound_q == bound_i[park_idx_q])
   `ALN_ASSERT(ReservePacked_A, ((reserve_valid_q + 1'b1) & reserve_valid_q) == '0)
   `ALN_ASSERT(ReserveExpiredFirst_A, ((reserve_expired >> 1) & ~reserve_expired) == '0)
   `ALN_ASSERT(ReserveOneChange_A, 32'(reserve_push) + 32'(reserve_take) + 32'(reserve_expire) <= 1)
@@ -578,7 +602,7 @@ module aln_order_wait
   `ALN_COVER(ReserveExpired_C, reserve_expire)
   `ALN_COVER(ReserveQuotaHeld_C, (reserve_valid_q & ~reserve_expired & ~reserve_holds) != '0)
   `ALN_COVER(ReserveFirstBehind_C,
-             park_commit_o && park_accept_o && reserve_first_q && !reserve_hit[0])
+             park_commit_o && park_accept_o && reserve_first_q && !commit_hit[0])
   `ALN_COVER(ParkRefusedFull_C, park_commit_o && !park_room)
   `ALN_COVER(ParkRefusedQuota_C, park_commit_o && park_room && !dom_room_q)
   `ALN_ASSERT_KNOWN(EngineKnown_A, {engine_valid_o, park_commit_o})
