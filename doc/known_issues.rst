@@ -19,28 +19,24 @@ Missed targets
      - Reason
    * - Clock, slow corner, Large (``make synth``)
      - 1,739 ps (575 MHz)
-     - missed by 1,068 ps in ``make synth`` (1,189,296 cells) before the last merges of this
-       round, and by 1,509 ps on the merged tree (1,189,409 cells); missed by 157 ps in
-       ``make area``, which keeps the unit borders, on an earlier tree
+     - missed by 406 ps in ``make synth`` on this tree (1,189,309 cells), by 1,509 ps on the merged
+       tree before it; missed by 250 ps in ``make area``, which keeps the unit borders, on this tree
      - The previous round's RTL met the clock with 16 ps to spare. On this round's tree the flat
-       synthesis of ``make synth`` finds the clock out of reach and then builds every path for a
-       longer period, so its path report does not name the path that is too long. Seven paths were
-       shortened this round (``syn/README.rst``, Results): admission's stage 2 into its per-class
-       counters, the quota registers into the wait engine's reserve hold, the queue manager's level
-       compares and pool slot address, the descriptor cache's execute buffer and the memory port's
-       write FIFO, whose heads now sit in flops, and the graph walk's room test, which set a free
-       period of 1,915 ps (``SYNTH_TRADEOFF=30``). The admission arbiter, wait engine, queue
-       manager and graph walk control meet the clock when synthesized alone, and the descriptor
-       cache and memory port were not synthesized alone. With the unit borders kept, the miss
-       before the last change was 157 ps, and its four latest paths ended in the pool slot address
-       that the last change shortened. The flat build stays out of reach, and the path that keeps
-       it there is not known. No free-period run was made after the last change. In the
-       last ``make synth`` run ``s_axi_wready_o`` also misses its output budget by 214 ps. The run
-       on the merged tree, after refused parks came to be held behind their writes and the bulk
-       receive change, reports its latest path from the tracker's ready FIFO to the ordering
-       table's free take output, beside the wait engine's reserve ages, the queue manager's
-       response stage and the sink's header stage, all within 12 ps of each other, and
-       ``s_axi_wready_o`` misses its output budget by 461 ps.
+       synthesis of ``make synth`` finds the clock out of reach (a miss over 15%) and then builds
+       every path for a longer period, so its path report does not name the path that is too long.
+       Five paths were shortened on this tree (``syn/README.rst``, Results): the tile number strap
+       is registered in the top, the write beat ready comes from a register, the launch FIFO heads
+       sit in flops, the ordering table's completion arbiter no longer waits for the pick, and the
+       wait engine takes the parking entry's fields at the match. Every top-level unit was
+       synthesized alone, on this tree or on the merged one. All meet the clock but the queue
+       manager (5 ps short, and 1,079 ps in a free-period run) and the notification unit (2 ps
+       short). With the borders kept, ``make area`` does not find the clock out of reach, and its
+       latest paths end in the queue manager's ring slot address (stage A to stage B, 250 ps), the
+       registers unit's window register (216 ps) and the wait engine's first-place test at the park
+       match (213 ps). Which path puts the flat build out of reach is still not known. In the last
+       ``make synth`` run the four latest paths (the queue manager's ring slot address and response
+       stage, the wait engine's list count and the hold unit's probe handle) lie within 12 ps of
+       each other, and ``s_axi_wready_o`` misses its output budget by 21 ps.
    * - Cover points of the test plan (``make coverage``)
      - every cover point of the test plan hit, or listed with the reason that no legal stimulus
        reaches it

@@ -115,7 +115,7 @@ runs of that test alone.
 | weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
 | aggressor against victim p99 | at most 1.2 times solo | 1.07 times (Large), 0.97 times (Small) | `perf_isolation_aggressor`, `_small` |
 | payload rate | at least 85% of the link | 89.2% (Large; 89.1% and 91.4% with the simulator's seeds 2 and 3), 88.5% (Small) | `perf_payload`, `perf_payload_small` |
-| clock, slow corner, Large | 1,739 ps | missed by 1,509 ps on this tree (layout estimate, 1,189,409 cells), by 1,068 ps before the last merges; missed by 157 ps with unit borders kept (`make area`) on an earlier tree | `make synth` |
+| clock, slow corner, Large | 1,739 ps | missed by 406 ps on this tree (layout estimate, 1,189,309 cells), by 1,509 ps on the merged tree before the timing changes; missed by 250 ps with unit borders kept (`make area`) on this tree | `make synth` |
 | line and branch coverage | 90% | 96.6% of lines, 97.9% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
 
 ## Status
