@@ -898,35 +898,35 @@ Area
 
 The table gives the Large build by unit, as ``make area`` counts it on ASAP7 at the slow corner.
 That run synthesizes the engine as ``make synth`` does, but keeps each unit's border so that every
-cell can be counted to its unit. Areas include the RAM macros. The run was made on this tree
-before its last change, which rewrote one sum in the queue manager's stage B. The kept borders cost
-4.9% more cells and 2.1% more area than the flat netlist of the ``make synth`` run on the same tree
-(1,188,822 cells, 225,201 flip-flops, 244,336 um2).
+cell can be counted to its unit. Areas include the RAM macros. The run was made on this tree. The
+kept borders cost 5.3% more cells and 2.3% more area than the flat netlist of the ``make synth``
+run on the same tree (1,189,309 cells, 225,169 flip-flops, 244,931 um2).
 
 ========================================  =========  ===========  =======  =========  =======
 Unit                                      Cells      Flip-flops   Macros   Area       Share
                                                                            (um2)
 ========================================  =========  ===========  =======  =========  =======
-Ordering table (``aln_order_table``)      263,818    28,043       14       38,772     15.5%
-Descriptor cache (``aln_desc_cache``)     138,149    24,814       14       34,560     13.9%
-Payload mover (``aln_payload_mover``)     184,083    34,240       23       33,868     13.6%
-Graph copy (``aln_graph_copy``)           76,184     17,059       77       32,913     13.2%
-Admission (``aln_admission``)             142,912    25,468       45       32,375     13.0%
-Core front end (``aln_core_fe``)          107,716    26,460       3        16,568     6.6%
-Memory port (``aln_mem_port``)            104,500    22,506       0        16,220     6.5%
-Registers (``aln_regs``)                  75,783     20,018       0        12,742     5.1%
-Queue manager (``aln_queue_mgr``)         66,957     11,412       12       12,711     5.1%
-Mesh adapter (``aln_mesh_adapter``)       35,694     8,175        14       8,394      3.4%
-Atomic sequencer (``aln_atomic_seq``)     30,372     4,390        10       6,702      2.7%
-Notification (``aln_notify``)             17,333     4,405        2        3,276      1.3%
-Cache maintenance (``aln_cache_maint``)   3,076      456          0        414        0.2%
-Top level and reset synchronizer          76         2            0        6          0.0%
-Engine (``aln_nma``)                      1,246,653  227,448      214      249,523    100.0%
+Ordering table (``aln_order_table``)      259,028    28,066       14       38,297     15.3%
+Descriptor cache (``aln_desc_cache``)     137,007    24,814       14       34,565     13.8%
+Payload mover (``aln_payload_mover``)     176,745    34,240       23       33,215     13.3%
+Graph copy (``aln_graph_copy``)           75,653     17,059       77       32,882     13.1%
+Admission (``aln_admission``)             142,042    25,468       45       32,257     12.9%
+Memory port (``aln_mem_port``)            103,997    22,506       0        16,191     6.5%
+Core front end (``aln_core_fe``)          98,268     26,397       3        16,018     6.4%
+Registers (``aln_regs``)                  106,765    20,018       0        15,687     6.3%
+Queue manager (``aln_queue_mgr``)         66,775     11,412       12       12,697     5.1%
+Mesh adapter (``aln_mesh_adapter``)       34,936     8,175        14       8,375      3.3%
+Atomic sequencer (``aln_atomic_seq``)     30,533     4,390        10       6,690      2.7%
+Notification (``aln_notify``)             16,919     4,405        2        3,246      1.3%
+Cache maintenance (``aln_cache_maint``)   2,998      456          0        408        0.2%
+Top level and reset synchronizer          67         9            0        8          0.0%
+Engine (``aln_nma``)                      1,251,733  227,415      214      250,536    100.0%
 ========================================  =========  ===========  =======  =========  =======
 
-With its borders kept, the engine misses the clock by 157 ps in that run, and synthesis does not
-find it out of reach. Its four latest paths all end in the queue manager's pool slot address
-(stage A to stage B), which the last change shortened.
+With its borders kept, the engine misses the clock by 250 ps in that run, and synthesis does not
+find it out of reach. Its latest paths end in the queue manager's ring slot address (stage A to
+stage B, 250 ps), the registers unit's window register (216 ps) and the wait engine's first-place
+test of the park match (213 ps).
 
 Large register arrays
 ---------------------
