@@ -26,9 +26,14 @@ module fv_queue_mgr
   parameter bit List = 1'b0,
 `endif
 `ifdef FV_TRACK
-  parameter bit Track = 1'b1
+  parameter bit Track = 1'b1,
 `else
-  parameter bit Track = 1'b0
+  parameter bit Track = 1'b0,
+`endif
+`ifdef FV_VALUE_BITS
+  parameter int unsigned ValueBits = `FV_VALUE_BITS
+`else
+  parameter int unsigned ValueBits = 64
 `endif
 ) (
   input logic                      clk_i,
@@ -52,6 +57,17 @@ module fv_queue_mgr
   localparam logic [35:0] NodeOffset = 36'h300;
   localparam int unsigned Nodes = 4;
   localparam int unsigned ListCapacity = 3;
+
+  // Values and buffers keep only their low ValueBits bits, to shorten the solver's steps
+  logic [63:0] value_in;
+  logic [Buffers-1:0][63:0] buffers_in;
+  logic [Slots-1:0][63:0] ring_in;
+
+  assign value_in = 64'(value[ValueBits-1:0]);
+  always_comb begin
+    for (int i = 0; i < Buffers; i++) buffers_in[i] = 64'(initial_buffers[i][ValueBits-1:0]);
+    for (int i = 0; i < Slots; i++) ring_in[i] = 64'(initial_ring[i][ValueBits-1:0]);
+  end
 
   // The proof resets for one cycle only, to keep its bound short. The simulation resets for three,
   // because its X checks sample the edge at which reset ends.
@@ -259,11 +275,11 @@ module fv_queue_mgr
       line_q <= initial_line(start_index, initial_count, pool_count);
       fifo_count_q <= initial_count;
       for (int i = 0; i < Slots; i++) begin
-        fifo_q[i] <= List ? node_addr(2'(i)) : initial_ring[2'(start_index) + 2'(i)];
+        fifo_q[i] <= List ? node_addr(2'(i)) : ring_in[2'(start_index) + 2'(i)];
       end
-      stack_q <= initial_buffers;
+      stack_q <= buffers_in;
       stack_count_q <= pool_count;
-      held_q <= initial_buffers;
+      held_q <= buffers_in;
       for (int i = 0; i < Buffers; i++) held_valid_q[i] <= 3'(i) >= pool_count;
       expect_valid_q <= '0;
       for (int i = 0; i < Nodes; i++) node_held_q[i] <= 3'(i) >= initial_count;
@@ -352,7 +368,7 @@ module fv_queue_mgr
         end else if (List && next_opcode == OP_ENQ_PTR) begin
           exec.op.cmd.operand0 <= node_addr(held_pick);
         end else begin
-          exec.op.cmd.operand0 <= value;
+          exec.op.cmd.operand0 <= value_in;
         end
         exec.line_valid <= 1'b1;
         exec.faulted <= faulted_q;
@@ -402,8 +418,8 @@ module fv_queue_mgr
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      pool_mem_q <= initial_buffers;
-      ring_mem_q <= initial_ring;
+      pool_mem_q <= buffers_in;
+      ring_mem_q <= ring_in;
       for (int i = 0; i < Nodes; i++) node_mem_q[i] <= node_addr(2'(i + 1));
       write_owed_q <= 1'b0;
       rsp_valid_q <= 1'b0;
@@ -553,9 +569,9 @@ module fv_queue_mgr
   always_comb begin
     distinct_buffers = 1'b1;
     for (int i = 0; i < Buffers; i++) begin
-      if (initial_buffers[i][63:MemAddrWidth] != '0) distinct_buffers = 1'b0;
+      if (buffers_in[i][63:MemAddrWidth] != '0) distinct_buffers = 1'b0;
       for (int j = i + 1; j < Buffers; j++) begin
-        if (initial_buffers[i] == initial_buffers[j]) distinct_buffers = 1'b0;
+        if (buffers_in[i] == buffers_in[j]) distinct_buffers = 1'b0;
       end
     end
   end
@@ -733,5 +749,31 @@ module fv_queue_mgr
       check && done_valid && done.complete && watch.open != '0);
   DoomedDecision_C: cover property (@(posedge clk_i)
       rst_ni && done_valid && done.complete && !done.track && entry_doomed_q[done.entry]);
+
+  // A dequeue that returns the element of an enqueue whose completion went to the tracker
+  logic tracked_valid_q;
+  logic [63:0] tracked_value_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tracked_valid_q <= 1'b0;
+    end else if (track_take && !take_dep.no_write && !tracked_valid_q
+                 && opcode_q[done.entry] == OP_ENQ_PTR) begin
+      tracked_valid_q <= 1'b1;
+      tracked_value_q <= exec.op.cmd.operand0;
+    end
+  end
+
+  TrackedDequeue_C: cover property (@(posedge clk_i)
+      check && started_empty_q && tracked_valid_q && done_valid && done.complete
+      && opcode_q[done.entry] == OP_DEQ_PTR && done.status == ST_OK
+      && done.result0 == tracked_value_q);
+
+  // A write that keeps its token for want of room, and a completion without a write that waits in
+  // the tracker behind open writes
+  TokenKept_C: cover property (@(posedge clk_i)
+      check && done_valid && done.complete && !done.track && opcode_q[done.entry] == OP_ENQ_PTR
+      && done.status == ST_OK);
+  CompletionWaits_C: cover property (@(posedge clk_i) check && track_take && take_dep.no_write);
 
 endmodule
