@@ -26,14 +26,9 @@ module fv_queue_mgr
   parameter bit List = 1'b0,
 `endif
 `ifdef FV_TRACK
-  parameter bit Track = 1'b1,
+  parameter bit Track = 1'b1
 `else
-  parameter bit Track = 1'b0,
-`endif
-`ifdef FV_VALUE_BITS
-  parameter int unsigned ValueBits = `FV_VALUE_BITS
-`else
-  parameter int unsigned ValueBits = 64
+  parameter bit Track = 1'b0
 `endif
 ) (
   input logic                      clk_i,
@@ -57,17 +52,6 @@ module fv_queue_mgr
   localparam logic [35:0] NodeOffset = 36'h300;
   localparam int unsigned Nodes = 4;
   localparam int unsigned ListCapacity = 3;
-
-  // Values and buffers keep only their low ValueBits bits, to shorten the solver's steps
-  logic [63:0] value_in;
-  logic [Buffers-1:0][63:0] buffers_in;
-  logic [Slots-1:0][63:0] ring_in;
-
-  assign value_in = 64'(value[ValueBits-1:0]);
-  always_comb begin
-    for (int i = 0; i < Buffers; i++) buffers_in[i] = 64'(initial_buffers[i][ValueBits-1:0]);
-    for (int i = 0; i < Slots; i++) ring_in[i] = 64'(initial_ring[i][ValueBits-1:0]);
-  end
 
   // The proof resets for one cycle only, to keep its bound short. The simulation resets for three,
   // because its X checks sample the edge at which reset ends.
@@ -275,11 +259,11 @@ module fv_queue_mgr
       line_q <= initial_line(start_index, initial_count, pool_count);
       fifo_count_q <= initial_count;
       for (int i = 0; i < Slots; i++) begin
-        fifo_q[i] <= List ? node_addr(2'(i)) : ring_in[2'(start_index) + 2'(i)];
+        fifo_q[i] <= List ? node_addr(2'(i)) : initial_ring[2'(start_index) + 2'(i)];
       end
-      stack_q <= buffers_in;
+      stack_q <= initial_buffers;
       stack_count_q <= pool_count;
-      held_q <= buffers_in;
+      held_q <= initial_buffers;
       for (int i = 0; i < Buffers; i++) held_valid_q[i] <= 3'(i) >= pool_count;
       expect_valid_q <= '0;
       for (int i = 0; i < Nodes; i++) node_held_q[i] <= 3'(i) >= initial_count;
@@ -368,7 +352,7 @@ module fv_queue_mgr
         end else if (List && next_opcode == OP_ENQ_PTR) begin
           exec.op.cmd.operand0 <= node_addr(held_pick);
         end else begin
-          exec.op.cmd.operand0 <= value_in;
+          exec.op.cmd.operand0 <= value;
         end
         exec.line_valid <= 1'b1;
         exec.faulted <= faulted_q;
@@ -418,8 +402,8 @@ module fv_queue_mgr
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      pool_mem_q <= buffers_in;
-      ring_mem_q <= ring_in;
+      pool_mem_q <= initial_buffers;
+      ring_mem_q <= initial_ring;
       for (int i = 0; i < Nodes; i++) node_mem_q[i] <= node_addr(2'(i + 1));
       write_owed_q <= 1'b0;
       rsp_valid_q <= 1'b0;
@@ -480,8 +464,9 @@ module fv_queue_mgr
   // and the operation that held the token at the mark has given it up. Room and the mark follow
   // the tracker exactly, because free choices there made the bound too slow for make formal.
   // Without Track the tracker never has room, so no completion is handed over and every write
-  // keeps its token until it is answered. The ring proof runs so, because with the tracker each
-  // cycle of its bound took more than twice as long as the one before.
+  // keeps its token until it is answered. One ring proof runs so, to 23 cycles, and a second one
+  // runs with Track to 17, because with the tracker each cycle of the bound takes about twice as
+  // long as the one before.
   localparam int unsigned RoomMargin = 2;
   logic [TrackEntries-1:0] slot_busy_q, slot_answered_q, slot_error_q;
   logic [TrackEntries-1:0] free_vec;
@@ -569,9 +554,9 @@ module fv_queue_mgr
   always_comb begin
     distinct_buffers = 1'b1;
     for (int i = 0; i < Buffers; i++) begin
-      if (buffers_in[i][63:MemAddrWidth] != '0) distinct_buffers = 1'b0;
+      if (initial_buffers[i][63:MemAddrWidth] != '0) distinct_buffers = 1'b0;
       for (int j = i + 1; j < Buffers; j++) begin
-        if (buffers_in[i] == buffers_in[j]) distinct_buffers = 1'b0;
+        if (initial_buffers[i] == initial_buffers[j]) distinct_buffers = 1'b0;
       end
     end
   end

@@ -9,15 +9,15 @@ module tb_fv_queue_mgr;
   always #5 clk_i = ~clk_i;
 
   logic [31:0] start_index;
-  logic [3:0][63:0] initial_buffers, narrow_buffers;
+  logic [3:0][63:0] initial_buffers;
   logic [2:0] initial_count, pool_count;
   logic [3:0][63:0] initial_ring;
-  logic [4:0] issue;
-  logic [4:0][1:0] choice;
-  logic [4:0][63:0] value;
-  logic [4:0][1:0] held_pick;
-  logic [4:0] mem_error;
-  logic [4:0] mem_wait;
+  logic [3:0] issue;
+  logic [3:0][1:0] choice;
+  logic [3:0][63:0] value;
+  logic [3:0][1:0] held_pick;
+  logic [3:0] mem_error;
+  logic [3:0] mem_wait;
 
   fv_queue_mgr #(
     .List(1'b0),
@@ -92,28 +92,8 @@ module tb_fv_queue_mgr;
     .mem_wait       (mem_wait[3])
   );
 
-  // The ring with values cut to 8 bits, as its tracker proof runs it
-  fv_queue_mgr #(
-    .List(1'b0),
-    .Track(1'b1),
-    .ValueBits(8)
-  ) u_ring_narrow (
-    .clk_i          (clk_i),
-    .start_index    (start_index),
-    .initial_buffers(narrow_buffers),
-    .initial_count  (initial_count),
-    .initial_ring   (initial_ring),
-    .pool_count     (pool_count),
-    .issue          (issue[4]),
-    .choice         (choice[4]),
-    .value          (value[4]),
-    .held_pick      (held_pick[4]),
-    .mem_error      (mem_error[4]),
-    .mem_wait       (mem_wait[4])
-  );
-
   // Operations seen by each harness, by opcode and status
-  int unsigned list_deq_ok = 0, list_full = 0, ring_deq_ok = 0, narrow_deq_ok = 0;
+  int unsigned list_deq_ok = 0, list_full = 0, ring_deq_ok = 0;
   int unsigned ring_err_done = 0, list_err_done = 0;
   int unsigned tracked = 0, behind_open = 0, doomed = 0;
 
@@ -121,13 +101,11 @@ module tb_fv_queue_mgr;
   // by a tracked write that failed
   always @(posedge clk_i) begin
     tracked += u_ring.track_take + u_list.track_take + u_ring_err.track_take
-        + u_list_err.track_take + u_ring_narrow.track_take;
+        + u_list_err.track_take;
     behind_open += (u_ring.dut.c_fire && u_ring.dut.snapshot.open != '0)
         + (u_list.dut.c_fire && u_list.dut.snapshot.open != '0);
     doomed += u_ring_err.done_valid && u_ring_err.done.complete && !u_ring_err.done.track
         && u_ring_err.entry_doomed_q[u_ring_err.done.entry];
-    doomed += u_ring_narrow.done_valid && u_ring_narrow.done.complete
-        && !u_ring_narrow.done.track && u_ring_narrow.entry_doomed_q[u_ring_narrow.done.entry];
   end
 
   always @(posedge clk_i) begin
@@ -145,11 +123,6 @@ module tb_fv_queue_mgr;
         && u_ring.done.status == ST_OK) begin
       ring_deq_ok++;
     end
-    if (u_ring_narrow.done_valid && u_ring_narrow.done.complete
-        && u_ring_narrow.opcode_q[u_ring_narrow.done.entry] == OP_DEQ_PTR
-        && u_ring_narrow.done.status == ST_OK) begin
-      narrow_deq_ok++;
-    end
   end
 
   // The harness resets on its first edges. A pulse ahead of the first edge resets the flops
@@ -159,24 +132,20 @@ module tb_fv_queue_mgr;
     force u_list.rst_ni = 1'b1;
     force u_ring_err.rst_ni = 1'b1;
     force u_list_err.rst_ni = 1'b1;
-    force u_ring_narrow.rst_ni = 1'b1;
     force u_ring.rsp_valid_q = 1'b0;
     force u_list.rsp_valid_q = 1'b0;
     force u_ring_err.rsp_valid_q = 1'b0;
     force u_list_err.rsp_valid_q = 1'b0;
-    force u_ring_narrow.rsp_valid_q = 1'b0;
     #2;
     release u_ring.rst_ni;
     release u_list.rst_ni;
     release u_ring_err.rst_ni;
     release u_list_err.rst_ni;
-    release u_ring_narrow.rst_ni;
     #5;
     release u_ring.rsp_valid_q;
     release u_list.rsp_valid_q;
     release u_ring_err.rsp_valid_q;
     release u_list_err.rsp_valid_q;
-    release u_ring_narrow.rsp_valid_q;
   end
 
   initial begin
@@ -186,7 +155,6 @@ module tb_fv_queue_mgr;
     pool_count = 3'd3;
     initial_ring = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     for (int i = 0; i < 4; i++) initial_buffers[i] = 64'h1000 + 64'(i) * 64'h800;
-    for (int i = 0; i < 4; i++) narrow_buffers[i] = 64'h40 + 64'(i) * 64'h20;
     issue = '0;
     choice = '0;
     value = '0;
@@ -195,7 +163,7 @@ module tb_fv_queue_mgr;
     mem_wait = '0;
     for (int c = 0; c < Cycles; c++) begin
       @(negedge clk_i);
-      for (int h = 0; h < 5; h++) begin
+      for (int h = 0; h < 4; h++) begin
         issue[h] = $urandom_range(0, 3) != 0;
         choice[h] = 2'($urandom_range(0, 3));
         value[h] = {$urandom, $urandom};
@@ -205,22 +173,20 @@ module tb_fv_queue_mgr;
       // The ring faults late in the run, and the list sees errors on its link reads, which leave
       // the list as it was
       mem_error[2] = c > Cycles / 2 && $urandom_range(0, 999) == 0;
-      mem_error[4] = c > Cycles / 2 && $urandom_range(0, 999) == 0;
       mem_error[3] = !u_list_err.write_owed_q && !u_list_err.mem_req.write
           && u_list_err.mem_req.addr[35:8] == 28'h3 && $urandom_range(0, 99) == 0;
 
-      for (int h = 0; h < 5; h++) mem_wait[h] = $urandom_range(0, 2) == 0;
+      for (int h = 0; h < 4; h++) mem_wait[h] = $urandom_range(0, 2) == 0;
     end
-    $display("ring dequeues %0d (%0d with 8-bit values), list dequeues %0d", ring_deq_ok,
-             narrow_deq_ok, list_deq_ok);
-    $display("list enqueues refused FULL %0d", list_full);
+    $display("ring dequeues %0d, list dequeues %0d, list enqueues refused FULL %0d", ring_deq_ok,
+             list_deq_ok, list_full);
     $display("errors seen: ring %0d, list %0d; faulted: ring %0d, list %0d", ring_err_done,
              list_err_done, u_ring_err.faulted_q, u_list_err.faulted_q);
     $display("tracked completions %0d, decisions behind an open write %0d, doomed completions %0d",
              tracked, behind_open, doomed);
-    if (ring_deq_ok == 0 || narrow_deq_ok == 0 || list_deq_ok == 0 || list_full == 0) begin
+    if (ring_deq_ok == 0 || list_deq_ok == 0 || list_full == 0) begin
       $error("the harnesses did not reach dequeues and a full list");
-    end else if (!u_ring_err.faulted_q || !u_ring_narrow.faulted_q || list_err_done == 0) begin
+    end else if (!u_ring_err.faulted_q || list_err_done == 0) begin
       $error("the error harnesses did not reach a fault and a failed list access");
     end else if (tracked == 0 || behind_open == 0) begin
       $error("the harnesses did not hand completions to the tracker or decide behind its writes");
