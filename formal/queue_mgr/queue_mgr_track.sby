@@ -1,4 +1,4 @@
-# Ring with the completion tracker, values cut to 8 bits so that the bound fits make formal
+# Ring with the completion tracker model
 [tasks]
 bmc
 
@@ -7,10 +7,10 @@ bmc: mode bmc
 bmc: depth 17
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc bitwuzla
 
 [script]
-read_slang -DALN_TINY -DFV_TRACK -DFV_VALUE_BITS=8 -DSYNTHESIS -DFORMAL -I. aln_pkg.sv aln_fifo.sv aln_ram_1r1w.sv aln_queue_pkg.sv aln_queue_rsp.sv aln_queue_decide.sv aln_queue_mgr_watch.sv aln_queue_mgr.sv fv_queue_mgr.sv --top fv_queue_mgr
+read_slang -DALN_TINY -DFV_TRACK -DSYNTHESIS -DFORMAL -I. aln_pkg.sv aln_fifo.sv aln_ram_1r1w.sv aln_queue_pkg.sv aln_queue_rsp.sv aln_queue_decide.sv aln_queue_mgr_watch.sv aln_queue_mgr.sv fv_queue_mgr.sv --top fv_queue_mgr
 prep -top fv_queue_mgr
 async2sync
 dffunmap
