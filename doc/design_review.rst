@@ -1058,9 +1058,11 @@ make each case, and the row says where no test makes it.
      - high
      - Same as O1 without the wake. Both reads overlap the failing write, so they are issued after
        it has answered and find their entries doomed.
-     - ``top_fault_order``, ``top_fault_order_small``. The proof ``queue_mgr/queue_mgr_list``
-       checks the rule on a list and its pool for operations that complete in the queue manager
-       (``DoomedCompletes_A``, one handle, 20 cycles, no cover of how deep such a case lies).
+     - ``top_fault_order``, ``top_fault_order_small``. The proofs ``queue_mgr/queue_mgr_list``
+       (a list and its pool, 20 cycles) and ``queue_mgr/queue_mgr_track`` (a 4-slot ring and its
+       pool, 17 cycles) check the rule for operations that complete in the queue manager
+       (``DoomedCompletes_A``, one handle). On the ring the first doomed completion lies at cycle
+       16 (cover ``DoomedDecision_C``), and on the list its depth was not measured.
    * - O5
      - The previous decision was a tracked write of the same handle, and its take into the
        tracker happens in the cycle of the next decision, so the watch does not show it yet.

@@ -146,21 +146,24 @@ Weaknesses
   a doomed ENQ's first phase still moves its payload. After a failing read, operations that took
   the token before the descriptor cache marked the fault complete as decided. The tracker's ready
   FIFO waits at its head while the head waits for earlier writes of its handle, which was not
-  measured under random memory latency. The queue manager's proofs have one handle. The list
-  proof runs with a model of the tracker, so decisions are taken behind open tracked writes of the
-  handle and an operation dispatched behind one that fails must complete MEM_ERROR. The model
-  frees an answered slot in the next cycle, marks a fault exactly 3 cycles after the failed write
-  and lets a tracked write's data beat wait at most 3 cycles, so a slot held longer by a slow pick
-  or a later mark is not proved. These and every memory wait were free in a first version, whose
-  solver took 124 seconds to reach 15 of the list's 20 cycles, where it was stopped. The proofs
-  do not follow a result out of the tracker, so the status of a completion handed over is left to
-  the unit bench (``queue_mgr_mem_error``). Once a tracked write has failed, the shadow checks
-  stop for the rest of the run, as they do for a faulted handle. The ring proof still gives the
-  tracker no room, so it sees every write keep its token, no completion wait in the tracker and no
-  open write in the watch. With the tracker model, run as ``make formal`` runs it, its solver took
-  115 seconds to reach 17 of its 23 cycles, and each cycle took more than twice as long as the one
-  before, so it would not end within the proof time-out of ``make formal``. Open writes on a ring
-  are checked in simulation only (``queue_mgr_fv`` and the unit and top-level tests).
+  measured under random memory latency. The queue manager's proofs have one handle. The list proof
+  and the tracker ring proof (``queue_mgr/queue_mgr_track``) run with a model of the tracker, so
+  decisions are taken behind open tracked writes of the handle and an operation dispatched behind
+  one that fails must complete MEM_ERROR. The model frees an answered slot in the next cycle, marks
+  a fault exactly 3 cycles after the failed write and lets a tracked write's data beat wait at most
+  3 cycles, so a slot held longer by a slow pick or a later mark is not proved. These and every
+  memory wait were free in a first version, whose solver took 124 seconds to reach 15 of the list's
+  20 cycles, where it was stopped. The proofs do not follow a result out of the tracker, so the
+  status of a completion handed over is left to the unit bench (``queue_mgr_mem_error``). Once a
+  tracked write has failed, the shadow checks stop for the rest of the run, as they do for a faulted
+  handle. The first ring proof (``queue_mgr/queue_mgr``) gives the tracker no room, so it sees every
+  write keep its token. The tracker ring proof is bounded to 17 cycles, where the first runs to 23,
+  because each cycle of its bound takes about twice as long as the one before. Two cases are not
+  reached within its bound: a write that keeps its token for want of room (cover ``TokenKept_C``)
+  and a completion without a write that waits in the tracker behind open writes
+  (``CompletionWaits_C``). Neither is reached within 22 cycles, so neither is proved with the
+  tracker model. Open writes on a ring beyond 17 cycles are checked in simulation only
+  (``queue_mgr_fv`` and the unit and top-level tests).
 - A refused park behind a failing write (row O7) is tested at the top level without a wait budget,
   with a wait bound that is full, with a waiter that runs out of its budget
   (``top_fault_refused_wait``), and refused by the home's limit, a domain quota and a hold, and
@@ -280,14 +283,20 @@ Weaknesses
 - Only the admission table and quota proof is unbounded. It takes the weighted parts of the table
   as a free input that may change in every cycle, which covers whatever the share unit computes,
   and it models the per-domain take limit in full. Every other proof stays bounded, each at the
-  depth below. On two cores ``make formal`` took 1,424 seconds, above its budget of 15 minutes, for
-  1,281 processor seconds in all, of which the ring proof took 575. With the two cores to itself
-  it would take about 12 minutes by those figures, with the ring proof on one core and the rest
-  (706 processor seconds) on the other. Since then the grant gap proof has grown from 7 to 60
-  processor seconds (``make formal``'s runner on that proof alone), and ``make formal`` as a whole
-  has not been timed again. With the tracker model in the list proof, the list proof took 357
-  processor seconds and the ring proof 497 (``make formal``'s runner on each proof alone, the two
-  at once on a shared machine).
+  depth below. ``make formal`` on this tree passed all 10 proofs with ``JOBS=6`` in 2,180 seconds
+  and 1,726 processor seconds, pinned to six of the machine's eight cores while other jobs kept its
+  load between 30 and 55. The ring proof took 613 processor seconds, the list proof 467, the
+  admission proof 181, the tracker ring proof 88 and the other six 369 together (``make formal``'s
+  runner, ``build/formal/*.time``). Under that load each proof got a third of a core or less, so the
+  wall times say little about a machine of its own. A first run with ``JOBS=2`` was stopped after 15
+  minutes, when the ring proof had checked 21 of its 23 cycles. Packed longest first on two free
+  cores, the processor times of the ``JOBS=6`` run would end after about 864 seconds (14.4 minutes),
+  with the ring proof and three short ones on one core, and the list proof, the admission proof and
+  four short ones on the other. That is just within the budget of 15 minutes, and the figures of a
+  loaded machine are likely high, since the list proof took 357 processor seconds alone on the same
+  machine before. The ring proof dominates. On smtbmc with bitwuzla it passed its 23 cycles in 423
+  processor seconds, run by hand on the loaded machine, against 613 for abc bmc3 in the run above
+  and 497 in an earlier run alone, so the engine was not changed on that evidence alone.
 
   We tried twice to close each bounded proof of ordering, the grant gap, the list queue and the
   graph walk without a bound, and none closed. The runs shared the machine with other jobs (a load
@@ -349,21 +358,38 @@ Weaknesses
     (``aln_order_table_props``) and the table's own assertions in simulation.
   * The mesh adapter's credits to 24 cycles. Every credit of a class comes back by 19 cycles (the
     cover ``all_full``), and the 16 credits of one class are spent and returned within the bound.
-  * The ring and pool proof to 23 cycles and the list proof to 20. The harness resets for one
-    cycle, and the ring, the list and the pool start with any fill, so every fill level is there
-    from reset. The longest sequence that the checks need is an enqueue followed by the dequeue of
-    the same element, because an enqueue keeps the token until its slot write is answered. The
-    cover ``EnqueueDequeue_C`` first completes such a dequeue at cycle 22 on a ring (cycle 0 is
-    the reset cycle) and at cycle 11 on a list that starts empty, so each proof runs past it. The
-    list bound may still be too short, because the cover ``LinkedDequeue_C`` (a list enqueue that
-    writes the old tail's link, then the dequeue of its node) was not reached within 26
-    cycles, and the search was stopped there after 19 minutes. At 20 cycles the list proof already
-    takes 357 processor seconds, so no longer bound fits in ``make formal``. The covers are in
+  * The ring and pool proof to 23 cycles and the list proof to 20. The harness resets for one cycle,
+    and the ring, the list and the pool start with any fill, so every fill level is there from
+    reset. The longest sequence that the checks need is an enqueue followed by the dequeue of the
+    same element, because an enqueue keeps the token until its slot write is answered. The cover
+    ``EnqueueDequeue_C`` first completes such a dequeue at cycle 22 on a ring (cycle 0 is the reset
+    cycle) and at cycle 11 on a list that starts empty, so each proof runs past it. The list bound
+    may still be too short, because the cover ``LinkedDequeue_C`` (a list enqueue that writes the
+    old tail's link, then the dequeue of its node) was not reached within 26 cycles, and the search
+    was stopped there after 19 minutes. At 20 cycles the list proof already takes 357 processor
+    seconds, so no longer bound fits in ``make formal``. The covers are in
     ``formal/queue_mgr/measure`` and are run by hand (``sby -f``), not by ``make formal``, because
-    each takes several minutes. The covers were measured while both proofs gave the tracker no
-    room, so every enqueue kept its token until its write was answered. In the list proof an
-    enqueue can now hand its completion over at its decision. The covers were not run again, and
-    no cover measures how deep a decision behind an open write or a doomed completion lies.
+    each takes several minutes. The covers were measured while both proofs gave the tracker no room,
+    so every enqueue kept its token until its write was answered. In the list proof an enqueue can
+    now hand its completion over at its decision. The list covers were not run again, and on a list
+    no cover measures how deep a decision behind an open write or a doomed completion lies. The next
+    item gives these depths on a ring.
+  * The ring and pool proof with the tracker model to 17 cycles. With room in the tracker an enqueue
+    hands its completion over at its decision and gives up the token, so a dequeue of its element no
+    longer waits for the slot write to be answered. On a ring that starts empty, the first dequeue
+    that returns the element of an enqueue whose completion went to the tracker (cover
+    ``TrackedDequeue_C``) completes at cycle 16, as does the first enqueue and dequeue of one
+    element (``EnqueueDequeue_C``) and the first operation that an earlier tracked write dooms
+    (``DoomedDecision_C``). The first decision behind an open write (``OpenWriteDecision_C``)
+    completes at cycle 11. The bound of 17 cycles (0 to 16) holds each of these sequences with no
+    cycle to spare, so the same sequences stretched by a wait, such as a data beat held back, are
+    not proved. The proof runs on smtbmc with bitwuzla, which took 78 processor seconds for 17
+    cycles (``make formal``'s runner on this proof alone) and 88 within ``make formal``. abc bmc3
+    took as long (76 seconds) only on a version of the harness that cut its values to 8 bits, which
+    was not kept, and about twice as long per cycle with full 64-bit values. A ring of 2 slots was
+    no faster than one of 4 (runs by hand). The first cycle of each cover was found with
+    ``formal/queue_mgr/measure/cover_depth.sh``, run by hand, which turns the cover into an
+    assertion of its negation and searches for it with abc bmc3.
   * The graph walk's visited table to 32 cycles, which does not reach a spilled key. With the Tiny
     build and a memory that answers at once, a key sent as soon as the table sweep after reset
     ends is recorded at cycle 27, and a second lookup of it finds it on chip at cycle 31 (measured
