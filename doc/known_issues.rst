@@ -283,20 +283,23 @@ Weaknesses
 - Only the admission table and quota proof is unbounded. It takes the weighted parts of the table
   as a free input that may change in every cycle, which covers whatever the share unit computes,
   and it models the per-domain take limit in full. Every other proof stays bounded, each at the
-  depth below. ``make formal`` on this tree passed all 10 proofs with ``JOBS=6`` in 2,180 seconds
-  and 1,726 processor seconds, pinned to six of the machine's eight cores while other jobs kept its
-  load between 30 and 55. The ring proof took 613 processor seconds, the list proof 467, the
-  admission proof 181, the tracker ring proof 88 and the other six 369 together (``make formal``'s
-  runner, ``build/formal/*.time``). Under that load each proof got a third of a core or less, so the
-  wall times say little about a machine of its own. A first run with ``JOBS=2`` was stopped after 15
-  minutes, when the ring proof had checked 21 of its 23 cycles. Packed longest first on two free
-  cores, the processor times of the ``JOBS=6`` run would end after about 864 seconds (14.4 minutes),
-  with the ring proof and three short ones on one core, and the list proof, the admission proof and
-  four short ones on the other. That is just within the budget of 15 minutes, and the figures of a
-  loaded machine are likely high, since the list proof took 357 processor seconds alone on the same
-  machine before. The ring proof dominates. On smtbmc with bitwuzla it passed its 23 cycles in 423
-  processor seconds, run by hand on the loaded machine, against 613 for abc bmc3 in the run above
-  and 497 in an earlier run alone, so the engine was not changed on that evidence alone.
+  depth below. ``make formal`` on this tree passed all 10 proofs twice, pinned to six of the
+  machine's eight cores while other jobs loaded it. With ``JOBS=6`` (a load of 30 to 55) it took
+  2,180 seconds and 1,726 processor seconds, and with ``JOBS=2`` (a load of 16 to 25) 1,653 seconds
+  (27.6 minutes) and 1,886 processor seconds, above the budget of 15 minutes. A first ``JOBS=2`` run
+  at the higher load was stopped after 15 minutes. The ring proof took 613 and 593 processor seconds
+  in the two runs, the list proof 467 and 483, the admission proof 181 and 302, the tracker ring
+  proof 88 and 102, and the other six 369 and 396 together (``make formal``'s runner,
+  ``build/formal/*.time``). Under that load each proof got a third to two thirds of a core, so the
+  wall times say little about a machine of its own. Packed longest first on two free cores, the
+  processor times of the two runs would end after about 864 and 947 seconds (14.4 and 15.8 minutes),
+  with the ring proof and a few short ones on one core and the list proof, the admission proof and
+  the rest on the other. That is about the budget of 15 minutes, and the processor times of a loaded
+  machine are likely high, since the list proof took 357 processor seconds alone on the same machine
+  before. The ring proof dominates. On smtbmc with bitwuzla it passed its 23 cycles in 423 processor
+  seconds in each of two runs on the loaded machine, one by hand and one through ``make formal``'s
+  runner on that proof alone, against 593 and 613 for abc bmc3 in the runs above and 497 in an
+  earlier run alone. The two engines were never timed side by side, so the engine was not changed.
 
   We tried twice to close each bounded proof of ordering, the grant gap, the list queue and the
   graph walk without a bound, and none closed. The runs shared the machine with other jobs (a load

@@ -619,8 +619,8 @@ its depth in cycles from reset, and Known issues gives the reason for each depth
 ends undecided or runs out of time fails the target. The covers in ``formal/*/measure`` find the
 first cycle of the longest sequences that a bound must reach, and one run there takes the gap
 proof with room as a free input. They take many minutes, so they are run by hand (``sby -f``) and
-not by ``make formal``. On this tree ``make formal`` passed every proof below in 1,726 processor
-seconds, and Known issues gives the share of each proof.
+not by ``make formal``. On this tree ``make formal`` passed every proof below in 1,726 and 1,886
+processor seconds (``JOBS=6`` and ``JOBS=2``), and Known issues gives the share of each proof.
 
 Every proved property also runs in ``make test`` as a concurrent assertion. It is either in the
 RTL, in a checker that the unit bench binds into the unit (``dv/unit/<unit>/*_props.sv``), or in
