@@ -464,8 +464,9 @@ module fv_queue_mgr
   // and the operation that held the token at the mark has given it up. Room and the mark follow
   // the tracker exactly, because free choices there made the bound too slow for make formal.
   // Without Track the tracker never has room, so no completion is handed over and every write
-  // keeps its token until it is answered. The ring proof runs so, because with the tracker each
-  // cycle of its bound took more than twice as long as the one before.
+  // keeps its token until it is answered. One ring proof runs so, to 23 cycles, and a second one
+  // runs with Track to 17, because with the tracker each cycle of the bound takes about twice as
+  // long as the one before.
   localparam int unsigned RoomMargin = 2;
   logic [TrackEntries-1:0] slot_busy_q, slot_answered_q, slot_error_q;
   logic [TrackEntries-1:0] free_vec;
@@ -733,5 +734,31 @@ module fv_queue_mgr
       check && done_valid && done.complete && watch.open != '0);
   DoomedDecision_C: cover property (@(posedge clk_i)
       rst_ni && done_valid && done.complete && !done.track && entry_doomed_q[done.entry]);
+
+  // A dequeue that returns the element of an enqueue whose completion went to the tracker
+  logic tracked_valid_q;
+  logic [63:0] tracked_value_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tracked_valid_q <= 1'b0;
+    end else if (track_take && !take_dep.no_write && !tracked_valid_q
+                 && opcode_q[done.entry] == OP_ENQ_PTR) begin
+      tracked_valid_q <= 1'b1;
+      tracked_value_q <= exec.op.cmd.operand0;
+    end
+  end
+
+  TrackedDequeue_C: cover property (@(posedge clk_i)
+      check && started_empty_q && tracked_valid_q && done_valid && done.complete
+      && opcode_q[done.entry] == OP_DEQ_PTR && done.status == ST_OK
+      && done.result0 == tracked_value_q);
+
+  // A write that keeps its token for want of room, and a completion without a write that waits in
+  // the tracker behind open writes
+  TokenKept_C: cover property (@(posedge clk_i)
+      check && done_valid && done.complete && !done.track && opcode_q[done.entry] == OP_ENQ_PTR
+      && done.status == ST_OK);
+  CompletionWaits_C: cover property (@(posedge clk_i) check && track_take && take_dep.no_write);
 
 endmodule
