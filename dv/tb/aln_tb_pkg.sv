@@ -414,6 +414,17 @@ package aln_tb_pkg;
       end
     endfunction
 
+    // Known bytes of a destination against memory
+    function bit destination_matches(aln_gaddr_t destination, int bytes);
+      for (int i = 0; i < bytes; i++) begin
+        if (no_compare.exists(destination + aln_gaddr_t'(i))) continue;
+        if (rd8(destination + aln_gaddr_t'(i)) != mem_byte(destination + aln_gaddr_t'(i))) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
     // A failing payload ENQ may have written any part of its payload into the buffer it
     // popped. The random test also masks the buffer that the engine names in result 0, once
     // the round is over, because the search must stay cheap.
@@ -1380,6 +1391,11 @@ package aln_tb_pkg;
     // The rule that every operation decided behind a failing structure write completes
     // MEM_ERROR, EMPTY and FULL and second phases included
     bit write_fault_strict;
+    // Set by tests that write each DEQ destination once. The search then drops an order in which
+    // an OK DEQ leaves its destination unlike memory, because a DEQ that fails on its destination
+    // does not name its element, and two elements that passed through one buffer can then be
+    // given to either DEQ with the same results.
+    bit check_destinations;
 
     function new(aln_ref_model ref_model);
       model = ref_model;
@@ -1753,17 +1769,25 @@ package aln_tb_pkg;
         hash = mix(hash, 64'(frame.second_queue[i]));
         hash = mix(hash, 64'(cmds[frame.second_queue[i]].model_buffer));
         hash = mix(hash, 64'(cmds[frame.second_queue[i]].model_bytes));
+        if (check_destinations) begin
+          hash = mix(hash, model.rd64(cmds[frame.second_queue[i]].model_buffer));
+          hash = mix(hash, model.rd64(cmds[frame.second_queue[i]].model_buffer + 8));
+        end
       end
       hash = mix(hash, 64'h7);
       foreach (frame.parked[i]) hash = mix(hash, 64'(frame.parked[i]));
       hash = mix(hash, 64'hb);
 
-      // Memory behind the line
+      // Memory behind the line. Where destinations are checked, the first payload word of each
+      // buffer counts too, since two elements in one buffer leave equal slots.
       ring = aln_ring_desc_t'(line);
       model.pool_fields(line, base, top, capacity, ok);
       if (model.ring_walk_ok(ring)) begin
         for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
           hash = mix(hash, model.rd64(model.slot_addr(ring, i)));
+          if (check_destinations && ring.flags[RingFlagPayload]) begin
+            hash = mix(hash, model.rd64(aln_gaddr_t'(model.rd64(model.slot_addr(ring, i)))));
+          end
         end
       end
       // Stale slots count as well where the end of the search compares them with memory
@@ -1781,6 +1805,7 @@ package aln_tb_pkg;
         node = line[111:64];
         for (int i = 0; i < int'(line[224+:32]) && i < 64; i++) begin
           hash = mix(hash, model.rd64(node));
+          if (check_destinations) hash = mix(hash, model.rd64(node + 8));
           node = model.rd64(node);
         end
       end else if (!model.ring_ok(ring) && !(ok && capacity != 0)) begin
@@ -2040,6 +2065,11 @@ package aln_tb_pkg;
             return null;
           end
           if (!results_match(rec, status, result0, result1, check_results)) begin
+            model.undo_to(mark);
+            return null;
+          end
+          if (check_destinations && rec.opcode == OP_DEQ && status == ST_OK
+              && !model.destination_matches(rec.operand0[47:0], rec.model_bytes)) begin
             model.undo_to(mark);
             return null;
           end

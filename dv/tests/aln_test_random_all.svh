@@ -1374,6 +1374,7 @@
     void'($value$plusargs("ops=%d", operations));
     ra_lists = $test$plusargs("lists");
     model.open_faulted_pools = 1'b1;
+    board.check_destinations = 1'b1;
     $display("random_all: seed %0d, %0d rounds of %0d operations per core", g_seed, rounds,
              operations);
     void'($value$plusargs("stall_cycles=%d", ra_stall_cycles));
@@ -1453,6 +1454,7 @@
     g_bresp_percent = 100;
     g_valid_delay_max = 0;
     g_mem_max_latency = 40;
+    board.check_destinations = 1'b0;
   endtask
 
   // Outcomes on a faulted handle and of commands that no core may send, one case each
