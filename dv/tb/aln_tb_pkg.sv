@@ -2111,7 +2111,10 @@ package aln_tb_pkg;
         // as decided, or MEM_ERROR with its changes kept when it met the failing write. Behind a
         // failing write, only completions without a memory access may still be OK here, because
         // the search cannot tell a read answered before that write from one answered after it.
+        // Behind a failing read, a command that ended TIMEOUT or CANCELLED may have parked, since
+        // nothing on the faulted handle wakes it.
         MV_FIRST_DECIDED: begin
+          bit park;
           if (top.fault_by_write && !(rec.status inside {ST_MEM_ERROR, ST_EMPTY, ST_FULL})) begin
             return null;
           end
@@ -2120,9 +2123,15 @@ package aln_tb_pkg;
             if (source_cmds[s].size() > next.next_index[s]
                 && source_cmds[s][next.next_index[s]] == index) next.next_index[s]++;
           end
+          park = !top.fault_by_write && rec.status inside {ST_TIMEOUT, ST_CANCELLED};
           model.decide_unfaulted = 1'b1;
-          outcome = model.first_phase(rec, 1'b0, 1'b0, status, result0, result1, check_results);
+          outcome = model.first_phase(rec, park, 1'b0, status, result0, result1, check_results);
           model.decide_unfaulted = 1'b0;
+          if (outcome == OUT_PARK && park) begin
+            next.parked.push_back(index);
+            build_moves(next, cmds, source_cmds, prior);
+            return next;
+          end
           if (outcome != OUT_COMPLETE) begin
             model.undo_to(mark);
             return null;
