@@ -77,12 +77,18 @@ Failing tests
 Weaknesses
 ----------
 
-- ``top_random_all_s6_small`` failed in Verilator (``make coverage`` settings) on a tree before the
-  scoreboard took every ring slot from memory between rounds: round 1 found no order for the
-  pointer ring of tile 2 after a DEQ_PTR completed MEM_ERROR. It passes in the simulator on this
-  tree, and the Verilator run was not repeated, because the random tests are not part of
-  ``make coverage``. ``top_random_all_s2`` failed on row O7 on a tree before refused parks were held
-  behind their writes, and passes on this tree.
+- ``top_random_all_s6_small`` failed in Verilator twice on this tree, both times on a fault of the
+  scoreboard (``doc/testplan.rst``, Tests). In round 0 the search gave a 4-byte DEQ the other one of
+  two elements that had passed through the same payload buffer, which the results allowed, and the
+  memory compare failed. The search of the random test now checks every OK DEQ's destination
+  against memory. The run then failed in round 1 on tile 2's pointer ring (handle
+  0x002010000700): a DEQ_PTR of tile 2 (launched at cycle 6,886) took the ring's only element and
+  completed MEM_ERROR on its slot read, and a DEQ_PTR of tile 1 with a wait budget (launched at
+  6,901) parked before the fault was marked and completed TIMEOUT at 8,176. The specification
+  (``doc/interface.rst``, Errors) lets an operation decided before the mark complete as decided,
+  and the search had no move that parks such an operation. With that move added the test passes
+  in Verilator. ``top_random_all_s2`` failed on row O7 on a tree before refused parks were held
+  behind their writes, and passed in ``make test`` since.
 
 - The payload rate of the Large build has about 6% of room. ``make test TESTS=perf_payload``
   gives 0.8919, 0.8909 and 0.9139 of the link rate with the simulator's seeds 1, 2 and 3, against
@@ -119,14 +125,15 @@ Weaknesses
   machine of two cores, ``.ci/run`` takes longer than 100 minutes by estimate (about 12,000
   processor seconds for ``make test`` alone). A run pinned to two cores on a machine shared with
   other jobs did not get past ``make test``, so no measured two-core figure exists.
-- The random tests were run in Verilator with the settings of ``make coverage`` on a loaded
-  machine. All ten but ``top_random_lists_s2_small`` passed (630 to 1,620 s each), which failed
-  only its reach check (above). ``top_random_all_s3`` passed once a fault of the model was fixed
-  (a DEQ that failed on its destination), and ``top_random_all_s1`` passed in 1,339 s after a
-  first run had stopped at the 2,400-second limit. The Large seeds 5 and 6 have not run in
-  Verilator. On the tree with the random test's last round and the scoreboard's slot check, but
-  before ring slots were taken from memory between rounds, ``top_random_lists_s2_small`` passed
-  in Verilator in 955 s (its last round ran) and ``top_random_all_s6_small`` failed (above).
+- Of the 14 random tests, five of the Small build ran in Verilator on this tree, with the model and
+  run settings of ``make coverage`` (``doc/testplan.rst``, Random tests in Verilator). All five
+  pass, but only ``top_random_all_s6_small`` ran with both of the scoreboard's changes of this
+  round. Seeds 4 and 5 of the Small
+  build and every test of the Large build were not run in Verilator, because the Large model was
+  not built in time on a machine loaded far beyond its cores, where a top-level model took up to
+  half an hour to build. Seeds 5 and 6 of the Large build have therefore still never run in
+  Verilator, and seeds 1 to 4 and ``top_random_lists_s1`` last ran there on an earlier tree (630
+  to 1,620 s each).
 - The random test's last round runs only where the draws left a class without a sync or an async
   issue. It issues each such class alone from a random core, not beside other traffic, so it adds
   the missing way of issue but none of the overlap of the earlier rounds.

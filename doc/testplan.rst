@@ -410,6 +410,15 @@ A dequeue with a wait budget may take its first phase before the enqueue that la
 the scoreboard orders an enqueue before the dequeue that received its value only when the dequeue
 could not wait.
 
+A DEQ that fails on its destination does not name the element it took. When two elements pass
+through one buffer, the results then allow either DEQ to have taken either element, and only the
+bytes of the OK DEQ's destination tell which. The random test writes every DEQ destination once, so
+there the search also drops an order in which an OK DEQ leaves its destination unlike memory. For
+example, in ``top_random_all_s6_small`` in Verilator a parked 4-byte DEQ and a later 64-byte DEQ
+that failed on its destination both took buffer 0x2010004080 of tile 2's payload ring, one with a
+100-byte element and the other with a 64-byte one. Before this check the search gave the 4-byte DEQ
+the later element and the memory compare of round 0 failed.
+
 Operations decided behind a failing access before the handle showed as faulted keep their own
 changes, and results do not always tell which operations those were. When a ring becomes faulted
 during a check, its line is masked and its slots are compared exactly, so the search accepts an
@@ -418,6 +427,44 @@ example, an ENQ_PTR that completes MEM_ERROR behind a failing slot write may or 
 written its own slot, and memory decides which. Between the rounds of the random test, every slot
 of a ring that passed its compare is taken from memory, stale ones included, so that a ring that
 faults in a later round starts from what memory holds.
+
+An operation decided behind a failing read before the fault was marked may also have parked, when
+the read had taken the ring's last element, and nothing on the faulted handle wakes it again. The
+search therefore lets a command that completed TIMEOUT or CANCELLED park in that place. For
+example, in round 1 of ``top_random_all_s6_small`` in Verilator a DEQ_PTR with a wait budget on
+tile 2's pointer ring, launched 15 cycles after a DEQ_PTR whose slot read failed, parked and
+completed TIMEOUT. Behind a failing write every such operation completes MEM_ERROR instead.
+
+Random tests in Verilator
+-------------------------
+
+The random tests are left out of ``make coverage`` by default, but ``make coverage TESTS=a,b`` runs
+them, because a list of tests bypasses both the long-test filter and ``COV_SET``. Verilator draws
+other numbers from ``$urandom`` than the simulator, so each seed is a second random run. The runs
+below used the model that ``make coverage`` builds and its run step (``scripts/run_coverage.sh
+--run``, one test at a time, ``TEST_TIMEOUT=6000``), at most three at once on a machine that other
+jobs loaded far beyond its eight cores, so wall seconds run up to three times the processor seconds.
+The two changes are the scoreboard's destination check and its park behind a failing read (Tests,
+above). In Verilator ``top_random_all_s6_small`` failed in round 0 (512 s, 162 processor seconds)
+before both and in round 1 (233 s, 199 processor seconds) before the park move. The simulator's
+column gives the wall seconds of ``make test TESTS=... JOBS=1`` with both changes, or (1) with the
+destination check only.
+
+=============================  =========================================  =====================
+Test                           Verilator, wall (processor) seconds        Simulator
+=============================  =========================================  =====================
+top_random_all_s1_small        pass, 1,372 (480), before both changes     pass, 201
+top_random_all_s2_small        pass, 263 (243), before the park move      not run
+top_random_all_s3_small        pass, 607 (251), before both changes       pass, 107
+top_random_all_s4_small        not run                                    pass, 446 (1)
+top_random_all_s5_small        not run                                    pass, 235
+top_random_all_s6_small        pass, 358 (350)                            pass, 247 (1)
+top_random_lists_s2_small      pass, 801 (256), before both changes       pass, 372 (1)
+top_random_all_s3              not run (model not built)                  pass, 465 (1)
+top_random_all_s5              not run (model not built)                  pass, 512
+top_random_all_s1, s2, s4, s6  not run (model not built)                  not run
+top_random_lists_s1            not run (model not built)                  pass, 512 (1)
+=============================  =========================================  =====================
 
 Memory port unit tests
 ----------------------
