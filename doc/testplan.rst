@@ -454,15 +454,16 @@ destination check only.
 Test                           Verilator, wall (processor) seconds        Simulator
 =============================  =========================================  =====================
 top_random_all_s1_small        pass, 1,372 (480), before both changes     pass, 201
-top_random_all_s2_small        pass, 263 (243), before the park move      not run
+top_random_all_s2_small        pass, 263 (243), before the park move      pass, 129
 top_random_all_s3_small        pass, 607 (251), before both changes       pass, 107
 top_random_all_s4_small        not run                                    pass, 446 (1)
 top_random_all_s5_small        not run                                    pass, 235
 top_random_all_s6_small        pass, 358 (350)                            pass, 247 (1)
 top_random_lists_s2_small      pass, 801 (256), before both changes       pass, 372 (1)
 top_random_all_s3              not run (model not built)                  pass, 465 (1)
+top_random_all_s4              not run (model not built)                  pass, 444
 top_random_all_s5              not run (model not built)                  pass, 512
-top_random_all_s1, s2, s4, s6  not run (model not built)                  not run
+top_random_all_s1, s2, s6      not run (model not built)                  not run
 top_random_lists_s1            not run (model not built)                  pass, 512 (1)
 =============================  =========================================  =====================
 
