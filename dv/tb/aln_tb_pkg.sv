@@ -415,6 +415,17 @@ package aln_tb_pkg;
       end
     endfunction
 
+    // Known bytes of a destination against memory
+    function bit destination_matches(aln_gaddr_t destination, int bytes);
+      for (int i = 0; i < bytes; i++) begin
+        if (no_compare.exists(destination + aln_gaddr_t'(i))) continue;
+        if (rd8(destination + aln_gaddr_t'(i)) != mem_byte(destination + aln_gaddr_t'(i))) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
     // A failing payload ENQ may have written any part of its payload into the buffer it
     // popped. The random test also masks the buffer that the engine names in result 0, once
     // the round is over, because the search must stay cheap.
@@ -1381,6 +1392,11 @@ package aln_tb_pkg;
     // The rule that every operation decided behind a failing structure write completes
     // MEM_ERROR, EMPTY and FULL and second phases included
     bit write_fault_strict;
+    // Set by tests that write each DEQ destination once. The search then drops an order in which
+    // an OK DEQ leaves its destination unlike memory, because a DEQ that fails on its destination
+    // does not name its element, and two elements that passed through one buffer can then be
+    // given to either DEQ with the same results.
+    bit check_destinations;
 
     function new(aln_ref_model ref_model);
       model = ref_model;
@@ -1754,17 +1770,25 @@ package aln_tb_pkg;
         hash = mix(hash, 64'(frame.second_queue[i]));
         hash = mix(hash, 64'(cmds[frame.second_queue[i]].model_buffer));
         hash = mix(hash, 64'(cmds[frame.second_queue[i]].model_bytes));
+        if (check_destinations) begin
+          hash = mix(hash, model.rd64(cmds[frame.second_queue[i]].model_buffer));
+          hash = mix(hash, model.rd64(cmds[frame.second_queue[i]].model_buffer + 8));
+        end
       end
       hash = mix(hash, 64'h7);
       foreach (frame.parked[i]) hash = mix(hash, 64'(frame.parked[i]));
       hash = mix(hash, 64'hb);
 
-      // Memory behind the line
+      // Memory behind the line. Where destinations are checked, the first payload word of each
+      // buffer counts too, since two elements in one buffer leave equal slots.
       ring = aln_ring_desc_t'(line);
       model.pool_fields(line, base, top, capacity, ok);
       if (model.ring_walk_ok(ring)) begin
         for (logic [31:0] i = ring.head; i != ring.tail; i++) begin
           hash = mix(hash, model.rd64(model.slot_addr(ring, i)));
+          if (check_destinations && ring.flags[RingFlagPayload]) begin
+            hash = mix(hash, model.rd64(aln_gaddr_t'(model.rd64(model.slot_addr(ring, i)))));
+          end
         end
       end
       // Stale slots count as well where the end of the search compares them with memory
@@ -1782,6 +1806,7 @@ package aln_tb_pkg;
         node = line[111:64];
         for (int i = 0; i < int'(line[224+:32]) && i < 64; i++) begin
           hash = mix(hash, model.rd64(node));
+          if (check_destinations) hash = mix(hash, model.rd64(node + 8));
           node = model.rd64(node);
         end
       end else if (!model.ring_ok(ring) && !(ok && capacity != 0)) begin
@@ -2044,6 +2069,11 @@ package aln_tb_pkg;
             model.undo_to(mark);
             return null;
           end
+          if (check_destinations && rec.opcode == OP_DEQ && status == ST_OK
+              && !model.destination_matches(rec.operand0[47:0], rec.model_bytes)) begin
+            model.undo_to(mark);
+            return null;
+          end
           next.resolved[index] = 1'b1;
         end
         MV_WAKE: begin
@@ -2082,7 +2112,10 @@ package aln_tb_pkg;
         // as decided, or MEM_ERROR with its changes kept when it met the failing write. Behind a
         // failing write, only completions without a memory access may still be OK here, because
         // the search cannot tell a read answered before that write from one answered after it.
+        // Behind a failing read, a command that ended TIMEOUT or CANCELLED may have parked, since
+        // nothing on the faulted handle wakes it.
         MV_FIRST_DECIDED: begin
+          bit park;
           if (top.fault_by_write && !(rec.status inside {ST_MEM_ERROR, ST_EMPTY, ST_FULL})) begin
             return null;
           end
@@ -2091,9 +2124,15 @@ package aln_tb_pkg;
             if (source_cmds[s].size() > next.next_index[s]
                 && source_cmds[s][next.next_index[s]] == index) next.next_index[s]++;
           end
+          park = !top.fault_by_write && rec.status inside {ST_TIMEOUT, ST_CANCELLED};
           model.decide_unfaulted = 1'b1;
-          outcome = model.first_phase(rec, 1'b0, 1'b0, status, result0, result1, check_results);
+          outcome = model.first_phase(rec, park, 1'b0, status, result0, result1, check_results);
           model.decide_unfaulted = 1'b0;
+          if (outcome == OUT_PARK && park) begin
+            next.parked.push_back(index);
+            build_moves(next, cmds, source_cmds, prior);
+            return next;
+          end
           if (outcome != OUT_COMPLETE) begin
             model.undo_to(mark);
             return null;
