@@ -11,10 +11,10 @@ endif
 
 export PLATFORM = asap7
 # A part is a module laid out with the parameters of one of its instances, where the unit that
-# holds it does not fit whole. The launch FIFO is one of the eight of the core front end's write
-# side (a command of 294 bits at the Large size, one entry per slot of a core).
+# holds it does not fit whole. The launch FIFO is one of the eight of the core front end (a command
+# of 294 bits at the Large size, one entry per slot of a core, head in fixed flops).
 part_module_aln_core_fe_launch_fifo = aln_fifo
-part_params_aln_core_fe_launch_fifo = Width 294 Depth 9
+part_params_aln_core_fe_launch_fifo = Width 294 Depth 9 HeadFlop 1
 export DESIGN_NAME = $(or $(part_module_$(PNR_UNIT)),$(PNR_UNIT))
 export VERILOG_TOP_PARAMS = $(part_params_$(PNR_UNIT))
 export DESIGN_NICKNAME = $(PNR_UNIT)_$(PNR_BUILD)
