@@ -474,12 +474,18 @@ Weaknesses
   was missed. ``top_log_storm`` checks at least one record per
   failed ENQ, because the specification does not state how many records a failed payload packet
   makes.
-- ``make pnr`` lays out units one at a time (``syn/README.rst``). In its last runs 25 units or
-  parts passed (every net routed, no router DRC violation, no negative setup or hold slack at WC
-  and BC, the routed netlist proved equal to its RTL). The memory port's own
-  module (arbitration, address and write FIFOs, response buffers) was not laid out apart from its
-  three parts, and the ordering table, queue manager, payload mover and graph copy as wholes were
-  not laid out. Several units ran on the tree before the last RTL changes of this round.
+- ``make pnr`` lays out units one at a time (``syn/README.rst``). The mesh adapter fails layout on
+  this tree. Its final run missed setup at WC by 10.9 ps at 5 endpoints, on the path from the
+  command inputs to their ready outputs (``fe_cmd_i`` to ``fe_cmd_ready_o``), the input to output
+  path that it had missed by 29 ps before its utilization went to 40%. Hold (+5.0 ps), routing and
+  DRC passed, and its routed netlist was proved equal to its RTL. It had passed on the tree before
+  the mesh receive began to pass a DATA packet's first beat with its header. No further setting was
+  tried in the time left. Six other units passed their final runs. The cache maintenance unit, the
+  core front end's read and write sides, the launch FIFO part, the lookup and ``aln_fifo`` changed
+  after their last layout and were not laid out again. The notification unit meets hold by only 0.8 ps. The memory port's own module
+  (arbitration, address and write FIFOs, response buffers) was not laid out apart from its three
+  parts, and the ordering table, queue manager, payload mover and graph copy as wholes were not
+  laid out.
 - The mesh adapter's response buffer stores whole 257-bit flits, while a response at the Large size
   uses the low 185 bits, so one ``fakeregfile_64x64`` of each tile is written and never read.
   Synthesis for layout keeps it so that equivalence can pair every macro, and ``make synth`` drops

@@ -135,14 +135,18 @@ corrected (`doc/known_issues.rst`). This tree is not release 1.0, because the cl
 with the WC and BC corners, each at the Large size when it fits under 40,000 cells, else at the
 Small or the reduced (`ALN_TINY`) size, else by its parts, and proves each routed netlist equal to
 its RTL. The core front end's write side, the bulk sink and the memory port were split so that
-their parts fit. All 25 units or parts of `PNR_UNITS` passed in their last runs (every net
-routed, no router DRC violation, no negative setup or hold slack at WC and BC, the routed netlist
-proved equal to its RTL), the mesh adapter among them. Units changed after their last layout run
-were not laid out again. The sink's tracking part and the rest of the memory port's issue stage
-pass only at the reduced size, and the memory port's own arbitration and FIFOs were not laid out
-apart from its parts (`syn/README.rst`). `make gate` runs the synthesized Small netlist from
-unknown values through reset and one top-level test, and passed on an earlier tree of this round;
-it was not run on this tree.
+their parts fit. The checks are that every net is routed, the router reports no DRC violation,
+setup and hold slack are not negative at WC and BC, and the routed netlist is proved equal to its
+RTL. Seven units were laid out again at the end of the round, and six of them passed. The mesh
+adapter failed on this tree, 10.9 ps short of setup on its command ready path
+(`doc/known_issues.rst`), after it had passed on an earlier tree. Six units changed after their last
+layout and were not laid out again: the cache maintenance unit, the core front end's read and
+write sides, the launch FIFO part, the lookup and `aln_fifo`. The other units passed on earlier trees, and their own RTL has not changed since
+(`syn/README.rst` lists each run and its tree). The sink's tracking part and the rest of the memory
+port's issue stage pass only at the reduced size, and the memory port's own arbitration and FIFOs
+were not laid out apart from its parts. `make gate` runs the synthesized
+Small netlist from unknown values through reset and one top-level test, and both passed on this
+tree.
 
 Known issues, missed targets and weaknesses are listed in `doc/known_issues.rst`. The tools and
 their versions are in `tools/README.rst`.
