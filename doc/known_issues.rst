@@ -509,9 +509,9 @@ Weaknesses
   path that it had missed by 29 ps before its utilization went to 40%. Hold (+5.0 ps), routing and
   DRC passed, and its routed netlist was proved equal to its RTL. It had passed on the tree before
   the mesh receive began to pass a DATA packet's first beat with its header. No further setting was
-  tried in the time left. Six other units passed their final runs. The cache maintenance unit, the
-  core front end's read and write sides, the launch FIFO part, the lookup and ``aln_fifo`` changed
-  after their last layout and were not laid out again. The notification unit meets hold by only 0.8 ps. The memory port's own module
+  tried in the time left. Eight other units passed their final runs. The core front end's read and
+  write sides, the launch FIFO part and the lookup changed after their last layout and were not
+  laid out again. The notification unit meets hold by only 0.8 ps. The memory port's own module
   (arbitration, address and write FIFOs, response buffers) was not laid out apart from its three
   parts, and the ordering table, queue manager, payload mover and graph copy as wholes were not
   laid out.
