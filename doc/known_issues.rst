@@ -516,12 +516,17 @@ Weaknesses
   path that it had missed by 29 ps before its utilization went to 40%. Hold (+5.0 ps), routing and
   DRC passed, and its routed netlist was proved equal to its RTL. It had passed on the tree before
   the mesh receive began to pass a DATA packet's first beat with its header. No further setting was
-  tried in the time left. Eight other units passed their final runs. The core front end's read and
-  write sides, the launch FIFO part and the lookup changed after their last layout and were not
-  laid out again. The notification unit meets hold by only 0.8 ps. The memory port's own module
-  (arbitration, address and write FIFOs, response buffers) was not laid out apart from its three
-  parts, and the ordering table, queue manager, payload mover and graph copy as wholes were not
-  laid out.
+  tried in the time left. Eleven other units passed their final runs. The notification unit meets
+  hold by only 0.8 ps. The memory port's own module (arbitration, address and write FIFOs,
+  response buffers) was not laid out apart from its three parts, and the ordering table, queue
+  manager, payload mover and graph copy as wholes were not laid out.
+- The core front end's read side (``aln_core_fe_read``) fails layout on this tree. The router left
+  331 DRC violations on M4 and M5, two of them shorts, all along the pin edge of the third
+  ``fakeregfile_128x64`` macro of its result RAM, and a second run gave the same count. It met
+  setup and hold after global routing, and its routed netlist was proved equal to its RTL, but the
+  extraction refused the layout, so it has no final timing. It had routed clean in the previous
+  round, before its grant index came from the common one-hot encoder. No other setting was tried
+  (``syn/README.rst``).
 - The mesh adapter's response buffer stores whole 257-bit flits, while a response at the Large size
   uses the low 185 bits, so one ``fakeregfile_64x64`` of each tile is written and never read.
   Synthesis for layout keeps it so that equivalence can pair every macro, and ``make synth`` drops
@@ -530,7 +535,7 @@ Weaknesses
 - The rest of the memory port's issue stage has 55,591 cells at the Large size, because every
   access slot keeps a hazard bit for each of the 32 read IDs and 32 write entries, and the sink's
   tracking part has 42,444 at the Small size. Both are laid out only at the reduced size.
-- The core front end's write side has 17,116 pins for 18,329 cells, so its layout needs a
+- The core front end's write side has 17,116 pins for 18,322 cells, so its layout needs a
   utilization of 15%, and its registers drive the staging outputs directly, which needs the second
   hold repair.
 - The miss registers of the descriptor cache need about 5,800 hold buffers for 7,000 cells in
