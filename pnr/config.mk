@@ -38,7 +38,10 @@ export ADDITIONAL_LEFS = $(foreach m,$(macros),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(macros),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
+# The core front end's read side routes its result RAM's pins only with a wider halo: at 2 um its
+# router left 331 spacing faults along one macro's pin edge, and 357 at 20% utilization
+halo_aln_core_fe_read = 6 6
+export MACRO_PLACE_HALO = $(or $(halo_$(PNR_UNIT)),2 2)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement. Units have wide ports (the configuration alone has thousands of bits),
