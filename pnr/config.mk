@@ -54,8 +54,9 @@ utilization_aln_desc_forward = 20
 utilization_aln_desc_ops = 7
 utilization_aln_core_fe_write = 15
 # The mesh adapter's command ready depends on the command inputs, a path with about 500 ps between
-# the two port budgets, so its cells sit closer for a shorter clock tree and shorter wires.
-utilization_aln_mesh_adapter = 40
+# the two port budgets, so its cells sit closer for a shorter clock tree and shorter wires (at 40%
+# that path missed by 10.9 ps, at 50% by 5.4 ps, at 60% by 46 ps with hold misses as well)
+utilization_aln_mesh_adapter = 50
 export CORE_UTILIZATION = $(or $(utilization_$(PNR_UNIT)),30)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
