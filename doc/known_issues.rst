@@ -33,10 +33,27 @@ Missed targets
        short). With the borders kept, ``make area`` does not find the clock out of reach, and its
        latest paths end in the queue manager's ring slot address (stage A to stage B, 250 ps), the
        registers unit's window register (216 ps) and the wait engine's first-place test at the park
-       match (213 ps). Which path puts the flat build out of reach is still not known. In the last
-       ``make synth`` run the four latest paths (the queue manager's ring slot address and response
-       stage, the wait engine's list count and the hold unit's probe handle) lie within 12 ps of
-       each other, and ``s_axi_wready_o`` misses its output budget by 21 ps.
+       match (213 ps). A second round of changes shortened those three: the queue manager's stage A
+       registers both operands of the slot address, the registers unit reads its window through a
+       one-hot select taken with the request, and the wait engine registers its one-hot park pick.
+       Alone, the queue manager then met the clock by 26 ps (5 ps short before), but ``make synth``
+       missed by 640 ps and ``make area`` by 370 ps, so the flat build got no nearer and those three
+       changes were not taken into this tree. Which path puts the flat build out of reach is still
+       not known; a free-period run (``SYNTH_TRADEOFF``) on this tree, which reports the paths that
+       set the period, was not made. In the last ``make synth`` run on this tree the four latest
+       paths (the queue manager's ring slot address and response stage, the wait engine's list
+       count and the hold unit's probe handle) lie within 12 ps of each other, and
+       ``s_axi_wready_o`` misses its output budget by 21 ps.
+   * - Layout of every unit (``make pnr``)
+     - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC,
+       the routed netlist proved equal to its RTL
+     - 12 of the 13 units laid out again on this round's last trees pass; the mesh adapter misses
+       setup by 5.4 ps at WC (best of three utilizations)
+     - The mesh adapter's path runs from the command inputs to their ready outputs, between the two
+       port budgets of the unit's SDC; in the engine those inputs come from the launch FIFOs' head
+       flops. It missed by 10.9 ps at 40% utilization, 5.4 ps at 50% and 46 ps at 60%
+       (``syn/README.rst``). Shortening it needs the RTL to take the home tile and credit test off
+       the path between the command and its ready, which was not done this round.
    * - Cover points of the test plan (``make coverage``)
      - every cover point of the test plan hit, or listed with the reason that no legal stimulus
        reaches it
@@ -511,22 +528,16 @@ Weaknesses
   failed ENQ, because the specification does not state how many records a failed payload packet
   makes.
 - ``make pnr`` lays out units one at a time (``syn/README.rst``). The mesh adapter fails layout on
-  this tree. Its final run missed setup at WC by 10.9 ps at 5 endpoints, on the path from the
-  command inputs to their ready outputs (``fe_cmd_i`` to ``fe_cmd_ready_o``), the input to output
-  path that it had missed by 29 ps before its utilization went to 40%. Hold (+5.0 ps), routing and
-  DRC passed, and its routed netlist was proved equal to its RTL. It had passed on the tree before
-  the mesh receive began to pass a DATA packet's first beat with its header. No further setting was
-  tried in the time left. Eleven other units passed their final runs. The notification unit meets
-  hold by only 0.8 ps. The memory port's own module (arbitration, address and write FIFOs,
-  response buffers) was not laid out apart from its three parts, and the ordering table, queue
-  manager, payload mover and graph copy as wholes were not laid out.
-- The core front end's read side (``aln_core_fe_read``) fails layout on this tree. The router left
-  331 DRC violations on M4 and M5, two of them shorts, all along the pin edge of the third
-  ``fakeregfile_128x64`` macro of its result RAM, and a second run gave the same count. It met
-  setup and hold after global routing, and its routed netlist was proved equal to its RTL, but the
-  extraction refused the layout, so it has no final timing. It had routed clean in the previous
-  round, before its grant index came from the common one-hot encoder. No other setting was tried
-  (``syn/README.rst``).
+  this tree: its closest run (50% utilization) missed setup at WC by 5.4 ps at one endpoint, on the
+  path from the command inputs to their ready outputs (``fe_cmd_i`` to ``fe_cmd_ready_o``). Hold,
+  routing and DRC passed, and its routed netlist was proved equal to its RTL. It had passed on the
+  tree before the mesh receive began to pass a DATA packet's first beat with its header. The core
+  front end's read side failed with 331 router DRC violations along the pin edge of one
+  register-file macro of its result RAM until its macro halo went from 2 um to 6 um; it then
+  passed. Eleven other units passed their final runs. The notification unit meets hold by only
+  0.8 ps. The memory port's own module (arbitration, address and write FIFOs, response buffers)
+  was not laid out apart from its three parts, and the ordering table, queue manager, payload
+  mover and graph copy as wholes were not laid out.
 - The mesh adapter's response buffer stores whole 257-bit flits, while a response at the Large size
   uses the low 185 bits, so one ``fakeregfile_64x64`` of each tile is written and never read.
   Synthesis for layout keeps it so that equivalence can pair every macro, and ``make synth`` drops

@@ -137,10 +137,10 @@ Small or the reduced (`ALN_TINY`) size, else by its parts, and proves each route
 its RTL. The core front end's write side, the bulk sink and the memory port were split so that
 their parts fit. The checks are that every net is routed, the router reports no DRC violation,
 setup and hold slack are not negative at WC and BC, and the routed netlist is proved equal to its
-RTL. Thirteen units were laid out again at the end of the round, and eleven of them passed. The
-mesh adapter failed on this tree, 10.9 ps short of setup on its command ready path
-(`doc/known_issues.rst`), after it had passed on an earlier tree. The core front end's read side
-failed as well, because the router left 331 DRC violations along the pins of one of its RAM macros.
+RTL. Thirteen units were laid out again at the end of the round, and twelve of them passed. The
+mesh adapter fails on this tree, 5.4 ps short of setup on its command ready path at its closest
+setting (`doc/known_issues.rst`), after it had passed on an earlier tree. The core front end's read
+side passed once its RAM macros got a wider halo.
 The other units passed on earlier trees, and their own RTL has not changed since
 (`syn/README.rst` lists each run and its tree). The sink's tracking part and the rest of the memory
 port's issue stage pass only at the reduced size, and the memory port's own arbitration and FIFOs
