@@ -738,6 +738,42 @@ module tb_aln_core_fe;
       rresps[18].delete();
     end
 
+    // Page words beside the launch word: an unused word whose offset differs from the launch
+    // word's in the top bit only, and a burst that starts one byte below operand 2, so that its
+    // second beat is operand 2 and never the launch word
+    begin
+      int unsigned cmds_before;
+      aln_launch_t word;
+      cmds_before = cmd_log[3].size();
+      axi_write(page_addr(3, PG_LAUNCH | 12'h800), 64'h1234, 1'b0, resp);
+      if (resp != RESP_OKAY) fail("write to the word above the launch word");
+      word = '0;
+      word.opcode = OP_FETCH_ADD;
+      word.wait_budget = 16'd5;
+      awaddr <= page_addr(3, PG_OPERAND1 | 12'h007);
+      awid <= 8'h10;
+      awlen <= 8'd1;
+      awprot <= '0;
+      awvalid <= 1'b1;
+      do @(posedge clk); while (!awready);
+      awvalid <= 1'b0;
+      wdata   <= 64'h0;
+      wstrb   <= 8'h80;
+      wlast   <= 1'b0;
+      wvalid  <= 1'b1;
+      do @(posedge clk); while (!wready);
+      wdata <= 64'(word);
+      wstrb <= 8'hff;
+      wlast <= 1'b1;
+      do @(posedge clk); while (!wready);
+      wvalid <= 1'b0;
+      do @(posedge clk); while (!(bvalid && bready));
+      if (bresp != RESP_OKAY) fail("burst below the launch word");
+      awlen <= 8'd0;
+      repeat (30) @(posedge clk);
+      if (cmd_log[3].size() != cmds_before) fail("a write beside the launch word launched");
+    end
+
     repeat (20) @(posedge clk);
     if (failures == 0) $display("TEST PASSED");
     $finish;
