@@ -204,47 +204,41 @@ Cover point                                       Reason
 Results
 -------
 
-The last run is the ``make coverage`` of one ``.ci/run`` on this tree, on eight cores, which took
-814 seconds and about 5,600 processor seconds. 295 tests passed and were merged, and
-``mesh_adapter_cut_data_small`` failed in Verilator. Its bench has since been corrected
-(``doc/known_issues.rst``, Failing tests), and the 16 mesh adapter tests pass in
-``make coverage TESTS=... COV_SET=unit``, but the whole of ``make coverage`` was not run again. No test timed out. A "line" is one of Verilator's statement
-blocks.
+The last run is the ``make coverage`` of the final ``.ci/run`` of this round, on eight cores, a clean
+clone and an empty HOME, which took 560 seconds. 314 tests passed and were merged, none failed and
+none timed out. A "line" is one of Verilator's statement blocks. The tree of that run differs from
+this one by a case added to the ``core_fe`` bench, the mutant table and documents.
 
 ===============  =============  ========  ===============  ========
 Unit             Lines          %         Branches         %
 ===============  =============  ========  ===============  ========
 common           51/51          100.0     89/90            98.9
 mesh_adapter     77/82          93.9      224/230          97.4
-core_fe          99/104         95.2      134/142          94.4
+core_fe          100/105        95.2      134/142          94.4
 admission        100/100        100.0     180/180          100.0
-order_table      168/172        97.7      252/254          99.2
-desc_cache       135/139        97.1      284/294          96.6
+order_table      167/171        97.7      252/254          99.2
+desc_cache       132/136        97.1      282/292          96.6
 atomic_seq       49/61          80.3      58/58            100.0
 queue_mgr        131/136        96.3      207/208          99.5
 payload_mover    166/169        98.2      307/310          99.0
-graph_copy       188/195        96.4      396/412          96.1
+graph_copy       188/195        96.4      397/412          96.4
 cache_maint      15/16          93.8      23/24            95.8
 mem_port         66/66          100.0     94/94            100.0
-notify           43/43          100.0     89/90            98.9
-regs             74/75          98.7      73/76            96.1
-top              5/6            83.3      0/0              100.0
-Total            1367/1415      96.6      2410/2462        97.9
+notify           42/42          100.0     87/88            98.9
+regs             73/74          98.6      71/74            95.9
+top              6/7            85.7      0/0              100.0
+Total            1363/1411      96.6      2405/2456        97.9
 ===============  =============  ========  ===============  ========
 
 Both totals reach 90%, and no point is excluded. The atomic sequencer is below 90% of lines on its
 own, as it was in the previous round's run with every top-level test of both builds. Its missed
 lines are listed in ``build/coverage/missed.txt`` and were not traced on this tree.
 
-The cover point figures of that run counted each testbench apart (344 of 593 hit). Counted by
-place as above, the RTL has 159 cover points. 154 of them are hit in the merge of that run's
-coverage file with the ``make coverage COV_SET=unit TESTS=...`` runs of this tree's changed unit
-benches, both builds each, and the 5 others are listed above with their reasons. The unit runs took
-the tests added for the cover points (``order_track_fill``, ``atomic_seq_mem_stall``,
-``graph_copy_drop_at_finish``, ``mem_port_write_order_fill``, ``payload_mover_share_held``,
-``mover_grant_graph_late_notice``, ``order_wait_w6`` and the new case of ``core_fe``), and
-``mem_port``, ``order_track``, ``mesh_adapter`` and ``mesh_adapter_link_reset`` again with points
-per instance. Each added test hits its points in both builds. ``graph_copy_many_write_stall`` and
+The RTL has 159 cover points, counted once by their place. In that run 154 of them were hit and the 5
+others are listed above with their reasons, so the run's cover point gate passed. The tests added for the
+cover points (``order_track_fill``, ``atomic_seq_mem_stall``, ``graph_copy_drop_at_finish``,
+``mem_port_write_order_fill``, ``payload_mover_share_held``, ``mover_grant_graph_late_notice``,
+``order_wait_w6`` and a case of ``core_fe``) each hit their points in both builds. ``graph_copy_many_write_stall`` and
 ``graph_copy_hash_write_stall`` hold the graph copy's writes in windows of 150 cycles in every 600.
 They hit no new point, and the beat, request and hash request FIFOs of the graph copy stayed short
 of full in them, as in two more such runs (all writes with short windows, and the large graph with

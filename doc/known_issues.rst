@@ -54,17 +54,6 @@ Missed targets
        flops. It missed by 10.9 ps at 40% utilization, 5.4 ps at 50% and 46 ps at 60%
        (``syn/README.rst``). Shortening it needs the RTL to take the home tile and credit test off
        the path between the command and its ready, which was not done this round.
-   * - Cover points of the test plan (``make coverage``)
-     - every cover point of the test plan hit, or listed with the reason that no legal stimulus
-       reaches it
-     - 154 of 159 points hit and 5 listed with a reason, each counted once by its place in the RTL
-     - Lines (96.6%) and branches (97.9%) reach their 90% (``doc/coverage.rst``). The point count
-       merges the last CI run's coverage with ``make coverage COV_SET=unit TESTS=...`` runs of the
-       changed unit benches in both builds. ``make coverage`` was not run in full after the change,
-       so its cover point gate has not run in CI. The reasons of the five listed points were worked
-       out from the RTL, not proved. The one for the graph copy's beat FIFO counts the stages
-       behind the scan and leaves a margin of two beats or more. ``make coverage`` runs
-       the top-level tests of the Small build only, and none of the long tests.
    * - CI time on two cores (``.ci/run``)
      - within 100 minutes on a machine of two cores
      - not measured; about 27,000 processor seconds on eight cores
@@ -167,23 +156,25 @@ Weaknesses
 - ``make coverage`` runs ``top_graph_large`` only up to the end of its first copy
   (``+first_copy``), because the whole test needs hours in Verilator. Whether its later parts add a
   line of coverage was not measured.
-- No coverage run completed on this round's tree, so ``make coverage`` is not in CI yet and the
-  coverage figures of ``doc/coverage.rst`` are those of the previous round. The cover point table
-  of ``doc/testplan.rst`` now names every cover point of the RTL, and the coverage report checks it
-  against the sources on every run.
+- The cover point table of ``doc/testplan.rst`` names every cover point of the RTL, and the coverage
+  report checks it against the sources on every run.
+- ``make coverage`` of the final ``.ci/run`` hit 154 of the RTL's 159 cover points and passed its
+  gate, because the 5 others are listed in ``doc/coverage.rst`` with the reason that no legal
+  stimulus reaches them. Those reasons were worked out from the RTL, not proved. The one for the
+  graph copy's beat FIFO counts the stages behind the scan and leaves a margin of two beats or
+  more. ``make coverage`` runs the top-level tests of the Small build only, and none of the long
+  tests.
 - ``make test`` starts every design from random two-state values, and the simulator compiles each
   such run on its own. Drawing the start at run time does not help, because the simulator then
   still compiles every run apart, and the run itself was slower (``tools/README.rst``). A compile
   of ``tb_top`` up to its first test step took 10 to 20 processor seconds, so a top-level test pays
-  for its compile only a small part of its time, and the long tests are bound by the run. On a
-  machine of two cores, ``.ci/run`` takes longer than 100 minutes by estimate (``make test`` alone
-  needs about 10,000 seconds there by the processor time of the last full run). A run pinned to two
-  cores on a machine shared with other jobs did not get past ``make test``, so no measured
-  two-core figure exists.
+  for its compile only a small part of its time, and the long tests are bound by the run
+  (Missed targets, CI time on two cores).
 - ``make test`` sizes its memory once, from what is free when it starts. On a machine shared with
   other jobs it can then run too much at once, and a run that the system stops for lack of memory
-  fails (``perf_fair_t15_128`` on this tree, exit 137). ``perf_fair_t15_2048`` was seen at 9.1 GB,
-  while the runner allows 4.5 GB for a sixteen-tile run from a random start.
+  fails (``perf_fair_t15_128`` on a shared machine, exit 137). ``perf_fair_t15_2048`` was seen at
+  9.1 GB, and the runner now budgets 9 GB for each sixteen-tile run from a random start, which
+  lets fewer of them run at once.
 - The testbench is not where the long tests spend their processor time, as far as could be
   measured. The figures here are processor seconds of the simulator with the options of
   ``make test``, run by hand on copies of the testbench on a heavily loaded machine.
@@ -199,15 +190,11 @@ Weaknesses
   and the memory compares, cost about as much a cycle as its traffic. The simulator's profile
   option gives value statistics of signals and no time, so no finer split between the engines and
   the testbench was made.
-- Of the 14 random tests, five of the Small build ran in Verilator on this tree, with the model and
-  run settings of ``make coverage`` (``doc/testplan.rst``, Random tests in Verilator). All five
-  pass, but only ``top_random_all_s6_small`` ran with both of the scoreboard's changes of this
-  round. Seeds 4 and 5 of the Small
-  build and every test of the Large build were not run in Verilator, because the Large model was
-  not built in time on a machine loaded far beyond its cores, where a top-level model took up to
-  half an hour to build. Seeds 5 and 6 of the Large build have therefore still never run in
-  Verilator, and seeds 1 to 4 and ``top_random_lists_s1`` last ran there on an earlier tree (630
-  to 1,620 s each).
+- All 14 random tests pass in Verilator, with the model and run settings of ``make coverage``, on
+  the tree of this round's last RTL change (``doc/testplan.rst``, Random tests in Verilator), and in
+  the simulator in the final ``.ci/run``. Each ran once in Verilator, with Verilator's own draw of
+  ``$urandom``; other seeds of Verilator's draw were not run, and ``make coverage`` leaves the random
+  tests out, so CI does not run them in Verilator.
 - The random test's last round runs only where the draws left a class without a sync or an async
   issue. It issues each such class alone from a random core, not beside other traffic, so it adds
   the missing way of issue but none of the overlap of the earlier rounds.

@@ -548,26 +548,30 @@ below used the model that ``make coverage`` builds and its run step (``scripts/r
 jobs loaded far beyond its eight cores, so wall seconds run up to three times the processor seconds.
 The two changes are the scoreboard's destination check and its park behind a failing read (Tests,
 above). In Verilator ``top_random_all_s6_small`` failed in round 0 (512 s, 162 processor seconds)
-before both and in round 1 (233 s, 199 processor seconds) before the park move. The simulator's
-column gives the wall seconds of ``make test TESTS=... JOBS=1`` with both changes, or (1) with the
-destination check only.
+before both and in round 1 (233 s, 199 processor seconds) before the park move. After both changes
+all 14 random tests were run in Verilator on one tree of this round (the tree of the last RTL
+change, with the two changes), with the two models built first (1,307 and 1,350 s), three tests at
+once at low priority beside the final ``.ci/run``; all 14 pass. The same 14 pass in the simulator
+in that ``.ci/run`` (``make test``).
 
-=============================  =========================================  =====================
-Test                           Verilator, wall (processor) seconds        Simulator
-=============================  =========================================  =====================
-top_random_all_s1_small        pass, 1,372 (480), before both changes     pass, 201
-top_random_all_s2_small        pass, 263 (243), before the park move      pass, 129
-top_random_all_s3_small        pass, 607 (251), before both changes       pass, 107
-top_random_all_s4_small        not run                                    pass, 446 (1)
-top_random_all_s5_small        not run                                    pass, 235
-top_random_all_s6_small        pass, 358 (350)                            pass, 247 (1)
-top_random_lists_s2_small      pass, 801 (256), before both changes       pass, 372 (1)
-top_random_all_s3              not run (model not built)                  pass, 465 (1)
-top_random_all_s4              not run (model not built)                  pass, 444
-top_random_all_s5              not run (model not built)                  pass, 512
-top_random_all_s1, s2, s6      not run (model not built)                  not run
-top_random_lists_s1            not run (model not built)                  pass, 512 (1)
-=============================  =========================================  =====================
+=============================  ==============================
+Test                           Verilator, wall (processor) s
+=============================  ==============================
+top_random_all_s1_small        pass, 1,015 (459)
+top_random_all_s2_small        pass, 523 (189)
+top_random_all_s3_small        pass, 419 (172)
+top_random_all_s4_small        pass, 2,949 (714)
+top_random_all_s5_small        pass, 364 (148)
+top_random_all_s6_small        pass, 265 (249)
+top_random_lists_s2_small      pass, 184 (183)
+top_random_all_s1              pass, 2,176 (283)
+top_random_all_s2              pass, 2,054 (179)
+top_random_all_s3              pass, 240 (186)
+top_random_all_s4              pass, 344 (209)
+top_random_all_s5              pass, 206 (167)
+top_random_all_s6              pass, 538 (161)
+top_random_lists_s1            pass, 525 (137)
+=============================  ==============================
 
 Memory port unit tests
 ----------------------
