@@ -56,15 +56,21 @@ Missed targets
        the path between the command and its ready, which was not done this round.
    * - CI time on two cores (``.ci/run``)
      - within 100 minutes on a machine of two cores
-     - not measured; about 27,000 processor seconds on eight cores
-     - The run on eight cores took about 4,000 seconds. Its tests took 20,085 processor seconds and
-       its coverage about 5,600, so two cores would need well over two hours. The tests of
-       ``make test`` are run one at a time from a random start, each with its own compile, and
-       the perf and random tests take most of the time (the 30 longest took 10,465 processor
-       seconds). Since that run the simulator's code generation runs on one thread, which took
-       27% to 32% off three top-level tests on six cores and about 5% off one on two cores
-       (``tools/README.rst``), and ``make coverage`` no longer builds the three-tile model, which
-       took 1,298 of its processor seconds. Neither ``.ci/run`` nor a two-core run was repeated.
+     - not reached: a run pinned to two cores was stopped at 100 minutes inside ``make test``, with
+       283 of its 442 tests done
+     - That run (a clean clone and an empty HOME, on a tree of this round before its last timing
+       and test changes, pinned with ``taskset`` to two cores of the eight-core machine while other jobs
+       ran on the other six) took 46 s for ``make lint`` and 6 s for ``make elab``, and its
+       ``make test``, which starts the longest tests first, had finished 283 tests (9,142 processor
+       seconds) when the limit stopped it; coverage, formal and mutants did not start. In the final
+       eight-core ``.ci/run`` the 442 tests of ``make test`` took 20,852 processor seconds and
+       ``make coverage`` about 3,170, so ``make test`` alone needs about 175 minutes on two cores.
+       The long tests spend their time in the engines' simulation (Weaknesses). Two attempts did
+       not change that: a start state drawn at run time, so that one compile would serve many
+       tests, fails because the simulator compiles every run with a random two-state start apart
+       (``tools/README.rst``), and one code generation thread a run, a coverage set without the
+       three-tile model and a cheaper testbench cut processor time by about 5% on two cores, 28% to
+       40% of some tests on six, 1,298 coverage seconds, and no measurable part of the long tests.
 
 Failing tests
 -------------

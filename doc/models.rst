@@ -22,6 +22,12 @@ other jobs, whose load stayed near 40 on its 8 cores. Run side by side with one 
 that load, the order model took 249 s, and the protocol model before the paced receive took 256 s
 for 562,608 states, so the five-minute limit leaves little room on a busy machine.
 
+The models did not change in the last round. Its ``make model MODEL_THREADS=2``, on a machine loaded
+by other jobs, passed the order model (227,992 states, 241 s) and stopped the protocol model at the
+five-minute limit in its liveness phase, after it had explored all 823,245 states; that run failed.
+The protocol model built and run by the same commands on four threads then found no error in 91 s
+(823,245 states).
+
 A liveness property in rumur means that from every reachable state a state where it holds can be
 reached. That finds deadlocks and livelocks, but not an operation starved by traffic that keeps
 coming, so starvation is checked separately where it matters.

@@ -100,15 +100,16 @@ make lint elab test coverage formal mutants
 
 The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
-The last full `.ci/run`, on eight cores and an earlier tree of this round, took 4,102 s: `make test`
-2,623 s, `make coverage` 814 s, `make formal` 490 s, `make mutants` 132 s and `make lint` 39 s.
-CI must finish within 100 minutes on two cores, which it does not by estimate
-(`doc/known_issues.rst`).
+The final `.ci/run` of this round, on eight cores with a clean clone and an empty HOME and beside
+other jobs, took 5,003 s: `make test` 3,839 s (442 tests passed), `make coverage` 560 s,
+`make formal` 455 s, `make mutants` 105 s and `make lint` 38 s. CI must finish within 100
+minutes on two cores, which it does not: a run pinned to two cores was stopped at 100 minutes in
+`make test` (`doc/known_issues.rst`).
 
 ## Measured results
 
 Targets are the requirements' figures. Each result names the test, run by `make test`, or the make
-target that measured it. The figures of `make test` come from one run of `.ci/run` on this tree,
+target that measured it. The figures of `make test` come from the final run of `.ci/run` of this round,
 each test from a random start state. The payload rate with the simulator's seeds 2 and 3 comes from
 runs of that test alone.
 
@@ -122,14 +123,15 @@ runs of that test alone.
 | payload rate | at least 85% of the link | 89.2% (Large; 89.1% and 91.4% with the simulator's seeds 2 and 3), 88.5% (Small) | `perf_payload`, `perf_payload_small` |
 | clock, slow corner, Large | 1,739 ps | missed by 406 ps on this tree (layout estimate, 1,189,309 cells), by 1,509 ps on the merged tree before the timing changes; missed by 250 ps with unit borders kept (`make area`) on this tree | `make synth` |
 | line and branch coverage | 90% | 96.6% of lines, 97.9% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
-| cover points of the RTL | every one hit or listed with a reason | 154 of 159 hit, 5 listed (the last full run merged with unit runs of the changed benches; no full run since) | `make coverage` |
+| cover points of the RTL | every one hit or listed with a reason | 154 of 159 hit, 5 listed with a reason | `make coverage` |
 
 ## Status
 
 Every feature of the requirements has RTL in the top, and every test of `dv/tests.list` passes in
-`make test`. The mesh adapter test that failed in Verilator passes there since its bench was
-corrected (`doc/known_issues.rst`). This tree is not release 1.0, because the clock of the whole design is missed
-(`make synth`, above), and some units pass layout only at a reduced size.
+`make test`; the random tests pass in Verilator as well (`doc/testplan.rst`). This tree is not
+release 1.0, because the clock of the whole design is missed (`make synth`, above), the mesh
+adapter misses setup in its layout by 5.4 ps, some units pass layout only at a reduced size, and
+CI takes longer than 100 minutes on two cores.
 
 `make pnr` lays out the units one at a time from `pnr/config.mk` and `pnr/aln_unit.sdc` at 575 MHz
 with the WC and BC corners, each at the Large size when it fits under 40,000 cells, else at the
