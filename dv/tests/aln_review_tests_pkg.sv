@@ -1512,6 +1512,38 @@ package aln_review_tests_pkg;
     if (all_bytes(addr, bytes, pattern)) tb_error({label, ": the stray packet was written"});
   endfunction
 
+  // A transfer of tile 0's core to the ring at tile 1, then a copy of its first DATA packet sent
+  // again once it has completed: an ENQ's copy goes to the home, a DEQ's back to tile 0
+  task automatic resend_first_packet(aln_gaddr_t ring, aln_opcode_e opcode, int core,
+                                     int offset, byte unsigned pattern, string what);
+    aln_gaddr_t buffer;
+    aln_data_hdr_t real_hdr;
+    aln_cmd_rec rec;
+    aln_log_rec_t expected[$];
+    int receiver;
+    int index;
+    int from;
+    receiver = (opcode == OP_ENQ) ? 1 : 0;
+    buffer = alloc(0, 1024 + 64) + aln_gaddr_t'(offset);
+    poke_random(buffer, 1024);
+    from = g_data_heads.size();
+    rec = cmd(0, core, opcode, ring, 64'(buffer), '0, '0, 1024);
+    launch_async(rec);
+    next_data_head(from, receiver, index, real_hdr);
+    wait_until_done(rec);
+    expect_status(rec, ST_OK, {"stray_data_ended ", what});
+    if (index < 0) begin
+      tb_error({"stray_data_ended: no DATA packet of the ", what});
+    end else begin
+      inject_data(receiver, 1 - receiver, real_hdr, pattern);
+      expected.push_back(log_rec(CodeDataRange, real_hdr.dst_addr, 0, core, opcode));
+      expect_exact_log(receiver, {"stray_data_ended ", what, " sent again"}, expected);
+      clear_logs();
+      expect_unwritten(real_hdr.dst_addr, int'(real_hdr.bytes), pattern,
+                       {"stray_data_ended ", what, " sent again"});
+    end
+  endtask
+
   // Strays that name no live transfer, or break a live DEQ's total. An ENQ packet on an ordering
   // table entry that has held no receive since reset, copies of an ENQ's and of a DEQ's own first
   // packet sent again after the transfer has ended, and a packet from the home with half the
@@ -1524,7 +1556,6 @@ package aln_review_tests_pkg;
     aln_gaddr_t landing;
     aln_data_hdr_t real_hdr;
     aln_data_hdr_t stray;
-    aln_cmd_rec enq;
     aln_cmd_rec deq;
     aln_log_rec_t expected[$];
     int index;
@@ -1550,47 +1581,9 @@ package aln_review_tests_pkg;
     clear_logs();
     expect_unwritten(landing, 256, 8'hb1, "stray_data_ended entry without a receive");
 
-    // The first packet of an ENQ sent again once the ENQ has completed
-    source = alloc(0, 1024 + 64) + 8;
-    poke_random(source, 1024);
-    from = g_data_heads.size();
-    enq = cmd(0, 3, OP_ENQ, ring, 64'(source), '0, '0, 1024);
-    launch_async(enq);
-    next_data_head(from, 1, index, real_hdr);
-    wait_until_done(enq);
-    expect_status(enq, ST_OK, "stray_data_ended enqueue");
-    if (index < 0) begin
-      tb_error("stray_data_ended: no DATA packet of the enqueue");
-    end else begin
-      inject_data(1, 0, real_hdr, 8'hb2);
-      expected.delete();
-      expected.push_back(log_rec(CodeDataRange, real_hdr.dst_addr, 0, 3, OP_ENQ));
-      expect_exact_log(1, "stray_data_ended enqueue sent again", expected);
-      clear_logs();
-      expect_unwritten(real_hdr.dst_addr, int'(real_hdr.bytes), 8'hb2,
-                       "stray_data_ended enqueue sent again");
-    end
-
-    // The first packet of a DEQ sent again once the DEQ has completed: this tile, its core, DEQ
-    destination = alloc(0, 1024 + 64) + 16;
-    poke_random(destination, 1024);
-    from = g_data_heads.size();
-    deq = cmd(0, 6, OP_DEQ, ring, 64'(destination), '0, '0, 1024);
-    launch_async(deq);
-    next_data_head(from, 0, index, real_hdr);
-    wait_until_done(deq);
-    expect_status(deq, ST_OK, "stray_data_ended dequeue");
-    if (index < 0) begin
-      tb_error("stray_data_ended: no DATA packet of the dequeue");
-    end else begin
-      inject_data(0, 1, real_hdr, 8'hb3);
-      expected.delete();
-      expected.push_back(log_rec(CodeDataRange, real_hdr.dst_addr, 0, 6, OP_DEQ));
-      expect_exact_log(0, "stray_data_ended dequeue sent again", expected);
-      clear_logs();
-      expect_unwritten(real_hdr.dst_addr, int'(real_hdr.bytes), 8'hb3,
-                       "stray_data_ended dequeue sent again");
-    end
+    // The first packet of an ENQ, and of a DEQ, sent again once the transfer has completed
+    resend_first_packet(ring, OP_ENQ, 3, 8, 8'hb2, "enqueue");
+    resend_first_packet(ring, OP_DEQ, 6, 16, 8'hb3, "dequeue");
 
     // A DEQ at 300-cycle memory whose packets have all been sent, and a packet from the home with
     // half its total, which lies inside the DEQ's buffer
