@@ -119,7 +119,7 @@ module aln_core_fe_read
   logic [ReadEntries-1:0] rd_valid_q, rd_status_q;
   fe_axi_req_t [ReadEntries-1:0] rd_entry_q;
   logic [ReadEntries-1:0][ReadEntries-1:0] rd_dep_q;
-  logic [ReadEntries-1:0] rd_eligible, rd_grant, rd_held;
+  logic [ReadEntries-1:0] rd_eligible, rd_grant, rd_held, rd_retire;
   logic [ReadIdxWidth-1:0] rd_alloc_idx, rd_grant_idx;
   rd_state_e rd_state_q;
   logic [ReadIdxWidth-1:0] rd_idx_q;
@@ -298,6 +298,8 @@ module aln_core_fe_read
                         && !complete[FeCoreWidth'(page)][SyncSlot];
     assign rd_eligible[e] = rd_valid_q[e] && (rd_dep_q[e] & rd_valid_q) == '0 && !rd_held[e]
                             && !(rd_state_q != RdIdle && rd_idx_q == ReadIdxWidth'(e));
+
+    `ALN_ASSERT(DepOnLiveEntries_A, rd_valid_q[e] |-> (rd_dep_q[e] & ~rd_valid_q) == '0)
   end
 
   aln_rr_arb #(
@@ -438,7 +440,19 @@ module aln_core_fe_read
     end
   end
 
+  // An entry that retires leaves the dependency rows, or a younger read of its ID that takes its
+  // place later would hold up the reads that were waiting for the old one
+  always_comb begin
+    rd_retire = '0;
+    if (rd_state_q == RdOut && s_axi_rready_i && rlast_q) begin
+      rd_retire[rd_idx_q] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
+    for (int e = 0; e < ReadEntries; e++) begin
+      rd_dep_q[e] <= rd_dep_q[e] & ~rd_retire;
+    end
     if (s_axi_arvalid_i && s_axi_arready_o) begin
       rd_entry_q[rd_alloc_idx] <= '{
           id: s_axi_arid_i,
@@ -451,7 +465,8 @@ module aln_core_fe_read
           s_axi_araddr_i[OffsetWidth-1:3], s_axi_arlen_i, s_axi_arburst_i == 2'b00
       );
       for (int e = 0; e < ReadEntries; e++) begin
-        rd_dep_q[rd_alloc_idx][e] <= rd_valid_q[e] && rd_entry_q[e].id == s_axi_arid_i;
+        rd_dep_q[rd_alloc_idx][e] <= rd_valid_q[e] && !rd_retire[e]
+                                     && rd_entry_q[e].id == s_axi_arid_i;
       end
     end
   end

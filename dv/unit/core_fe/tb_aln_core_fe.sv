@@ -44,6 +44,7 @@ module tb_aln_core_fe;
 
   int unsigned failures, cycle;
   logic hold_ready;
+  bit own_rready;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -149,7 +150,7 @@ module tb_aln_core_fe;
     cmd_ready    <= hold_ready ? '0 : CoreSlots'($urandom);
     expect_ready <= !hold_ready && $urandom_range(2) != 0;
     cpl_ready    <= !hold_ready && !hold_cpl && (cpl_fast || $urandom_range(2) != 0);
-    rready       <= !hold_ready && $urandom_range(3) != 0;
+    if (!own_rready) rready <= !hold_ready && $urandom_range(3) != 0;
     bready       <= $urandom_range(3) != 0;
     for (int c = 0; c < CoreSlots; c++) begin
       if (cmd_valid[c] && cmd_ready[c]) begin
@@ -248,6 +249,67 @@ module tb_aln_core_fe;
 
   task automatic axi_read_wait(input logic [SubIdWidth-1:0] id, input int unsigned beats);
     while (rbeats[int'(id)].size() < beats) @(posedge clk);
+  endtask
+
+  // Bounded wait, for reads that may never be answered
+  task automatic axi_read_wait_for(input logic [SubIdWidth-1:0] id, input int unsigned beats,
+                                   input int unsigned cycles, output bit answered);
+    repeat (cycles) begin
+      if (rbeats[int'(id)].size() >= beats) break;
+      @(posedge clk);
+    end
+    answered = rbeats[int'(id)].size() >= beats;
+  endtask
+
+  // Reads of one ID behind a held status read: the first read is answered, the held one is
+  // queued, and a third read of the ID takes the first one's table entry
+  task automatic same_id_reads(int unsigned core, logic [SubIdWidth-1:0] id, bit same_cycle);
+    logic [1:0] resp;
+    bit answered;
+    stage(core, 48'(48'h0001_0000_0400 + 64 * core), 64'(core));
+    launch(core, OP_FETCH_ADD, 1'b0, 0, 0, resp);
+    if (resp != RESP_OKAY) fail("sync launch for the same-ID reads refused");
+    rbeats[int'(id)].delete();
+    rresps[int'(id)].delete();
+    own_rready = 1'b1;
+    rready <= 1'b0;
+    axi_read_issue(id, page_addr(core, PG_HANDLE), 1, 1'b0);
+    while (!rvalid) @(posedge clk);
+    if (same_cycle) begin
+      // The held read is taken in the cycle that the first one retires
+      araddr  <= page_addr(core, PG_SYNC_STATUS);
+      arid    <= id;
+      arlen   <= 8'd0;
+      arprot  <= 3'b000;
+      arvalid <= 1'b1;
+      rready  <= 1'b1;
+      @(posedge clk);
+      if (!arready || !rvalid) fail("held read and retire not in one cycle");
+      arvalid <= 1'b0;
+    end else begin
+      axi_read_issue(id, page_addr(core, PG_SYNC_STATUS), 1, 1'b0);
+      rready <= 1'b1;
+    end
+    axi_read_wait(id, 1);
+    axi_read_issue(id, page_addr(core, PG_HANDLE), 1, 1'b0);
+    own_rready = 1'b0;
+    repeat (10) @(posedge clk);
+    send_result(core, SyncSlot, OP_FETCH_ADD, ST_OK, 64'h5, 64'h0);
+    axi_read_wait_for(id, 3, 300, answered);
+    if (!answered) begin
+      fail($sformatf("%0d of 3 reads on one ID answered%s", rbeats[int'(id)].size(),
+                     same_cycle ? ", held read taken as the first retired" : ""));
+    end else begin
+      if (rbeats[int'(id)][0] != 64'(48'h0001_0000_0400 + 64 * core)
+          || rbeats[int'(id)][2] != 64'(48'h0001_0000_0400 + 64 * core)) begin
+        fail("reads on one ID out of order");
+      end
+      void'(rbeats[int'(id)].pop_front());
+      void'(rresps[int'(id)].pop_front());
+      check_status(int'(id), 1'b1, OP_FETCH_ADD, ST_OK, "held read between reads of its ID");
+    end
+    rbeats[int'(id)].delete();
+    rresps[int'(id)].delete();
   endtask
 
   function automatic logic [SubAddrWidth-1:0] page_addr(int unsigned page, logic [11:0] offset);
@@ -642,6 +704,7 @@ module tb_aln_core_fe;
     axi_read_issue(8'h0d, page_addr(6, PG_SYNC_STATUS), 1, 1'b0);
     axi_read_wait(8'h0d, 1);
     check_status(13, 1'b0, OP_FETCH_ADD, ST_OK, "sync status after reset");
+
     launch(6, OP_FETCH_ADD, 1'b1, 1, 0, resp);
     if (resp != RESP_OKAY) fail("tag refused after reset");
     launch(6, OP_FETCH_ADD, 1'b0, 0, 0, resp);
@@ -773,6 +836,10 @@ module tb_aln_core_fe;
       repeat (30) @(posedge clk);
       if (cmd_log[3].size() != cmds_before) fail("a write beside the launch word launched");
     end
+
+    // Reads on one ID while a retired entry of that ID is taken again
+    same_id_reads(2, 8'h20, 1'b0);
+    same_id_reads(3, 8'h21, 1'b1);
 
     repeat (20) @(posedge clk);
     if (failures == 0) $display("TEST PASSED");
