@@ -130,6 +130,9 @@ the read channel keeps serving other IDs. The front end also registers the expec
 dequeue's payload with the payload mover and completes the dequeue only when both the RESULT and
 the last byte have arrived.
 
+The result RAM is not reset. A per-core flag, cleared by reset, records whether the sync slot has
+had a RESULT since, and SYNC_RESULT0 and SYNC_RESULT1 read zero until it has.
+
 Admission
 ~~~~~~~~~
 

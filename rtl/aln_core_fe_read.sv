@@ -109,6 +109,7 @@ module aln_core_fe_read
   logic [FeCoreWidth-1:0] result_core, expect_core;
   logic stale_valid_q;
   aln_err_t stale_q;
+  logic [LocalCores-1:0] sync_written_q;
 
   // Result RAM
   logic ram_we, ram_re;
@@ -187,6 +188,15 @@ module aln_core_fe_read
       .raddr_i(ram_raddr),
       .rdata_o(ram_rdata)
   );
+
+  // The result RAM is not reset, so a sync slot reads zero until its first result since reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_written_q <= '0;
+    end else if (ram_we && 32'(result_i.slot) == SyncSlot) begin
+      sync_written_q[result_core] <= 1'b1;
+    end
+  end
 
   always_comb begin
     res_set      = '0;
@@ -496,8 +506,8 @@ module aln_core_fe_read
                             ? ST_MEM_ERROR : ram_rdata.status;
           end
         end
-        PG_SYNC_RESULT0: rdata_q <= ram_rdata.result0;
-        default: rdata_q <= ram_rdata.result1;
+        PG_SYNC_RESULT0: if (sync_written_q[rd_core]) rdata_q <= ram_rdata.result0;
+        default: if (sync_written_q[rd_core]) rdata_q <= ram_rdata.result1;
       endcase
     end
     if (rd_state_q == RdReg && reg_rsp_valid_i) begin

@@ -379,6 +379,7 @@ module tb_aln_core_fe;
     logic [1:0] resp;
     int unsigned errs;
     int unsigned cpls;
+    int unsigned sync_cores[3];
 
     // Reset falls at time zero, so that an engine started from random values sees its edge
     rst_n = 1'b1;
@@ -705,6 +706,18 @@ module tb_aln_core_fe;
     axi_read_wait(8'h0d, 1);
     check_status(13, 1'b0, OP_FETCH_ADD, ST_OK, "sync status after reset");
 
+    // Sync results read zero after reset, also where a result was written before it
+    sync_cores = '{0, 4, 6};
+    foreach (sync_cores[i]) begin
+      axi_read_issue(8'h13, page_addr(sync_cores[i], PG_SYNC_RESULT0), 2, 1'b0);
+      axi_read_wait(8'h13, 2);
+      if (rbeats[19][0] != 64'h0 || rbeats[19][1] != 64'h0) begin
+        fail($sformatf("sync results of core %0d after reset: %h %h", sync_cores[i],
+                       rbeats[19][0], rbeats[19][1]));
+      end
+      rbeats[19].delete();
+      rresps[19].delete();
+    end
     launch(6, OP_FETCH_ADD, 1'b1, 1, 0, resp);
     if (resp != RESP_OKAY) fail("tag refused after reset");
     launch(6, OP_FETCH_ADD, 1'b0, 0, 0, resp);
