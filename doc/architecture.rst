@@ -130,6 +130,13 @@ the read channel keeps serving other IDs. The front end also registers the expec
 dequeue's payload with the payload mover and completes the dequeue only when both the RESULT and
 the last byte have arrived.
 
+A dequeue can also fail after its home has pushed the bytes. Its second phase then completes
+BAD_DESC when the pool is full, or MEM_ERROR when the push failed, and result 1 gives the bytes
+pushed. When that count is not zero we keep the expectation and complete on the last byte as
+usual. Any other failed RESULT cancels the expectation at once, because no byte will come. A
+dequeue that completes MEM_ERROR with zero result words after its push cannot be told apart, and
+is listed in the known issues (Weaknesses).
+
 The result RAM is not reset. A per-core flag, cleared by reset, records whether the sync slot has
 had a RESULT since, and SYNC_RESULT0 and SYNC_RESULT1 read zero until it has.
 

@@ -151,6 +151,7 @@ module aln_queue_decide
         || (stage_i.a.op_class == QM_ENQ && !stage_i.a.second && !stage_i.a.length_ok)) begin
       done_o.complete = 1'b1;
       done_o.status = ST_BAD_DESC;
+      done_o.result1 = '0;
       err_valid_o = 1'b1;
     end else if (!allowed) begin
       done_o.complete = 1'b1;
@@ -314,9 +315,11 @@ module aln_queue_decide
               ctx_o.length = XferLenWidth'(cmd.length);
             end
           end else if (stage_i.a.top_full) begin
-            // A pool that is full cannot take its buffer back, so the descriptor is inconsistent
+            // A pool that is full cannot take its buffer back, so the descriptor is inconsistent.
+            // The bytes are pushed by now, and result 1 tells the initiator to wait for them.
             done_o.complete = 1'b1;
             done_o.status = ST_BAD_DESC;
+            done_o.result1 = 64'(stage_i.a.op.xfer_bytes);
             err_valid_o = 1'b1;
           end else begin
             change = 1'b1;

@@ -850,6 +850,44 @@ module tb_aln_core_fe;
       if (cmd_log[3].size() != cmds_before) fail("a write beside the launch word launched");
     end
 
+    // DEQ: a BAD_DESC or MEM_ERROR that names pushed bytes waits for them, one that names none
+    // cancels the expectation
+    begin
+      int unsigned first;
+      int cancels;
+      aln_status_e pushed_status[2];
+      pushed_status = '{ST_BAD_DESC, ST_MEM_ERROR};
+      stage(0, 48'h0001_0000_0100, 64'(WindowBase + 48'h600));
+      for (int t = 0; t < 3; t++) begin
+        first = cmd_log[0].size();
+        launch(0, OP_DEQ, 1'b1, t, 128, resp);
+        if (resp != RESP_OKAY) fail("DEQ for the pushed-bytes case refused");
+        wait_cmd(0, first + 1);
+        cancels = 0;
+        foreach (expect_log[i]) cancels += expect_log[i].cancel;
+        cpls = cpl_log.size();
+        send_result(0, t, OP_DEQ, (t < 2) ? pushed_status[t] : ST_BAD_DESC, 64'h0,
+                    (t < 2) ? 64'd64 : 64'd0);
+        repeat (20) @(posedge clk);
+        foreach (expect_log[i]) cancels -= expect_log[i].cancel;
+        if (t < 2) begin
+          if (cpl_log.size() != cpls || cancels != 0) begin
+            fail($sformatf("DEQ with 64 bytes pushed and %s completed before its bytes",
+                           pushed_status[t].name()));
+          end
+          send_expect_done(0, t, 1'b0);
+          repeat (20) @(posedge clk);
+          if (cpl_log.size() != cpls + 1 || cpl_log[$].status != pushed_status[t]
+              || cpl_log[$].result1 != 64'd64) begin
+            fail($sformatf("DEQ with 64 bytes pushed and %s after its bytes",
+                           pushed_status[t].name()));
+          end
+        end else if (cpl_log.size() != cpls + 1 || cancels != -1) begin
+          fail("BAD_DESC with no bytes pushed did not cancel the expectation");
+        end
+      end
+    end
+
     // Reads on one ID while a retired entry of that ID is taken again
     same_id_reads(2, 8'h20, 1'b0);
     same_id_reads(3, 8'h21, 1'b1);
