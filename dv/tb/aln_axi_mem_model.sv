@@ -68,7 +68,10 @@ module aln_axi_mem_model
   int reads_seen;
   int writes_seen;
 
-  function automatic longint unsigned latency();
+  function automatic longint unsigned latency(aln_maddr_t addr = '0, bit read = 1'b0);
+    if (read && g_line_latency.exists(line_of(gaddr(Tile, longint'(addr))))) begin
+      return longint'(g_line_latency[line_of(gaddr(Tile, longint'(addr)))]);
+    end
     if (g_mem_fixed_latency != 0) return longint'(g_mem_fixed_latency);
     return longint'($urandom_range(g_mem_max_latency, 2));
   endfunction
@@ -158,7 +161,7 @@ module aln_axi_mem_model
         burst.id = int'(arid_i);
         burst.addr = araddr_i;
         burst.beats = int'(arlen_i) + 1;
-        burst.due = now + latency();
+        burst.due = now + latency(araddr_i, 1'b1);
         reads.push_back(burst);
         reads_seen++;
       end

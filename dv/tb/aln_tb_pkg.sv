@@ -17,6 +17,8 @@ package aln_tb_pkg;
   // Model knobs
   int g_mem_fixed_latency = 0;
   int g_mem_max_latency = 40;
+  // Read latency in cycles of chosen lines, keyed by global line address, in place of the others
+  int g_line_latency[aln_gaddr_t];
   int g_ready_percent = 80;
   int g_hop_max = 12;
   // Percent of cycles in which the mesh returns a waiting credit and the memory offers a write
@@ -913,11 +915,16 @@ package aln_tb_pkg;
         if (range_hits(rec.read_err, rec.operand0[47:0], rec.length)
             || range_hits(rec.write_err, rec.model_buffer + 8, rec.length)) begin
           mask_failed_enq(rec, 8);
+          check_results = 1'b0;
+          if (top >= capacity) begin
+            list_store(rec.handle, head_link, tail, pending - 1, count);
+            status = ST_BAD_DESC;
+            return;
+          end
           wr64(base + aln_gaddr_t'(top * 8), 64'(rec.model_buffer));
           wr_line(rec.handle, pool_set_top(line, top + 1));
           list_store(rec.handle, head_link, tail, pending - 1, count);
           status = ST_MEM_ERROR;
-          check_results = 1'b0;
           return;
         end
         copy_bytes(rec.operand0[47:0], rec.model_buffer + 8, rec.length);
@@ -964,12 +971,19 @@ package aln_tb_pkg;
         if (range_hits(rec.read_err, source, rec.length)
             || range_hits(rec.write_err, rec.model_buffer, rec.length)) begin
           mask_failed_enq(rec, 0);
+          ring.pending = ring.pending - 1;
+          check_results = 1'b0;
+          // The enqueue ends either way. A full pool is not written and the command completes
+          // BAD_DESC.
+          if (ring.pool_top >= ring.pool_capacity) begin
+            wr_line(rec.handle, aln_line_t'(ring));
+            status = ST_BAD_DESC;
+            return;
+          end
           wr64(ring.pool_base + aln_gaddr_t'(ring.pool_top * 8), 64'(rec.model_buffer));
           ring.pool_top = ring.pool_top + 1;
-          ring.pending = ring.pending - 1;
           wr_line(rec.handle, aln_line_t'(ring));
           status = ST_MEM_ERROR;
-          check_results = 1'b0;
           return;
         end
         copy_bytes(source, rec.model_buffer, rec.length);
