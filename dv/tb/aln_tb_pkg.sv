@@ -913,10 +913,14 @@ package aln_tb_pkg;
         if (range_hits(rec.read_err, rec.operand0[47:0], rec.length)
             || range_hits(rec.write_err, rec.model_buffer + 8, rec.length)) begin
           mask_failed_enq(rec, 8);
-          wr64(base + aln_gaddr_t'(top * 8), 64'(rec.model_buffer));
-          wr_line(rec.handle, pool_set_top(line, top + 1));
-          list_store(rec.handle, head_link, tail, pending - 1, count);
           status = ST_MEM_ERROR;
+          if (top >= capacity) begin
+            status = ST_BAD_DESC;
+          end else begin
+            wr64(base + aln_gaddr_t'(top * 8), 64'(rec.model_buffer));
+            wr_line(rec.handle, pool_set_top(line, top + 1));
+          end
+          list_store(rec.handle, head_link, tail, pending - 1, count);
           check_results = 1'b0;
           return;
         end
@@ -938,6 +942,11 @@ package aln_tb_pkg;
         copy_bytes(rec.model_buffer + 8, rec.operand0[47:0], rec.model_bytes);
         result0 = 64'(rec.model_buffer);
         result1 = 64'(rec.model_bytes);
+        if (top >= capacity) begin
+          status = ST_BAD_DESC;
+          check_results = 1'b0;
+          return;
+        end
       end
       wr64(base + aln_gaddr_t'(top * 8), 64'(rec.model_buffer));
       wr_line(rec.handle, pool_set_top(rd_line(rec.handle), top + 1));
@@ -964,11 +973,15 @@ package aln_tb_pkg;
         if (range_hits(rec.read_err, source, rec.length)
             || range_hits(rec.write_err, rec.model_buffer, rec.length)) begin
           mask_failed_enq(rec, 0);
-          wr64(ring.pool_base + aln_gaddr_t'(ring.pool_top * 8), 64'(rec.model_buffer));
-          ring.pool_top = ring.pool_top + 1;
+          status = ST_MEM_ERROR;
+          if (ring.pool_top >= ring.pool_capacity) begin
+            status = ST_BAD_DESC;
+          end else begin
+            wr64(ring.pool_base + aln_gaddr_t'(ring.pool_top * 8), 64'(rec.model_buffer));
+            ring.pool_top = ring.pool_top + 1;
+          end
           ring.pending = ring.pending - 1;
           wr_line(rec.handle, aln_line_t'(ring));
-          status = ST_MEM_ERROR;
           check_results = 1'b0;
           return;
         end
@@ -995,6 +1008,13 @@ package aln_tb_pkg;
         return;
       end
       copy_bytes(rec.model_buffer, destination, rec.model_bytes);
+
+      // A buffer returned to a full pool is not written, and the result words are left open
+      if (ring.pool_top >= ring.pool_capacity) begin
+        status = ST_BAD_DESC;
+        check_results = 1'b0;
+        return;
+      end
       wr64(ring.pool_base + aln_gaddr_t'(ring.pool_top * 8), 64'(rec.model_buffer));
       ring.pool_top = ring.pool_top + 1;
       wr_line(rec.handle, aln_line_t'(ring));
