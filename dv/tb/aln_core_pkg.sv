@@ -12,6 +12,43 @@ package aln_core_pkg;
   localparam int unsigned CqBytesLog2 = 6;
   localparam longint unsigned CqRegion = 64'h0_f000_0000;
 
+  // Reads on the AR channel in a fixed order, with the answers as they come
+  class aln_read_train;
+    int ids[$];
+    logic [SubAddrWidth-1:0] addrs[$];
+    int gaps[$];
+    longint unsigned issued[$];
+    logic [63:0] data[$];
+    logic [1:0] resps[$];
+    bit answered[$];
+    int answer_order[$];
+
+    function void add(int id, logic [SubAddrWidth-1:0] addr, int gap = 0);
+      ids.push_back(id);
+      addrs.push_back(addr);
+      gaps.push_back(gap);
+    endfunction
+
+    function void start();
+      issued.delete();
+      data.delete();
+      resps.delete();
+      answered.delete();
+      answer_order.delete();
+      foreach (ids[i]) begin
+        issued.push_back(0);
+        data.push_back('0);
+        resps.push_back(RESP_OKAY);
+        answered.push_back(1'b0);
+      end
+    endfunction
+
+    function bit all_answered();
+      foreach (answered[i]) if (!answered[i]) return 1'b0;
+      return 1'b1;
+    endfunction
+  endclass
+
   class aln_core_driver;
     virtual aln_core_if vif;
     int tile;
@@ -19,6 +56,10 @@ package aln_core_pkg;
     semaphore aw_lock;
     semaphore core_lock[LocalCores];
     aln_rbeat_t r_beats[int][$];
+    // Reads issued and answered per ID. A read takes its beats only when every older read of its
+    // ID has taken its own, because several reads of one ID may be outstanding.
+    int reads_issued[int];
+    int reads_answered[int];
     logic [1:0] b_resps[int][$];
     bit tag_busy[LocalCores][AsyncTags];
     aln_cmd_rec async_recs[LocalCores][AsyncTags];
@@ -50,6 +91,8 @@ package aln_core_pkg;
       vif.bready <= 1'b0;
       vif.rready <= 1'b0;
       r_beats.delete();
+      reads_issued.delete();
+      reads_answered.delete();
       b_resps.delete();
       foreach (tag_busy[c, t]) begin
         tag_busy[c][t] = 1'b0;
@@ -89,10 +132,10 @@ package aln_core_pkg;
       end
     endtask
 
-    task automatic read(int id, logic [SubAddrWidth-1:0] addr, int beats, bit privileged,
-                        output logic [63:0] data[$], output logic [1:0] resp);
-      ar_lock.get(1);
-      if (g_valid_delay_max > 0) cycles($urandom_range(g_valid_delay_max));
+    // One AR handshake; returns the read's place among the reads of its ID. The caller holds
+    // ar_lock.
+    task automatic read_address(int id, logic [SubAddrWidth-1:0] addr, int beats, bit privileged,
+                                output int ticket);
       vif.arid <= SubIdWidth'(id);
       vif.araddr <= addr;
       vif.arlen <= 8'(beats - 1);
@@ -102,7 +145,18 @@ package aln_core_pkg;
       vif.arvalid <= 1'b1;
       do @(posedge vif.clk_i); while (!vif.arready);
       vif.arvalid <= 1'b0;
-      ar_lock.put(1);
+      if (!reads_issued.exists(id)) begin
+        reads_issued[id] = 0;
+        reads_answered[id] = 0;
+      end
+      ticket = reads_issued[id];
+      reads_issued[id]++;
+    endtask
+
+    // Beats of one issued read, after those of the older reads of its ID
+    task automatic read_data(int id, int ticket, int beats, output logic [63:0] data[$],
+                             output logic [1:0] resp);
+      while (reads_answered[id] != ticket) @(posedge vif.clk_i);
       data.delete();
       resp = RESP_OKAY;
       while (data.size() < beats) begin
@@ -118,6 +172,52 @@ package aln_core_pkg;
         end else begin
           @(posedge vif.clk_i);
         end
+      end
+      reads_answered[id]++;
+    endtask
+
+    function int beats_waiting(int id);
+      return r_beats.exists(id) ? r_beats[id].size() : 0;
+    endfunction
+
+    task automatic read(int id, logic [SubAddrWidth-1:0] addr, int beats, bit privileged,
+                        output logic [63:0] data[$], output logic [1:0] resp);
+      int ticket;
+      ar_lock.get(1);
+      if (g_valid_delay_max > 0) cycles($urandom_range(g_valid_delay_max));
+      read_address(id, addr, beats, privileged, ticket);
+      ar_lock.put(1);
+      read_data(id, ticket, beats, data, resp);
+    endtask
+
+    // Single-beat reads of a train issued on consecutive AR handshakes, after the idle cycles
+    // the train gives each one; every answer is kept in the train as it arrives
+    task automatic read_train(aln_read_train train);
+      int tickets[$];
+      train.start();
+      ar_lock.get(1);
+      foreach (train.ids[i]) begin
+        int ticket;
+        if (train.gaps[i] > 0) cycles(train.gaps[i]);
+        read_address(train.ids[i], train.addrs[i], 1, 1'b0, ticket);
+        train.issued[i] = g_cycle;
+        tickets.push_back(ticket);
+      end
+      ar_lock.put(1);
+      foreach (train.ids[i]) begin
+        automatic int index = i;
+        automatic int ticket = tickets[i];
+        fork
+          begin
+            logic [63:0] beat_data[$];
+            logic [1:0] beat_resp;
+            read_data(train.ids[index], ticket, 1, beat_data, beat_resp);
+            train.data[index] = beat_data[0];
+            train.resps[index] = beat_resp;
+            train.answered[index] = 1'b1;
+            train.answer_order.push_back(index);
+          end
+        join_none
       end
     endtask
 

@@ -10,6 +10,7 @@ dv/tests/aln_error_tests_pkg.sv
 dv/tests/aln_cover_tests_pkg.sv
 dv/tests/aln_cache_tests_pkg.sv
 dv/tests/aln_review_tests_pkg.sv
+dv/tests/aln_closure_core_tests_pkg.sv
 dv/tb/aln_axi_mem_model.sv
 dv/tb/aln_l2_model.sv
 dv/tb/aln_mesh_model.sv
