@@ -346,7 +346,7 @@ module aln_regs
           parked_q[d]  <= '0;
           waits_q[d]   <= '0;
           occ_sum_q[d] <= '0;
-          peak_q[d]    <= '0;
+          peak_q[d]    <= occupancy_i[d];
         end else begin
           grants_q[d] <= grants_q[d] + CounterBits'(evt_q.grant[d]);
           parked_q[d] <= parked_q[d] + CounterBits'(evt_q.park[d]);
@@ -356,7 +356,8 @@ module aln_regs
                            + (CounterBits - SumLowWidth)'(sum_low[d][SumLowWidth]),
             sum_low[d][SumLowWidth-1:0]
           };
-          if (occ_q[d] > peak_q[d]) peak_q[d] <= occ_q[d];
+          // Peak takes the same sample as occ_q, so a read never finds current above peak
+          if (occupancy_i[d] > peak_q[d]) peak_q[d] <= occupancy_i[d];
         end
       end
     end
@@ -500,5 +501,8 @@ module aln_regs
   `ALN_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
   `ALN_COVER(ErrorsSameCycle, $countones(err_valid_i) > 1)
   `ALN_COVER(LogFull, hold_take && log_full)
+  for (genvar d = 0; d < Domains; d++) begin : gen_peak
+    `ALN_ASSERT(PeakAtLeastCurrent, peak_q[d] >= occ_q[d])
+  end
 
 endmodule

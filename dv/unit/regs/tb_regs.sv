@@ -391,6 +391,35 @@ module tb_regs
     repeat (4) @(negedge clk);
   endtask
 
+  // Peak against current in one read. The occupancy of one domain climbs by one entry a cycle while
+  // its counters word is read, so the word takes a new current in the same cycle as it becomes the
+  // peak.
+  task automatic test_peak_current();
+    logic [63:0] rdata;
+    $display("peak at least current while the occupancy climbs");
+    for (int d = 0; d < Domains; d++) begin
+      occupancy = '0;
+      write(priv(PRIV_CTRL), 64'h100);
+      repeat (4) @(negedge clk);
+      fork
+        for (int i = 1; i <= OtEntries; i++) begin
+          occupancy[d] = (OtIdxWidth + 1)'(i);
+          @(negedge clk);
+        end
+      join_none
+      access (1'b0, priv(PRIV_COUNTERS + 12'(CounterStride * d + 32)), '0, rdata);
+      wait fork;
+      if (rdata[7:0] == '0 || rdata[15:8] < rdata[7:0] || rdata[63:16] != '0) begin
+        $error("domain %0d: counters word %h has current %0d and peak %0d", d, rdata, rdata[7:0],
+               rdata[15:8]);
+        errors++;
+      end
+    end
+    occupancy = '0;
+    write(priv(PRIV_CTRL), 64'h100);
+    repeat (4) @(negedge clk);
+  endtask
+
   // Watermark event drops
   task automatic test_event_drops();
     int drops;
@@ -455,6 +484,7 @@ module tb_regs
     test_map();
     test_log();
     test_counters();
+    test_peak_current();
     test_event_drops();
     test_reset();
     if (errors == 0) $display("TEST PASSED");
