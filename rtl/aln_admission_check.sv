@@ -1,7 +1,8 @@
 // Rights check of an arriving command against the windows of its domain
 //
-// The handle, and for range operations the last byte op0 bytes on, must lie inside one enabled
-// window of the command's domain that holds every right the opcode needs, and on this tile.
+// The 64-byte line of the handle, and for range operations the op0 bytes from the handle, must lie
+// inside one enabled window of the command's domain that holds every right the opcode needs, and
+// on this tile.
 // Engine commands are trusted. The check takes four stages: window select and length decrement,
 // split end-address add and lower-bound compares, upper-bound compares, then the reduction.
 module aln_admission_check
@@ -83,10 +84,11 @@ module aln_admission_check
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      tag2_q    <= tag1;
+      tag2_q <= tag1;
       needed2_q <= needed1;
-      handle2_q <= in_handle_i;
-      span2_q   <= (is_range && !len_zero) ? length - 1'b1 : '0;
+      handle2_q <= is_range ? in_handle_i : {in_handle_i[GlobalAddrWidth-1:LineOffsetWidth],
+                                             LineOffsetWidth'(0)};
+      span2_q <= !is_range ? GlobalAddrWidth'(LineBytes - 1) : len_zero ? '0 : length - 1'b1;
       for (int unsigned d = 0; d < Domains; d++) begin
         if (in_domain_i == aln_domain_t'(d)) win2_q <= window_i[d];
       end

@@ -84,12 +84,14 @@ module tb_admission;
     if (engine) return 1'b1;
     if (c.opcode == OP_GRAPH_RECV) return 1'b0;
     if (c.domain >= Domains) return 1'b0;
-    len = 1;
+    // Other opcodes need the whole line of the handle
+    low = {c.handle[47:6], 6'h00};
+    len = 64;
     if (c.opcode == OP_RANGE_WRITEBACK || c.opcode == OP_RANGE_INVALIDATE) begin
       if (c.operand0[63:48] != 0) return 1'b0;
+      low = c.handle;
       len = (c.operand0 == 0) ? 1 : c.operand0;
     end
-    low  = c.handle;
     high = low + len - 1;
     if (high >= 64'h1_0000_0000_0000) return 1'b0;
     if (low[42:36] != TileId || high[42:36] != TileId) return 1'b0;
@@ -535,6 +537,45 @@ module tb_admission;
                                 handle, op0));
     end
     wait_idle(20000);
+  endtask
+
+  // Windows that hold the handle but not its whole line. Domain 1 gets a single window with every
+  // right, and a FETCH_ADD on the line must be denied unless the window holds all 64 bytes. A range
+  // opcode keeps its own span, so a one-byte range at the handle passes the narrow windows.
+  task automatic test_line_window();
+    aln_gaddr_t h;
+    aln_window_t saved[WindowsPerDomain];
+    aln_gaddr_t low[7], high[7];
+    bit expect_ok[7];
+    int prior_denied, prior_grants;
+    $display("whole line of the handle in one window");
+    h = region_base(1) + 64'h2000;
+    for (int w = 0; w < WindowsPerDomain; w++) saved[w] = cfg.window[1][w];
+    low  = '{h, h, h - 64, h, h - 4096, h, h - 4096};
+    high = '{h + 62, h, h + 31, h + 32, h + 1, h + 63, h + 64};
+    expect_ok = '{0, 0, 0, 0, 0, 1, 1};
+    for (int i = 0; i < 7; i++) begin
+      for (int w = 0; w < WindowsPerDomain; w++) set_window(1, w, 48'h1, 48'h0, '0);
+      set_window(1, 0, low[i], high[i], 7'h7f);
+      repeat (4) @(negedge clk);
+      prior_denied = denied_total;
+      prior_grants = granted_count.exists(1) ? granted_count[1] : 0;
+      send_q.push_back(make_cmd(source(50, 0), 1, OP_FETCH_ADD, h, 64'd1));
+      send_q.push_back(make_cmd(source(51, 0), 1, OP_CAS, h, 64'd0));
+      send_q.push_back(make_cmd(source(52, 0), 1, OP_ENQ_PTR, h, 64'd0));
+      send_q.push_back(make_cmd(source(53, 0), 1, OP_RANGE_WRITEBACK, h, 64'd1));
+      wait_idle(2000);
+      if (denied_total - prior_denied != (expect_ok[i] ? 0 : 3)
+          || (granted_count.exists(1) ? granted_count[1] : 0) - prior_grants
+             != (expect_ok[i] ? 4 : 1)) begin
+        $error("window [%h, %h]: %0d denied and %0d granted of 4", low[i], high[i],
+               denied_total - prior_denied,
+               (granted_count.exists(1) ? granted_count[1] : 0) - prior_grants);
+        errors++;
+      end
+    end
+    for (int w = 0; w < WindowsPerDomain; w++) cfg.window[1][w] = saved[w];
+    repeat (4) @(negedge clk);
   endtask
 
   task automatic test_fairness();
@@ -987,6 +1028,7 @@ module tb_admission;
       check_events();
     end else begin
       test_rights();
+      test_line_window();
       test_fairness();
       test_weights();
       test_quotas();
