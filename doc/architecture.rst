@@ -157,10 +157,15 @@ refills then gave the domain of weight 1 a share 7.5% too high. Weighted parts o
 be worse, because in Small the parts of weights 1:2:4:8 come to 1, 1, 2 and 4 of 8 entries and
 would set the shares instead of the weights.
 
-Each active domain also keeps a weighted part of the ordering table, computed by a second copy of
-the grant budget's share unit (``aln_mover_share``) from the table size less the engine entry. A
-domain at or above its part is granted only while the free entries leave out what the domains
-whose commands wait for room lack to their parts. A domain that does not wait for room keeps
+Each active domain also keeps a weighted part of the ordering table, ``max(1, floor((entries - 1)
+* w / W))``. Admission finds the quotient by restoring division over three stages after the weight
+sum (two quotient bits a stage in Large), so a part follows a change of a weight or of the active
+set in four cycles. A domain outside the active set is divided by *W* plus its own weight, which
+gives the part it will have once it is active. A domain at or above its part is granted only while
+the free entries leave out what the domains whose commands wait for room lack to their parts, and
+the entries kept for domains without a running entry. A domain waits for room from the cycle it
+finds none until its last waiting command is granted, so its shortfall still counts in the cycle
+when a freed entry is handed out. A domain that does not wait for room keeps
 nothing, because while the take limit holds every domain's takes the parts of weights 1:2:4:8 (1,
 2, 4 and 8 of 15) would otherwise stop domains at their part although the table has room. Parked dequeues are the case this is for: in
 ``perf_isolation_aggressor_small`` the idle consumers of the aggressor's ring parked up to 11

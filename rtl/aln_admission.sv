@@ -7,7 +7,6 @@
 // RAM and return the source's credit.
 module aln_admission
   import aln_pkg::*;
-  import aln_mover_pkg::*;
 #(
     parameter int unsigned Sources = AdmEntries,
     parameter int unsigned TableEntries = OtEntries,
@@ -118,29 +117,99 @@ module aln_admission
       .out_take_o   (chk_take)
   );
 
-  // Weighted parts of the table, computed like the grant budget's shares from the table less the
-  // engine entry. The budget is padded by one entry less one, so that a part is the floor of the
-  // exact quotient although the reciprocal table rounds down.
+  // Weighted parts of the table, max(1, floor((TableEntries - 1) * w / W)), by restoring division
+  // over three stages (two quotient bits a stage at the Large size). With the stage of the weight
+  // sum, a change of a weight or of the active set reaches the parts in four cycles. A domain
+  // outside the active set is divided by W plus its own weight, which is the part it will get
+  // once it becomes active, and keeps the divisor above zero.
   localparam int unsigned OccWidth = $clog2(TableEntries + 1);
-  localparam int unsigned PartShift = $clog2(MaxChunkBytes);
-  localparam logic [15:0] PartBudget = 16'(((TableEntries - 1) << PartShift) + MaxChunkBytes - 1);
+  localparam int unsigned MaxWeight = 2 ** WeightWidth - 1;
+  localparam int unsigned SumWidth = $clog2(Domains * MaxWeight + 1);
+  localparam int unsigned NumWidth = $clog2((TableEntries - 1) * MaxWeight + 1);
+  localparam int unsigned QuotWidth = (TableEntries > 2) ? $clog2(TableEntries) : 1;
+  localparam int unsigned DivStages = 3;
+  localparam int unsigned BitsPerStage = (QuotWidth + DivStages - 1) / DivStages;
+  localparam int unsigned HoldWidth = 11;
 
-  logic [Domains-1:0] part_active;
-  logic [Domains-1:0][BudgetWidth-1:0] part_share;
+  typedef struct packed {
+    logic [NumWidth-1:0]  rem;
+    logic [SumWidth-1:0]  div;
+    logic [QuotWidth-1:0] quot;
+  } div_step_t;
+
+  function automatic div_step_t divide_bits(div_step_t state, int unsigned stage);
+    div_step_t next;
+    next = state;
+    for (int k = 0; k < int'(BitsPerStage); k++) begin
+      int position;
+      logic [NumWidth+QuotWidth-1:0] trial;
+      position = int'(QuotWidth) - 1 - int'(stage * BitsPerStage) - k;
+      if (position >= 0) begin
+        trial = (NumWidth + QuotWidth)'(next.div) << position;
+        if ((NumWidth + QuotWidth)'(next.rem) >= trial) begin
+          next.rem = next.rem - NumWidth'(trial);
+          next.quot[position] = 1'b1;
+        end
+      end
+    end
+    return next;
+  endfunction
+
+  logic [Domains-1:0] part_active, part_counted;
+  logic [Domains-1:0][HoldWidth-1:0] part_hold_q;
+  logic [Domains-1:0][WeightWidth-1:0] part_weight;
+  logic [SumWidth-1:0] part_sum;
+  div_step_t [DivStages:0][Domains-1:0] part_div_q;
   logic [Domains-1:0][OccWidth-1:0] part;
 
-  aln_mover_share u_part (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .weight_i(cfg_i.weight),
-      .budget_i(PartBudget),
-      .active_i(part_active),
-      .share_o (part_share)
-  );
+  // Active set, held for 2,048 cycles after a domain's last command
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_hold_q <= '0;
+    end else begin
+      for (int d = 0; d < Domains; d++) begin
+        if (part_active[d]) begin
+          part_hold_q[d] <= {HoldWidth{1'b1}};
+        end else if (part_hold_q[d] != '0) begin
+          part_hold_q[d] <= part_hold_q[d] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Weight sum and dividends
+  always_comb begin
+    part_sum = '0;
+    for (int d = 0; d < Domains; d++) begin
+      part_counted[d] = part_active[d] || (part_hold_q[d] != '0);
+      part_weight[d]  = (cfg_i.weight[d] == '0) ? WeightWidth'(1) : cfg_i.weight[d];
+      if (part_counted[d]) part_sum = part_sum + SumWidth'(part_weight[d]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s <= DivStages; s++) begin
+        for (int d = 0; d < Domains; d++) begin
+          part_div_q[s][d] <= '{rem: '0, div: SumWidth'(1), quot: '0};
+        end
+      end
+    end else begin
+      for (int d = 0; d < Domains; d++) begin
+        part_div_q[0][d].rem  <= NumWidth'((TableEntries - 1) * 32'(part_weight[d]));
+        part_div_q[0][d].div  <= part_counted[d] ? part_sum : part_sum + SumWidth'(part_weight[d]);
+        part_div_q[0][d].quot <= '0;
+        for (int unsigned s = 0; s < DivStages; s++) begin
+          part_div_q[s+1][d] <= divide_bits(part_div_q[s][d], s);
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int d = 0; d < Domains; d++) begin
-      part[d] = OccWidth'(part_share[d] >> PartShift);
+      part[d] = (part_div_q[DivStages][d].quot == '0) ? OccWidth'(1)
+                                                      : OccWidth'(part_div_q[DivStages][d].quot);
     end
   end
 

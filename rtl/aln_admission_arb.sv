@@ -260,7 +260,7 @@ module aln_admission_arb
   // into per-domain caps that would set the weighted shares. A domain below its part is limited
   // only by the rules below, and the kept entry of a domain without a running entry stays exact,
   // so the parts never stop a producer that its domain's waiters need.
-  logic [NumDomains-1:0][OccWidth-1:0] occ_next, part_cap, shortfall;
+  logic [NumDomains-1:0][OccWidth-1:0] occ_next, part_cap, shortfall, kept;
   logic [OccWidth+ClassWidth:0] shortfall_sum;
   logic signed [AvailWidth+1:0] part_avail;
   logic [NumDomains-1:0] part_short_q, table_wait_q;
@@ -278,7 +278,11 @@ module aln_admission_arb
                                                                              : part_i[d];
       shortfall[d] = (table_wait_q[d] && part_cap[d] > occ_next[d]) ? part_cap[d] - occ_next[d]
                                                                       : '0;
-      shortfall_sum = shortfall_sum + (OccWidth + ClassWidth + 1)'(shortfall[d]);
+      // The entry kept for a domain without a running entry counts here as in avail, and it is
+      // one of the entries that the domain lacks to its part
+      kept[d] = (table_wait_q[d] && part_cap[d] > occ_next[d]) ? part_cap[d] - occ_next[d]
+                                                                 : OccWidth'(reserved[d]);
+      shortfall_sum = shortfall_sum + (OccWidth + ClassWidth + 1)'(kept[d]);
     end
     part_avail = (AvailWidth + 2)'(TableEntries) - (AvailWidth + 2)'(used_q)
         - (AvailWidth + 2)'(s1_valid_q) - (AvailWidth + 2)'(s2_valid_q)
@@ -294,7 +298,9 @@ module aln_admission_arb
     end else begin
       for (int unsigned d = 0; d < NumDomains; d++) begin
         part_short_q[d] <= (shortfall[d] != '0);
-        table_wait_q[d] <= (|kind_pend[d]) && !table_room[d];
+        // A domain that found no room waits for it until its last waiting command is granted,
+        // so its shortfall still counts in the cycle when a freed entry is handed out
+        table_wait_q[d] <= (|kind_pend[d]) && (!table_room[d] || table_wait_q[d]);
       end
       part_free_q  <= part_avail >= 1;
       part_spare_q <= part_avail >= 2;

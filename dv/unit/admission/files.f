@@ -1,9 +1,7 @@
 +incdir+rtl/include
 rtl/aln_pkg.sv
-rtl/aln_mover_pkg.sv
 rtl/common/aln_fifo.sv
 rtl/common/aln_ram_1r1w.sv
-rtl/aln_mover_share.sv
 rtl/aln_admission_check.sv
 rtl/aln_admission_arb.sv
 rtl/aln_admission.sv

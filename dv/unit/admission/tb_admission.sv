@@ -145,6 +145,7 @@ module tb_admission;
   table_entry_t table_q[$];
   int hold_min = 1;
   int hold_max = 4;
+  int domain_hold[int];
   int alloc_ready_pct = 100;
   int out_ready_pct = 100;
   int occ[int];
@@ -166,6 +167,57 @@ module tb_admission;
     foreach (table_q[i]) if (!table_q[i].engine && table_q[i].domain == d) count++;
     return count;
   endfunction
+
+  // Parts against their formula, from the weights and the active set of four cycles before. A
+  // domain counts as active for 2,048 cycles after its last command, and a domain outside the
+  // active set is divided by the sum plus its own weight.
+  localparam int unsigned PartDelay = 4;
+
+  logic [Domains-1:0][WeightWidth-1:0] part_weight_hist[PartDelay];
+  logic [Domains-1:0] part_counted_hist[PartDelay];
+  int part_hold[Domains];
+  int part_hist_count;
+  int part_checks;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      part_hist_count = 0;
+      foreach (part_hold[d]) part_hold[d] = 0;
+    end else begin
+      logic [Domains-1:0] counted;
+      if (part_hist_count >= PartDelay) begin
+        int sum;
+        sum = 0;
+        for (int d = 0; d < Domains; d++) begin
+          if (part_counted_hist[PartDelay-1][d]) begin
+            sum += (part_weight_hist[PartDelay-1][d] == 0) ? 1 : part_weight_hist[PartDelay-1][d];
+          end
+        end
+        for (int d = 0; d < Domains; d++) begin
+          int w, expected;
+          w = (part_weight_hist[PartDelay-1][d] == 0) ? 1 : part_weight_hist[PartDelay-1][d];
+          expected = ((OtEntries - 1) * w) / (part_counted_hist[PartDelay-1][d] ? sum : sum + w);
+          if (expected < 1) expected = 1;
+          if (u_dut.part[d] != expected) begin
+            $error("part of domain %0d is %0d, expected %0d", d, u_dut.part[d], expected);
+            errors++;
+          end
+          part_checks++;
+        end
+      end
+      for (int d = 0; d < Domains; d++) begin
+        counted[d] = u_dut.part_active[d] || part_hold[d] != 0;
+        part_hold[d] = u_dut.part_active[d] ? 2047 : (part_hold[d] != 0) ? part_hold[d] - 1 : 0;
+      end
+      for (int i = PartDelay - 1; i > 0; i--) begin
+        part_weight_hist[i]  = part_weight_hist[i-1];
+        part_counted_hist[i] = part_counted_hist[i-1];
+      end
+      part_weight_hist[0]  = cfg.weight;
+      part_counted_hist[0] = counted;
+      part_hist_count++;
+    end
+  end
 
   // Command queue for the driver, one command per cycle
   aln_cmd_t send_q[$];
@@ -229,6 +281,10 @@ module tb_admission;
         e.graph   = (unit_of(alloc.opcode) == UNIT_GRAPH);
         e.take    = is_take(alloc);
         e.free_at = cycle + $urandom_range(hold_max, hold_min);
+        if (domain_hold.exists(e.domain) && !e.engine) begin
+          e.free_at = cycle + $urandom_range(domain_hold[e.domain] * 5 / 4,
+                                             domain_hold[e.domain] * 3 / 4);
+        end
         e.parked  = 1'b0;
         if (e.graph && graph_room_low_since_valid && cycle - graph_room_low_since > 12) begin
           $error("graph command granted while the graph unit had no room");
@@ -920,6 +976,93 @@ module tb_admission;
     wait_idle(20000);
   endtask
 
+  // Parts under steady load. Domains 1, 2 and 3 with weights 1, 2 and 4 keep CASes waiting at
+  // admission from eight sources each, and an entry stays for about 1,600 cycles divided by its
+  // domain's weight, so once the entries admitted while the table had room have left, every
+  // domain waits for room. From then
+  // on no domain may hold more than its part, max(1, floor((entries - 1) * w / W)).
+  task automatic test_part_steady();
+    int part[4], peak[4], total_peak, start, capacity;
+    $display("no domain over its part while the others wait for room");
+    repeat (2100) @(negedge clk);
+    cfg.quota = '0;
+    for (int d = 1; d < 4; d++) cfg.weight[d] = 4'(1 << (d - 1));
+    for (int d = 1; d < 4; d++) part[d] = ((OtEntries - 1) * (1 << (d - 1))) / 7;
+    for (int d = 1; d < 4; d++) if (part[d] < 1) part[d] = 1;
+    // Every idle domain and the engine class keep one entry
+    capacity = OtEntries - (Domains - 3) - 1;
+    // Lighter domains hold their entries longer, so that each would fill as much of the table
+    for (int d = 1; d < 4; d++) domain_hold[d] = 1600 >> (d - 1);
+    start = cycle;
+    total_peak = 0;
+    for (int d = 1; d < 4; d++) peak[d] = 0;
+    while (cycle - start < 8000) begin
+      for (int d = 1; d < 4; d++) begin
+        for (int s = 0; s < 8; s++) begin
+          aln_core_id_t src;
+          bit queued;
+          src = source(64 + 8 * d + s, d);
+          queued = 1'b0;
+          foreach (send_q[i]) if (send_q[i].src == src) queued = 1'b1;
+          if (source_free(src) && !queued) begin
+            send_q.push_back(make_cmd(src, aln_domain_t'(d), OP_CAS, region_base(d) + 64 * s, 0));
+          end
+        end
+      end
+      if (cycle - start > 2500) begin
+        int total;
+        total = 0;
+        for (int d = 1; d < 4; d++) begin
+          if (held_by(d) > peak[d]) peak[d] = held_by(d);
+          total += held_by(d);
+        end
+        if (total > total_peak) total_peak = total;
+      end
+      @(negedge clk);
+    end
+    for (int d = 1; d < 4; d++) begin
+      $display("  domain %0d weight %0d held at most %0d, part %0d", d, 1 << (d - 1), peak[d],
+               part[d]);
+      if (peak[d] > part[d]) begin
+        $error("domain %0d held %0d entries over its part of %0d", d, peak[d], part[d]);
+        errors++;
+      end
+    end
+    if (total_peak < capacity) begin
+      $error("domains 1 to 3 held at most %0d entries together, the table leaves them %0d",
+             total_peak, capacity);
+      errors++;
+    end
+    send_q.delete();
+    domain_hold.delete();
+    foreach (table_q[i]) table_q[i].free_at = cycle;
+    wait_idle(20000);
+    for (int d = 0; d < Domains; d++) cfg.weight[d] = 4'd1;
+  endtask
+
+  // Random weights, including 0, while commands of random domains come and go
+  task automatic test_part_values();
+    int prior;
+    $display("parts of random weights and active sets");
+    prior = part_checks;
+    for (int i = 0; i < 200; i++) begin
+      for (int d = 0; d < Domains; d++) cfg.weight[d] = 4'($urandom_range(15));
+      if (send_q.size() < 4) begin
+        int d;
+        d = $urandom_range(UsedDomains - 1);
+        send_q.push_back(make_cmd(source(120 + i % 8, d % 8), aln_domain_t'(d), OP_SEM_POST,
+                                  region_base(d), 0));
+      end
+      repeat ($urandom_range(12, 1)) @(negedge clk);
+    end
+    wait_idle(20000);
+    for (int d = 0; d < Domains; d++) cfg.weight[d] = 4'd1;
+    if (part_checks == prior) begin
+      $error("no part was checked");
+      errors++;
+    end
+  endtask
+
   task automatic test_graph_room();
     $display("graph commands wait for room");
     graph_room = 1'b0;
@@ -1038,6 +1181,8 @@ module tb_admission;
       test_part_quota();
       test_part_hold();
       test_part_parked();
+      test_part_steady();
+      test_part_values();
       test_graph_room();
       test_backpressure();
       repeat (20) @(negedge clk);
