@@ -656,6 +656,7 @@ module aln_admission_arb
       free_valid_i && !free_tracked_i && free_take_i |-> take_dom_q[DomIdxWidth'(free_domain_i)] != '0)
   `ALN_COVER(TakeCapHeld_C, open[KindTake] && pend_q[0][KindTake] != '0 && !take_cap_room[0])
   `ALN_COVER(PartHeld_C, pend_eff[0] && !part_room[0] && (avail >= 1))
+  `ALN_ASSERT(PartWithinAvail_A, part_avail <= (AvailWidth + 2)'(avail))
   `ALN_ASSERT(SetTakeNotEngine, set_valid_i && set_take_i |-> set_class_i != class_t'(EngineClass))
   `ALN_ASSERT(FreeTakeOwned, free_valid_i && !free_tracked_i && free_take_i |-> take_used_q != '0)
   `ALN_ASSERT(VacateTakeOwned, vacate_i && vacate_take_i |-> take_used_q != '0)
@@ -781,6 +782,8 @@ module aln_admission_arb
     if (rst_ni) begin
       assert (used_q <= OccWidth'(TableEntries));
       assert (32'(take_used_q) <= TakeLimit);
+      // The parts' test never finds a free entry that avail keeps
+      assert (part_avail <= (AvailWidth + 2)'(avail));
       for (int unsigned d = 0; d < NumDomains; d++) begin
         assert (quota_i[d] == '0 || occ_q[d] <= (OccWidth)'(quota_i[d]));
       end
