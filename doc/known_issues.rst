@@ -367,7 +367,7 @@ Weaknesses
   clearing the scratch hash costs time in proportion to the scratch size on every copy that
   spills.
 - Only the admission table and quota proof is unbounded. It takes the weighted parts of the table
-  as a free input that may change in every cycle, which covers whatever the share unit computes,
+  as a free input that may change in every cycle, which covers whatever the division computes,
   and it models the per-domain take limit in full. Every other proof stays bounded, each at the
   depth below. ``make formal`` on this tree passed all 10 proofs twice, pinned to six of the
   machine's eight cores while other jobs loaded it. With ``JOBS=6`` (a load of 30 to 55) it took
