@@ -84,12 +84,14 @@ module tb_admission;
     if (engine) return 1'b1;
     if (c.opcode == OP_GRAPH_RECV) return 1'b0;
     if (c.domain >= Domains) return 1'b0;
-    len = 1;
+    // Other opcodes need the whole line of the handle
+    low = {c.handle[47:6], 6'h00};
+    len = 64;
     if (c.opcode == OP_RANGE_WRITEBACK || c.opcode == OP_RANGE_INVALIDATE) begin
       if (c.operand0[63:48] != 0) return 1'b0;
+      low = c.handle;
       len = (c.operand0 == 0) ? 1 : c.operand0;
     end
-    low  = c.handle;
     high = low + len - 1;
     if (high >= 64'h1_0000_0000_0000) return 1'b0;
     if (low[42:36] != TileId || high[42:36] != TileId) return 1'b0;
@@ -143,6 +145,7 @@ module tb_admission;
   table_entry_t table_q[$];
   int hold_min = 1;
   int hold_max = 4;
+  int domain_hold[int];
   int alloc_ready_pct = 100;
   int out_ready_pct = 100;
   int occ[int];
@@ -164,6 +167,57 @@ module tb_admission;
     foreach (table_q[i]) if (!table_q[i].engine && table_q[i].domain == d) count++;
     return count;
   endfunction
+
+  // Parts against their formula, from the weights and the active set of four cycles before. A
+  // domain counts as active for 2,048 cycles after its last command, and a domain outside the
+  // active set is divided by the sum plus its own weight.
+  localparam int unsigned PartDelay = 4;
+
+  logic [Domains-1:0][WeightWidth-1:0] part_weight_hist[PartDelay];
+  logic [Domains-1:0] part_counted_hist[PartDelay];
+  int part_hold[Domains];
+  int part_hist_count;
+  int part_checks;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      part_hist_count = 0;
+      foreach (part_hold[d]) part_hold[d] = 0;
+    end else begin
+      logic [Domains-1:0] counted;
+      if (part_hist_count >= PartDelay) begin
+        int sum;
+        sum = 0;
+        for (int d = 0; d < Domains; d++) begin
+          if (part_counted_hist[PartDelay-1][d]) begin
+            sum += (part_weight_hist[PartDelay-1][d] == 0) ? 1 : part_weight_hist[PartDelay-1][d];
+          end
+        end
+        for (int d = 0; d < Domains; d++) begin
+          int w, expected;
+          w = (part_weight_hist[PartDelay-1][d] == 0) ? 1 : part_weight_hist[PartDelay-1][d];
+          expected = ((OtEntries - 1) * w) / (part_counted_hist[PartDelay-1][d] ? sum : sum + w);
+          if (expected < 1) expected = 1;
+          if (u_dut.part[d] != expected) begin
+            $error("part of domain %0d is %0d, expected %0d", d, u_dut.part[d], expected);
+            errors++;
+          end
+          part_checks++;
+        end
+      end
+      for (int d = 0; d < Domains; d++) begin
+        counted[d] = u_dut.part_active[d] || part_hold[d] != 0;
+        part_hold[d] = u_dut.part_active[d] ? 2047 : (part_hold[d] != 0) ? part_hold[d] - 1 : 0;
+      end
+      for (int i = PartDelay - 1; i > 0; i--) begin
+        part_weight_hist[i]  = part_weight_hist[i-1];
+        part_counted_hist[i] = part_counted_hist[i-1];
+      end
+      part_weight_hist[0]  = cfg.weight;
+      part_counted_hist[0] = counted;
+      part_hist_count++;
+    end
+  end
 
   // Command queue for the driver, one command per cycle
   aln_cmd_t send_q[$];
@@ -227,6 +281,10 @@ module tb_admission;
         e.graph   = (unit_of(alloc.opcode) == UNIT_GRAPH);
         e.take    = is_take(alloc);
         e.free_at = cycle + $urandom_range(hold_max, hold_min);
+        if (domain_hold.exists(e.domain) && !e.engine) begin
+          e.free_at = cycle + $urandom_range(domain_hold[e.domain] * 5 / 4,
+                                             domain_hold[e.domain] * 3 / 4);
+        end
         e.parked  = 1'b0;
         if (e.graph && graph_room_low_since_valid && cycle - graph_room_low_since > 12) begin
           $error("graph command granted while the graph unit had no room");
@@ -535,6 +593,45 @@ module tb_admission;
                                 handle, op0));
     end
     wait_idle(20000);
+  endtask
+
+  // Windows that hold the handle but not its whole line. Domain 1 gets a single window with every
+  // right, and a FETCH_ADD on the line must be denied unless the window holds all 64 bytes. A range
+  // opcode keeps its own span, so a one-byte range at the handle passes the narrow windows.
+  task automatic test_line_window();
+    aln_gaddr_t h;
+    aln_window_t saved[WindowsPerDomain];
+    aln_gaddr_t low[7], high[7];
+    bit expect_ok[7];
+    int prior_denied, prior_grants;
+    $display("whole line of the handle in one window");
+    h = region_base(1) + 64'h2000;
+    for (int w = 0; w < WindowsPerDomain; w++) saved[w] = cfg.window[1][w];
+    low  = '{h, h, h - 64, h, h - 4096, h, h - 4096};
+    high = '{h + 62, h, h + 31, h + 32, h + 1, h + 63, h + 64};
+    expect_ok = '{0, 0, 0, 0, 0, 1, 1};
+    for (int i = 0; i < 7; i++) begin
+      for (int w = 0; w < WindowsPerDomain; w++) set_window(1, w, 48'h1, 48'h0, '0);
+      set_window(1, 0, low[i], high[i], 7'h7f);
+      repeat (4) @(negedge clk);
+      prior_denied = denied_total;
+      prior_grants = granted_count.exists(1) ? granted_count[1] : 0;
+      send_q.push_back(make_cmd(source(50, 0), 1, OP_FETCH_ADD, h, 64'd1));
+      send_q.push_back(make_cmd(source(51, 0), 1, OP_CAS, h, 64'd0));
+      send_q.push_back(make_cmd(source(52, 0), 1, OP_ENQ_PTR, h, 64'd0));
+      send_q.push_back(make_cmd(source(53, 0), 1, OP_RANGE_WRITEBACK, h, 64'd1));
+      wait_idle(2000);
+      if (denied_total - prior_denied != (expect_ok[i] ? 0 : 3)
+          || (granted_count.exists(1) ? granted_count[1] : 0) - prior_grants
+             != (expect_ok[i] ? 4 : 1)) begin
+        $error("window [%h, %h]: %0d denied and %0d granted of 4", low[i], high[i],
+               denied_total - prior_denied,
+               (granted_count.exists(1) ? granted_count[1] : 0) - prior_grants);
+        errors++;
+      end
+    end
+    for (int w = 0; w < WindowsPerDomain; w++) cfg.window[1][w] = saved[w];
+    repeat (4) @(negedge clk);
   endtask
 
   task automatic test_fairness();
@@ -879,6 +976,93 @@ module tb_admission;
     wait_idle(20000);
   endtask
 
+  // Parts under steady load. Domains 1, 2 and 3 with weights 1, 2 and 4 keep CASes waiting at
+  // admission from eight sources each, and an entry stays for about 1,600 cycles divided by its
+  // domain's weight, so once the entries admitted while the table had room have left, every
+  // domain waits for room. From then
+  // on no domain may hold more than its part, max(1, floor((entries - 1) * w / W)).
+  task automatic test_part_steady();
+    int part[4], peak[4], total_peak, start, capacity;
+    $display("no domain over its part while the others wait for room");
+    repeat (2100) @(negedge clk);
+    cfg.quota = '0;
+    for (int d = 1; d < 4; d++) cfg.weight[d] = 4'(1 << (d - 1));
+    for (int d = 1; d < 4; d++) part[d] = ((OtEntries - 1) * (1 << (d - 1))) / 7;
+    for (int d = 1; d < 4; d++) if (part[d] < 1) part[d] = 1;
+    // Every idle domain and the engine class keep one entry
+    capacity = OtEntries - (Domains - 3) - 1;
+    // Lighter domains hold their entries longer, so that each would fill as much of the table
+    for (int d = 1; d < 4; d++) domain_hold[d] = 1600 >> (d - 1);
+    start = cycle;
+    total_peak = 0;
+    for (int d = 1; d < 4; d++) peak[d] = 0;
+    while (cycle - start < 8000) begin
+      for (int d = 1; d < 4; d++) begin
+        for (int s = 0; s < 8; s++) begin
+          aln_core_id_t src;
+          bit queued;
+          src = source(64 + 8 * d + s, d);
+          queued = 1'b0;
+          foreach (send_q[i]) if (send_q[i].src == src) queued = 1'b1;
+          if (source_free(src) && !queued) begin
+            send_q.push_back(make_cmd(src, aln_domain_t'(d), OP_CAS, region_base(d) + 64 * s, 0));
+          end
+        end
+      end
+      if (cycle - start > 2500) begin
+        int total;
+        total = 0;
+        for (int d = 1; d < 4; d++) begin
+          if (held_by(d) > peak[d]) peak[d] = held_by(d);
+          total += held_by(d);
+        end
+        if (total > total_peak) total_peak = total;
+      end
+      @(negedge clk);
+    end
+    for (int d = 1; d < 4; d++) begin
+      $display("  domain %0d weight %0d held at most %0d, part %0d", d, 1 << (d - 1), peak[d],
+               part[d]);
+      if (peak[d] > part[d]) begin
+        $error("domain %0d held %0d entries over its part of %0d", d, peak[d], part[d]);
+        errors++;
+      end
+    end
+    if (total_peak < capacity) begin
+      $error("domains 1 to 3 held at most %0d entries together, the table leaves them %0d",
+             total_peak, capacity);
+      errors++;
+    end
+    send_q.delete();
+    domain_hold.delete();
+    foreach (table_q[i]) table_q[i].free_at = cycle;
+    wait_idle(20000);
+    for (int d = 0; d < Domains; d++) cfg.weight[d] = 4'd1;
+  endtask
+
+  // Random weights, including 0, while commands of random domains come and go
+  task automatic test_part_values();
+    int prior;
+    $display("parts of random weights and active sets");
+    prior = part_checks;
+    for (int i = 0; i < 200; i++) begin
+      for (int d = 0; d < Domains; d++) cfg.weight[d] = 4'($urandom_range(15));
+      if (send_q.size() < 4) begin
+        int d;
+        d = $urandom_range(UsedDomains - 1);
+        send_q.push_back(make_cmd(source(120 + i % 8, d % 8), aln_domain_t'(d), OP_SEM_POST,
+                                  region_base(d), 0));
+      end
+      repeat ($urandom_range(12, 1)) @(negedge clk);
+    end
+    wait_idle(20000);
+    for (int d = 0; d < Domains; d++) cfg.weight[d] = 4'd1;
+    if (part_checks == prior) begin
+      $error("no part was checked");
+      errors++;
+    end
+  endtask
+
   task automatic test_graph_room();
     $display("graph commands wait for room");
     graph_room = 1'b0;
@@ -987,6 +1171,7 @@ module tb_admission;
       check_events();
     end else begin
       test_rights();
+      test_line_window();
       test_fairness();
       test_weights();
       test_quotas();
@@ -996,6 +1181,8 @@ module tb_admission;
       test_part_quota();
       test_part_hold();
       test_part_parked();
+      test_part_steady();
+      test_part_values();
       test_graph_room();
       test_backpressure();
       repeat (20) @(negedge clk);
