@@ -99,11 +99,15 @@ OPERAND1       0x010   RW    Second operand
 OPERAND2       0x018   RW    Third operand
 LAUNCH         0x020   WO    Launch word (below). The write launches the command
 SYNC_STATUS    0x040   RO    ``{valid[63], opcode[13:8], status[3:0]}``, held (below)
-SYNC_RESULT0   0x048   RO    Result word 0 of the last synchronous command
-SYNC_RESULT1   0x050   RO    Result word 1 of the last synchronous command
+SYNC_RESULT0   0x048   RO    Result word 0 of the last synchronous command, 0 after
+                             reset until a sync result is written
+SYNC_RESULT1   0x050   RO    Result word 1 of the last synchronous command, 0 after
+                             reset until a sync result is written
 SLOT_BUSY      0x058   RO    ``[7:0]`` async tags in use, ``[8]`` sync slot in use
-CQ_HEAD        0x060   RW    Completion queue head, written by the core
-CQ_TAIL        0x068   RO    Completion queue tail, kept by the engine
+CQ_HEAD        0x060   RW    Completion queue head ``[31:0]``, a free-running count
+                             written by the core
+CQ_TAIL        0x068   RO    Completion queue tail ``[31:0]``, a free-running count
+                             kept by the engine
 =============  ======  ====  ==========================================================
 
 Launch word (``aln_launch_t``):
@@ -206,10 +210,11 @@ address and the event core, so no crossing is lost without trace. Software that 
 the descriptors it watches.
 
 The interrupt of core *c* is a level. It is high while the queue is not empty (``tail != head``) and
-either ``tail - head`` has reached the coalescing count or the oldest unacknowledged entry has waited
-the coalescing timeout in cycles. A count of 0 or 1 interrupts on every completion. The level falls
-when the core moves CQ_HEAD so that the condition no longer holds. The error interrupt (below) is
-ORed into the levels of the cores selected in CTRL.
+either ``tail - head`` has reached the coalescing count or the oldest unacknowledged entry has
+waited the coalescing timeout in cycles. A count of 0 or 1 interrupts on every completion, and a
+timeout of 0 turns the timeout off. The level falls when the core moves CQ_HEAD so that the
+condition no longer holds. The error interrupt (below) is ORed into the levels of the cores selected
+in CTRL.
 
 Privileged page (page 8)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -271,17 +276,17 @@ commands) and the command's opcode. A descriptor writeback names the command tha
 flush or invalidate, or the command whose miss evicted the line). A bad packet names the tile it
 came from and, for a CMD, the core and opcode it carries. A field of a CMD whose flit never arrived
 (a packet cut short) is logged as 0. A RESULT or payload completion that finds its slot idle names
-the local core and the opcode it was for. A GRANT for a slot that has no command out on the link
-names this tile, the core slot it was sent to and ENQ (GRAPH_RECV for the engine slot). A DATA
-packet dropped with code 10 is named from the transfer number it carries, never from the state of
-the transfer when it arrives. A DEQ packet names this tile, the core of its transfer number and
-DEQ. An ENQ or GRAPH_RECV packet names the initiator's tile and core of the last receive of the
-same kind that held its ordering table entry, live or ended, with that kind's opcode. A packet
-whose entry has held no receive of its kind since reset, or whose number names no entry or dequeue
-slot, names tile 0 core 0 and the opcode of its kind. For example, a stray packet that names entry
-5 in the cycle in which the ENQ of core 3 of tile 2 on entry 5 ends names tile 2 core 3 and ENQ,
-and so does one that arrives a thousand cycles later, as long as no new receive has taken entry 5.
-Word 0 is a global address, which depends on the code.
+this tile, the local core and the opcode it was for (DEQ for a payload completion). A GRANT for a
+slot that has no command out on the link names this tile, the core slot it was sent to and ENQ
+(GRAPH_RECV for the engine slot). A DATA packet dropped with code 10 is named from the transfer
+number it carries, never from the state of the transfer when it arrives. A DEQ packet names this
+tile, the core of its transfer number and DEQ. An ENQ or GRAPH_RECV packet names the initiator's
+tile and core of the last receive of the same kind that held its ordering table entry, live or
+ended, with that kind's opcode. A packet whose entry has held no receive of its kind since reset, or
+whose number names no entry or dequeue slot, names tile 0 core 0 and the opcode of its kind. For
+example, a stray packet that names entry 5 in the cycle in which the ENQ of core 3 of tile 2 on
+entry 5 ends names tile 2 core 3 and ENQ, and so does one that arrives a thousand cycles later, as
+long as no new receive has taken entry 5. Word 0 is a global address, which depends on the code.
 
 ===========  ================================================================================
 Code         Address in word 0
@@ -293,9 +298,9 @@ Code         Address in word 0
              otherwise 0
 5, 6         The command's handle for a descriptor or structure access. The address of the
              packet's first byte for payload data, read at the source or written at the
-             destination. The entry's address for a completion queue write. The object, type
-             entry or scratch address for a graph copy
-9            The object or type entry address that failed
+             destination. The entry's address for a completion queue write. For a graph
+             operation, the address given in Graph scratch region
+9            The address given in Graph scratch region
 10           The destination address of the dropped DATA packet
 12           0
 13           The handle whose watermark event was dropped
@@ -322,10 +327,12 @@ parked waits                Operations of the domain that parked on a wait list,
                             counted again)
 admission wait cycles       Cycles in which the domain had a checked command waiting for
                             its grant
-occupancy sum               Ordering table entries held by the domain, added once a cycle
-current                     Ordering table entries the domain holds now, parked ones
-                            included
-peak                        The largest ``current`` since the last clear or reset
+occupancy sum               ``current``, added once a cycle
+current                     Operations of the domain that count against its quota now
+                            (its ordering table entries, parked ones included, and
+                            operations that wait only for write responses)
+peak                        The largest ``current`` since the last clear or reset, never
+                            below ``current`` in a read of the counters word
 ==========================  ===============================================================
 
 Grants, parked waits, admission wait cycles and the occupancy sum are 48-bit counters that wrap to
@@ -381,7 +388,9 @@ GRAPH_COPY          0x10  op0 destination pool handle,  r0 output buffer, r1 use
                           op1 type table, op2[0] flush
 GRAPH_WRITEBACK     0x11  op1 type table                r0 lines issued
 GRAPH_INVALIDATE    0x12  op1 type table                r0 lines issued
-GRAPH_RECV          0x13  engine only                   r0 buffer, r1 used bytes
+GRAPH_RECV          0x13  engine only: handle the       r0 buffer, r1 used bytes
+                          destination pool, op0 the
+                          sending tile's SCRATCH_BASE
 RANGE_WRITEBACK     0x18  op0 bytes                     none
 RANGE_INVALIDATE    0x19  op0 bytes                     none
 DESC_FLUSH          0x1a  none                          none
@@ -390,7 +399,8 @@ FLUSH_ALL           0x1c  none                          none
 =================== ====  ============================  =====================================
 
 Every command can be sync or async and local or remote. The difference lives only in the initiating
-tile.
+tile. Result words that the table does not name, and those of a status other than OK and CAS_FAIL,
+are undefined, except the zero words that Errors gives.
 
 Status codes
 ~~~~~~~~~~~~
@@ -421,9 +431,11 @@ Atomic lines
 ~~~~~~~~~~~~
 
 FETCH_ADD and CAS act on one 64-bit word of the handle's line, chosen by the word operand. A
-semaphore keeps its count in word 0 and its bound in word 1. A linked stack keeps its head in word
-0. An atomic list keeps its head in word 0 and its tail in word 1. Nodes are 8-byte-aligned global
-addresses on the home tile, and a node keeps its next pointer in its first word (0 ends the list).
+semaphore keeps its count in word 0 and its bound in word 1. Software keeps the count at or below
+the bound, and an operation on a semaphore whose count is above its bound has a free outcome. A
+linked stack keeps its head in word 0. An atomic list keeps its head in word 0 and its tail in
+word 1. Nodes are 8-byte-aligned global addresses on the home tile, and a node keeps its next
+pointer in its first word (0 ends the list).
 
 STACK_PUSH writes the old head into the node and makes the node the head. STACK_POP reads the head
 node's first word and makes it the head. LIST_ENQ writes 0 into the node, links it behind the tail
@@ -439,7 +451,7 @@ marked S before first use, and the engine keeps the fields marked E.
 ====  ==========  =======================================================================
 Word  Bits        Field
 ====  ==========  =======================================================================
-0     [3:0]       S version (0)
+0     [3:0]       S version (0, not checked by the engine)
 0     [7:4]       S kind, 1 for a ring queue
 0     [15:8]      S owner (informational)
 0     [23:16]     S flags: bit 0 payload queue, bit 1 inline elements
@@ -475,7 +487,7 @@ bits, event core and watermarks in another order than word 6 of a ring:
 ====  ==========  =======================================================================
 Word  Bits        Field
 ====  ==========  =======================================================================
-0     [3:0]       S version (0)
+0     [3:0]       S version (0, not checked by the engine)
 0     [7:4]       S kind, 3 for a standalone pool
 0     [15:8]      S owner (informational)
 0     [23:16]     S flags (not used by the engine)
@@ -517,7 +529,9 @@ DEQ (payload) takes the slot at the head, pushes the element's bytes to the dest
 by the command on the initiator's tile, pushes the element's buffer back to the pool and completes.
 The initiator completes the command only after the RESULT has arrived and every byte has been
 written at the destination with an OKAY response. An element longer than the destination buffer
-(the command's length) is cut to that length, and result 1 gives the bytes delivered.
+(the command's length) is cut to that length, and result 1 gives the bytes delivered. A DEQ of zero
+bytes (an element of length 0, such as a node on a payload list, or a command length of 0)
+completes OK with result 1 = 0 and pushes the element's buffer or node back to the pool.
 
 ENQ and DEQ need a payload queue (flag bit 0), and an ENQ whose length is below 4 or above the
 element bytes completes BAD_DESC without a change. ENQ_PTR and DEQ_PTR work on any ring.
@@ -534,8 +548,9 @@ completes BAD_DESC (GRAPH_ADDR for a graph). It must also lie inside a window of
 domain with the right that the opcode needs, so that a domain cannot reach another domain's memory
 through a descriptor it wrote. A ring or pool array, or an operand node, that fails this check
 completes DENIED with the structure unchanged. A buffer or node pointer read from memory that fails
-it completes MEM_ERROR. The structure is then unchanged if the handle was still held (STACK_POP,
-LIST_DEQ), and otherwise the slot is consumed and the handle is faulted.
+it completes MEM_ERROR and is logged as denied (code 3) with the handle. The structure is then
+unchanged if the handle was still held (STACK_POP, LIST_DEQ), and otherwise the slot is consumed and
+the handle is faulted.
 
 List queues
 ~~~~~~~~~~~
@@ -548,7 +563,7 @@ different structure without a descriptor.
 ====  ==========  =======================================================================
 Word  Bits        Field
 ====  ==========  =======================================================================
-0     [3:0]       S version (0)
+0     [3:0]       S version (0, not checked by the engine)
 0     [7:4]       S kind, 2 for a list queue
 0     [15:8]      S owner (informational)
 0     [23:16]     S flags: bit 0 payload queue
@@ -665,29 +680,30 @@ Queue high *Q*  a publish leaves ``level > Q``          a publish or take leaves
                                                         ``level <= Q``
 ==============  ======================================  ===================================
 
-Pops are POOL_POP, the first phase of ENQ and GRAPH_RECV. Pushes are POOL_PUSH, the second phase
-of DEQ, and the return of a buffer by a failed ENQ or graph receive. A publish is ENQ_PTR or the
-second phase of a successful ENQ, and a take is DEQ_PTR or the first phase of DEQ. Other
-operations neither post nor re-arm. A low watermark of 0 never posts. A high watermark of 0 is off
-and never posts, and a high watermark of 0xffff posts only above 65,535. Software writes the armed
-bits as ``0b111`` to arm all three from the start, or as 0, and then each one arms at the first
-operation that leaves its level inside the band. For example, with *L* = 2 and four buffers in
-the pool, the pop that leaves one buffer posts, the next pop (none left) does not, and the event
-is posted again only after the pool has held two or more buffers once more.
+Pops are POOL_POP, the first phase of ENQ and GRAPH_RECV. Pushes are POOL_PUSH, the second phase of
+DEQ, and the return of a buffer by a failed ENQ or graph receive. A publish is ENQ_PTR or the second
+phase of a successful ENQ, and a take is DEQ_PTR or the first phase of DEQ. Other operations neither
+post nor re-arm. A low watermark of 0 never posts. A high watermark of 0 is off and never posts, and
+a high watermark of 0xffff posts only above 65,535. The armed bit of a watermark that is off is
+free. Software writes the armed bits as ``0b111`` to arm all three from the start, or as 0, and then
+each one arms at the first operation that leaves its level inside the band. For example, with
+*L* = 2 and four buffers in the pool, the pop that leaves one buffer posts, the next pop (none left)
+does not, and the event is posted again only after the pool has held two or more buffers once more.
 
 Graph objects
 ~~~~~~~~~~~~~
 
-An object starts with a type word whose bits [15:0] index the type table. A type table entry is 128
-bytes: word 0 bits [12:0] give the object size in bytes (8 to 4,096, a multiple of 8), and bytes 64
-to 127 are a pointer map with one bit per 8-byte word of the object (bit *k* set means word *k*
-holds a global pointer or 0). GRAPH_COPY copies every object reachable from the root into one
-buffer popped from the destination pool, packed in the order of a breadth-first walk, and rewrites
-every pointer to the address of the copy. The root is placed at offset 0 of the buffer. A shared
-object is copied once, and cycles are preserved. Every object, and the type table entry, must lie in
-a window of the command's domain with the copy or read right, otherwise the copy ends GRAPH_ADDR.
-The result names the buffer and the bytes used. The output of one copy is at most 262,144 bytes,
-the largest buffer a pool descriptor can name.
+An object starts with a type word whose bits [15:0] index the type table. The type table holds 4,096
+entries and must be 128-byte aligned on the home tile. A type table entry is 128 bytes: word 0 bits
+[12:0] give the object size in bytes (8 to 4,096, a multiple of 8), and bytes 64 to 127 are a
+pointer map with one bit per 8-byte word of the object (bit *k* set means word *k* holds a global
+pointer or 0). GRAPH_COPY copies every object reachable from the root into one buffer popped from
+the destination pool, packed in the order of a breadth-first walk, and rewrites every pointer to the
+address of the copy. The root is placed at offset 0 of the buffer. A shared object is copied once,
+and cycles are preserved. Every object, and the type table entry, must lie in a window of the
+command's domain with the copy or read right, otherwise the copy ends GRAPH_ADDR. The result names
+the buffer and the bytes used. The output of one copy is at most 262,144 bytes, the largest buffer a
+pool descriptor can name.
 
 Graph scratch region
 ~~~~~~~~~~~~~~~~~~~~
@@ -747,8 +763,9 @@ A graph operation ends with the first failure it meets, with the status below.
 Failure                                                           Status
 ================================================================  ==============
 A pointer leaves the tile or the domain's windows                 GRAPH_ADDR
-A type index outside the table, or an object size of 0, over      GRAPH_TYPE
-4,096 or not a multiple of 8
+A type index above 4,095, a type table that is unaligned or       GRAPH_TYPE
+on another tile, or an object size of 0, over 4,096 or not a
+multiple of 8
 The output area, the worklist or the hash is full, or the         GRAPH_SPACE
 region is too small or unaligned for a needed spill
 The copy is larger than the destination buffer                    GRAPH_SIZE
@@ -761,12 +778,19 @@ worklist spill or refill, hash clear, probe, insert or offset)
 A GRAPH_COPY that fails publishes nothing: it sends the destination an empty last packet with the
 error flag, and the destination returns the buffer to its pool. A read error on the scratch output
 area while a chunk is sent, or a write error in the destination buffer, ends the copy MEM_ERROR in
-the same way once every granted chunk has arrived. The error log records the object's
-address for a failure on an object and SCRATCH_BASE for an error in the scratch region, with the
-memory write error code for a failed write and the memory read error code for a failed read. A
-failure after the chunks have left is logged once per failed packet where it happens: a chunk read
-by the sending tile with SCRATCH_BASE, a write in the destination buffer by the destination with
-the address of the packet's first byte. The copy then adds no record of its own.
+the same way once every granted chunk has arrived.
+
+A graph operation that fails logs one record. GRAPH_SIZE, GRAPH_SPACE, GRAPH_TYPE and GRAPH_ADDR log
+code 9, a failed read code 5 and a failed write code 6, and EMPTY logs none. The address is
+SCRATCH_BASE for an error in the scratch region and the type entry for a type entry outside the
+windows. GRAPH_SIZE, a pointer that fails its check, a full worklist or hash, and a region too small
+or unaligned for a spill name the command's handle (the root). Every other failure names the object,
+also for a failed read of its type entry and for a full output area. A copy whose GRAPH_RECV
+completes with a status other than OK or EMPTY before any grant ends with that status, and logs it
+with the root as the address (code 5 for MEM_ERROR, code 9 otherwise). A failure after the chunks
+have left is logged once per failed packet where it happens: a chunk read by the sending tile with
+SCRATCH_BASE, a write in the destination buffer by the destination with the address of the packet's
+first byte. The copy then adds no record of its own.
 
 Ordering and concurrency
 ------------------------
@@ -785,7 +809,8 @@ Enqueue against a pending publish
   An enqueue counts against capacity from its first phase but cannot be dequeued until it is
   published. Enqueues publish in admission order, so a later ENQ_PTR publishes after an earlier
   payload ENQ whose data is still arriving, and a DEQ in between finds only what is already
-  published (EMPTY if nothing is).
+  published (EMPTY if nothing is). A DEQ admitted after such an ENQ_PTR waits for both publishes
+  and takes the ENQ's element.
 
 Invalidate against a transfer in flight
   DESC_INVALIDATE takes effect after every payload enqueue and dequeue admitted before it on that
@@ -841,14 +866,15 @@ Waiting
 -------
 
 An operation that finds its queue or pool empty or full, or a semaphore at zero, waits when its wait
-budget is not zero, the descriptor's wait bound is not zero and not yet reached on that list, and the
-home's wait table has room for the handle, and fewer than ``entries - domains - 1`` operations are
-already waiting at the home (11 in Small, 47 in Large), so that the table always keeps one entry for
-every domain and one for engine commands. A domain with a quota *Q* other than 0 also keeps room for
-one running operation: an operation waits only if fewer than ``Q - 1`` operations of its domain are
-already waiting, so a domain's own producer can always be admitted to wake its waiters. Otherwise
-the operation completes EMPTY or FULL at once. For example, a domain with quota 4 can have three
-DEQ_PTRs waiting on an empty ring. Its fourth DEQ_PTR completes EMPTY, and its next ENQ_PTR is
+budget is not zero, the descriptor's wait bound is not zero and not yet reached on that list, and
+the home's wait table has room for the handle, and fewer than ``entries - domains - 1`` operations
+are already waiting at the home (11 in Small, 47 in Large), so that the table always keeps one entry
+for every domain and one for engine commands. A semaphore has no wait bound of its own, so SEM_WAIT
+waits under a bound of 255 and the other rules. A domain with a quota *Q* other than 0 also keeps
+room for one running operation: an operation waits only if fewer than ``Q - 1`` operations of its
+domain are already waiting, so a domain's own producer can always be admitted to wake its waiters.
+Otherwise the operation completes EMPTY or FULL at once. For example, a domain with quota 4 can have
+three DEQ_PTRs waiting on an empty ring. Its fourth DEQ_PTR completes EMPTY, and its next ENQ_PTR is
 admitted, runs at once and wakes the oldest waiter. A woken operation that must wait again is
 counted as a new waiter.
 
@@ -877,26 +903,35 @@ refusal by the domain's own quota gives no such order: a place that frees within
 whichever of the domain's sources asks first.
 
 Waiters are kept per handle in separate lists by what they wait for (a ring slot, a published
-element, a pool buffer, pool room, a semaphore count), each in arrival order. A newcomer joins the
-end of a non-empty list instead of overtaking it. After every operation on the handle, the heads of
-the lists whose need is now met are retried, oldest first, before new operations. A waiter whose
-budget runs out completes TIMEOUT. A DESC_INVALIDATE completes every waiter on the handle with
-CANCELLED.
+element, a pool buffer, pool room, a semaphore count), each in admission order. A newcomer joins
+the end of a non-empty list instead of overtaking it, and a woken operation that must wait again
+keeps its place by admission order in the list it then waits on. After every operation on the
+handle, the heads of the lists whose need is now met are retried, oldest first, before new
+operations. A DESC_INVALIDATE completes every waiter on the handle with CANCELLED.
+
+The wait budget *B* is counted in ticks of a free-running 16-cycle time base, from the cycle in
+which the operation first parks, and a woken operation that parks again keeps that deadline. A
+waiter that is parked when its budget runs out leaves its list with TIMEOUT between 16B - 14 and
+16B + N cycles after its first park, with N the ordering table entries (16 or 64). Waiters leave
+their lists one per cycle, oldest first, so each older waiter that is woken, cancelled or timed out
+in the same cycles adds one cycle. A woken operation that parks again after its deadline leaves
+with TIMEOUT within N + 1 cycles of that park. A wake that reaches a waiter before it has left takes
+it instead. For example, a waiter in Small with a budget of 2 leaves between 18 and 48 cycles after
+its park when no other waiter leaves.
 
 Admission, protection and quotas
 --------------------------------
 
 A command is checked at the home against the windows of its domain before it is arbitrated. The
 whole 64-byte line of the handle must lie in one window with the needed right, and a range opcode
-needs its whole range in one window. A
-violation completes DENIED, is logged and counted, and touches no memory and no cache state, also
-when the handle's line is cached for another domain. The home arbitrates by weighted round-robin
-over domains that have a checked command waiting and room in their quota, and then picks among
-that domain's waiting sources in one round-robin order over all sources. A domain never holds more
-ordering table entries than its quota. One entry is kept free for each domain that has no running
-(unparked) entry, and one for engine commands. An operation counts against its domain's quota from
-admission until its RESULT leaves the home, also after it has left the ordering table to wait only
-for its write responses.
+needs its whole range in one window. A violation completes DENIED and is logged. It is not
+arbitrated, counts in no counter, and touches no memory and no cache state, also when the handle's
+line is cached for another domain. The home arbitrates by weighted round-robin over domains that
+have a checked command waiting and room in their quota, and then picks among that domain's waiting
+sources in one round-robin order over all sources. A domain never holds more ordering table entries
+than its quota. One entry is kept free for each domain that has no running (unparked) entry, and one
+for engine commands. An operation counts against its domain's quota from admission until its RESULT
+leaves the home, also after it has left the ordering table to wait only for its write responses.
 
 Each active domain also has a part of the table, ``max(1, floor((entries - 1) * w / W))`` with *w*
 its weight and *W* the sum of the weights of the active domains (a weight of 0 counts as 1). A
@@ -940,6 +975,20 @@ starts its count again when it is passed over or when the takes resume after a w
 at the proof size of 3 sources and 2 domains, both of weight 15, the bound is 57 grants. One domain is granted at most every other cycle, and different domains may be
 granted in consecutive cycles.
 
+Round-robin tree cell
+~~~~~~~~~~~~~~~~~~~~~
+
+The library cell ``aln_rr_tree_arb`` is a pipelined round-robin arbiter for wide request vectors
+(``req_i``, ``grant_valid_o``, ``grant_idx_o`` and ``advance_i``). No unit instantiates it, and the
+admission arbiter keeps group counters of its own. The grant of the cell in a cycle is the choice
+of a flat round-robin after the last granted requester over the requests of the cycle before, so a
+winner shows one cycle after its request. While the requests stay, the winner holds until the
+advance, and it changes earlier only to a new request that comes ahead of it in the round-robin
+order. A requester holds its request until it is granted, and ``advance_i`` is raised only with
+``grant_valid_o``. The cycle after an advance shows no grant, and the next winner shows two cycles
+after the advance, so a grant is taken at most every other cycle. After reset the order starts at
+requester 0.
+
 Errors
 ------
 
@@ -965,9 +1014,10 @@ Graph errors                                          GRAPH_*,    output buffer 
 ====================================================  ==========  ===================================
 
 A DESC_INVALIDATE of a faulted handle writes the line back, drops it even when the writeback fails
-again, and always completes MEM_ERROR. A DESC_FLUSH of a faulted handle writes a dirty line back
-like any flush but keeps it cached and faulted, and completes MEM_ERROR. A write error on the slot of an ENQ_PTR consumes the slot
-(the tail advances) and faults the handle. A write error at a DEQ destination on the initiator
+again, and always completes MEM_ERROR. A writeback of its own that fails logs its own memory write
+error record. A DESC_FLUSH of a faulted handle writes a dirty line back like any flush but keeps it
+cached and faulted, and completes MEM_ERROR. A write error on the slot of an ENQ_PTR consumes the
+slot (the tail advances) and faults the handle. A write error at a DEQ destination on the initiator
 completes the DEQ with MEM_ERROR, after the element has left the queue.
 
 The queue manager decides an operation on a handle and passes the handle on to the next operation
@@ -1030,14 +1080,16 @@ depends on the request class to drain.
 ``mesh_link_up_o`` is low in reset and rises when the receiver is ready. A side returns its initial
 16 credits per class only after it has seen the partner's ``link_up`` high, and sends nothing
 before that. The two ends can therefore leave reset in any order and in different cycles without
-losing credits.
+losing credits. ``mesh_link_up_i`` passes through a two-flop synchronizer, so the engine sees every
+change of the partner's ``link_up`` two cycles late.
 
 A packet starts with a head flit whose low 26 bits are the route header (``aln_route_hdr_t``):
-bits [6:0] destination tile, [13:7] source tile, [16:14] message type, [25:17] number of flits in
-the packet including the head. The message body is the packed struct of the message, placed
-least significant bit first from bit 32 of the head flit and continuing in the following flits.
-DATA is different: its head flit holds the route header and ``aln_data_hdr_t`` from bit 32, and
-each following flit carries one data beat, with byte lanes at the destination address offset.
+bits [6:0] destination tile, [13:7] source tile, [16:14] message type (CMD 0, GRANT 1, RESULT 2,
+CREDIT 3, DATA 4), [25:17] number of flits in the packet including the head. The message body is
+the packed struct of the message, placed least significant bit first from bit 32 of the head flit
+and continuing in the following flits. DATA is different: its head flit holds the route header and
+``aln_data_hdr_t`` from bit 32, and each following flit carries one data beat, with byte lanes at
+the destination address offset.
 
 =======  ========  ==================  ===================  ===================
 Message  Class     Body                Flits, Large         Flits, Small
@@ -1065,8 +1117,13 @@ GRANT    xfer_id [8:0], last [9], total [28:10], bytes [38:29], dst_addr [86:39]
          src_addr [134:87], slot [138:135], dst.core [142:139], dst.tile [149:143]
 CREDIT   cores [8:0] (one bit per core slot), tile [15:9] (the home that returns them)
 DATA     total [18:0], error [19], last [20], bytes [30:21], dst_addr [78:31], xfer_id [87:79],
-         kind [89:88]
+         kind [89:88] (ENQ 0, DEQ 1, graph receive 2)
 =======  ===================================================================================
+
+The slot of a core's command is its async tag, or 8 for a sync command. An engine command carries
+the running graph copy's place in its queue of four (0 to 3) instead. GRANT and RESULT carry the
+slot of their command. The transfer number (``xfer_id``) of a DEQ is ``core * 16 + slot``, and that
+of an ENQ or graph receive is the home's ordering table entry.
 
 DATA names no tile in its body, because its destination is always the home tile of ``dst_addr``
 (bits [42:36]), and ``total`` carries the length of the whole transfer, up to 262,144 bytes.
@@ -1077,12 +1134,14 @@ packet has ``last`` set, and bits above a body are zero.
 A DATA packet carries at most 512 bytes. A packet of 0 bytes has no data flits, and is only sent as
 the answer to the buffer grant of a graph transfer: either the length notice (``last`` and error
 clear, ``total`` the copy's length in bytes) or the last packet of a copy that failed (``last`` and
-error set, ``total`` 0). A malformed packet is dropped whole and logged as a bad packet.
+error set, ``total`` 0). A packet of the bulk class is malformed when it is not DATA, when its route
+header or ``dst_addr`` names another tile, or when its flit count does not fit its ``bytes`` and
+``dst_addr``. A malformed packet is dropped whole and logged as a bad packet (code 4).
 
-Every well-formed DATA packet is checked against the transfer that its kind and transfer number
-name: an ENQ or GRAPH_RECV receive at this home by ordering table entry, or a DEQ of a local core by
-core and tag slot. The packet's offset is its ``dst_addr`` less the transfer's buffer address. The
-packet belongs to its transfer when all of these hold:
+Every other DATA packet, one over 512 bytes included, is checked against the transfer that its kind
+and transfer number name: an ENQ or GRAPH_RECV receive at this home by ordering table entry, or a
+DEQ of a local core by core and tag slot. The packet's offset is its ``dst_addr`` less the
+transfer's buffer address. The packet belongs to its transfer when all of these hold:
 
 - The transfer is live. A receive is live from its request to the queue manager's done, and a DEQ
   from its launch to its completion.
@@ -1130,8 +1189,10 @@ last.
 
 A class of the receiver whose bad packet record still waits for the error log starts no further
 packet until the log has taken it, so bad packets of different classes that end in the same cycle
-are all logged. A flit of class 3, or one sent without a credit, is dropped at the link input and
-logged. While that record waits, further such flits are dropped without a record.
+are all logged. A flit of class 3, or one that arrives while every receive buffer of its class is
+full, is dropped at the link input and logged. A flit sent without a credit into a free buffer
+cannot be told from a legal one and is taken. While that record waits, further such flits are
+dropped without a record.
 
 A CMD is sent only with the issuing core's end-to-end request credit for that home (one for every
 local core and home tile, plus one for the engine slot). The home returns the credit when the
@@ -1143,7 +1204,8 @@ GRAPH_RECV first gets a buffer grant of 0 bytes, which names the buffer in ``dst
 size in ``total`` and is not counted against the budget. The sending tile answers it with a DATA
 packet of 0 bytes, the length notice or the failed last packet. After a length notice of *N* bytes
 the home grants the copy like an ENQ of *N* bytes from the sending tile's scratch output area
-(``src_addr`` is SCRATCH_BASE plus the offset), counted against the command domain's share, and
+(``src_addr`` is the sending tile's SCRATCH_BASE, carried in the GRAPH_RECV's OPERAND0, plus the
+offset), counted against the command domain's share, and
 the grant and the packet of the last chunk have ``last`` set. A graph receive ends when its last
 packet has arrived and the bytes that arrived or were dropped make up that packet's ``total``.
 
@@ -1158,18 +1220,18 @@ stray is dropped whole and logged as data out of range, naming the receive, and 
 neither counts its bytes nor fails. A stray that fits the phase in every one of these fields cannot
 be told from the sending tile's own packet and is taken.
 
-A home splits GRANT_BUDGET among
-the domains that have had a transfer listed or bytes granted but not yet arrived within the last
-2,048 cycles. A domain of weight *w* gets ``max(512, floor(B * w / W))`` bytes, with *B* the budget
-and *W* the sum of those domains' weights (a weight of 0 counts as 1), and its bytes granted but not
-arrived stay within that share, except that a domain with nothing out may always be granted one
-chunk. The shares may therefore add up to more than the budget by at most 511 bytes per active
-domain. Among the domains whose next chunk fits, grants follow the weights in bytes. Every GRANT is
-answered by exactly one DATA packet, with the error flag set after a failed source read, and
-granted bytes that never arrive count against the share until the transfer ends at the home. A
-change of the budget or of a weight applies within four cycles and does not change the bytes
-already counted, so a domain whose new share is below its bytes out only gets no new grant until
-they arrive.
+A home splits GRANT_BUDGET among the domains that have had a transfer listed or bytes granted but
+not yet arrived within the last 2,048 cycles. A domain of weight *w* gets ``max(512, floor(B * w /
+W))`` bytes, with *B* the budget and *W* the sum of those domains' weights (a weight of 0 counts as
+1), and its bytes granted but not arrived stay within that share, except that a domain with nothing
+out may always be granted one chunk. The shares may therefore add up to more than the budget by at
+most 511 bytes per active domain. Among the domains whose next chunk fits, grants follow the weights
+in bytes. Every GRANT is answered by exactly one DATA packet, with the error flag set after a failed
+source read. Granted bytes count as arrived when the header of their DATA packet reaches the home,
+before the data is written, and granted bytes that never arrive count against the share until the
+transfer ends at the home. A change of the budget, of a weight or of the active domains applies
+within four cycles and does not change the bytes already counted, so a domain whose new share is
+below its bytes out only gets no new grant until they arrive.
 
 Memory port
 -----------
@@ -1233,21 +1295,21 @@ run, is also allowed:
   controller that kept them would finish a half-sent burst with the next burst's data or answer a
   new access with an old response of the same ID.
 
-A reset of the router side of one link alone is seen by the engine as ``mesh_link_up_i`` falling.
-The engine then sets its transmit credits for that link to zero, sends nothing more, and when
-``mesh_link_up_i`` rises again it returns one credit for every receive buffer that is free, and the
-others as they drain. Packets that the engine receives for a slot that has nothing in flight (a
-RESULT or GRANT left over from before a reset) are dropped and logged as bad packets. A GRANT for
-a local core or for the engine slot is expected while its slot has a command out on the link whose
-RESULT has not arrived. A leftover GRANT that meets a new command of its slot is therefore taken, and the DATA it
-sends is checked at its home like any other. The engine slot takes a grant only in its copy's
-phase: the buffer grant while the running GRAPH_COPY has sent its GRAPH_RECV and has no buffer
-grant yet, and a chunk grant only after the copy's length notice has left, for the transfer number
-of its buffer grant and while the copy has not failed. Any other grant to the engine slot, such as a
-chunk grant left over from a copy before the reset that meets a new GRAPH_RECV, is dropped with its
-credits returned and logged as a bad packet (code 4, address 0) with this tile, core 8 and
-GRAPH_RECV. No DATA answers it, so it can never carry the new copy's scratch data into the old
-buffer. A GRANT or
-DATA packet that such a reset drops is not sent again, so the transfer it belonged to never ends
-at its home and its queue waits as after an initiator reset. Software therefore quiesces payload
-traffic over a link before it resets the router side alone.
+A reset of the router side of one link alone is seen by the engine as ``mesh_link_up_i`` falling,
+two cycles late through its synchronizer (Mesh link). The engine then sets its transmit credits for
+that link to zero, sends nothing more, and when ``mesh_link_up_i`` rises again it returns one credit
+for every receive buffer that is free, and the others as they drain. Packets that the engine
+receives for a slot that has nothing in flight (a RESULT or GRANT left over from before a reset) are
+dropped and logged as bad packets. A GRANT for a local core or for the engine slot is expected while
+its slot has a command out on the link whose RESULT has not arrived. A leftover GRANT that meets a
+new command of its slot is therefore taken, and the DATA it sends is checked at its home like any
+other. The engine slot takes a grant only in its copy's phase: the buffer grant while the running
+GRAPH_COPY has sent its GRAPH_RECV and has no buffer grant yet, and a chunk grant only after the
+copy's length notice has left, for the transfer number of its buffer grant and while the copy has
+not failed. Any other grant to the engine slot, such as a chunk grant left over from a copy before
+the reset that meets a new GRAPH_RECV, is dropped with its credits returned and logged as a bad
+packet (code 4, address 0) with this tile, core 8 and GRAPH_RECV. No DATA answers it, so it can
+never carry the new copy's scratch data into the old buffer. A GRANT or DATA packet that such a
+reset drops is not sent again, so the transfer it belonged to never ends at its home and its queue
+waits as after an initiator reset. Software therefore quiesces payload traffic over a link before it
+resets the router side alone.
