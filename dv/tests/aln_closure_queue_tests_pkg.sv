@@ -303,6 +303,10 @@ package aln_closure_queue_tests_pkg;
       end
     end
     report_cases("window_line");
+
+    // Each case's records were scored and dropped, so check_end finds no handle to flush
+    rec = cmd(int'(home_of(handle)), 0, OP_DESC_FLUSH, handle);
+    run_sync(rec);
     check_end("window_line");
   endtask
 
