@@ -375,6 +375,40 @@ top_stale_sources          Three tiles, home tile 0. Every core of tiles 1 and 2
 top_hold_holes             Sources A, B, C and D are refused by the limit, and B and C are placed,
                            which leaves two holes in the record. With one place free after A waits,
                            D's first wait one to six cycles later must be placed too.
+top_same_id_reads          Trains of five to eight single-beat reads of the command page on one ARID,
+                           back to back or with gaps, mixed with reads and bursts on other IDs and
+                           with sync commands, under varying read ready. Every read is answered in
+                           order with the right data.
+top_deq_bad_desc_bytes     DEQs of 4 to 1,024 bytes, local and remote, sync and async, on rings whose
+                           pool was pushed one buffer too many, with other payload traffic and hop
+                           latencies up to 200. Each completes BAD_DESC with its bytes already at
+                           the destination, and no code-10 record is logged.
+top_sync_result_reset      Every core leaves known sync result words, then one tile's engine is reset
+                           alone and later every tile and the mesh. A status burst and a page write
+                           in the first cycle after each reset, then every page register reads zero
+                           but the one written.
+top_counters_peak          Async ENQ_PTRs on distinct rings with write responses held, trickled and
+                           released, and a counter clear, while a thread reads the counters word of
+                           domain 0 back to back. Peak is never below current and never falls
+                           without a clear.
+top_failed_enq_pending     A payload ENQ whose source read fails after its pop let a parked
+                           POOL_PUSH refill the pool (ring and list queue, local and remote
+                           initiator). The ENQ completes BAD_DESC, the push OK, four ENQ_PTRs OK,
+                           and the flushed descriptor shows pending 0.
+top_deq_zero_bytes         A DEQ of a node taken from a payload list, and a DEQ of length 0 from a
+                           payload ring, local and remote. Each completes OK with result 1 = 0 and
+                           returns the buffer or node to the pool.
+top_window_line            FETCH_ADD on word 7 of a handle whose line is only partly inside the
+                           domain's one window (five windows). Each is DENIED with one code-3
+                           record and no memory or L2 access. Two windows that hold the whole line
+                           give OK.
+top_wake_order             A POOL_PUSH parked on a full pool, a POOL_POP 100 cycles later, and a new
+                           POOL_PUSH 2 to 200 cycles after that. The parked push takes the room and
+                           the new push completes FULL at every spacing.
+top_table_parts            Domains of weights 1, 2 and 4 (Small) and 1, 1, 2 and 4 (Large) keep every
+                           async tag busy with long CASes. Over 30,000 cycles no domain holds more
+                           than its part of the table while another holds less than its own, beyond
+                           63 cycles after an entry frees.
 top_graph_maint            GRAPH_WRITEBACK and GRAPH_INVALIDATE from each tile on a graph of four
                            objects (a cycle, a self-loop, a shared child, an object across three
                            lines, two objects in one line) with an unreachable object beside it.
