@@ -316,7 +316,7 @@ other requesters no memory latency. The error interrupt is high while the log ho
 record, and goes to the cores selected in CTRL. ERR_CLEAR lowers it.
 
 The per-domain counters are cleared together by a write of CTRL with bit 8 set, and count from the
-next cycle.
+next cycle. A clear starts peak at the current value of that cycle.
 
 ==========================  ===============================================================
 Counter                     Counts
@@ -541,6 +541,13 @@ head. POOL_POP returns ``base[top - 1]`` and decrements top (EMPTY at 0). POOL_P
 ``base[top]`` and increments top (FULL at capacity). Both work on a standalone pool and on a
 queue's embedded pool. A buffer that a second phase returns to a pool that is already full is not
 written, and the command completes BAD_DESC.
+
+A DEQ that completes BAD_DESC in this way has already pushed its bytes. Its result 1 gives the
+bytes delivered, and the initiator completes it only after every one of them has been written at
+the destination with an OKAY response, as for OK. A DEQ that completes BAD_DESC for any other
+reason has pushed nothing, and its result 1 is 0. A DEQ whose push fails at the home completes
+MEM_ERROR with result 1 the bytes pushed, and the initiator completes it only after those bytes
+have arrived.
 
 Every address that the engine takes from a descriptor, an operand or a node (ring base, pool base,
 buffers, list and stack nodes, graph objects) must lie on the home tile, otherwise the command
@@ -939,7 +946,9 @@ domain is active while it has a command waiting at admission or an entry in the 
 2,048 cycles after. A quota below the part caps it, because the domain could not use the rest.
 While a command of a domain waits for room in the table, the entries that its domain lacks to its
 part are kept free of the commands of domains that hold their part or more, so a domain whose
-entries wait long cannot take another domain's part. A domain below its part is not held by the
+entries wait long cannot take another domain's part. A command waits for room from the cycle its
+domain finds the table without room for it until its domain has no checked command waiting. An
+inactive domain's part is computed as if it were active, with its own weight added to *W*. A domain below its part is not held by the
 parts, and neither is a domain without a running entry. A domain whose commands do not wait for
 room keeps nothing, so the parts never act while the table has room (for example while the take
 limit holds every domain's takes).
@@ -996,7 +1005,9 @@ Errors
 Case                                                  Status      Memory
 ====================================================  ==========  ===================================
 Rights violation                                      DENIED      untouched
-Bad descriptor or opcode                              BAD_DESC,   descriptor read only
+Bad descriptor or opcode                              BAD_DESC,   descriptor read only (a DEQ
+                                                                  that finds its pool full has
+                                                                  pushed its bytes)
                                                       BAD_OP
 Empty or full without waiting                         EMPTY,      untouched
                                                       FULL
