@@ -275,6 +275,10 @@ module aln_queue_decide
             ctx_o.kind = CTX_WRITE;
             ctx_o.addr = stage_i.a.buffer;
           end else if (stage_i.a.top_full) begin
+            // The buffer has nowhere to go, but the enqueue has ended and gives its slot back
+            change = 1'b1;
+            pending_new = stage_i.a.pending_down;
+            done_o.wake = wake_bit(WAIT_ENQ);
             done_o.complete = 1'b1;
             done_o.status = ST_BAD_DESC;
             err_valid_o = 1'b1;

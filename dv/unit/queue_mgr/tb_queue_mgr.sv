@@ -299,6 +299,10 @@ module tb_queue_mgr;
   aln_gaddr_t entry_handle[OtEntries];
   int slot_id[TrackEntries];
   int unsigned room_gap = 0;
+  int unsigned refill_pct = 0;
+  int unsigned refill_count = 0;
+  int unsigned failed_full_enqs = 0;
+  int unsigned failed_full_list_enqs = 0;
   int unsigned tracked_results = 0, tracked_failed = 0, tracked_doomed = 0, tracked_bare = 0;
   int unsigned held_wake_waits = 0;
   int unsigned quiet_errors = 0;
@@ -622,6 +626,7 @@ module tb_queue_mgr;
         entries[e].result0 = 64'(entries[e].element);
       end else if (ref_top[h] >= ref_pool_cap[h]) begin
         entries[e].status = ST_BAD_DESC;
+        failed_full_list_enqs++;
       end else begin
         ref_pool[h][ref_top[h]] = 64'(entries[e].element);
         ref_top[h]++;
@@ -811,6 +816,7 @@ module tb_queue_mgr;
             entries[e].result0 = value;
           end else if (ref_top[h] >= ref_pool_cap[h]) begin
             entries[e].status = ST_BAD_DESC;
+            failed_full_enqs++;
           end else begin
             ref_pool[h][ref_top[h]] = value;
             ref_top[h]++;
@@ -996,7 +1002,7 @@ module tb_queue_mgr;
         if (pick < 40) cmd.opcode = OP_ENQ;
         else if (pick < 80) cmd.opcode = OP_DEQ;
         else if (pick < 88) cmd.opcode = OP_DEQ_PTR;
-        else if (pick < 94) cmd.opcode = OP_POOL_POP;
+        else if (pick < 94 && refill_pct == 0) cmd.opcode = OP_POOL_POP;
         else cmd.opcode = OP_POOL_PUSH;
       end
       KIND_LIST_POINTER: begin
@@ -1120,7 +1126,13 @@ module tb_queue_mgr;
       // Buffers of payload rings and pools are conserved, so only owned ones are pushed
       if (entries[e].cmd.opcode == OP_POOL_PUSH && kind_of[pick_handle] != KIND_POINTER
           && kind_of[pick_handle] != KIND_LIST_POINTER) begin
-        if (owned_buffers[pick_handle].size() > 0) begin
+        if (refill_pct != 0 && $urandom_range(0, 99) < refill_pct) begin
+          // A new buffer from the upper half of the handle's region, so pools fill up
+          entries[e].cmd.operand0 = 64'(global_addr(36'h100000 + 36'(pick_handle) * 36'h10000
+                                                    + 36'(MaxPool + refill_count % MaxPool)
+                                                    * 36'h800));
+          refill_count++;
+        end else if (owned_buffers[pick_handle].size() > 0) begin
           entries[e].cmd.operand0 = owned_buffers[pick_handle].pop_front();
         end else begin
           entries[e].cmd.opcode = OP_POOL_POP;
@@ -1708,6 +1720,7 @@ module tb_queue_mgr;
     void'($value$plusargs("link_err=%d", link_err_pct));
     void'($value$plusargs("wait=%d", wait_mode));
     void'($value$plusargs("room_gap=%d", room_gap));
+    void'($value$plusargs("refill=%d", refill_pct));
     debug_track = $test$plusargs("debug_track");
 
     // Reset falls at time zero, so that a queue manager started from random values sees its edge
@@ -1810,6 +1823,14 @@ module tb_queue_mgr;
       end
       if (link_err_pct != 0 && (link_read_errors == 0 || link_write_errors == 0)) begin
         $error("no link read or no link write failed");
+        errors++;
+      end
+    end
+    if (refill_pct != 0) begin
+      $display("failed enqueues whose pool was full again %0d on rings, %0d on lists",
+               failed_full_enqs, failed_full_list_enqs);
+      if (failed_full_enqs == 0 || (list_mode != 0 && failed_full_list_enqs == 0)) begin
+        $error("no failed enqueue found its pool full");
         errors++;
       end
     end
