@@ -334,7 +334,9 @@ module aln_mover_stream
               src_q[c]        <= job_i.src;
               dst_q[c]        <= job_i.dst;
               left_q[c]       <= job_i.bytes;
-              err_q[c]        <= (job_i.bytes == '0) && job_i.last;
+              // An empty last job of the graph unit reports a failed copy, while an empty
+              // dequeue is a clean push of no bytes
+              err_q[c]        <= (job_i.bytes == '0) && job_i.last && job_i.origin == ORIGIN_GRAPH;
               err_logged_q[c] <= 1'b0;
             end
           end
@@ -448,8 +450,8 @@ module aln_mover_stream
     pick_hdr.kind = job_q[emit_ctx].kind;
     pick_hdr.xfer_id = job_q[emit_ctx].xfer_id;
     pick_hdr.dst_addr = dst_q[emit_ctx];
-    // A graph job of zero bytes is a length notice, or with last set the report of a failed copy.
-    // It reads nothing and sends a header at a beat-aligned address, so no beat follows.
+    // A job of zero bytes is a graph length notice, the report of a failed copy or an empty
+    // dequeue. It reads nothing and sends a header at a beat-aligned address, so no beat follows.
     if (pick_bytes == '0) begin
       pick_hdr.dst_addr[BeatOffsetWidth-1:0] = '0;
     end
@@ -614,7 +616,7 @@ module aln_mover_stream
   `ALN_ASSERT(OutNoOverflow_A, p2_valid_q |-> !out_full)
   `ALN_ASSERT(BusyIsState_A, busy_d == busy_by_state)
   `ALN_ASSERT(JobToIdle_A, job_valid_i |-> state_q[job_ctx_i] == CTX_IDLE)
-  `ALN_ASSERT(JobBytes_A, job_valid_i |-> job_i.bytes != '0 || job_i.origin == ORIGIN_GRAPH)
+  `ALN_ASSERT(JobBytes_A, job_valid_i |-> job_i.bytes != '0 || job_i.origin != ORIGIN_GRANT)
   `ALN_ASSERT(EmptyJobNoRead_A, rd_load |-> rd_bytes[rd_ctx] != '0)
   `ALN_ASSERT(ReadRspOwned_A,
               rd_rsp_valid_i |-> (state_q[rsp_ctx] == CTX_READ || state_q[rsp_ctx] == CTX_WAIT))

@@ -443,7 +443,9 @@ module aln_payload_mover
   `ALN_ASSERT(MoveKnown_A, queue_move_valid_i |-> queue_move_i.kind != MOVE_COPY)
   `ALN_ASSERT(GraphJobAddr_A, graph_move_valid_i && graph_move_i.grant.bytes != '0 |-> home_of(
                               graph_move_i.grant.src_addr) == tile_id_i)
-  `ALN_ASSERT(PushLength_A, queue_move_valid_i && !queue_recv |-> queue_move_i.length != '0)
+  `ALN_ASSERT(
+      PushLength_A,
+      queue_move_valid_i && queue_move_i.length == '0 |-> queue_move_i.xfer_kind != XFER_ENQ)
   `ALN_ASSERT(GrantBytes_A, grant_rx_valid_i |-> grant_rx_i.bytes != '0)
   `ALN_ASSERT(OneDonePerCycle_A,
               !(recv_done_valid && stream_done_valid && !stream_done_graph && stream_done_ready))

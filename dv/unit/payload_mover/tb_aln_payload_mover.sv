@@ -1502,6 +1502,26 @@ module tb_aln_payload_mover;
     forced_domain = -1;
   endtask
 
+  // Dequeues of no bytes, at several lanes and between ordinary ones, end clean
+  task automatic run_empty_deq();
+    launch(T_PUSH, 0, 1'b0, 3, 17, 1'b0);
+    launch(T_PUSH, 40, 1'b0, 5, 9, 1'b0);
+    launch(T_PUSH, 0, 1'b0, 0, 0, 1'b0);
+    launch(T_RECV, 100, 1'b0, 0, 0, 1'b0);
+    launch(T_PUSH, 0, 1'b0, 63, 1, 1'b0);
+    wait_quiet();
+    check_images();
+    foreach (all[i]) begin
+      if ((all[i].kind == T_RECV && !all[i].recv_done)
+          || (all[i].kind == T_PUSH && (!all[i].push_done || !all[i].exp_done))) begin
+        fail($sformatf("transfer %0d (%s) did not finish", i, all[i].kind.name()));
+      end
+    end
+    if (errors_logged != 0) begin
+      fail($sformatf("%0d error records for clean transfers", errors_logged));
+    end
+  endtask
+
   // Sources and destinations with the top local address bit set
   localparam longint unsigned HighBit = 64'h1 << (MemAddrWidth - 1);
 
@@ -1574,6 +1594,7 @@ module tb_aln_payload_mover;
         "graph_duplicate_notice": run_graph_duplicate_notice();
         "deq_budget": run_deq_budget();
         "high_addresses": run_high_addresses();
+        "empty_deq": run_empty_deq();
         default: fail($sformatf("unknown case %s", test_case));
       endcase
       if (fails == 0) begin
