@@ -16,6 +16,7 @@ module aln_order_sched
     input  logic        [Entries-1:0][     Entries-1:0] older_col_i,
     input  logic        [Entries-1:0]                   chain_i,
     input  logic        [Entries-1:0]                   exec_i,
+    input  logic        [Entries-1:0]                   flight_i,
     input  logic        [Entries-1:0]                   await_i,
     input  logic        [Entries-1:0]                   second_i,
     input  logic        [Entries-1:0]                   woken_i,
@@ -63,8 +64,12 @@ module aln_order_sched
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       logic holder, token_busy, quiet, sec_ready, older_chain, older_woken, any_woken, strict;
+      logic wake_in_flight;
       // A handle with waiters keeps the full cycle, because the release may wake one of them
       quiet           = (same_i[i] & waiting_i) == '0;
+      // An access that released the token early brings its wakes with the response. While the
+      // handle has waiters, new first phases wait for it, so a waiter it wakes goes first.
+      wake_in_flight  = !quiet && ((same_i[i] & flight_i) != '0);
       holder          = (same_i[i] & exec_i) != '0;
       token_busy      = (same_i[i] & exec_i & ~(quiet ? release_i : '0)) != '0;
       sec_ready       = (same_i[i] & sec_ok) != '0;
@@ -82,7 +87,7 @@ module aln_order_sched
           elig_d[i] = 1'b1;
           elig_phase_d[i] = PHASE_WAKE;
         end else if (chain_i[i] && !older_chain && !any_woken && !sec_ready && !hold_i[i]
-                     && !(strict && ((same_i[i] & sec_pending) != '0))) begin
+                     && !wake_in_flight && !(strict && ((same_i[i] & sec_pending) != '0))) begin
           elig_d[i] = 1'b1;
         end
       end

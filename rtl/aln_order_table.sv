@@ -222,6 +222,15 @@ module aln_order_table
       .graph_block_o (graph_block)
   );
 
+  // Queue manager accesses out after an early release, whose wakes come with the response
+  vec_t queue_flight;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      queue_flight[i] = is_flight[i] && unit_of(opcode_q[i]) == UNIT_QUEUE;
+    end
+  end
+
   aln_order_sched #(
       .Entries(Entries)
   ) u_sched (
@@ -231,6 +240,7 @@ module aln_order_table
       .older_col_i   (older_col),
       .chain_i       (is_chain),
       .exec_i        (is_exec),
+      .flight_i      (queue_flight),
       .await_i       (is_await),
       .second_i      (is_second),
       .woken_i       (is_woken),
