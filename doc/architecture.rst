@@ -483,6 +483,11 @@ POOL_PUSH parked on a full pool and woken by a POOL_POP whose read fails therefo
 fault is in the line and completes MEM_ERROR. Tracked writes still wake at the decision, because their woken readers are covered by
 the watch.
 
+The token of such an access has already moved on at the decision, so the ordering table keeps new
+operations of the handle back while the access is out and the handle has waiters. Otherwise a new
+POOL_PUSH could take the room that the POOL_POP's response is about to offer the parked one. A
+handle without waiters is not held, so a hot queue keeps its rate.
+
 The descriptor cache marks the fault three cycles after the failing response. An operation that
 read the line before that but is decided after the failed slot's result has left must still see
 the failure. A failed slot therefore lingers after its result. When the mark is made, the tracker

@@ -16,7 +16,8 @@ module aln_order_sched
     input  logic        [Entries-1:0][     Entries-1:0] older_col_i,
     input  logic        [Entries-1:0]                   chain_i,
     input  logic        [Entries-1:0]                   exec_i,
-    input  logic        [Entries-1:0]                   flight_i,
+    input  logic        [Entries-1:0][             4:0] flight_wake_i,
+    input  aln_wait_e   [Entries-1:0]                   wait_list_i,
     input  logic        [Entries-1:0]                   await_i,
     input  logic        [Entries-1:0]                   second_i,
     input  logic        [Entries-1:0]                   woken_i,
@@ -61,15 +62,31 @@ module aln_order_sched
     end
   end
 
+  // Entries by the list their response may wake, and waiters by their list
+  vec_t [4:0] held_by_list, waiting_by_list;
+
+  always_comb begin
+    for (int l = 0; l < 5; l++) begin
+      for (int j = 0; j < Entries; j++) begin
+        held_by_list[l][j] = flight_wake_i[j][l];
+        waiting_by_list[l][j] = waiting_i[j] && wait_list_i[j] == aln_wait_e'(l);
+      end
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       logic holder, token_busy, quiet, sec_ready, older_chain, older_woken, any_woken, strict;
       logic wake_in_flight;
       // A handle with waiters keeps the full cycle, because the release may wake one of them
-      quiet           = (same_i[i] & waiting_i) == '0;
-      // An access that released the token early brings its wakes with the response. While the
-      // handle has waiters, new first phases wait for it, so a waiter it wakes goes first.
-      wake_in_flight  = !quiet && ((same_i[i] & flight_i) != '0);
+      quiet          = (same_i[i] & waiting_i) == '0;
+      // An access that released the token early brings its wakes with the response. New first
+      // phases wait for it while one of those lists has waiters, so a waiter it wakes goes first.
+      wake_in_flight = 1'b0;
+      for (int l = 0; l < 5; l++) begin
+        wake_in_flight |= ((same_i[i] & held_by_list[l]) != '0)
+            && ((same_i[i] & waiting_by_list[l]) != '0);
+      end
       holder          = (same_i[i] & exec_i) != '0;
       token_busy      = (same_i[i] & exec_i & ~(quiet ? release_i : '0)) != '0;
       sec_ready       = (same_i[i] & sec_ok) != '0;

@@ -98,6 +98,14 @@ module aln_order_table
 
   typedef logic [Entries-1:0] vec_t;
 
+  function automatic logic [4:0] held_wake_of(aln_opcode_e opcode);
+    unique case (opcode)
+      OP_DEQ, OP_DEQ_PTR:                 return 5'd1 << WAIT_ENQ;
+      OP_ENQ, OP_POOL_POP, OP_GRAPH_RECV: return 5'd1 << WAIT_POOL_PUSH;
+      default:                            return '0;
+    endcase
+  endfunction
+
   // Entry state
   ent_state_e [Entries-1:0] state_d, state_q;
   aln_gaddr_t [Entries-1:0] handle_q;
@@ -106,6 +114,7 @@ module aln_order_table
   aln_core_id_t [Entries-1:0] src_q;
   logic [Entries-1:0][SlotWidth-1:0] slot_q;
   aln_opcode_e [Entries-1:0] opcode_q;
+  logic [Entries-1:0][4:0] held_wake_q;
   aln_phase_e [Entries-1:0] phase_d, phase_q;
   logic [Entries-1:0] xfer_seen_d, xfer_seen_q;
   logic [Entries-1:0] xfer_error_d, xfer_error_q;
@@ -163,12 +172,13 @@ module aln_order_table
 
   always_ff @(posedge clk_i) begin
     if (alloc) begin
-      handle_q[free_idx] <= alloc_i.handle;
-      set_q[free_idx]    <= dc_set_of(alloc_i.handle);
-      domain_q[free_idx] <= alloc_i.domain;
-      src_q[free_idx]    <= alloc_i.src;
-      slot_q[free_idx]   <= alloc_i.slot;
-      opcode_q[free_idx] <= alloc_i.opcode;
+      handle_q[free_idx]    <= alloc_i.handle;
+      set_q[free_idx]       <= dc_set_of(alloc_i.handle);
+      domain_q[free_idx]    <= alloc_i.domain;
+      src_q[free_idx]       <= alloc_i.src;
+      slot_q[free_idx]      <= alloc_i.slot;
+      opcode_q[free_idx]    <= alloc_i.opcode;
+      held_wake_q[free_idx] <= held_wake_of(alloc_i.opcode);
     end
   end
 
@@ -222,12 +232,13 @@ module aln_order_table
       .graph_block_o (graph_block)
   );
 
-  // Queue manager accesses out after an early release, whose wakes come with the response
-  vec_t queue_flight;
+  // Lists that a queue manager access out after an early release may wake with its response,
+  // decoded at allocation to keep the opcode out of the eligibility path
+  logic [Entries-1:0][4:0] flight_wake;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      queue_flight[i] = is_flight[i] && unit_of(opcode_q[i]) == UNIT_QUEUE;
+      flight_wake[i] = is_flight[i] ? held_wake_q[i] : '0;
     end
   end
 
@@ -240,7 +251,8 @@ module aln_order_table
       .older_col_i   (older_col),
       .chain_i       (is_chain),
       .exec_i        (is_exec),
-      .flight_i      (queue_flight),
+      .flight_wake_i (flight_wake),
+      .wait_list_i   (list_q),
       .await_i       (is_await),
       .second_i      (is_second),
       .woken_i       (is_woken),

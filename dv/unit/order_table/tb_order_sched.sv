@@ -21,9 +21,12 @@ module tb_order_sched;
   } st_e;
 
   st_e state[Entries];
+  aln_wait_e list[Entries];
 
   logic [Entries-1:0][Entries-1:0] same, older_col;
-  logic [Entries-1:0] chain, exec, flight, woken, waiting, zero;
+  logic [Entries-1:0] chain, exec, woken, waiting, zero;
+  logic [Entries-1:0][4:0] flight_wake;
+  aln_wait_e [Entries-1:0] wait_list;
   logic [Entries-1:0][XferLenWidth-1:0] xfer_bytes;
   logic pick, fire, disp_valid;
   aln_ot_idx_t pick_idx, fire_idx;
@@ -39,7 +42,8 @@ module tb_order_sched;
       .older_col_i   (older_col),
       .chain_i       (chain),
       .exec_i        (exec),
-      .flight_i      (flight),
+      .flight_wake_i (flight_wake),
+      .wait_list_i   (wait_list),
       .await_i       (zero),
       .second_i      (zero),
       .woken_i       (woken),
@@ -72,7 +76,9 @@ module tb_order_sched;
     for (int i = 0; i < Entries; i++) begin
       chain[i]   = state[i] == StChain;
       exec[i]    = state[i] == StExec;
-      flight[i]  = state[i] == StFlight;
+      // A read in flight holds the wake of the list that its own list of waiters names
+      flight_wake[i] = (state[i] == StFlight) ? 5'd1 << list[i] : '0;
+      wait_list[i] = list[i];
       woken[i]   = state[i] == StWoken;
       waiting[i] = state[i] inside {StParked, StWoken};
       for (int j = 0; j < Entries; j++) begin
@@ -104,22 +110,30 @@ module tb_order_sched;
 
   task automatic restart();
     rst_n = 1'b0;
-    for (int i = 0; i < Entries; i++) state[i] = StFree;
+    for (int i = 0; i < Entries; i++) begin
+      state[i] = StFree;
+      list[i]  = WAIT_POOL_PUSH;
+    end
     picked.delete();
     picked_phase.delete();
     repeat (2) @(posedge clk);
     #1 rst_n = 1'b1;
   endtask
 
-  // A read that released the token early, and a new operation behind it. Without waiters the new
-  // operation goes at once.
-  task automatic case_flight_quiet();
+  // A read that released the token early, and a new operation behind it. Without waiters, or with
+  // waiters only on a list that the read does not wake, the new operation goes at once.
+  task automatic case_flight_quiet(bit other_waiter);
     restart();
+    if (other_waiter) begin
+      state[1] = StParked;
+      list[1]  = WAIT_DEQ;
+    end
     state[0] = StFlight;
     state[2] = StChain;
     repeat (6) step();
     if (picked.size() != 1 || picked[0] != 2) begin
-      $error("the new operation was not picked beside a read in flight on a quiet handle");
+      $error("the new operation was not picked beside a read in flight, waiter on another list %0b",
+             other_waiter);
       errors++;
     end
   endtask
@@ -157,11 +171,15 @@ module tb_order_sched;
 
   initial begin
     string name;
-    for (int i = 0; i < Entries; i++) state[i] = StFree;
+    for (int i = 0; i < Entries; i++) begin
+      state[i] = StFree;
+      list[i]  = WAIT_POOL_PUSH;
+    end
     if (!$value$plusargs("CASE=%s", name)) name = "flight_wake";
     case (name)
       "flight_wake": begin
-        case_flight_quiet();
+        case_flight_quiet(1'b0);
+        case_flight_quiet(1'b1);
         case_flight_wake();
       end
       default: $fatal(1, "unknown case %s", name);
