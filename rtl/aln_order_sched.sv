@@ -16,7 +16,7 @@ module aln_order_sched
     input  logic        [Entries-1:0][     Entries-1:0] older_col_i,
     input  logic        [Entries-1:0]                   chain_i,
     input  logic        [Entries-1:0]                   exec_i,
-    input  logic        [Entries-1:0][             4:0] flight_wake_i,
+    input  logic        [Entries-1:0][   WaitLists-1:0] flight_wake_i,
     input  aln_wait_e   [Entries-1:0]                   wait_list_i,
     input  logic        [Entries-1:0]                   await_i,
     input  logic        [Entries-1:0]                   second_i,
@@ -63,10 +63,10 @@ module aln_order_sched
   end
 
   // Entries by the list their response may wake, and waiters by their list
-  vec_t [4:0] held_by_list, waiting_by_list;
+  vec_t [WaitLists-1:0] held_by_list, waiting_by_list;
 
   always_comb begin
-    for (int l = 0; l < 5; l++) begin
+    for (int l = 0; l < WaitLists; l++) begin
       for (int j = 0; j < Entries; j++) begin
         held_by_list[l][j] = flight_wake_i[j][l];
         waiting_by_list[l][j] = waiting_i[j] && wait_list_i[j] == aln_wait_e'(l);
@@ -83,7 +83,7 @@ module aln_order_sched
       // An access that released the token early brings its wakes with the response. New first
       // phases wait for it while one of those lists has waiters, so a waiter it wakes goes first.
       wake_in_flight = 1'b0;
-      for (int l = 0; l < 5; l++) begin
+      for (int l = 0; l < WaitLists; l++) begin
         wake_in_flight |= ((same_i[i] & held_by_list[l]) != '0)
             && ((same_i[i] & waiting_by_list[l]) != '0);
       end

@@ -98,10 +98,10 @@ module aln_order_table
 
   typedef logic [Entries-1:0] vec_t;
 
-  function automatic logic [4:0] held_wake_of(aln_opcode_e opcode);
+  function automatic logic [WaitLists-1:0] held_wake_of(aln_opcode_e opcode);
     unique case (opcode)
-      OP_DEQ, OP_DEQ_PTR:                 return 5'd1 << WAIT_ENQ;
-      OP_ENQ, OP_POOL_POP, OP_GRAPH_RECV: return 5'd1 << WAIT_POOL_PUSH;
+      OP_DEQ, OP_DEQ_PTR:                 return WaitLists'(1) << WAIT_ENQ;
+      OP_ENQ, OP_POOL_POP, OP_GRAPH_RECV: return WaitLists'(1) << WAIT_POOL_PUSH;
       default:                            return '0;
     endcase
   endfunction
@@ -114,7 +114,7 @@ module aln_order_table
   aln_core_id_t [Entries-1:0] src_q;
   logic [Entries-1:0][SlotWidth-1:0] slot_q;
   aln_opcode_e [Entries-1:0] opcode_q;
-  logic [Entries-1:0][4:0] held_wake_q;
+  logic [Entries-1:0][WaitLists-1:0] held_wake_q;
   aln_phase_e [Entries-1:0] phase_d, phase_q;
   logic [Entries-1:0] xfer_seen_d, xfer_seen_q;
   logic [Entries-1:0] xfer_error_d, xfer_error_q;
@@ -234,7 +234,7 @@ module aln_order_table
 
   // Lists that a queue manager access out after an early release may wake with its response,
   // decoded at allocation to keep the opcode out of the eligibility path
-  logic [Entries-1:0][4:0] flight_wake;
+  logic [Entries-1:0][WaitLists-1:0] flight_wake;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin

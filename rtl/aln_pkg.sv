@@ -341,6 +341,7 @@ package aln_pkg;
     WAIT_POOL_PUSH = 3'd3,
     WAIT_SEM       = 3'd4
   } aln_wait_e;
+  localparam int unsigned WaitLists = 5;
 
   // What an execute unit did with an operation
   typedef struct packed {
