@@ -10,12 +10,13 @@ TESTS ?=
 BUILD ?=
 COV_SET ?= small
 
-.PHONY: help lint lint-verilator lint-slang lint-format elab test coverage formal model synth mutants clean
+.PHONY: help lint lint-verilator lint-slang lint-format elab test test-full coverage formal model synth mutants clean
 
 help:
 	@echo "make lint      Verilator and slang on each build, Verible format check of rtl/"
 	@echo "make elab      synthesis lint of each build: latches, loops, undriven and multiply driven nets"
 	@echo "make test      every test of dv/tests.list in the simulator from a random start (TESTS=a,b for some, BUILD=small to override, SIM_START= for none)"
+	@echo "make test-full the fair-sharing rows of dv/tests_full.list at 1,000 ENQs a core, hours each (outside CI, TESTS=a,b)"
 	@echo "make coverage  line and branch coverage of rtl/ in Verilator from the unit tests and the Small top-level tests but the long ones (COV_SET=unit or all, TESTS=a,b)"
 	@echo "make formal    every formal/*/*.sby proof"
 	@echo "make model     every model/*.m through rumur, five minutes each (outside CI, MODEL_THREADS=n)"
@@ -59,6 +60,12 @@ elab:
 
 test:
 	@SIM_CMD="$(SIM_CMD)" SIM_BATCH_CMD="$(SIM_BATCH_CMD)" SIM_START="$(SIM_START)" TESTS="$(TESTS)" JOBS="$(JOBS)" BUILD="$(BUILD)" scripts/run_tests.sh
+
+# Fair sharing at the full workload, hours per row, so no time limit short of a day
+test-full:
+	@TEST_LIST=dv/tests_full.list TEST_LOG_DIR=$${TEST_LOG_DIR:-build/test_full} TEST_TIMEOUT=$${TEST_TIMEOUT:-86400} \
+	  SIM_CMD="$(SIM_CMD)" SIM_BATCH_CMD="$(SIM_BATCH_CMD)" SIM_START="$(SIM_START)" TESTS="$(TESTS)" \
+	  JOBS="$(JOBS)" BUILD="$(BUILD)" scripts/run_tests.sh
 
 coverage:
 	@TESTS="$(TESTS)" COV_SET="$(COV_SET)" JOBS="$(JOBS)" scripts/run_coverage.sh

@@ -3,10 +3,10 @@
 # Environment: SIM_CMD (simulator command), SIM_BATCH_CMD (several runs from one build, optional),
 # SIM_START (options of a random start of the design under test, with @SEED@ and @MODULE@ to fill
 # in, optional), TESTS (comma list, empty for all), JOBS, BUILD (overrides every test's build),
-# TEST_TIMEOUT (seconds per test)
+# TEST_TIMEOUT (seconds per test), TEST_LIST (another list of the same form)
 set -euo pipefail
 
-list=dv/tests.list
+list=${TEST_LIST:-dv/tests.list}
 known=dv/known_issues.list
 seconds=scripts/test_seconds.txt
 logdir=${TEST_LOG_DIR:-build/test}

@@ -1078,18 +1078,13 @@ package aln_perf_pkg;
         join_none
       end
     end
-    // The figure ends where the first producer is done, so the others stop after their command
-    begin
-      longint unsigned waited;
-      waited = 0;
-      while (finished == 0 && waited < StepLimit && !no_progress("fair producers")) begin
-        cycles(16);
-        waited += 16;
-      end
-      if (finished == 0) tb_error($sformatf("fair: no producer done after %0d cycles", waited));
-      else $display("fair: first producer done at cycle %0d, %0d OK ENQs in all", g_cycle,
-                    enqueued_total);
-    end
+    // The figure ends where the first producer is done, so the others stop after their command.
+    // The full workload runs for millions of cycles, so this wait has no step limit and a run
+    // that goes on without finishing is left to the watchdog.
+    while (finished == 0 && !no_progress("fair producers")) cycles(16);
+    if (finished == 0) tb_error("fair: no producer done");
+    else $display("fair: first producer done at cycle %0d, %0d OK ENQs in all", g_cycle,
+                  enqueued_total);
     stop_producers = 1'b1;
     wait_count(producers_running, 0, "fair producers");
     stop_producers = 1'b0;
