@@ -87,12 +87,32 @@ producer, including cores with no grant in the window. The figure is the lowest 
 windows, and the target is at least 0.99. The consumers' own operations are not counted, because
 each element costs them two operations.
 
-The thesis runs 1,000 ENQs per core. To keep the runs within a few minutes the test scales the
-count per core down (``+per_core``) while the window stays 1,000 grants. The count is chosen so
-that every run still holds at least one full window before the first producer finishes, and the
-test fails when it does not. With *n* producers served in turn the first one finishes after about
-*n* times the count less one grants, so the counts are 280 for 4 producers, 72 for 16 and 19 for
-60.
+The workload of the thesis is 1,000 ENQs per core, and ``make test-full`` runs it: the twelve rows
+of ``dv/tests_full.list`` (``perf_fair_full_t<N>_<bytes>``, the same tile counts, sizes and builds
+as above) with ``+per_core=1000``. They are outside CI because a row takes hours in the simulator.
+At 15 tiles and 2,048 bytes a row runs for about 4 million cycles, and two 16-tile runs at once
+need more memory than a 24 GB machine shared with other jobs gives (one was stopped with exit 137),
+so the 16-tile rows are best run one at a time. The producers still stop after their open command
+once the first one is done, so in a full row the others end a command or so short of 1,000.
+
+The rows of ``make test`` measure a reduced workload. To keep them within a few minutes the test
+scales the count per core down while the window stays 1,000 grants. The count is chosen so that
+every run still holds at least one full window before the first producer finishes, and the test
+fails when it does not. With *n* producers served in turn the first one finishes after about *n*
+times the count less one grants, so the counts are 280 for 4 producers, 72 for 16 and 19 for 60.
+A reduced row therefore holds about 1,100 grants, some 50 to 140 overlapping windows of one run,
+all taken in the ramp from an empty queue.
+
+=====================  ==============  =====================  ================================
+Rows                   ENQs per core   Share of the workload  Grants in the measured span
+=====================  ==============  =====================  ================================
+``perf_fair_t1_*``     280             28%                    about 1,120
+``perf_fair_t4_*``     72              7.2%                   about 1,140
+``perf_fair_t15_*``    19              1.9%                   about 1,050
+=====================  ==============  =====================  ================================
+
+A figure of these rows is quoted with its reduction. No row of ``make test-full`` has finished yet
+(Known issues in ``doc/known_issues.rst``).
 
 Isolation
 ~~~~~~~~~
@@ -122,6 +142,35 @@ consumers shared one domain's admission turns and not how the engine isolates th
 domain for each ring's consumers, in both runs, no victim enqueue parks and the figure measures
 the engine.
 
+The aggressor figure depends on the random hop latencies, so it was also measured with the
+simulator's seeds 1 to 12 (its seed option in ``SIM_CMD``, ``tools/tools.mk``). The random start
+keeps its own seed, taken from the test's name. Every run passed. The worst ratio is 1.151 in Large
+(seed 7) and 0.990 in Small (seed 6). The aggressor delivered 15.9 payload bytes per cycle into
+the home in every Large run and 7.7 to 7.8 in every Small run while the victims ran.
+
+======  ===============================  ===============================
+Seed    ``perf_isolation_aggressor``     ``perf_isolation_aggressor_small``
+        ratio (p99 solo, loaded)         ratio (p99 solo, loaded)
+======  ===============================  ===============================
+1       1.075 (642, 690)                 0.971 (831, 807)
+2       1.062 (632, 671)                 0.844 (931, 786)
+3       1.115 (609, 679)                 0.961 (835, 802)
+4       1.058 (638, 675)                 0.944 (849, 801)
+5       1.079 (642, 693)                 0.874 (909, 794)
+6       1.128 (608, 686)                 0.990 (829, 821)
+7       1.151 (624, 718)                 0.977 (826, 807)
+8       1.015 (662, 672)                 0.927 (857, 794)
+9       1.036 (647, 670)                 0.864 (906, 783)
+10      1.063 (620, 659)                 0.859 (880, 756)
+11      1.080 (626, 676)                 0.937 (842, 789)
+12      1.081 (619, 669)                 0.967 (866, 837)
+======  ===============================  ===============================
+
+In the worst run (Large, seed 7) the victims' time to their first GRANT hardly moves under the
+aggressor (the mean of the stages up to the GRANT goes from 126.7 to 128.9 cycles). The extra
+latency comes after it: the data stage grows from 135 to 143 cycles on average (largest 146 to
+185) and the second phase from 129 to 144 (largest 201 to 332).
+
 Payload
 ~~~~~~~
 
@@ -131,6 +180,29 @@ check that the total equals every ENQ's 2,048 bytes, and take the packets that a
 and 90% of the total. The figure is their bytes divided by the cycles between the first and the
 last of them and by the flit width, and the target is at least 0.85. Note that the packet heads
 and the commands share the same link, so with 512-byte chunks the ceiling is about 0.91 in Large.
+
+The payload figure was measured with the simulator's seeds 1 to 12 in the same way. Small passes
+in every run, between 0.884 and 0.887, and its scheduler always had a receive listed. Large misses
+the target with seed 12 (0.833) and is below 0.87 with seeds 8 to 10. The Large runs that fall
+short are the ones in which the grant scheduler had no receive listed for a part of the measured
+cycles and the home's link idled for about as long (Grant loop, below).
+
+======  ==============  ========================  ================  ==================
+Seed    Large figure    Large, no receive listed  Large, link idle  Small figure
+======  ==============  ========================  ================  ==================
+1       0.892           0.034                     0.025             0.885
+2       0.913           0                         0.003             0.887
+3       0.914           0                         0.002             0.884
+4       0.913           0                         0.003             0.885
+5       0.886           0.042                     0.031             0.885
+6       0.907           0.013                     0.009             0.886
+7       0.906           0.016                     0.010             0.887
+8       0.869           0.064                     0.051             0.886
+9       0.868           0.086                     0.051             0.885
+10      0.858           0.095                     0.063             0.886
+11      0.911           0.007                     0.005             0.886
+12      0.833 (miss)    0.129                     0.090             0.887
+======  ==============  ========================  ================  ==================
 
 Stage breakdown
 ~~~~~~~~~~~~~~~
@@ -307,7 +379,28 @@ and with seed 3 the link carries bulk flits in 0.970 of the cycles. The wait for
 in the DATA line instead of the home's buffer.
 
 The loop is still longer than the budget covers, so the scheduler waits for the share in about
-nine cycles of ten, and the source's read of 100 cycles is most of the loop. What separates the
-seeds is how evenly the enqueues reach the scheduler. With seeds 1 and 2 it had nothing listed
-in 3.4% of the cycles, and the link was idle in about as many. Where the 16 enqueues were in those
-cycles was not traced. The ceiling of about 0.91 leaves the target some 6% of room.
+nine cycles of ten, and the source's read of 100 cycles is most of the loop. The ceiling of about
+0.91 leaves the target some 6% of room, and what separates the seeds is the time in which the
+scheduler has no receive listed.
+
+We traced seed 12 with extra probes on the ordering table's dispatch and on the requests that the
+queue manager and the descriptor cache make at the home's memory port. The probes shift the random
+timing, so the traced runs gave 0.871 to 0.887, but each had idle spells of up to 350 cycles, and
+the long ones looked the same. A home consumer's POOL_PUSH is dispatched, and then the ordering
+table dispatches nothing at all for 600 to 750 cycles. No ENQ reads a pool word, no second phase
+completes, so no receive reaches the grant scheduler, and the consumers find the ring empty. In
+one spell the queue manager's 8-byte write into the pool line (through the descriptor cache) was taken by the memory port at
+cycle 13,623 and was not seen on the memory bus until cycle 14,285, while the payload sink's
+writes of the enqueued buffers kept issuing (116 of them in between) under equal memory shares.
+The write issued 4 cycles after the sink's last write of that stretch. Within a few cycles the
+ordering table then dispatched the waiting second and first phases one after another, and the
+scheduler granted a group of receives in consecutive cycles, which is the stall that the ports
+show as a GRANT long after a pool word was read.
+
+The grant scheduler takes every receive in the cycle it arrives, so the lost cycles are not in the
+payload mover. They are in the memory port's issue stage (``rtl/aln_mem_issue.sv``), which lets
+one requester's stream of writes pass an older write of another requester for hundreds of cycles.
+Which of its conditions holds the write (the write order, a hazard against an older access to the
+same line, or the pick among ready slots) was not traced. The mend belongs there: a waiting write
+of the queue manager must issue within a bounded number of write picks while the sink writes, for
+example by giving the oldest ready write the next write pick.
