@@ -385,22 +385,28 @@ scheduler has no receive listed.
 
 We traced seed 12 with extra probes on the ordering table's dispatch and on the requests that the
 queue manager and the descriptor cache make at the home's memory port. The probes shift the random
-timing, so the traced runs gave 0.871 to 0.887, but each had idle spells of up to 350 cycles, and
+timing, so the traced runs gave 0.849 to 0.912, but each had idle spells of up to 390 cycles, and
 the long ones looked the same. A home consumer's POOL_PUSH is dispatched, and then the ordering
 table dispatches nothing at all for 600 to 750 cycles. No ENQ reads a pool word, no second phase
 completes, so no receive reaches the grant scheduler, and the consumers find the ring empty. In
-one spell the queue manager's 8-byte write into the pool line (through the descriptor cache) was taken by the memory port at
-cycle 13,623 and was not seen on the memory bus until cycle 14,285, while the payload sink's
-writes of the enqueued buffers kept issuing (116 of them in between) under equal memory shares.
+one spell the queue manager's 8-byte write into the pool line (through the descriptor cache) was
+taken by the memory port at cycle 13,623 and was not seen on the memory bus until cycle 14,285,
+while the payload sink's writes of the enqueued buffers kept issuing (116 of them in between)
+under equal memory shares.
 The write issued 4 cycles after the sink's last write of that stretch. Within a few cycles the
 ordering table then dispatched the waiting second and first phases one after another, and the
 scheduler granted a group of receives in consecutive cycles, which is the stall that the ports
 show as a GRANT long after a pool word was read.
 
+In a later traced run the issue stage showed how the write is held. The queue manager's read of
+the pool line waited in its slot for more than 200 cycles for an older write of the same line to
+complete, while 20 or more of the sink's writes were outstanding, and its next write of the line
+waited in turn behind that read. Why the older 8-byte write stays outstanding so long (the order
+in which write data follows the issued writes, or the order of the write responses) was not traced.
+
 The grant scheduler takes every receive in the cycle it arrives, so the lost cycles are not in the
-payload mover. They are in the memory port's issue stage (``rtl/aln_mem_issue.sv``), which lets
-one requester's stream of writes pass an older write of another requester for hundreds of cycles.
-Which of its conditions holds the write (the write order, a hazard against an older access to the
-same line, or the pick among ready slots) was not traced. The mend belongs there: a waiting write
-of the queue manager must issue within a bounded number of write picks while the sink writes, for
-example by giving the oldest ready write the next write pick.
+payload mover. They are in the home's memory port (``rtl/aln_mem_port.sv`` and
+``rtl/aln_mem_issue.sv``), where a write of the queue manager to the pool line, and every access to
+that line after it, waits behind the payload sink's stream of writes for hundreds of cycles under
+equal memory shares. The mend belongs there: a write of the queue manager must complete within a
+bounded time while the sink writes, so that the ring's queue state is never held behind payload.
