@@ -387,7 +387,7 @@ We traced seed 12 with extra probes on the ordering table's dispatch and on the 
 queue manager and the descriptor cache make at the home's memory port. The probes shift the random
 timing, so the traced runs gave 0.849 to 0.912, but each had idle spells of up to 390 cycles, and
 the long ones looked the same. A home consumer's POOL_PUSH is dispatched, and then the ordering
-table dispatches nothing at all for 600 to 750 cycles. No ENQ reads a pool word, no second phase
+table dispatches nothing at all for 300 to 750 cycles. No ENQ reads a pool word, no second phase
 completes, so no receive reaches the grant scheduler, and the consumers find the ring empty. In
 one spell the queue manager's 8-byte write into the pool line (through the descriptor cache) was
 taken by the memory port at cycle 13,623 and was not seen on the memory bus until cycle 14,285,
