@@ -142,7 +142,8 @@ consumers shared one domain's admission turns and not how the engine isolates th
 domain for each ring's consumers, in both runs, no victim enqueue parks and the figure measures
 the engine.
 
-The aggressor figure depends on the random hop latencies, so it was also measured with the
+The aggressor figure depends on the random hop latencies, so
+``make test TESTS=perf_isolation_aggressor,perf_isolation_aggressor_small`` was also run with the
 simulator's seeds 1 to 12 (its seed option in ``SIM_CMD``, ``tools/tools.mk``). The random start
 keeps its own seed, taken from the test's name. Every run passed. The worst ratio is 1.151 in Large
 (seed 7) and 0.990 in Small (seed 6). The aggressor delivered 15.9 payload bytes per cycle into
@@ -181,9 +182,9 @@ and 90% of the total. The figure is their bytes divided by the cycles between th
 last of them and by the flit width, and the target is at least 0.85. Note that the packet heads
 and the commands share the same link, so with 512-byte chunks the ceiling is about 0.91 in Large.
 
-The payload figure was measured with the simulator's seeds 1 to 12 in the same way. Small passes
-in every run, between 0.884 and 0.887, and its scheduler always had a receive listed. Large misses
-the target with seed 12 (0.833) and is below 0.87 with seeds 8 to 10. The Large runs that fall
+``make test TESTS=perf_payload,perf_payload_small`` was run with the simulator's seeds 1 to 12 in
+the same way. Small passes in every run, between 0.884 and 0.887, and its scheduler always had a
+receive listed. Large misses the target with seed 12 (0.833) and is below 0.87 with seeds 8 to 10. The Large runs that fall
 short are the ones in which the grant scheduler had no receive listed for a part of the measured
 cycles and the home's link idled for about as long (Grant loop, below).
 
