@@ -111,8 +111,22 @@ Rows                   ENQs per core   Share of the workload  Grants in the meas
 ``perf_fair_t15_*``    19              1.9%                   about 1,050
 =====================  ==============  =====================  ================================
 
-A figure of these rows is quoted with its reduction. No row of ``make test-full`` has finished yet
-(Known issues in ``doc/known_issues.rst``).
+A figure of these rows is quoted with its reduction. The rows of ``make test-full`` at 1 and 4 tiles
+gave the figures below. The four 16-tile rows take several hours each and had not finished, so the
+15-tile figure of the full workload is not measured yet (``doc/known_issues.rst``).
+
+=================================  ===============  ========  =================
+Row of ``make test-full``          Lowest index     Windows   Cycles
+=================================  ===============  ========  =================
+``perf_fair_full_t1_4``            1.0000           2,997     530,988
+``perf_fair_full_t1_128``          1.0000           2,998     537,820
+``perf_fair_full_t1_2048``         1.0000           2,998     654,108
+``perf_fair_full_t4_4``            0.9998           14,975    909,043
+``perf_fair_full_t4_128``          0.9999           14,979    910,020
+``perf_fair_full_t4_2048``         0.9998           14,962    1,156,931
+``perf_fair_full_t1_128_small``    0.9977           2,804     607,676
+``perf_fair_full_t4_128_small``    0.9999           14,969    961,283
+=================================  ===============  ========  =================
 
 Isolation
 ~~~~~~~~~
