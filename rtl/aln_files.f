@@ -8,6 +8,7 @@ rtl/aln_mem_pkg.sv
 rtl/aln_atomic_pkg.sv
 rtl/aln_graph_pkg.sv
 rtl/common/aln_rst_sync.sv
+rtl/common/aln_sync.sv
 rtl/common/aln_fifo.sv
 rtl/common/aln_rr_arb.sv
 rtl/common/aln_rr_tree_arb.sv

@@ -81,7 +81,7 @@ module aln_mesh_adapter
     OwnerLoop
   } data_owner_e;
 
-  logic link_up_q, link_ready_q;
+  logic partner_up, link_up_q, link_ready_q;
   logic credit_dup;
 
   logic loop_cmd_valid;
@@ -132,6 +132,15 @@ module aln_mesh_adapter
   logic tx_hdr_ready, tx_beat_ready;
   logic sink_hdr_valid, sink_beat_valid;
 
+  // The partner's link-up falls with its reset, anywhere in the clock period. It is synchronized
+  // here alone, and every register below takes the synchronized level, two cycles after the pin.
+  aln_sync u_link_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (mesh_link_up_i),
+      .q_o   (partner_up)
+  );
+
   // Link-up: ready to receive right after reset, credits flow while the partner is up too
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,7 +148,7 @@ module aln_mesh_adapter
       link_ready_q <= 1'b0;
     end else begin
       link_up_q    <= 1'b1;
-      link_ready_q <= link_up_q && mesh_link_up_i;
+      link_ready_q <= link_up_q && partner_up;
     end
   end
 
@@ -150,7 +159,7 @@ module aln_mesh_adapter
       .rst_ni                (rst_ni),
       .tile_id_i             (tile_id_i),
       .link_ready_i          (link_ready_q),
-      .link_up_i             (mesh_link_up_i),
+      .link_up_i             (partner_up),
       .mesh_tx_valid_o       (mesh_tx_valid_o),
       .mesh_tx_flit_o        (mesh_tx_flit_o),
       .mesh_tx_credit_i      (mesh_tx_credit_i),
@@ -203,7 +212,7 @@ module aln_mesh_adapter
       .rst_ni           (rst_ni),
       .tile_id_i        (tile_id_i),
       .link_ready_i     (link_ready_q),
-      .link_up_i        (mesh_link_up_i),
+      .link_up_i        (partner_up),
       .link_cmd_valid_i (link_cmd_valid),
       .link_cmd_core_i  (link_cmd_core),
       .link_cmd_slot_i  (link_cmd_slot),
@@ -402,6 +411,6 @@ module aln_mesh_adapter
       !rst_ni |-> !mesh_tx_valid_o && mesh_rx_credit_o == '0 && !adm_cmd_valid_o && !fe_result_valid_o,
       clk_i, 1'b1)
   `ALN_COVER(LoopAndLinkData_C, rx_hdr_valid && loop_hdr_valid)
-  `ALN_COVER(LinkPartnerReset_C, link_up_q && $fell(mesh_link_up_i))
+  `ALN_COVER(LinkPartnerReset_C, link_up_q && $fell(partner_up))
 
 endmodule

@@ -16,6 +16,7 @@ module aln_mesh_rx
     input logic      rst_ni,
     input aln_tile_t tile_id_i,
     input logic      link_ready_i,
+    // Partner's link-up, synchronized
     input logic      link_up_i,
 
     // Commands sent on the link, whose slots may take grants

@@ -39,6 +39,7 @@ module aln_mesh_tx
     input logic      rst_ni,
     input aln_tile_t tile_id_i,
     input logic      link_ready_i,
+    // Partner's link-up, synchronized
     input logic      link_up_i,
 
     // Link
@@ -540,7 +541,8 @@ module aln_mesh_tx
   assign send_rsp  = class_send[VC_RSP];
   assign send_bulk = class_send[VC_BULK];
 
-  // A flit picked in the cycle the link goes down is not sent, since the router is already in reset
+  // A flit picked once the link is seen down is not sent. The link-up comes through a synchronizer,
+  // so the flits of the two cycles before that reach a router in reset, which drops them.
   always_comb begin
     tx_valid_d = |class_send && link_up_i;
     tx_flit_d  = '0;
