@@ -42,7 +42,7 @@ module aln_mesh_model
   bit initial_given[NumTiles];
   bit was_up[NumTiles];
   bit link_lost[NumTiles];
-  bit up_before[NumTiles];
+  bit [2:0] up_before[NumTiles];
   bit discard[NumTiles][VcCount];
   bit tx_mid[NumTiles][VcCount];
   bit divert_mid[NumTiles];
@@ -69,7 +69,7 @@ module aln_mesh_model
       initial_given[t] = 1'b0;
       was_up[t] = 1'b0;
       link_lost[t] = 1'b0;
-      up_before[t] = 1'b0;
+      up_before[t] = '0;
       for (int v = 0; v < VcCount; v++) discard[t][v] = 1'b0;
       for (int v = 0; v < VcCount; v++) tx_mid[t][v] = 1'b0;
       divert_mid[t] = 1'b0;
@@ -142,13 +142,14 @@ module aln_mesh_model
         aln_route_hdr_t hdr;
         int v;
 
-        // Accept from the tile; its credits bound the buffer. A flit registered on the edge
-        // where link_up fell is allowed, and a router side in reset drops what arrives.
+        // Accept from the tile; its credits bound the buffer. The tile sees link_up through a
+        // synchronizer, so flits up to the third edge after link_up fell are allowed, and a router
+        // side in reset drops what arrives.
         if (tx_valid_i[t]) begin
           v = int'(tx_flit_i[t].vc);
           if (v >= VcCount) begin
             tb_error($sformatf("mesh: tile %0d sent class %0d", t, v));
-          end else if (!up_before[t] && (!link_up_o[t] || !initial_given[t])) begin
+          end else if (up_before[t] == '0 && (!link_up_o[t] || !initial_given[t])) begin
             tb_error($sformatf("mesh: tile %0d sent before its link was up", t));
           end else if (router_up_i[t]) begin
             if (in_q[t][v].size() >= RxBufferFlits) begin
@@ -219,7 +220,7 @@ module aln_mesh_model
           for (int c = 0; c < VcCount; c++) owed[t][c] += RxBufferFlits;
         end
         for (int c = 0; c < VcCount; c++) g_link_credits[t * 4 + c] = credits[t][c];
-        up_before[t] = link_up_o[t];
+        up_before[t] = {up_before[t][1:0], link_up_o[t]};
         link_up_o[t] <= router_up_i[t];
       end
 

@@ -107,10 +107,22 @@ module aln_mesh_adapter_formal
 
   // Partner bookkeeping: credits it holds for us, and flits of ours it has not yet freed. After
   // reset and after a fall of its link-up the partner has forgotten both and owes us its full
-  // buffer. Its credits may reach us before its link-up does.
-  logic link_up_q, link_fall;
+  // buffer. Its credits may reach us before its link-up does. The adapter clears its credits two
+  // cycles after the fall, through its synchronizer, and in those two cycles (lag) the partner
+  // stays in reset, so what the adapter sends then is lost and not counted.
+  logic link_up_q, link_fall, lag;
+  logic [1:0] fall_q;
 
   assign link_fall = link_up_q && !mesh_link_up_i;
+  assign lag = |fall_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fall_q <= '0;
+    end else begin
+      fall_q <= {fall_q[0], link_fall};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,7 +134,7 @@ module aln_mesh_adapter_formal
       partner_may_send_q <= '0;
       partner_owes_q     <= {VcCount{CountWidth'(RxBufferFlits)}};
       link_up_q          <= 1'b0;
-    end else begin
+    end else if (!lag) begin
       past_valid_q <= 1'b1;
       link_up_q    <= mesh_link_up_i;
       for (int c = 0; c < VcCount; c++) begin
@@ -143,14 +155,17 @@ module aln_mesh_adapter_formal
         assume (mesh_link_up_i && partner_may_send_q[c] != '0);
       end
       if (mesh_tx_credit_i[c]) begin
-        assume (past_valid_q && !link_fall && partner_owes_q[c] != '0);
+        assume (past_valid_q && !link_fall && !lag && partner_owes_q[c] != '0);
       end
+    end
+    if (lag) begin
+      assume (!mesh_link_up_i);
     end
   end
 
   // The partner's view and ours agree on every credit
   always_comb begin
-    if (rst_ni && past_valid_q) begin
+    if (rst_ni && past_valid_q && !lag) begin
       for (int c = 0; c < VcCount; c++) begin
         assert (32'(partner_may_send_q[c]) <= RxBufferFlits);
         assert (32'(partner_owes_q[c]) <= RxBufferFlits);

@@ -3,7 +3,9 @@
 // The partner's view is kept from the adapter's own ports, as in the proof: the flits it may still
 // send us, and our flits that it has not yet returned a credit for. After reset and after a fall
 // of its link-up the partner has forgotten both and owes us its whole buffer. The bench's link can
-// deliver credits before it shows the link up, so credits are counted while the link is down.
+// deliver credits before it shows the link up, so credits are counted while the link is down. The
+// adapter clears its credits two cycles after a fall, through its synchronizer, and in those two
+// cycles the flits and credits it sends reach a partner in reset and are not counted.
 module aln_mesh_credit_props
   import aln_pkg::*;
 #(
@@ -25,9 +27,19 @@ module aln_mesh_credit_props
   `include "aln_assert.svh"
 
   logic [VcCount-1:0][CountWidth-1:0] may_send_q, owes_q;
-  logic past_valid_q, link_up_q, link_fall;
+  logic past_valid_q, link_up_q, link_fall, lag;
+  logic [1:0] fall_q;
 
   assign link_fall = link_up_q && !mesh_link_up_i;
+  assign lag = |fall_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fall_q <= '0;
+    end else begin
+      fall_q <= {fall_q[0], link_fall};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -39,7 +51,7 @@ module aln_mesh_credit_props
       may_send_q <= '0;
       owes_q     <= {VcCount{CountWidth'(RxBufferFlits)}};
       link_up_q  <= 1'b0;
-    end else begin
+    end else if (!lag) begin
       link_up_q <= mesh_link_up_i;
       past_valid_q <= 1'b1;
       for (int c = 0; c < VcCount; c++) begin
@@ -56,9 +68,13 @@ module aln_mesh_credit_props
     `ALN_ASSERT(PartnerMaySendRange_A, past_valid_q |-> 32'(may_send_q[c]) <= RxBufferFlits)
     `ALN_ASSERT(PartnerOwesRange_A, past_valid_q |-> 32'(owes_q[c]) <= RxBufferFlits)
     `ALN_ASSERT(CreditsAgree_A,
-                past_valid_q |-> 32'(owes_q[c]) + 32'(link_credit[c])
+                past_valid_q && !lag |-> 32'(owes_q[c]) + 32'(link_credit[c])
                 + 32'(mesh_tx_valid_o && mesh_tx_flit_o.vc == aln_vc_e'(c)) == RxBufferFlits)
+    `ALN_ASSERT(NoCreditInLag_A, lag |-> !mesh_tx_credit_i[c])
   end
+
+  // A partner stays down until the adapter has cleared its credits
+  `ALN_ASSERT(DownThroughLag_A, lag |-> !mesh_link_up_i)
 
 endmodule
 

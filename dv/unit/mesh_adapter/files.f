@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/aln_pkg.sv
+rtl/common/aln_sync.sv
 rtl/common/aln_fifo.sv
 rtl/common/aln_ram_1r1w.sv
 rtl/common/aln_rr_arb.sv

@@ -475,7 +475,8 @@ module tb_aln_mesh_adapter;
       link_down = 1'b1;
       lossy = 1'b1;
       received_at_link_reset = received;
-      repeat ($urandom_range(3, 30)) @(negedge clk);
+      // The adapters see the fall two cycles late, and the link must still drop what they send
+      repeat ($urandom_range(4, 30)) @(negedge clk);
       link_down = 1'b0;
       $display("link down at cycle %0d", link_reset_cycle);
       if (stall_cut) begin
