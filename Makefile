@@ -10,10 +10,10 @@ TESTS ?=
 BUILD ?=
 COV_SET ?= small
 
-.PHONY: help lint lint-verilator lint-slang lint-format elab test coverage formal model synth mutants clean
+.PHONY: help lint lint-verilator lint-slang lint-format lint-sync elab test coverage formal model synth mutants clean
 
 help:
-	@echo "make lint      Verilator and slang on each build, Verible format check of rtl/"
+	@echo "make lint      Verilator and slang on each build, Verible format check of rtl/, registers behind mesh_link_up_i (yosys)"
 	@echo "make elab      synthesis lint of each build: latches, loops, undriven and multiply driven nets"
 	@echo "make test      every test of dv/tests.list in the simulator from a random start (TESTS=a,b for some, BUILD=small to override, SIM_START= for none)"
 	@echo "make coverage  line and branch coverage of rtl/ in Verilator from the unit tests and the Small top-level tests but the long ones (COV_SET=unit or all, TESTS=a,b)"
@@ -26,7 +26,7 @@ help:
 	@echo "make area      cells, flip-flops and area per unit of the Large build (outside CI)"
 	@echo "make clean     remove build/"
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-sync
 
 lint-verilator:
 	@scripts/check_sources.sh rtl/aln_files.f
@@ -47,6 +47,21 @@ lint-format:
 	@out=$$(verible-verilog-format --verify --inplace $(filter %.sv,$(RTL_SOURCES)) 2>&1); \
 	  status=$$?; \
 	  if [ $$status -ne 0 ] || [ -n "$$out" ]; then echo "$$out"; echo "format check failed"; exit 1; fi
+
+# The partner's link-up falls with its reset at any point of the clock period, so exactly one
+# register, the first flop of its synchronizer, may take it
+lint-sync:
+	@scripts/check_sources.sh rtl/aln_files.f
+	@command -v yosys > /dev/null || { echo "error: yosys is not installed"; exit 1; }
+	@mkdir -p build/lint
+	@for build in $(BUILDS); do \
+	  echo "link-up synchronizer $$build"; \
+	  yosys -q -l build/lint/link_sync_$$build.log \
+	    -p "read_slang --unroll-limit=1000000 -f rtl/aln_$$build.f --top $(TOP); script lint/link_sync.ys" > /dev/null 2>&1 \
+	    || { sed -n '/^ERROR/,$$p' build/lint/link_sync_$$build.log; \
+	         echo "link-up synchronizer check of the $$build build failed, see build/lint/link_sync_$$build.log"; \
+	         exit 1; }; \
+	done
 
 elab:
 	@scripts/check_sources.sh rtl/aln_files.f
