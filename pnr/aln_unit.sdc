@@ -18,6 +18,7 @@ set_clock_uncertainty $clock_uncertainty [get_clocks {clk clk_io}]
 
 # Ports on a path from an input to an output of their own unit (near), and the ports of other
 # units that face them (far). A near input and a near output leave the path 0.40 of the period.
+# The two tables are printed by pnr/port_classes.py.
 set near_ports {
   aln_admission {
     dom_evt_o park_domain_i park_first_i

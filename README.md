@@ -86,7 +86,7 @@ make lint elab test coverage formal mutants
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator and slang on both builds, and the Verible format check |
+| `make lint` | Verilator and slang on both builds, the Verible format check, and a yosys check on both builds that no register but the first flop of its synchronizer takes `mesh_link_up_i` |
 | `make elab` | synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test in `dv/tests.list` in the simulator, each from a random start state of the design under test |
 | `make coverage` | line and branch coverage of `rtl/` in Verilator from the unit tests of both builds and the two-tile top-level tests of the Small build but the long ones, 90% of each required, and every cover point of the RTL hit or listed with a reason (`doc/coverage.rst`) |
