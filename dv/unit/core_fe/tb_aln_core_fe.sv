@@ -729,6 +729,21 @@ module tb_aln_core_fe;
     while (cpl_log.size() == 0 || cpl_log[$].dst.core != 6) @(posedge clk);
     if (cpl_log[$].result0 != 64'h2) fail("completion after reset");
 
+    // An async result of a core leaves its sync results at zero
+    stage(4, 48'h0001_0000_0240, 64'h5);
+    launch(4, OP_FETCH_ADD, 1'b1, 3, 0, resp);
+    if (resp != RESP_OKAY) fail("async launch of core 4 after reset refused");
+    send_result(4, 3, OP_FETCH_ADD, ST_OK, 64'h5a, 64'h5b);
+    while (cpl_log.size() == 0 || cpl_log[$].dst.core != 4) @(posedge clk);
+    axi_read_issue(8'h13, page_addr(4, PG_SYNC_RESULT0), 2, 1'b0);
+    axi_read_wait(8'h13, 2);
+    if (rbeats[19][0] != 64'h0 || rbeats[19][1] != 64'h0) begin
+      fail($sformatf("sync results of core 4 after an async result: %h %h", rbeats[19][0],
+                     rbeats[19][1]));
+    end
+    rbeats[19].delete();
+    rresps[19].delete();
+
     // Completions left over from before a reset: an idle tag, an idle expectation and a second
     // RESULT for the sync slot are dropped and logged, and the first RESULT stands
     repeat (10) @(posedge clk);
