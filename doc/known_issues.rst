@@ -54,6 +54,23 @@ Missed targets
        flops. It missed by 10.9 ps at 40% utilization, 5.4 ps at 50% and 46 ps at 60%
        (``syn/README.rst``). Shortening it needs the RTL to take the home tile and credit test off
        the path between the command and its ready, which was not done this round.
+   * - Payload rate, Large (``perf_payload``)
+     - 85% of the flit link rate in every run
+     - worst 83.3% (the simulator's seed 12); 85.8% to 91.4% with seeds 1 to 11
+     - In the slow runs the home's memory port holds the queue manager's write of the pool line
+       behind the payload sink's writes for up to about 660 cycles, and the queue manager's next
+       read of that line waits for the write. Until then the ordering table dispatches nothing for
+       the ring and the grant scheduler has no receive listed, so the link idles
+       (``doc/targets.rst``, Grant loop). The mend belongs in the memory port's issue stage, which
+       must bound the wait of a queue manager write while the sink streams writes. It was not
+       made. The Small build gives 88.4% or more with seeds 1 to 12.
+   * - Fair sharing at the full workload, 15 producer tiles (``make test-full``)
+     - Jain's index at least 0.99 over every 1,000-grant window of 1,000 ENQs a core
+     - not measured
+     - A 16-tile run of the full workload takes an estimated 7 to 15 hours in the simulator, and
+       none has finished. ``make test`` runs the 15-tile rows at 19 ENQs a core (1.9% of the
+       workload, about 1,100 grants), where the lowest index is 0.9985. The 1- and 4-tile rows of
+       the full workload were run (lowest 0.9977, ``doc/targets.rst``).
    * - CI time on two cores (``.ci/run``)
      - within 100 minutes on a machine of two cores
      - not reached: a run pinned to two cores was stopped at 100 minutes inside ``make test``, with
@@ -117,14 +134,6 @@ Weaknesses
   in Verilator. ``top_random_all_s2`` failed on row O7 on a tree before refused parks were held
   behind their writes, and passed in ``make test`` since.
 
-- The payload rate of the Large build has about 6% of room. ``make test TESTS=perf_payload``
-  gives 0.8919, 0.8909 and 0.9139 of the link rate with the simulator's seeds 1, 2 and 3, against
-  a ceiling of about 0.91 (packet heads and commands on the same link), and other seeds were not
-  run. The grant loop (about 171 cycles) is longer than the 160 cycles that the test's budget of
-  5,120 bytes covers, so the scheduler waits for the share in about nine cycles of ten, and with
-  seeds 1 and 2 it had no receive listed in 3.4% of the cycles (``doc/targets.rst``, Grant loop).
-  Before the bulk receive side passed a packet's first beat with its header, the same runs gave
-  0.8104 to 0.8893, and with seed 1 the scheduler had nothing listed in 13.4% of the cycles.
 - Since the first beat of a DATA packet passes with its header, the bulk sink's header ready
   reaches the beat valid of the mesh receive side and the sink's beat queue in the same cycle,
   through the adapter. The adapter and the payload mover synthesized together meet 575 MHz, and
@@ -559,3 +568,25 @@ Weaknesses
 - A DEQ of 0 bytes whose second phase finds the pool full completes BAD_DESC with result 1 of 0,
   so the initiator cancels its expectation. A packet of 0 bytes that the home sends for it after
   the RESULT is dropped as a stray. This was found by reasoning and has no test.
+- The aggressor target is met over the simulator's seeds 1 to 12 (at most 1.151 in Large and
+  0.990 in Small, ``perf_isolation_aggressor`` and its Small row). No other seeds were run, and
+  the margin in Large is 4%.
+- ``top_table_parts`` allows a domain to stay above its part for up to 63 cycles after an entry
+  frees while another domain is below its own. The specification gives no such time, so the test
+  is looser than the rule by that much. The admission unit bench (``admission``) checks the rule
+  with no allowance.
+- A domain below its part whose commands still find room can be held for a few cycles by the
+  parts' test while other domains' shortfalls use up the free entries. This was found by
+  reasoning and has no test.
+- A domain whose only waiting command is a graph command stopped for want of graph room keeps its
+  shortfall of the table meanwhile.
+- The queue manager's unit bench stands in for the ordering table, and its stand-in still lets new
+  operations overtake wakes held behind a read. It checks no ordering, so the wake order after a
+  read is checked by ``order_sched_flight_wake`` and ``top_wake_order`` only.
+- ``tb_perf`` does not build in Verilator, because two tasks of ``aln_perf_pkg.sv`` reach the core
+  interface from tasks that are not inlined. The performance rows run in the simulator only.
+- A 16-tile performance run takes 5 to 6.5 GB. Two at once beside other jobs were stopped by the
+  system for want of memory, so ``make test-full`` should run its 16-tile rows one at a time.
+- The completion queue's coalescing timer restarts whenever CQ_HEAD moves, where the
+  specification (Completion queue) times the oldest pending entry. This was found by reading the
+  RTL and was not traced further or tested.
