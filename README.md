@@ -89,6 +89,7 @@ make lint elab test coverage formal mutants
 | `make lint` | Verilator and slang on both builds, the Verible format check, and a yosys check on both builds that no register but the first flop of its synchronizer takes `mesh_link_up_i` |
 | `make elab` | synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test in `dv/tests.list` in the simulator, each from a random start state of the design under test |
+| `make test-full` | the fair-sharing rows of `dv/tests_full.list` at the full workload of 1,000 ENQs a core, hours a row (outside CI) |
 | `make coverage` | line and branch coverage of `rtl/` in Verilator from the unit tests of both builds and the two-tile top-level tests of the Small build but the long ones, 90% of each required, and every cover point of the RTL hit or listed with a reason (`doc/coverage.rst`) |
 | `make formal` | the SymbiYosys proofs in `formal/` |
 | `make mutants` | the mutation table `dv/mutants.tsv` |
@@ -109,18 +110,19 @@ minutes on two cores, which it does not: a run pinned to two cores was stopped a
 ## Measured results
 
 Targets are the requirements' figures. Each result names the test, run by `make test`, or the make
-target that measured it. The figures of `make test` come from the final run of `.ci/run` of this round,
-each test from a random start state. The payload rate with the simulator's seeds 2 and 3 comes from
-runs of that test alone.
+target that measured it. The payload and aggressor figures come from runs of those tests with the
+simulator's seeds 1 to 12 (`doc/targets.rst`), the full fair-sharing workload from `make test-full`,
+and the other figures of `make test` from the final run of `.ci/run` of this round, each test from a
+random start state. The fair-sharing rows of `make test` run a reduced workload.
 
 | target | required | measured | by |
 |---|---|---|---|
 | hot queue, Large and Small | at most 8 cycles per enqueue | 7.0 (Large), 7.4 (Small) | `perf_hot_queue`, `perf_hot_queue_small` |
-| fair sharing, Large, 1, 4 and 15 producer tiles, 4, 128 and 2,048 bytes | Jain's index at least 0.99 | 0.9985 or more (lowest at 15 tiles, 4 bytes) | `perf_fair_t1_*`, `perf_fair_t4_*`, `perf_fair_t15_*` |
-| fair sharing, Small, 1, 4 and 15 producer tiles, 128 bytes | Jain's index at least 0.99 | 0.9981, 0.9999 and 0.9990 | `perf_fair_t1_128_small`, `perf_fair_t4_128_small`, `perf_fair_t15_128_small` |
+| fair sharing, Large, 1, 4 and 15 producer tiles, 4, 128 and 2,048 bytes | Jain's index at least 0.99 | full workload: 0.9998 or more at 1 and 4 tiles, 15 tiles not measured; reduced workload (280, 72 and 19 ENQs a core at 1, 4 and 15 tiles): 0.9985 or more | `perf_fair_full_t1_*`, `perf_fair_full_t4_*` (`make test-full`); `perf_fair_t*` |
+| fair sharing, Small, 1, 4 and 15 producer tiles, 128 bytes | Jain's index at least 0.99 | full workload: 0.9977 (1 tile), 0.9999 (4 tiles), 15 tiles not measured; reduced workload: 0.9981, 0.9999 and 0.9990 | `perf_fair_full_t*_128_small` (`make test-full`); `perf_fair_t*_128_small` |
 | weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
-| aggressor against victim p99 | at most 1.2 times solo | 1.07 times (Large), 0.97 times (Small) | `perf_isolation_aggressor`, `_small` |
-| payload rate | at least 85% of the link | 89.2% (Large; 89.1% and 91.4% with the simulator's seeds 2 and 3), 88.5% (Small) | `perf_payload`, `perf_payload_small` |
+| aggressor against victim p99 | at most 1.2 times solo | at most 1.151 times (Large) and 0.990 times (Small) over the simulator's seeds 1 to 12 | `perf_isolation_aggressor`, `_small` |
+| payload rate | at least 85% of the link | missed in Large: worst 83.3% (seed 12), 85.8% to 91.4% with seeds 1 to 11; Small 88.4% or more over seeds 1 to 12 | `perf_payload`, `perf_payload_small` |
 | clock, slow corner, Large | 1,739 ps | missed by 406 ps on this tree (layout estimate, 1,189,309 cells), by 1,509 ps on the merged tree before the timing changes; missed by 250 ps with unit borders kept (`make area`) on this tree | `make synth` |
 | line and branch coverage | 90% | 96.6% of lines, 97.9% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
 | cover points of the RTL | every one hit or listed with a reason | 154 of 159 hit, 5 listed with a reason | `make coverage` |
