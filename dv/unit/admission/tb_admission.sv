@@ -185,7 +185,16 @@ module tb_admission;
       foreach (part_hold[d]) part_hold[d] = 0;
     end else begin
       logic [Domains-1:0] counted;
-      if (part_hist_count >= PartDelay) begin
+      // Until the first division after reset is through, every part is at its minimum of 1
+      if (part_hist_count < PartDelay) begin
+        for (int d = 0; d < Domains; d++) begin
+          if (u_dut.part[d] !== 1) begin
+            $error("part of domain %0d is %0d in cycle %0d after reset, expected 1", d,
+                   u_dut.part[d], part_hist_count);
+            errors++;
+          end
+        end
+      end else begin
         int sum;
         sum = 0;
         for (int d = 0; d < Domains; d++) begin
