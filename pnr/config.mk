@@ -38,9 +38,11 @@ export ADDITIONAL_LEFS = $(foreach m,$(macros),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(macros),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-# The core front end's read side routes its result RAM's pins only with a wider halo: at 2 um its
-# router left 331 spacing faults along one macro's pin edge, and 357 at 20% utilization
-halo_aln_core_fe_read = 6 6
+# The core front end's read side routes its result RAM's pins only with a wider halo. At 2 um the
+# router left 331 spacing faults along one macro's pin edge (357 at 20% utilization), and after a
+# change of the read side's logic 6 um left 226 along two of them (420 at 20%). At 10 um it routes
+# clean.
+halo_aln_core_fe_read = 10 10
 export MACRO_PLACE_HALO = $(or $(halo_$(PNR_UNIT)),2 2)
 export GDS_ALLOW_EMPTY = fake.*
 
