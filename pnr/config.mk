@@ -38,11 +38,15 @@ export ADDITIONAL_LEFS = $(foreach m,$(macros),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(macros),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-# The core front end's read side routes its result RAM's pins only with a wider halo. At 2 um the
-# router left 331 spacing faults along one macro's pin edge (357 at 20% utilization), and after a
-# change of the read side's logic 6 um left 226 along two of them (420 at 20%). At 10 um it routes
-# clean.
+# The core front end's read side routes its result RAM's pins only in some macro placements. The
+# router left hundreds of spacing faults along the pin edge of one or two macros in five of seven
+# placements that the macro placer chose (halos of 2, 6 and 10 um, utilizations of 20 and 30%),
+# and the placer moves the macros with every change of the netlist or the constraints. The macros
+# are therefore placed where they routed clean, with a halo of 10 um on the pin side. The
+# positions fit the die of about 88 um that 30% utilization gives this unit.
 halo_aln_core_fe_read = 10 10
+macro_placement_aln_core_fe_read = $(repo)/pnr/macros_aln_core_fe_read.tcl
+export MACRO_PLACEMENT_TCL = $(macro_placement_$(PNR_UNIT))
 export MACRO_PLACE_HALO = $(or $(halo_$(PNR_UNIT)),2 2)
 export GDS_ALLOW_EMPTY = fake.*
 
