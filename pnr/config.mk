@@ -74,6 +74,14 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 # Recovery and removal of the reset are timed from the clock tree on (see the SDC)
 export PRE_CTS_TCL = $(repo)/pnr/time_reset.tcl
 
+# Setup. The registers' error inputs are far inputs (405 ps inside the unit), and they reach the
+# overflow count through a bit count and an adder. Timing repair after the clock tree left that
+# path at +0.2 ps, and the routed wires took it to -7.5 ps, so repair aims 20 ps past zero here.
+setup_margin_aln_regs = 20
+ifneq ($(setup_margin_$(PNR_UNIT)),)
+  export SETUP_SLACK_MARGIN = $(setup_margin_$(PNR_UNIT))
+endif
+
 # Hold. The miss registers take their inputs almost straight into registers that sit about
 # 120 ps later in the tree than the earliest one, which the port delays follow. The memory port's
 # tables and the core front end's write side drive most of their outputs straight from registers
