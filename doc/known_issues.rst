@@ -531,6 +531,16 @@ Weaknesses
   0.8 ps. The memory port's own module (arbitration, address and write FIFOs, response buffers)
   was not laid out apart from its three parts, and the ordering table, queue manager, payload
   mover and graph copy as wholes were not laid out.
+- Under the port budgets of ``pnr/aln_unit.sdc``, admission fails layout (``syn/README.rst``,
+  Units changed in this round). It misses setup at WC by 58.7 ps on ``credit_o`` and by 30.3 ps on
+  ``result_o``, far outputs that come from the read muxes of two flop FIFOs. A trial with
+  ``HeadFlop`` on both FIFOs met setup but missed hold at BC by 15.4 ps on ``result_valid_o``, so
+  that change alone does not close the unit. The registers pass by only 1.3 ps on the path from
+  ``err_valid_i`` to ``overflow_q``, and only with a setup margin of 20 ps for timing repair. The
+  core front end's read side routes clean only with its result RAM placed by hand
+  (``pnr/macros_aln_core_fe_read.tcl``), and those positions must be checked whenever its die
+  changes. Every port is timed against one latency of ``clk_io`` for both corners, which costs a
+  far port about 100 to 145 ps of its 405 ps.
 - The mesh adapter's response buffer stores whole 257-bit flits, while a response at the Large size
   uses the low 185 bits, so one ``fakeregfile_64x64`` of each tile is written and never read.
   Synthesis for layout keeps it so that equivalence can pair every macro, and ``make synth`` drops
