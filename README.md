@@ -143,8 +143,10 @@ their parts fit. The checks are that every net is routed, the router reports no 
 setup and hold slack are not negative at WC and BC, and the routed netlist is proved equal to its
 RTL. Thirteen units were laid out again at the end of the round, and twelve of them passed. The
 mesh adapter fails on this tree, 5.4 ps short of setup on its command ready path at its closest
-setting (`doc/known_issues.rst`), after it had passed on an earlier tree. The core front end's read
-side passed once its RAM macros got a wider halo.
+setting (`doc/known_issues.rst`), after it had passed on an earlier tree. Under the port budgets
+of `pnr/aln_unit.sdc`, the core front end's read side passes with its RAM macros placed by hand,
+the registers pass by 1.3 ps of setup, and admission fails, 58.7 ps short of setup on two far
+outputs.
 The other units passed on earlier trees, and their own RTL has not changed since
 (`syn/README.rst` lists each run and its tree). The sink's tracking part and the rest of the memory
 port's issue stage pass only at the reduced size, and the memory port's own arbitration and FIFOs
