@@ -548,7 +548,9 @@ Weaknesses
   ``err_valid_i`` to ``overflow_q``, and only with a setup margin of 20 ps for timing repair. The
   core front end's read side routes clean only with its result RAM placed by hand
   (``pnr/macros_aln_core_fe_read.tcl``), and those positions must be checked whenever its die
-  changes. Every port is timed against one latency of ``clk_io`` for both corners, which costs a
+  changes. The read side is in neither port list, although its ``busy_set_i``, ``launch_deq_i``
+  and ``cancel_done_i`` face near outputs of the write side. Timed again with those inputs as far
+  inputs, the routed read side misses setup at WC by 9.2 ps. Every port is timed against one latency of ``clk_io`` for both corners, which costs a
   far port about 100 to 145 ps of its 405 ps.
 - The mesh adapter's response buffer stores whole 257-bit flits, while a response at the Large size
   uses the low 185 bits, so one ``fakeregfile_64x64`` of each tile is written and never read.

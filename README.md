@@ -145,8 +145,9 @@ RTL. Thirteen units were laid out again at the end of the round, and twelve of t
 mesh adapter fails on this tree, 5.4 ps short of setup on its command ready path at its closest
 setting (`doc/known_issues.rst`), after it had passed on an earlier tree. Under the port budgets
 of `pnr/aln_unit.sdc`, the core front end's read side passes with its RAM macros placed by hand,
-the registers pass by 1.3 ps of setup, and admission fails, 58.7 ps short of setup on two far
-outputs.
+but it would miss by 9.2 ps with its inputs from the write side as far inputs, which it is not
+given (`doc/known_issues.rst`). The registers pass by 1.3 ps of setup, and admission fails, 58.7 ps
+short of setup on two far outputs.
 The other units passed on earlier trees, and their own RTL has not changed since
 (`syn/README.rst` lists each run and its tree). The sink's tracking part and the rest of the memory
 port's issue stage pass only at the reduced size, and the memory port's own arbitration and FIFOs
