@@ -38,9 +38,15 @@ export ADDITIONAL_LEFS = $(foreach m,$(macros),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(macros),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-# The core front end's read side routes its result RAM's pins only with a wider halo: at 2 um its
-# router left 331 spacing faults along one macro's pin edge, and 357 at 20% utilization
-halo_aln_core_fe_read = 6 6
+# The core front end's read side routes its result RAM's pins only in some macro placements. The
+# router left hundreds of spacing faults along the pin edge of one or two macros in five of seven
+# placements that the macro placer chose (halos of 2, 6 and 10 um, utilizations of 20 and 30%),
+# and the placer moves the macros with every change of the netlist or the constraints. The macros
+# are therefore placed where they routed clean, with a halo of 10 um on the pin side. The
+# positions fit the die of about 88 um that 30% utilization gives this unit.
+halo_aln_core_fe_read = 10 10
+macro_placement_aln_core_fe_read = $(repo)/pnr/macros_aln_core_fe_read.tcl
+export MACRO_PLACEMENT_TCL = $(macro_placement_$(PNR_UNIT))
 export MACRO_PLACE_HALO = $(or $(halo_$(PNR_UNIT)),2 2)
 export GDS_ALLOW_EMPTY = fake.*
 
@@ -67,6 +73,14 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 
 # Recovery and removal of the reset are timed from the clock tree on (see the SDC)
 export PRE_CTS_TCL = $(repo)/pnr/time_reset.tcl
+
+# Setup. The registers' error inputs are far inputs (405 ps inside the unit), and they reach the
+# overflow count through a bit count and an adder. Timing repair after the clock tree left that
+# path at +0.2 ps, and the routed wires took it to -7.5 ps, so repair aims 20 ps past zero here.
+setup_margin_aln_regs = 20
+ifneq ($(setup_margin_$(PNR_UNIT)),)
+  export SETUP_SLACK_MARGIN = $(setup_margin_$(PNR_UNIT))
+endif
 
 # Hold. The miss registers take their inputs almost straight into registers that sit about
 # 120 ps later in the tree than the earliest one, which the port delays follow. The memory port's
