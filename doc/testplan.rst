@@ -827,6 +827,7 @@ Cover point                                      Test
 ``aln_cache_maint.u_ack_fifo.Full_C``            ``top_l2_hold_small``
 ``aln_core_fe.RegBothSides_C``                   ``core_fe``
 ``aln_core_fe.u_launch_fifo.Full_C``             ``core_fe``
+``aln_core_fe_read.FailedDeqWaitsForBytes_C``    ``core_fe``
 ``aln_core_fe_read.HeldBurstFromBelow_C``        ``core_fe``
 ``aln_core_fe_read.HeldReadWithOthers_C``        ``core_fe``
 ``aln_core_fe_read.StaleExpectDone_C``           ``core_fe``
@@ -900,7 +901,7 @@ Cover point                                      Test
 ``aln_mover_grant.RelistHoldsRecv_C``            ``mover_grant_graph``
 ``aln_mover_grant.StrayNotice_C``                ``mover_grant_graph_late_notice``
 ``aln_mover_grant.u_out.Full_C``                 ``mover_grant_graph``
-``aln_mover_share.ManyActive_C``                 ``admission``
+``aln_mover_share.ManyActive_C``                 ``mover_grant_shares``
 ``aln_mover_sink_log.LogWaits_C``                ``mover_sink_port_d3``
 ``aln_mover_sink_log.QueueFull_C``               ``mover_sink_port_d3``
 ``aln_mover_sink_log.RecordLost_C``              ``mover_sink_port_d3``
@@ -1028,9 +1029,10 @@ Proof                                 Property                                  
 ``queue_mgr/queue_mgr_track``         Ring with tracked writes: the ring, pool  17 cycles    harness assertions (the ring, pool and        queue_mgr_fv*
                                       and fault properties above, a completion               fault assertions above,
                                       handed over finds a free slot, a faulted               ``TrackTakeFree_A``,
-                                      handle hands no write to the tracker, and              ``FaultedNoTrackedWrite_A``,
-                                      an operation dispatched behind a tracked               ``DoomedCompletes_A``)
-                                      write that fails completes MEM_ERROR
+                                      handle hands no write to the tracker,                  ``FaultedNoTrackedWrite_A``,
+                                      and an operation dispatched behind a                   ``DoomedCompletes_A``)
+                                      tracked write that fails completes
+                                      MEM_ERROR
 ``queue_mgr/queue_mgr_list``          List: dequeues in order, nodes and        20 cycles    harness assertions (``ListDequeueOrder_A``,   queue_mgr_fv*
                                       buffers conserved, head and tail links    (too short)  ``ListCount_A``, ``NodesConserved_A``,
                                       right, FULL only at capacity, a failed                 ``ListEnds_A``, ``ListFull_A``, the pool and
