@@ -113,6 +113,20 @@ second flit was lost with the link was counted both as an injected bad packet an
 open at the reset, while the receiver rightly logs it once, as a cut packet. It is now counted as
 the cut packet only.
 
+Once the partner's link-up passed through the synchronizer, ``mesh_adapter_link_reset_stall``
+failed in Verilator with "side 0 never had both classes closed and a credit of each for the cut
+packet". This fault was in the bench too. Before it sends the cut packet, the bench holds side 1's
+log not ready and keeps one response credit of side 0 back, but the link model went on injecting
+bad packets from side 0 meanwhile. The first record filled side 1's output register, the next one
+waited and stopped side 1's response class, and the injections could spend the credit that was
+kept back. Side 0 then never got a response credit again. In the failing run 7 bad packets were
+injected during the wait, and side 1 had a record waiting in its response class while side 0 held
+no response credit. Seed 29 of ``mesh_adapter_link_reset_stall_small`` failed in the same way on
+the tree before the synchronizer, and the synchronizer only moved the Verilator run onto it. On
+this tree the old bench also failed in the simulator with seeds 3, 4 and 32 of the Small row. The
+bench now stops injecting before it holds the log, waits until every packet injected so far has
+been logged, and injects again once the log is released after the link reset.
+
 With the corrected bench all 16 mesh adapter tests pass in ``make test`` and in
 ``make coverage TESTS=... COV_SET=unit``. The four cut-data tests passed with the simulator's seeds
 1 to 40, and ``mesh_adapter_cut_data``, ``mesh_adapter_cut_data_small`` and
@@ -145,11 +159,17 @@ Weaknesses
   ``mesh_adapter_link_reset_open`` with 3, each because fewer than the required 500 messages
   (468 to 499) arrived after the link reset. The traffic that is left at the reset depends on the
   seed, and the stimulus does not make sure that enough of it follows. No data or record was
-  wrong in those runs. ``mesh_adapter_link_reset_stall_small`` failed with seed 29, because side 0
-  never had both classes closed with a credit of each within 5,000 cycles, so the cut behind a
-  waiting record was not applied. Every other run passed. In the Verilator models, with seeds 2
-  to 15, ``mesh_adapter_link_reset`` fell short of the 500 messages in the same way with seeds 3
-  and 14, and the other link reset tests of both builds passed.
+  wrong in those runs. ``mesh_adapter_link_reset_stall_small`` failed with seed 29 on a bench
+  fault that is now mended (Failing tests). Every other run passed. In the Verilator models, with
+  seeds 2 to 15, ``mesh_adapter_link_reset`` fell short of the 500 messages in the same way with
+  seeds 3 and 14, and the other link reset tests of both builds passed. On the tree with the
+  link-up synchronizer and the mended stall bench, the two stall tests were run with the
+  simulator's seeds 1 to 40, and ``mesh_adapter_link_reset_stall_small`` fell short of the 500
+  messages with seeds 8 (482) and 38 (483). Its link reset came at cycle 1,198 with seed 8, about
+  300 cycles after the row's cycle 900, because side 0 took that long to close its classes and get
+  a credit of each. The bench before the mend fell short with the same two seeds and with seed 15
+  of ``mesh_adapter_link_reset_stall``. The other four link reset tests passed with seeds 1 to 10
+  on this tree.
 - The notification unit synthesized alone misses 575 MHz by 27 ps, on the 32-bit subtraction
   from the completion queue head input into ``used_q``. The tree before the common encoder took
   the granted core's index missed by 2 ps on the same kind of path, into ``pending_q``

@@ -482,6 +482,7 @@ module tb_aln_mesh_adapter;
       if (stall_cut) begin
         repeat (200) @(negedge clk);
         err_hold[1] = 1'b0;
+        no_inject   = 1'b0;
       end
     end
   end
@@ -1210,6 +1211,19 @@ module tb_aln_mesh_adapter;
     aln_route_hdr_t route;
     aln_flit_t flit;
     int unsigned waited;
+    // Injection stops here until side 1's log is released, and every packet already injected is
+    // logged first. A second waiting record would stop side 1's response class, and an injection
+    // could spend the response credit kept back below.
+    no_inject = 1'b1;
+    waited = 0;
+    while (errors_seen != bad_injected && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited == 5000) begin
+      fail("bad packets injected before the cut packet were never logged");
+      return;
+    end
     err_hold[1] = 1'b1;
     // One response and one bulk credit of side 0 are kept back for the two flits
     stall_hold  = 1'b1;
