@@ -120,7 +120,11 @@ Verilator simulates two states, so the testbench had to avoid a few constructs.
   driver task drops its valid with a blocking write at the falling edge.
 * Verilator keeps one set of locals for all concurrent calls of a task outside a class that
   contains a fork, so such a task must not be started once per core. The random test's core loop
-  is therefore a method of an object made for each core.
+  is therefore a method of an object made for each core. The same happens to a task whose event
+  control names one of its arguments (``@(posedge drivers[tile].vif.rst_ni)``). Tests started once
+  per tile therefore wait for the end of a reset with the driver's ``reset_release``, and the two
+  accesses of ``sync_result_reset`` in the first cycle after a reset are made by two tasks without
+  a fork.
 * Tests start from zeros, not from the random state that ``make test`` uses. The testbenches still
   drop their resets at time zero with an edge, because a design that starts from random two-state
   values sees no edge from a reset that is low from the start. The top-level benches also leave

@@ -109,6 +109,13 @@ package aln_core_pkg;
       repeat (count) @(posedge vif.clk_i);
     endtask
 
+    // Tests wait for the end of a reset here rather than on drivers[tile].vif themselves. Verilator
+    // shares a task argument that an event control names between concurrent calls of the task, so
+    // a test forked once per tile would otherwise wait on the last tile only.
+    task automatic reset_release();
+      @(posedge vif.rst_ni);
+    endtask
+
     // Response collectors with random ready
     task automatic collect();
       bit reseeded;

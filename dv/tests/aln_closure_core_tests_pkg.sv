@@ -484,27 +484,29 @@ package aln_closure_core_tests_pkg;
     void'(board.check_all(label));
   endtask
 
-  // In the first cycle after the reset ends: a status burst on core 0 and a write on core 1
-  task automatic first_cycle_access(int tile, logic [63:0] pattern, string label);
+  // In the first cycle after the reset ends: a status burst on core 0 and a write on core 1. The
+  // two are separate tasks without a fork, because Verilator shares the locals of a task that
+  // holds a fork between concurrent calls, and these are started once per tile.
+  task automatic first_cycle_burst(int tile, string label);
     logic [63:0] data[$];
-    logic [1:0] read_resp;
-    logic [1:0] write_resp;
-    @(posedge drivers[tile].vif.rst_ni);
-    fork
-      drivers[tile].read(8'h03, drivers[tile].page_addr(0, PG_SYNC_STATUS), 3, 1'b0, data,
-                         read_resp);
-      drivers[tile].write(8'h13, drivers[tile].page_addr(1, PG_OPERAND0), pattern, 1'b0,
-                          write_resp);
-    join
-    if (read_resp != RESP_OKAY || data.size() != 3 || data[0] != '0 || data[1] != '0
+    logic [1:0] resp;
+    drivers[tile].reset_release();
+    drivers[tile].read(8'h03, drivers[tile].page_addr(0, PG_SYNC_STATUS), 3, 1'b0, data, resp);
+    if (resp != RESP_OKAY || data.size() != 3 || data[0] != '0 || data[1] != '0
         || data[2] != '0) begin
       tb_error($sformatf({"%s: tile %0d status burst in the first cycle after reset: expected ",
-                          "OKAY and zeros, seen resp %0d %h %h %h"}, label, tile, read_resp,
-                         data[0], data[1], data[2]));
+                          "OKAY and zeros, seen resp %0d %h %h %h"}, label, tile, resp, data[0],
+                         data[1], data[2]));
     end
-    if (write_resp != RESP_OKAY) begin
+  endtask
+
+  task automatic first_cycle_write(int tile, logic [63:0] pattern, string label);
+    logic [1:0] resp;
+    drivers[tile].reset_release();
+    drivers[tile].write(8'h13, drivers[tile].page_addr(1, PG_OPERAND0), pattern, 1'b0, resp);
+    if (resp != RESP_OKAY) begin
       tb_error($sformatf("%s: tile %0d write in the first cycle after reset answered %0d", label,
-                         tile, write_resp));
+                         tile, resp));
     end
   endtask
 
@@ -561,7 +563,10 @@ package aln_closure_core_tests_pkg;
     fresh_model();
     cycles(11);
     tile_reset_n[0] = 1'b1;
-    first_cycle_access(0, pattern, label);
+    fork
+      first_cycle_burst(0, label);
+      first_cycle_write(0, pattern, label);
+    join
     check_pages_zero(0, pattern, label);
     reconfigure(0);
     working_after_reset(label);
@@ -591,7 +596,8 @@ package aln_closure_core_tests_pkg;
     for (int t = 0; t < g_num_tiles; t++) begin
       automatic int tile = t;
       fork
-        first_cycle_access(tile, pattern, label);
+        first_cycle_burst(tile, label);
+        first_cycle_write(tile, pattern, label);
       join_none
     end
     wait fork;
@@ -701,8 +707,10 @@ package aln_closure_core_tests_pkg;
     join_none
 
     // Completion entries land in memory long before their write responses, so the interrupt
-    // check of the core model waits for as long as the responses are held
-    drivers[0].coal_timeout = 400000;
+    // check of the core model waits for as long as the responses are held. Round 1 trickles the
+    // responses of both tiles, so tile 1's levels can lag their entries by more than the usual
+    // limit as well.
+    for (int t = 0; t < 2; t++) drivers[t].coal_timeout = 400000;
     for (int round = 0; round < 3; round++) begin
       g_bresp_percent = (round == 1) ? 5 : 100;
       g_bresp_hold[0] = (round != 1);
@@ -725,7 +733,7 @@ package aln_closure_core_tests_pkg;
 
     counters_reading = 1'b0;
     wait fork;
-    drivers[0].coal_timeout = 64;
+    for (int t = 0; t < 2; t++) drivers[t].coal_timeout = 64;
     begin
       logic [63:0] value;
       priv_rd(0, PRIV_COUNTERS + 12'd32, value);

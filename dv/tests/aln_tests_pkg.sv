@@ -1591,7 +1591,7 @@ package aln_tests_pkg;
   task automatic first_cycle_status(int tile, string label);
     logic [63:0] data[$];
     logic [1:0] resp;
-    @(posedge drivers[tile].vif.rst_ni);
+    drivers[tile].reset_release();
     drivers[tile].read(8'h02, drivers[tile].page_addr(0, PG_SYNC_STATUS), 1, 1'b0, data, resp);
     if (resp != RESP_OKAY || data[0][63]) begin
       tb_error($sformatf("%s: status read after reset answered resp %0d valid %0d", label, resp,
