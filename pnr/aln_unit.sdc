@@ -241,9 +241,11 @@ set far_ports {
 #   aln_payload_mover.grant_rx_ready_o to aln_mesh_adapter.grant_rx_ready_i
 #   aln_rr_arb.grant_o to aln_onehot_index.onehot_i
 
-# The two tools return the design or its name
+# One of the two tools returns the design's name, the other the design
 set design [current_design]
-catch {set design [get_name $design]}
+if {![string match aln_* $design]} {
+  set design [get_name $design]
+}
 
 # Ports of this unit named in a table, inputs or outputs by their suffix
 proc unit_ports {table design suffix} {
