@@ -1306,9 +1306,13 @@ run, is also allowed:
   controller that kept them would finish a half-sent burst with the next burst's data or answer a
   new access with an old response of the same ID.
 
-A reset of the router side of one link alone is seen by the engine as ``mesh_link_up_i`` falling,
-two cycles late through its synchronizer (Mesh link). The engine then sets its transmit credits for
-that link to zero, sends nothing more, and when ``mesh_link_up_i`` rises again it returns one credit
+A reset of the router side of one link alone is seen by the engine as ``mesh_link_up_i`` falling.
+The engine samples the pin through a two-flop synchronizer and acts on a change at the third clock
+edge after the first edge that samples it. At that edge it sets its transmit credits for the link
+to zero and it sends no flit after it, so a router side in reset must drop the flits and credits
+that the engine sends before that edge. Once ``mesh_link_up_i`` has fallen it must stay low for at
+least four cycles, and the router side sends no credit while it is low. When ``mesh_link_up_i``
+rises again the engine returns one credit
 for every receive buffer that is free, and the others as they drain. Packets that the engine
 receives for a slot that has nothing in flight (a RESULT or GRANT left over from before a reset) are
 dropped and logged as bad packets. A GRANT for a local core or for the engine slot is expected while
