@@ -1308,7 +1308,7 @@ run, is also allowed:
 
 A reset of the router side of one link alone is seen by the engine as ``mesh_link_up_i`` falling.
 The engine samples the pin through a two-flop synchronizer and acts on a change at the third clock
-edge after the first edge that samples it. At that edge it sets its transmit credits for the link
+edge, counting the first edge that samples it as the first. At that edge it sets its transmit credits for the link
 to zero and it sends no flit after it, so a router side in reset must drop the flits and credits
 that the engine sends before that edge. Once ``mesh_link_up_i`` has fallen it must stay low for at
 least four cycles, and the router side sends no credit while it is low. When ``mesh_link_up_i``
