@@ -63,7 +63,7 @@ Missed targets
        the ring and the grant scheduler has no receive listed, so the link idles
        (``doc/targets.rst``, Grant loop). The mend belongs in the memory port's issue stage, which
        must bound the wait of a queue manager write while the sink streams writes. It was not
-       made. The Small build gives 88.4% or more with seeds 1 to 12.
+       made. The Small build gives 88.5% or more with seeds 1 to 12.
    * - Fair sharing at the full workload, 15 producer tiles (``make test-full``)
      - Jain's index at least 0.99 over every 1,000-grant window of 1,000 ENQs a core
      - not measured
@@ -601,7 +601,7 @@ Weaknesses
   so the initiator cancels its expectation. A packet of 0 bytes that the home sends for it after
   the RESULT is dropped as a stray. This was found by reasoning and has no test.
 - The aggressor target is met over the simulator's seeds 1 to 12 (at most 1.151 in Large and
-  0.990 in Small, ``perf_isolation_aggressor`` and its Small row). No other seeds were run, and
+  1.042 in Small, ``perf_isolation_aggressor`` and its Small row). No other seeds were run, and
   the margin in Large is 4%.
 - ``top_table_parts`` allows a domain to stay above its part for up to 63 cycles after an entry
   frees while another domain is below its own. The specification gives no such time, so the test

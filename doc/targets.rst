@@ -158,27 +158,27 @@ the engine.
 
 The aggressor figure depends on the random hop latencies, so
 ``make test TESTS=perf_isolation_aggressor,perf_isolation_aggressor_small`` was also run with the
-simulator's seeds 1 to 12 (its seed option in ``SIM_CMD``, ``tools/tools.mk``). The random start
-keeps its own seed, taken from the test's name. Every run passed. The worst ratio is 1.151 in Large
-(seed 7) and 0.990 in Small (seed 6). The aggressor delivered 15.9 payload bytes per cycle into
-the home in every Large run and 7.7 to 7.8 in every Small run while the victims ran.
+simulator's seeds 1 to 12 (its seed option in ``SIM_CMD``, ``tools/tools.mk``) on this tree. The
+random start keeps its own seed, taken from the test's name. Every run passed. The worst ratio is
+1.151 in Large (seed 7) and 1.042 in Small (seed 8). The aggressor delivered 15.9 payload bytes
+per cycle into the home in every Large run and 7.8 to 7.9 in every Small run while the victims ran.
 
 ======  ===============================  ===============================
 Seed    ``perf_isolation_aggressor``     ``perf_isolation_aggressor_small``
         ratio (p99 solo, loaded)         ratio (p99 solo, loaded)
 ======  ===============================  ===============================
-1       1.075 (642, 690)                 0.971 (831, 807)
-2       1.062 (632, 671)                 0.844 (931, 786)
-3       1.115 (609, 679)                 0.961 (835, 802)
-4       1.058 (638, 675)                 0.944 (849, 801)
-5       1.079 (642, 693)                 0.874 (909, 794)
-6       1.128 (608, 686)                 0.990 (829, 821)
-7       1.151 (624, 718)                 0.977 (826, 807)
-8       1.015 (662, 672)                 0.927 (857, 794)
-9       1.036 (647, 670)                 0.864 (906, 783)
-10      1.063 (620, 659)                 0.859 (880, 756)
-11      1.080 (626, 676)                 0.937 (842, 789)
-12      1.081 (619, 669)                 0.967 (866, 837)
+1       1.075 (642, 690)                 0.952 (868, 826)
+2       1.062 (632, 671)                 0.890 (931, 829)
+3       1.115 (609, 679)                 0.870 (878, 764)
+4       1.058 (638, 675)                 0.982 (810, 795)
+5       1.079 (642, 693)                 0.976 (859, 838)
+6       1.128 (608, 686)                 0.965 (828, 799)
+7       1.151 (624, 718)                 0.941 (835, 786)
+8       1.015 (662, 672)                 1.042 (792, 825)
+9       1.036 (647, 670)                 0.883 (890, 786)
+10      1.063 (620, 659)                 0.857 (921, 789)
+11      1.080 (626, 676)                 1.035 (799, 827)
+12      1.081 (619, 669)                 0.967 (868, 839)
 ======  ===============================  ===============================
 
 In the worst run (Large, seed 7) the victims' time to their first GRANT hardly moves under the
@@ -197,7 +197,7 @@ last of them and by the flit width, and the target is at least 0.85. Note that t
 and the commands share the same link, so with 512-byte chunks the ceiling is about 0.91 in Large.
 
 ``make test TESTS=perf_payload,perf_payload_small`` was run with the simulator's seeds 1 to 12 in
-the same way. Small passes in every run, between 0.884 and 0.887, and its scheduler always had a
+the same way. Small passes in every run, between 0.885 and 0.887, and its scheduler always had a
 receive listed. Large misses the target with seed 12 (0.833) and is below 0.87 with seeds 8 to 10. The Large runs that fall
 short are the ones in which the grant scheduler had no receive listed for a part of the measured
 cycles and the home's link idled for about as long (Grant loop, below).
@@ -205,17 +205,17 @@ cycles and the home's link idled for about as long (Grant loop, below).
 ======  ==============  ========================  ================  ==================
 Seed    Large figure    Large, no receive listed  Large, link idle  Small figure
 ======  ==============  ========================  ================  ==================
-1       0.892           0.034                     0.025             0.885
-2       0.913           0                         0.003             0.887
-3       0.914           0                         0.002             0.884
-4       0.913           0                         0.003             0.885
-5       0.886           0.042                     0.031             0.885
-6       0.907           0.013                     0.009             0.886
-7       0.906           0.016                     0.010             0.887
-8       0.869           0.064                     0.051             0.886
-9       0.868           0.086                     0.051             0.885
+1       0.892           0.034                     0.025             0.886
+2       0.913           0                         0.003             0.886
+3       0.914           0                         0.002             0.887
+4       0.913           0                         0.003             0.886
+5       0.886           0.042                     0.031             0.886
+6       0.907           0.013                     0.009             0.885
+7       0.906           0.016                     0.010             0.886
+8       0.869           0.064                     0.051             0.885
+9       0.868           0.086                     0.051             0.887
 10      0.858           0.095                     0.063             0.886
-11      0.911           0.007                     0.005             0.886
+11      0.911           0.007                     0.005             0.887
 12      0.833 (miss)    0.129                     0.090             0.887
 ======  ==============  ========================  ================  ==================
 

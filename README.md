@@ -121,8 +121,8 @@ random start state. The fair-sharing rows of `make test` run a reduced workload.
 | fair sharing, Large, 1, 4 and 15 producer tiles, 4, 128 and 2,048 bytes | Jain's index at least 0.99 | full workload: 0.9998 or more at 1 and 4 tiles, 15 tiles not measured; reduced workload (280, 72 and 19 ENQs a core at 1, 4 and 15 tiles): 0.9985 or more | `perf_fair_full_t1_*`, `perf_fair_full_t4_*` (`make test-full`); `perf_fair_t*` |
 | fair sharing, Small, 1, 4 and 15 producer tiles, 128 bytes | Jain's index at least 0.99 | full workload: 0.9977 (1 tile), 0.9999 (4 tiles), 15 tiles not measured; reduced workload: 0.9981, 0.9999 and 0.9990 | `perf_fair_full_t*_128_small` (`make test-full`); `perf_fair_t*_128_small` |
 | weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
-| aggressor against victim p99 | at most 1.2 times solo | at most 1.151 times (Large) and 0.990 times (Small) over the simulator's seeds 1 to 12 | `perf_isolation_aggressor`, `_small` |
-| payload rate | at least 85% of the link | missed in Large: worst 83.3% (seed 12), 85.8% to 91.4% with seeds 1 to 11; Small 88.4% or more over seeds 1 to 12 | `perf_payload`, `perf_payload_small` |
+| aggressor against victim p99 | at most 1.2 times solo | at most 1.151 times (Large) and 1.042 times (Small) over the simulator's seeds 1 to 12 | `perf_isolation_aggressor`, `_small` |
+| payload rate | at least 85% of the link | missed in Large: worst 83.3% (seed 12), 85.8% to 91.4% with seeds 1 to 11; Small 88.5% or more over seeds 1 to 12 | `perf_payload`, `perf_payload_small` |
 | clock, slow corner, Large | 1,739 ps | missed by 406 ps on this tree (layout estimate, 1,189,309 cells), by 1,509 ps on the merged tree before the timing changes; missed by 250 ps with unit borders kept (`make area`) on this tree | `make synth` |
 | line and branch coverage | 90% | 96.6% of lines, 97.9% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
 | cover points of the RTL | every one hit or listed with a reason | 154 of 159 hit, 5 listed with a reason | `make coverage` |
