@@ -47,13 +47,21 @@ Missed targets
    * - Layout of every unit (``make pnr``)
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC,
        the routed netlist proved equal to its RTL
-     - 12 of the 13 units laid out again on this round's last trees pass; the mesh adapter misses
-       setup by 5.4 ps at WC (best of three utilizations)
-     - The mesh adapter's path runs from the command inputs to their ready outputs, between the two
-       port budgets of the unit's SDC; in the engine those inputs come from the launch FIFOs' head
-       flops. It missed by 10.9 ps at 40% utilization, 5.4 ps at 50% and 46 ps at 60%
-       (``syn/README.rst``). Shortening it needs the RTL to take the home tile and credit test off
-       the path between the command and its ready, which was not done this round.
+     - 16 of the 25 layouts run under the port budgets of ``pnr/aln_unit.sdc`` pass
+     - The budgets now add up to 1.05 periods on every link between two units, and a port on a path
+       through its unit, or facing one, gets 0.30 or 0.75 of the period (``syn/README.rst``, Port
+       budgets). Under them the mesh adapter misses setup by 54.4 ps (``mover_grant_q`` to the far
+       output ``grant_rx_o``, through hold buffers), the atomic sequencer by 107.7 ps, admission at
+       the reduced size by 58.7 ps, the descriptor cache's banks by 60.5 ps and its forwarding unit
+       by 23.9 ps, the memory port's tables by 126.6 ps and the completion tracker by 111.8 ps. The
+       bulk sink's write part misses hold by 0.8 ps, and the descriptor lookup leaves two
+       ``tag_handle_i`` pins shorted, so it has no timing. Synthesized alone under the same
+       budgets, seven of the thirteen top-level units miss the clock, the ordering table by 780 ps.
+       Ten links between two top-level units join two ports that lie on paths through their units,
+       so those links get only 0.60 of the period between them and are timed only by the flat
+       synthesis, which was not run under the new budgets. Every port is timed against one latency
+       of the port clock for both corners, which costs a far port about 100 to 145 ps. The paths
+       were not shortened this round.
    * - Payload rate, Large (``perf_payload``)
      - 85% of the flit link rate in every run
      - worst 83.3% (the simulator's seed 12); 85.8% to 91.4% with seeds 1 to 11

@@ -123,37 +123,32 @@ random start state. The fair-sharing rows of `make test` run a reduced workload.
 | weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
 | aggressor against victim p99 | at most 1.2 times solo | at most 1.151 times (Large) and 1.042 times (Small) over the simulator's seeds 1 to 12 | `perf_isolation_aggressor`, `_small` |
 | payload rate | at least 85% of the link | missed in Large: worst 83.3% (seed 12), 85.8% to 91.4% with seeds 1 to 11; Small 88.5% or more over seeds 1 to 12 | `perf_payload`, `perf_payload_small` |
-| clock, slow corner, Large | 1,739 ps | missed by 406 ps on this tree (layout estimate, 1,189,309 cells), by 1,509 ps on the merged tree before the timing changes; missed by 250 ps with unit borders kept (`make area`) on this tree | `make synth` |
+| clock, slow corner, Large | 1,739 ps | missed by 406 ps (layout estimate, 1,189,309 cells) and by 250 ps with unit borders kept (`make area`), both on the previous round's last tree with the former port budgets; not run on this tree | `make synth` |
 | line and branch coverage | 90% | 96.6% of lines, 97.9% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
 | cover points of the RTL | every one hit or listed with a reason | 154 of 159 hit, 5 listed with a reason | `make coverage` |
 
 ## Status
 
 Every feature of the requirements has RTL in the top, and every test of `dv/tests.list` passes in
-`make test`; the random tests pass in Verilator as well (`doc/testplan.rst`). This tree is not
-release 1.0, because the clock of the whole design is missed (`make synth`, above), the mesh
-adapter misses setup in its layout by 5.4 ps, some units pass layout only at a reduced size, and
-CI takes longer than 100 minutes on two cores.
+`make test`. This tree is not release 1.0. The clock of the whole design is missed (`make synth`,
+above), the payload rate of the Large build is missed with some seeds, the 15-tile fair-sharing
+rows of the full workload were not measured, nine unit layouts fail under the port budgets, and CI
+took longer than 100 minutes on two cores when that was last measured (`doc/known_issues.rst`).
 
 `make pnr` lays out the units one at a time from `pnr/config.mk` and `pnr/aln_unit.sdc` at 575 MHz
 with the WC and BC corners, each at the Large size when it fits under 40,000 cells, else at the
 Small or the reduced (`ALN_TINY`) size, else by its parts, and proves each routed netlist equal to
-its RTL. The core front end's write side, the bulk sink and the memory port were split so that
-their parts fit. The checks are that every net is routed, the router reports no DRC violation,
-setup and hold slack are not negative at WC and BC, and the routed netlist is proved equal to its
-RTL. Thirteen units were laid out again at the end of the round, and twelve of them passed. The
-mesh adapter fails on this tree, 5.4 ps short of setup on its command ready path at its closest
-setting (`doc/known_issues.rst`), after it had passed on an earlier tree. Under the port budgets
-of `pnr/aln_unit.sdc`, the core front end's read side passes with its RAM macros placed by hand,
-but it would miss by 9.2 ps with its inputs from the write side as far inputs, which it is not
-given (`doc/known_issues.rst`). The registers pass by 1.3 ps of setup, and admission fails, 58.7 ps
-short of setup on two far outputs.
-The other units passed on earlier trees, and their own RTL has not changed since
-(`syn/README.rst` lists each run and its tree). The sink's tracking part and the rest of the memory
-port's issue stage pass only at the reduced size, and the memory port's own arbitration and FIFOs
-were not laid out apart from its parts. `make gate` runs the synthesized
-Small netlist from unknown values through reset and one top-level test, and both passed on this
-tree.
+its RTL. The checks are that every net is routed, the router reports no DRC violation, setup and
+hold slack are not negative at WC and BC, and the routed netlist is proved equal to its RTL. The
+port budgets of `pnr/aln_unit.sdc` add up to 1.05 periods on every link between two units, with a
+driving cell and a load on every port (`syn/README.rst`, Port budgets). Under them, 25 layouts
+were run on this round's trees and 16 pass. The mesh adapter (54.4 ps short of setup), the atomic
+sequencer (107.7 ps), admission at the reduced size (58.7 ps), the descriptor cache's banks
+(60.5 ps) and forwarding unit (23.9 ps), the memory port's tables (126.6 ps), the completion
+tracker (111.8 ps) and the bulk sink's write part (0.8 ps of hold) fail timing, and the descriptor
+lookup leaves two pins shorted. Every routed netlist was proved equal to its RTL. The ordering
+table, queue manager, payload mover and graph copy as wholes were not laid out. `make gate` passed
+on an earlier tree and was not run on this one.
 
 Known issues, missed targets and weaknesses are listed in `doc/known_issues.rst`. The tools and
 their versions are in `tools/README.rst`.
