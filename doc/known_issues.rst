@@ -215,9 +215,9 @@ Weaknesses
   (Missed targets, CI time on two cores).
 - ``make test`` sizes its memory once, from what is free when it starts. On a machine shared with
   other jobs it can then run too much at once, and a run that the system stops for lack of memory
-  fails (``perf_fair_t15_128`` on a shared machine, exit 137). ``perf_fair_t15_2048`` was seen at
-  9.1 GB, and the runner now budgets 9 GB for each sixteen-tile run from a random start, which
-  lets fewer of them run at once.
+  fails (``perf_fair_t15_128``, exit 137). ``perf_fair_t15_2048`` was seen at 9.1 GB, so the
+  runner budgets 10 GB for each sixteen-tile run from a random start and runs them one at a time,
+  since two of them beside the other tests overran the 24 GB of the machine.
 - The testbench is not where the long tests spend their processor time, as far as could be
   measured. The figures here are processor seconds of the simulator with the options of
   ``make test``, run by hand on copies of the testbench on a heavily loaded machine.

@@ -222,9 +222,9 @@ done < "$selected"
 # Each line of the plan is: expected seconds, runs at once, large or not, megabytes of the build
 # and of each run, chunk file. The sizes are the largest seen of each kind of testbench, with
 # some room: a sixteen-tile run from a random start was seen at 9.1 GB, a three-tile random run
-# about 3 GB, a five-tile run about 2.6 GB and a two-tile one about 1.1 GB.
-heavy_rows=2
-[[ $jobs -ge 4 ]] || heavy_rows=1
+# about 3 GB, a five-tile run about 2.6 GB and a two-tile one about 1.1 GB. Two sixteen-tile runs
+# beside the other tests overran 24 GB, so they run one at a time.
+heavy_rows=1
 awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" \
   -v toplevel="$toplevel_tops" -v jobs="$jobs" -v heavy_rows="$heavy_rows" \
   -v build="${BUILD:-}" -v dir="$chunkdir" -v batch="${SIM_BATCH_CMD:+1}" \
@@ -244,7 +244,7 @@ awk -v heavy="$heavy_tops" -v long="$long_tops" -v medium="$medium_tops" \
       is_heavy = (top[key] ~ heavy)
       guess = is_heavy ? 300 : (top[key] ~ long) ? 200 : (top[key] ~ medium) ? 60 \
               : (top[key] ~ toplevel) ? 10 : 2
-      row_mb = is_heavy ? 7500 : (top[key] ~ long) ? 3500 : (top[key] ~ medium) ? 2800 \
+      row_mb = is_heavy ? 8500 : (top[key] ~ long) ? 3500 : (top[key] ~ medium) ? 2800 \
                : (top[key] ~ toplevel) ? 1200 : 300
       base_mb = is_heavy ? 1500 : 500
       # Tests that start from random values compile on their own and share no build
