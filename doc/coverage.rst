@@ -209,21 +209,21 @@ Results
 -------
 
 The last run is the ``make coverage`` of the final ``.ci/run`` of this round, on eight cores, a clean
-clone and an empty HOME, which took 560 seconds. 314 tests passed and were merged, none failed and
+clone and an empty HOME, which took 322 seconds. 329 tests passed and were merged, none failed and
 none timed out. A "line" is one of Verilator's statement blocks. The tree of that run differs from
-this one by a case added to the ``core_fe`` bench, the mutant table and documents.
+this one by documents only.
 
 ===============  =============  ========  ===============  ========
 Unit             Lines          %         Branches         %
 ===============  =============  ========  ===============  ========
-common           51/51          100.0     89/90            98.9
-mesh_adapter     77/82          93.9      224/230          97.4
-core_fe          100/105        95.2      134/142          94.4
-admission        100/100        100.0     180/180          100.0
-order_table      167/171        97.7      252/254          99.2
+common           52/52          100.0     91/92            98.9
+mesh_adapter     77/82          93.9      223/230          97.0
+core_fe          108/109        99.1      143/150          95.3
+admission        112/112        100.0     204/204          100.0
+order_table      174/181        96.1      254/256          99.2
 desc_cache       132/136        97.1      282/292          96.6
 atomic_seq       49/61          80.3      58/58            100.0
-queue_mgr        131/136        96.3      207/208          99.5
+queue_mgr        134/136        98.5      207/208          99.5
 payload_mover    166/169        98.2      307/310          99.0
 graph_copy       188/195        96.4      397/412          96.4
 cache_maint      15/16          93.8      23/24            95.8
@@ -231,14 +231,14 @@ mem_port         66/66          100.0     94/94            100.0
 notify           42/42          100.0     87/88            98.9
 regs             73/74          98.6      71/74            95.9
 top              6/7            85.7      0/0              100.0
-Total            1363/1411      96.6      2405/2456        97.9
+Total            1394/1438      96.9      2441/2492        98.0
 ===============  =============  ========  ===============  ========
 
 Both totals reach 90%, and no point is excluded. The atomic sequencer is below 90% of lines on its
 own, as it was in the previous round's run with every top-level test of both builds. Its missed
 lines are listed in ``build/coverage/missed.txt`` and were not traced on this tree.
 
-The RTL has 159 cover points, counted once by their place. In that run 154 of them were hit and the 5
+The RTL has 160 cover points, counted once by their place. In that run 155 of them were hit and the 5
 others are listed above with their reasons, so the run's cover point gate passed. The tests added for the
 cover points (``order_track_fill``, ``atomic_seq_mem_stall``, ``graph_copy_drop_at_finish``,
 ``mem_port_write_order_fill``, ``payload_mover_share_held``, ``mover_grant_graph_late_notice``,

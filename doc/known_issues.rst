@@ -201,7 +201,7 @@ Weaknesses
   line of coverage was not measured.
 - The cover point table of ``doc/testplan.rst`` names every cover point of the RTL, and the coverage
   report checks it against the sources on every run.
-- ``make coverage`` of the final ``.ci/run`` hit 154 of the RTL's 159 cover points and passed its
+- ``make coverage`` of the final ``.ci/run`` hit 155 of the RTL's 160 cover points and passed its
   gate, because the 5 others are listed in ``doc/coverage.rst`` with the reason that no legal
   stimulus reaches them. Those reasons were worked out from the RTL, not proved. The one for the
   graph copy's beat FIFO counts the stages behind the scan and leaves a margin of two beats or

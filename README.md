@@ -101,11 +101,11 @@ make lint elab test coverage formal mutants
 
 The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
-The final `.ci/run` of this round, on eight cores with a clean clone and an empty HOME and beside
-other jobs, took 5,003 s: `make test` 3,839 s (442 tests passed), `make coverage` 560 s,
-`make formal` 455 s, `make mutants` 105 s and `make lint` 38 s. CI must finish within 100
-minutes on two cores, which it does not: a run pinned to two cores was stopped at 100 minutes in
-`make test` (`doc/known_issues.rst`).
+The final `.ci/run` of this round, on eight cores with a clean clone and an empty HOME, took
+2,088 s: `make test` 1,353 s (466 tests passed), `make coverage` 322 s, `make formal` 283 s,
+`make mutants` 71 s and `make lint` 57 s. CI must finish within 100 minutes on two cores, which it
+did not when that was last measured, on the previous round's tree (`doc/known_issues.rst`), and it
+was not measured on this tree.
 
 ## Measured results
 
@@ -124,8 +124,8 @@ random start state. The fair-sharing rows of `make test` run a reduced workload.
 | aggressor against victim p99 | at most 1.2 times solo | at most 1.151 times (Large) and 1.042 times (Small) over the simulator's seeds 1 to 12 | `perf_isolation_aggressor`, `_small` |
 | payload rate | at least 85% of the link | missed in Large: worst 83.3% (seed 12), 85.8% to 91.4% with seeds 1 to 11; Small 88.5% or more over seeds 1 to 12 | `perf_payload`, `perf_payload_small` |
 | clock, slow corner, Large | 1,739 ps | missed by 406 ps (layout estimate, 1,189,309 cells) and by 250 ps with unit borders kept (`make area`), both on the previous round's last tree with the former port budgets; not run on this tree | `make synth` |
-| line and branch coverage | 90% | 96.6% of lines, 97.9% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
-| cover points of the RTL | every one hit or listed with a reason | 154 of 159 hit, 5 listed with a reason | `make coverage` |
+| line and branch coverage | 90% | 96.9% of lines, 98.0% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
+| cover points of the RTL | every one hit or listed with a reason | 155 of 160 hit, 5 listed with a reason | `make coverage` |
 
 ## Status
 
