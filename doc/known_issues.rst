@@ -81,8 +81,8 @@ Missed targets
        the full workload were run (lowest 0.9977, ``doc/targets.rst``).
    * - CI time on two cores (``.ci/run``)
      - within 100 minutes on a machine of two cores
-     - not reached: a run pinned to two cores was stopped at 100 minutes inside ``make test``, with
-       283 of its 442 tests done
+     - not reached on the previous round's tree: a run pinned to two cores was stopped at 100
+       minutes inside ``make test``, with 283 of its 442 tests done; not measured on this tree
      - That run (a clean clone and an empty HOME, on a tree of this round before its last timing
        and test changes, pinned with ``taskset`` to two cores of the eight-core machine while other jobs
        ran on the other six) took 46 s for ``make lint`` and 6 s for ``make elab``, and its
