@@ -280,8 +280,7 @@ module aln_admission_arb
                                                                       : '0;
       // The entry kept for a domain without a running entry counts here as in avail, and it is
       // one of the entries that the domain lacks to its part
-      kept[d] = (table_wait_q[d] && part_cap[d] > occ_next[d]) ? part_cap[d] - occ_next[d]
-                                                                 : OccWidth'(reserved[d]);
+      kept[d] = (shortfall[d] != '0) ? shortfall[d] : OccWidth'(reserved[d]);
       shortfall_sum = shortfall_sum + (OccWidth + ClassWidth + 1)'(kept[d]);
     end
     part_avail = (AvailWidth + 2)'(TableEntries) - (AvailWidth + 2)'(used_q)
