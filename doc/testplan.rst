@@ -26,10 +26,13 @@ Mesh model                  Routes each packet by the destination tile in its he
                             the tile and drops every flit queued toward it. A packet from the tile
                             that was already on its way is ended early with a zero flit marked
                             ``last``, so its destination sees a malformed packet. A test can
-                            hand it whole packets for a tile's receive link, and have it move the
-                            destination address of the next DATA heads sent by a tile.
+                            hand it whole packets for a tile's receive link, have it move the
+                            destination address of the next DATA heads sent by a tile, hold back
+                            the chunk grants toward a tile, and stop returning the link credits
+                            of chosen classes to a tile.
 Memory model                AXI4 subordinate per tile over a shared backing store. Random latency
-                            or a fixed 100 cycles, responses out of order across IDs, SLVERR on
+                            in a range the test sets (2 to 40 cycles unless changed) or a fixed
+                            latency, responses out of order across IDs, SLVERR on
                             chosen lines. Write data may arrive before its address and is held
                             until the address comes.
 L2 model                    Acknowledges line commands in order after a random delay. It holds the
@@ -515,6 +518,54 @@ top_backpressure           Every port model slow at once: memory, core and L2 re
                            DEQ_PTR, with some sync DEQs, all scored. Two crossed GRAPH_COPYs of
                            48-object chains with the flush bit then run on the same slow ports and are
                            checked isomorphic.
+top_graph_credit_bursts    Three GRAPH_COPYs of a 96-object graph (3,072 bytes) from each of cores 0
+                           and 1 of both tiles into a pool on the other tile, core 0 one at a time
+                           and core 1 all at once. Meanwhile cores 2 to 7 of both tiles keep every
+                           async tag and the sync slot busy with FETCH_ADDs of 1 on a counter of
+                           their own at the other tile, the mesh stops returning the link credits
+                           of a random set of classes to each tile for 20 to 300 cycles at a time,
+                           and the chunk grants toward tile 0 are held and released as in
+                           top_grant_bunching. Every copy must complete OK with its own buffer and
+                           3,072 bytes and be isomorphic, one core's copies must take the pool's
+                           buffers in launch order, the flushed pool must have lost exactly one
+                           buffer per copy, and the k-th FETCH_ADD that a core launched must return
+                           k. No record may be logged, and every link credit must be back.
+top_grant_bunching         Every core of one tile runs async payload ENQs of 4 to 2,048 bytes at
+                           odd offsets and DEQs of 700 or 2,048 bytes on a ring of its own at the
+                           other tile, and two cores of that tile send the other way, with
+                           GRANT_BUDGET 0xffff. The chunk grants toward the first tile are held in
+                           the mesh and released in turns, all together after a pause of 40 to 300
+                           cycles, or one at a time with one idle cycle between them. Then the two
+                           tiles swap roles. Both ways of release must occur, every command is
+                           scored, memory is compared, and no record may be logged.
+top_hot_memory_port        Two rounds in which every core of both tiles issues 14 random sync and
+                           async commands at tile 0: ENQ_PTR and DEQ_PTR on one hot ring, payload
+                           ENQ and DEQ of up to 256 bytes on a ring of the core's own, STACK_PUSH
+                           and STACK_POP, LIST_ENQ and LIST_DEQ, and FETCH_ADD on twice as many
+                           lines as the descriptor cache holds. Tile 0's memory answers after 1 to
+                           200 cycles, is ready in 40% of cycles and holds everything for up to
+                           150 cycles every 100 to 600 cycles. The ring, stack and list are drained
+                           after each round, every command is scored and memory compared. The link
+                           words of stack and list nodes are left out of the compare, because the
+                           pop results fix them only up to the last node.
+top_admission_trickle      Tile 1's memory answers nothing for 3,000 cycles while every core of
+                           both tiles launches 16 async and 2 sync FETCH_ADDs to tile 1, two thirds
+                           on a counter of its own and the rest on fresh lines. Domain 0 must reach
+                           its whole share of the table (the entries less one per domain). Memory
+                           then drains at 8% ready with link credits returned in 10% of cycles.
+                           The grants counter of domain 0 at tile 1 must rise by exactly the
+                           commands sent, current must be 0 at the end, the k-th FETCH_ADD that a
+                           core launched on its own counter must return k, every command is
+                           scored, and no record may be logged.
+top_log_overflow_race      Sixteen BAD_OP launches from both tiles fill tile 0's log, then six more
+                           one at a time and one from every core of both tiles at once. ERR_STATUS
+                           is read right after each drop and must settle at 16 records and the
+                           drops counted, never above, and the records kept must be the first
+                           sixteen in order. Then ERR_CLEAR is written 0 to 47 cycles after the
+                           launch write of one more BAD_OP on a full log. Each time the log must
+                           hold either nothing or that record and count nothing lost, both must be
+                           seen across the sweep, and a refill to 18 records must keep the first
+                           16 since the clear and count 2 lost.
 top_random_all_sN          Three tiles, seeds 1 to 6 of each build. Every core runs six rounds of six
                            random commands of every class, sync and async, on shared structures of
                            all homes. Ring slots, a pool array and payload buffers fail in every

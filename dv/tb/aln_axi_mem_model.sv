@@ -73,7 +73,7 @@ module aln_axi_mem_model
       return longint'(g_line_latency[line_of(gaddr(Tile, longint'(addr)))]);
     end
     if (g_mem_fixed_latency != 0) return longint'(g_mem_fixed_latency);
-    return longint'($urandom_range(g_mem_max_latency, 2));
+    return longint'($urandom_range(g_mem_max_latency, g_mem_min_latency));
   endfunction
 
   function automatic aln_gaddr_t beat_base(aln_maddr_t addr, int beat);

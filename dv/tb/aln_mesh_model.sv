@@ -339,6 +339,7 @@ module aln_mesh_model
         pulse = '0;
         for (int c = 0; c < VcCount; c++) begin
           if (c == int'(VC_REQ) && t == g_request_cap_tile && g_request_credit_cap == 0) continue;
+          if (g_credit_hold[t][c]) continue;
           if (owed[t][c] > 0
               && (g_credit_percent >= 100 || $urandom_range(99) < g_credit_percent)) begin
             pulse[c] = 1'b1;

@@ -16,6 +16,7 @@ package aln_tb_pkg;
 
   // Model knobs
   int g_mem_fixed_latency = 0;
+  int g_mem_min_latency = 2;
   int g_mem_max_latency = 40;
   // Read latency in cycles of chosen lines, keyed by global line address, in place of the others
   int g_line_latency[aln_gaddr_t];
@@ -34,6 +35,8 @@ package aln_tb_pkg;
   bit g_l2_hold[128];
   bit g_core_hold[128];
   bit g_mesh_hold[128];
+  // Link credit classes whose return the mesh holds back from a tile, one bit per class
+  bit [2:0] g_credit_hold[128];
   // Seed of the port models' random streams from +seed, 0 keeps the simulator's own
   int g_seed = 0;
   longint unsigned g_cycle;
