@@ -384,9 +384,11 @@ module aln_admission
                            CoreIdxWidth'(EngineSlot))) ? ST_BAD_OP : ST_DENIED;
   end
 
+  // The credit and refusal heads are far outputs, so those two FIFOs shift into fixed head flops
   aln_fifo #(
-      .Width(CreditWidth),
-      .Depth(CreditDepth)
+      .Width   (CreditWidth),
+      .Depth   (CreditDepth),
+      .HeadFlop(1'b1)
   ) u_credit_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -415,8 +417,9 @@ module aln_admission
   );
 
   aln_fifo #(
-      .Width(ResultWidth),
-      .Depth(ResultDepth)
+      .Width   (ResultWidth),
+      .Depth   (ResultDepth),
+      .HeadFlop(1'b1)
   ) u_result_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
