@@ -231,7 +231,7 @@ module aln_regs
   logic [ErrSources-1:0] hold_after;
   logic hold_take;
   logic [SourceIdxWidth-1:0] hold_pick;
-  logic [SourceIdxWidth:0] dropped;
+  logic [ErrSources-1:0] lost_pulses;
   logic [ErrSources-1:0] hold_taken;
 
   always_comb begin
@@ -243,10 +243,10 @@ module aln_regs
     for (int s = ErrSources - 1; s >= 0; s--) begin
       if (hold_after[s]) hold_pick = SourceIdxWidth'(s);
     end
-    hold_take = |hold_valid_q;
-    hold_taken = ErrSources'(hold_take) << hold_pick;
+    hold_take   = |hold_valid_q;
+    hold_taken  = ErrSources'(hold_take) << hold_pick;
 
-    dropped = (SourceIdxWidth + 1)'($countones(err_valid_i & hold_valid_q & ~hold_taken));
+    lost_pulses = err_valid_i & hold_valid_q & ~hold_taken;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -277,27 +277,41 @@ module aln_regs
   logic [OverflowWidth-1:0] overflow_q;
   logic log_full;
   logic [OverflowWidth:0] overflow_next;
+  logic [ErrSources-1:0] lost_pulses_q;
+  aln_lost_t err_lost_q;
+  logic [SourceIdxWidth:0] dropped;
   logic [DropCountWidth-1:0] event_drops_q;
 
   assign log_full = (log_count_q == (LogIdxWidth + 1)'(ErrorLogDepth));
-  // Records that the payload mover could not queue count like pulses that found their holding
-  // register full
+
+  // The error inputs leave little time inside the unit, so the pulses lost at the holding registers
+  // are registered as they are and counted into the overflow a cycle later. A lost pulse then shows
+  // in ERR_STATUS in the same cycle as a record taken while the log is full. Records that the
+  // payload mover could not queue count like lost pulses.
+  assign dropped = (SourceIdxWidth + 1)'($countones(lost_pulses_q));
+
   assign overflow_next = (OverflowWidth + 1)'(overflow_q) + (OverflowWidth + 1)'(dropped)
-      + (OverflowWidth + 1)'(hold_take && log_full) + (OverflowWidth + 1)'(err_lost_i);
+      + (OverflowWidth + 1)'(hold_take && log_full) + (OverflowWidth + 1)'(err_lost_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      log_q       <= '0;
-      log_count_q <= '0;
-      overflow_q  <= '0;
+      log_q         <= '0;
+      log_count_q   <= '0;
+      overflow_q    <= '0;
+      lost_pulses_q <= '0;
+      err_lost_q    <= '0;
     end else if (clear_log) begin
-      log_count_q <= '0;
-      overflow_q  <= '0;
+      log_count_q   <= '0;
+      overflow_q    <= '0;
+      lost_pulses_q <= '0;
+      err_lost_q    <= '0;
     end else begin
       if (hold_take && !log_full) begin
         log_q[LogIdxWidth'(log_count_q)] <= hold_q[hold_pick];
         log_count_q <= log_count_q + 1'b1;
       end
+      lost_pulses_q <= lost_pulses;
+      err_lost_q    <= err_lost_i;
       // The overflow and event drop counts saturate
       overflow_q <= overflow_next[OverflowWidth] ? '1 : overflow_next[OverflowWidth-1:0];
     end
