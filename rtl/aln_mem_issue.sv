@@ -21,19 +21,18 @@ module aln_mem_issue
     input  access_t                          granted_i,
     output logic    [MemRequesters-1:0][1:0] open_o,
 
-    input logic    [   ReadIds-1:0]                 rd_busy_i,
-    input span_t   [   ReadIds-1:0]                 rd_span_i,
-    input logic    [  WriteMax-1:0]                 wr_busy_i,
-    input span_t   [  WriteMax-1:0]                 wr_span_i,
-    input logic    [  WriteMax-1:0][ManIdWidth-1:0] wr_id_i,
-    input logic                                     rd_id_ready_i,
-    input logic                                     rd_id_spare_i,
-    input rd_idx_t                                  rd_free_id_i,
-    input logic                                     wr_entry_ready_i,
-    input logic                                     wr_entry_spare_i,
-    input wr_idx_t                                  wr_free_entry_i,
-    input logic                                     wr_id_ready_i,
-    input logic    [ManIdWidth-1:0]                 wr_free_id_i,
+    input logic    [ ReadIds-1:0]                 rd_busy_i,
+    input span_t   [ ReadIds-1:0]                 rd_span_i,
+    input logic    [WriteMax-1:0]                 wr_busy_i,
+    input span_t   [WriteMax-1:0]                 wr_span_i,
+    input logic    [WriteMax-1:0][ManIdWidth-1:0] wr_id_i,
+    input logic                                   rd_id_ready_i,
+    input logic                                   rd_id_spare_i,
+    input rd_idx_t                                rd_free_id_i,
+    input logic                                   wr_entry_ready_i,
+    input logic                                   wr_entry_spare_i,
+    input wr_idx_t                                wr_free_entry_i,
+    input logic                                   wr_id_ready_i,
 
     input logic [  AddrCountWidth-1:0] ar_count_i,
     input logic [  AddrCountWidth-1:0] aw_count_i,
@@ -44,7 +43,8 @@ module aln_mem_issue
     output logic                      issue_read_o,
     output logic                      issue_write_o,
     output access_t                   issue_o,
-    output logic     [ManIdWidth-1:0] issue_awid_o,
+    output logic                      issue_chain_o,
+    output logic     [ManIdWidth-1:0] issue_chain_id_o,
 
     // Slot contents, kept beside the issue stage
     output logic                            slot_load_o,
@@ -293,11 +293,9 @@ module aln_mem_issue
   logic fire;
   slot_idx_t fire_idx;
   access_t sel;
-  logic [ManIdWidth-1:0] iss_awid;
 
   assign fire      = pick_valid_q;
   assign fire_idx  = pick_idx_q;
-  assign iss_awid  = pick_chain_q ? pick_chain_id_q : wr_free_id_i;
   assign iss_chain = iss_write && pick_chain_q;
 
   // Compare stage: overlaps with the outstanding accesses, the access issuing now and the older
@@ -466,7 +464,8 @@ module aln_mem_issue
   assign issue_read_o      = iss_read;
   assign issue_write_o     = iss_write;
   assign issue_o           = sel;
-  assign issue_awid_o      = iss_awid;
+  assign issue_chain_o     = pick_chain_q;
+  assign issue_chain_id_o  = pick_chain_id_q;
 
   // Assertions
 `ifndef SYNTHESIS

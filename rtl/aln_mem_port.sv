@@ -163,7 +163,8 @@ module aln_mem_port
   logic iss_read, iss_write, order_push;
   req_idx_t order_requester;
   access_t sel;
-  logic [ManIdWidth-1:0] iss_awid;
+  logic iss_chain;
+  logic [ManIdWidth-1:0] iss_chain_id, iss_awid;
   logic [AddrCountWidth-1:0] ar_count, aw_count;
   logic [WorderCountWidth-1:0] worder_count;
   logic slot_load;
@@ -191,7 +192,6 @@ module aln_mem_port
       .wr_entry_spare_i (wr_entry_spare),
       .wr_free_entry_i  (wr_free_entry),
       .wr_id_ready_i    (wr_id_ready),
-      .wr_free_id_i     (wr_free_id),
       .ar_count_i       (ar_count),
       .aw_count_i       (aw_count),
       .worder_count_i   (worder_count),
@@ -200,7 +200,8 @@ module aln_mem_port
       .issue_read_o     (iss_read),
       .issue_write_o    (iss_write),
       .issue_o          (sel),
-      .issue_awid_o     (iss_awid),
+      .issue_chain_o    (iss_chain),
+      .issue_chain_id_o (iss_chain_id),
       .slot_load_o      (slot_load),
       .slot_load_idx_o  (slot_load_idx),
       .slot_access_o    (slot_access),
@@ -221,6 +222,9 @@ module aln_mem_port
       .read_idx_i(slot_read_idx),
       .read_o    (slot_read)
   );
+
+  // A write that follows an outstanding write keeps its AWID, any other takes the free one
+  assign iss_awid = iss_chain ? iss_chain_id : wr_free_id;
 
   // Address channels
   logic ar_empty, aw_empty;
@@ -341,7 +345,8 @@ module aln_mem_port
       .issue_read_i    (iss_read),
       .issue_write_i   (iss_write),
       .issue_i         (sel),
-      .issue_awid_i    (iss_awid),
+      .issue_chain_i   (iss_chain),
+      .issue_chain_id_i(iss_chain_id),
       .rd_busy_o       (rd_busy),
       .rd_span_o       (rd_span),
       .wr_busy_o       (wr_busy),

@@ -19,7 +19,8 @@ module aln_mem_tables
     /* verilator lint_off UNUSEDSIGNAL */
     input access_t                  issue_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic    [ManIdWidth-1:0] issue_awid_i,
+    input logic                     issue_chain_i,
+    input logic    [ManIdWidth-1:0] issue_chain_id_i,
 
     output logic    [   ReadIds-1:0]                 rd_busy_o,
     output span_t   [   ReadIds-1:0]                 rd_span_o,
@@ -219,7 +220,10 @@ module aln_mem_tables
     end
   end
 
-  // Write table and AWID order
+  // Write table and AWID order. The AWID of an issuing write is formed here from the issue stage's
+  // registered chain choice and the free AWID, the same choice as the AW channel's, so the list
+  // update starts from flops rather than behind the issue stage's mux.
+  logic [ManIdWidth-1:0] iss_awid;
   wr_idx_t iss_id_idx;
   logic [WriteMax-1:0] wr_busy_d;
   logic [WriteIds-1:0] id_busy_d;
@@ -230,7 +234,8 @@ module aln_mem_tables
   logic link_write;
   wr_idx_t link_entry;
 
-  assign iss_id_idx = wr_idx_t'(issue_awid_i);
+  assign iss_awid   = issue_chain_i ? issue_chain_id_i : wr_free_id_q;
+  assign iss_id_idx = wr_idx_t'(iss_awid);
 
   always_comb begin
     wr_busy_d  = wr_busy_q;
@@ -319,7 +324,7 @@ module aln_mem_tables
       wr_span_q[wr_free_entry_q]      <= issue_i.span;
       wr_requester_q[wr_free_entry_q] <= issue_i.requester;
       wr_tag_q[wr_free_entry_q]       <= issue_i.tag;
-      wr_id_q[wr_free_entry_q]        <= issue_awid_i;
+      wr_id_q[wr_free_entry_q]        <= iss_awid;
     end
     if (link_write) begin
       wr_next_q[link_entry] <= wr_free_entry_q;
