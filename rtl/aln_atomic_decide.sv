@@ -51,14 +51,15 @@ module aln_atomic_decide
   } at_class_e;
 
   typedef struct packed {
-    aln_op_t     op;
-    logic        line_valid;
-    logic        faulted;
-    aln_line_t   line;
-    at_class_e   op_class;
-    logic [2:0]  index;
-    logic [63:0] word;
-    logic [63:0] addend;
+    aln_op_t                            op;
+    logic                               line_valid;
+    logic                               faulted;
+    aln_line_t                          line;
+    at_class_e                          op_class;
+    logic [2:0]                         index;
+    logic [63:0]                        word;
+    logic [63:0]                        addend;
+    aln_window_t [WindowsPerDomain-1:0] windows;
   } stage_a_t;
 
   typedef struct packed {
@@ -154,6 +155,9 @@ module aln_atomic_decide
       AT_SEM_POST:  a_d.addend = 64'd1;
       default:      a_d.addend = '0;
     endcase
+    // The domain's windows are registered here, a stage ahead of their compare, because the
+    // configuration port arrives too late for the select and the compare in one cycle.
+    a_d.windows = cfg_i.window[cmd.domain];
   end
 
   // Stage B: low half and comparisons
@@ -180,7 +184,7 @@ module aln_atomic_decide
     b_d.at_bound = first == second;
     b_d.node_ok = node_valid(a_q.op.cmd.operand0, a_q.op.cmd.handle);
     b_d.node_hits = window_hits(
-      cfg_i.window[a_q.op.cmd.domain],
+      a_q.windows,
       a_q.op.cmd.operand0[GlobalAddrWidth-1:0],
       node_last(
         a_q.op.cmd.operand0

@@ -68,7 +68,8 @@ module aln_atomic_seq
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [                    63:0]      t_word;
   logic                                         t_next_ok;
-  qm_hits_t                                     t_hits_q;
+  qm_hits_t                                     t_hits;
+  aln_window_t  [    WindowsPerDomain-1:0]      t_windows_q;
   logic                                         t_next_bad;
   /* verilator lint_off UNUSEDSIGNAL */
   aln_mem_rsp_t                                 r_rsp_q;
@@ -86,18 +87,19 @@ module aln_atomic_seq
   // Memory issue
   logic                                         issue_full;
   logic                                         issue_empty;
+  // Only the head's first access is read, the second moves into its place
+  /* verilator lint_off UNUSEDSIGNAL */
   at_issue_t                                    issue_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                         issue_pop;
-  logic                                         second_q;
+  logic                                         issue_push;
+  logic                                         pair_step;
+  at_issue_t    [          IssueDepth-1:0]      queue_q;
+  logic         [$clog2(IssueDepth+1)-1:0]      queue_count_q;
   logic                                         wdata_owed_q;
-  aln_maddr_t                                   issue_addr;
-  logic         [                    63:0]      issue_data;
   logic                                         req_fire;
   logic                                         wdata_fire;
   logic                                         last_access;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic         [$clog2(IssueDepth+1)-1:0]      issue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                         done_valid_q;
   aln_done_t                                    done_q;
@@ -127,37 +129,53 @@ module aln_atomic_seq
   // Responses take the done port first
   assign c_fire = c_valid && !t_valid_q && !(c_issue && issue_full);
 
-  // Memory issue queue
-  aln_fifo #(
-      .Width($bits(at_issue_t)),
-      .Depth(IssueDepth)
-  ) u_issue_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (c_fire && c_issue),
-      .data_i (c_access),
-      .full_o (issue_full),
-      .pop_i  (issue_pop),
-      .data_o (issue_head),
-      .empty_o(issue_empty),
-      .count_o(issue_count)
-  );
+  // Memory issue queue. Entries shift towards a fixed head, and once the first write of a pair has
+  // sent its data the second takes its place in the head. The request then leaves straight from
+  // flops, because the memory port decides its ready from the request and leaves it little time.
+  assign issue_push = c_fire && c_issue;
+  assign issue_full = (32'(queue_count_q) == IssueDepth);
+  assign issue_empty = (queue_count_q == '0);
+  assign issue_head = queue_q[0];
+  assign last_access = !issue_head.pair;
+  assign pair_step = wdata_fire && !last_access;
 
-  assign issue_addr = second_q ? issue_head.addr1 : issue_head.addr0;
-  assign issue_data = second_q ? issue_head.data1 : issue_head.data0;
-  assign last_access = !issue_head.pair || second_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_count_q <= '0;
+    end else if (issue_push && !issue_pop) begin
+      queue_count_q <= queue_count_q + 1'b1;
+    end else if (issue_pop && !issue_push) begin
+      queue_count_q <= queue_count_q - 1'b1;
+    end
+  end
+
+  // Entries are not reset
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < IssueDepth; i++) begin
+      if (issue_push && 32'(queue_count_q) - 32'(issue_pop) == i) begin
+        queue_q[i] <= c_access;
+      end else if (issue_pop && i + 1 < IssueDepth) begin
+        queue_q[i] <= queue_q[i+1];
+      end
+    end
+    if (pair_step) begin
+      queue_q[0].pair  <= 1'b0;
+      queue_q[0].addr0 <= queue_q[0].addr1;
+      queue_q[0].data0 <= queue_q[0].data1;
+    end
+  end
 
   assign mem_req_valid_o = !issue_empty && !wdata_owed_q;
   assign mem_req_o = '{
           write: issue_head.write,
-          addr: issue_addr,
+          addr: issue_head.addr0,
           bytes: MemLenWidth'(8),
           tag: issue_head.tag
       };
   assign mem_wdata_valid_o = wdata_owed_q;
   assign mem_wdata_o = '{
-          data: {(DataWidth / 64) {issue_data}},
-          strb: DataBytes'(8'hff) << {issue_addr[LaneLsb+:LaneWidth], 3'b000},
+          data: {(DataWidth / 64) {issue_head.data0}},
+          strb: DataBytes'(8'hff) << {issue_head.addr0[LaneLsb+:LaneWidth], 3'b000},
           last: 1'b1
       };
   assign req_fire = mem_req_valid_o && mem_req_ready_i;
@@ -167,18 +185,10 @@ module aln_atomic_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wdata_owed_q <= 1'b0;
-      second_q <= 1'b0;
-    end else begin
-      if (req_fire && issue_head.write) begin
-        wdata_owed_q <= 1'b1;
-      end else if (wdata_fire) begin
-        wdata_owed_q <= 1'b0;
-      end
-      if (issue_pop) begin
-        second_q <= 1'b0;
-      end else if (wdata_fire) begin
-        second_q <= 1'b1;
-      end
+    end else if (req_fire && issue_head.write) begin
+      wdata_owed_q <= 1'b1;
+    end else if (wdata_fire) begin
+      wdata_owed_q <= 1'b0;
     end
   end
 
@@ -217,8 +227,9 @@ module aln_atomic_seq
     end
   end
 
-  // Next pointer check. The word is compared with the windows in the response register, and
-  // the hits are used a cycle later together with the rest of the response.
+  // Next pointer check. The domain's windows are registered beside the word and compared with it
+  // in the next cycle, because the configuration port arrives too late for the select and the
+  // compare in one cycle.
   assign word = r_rsp_q.data[ctx.lane*64+:64];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -235,22 +246,18 @@ module aln_atomic_seq
       t_ctx <= ctx;
       t_word <= word;
       t_next_ok <= node_valid(word, ctx.handle);
-      t_hits_q <= window_hits(
-          cfg_i.window[ctx.domain],
-          word[GlobalAddrWidth-1:0],
-          node_last(
-              word
-          ),
-          rights_needed(
-              ctx.opcode)
-      );
+      t_windows_q <= cfg_i.window[ctx.domain];
     end
   end
+
+  assign t_hits = window_hits(
+      t_windows_q, t_word[GlobalAddrWidth-1:0], node_last(t_word), rights_needed(t_ctx.opcode)
+  );
 
   // A next pointer of 0 ends the list. Any other must be a node the domain may reach, or the
   // pop fails with the structure unchanged.
   assign t_next_bad = t_word != '0 && (!t_next_ok || (t_ctx.src.core != CoreIdxWidth'(EngineSlot)
-      && t_hits_q == '0));
+      && t_hits == '0));
 
   assign r_entry = aln_ot_idx_t'(t_rsp_q.tag);
   assign r_last = remaining_q[r_entry] == 2'd1;
@@ -361,6 +368,8 @@ module aln_atomic_seq
       done_valid_o && (done_o.complete || done_o.release_token) |-> !(|remaining_q[done_o.entry]))
   `ALN_ASSERT(FailedWriteFaults_A,
               r_done_valid && t_ctx.kind == CTX_WRITES && r_failed |-> r_done.faulted)
+  `ALN_ASSERT(IssueQueueRoom_A, issue_push |-> !issue_full)
+  `ALN_ASSERT(IssueQueuePop_A, issue_pop |-> !issue_empty)
   `ALN_COVER(PairedWrites_C, req_fire && issue_head.pair)
   `ALN_COVER(FailedNodeWrite_C, r_done_valid && t_ctx.kind == CTX_WRITES && r_failed)
 
