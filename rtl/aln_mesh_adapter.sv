@@ -112,8 +112,8 @@ module aln_mesh_adapter
   logic mover_grant_free, eng_grant_free;
   logic loop_grant_fits, rx_grant_fits, take_loop_grant, take_rx_grant;
   logic grant_pick_loop_q;
-  logic mover_grant_valid_q, eng_grant_valid_q;
-  aln_grant_t mover_grant_q, eng_grant_q;
+  logic mover_grant_push, eng_grant_push;
+  logic mover_grant_full, eng_grant_full, mover_grant_empty, eng_grant_empty;
   aln_grant_t grant_next;
 
   logic loop_hdr_valid, loop_hdr_ready, loop_beat_valid, loop_beat_ready;
@@ -284,11 +284,13 @@ module aln_mesh_adapter
   assign fe_result_valid_o = fe_result_valid_q;
   assign fe_result_o = fe_result_q;
 
-  // Grants, one output register per consumer so a busy graph unit never blocks the mover
+  // Grants, one output buffer per consumer so a busy graph unit never blocks the mover. Each
+  // buffer holds two grants and takes a new one whenever its own count says it has room, so the
+  // consumers' ready inputs end in the buffers' registers and a grant still passes every cycle.
   assign loop_grant_eng = 32'(loop_grant.dst.core) == EngineSlot;
   assign rx_grant_eng = 32'(rx_grant.dst.core) == EngineSlot;
-  assign mover_grant_free = !mover_grant_valid_q || grant_rx_ready_i;
-  assign eng_grant_free = !eng_grant_valid_q || eng_grant_ready_i;
+  assign mover_grant_free = !mover_grant_full;
+  assign eng_grant_free = !eng_grant_full;
   assign loop_grant_fits = loop_grant_valid && (loop_grant_eng ? eng_grant_free : mover_grant_free);
   assign rx_grant_fits = rx_grant_valid && (rx_grant_eng ? eng_grant_free : mover_grant_free);
   assign take_loop_grant = loop_grant_fits && (grant_pick_loop_q || !rx_grant_fits);
@@ -296,46 +298,55 @@ module aln_mesh_adapter
   assign loop_grant_ready = take_loop_grant;
   assign rx_grant_ready = take_rx_grant;
   assign grant_next = take_loop_grant ? loop_grant : rx_grant;
+  assign mover_grant_push = (take_loop_grant && !loop_grant_eng) || (take_rx_grant && !rx_grant_eng);
+  assign eng_grant_push = (take_loop_grant && loop_grant_eng) || (take_rx_grant && rx_grant_eng);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mover_grant_valid_q <= 1'b0;
-      eng_grant_valid_q   <= 1'b0;
-      grant_pick_loop_q   <= 1'b0;
-    end else begin
-      if (grant_rx_ready_i) begin
-        mover_grant_valid_q <= 1'b0;
-      end
-      if (eng_grant_ready_i) begin
-        eng_grant_valid_q <= 1'b0;
-      end
-      if ((take_loop_grant && !loop_grant_eng) || (take_rx_grant && !rx_grant_eng)) begin
-        mover_grant_valid_q <= 1'b1;
-      end
-      if ((take_loop_grant && loop_grant_eng) || (take_rx_grant && rx_grant_eng)) begin
-        eng_grant_valid_q <= 1'b1;
-      end
-      if (take_loop_grant) begin
-        grant_pick_loop_q <= 1'b0;
-      end else if (take_rx_grant) begin
-        grant_pick_loop_q <= 1'b1;
-      end
+      grant_pick_loop_q <= 1'b0;
+    end else if (take_loop_grant) begin
+      grant_pick_loop_q <= 1'b0;
+    end else if (take_rx_grant) begin
+      grant_pick_loop_q <= 1'b1;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if ((take_loop_grant && !loop_grant_eng) || (take_rx_grant && !rx_grant_eng)) begin
-      mover_grant_q <= grant_next;
-    end
-    if ((take_loop_grant && loop_grant_eng) || (take_rx_grant && rx_grant_eng)) begin
-      eng_grant_q <= grant_next;
-    end
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  aln_fifo #(
+      .Width   ($bits(aln_grant_t)),
+      .Depth   (2),
+      .HeadFlop(1'b1)
+  ) u_mover_grant_buffer (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (mover_grant_push),
+      .data_i (grant_next),
+      .full_o (mover_grant_full),
+      .pop_i  (grant_rx_valid_o && grant_rx_ready_i),
+      .data_o (grant_rx_o),
+      .empty_o(mover_grant_empty),
+      .count_o()
+  );
 
-  assign grant_rx_valid_o  = mover_grant_valid_q;
-  assign grant_rx_o        = mover_grant_q;
-  assign eng_grant_valid_o = eng_grant_valid_q;
-  assign eng_grant_o       = eng_grant_q;
+  aln_fifo #(
+      .Width   ($bits(aln_grant_t)),
+      .Depth   (2),
+      .HeadFlop(1'b1)
+  ) u_eng_grant_buffer (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (eng_grant_push),
+      .data_i (grant_next),
+      .full_o (eng_grant_full),
+      .pop_i  (eng_grant_valid_o && eng_grant_ready_i),
+      .data_o (eng_grant_o),
+      .empty_o(eng_grant_empty),
+      .count_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign grant_rx_valid_o  = !mover_grant_empty;
+  assign eng_grant_valid_o = !eng_grant_empty;
 
   // Data to the bulk sink, whole packets from one source at a time
   function automatic logic has_beats(logic [LaneWidth-1:0] lane, logic [ChunkLenWidth-1:0] bytes);
