@@ -234,13 +234,23 @@ module aln_mesh_tx
       .index_o (cmd_grant_index)
   );
 
-  // Without a grant these stay zero, because the receive side sees the link command fields
-  // while the pick is idle
+  // The command and its home are picked by AND-OR on the one-hot grant, not through its index,
+  // because the grant comes late, after the credit lookup and the arbiter, and the picked command
+  // feeds the admission and request packet registers. Without a grant the fields stay zero,
+  // because the receive side sees the link command fields while the pick is idle.
+  always_comb begin
+    cmd_sel       = '0;
+    cmd_sel_home  = '0;
+    cmd_sel_local = 1'b0;
+    for (int s = 0; s < CoreSlots; s++) begin
+      cmd_sel |= cmd_grant[s] ? fe_cmd_i[s] : '0;
+      cmd_sel_home |= cmd_grant[s] ? cmd_home[s] : '0;
+      cmd_sel_local |= cmd_grant[s] && cmd_local[s];
+    end
+  end
+
   assign cmd_take         = |cmd_grant;
-  assign cmd_sel          = cmd_take ? fe_cmd_i[cmd_grant_index] : '0;
   assign cmd_sel_slot     = cmd_take ? SlotWidth'(cmd_grant_index) : '0;
-  assign cmd_sel_home     = cmd_take ? cmd_home[cmd_grant_index] : '0;
-  assign cmd_sel_local    = cmd_take && cmd_local[cmd_grant_index];
   assign fe_cmd_ready_o   = cmd_grant;
   assign loop_cmd_valid_o = cmd_take && cmd_sel_local;
   assign loop_cmd_o       = cmd_sel;
