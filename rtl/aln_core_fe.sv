@@ -105,6 +105,7 @@ module aln_core_fe
   reg_owner_e reg_owner_q;
   logic reg_pick_write;
 
+  logic engine_full, engine_empty;
   logic eng_result_valid_q;
   aln_result_t eng_result_q;
 
@@ -246,13 +247,32 @@ module aln_core_fe
     end
   end
 
-  assign err_valid_o             = wr_err_valid || stale_valid || stale_wait_q;
-  assign err_o                   = wr_err_valid ? wr_err : (stale_wait_q ? stale_held_q : stale);
+  assign err_valid_o = wr_err_valid || stale_valid || stale_wait_q;
+  assign err_o       = wr_err_valid ? wr_err : (stale_wait_q ? stale_held_q : stale);
 
-  // Engine commands pass straight through their slot, closed while in reset
-  assign cmd_valid_o[EngineSlot] = rst_ni && eng_cmd_valid_i;
-  assign cmd_o[EngineSlot]       = eng_cmd_i;
-  assign eng_cmd_ready_o         = rst_ni && cmd_ready_i[EngineSlot];
+  // Engine commands go through a two-entry buffer with its head in flops, because the adapter's
+  // ready depends on the command and a path straight through here would chain two such paths.
+  // The ready is held low in reset, when the buffer takes no push.
+  /* verilator lint_off PINCONNECTEMPTY */
+  aln_fifo #(
+      .Width($bits(aln_cmd_t)),
+      .Depth(2),
+      .HeadFlop(1'b1)
+  ) u_engine_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (eng_cmd_valid_i && eng_cmd_ready_o),
+      .data_i (eng_cmd_i),
+      .full_o (engine_full),
+      .pop_i  (cmd_valid_o[EngineSlot] && cmd_ready_i[EngineSlot]),
+      .data_o (cmd_o[EngineSlot]),
+      .empty_o(engine_empty),
+      .count_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign cmd_valid_o[EngineSlot] = !engine_empty;
+  assign eng_cmd_ready_o         = rst_ni && !engine_full;
 
   // Engine slot results go to the graph unit
   always_ff @(posedge clk_i or negedge rst_ni) begin

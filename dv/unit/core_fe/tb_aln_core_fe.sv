@@ -640,6 +640,25 @@ module tb_aln_core_fe;
         || eng_result_log[0].result0 != 64'h77)
       fail("engine slot");
 
+    // Engine burst against a random adapter ready: every command once, in order
+    for (int i = 0; i < 12; i++) begin
+      aln_cmd_t next;
+      next = cmd_log[0][0];
+      next.operand1 = 64'(i);
+      eng_cmd_valid <= 1'b1;
+      eng_cmd <= next;
+      do @(posedge clk); while (!eng_cmd_ready);
+    end
+    eng_cmd_valid <= 1'b0;
+    repeat (40) @(posedge clk);
+    if (cmd_log[EngineSlot].size() != 13) begin
+      fail($sformatf("engine burst: %0d of 12 commands out", cmd_log[EngineSlot].size() - 1));
+    end else begin
+      for (int i = 0; i < 12; i++) begin
+        if (cmd_log[EngineSlot][i+1].operand1 != 64'(i)) fail("engine burst out of order");
+      end
+    end
+
     // Reset in mid-traffic: commands queued, a completion and read data waiting, a DEQ launch
     // waiting for its expectation and a held read
     hold_ready = 1'b1;
