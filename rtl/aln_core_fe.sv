@@ -183,7 +183,7 @@ module aln_core_fe
 
     assign cmd_valid_o[c] = !launch_empty[c];
 
-    `ALN_ASSERT(LaunchFifoBound_A, 32'(count) <= 32'($countones(busy[c])))
+    `ALN_ASSERT(LaunchFifoBound_A, 32'(count) <= 32'($countones(busy[c] | busy_set[c])))
   end
 
   aln_core_fe_read u_read (

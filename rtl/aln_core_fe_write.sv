@@ -101,6 +101,10 @@ module aln_core_fe_write
   logic launch_busy_q, launch_rights_ok_q, launch_needs_check_q, launch_needs_write_q;
   logic launch_no_queue_q;
 
+  fe_slot_vec_t busy_set, launch_deq, cancel_done;
+  fe_slot_vec_t busy_set_q, launch_deq_q, cancel_done_q;
+  logic [LocalCores-1:0] launch_push, deq_push, deq_push_q;
+
   logic [FeSlots-1:0] cancel_vec, cancel_grant;
   logic [FeCoreWidth-1:0] cancel_core, cancel_core_q;
   logic [SlotWidth-1:0] cancel_slot, cancel_slot_q;
@@ -155,11 +159,12 @@ module aln_core_fe_write
 
   // Launch decision: busy first, then the completion queue, then the buffer rights
   always_comb begin
-    busy_set_o    = '0;
-    launch_push_o = '0;
-    launch_deq_o  = '0;
-    err_launch    = 1'b0;
-    err_code      = ERR_LAUNCH_BUSY;
+    busy_set    = '0;
+    launch_push = '0;
+    deq_push    = '0;
+    launch_deq  = '0;
+    err_launch  = 1'b0;
+    err_code    = ERR_LAUNCH_BUSY;
     if (wr_state_q == WrDecide) begin
       if (launch_busy_q) begin
         err_launch = 1'b1;
@@ -170,13 +175,13 @@ module aln_core_fe_write
         err_launch = 1'b1;
         err_code   = ERR_LAUNCH_RIGHTS;
       end else if (!launch_needs_write_q) begin
-        busy_set_o[wr_core][launch_cmd_q.slot] = 1'b1;
-        launch_push_o[wr_core] = 1'b1;
+        busy_set[wr_core][launch_cmd_q.slot] = 1'b1;
+        launch_push[wr_core] = 1'b1;
       end
     end else if (wr_state_q == WrExpect && expect_launch && expect_ready_i) begin
-      busy_set_o[wr_core][launch_cmd_q.slot] = 1'b1;
-      launch_deq_o[wr_core][launch_cmd_q.slot] = 1'b1;
-      launch_push_o[wr_core] = 1'b1;
+      busy_set[wr_core][launch_cmd_q.slot] = 1'b1;
+      launch_deq[wr_core][launch_cmd_q.slot] = 1'b1;
+      deq_push[wr_core] = 1'b1;
     end
   end
 
@@ -339,7 +344,7 @@ module aln_core_fe_write
   always_comb begin
     for (int c = 0; c < LocalCores; c++) begin
       for (int s = 0; s < CoreSlots; s++) begin
-        cancel_vec[c*CoreSlots+s] = cancel_i[c][s];
+        cancel_vec[c*CoreSlots+s] = cancel_i[c][s] && !cancel_done_q[c][s];
       end
     end
   end
@@ -388,14 +393,14 @@ module aln_core_fe_write
   end
 
   always_comb begin
-    cancel_done_o = '0;
-    expect_o      = '0;
+    cancel_done = '0;
+    expect_o    = '0;
     if (cancel_out_valid_q) begin
       expect_o.core   = CoreIdxWidth'(cancel_core_q);
       expect_o.slot   = cancel_slot_q;
       expect_o.cancel = 1'b1;
       if (expect_ready_i) begin
-        cancel_done_o[cancel_core_q][cancel_slot_q] = 1'b1;
+        cancel_done[cancel_core_q][cancel_slot_q] = 1'b1;
       end
     end else begin
       expect_o.core     = CoreIdxWidth'(wr_core);
@@ -405,6 +410,31 @@ module aln_core_fe_write
       expect_o.home     = home_of(launch_cmd_q.handle);
     end
   end
+
+  // Whatever the expectation ready decides leaves from flops, so that input reaches no output
+  // towards the read side or the launch FIFOs. The read side then sees a launch or a cancel one
+  // cycle later, and a cancel that was just taken stays out of the next pick until its slot
+  // clears. A DEQ is pushed into its launch FIFO one cycle after its expectation is taken. The
+  // launch command register still holds it then, because it loads again only as WrBeat ends.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_set_q    <= '0;
+      launch_deq_q  <= '0;
+      cancel_done_q <= '0;
+      deq_push_q    <= '0;
+    end else begin
+      busy_set_q    <= busy_set;
+      launch_deq_q  <= launch_deq;
+      cancel_done_q <= cancel_done;
+      deq_push_q    <= deq_push;
+    end
+  end
+
+  assign launch_push_o = launch_push | deq_push_q;
+
+  assign busy_set_o = busy_set_q;
+  assign launch_deq_o = launch_deq_q;
+  assign cancel_done_o = cancel_done_q;
 
   // Launch errors
   assign err_addr = (err_code == ERR_LAUNCH_RIGHTS) ? launch_cmd_q.operand0[GlobalAddrWidth-1:0]
@@ -435,11 +465,12 @@ module aln_core_fe_write
   assign unused_inputs = ^{launch_word, wr_req_q.len, cfg_i};
 
   // Assertions
-  `ALN_ASSERT(LaunchOnlyIdleSlot_A, (busy_set_o & busy_i) == '0)
-  `ALN_ASSERT(OneWriteSlotSet_A, $onehot0(busy_set_o))
-  `ALN_ASSERT(CancelOnlyMarked_A, (cancel_done_o & ~cancel_i) == '0)
+  `ALN_ASSERT(LaunchOnlyIdleSlot_A, ((busy_set | busy_set_q) & busy_i) == '0)
+  `ALN_ASSERT(OneWriteSlotSet_A, $onehot0(busy_set))
+  `ALN_ASSERT(CancelOnlyMarked_A, ((cancel_done | cancel_done_q) & ~cancel_i) == '0)
   `ALN_ASSERT_STABLE(BStable_A, s_axi_bvalid_o, s_axi_bready_i, {s_axi_bid_o, s_axi_bresp_o})
   `ALN_ASSERT_STABLE(ExpectStable_A, expect_valid_o, expect_ready_i, expect_o)
   `ALN_ASSERT_KNOWN(LaunchPushKnown_A, launch_push_o)
+  `ALN_ASSERT(OneLaunchPush_A, $onehot0(launch_push_o))
 
 endmodule
