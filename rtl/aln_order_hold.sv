@@ -138,10 +138,23 @@ module aln_order_hold
   logic [CountWidth-1:0] graph_sent_count, graph_sent_q;
   logic graph_pick_q, graph_room;
 
+  // Graph entries are marked at allocation, when the table writes the opcode, so the block reaches
+  // the scheduler from flops
+  vec_t graph_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      graph_entry_q <= '0;
+    end else if (alloc_i) begin
+      graph_entry_q[alloc_idx_i] <= unit_of(alloc_opcode_i) == UNIT_GRAPH;
+    end
+  end
+
+  assign graph_entry_o = graph_entry_q;
+
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      graph_entry_o[i] = (unit_of(opcode_i[i]) == UNIT_GRAPH);
-      graph_sent[i]    = graph_entry_o[i] && (exec_i[i] || flight_i[i]);
+      graph_sent[i] = graph_entry_q[i] && (exec_i[i] || flight_i[i]);
     end
   end
 
@@ -163,5 +176,17 @@ module aln_order_hold
   `ALN_ASSERT(GrantOneHot_A, $onehot0(grant))
   `ALN_ASSERT(GrantIsCandidate_A, (grant & ~candidate) == '0)
   `ALN_ASSERT(GraphWithinSlots_A, graph_sent_count <= CountWidth'(GraphSlots))
+
+`ifndef SYNTHESIS
+  vec_t graph_entry_stale;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      graph_entry_stale[i] = !free_i[i] && graph_entry_q[i] != (unit_of(opcode_i[i]) == UNIT_GRAPH);
+    end
+  end
+
+  `ALN_ASSERT(GraphEntryMatchesOpcode_A, graph_entry_stale == '0)
+`endif
 
 endmodule
