@@ -444,7 +444,8 @@ module aln_order_track
 
   aln_fifo #(
       .Width(TrackIdxWidth),
-      .Depth(Slots)
+      .Depth(Slots),
+      .HeadFlop(1'b1)
   ) u_ready_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -478,10 +479,22 @@ module aln_order_track
   assign pick_bare = bare_any;
   assign pick_slot = pick_bare ? bare_slot : ready_head;
 
-  assign ready_o = head_ready || bare_any;
+  assign ready_o   = head_ready || bare_any;
 
-  assign ready_domain_o = domain_q[pick_slot];
-  assign ready_handle_o = handle_q[pick_slot];
+  // The handle and domain go out through an AND-OR of the one-hot pick, which keeps the index
+  // encoder off the path to the outputs
+  logic [Slots-1:0] pick_vec;
+
+  assign pick_vec = bare_any ? bare_first : (Slots'(1) << ready_head);
+
+  always_comb begin
+    ready_domain_o = '0;
+    ready_handle_o = '0;
+    for (int k = 0; k < Slots; k++) begin
+      ready_domain_o |= pick_vec[k] ? domain_q[k] : '0;
+      ready_handle_o |= pick_vec[k] ? handle_q[k] : '0;
+    end
+  end
 
   // Result stage. An error clears the result words, as for every MEM_ERROR.
   logic out_error_q;
