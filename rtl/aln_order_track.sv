@@ -294,40 +294,47 @@ module aln_order_track
   end
 
   // Write outcomes and the earlier writes each result waits for
+  logic [Slots-1:0][Slots-1:0] dep_d;
+
   assign answer_vec = rsp_take ? (Slots'(1) << rsp_slot) : '0;
+
+  always_comb begin
+    for (int k = 0; k < Slots; k++) begin
+      dep_d[k] = dep_q[k] & ~answer_vec;
+    end
+    if (take) begin
+      dep_d[free_idx_q] = take_dep_i.open & ~answer_vec;
+    end
+  end
+
+  // A slot waits while an earlier write of its set is out. The flag is kept in a register of its
+  // own, because the pick of a slot without a write reaches ready_handle_o behind it.
+  logic [Slots-1:0] waiting_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       answered_q <= '0;
       doomed_q   <= '0;
       dep_q      <= '0;
+      waiting_q  <= '0;
     end else begin
       for (int k = 0; k < Slots; k++) begin
         if (rsp_take && rsp_i.error && dep_q[k][rsp_slot]) begin
           doomed_q[k] <= 1'b1;
         end
-        dep_q[k] <= dep_q[k] & ~answer_vec;
+        waiting_q[k] <= dep_d[k] != '0;
       end
+      dep_q <= dep_d;
       answered_q <= answered_q | answer_vec;
       if (take) begin
-        logic [Slots-1:0] take_open;
-        take_open = take_dep_i.open & ~answer_vec;
         answered_q[free_idx_q] <= take_dep_i.no_write;
-        dep_q[free_idx_q] <= take_open;
         doomed_q[free_idx_q] <= take_dep_i.doomed
             || (rsp_take && rsp_i.error && take_dep_i.open[rsp_slot]);
       end
     end
   end
 
-  // A slot waits while an earlier write of its set is out. Synthesized alone at 575 MHz, the tracker
-  // meets the clock with 16 ps to spare with this OR taken straight from dep_q, and with 13 ps
-  // when it came from a register of its own, so no register is kept.
-  always_comb begin
-    for (int k = 0; k < Slots; k++) begin
-      waiting[k] = dep_q[k] != '0;
-    end
-  end
+  assign waiting = waiting_q;
 
   // Unanswered writes of a handle that a DESC_INVALIDATE or DESC_FLUSH waits for
   always_comb begin
@@ -576,6 +583,17 @@ module aln_order_track
   `ALN_ASSERT(ReqBufWithinEntries_A, req_count_q <= 2'(ReqBufEntries))
   `ALN_ASSERT_STABLE(ReqStable_A, req_valid_o, req_ready_i, req_o)
   `ALN_ASSERT_KNOWN(ControlKnown_A, {req_valid_o, rsp_valid_o, ready_o, fault_valid_o, room_o})
+`ifndef SYNTHESIS
+  logic [Slots-1:0] waiting_check;
+
+  always_comb begin
+    for (int k = 0; k < Slots; k++) begin
+      waiting_check[k] = dep_q[k] != '0;
+    end
+  end
+
+  `ALN_ASSERT(WaitingMatchesDeps_A, waiting_q == waiting_check)
+`endif
   `ALN_COVER(TrackedWriteError_C, rsp_take && rsp_i.error)
   `ALN_COVER(TrackerFull_C, busy_q == '1)
   `ALN_COVER(ResultWaitsForEarlier_C, !ready_empty && waiting[ready_head])
