@@ -280,16 +280,23 @@ module aln_order_track
     end
   end
 
+  logic [Slots-1:0] no_write_d;
+
+  always_comb begin
+    no_write_d = no_write_q;
+    if (pick_i) begin
+      no_write_d[pick_slot] = 1'b0;
+    end
+    if (take) begin
+      no_write_d[free_idx_q] = take_dep_i.no_write;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       no_write_q <= '0;
     end else begin
-      if (pick_i) begin
-        no_write_q[pick_slot] <= 1'b0;
-      end
-      if (take) begin
-        no_write_q[free_idx_q] <= take_dep_i.no_write;
-      end
+      no_write_q <= no_write_d;
     end
   end
 
@@ -469,10 +476,32 @@ module aln_order_track
   // of the response order. The choice does not wait for the head's own check, which keeps the
   // path from the ready FIFO to ready_handle_o short. A run of them can hold back the head only
   // until the decisions that make them wait for room.
+  //
+  // The lowest such slot is chosen from the next state and registered, so ready_handle_o sees
+  // no priority chain.
+  logic [Slots-1:0] bare_ready_d, bare_first_q;
+  logic bare_any_q;
+
+  always_comb begin
+    for (int k = 0; k < Slots; k++) begin
+      bare_ready_d[k] = no_write_d[k] && dep_d[k] == '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bare_any_q   <= 1'b0;
+      bare_first_q <= '0;
+    end else begin
+      bare_any_q   <= bare_ready_d != '0;
+      bare_first_q <= bare_ready_d & ~(bare_ready_d - Slots'(1));
+    end
+  end
+
   assign head_ready = !ready_empty && !waiting[ready_head];
   assign bare_ready = no_write_q & ~waiting;
-  assign bare_any   = bare_ready != '0;
-  assign bare_first = bare_ready & ~(bare_ready - Slots'(1));
+  assign bare_any   = bare_any_q;
+  assign bare_first = bare_first_q;
 
   aln_onehot_index #(
       .Width(Slots)
@@ -593,6 +622,7 @@ module aln_order_track
   end
 
   `ALN_ASSERT(WaitingMatchesDeps_A, waiting_q == waiting_check)
+  `ALN_ASSERT(BareFirstMatches_A, bare_first_q == (bare_ready & ~(bare_ready - Slots'(1))))
 `endif
   `ALN_COVER(TrackedWriteError_C, rsp_take && rsp_i.error)
   `ALN_COVER(TrackerFull_C, busy_q == '1)
