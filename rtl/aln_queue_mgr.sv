@@ -494,9 +494,11 @@ module aln_queue_mgr
           data: c_wdata
       };
 
+  // The head is kept in flops, because mem_req_o faces the ordering table's pass-through
   aln_fifo #(
       .Width($bits(qm_issue_t)),
-      .Depth(IssueDepth)
+      .Depth(IssueDepth),
+      .HeadFlop(1'b1)
   ) u_issue_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
