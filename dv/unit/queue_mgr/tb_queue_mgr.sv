@@ -266,6 +266,24 @@ module tb_queue_mgr;
   int unsigned hot_gaps = 0;
   longint hot_gap_max = 0;
 
+  // A write request can wait in the tracker's buffer after the queue manager has raised its data
+  // beat. We hold the beat until the model has taken the request, as the memory port does, which
+  // readies the data of a requester only after granting its write.
+  logic model_wdata_valid, model_wdata_ready, wdata_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdata_owed_q <= 1'b0;
+    end else if (mem_req_valid && mem_req_ready && mem_req.write) begin
+      wdata_owed_q <= 1'b1;
+    end else if (model_wdata_valid && model_wdata_ready) begin
+      wdata_owed_q <= 1'b0;
+    end
+  end
+
+  assign model_wdata_valid = mem_wdata_valid && wdata_owed_q;
+  assign mem_wdata_ready   = model_wdata_ready && wdata_owed_q;
+
   // Memory model
   aln_unit_mem_model #(
     .Fill     (64'hdead_beef_0000_0000),
@@ -274,9 +292,9 @@ module tb_queue_mgr;
     .req_valid_i  (mem_req_valid),
     .req_i        (mem_req),
     .req_ready_o  (mem_req_ready),
-    .wdata_valid_i(mem_wdata_valid),
+    .wdata_valid_i(model_wdata_valid),
     .wdata_i      (mem_wdata),
-    .wdata_ready_o(mem_wdata_ready),
+    .wdata_ready_o(model_wdata_ready),
     .rsp_valid_o  (side_rsp_valid),
     .rsp_o        (side_rsp),
     .rsp_ready_i  (side_rsp_ready)
