@@ -95,7 +95,6 @@ module aln_order_track
   logic [Slots-1:0][EntryIdxWidth-1:0] holder_idx_q;
   logic [ReserveWidth-1:0] reserved_q, reserved_d;
   logic [Slots-1:0] answer_vec;
-  logic [Slots-1:0] take_vec;
   logic [Slots-1:0] linger_done;
   logic [Slots-1:0] linger_d;
   logic [CountWidth-1:0] result_count_q;
@@ -123,7 +122,6 @@ module aln_order_track
   slot_idx_t bare_slot, pick_slot;
 
   assign take = take_valid_i;
-  assign take_vec = take ? (Slots'(1) << free_idx_q) : '0;
 
   // A failed slot lingers after its pick instead of freeing, until the descriptor cache has
   // marked the fault and the operation that held the handle's token at the mark has given it up.
@@ -199,20 +197,32 @@ module aln_order_track
     end
   end
 
+  // The take arrives late from the done ports, so the counts and the next free slot are formed
+  // from the slots that stay busy without it, for both outcomes, and the take only selects. The
+  // slot it takes is free in busy_q and never the pick.
+  logic [Slots-1:0] busy_kept, busy_taken;
+
   always_comb begin
-    busy_d = (busy_q & ~linger_done) | take_vec;
+    busy_kept = busy_q & ~linger_done;
     if (pick_i && !error_q[pick_slot]) begin
-      busy_d[pick_slot] = 1'b0;
+      busy_kept[pick_slot] = 1'b0;
     end
   end
+
+  assign busy_taken = busy_kept | (Slots'(1) << free_idx_q);
+  assign busy_d = take ? busy_taken : busy_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       linger_q       <= '0;
       result_count_q <= '0;
     end else begin
-      linger_q       <= linger_d;
-      result_count_q <= CountWidth'($countones(busy_d & ~linger_d));
+      linger_q <= linger_d;
+      result_count_q <= take ? CountWidth'($countones(
+          busy_kept & ~linger_d
+      )) + 1'b1 : CountWidth'($countones(
+          busy_kept & ~linger_d
+      ));
     end
   end
 
@@ -239,7 +249,8 @@ module aln_order_track
   logic [Slots-1:0] free_first;
   slot_idx_t free_first_idx;
 
-  assign free_first = ~busy_d & (busy_d + Slots'(1));
+  assign free_first = take ? ~busy_taken & (busy_taken + Slots'(1))
+      : ~busy_kept & (busy_kept + Slots'(1));
 
   aln_onehot_index #(
       .Width(Slots)
@@ -258,7 +269,7 @@ module aln_order_track
       free_idx_q <= '0;
       room_q     <= 1'b0;
     end else begin
-      logic [CountWidth-1:0] free_count;
+      int unsigned free_kept, room_need;
       busy_q <= busy_d;
       if (take) begin
         error_q[free_idx_q] <= 1'b0;
@@ -266,9 +277,10 @@ module aln_order_track
       if (rsp_take && rsp_i.error) begin
         error_q[rsp_slot] <= 1'b1;
       end
-      free_count = CountWidth'($countones(~busy_d));
-      room_q <= ReserveWidth'(free_count) >= ReserveWidth'(RoomMargin) + reserved_d;
-      free_any_q <= (busy_d != '1);
+      free_kept = 32'($countones(~busy_kept));
+      room_need = RoomMargin + 32'(reserved_d);
+      room_q <= take ? free_kept >= room_need + 1 : free_kept >= room_need;
+      free_any_q <= take ? busy_taken != '1 : busy_kept != '1;
       free_idx_q <= free_first_idx;
     end
   end
