@@ -95,7 +95,6 @@ module aln_order_track
   logic [Slots-1:0][EntryIdxWidth-1:0] holder_idx_q;
   logic [ReserveWidth-1:0] reserved_q, reserved_d;
   logic [Slots-1:0] answer_vec;
-  logic [Slots-1:0] take_vec;
   logic [Slots-1:0] linger_done;
   logic [Slots-1:0] linger_d;
   logic [CountWidth-1:0] result_count_q;
@@ -106,6 +105,7 @@ module aln_order_track
   logic room_q;
 
   logic take, rsp_track, rsp_take, req_track, req_take;
+  aln_mem_req_t req_tagged;
   slot_idx_t rsp_slot;
 
   // Slots in the order their writes will leave the queue manager
@@ -122,7 +122,6 @@ module aln_order_track
   slot_idx_t bare_slot, pick_slot;
 
   assign take = take_valid_i;
-  assign take_vec = take ? (Slots'(1) << free_idx_q) : '0;
 
   // A failed slot lingers after its pick instead of freeing, until the descriptor cache has
   // marked the fault and the operation that held the handle's token at the mark has given it up.
@@ -198,20 +197,32 @@ module aln_order_track
     end
   end
 
+  // The take arrives late from the done ports, so the counts and the next free slot are formed
+  // from the slots that stay busy without it, for both outcomes, and the take only selects. The
+  // slot it takes is free in busy_q and never the pick.
+  logic [Slots-1:0] busy_kept, busy_taken;
+
   always_comb begin
-    busy_d = (busy_q & ~linger_done) | take_vec;
+    busy_kept = busy_q & ~linger_done;
     if (pick_i && !error_q[pick_slot]) begin
-      busy_d[pick_slot] = 1'b0;
+      busy_kept[pick_slot] = 1'b0;
     end
   end
+
+  assign busy_taken = busy_kept | (Slots'(1) << free_idx_q);
+  assign busy_d = take ? busy_taken : busy_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       linger_q       <= '0;
       result_count_q <= '0;
     end else begin
-      linger_q       <= linger_d;
-      result_count_q <= CountWidth'($countones(busy_d & ~linger_d));
+      linger_q <= linger_d;
+      result_count_q <= take ? CountWidth'($countones(
+          busy_kept & ~linger_d
+      )) + 1'b1 : CountWidth'($countones(
+          busy_kept & ~linger_d
+      ));
     end
   end
 
@@ -238,7 +249,8 @@ module aln_order_track
   logic [Slots-1:0] free_first;
   slot_idx_t free_first_idx;
 
-  assign free_first = ~busy_d & (busy_d + Slots'(1));
+  assign free_first = take ? ~busy_taken & (busy_taken + Slots'(1))
+      : ~busy_kept & (busy_kept + Slots'(1));
 
   aln_onehot_index #(
       .Width(Slots)
@@ -257,7 +269,7 @@ module aln_order_track
       free_idx_q <= '0;
       room_q     <= 1'b0;
     end else begin
-      logic [CountWidth-1:0] free_count;
+      int unsigned free_kept, room_need;
       busy_q <= busy_d;
       if (take) begin
         error_q[free_idx_q] <= 1'b0;
@@ -265,9 +277,10 @@ module aln_order_track
       if (rsp_take && rsp_i.error) begin
         error_q[rsp_slot] <= 1'b1;
       end
-      free_count = CountWidth'($countones(~busy_d));
-      room_q <= ReserveWidth'(free_count) >= ReserveWidth'(RoomMargin) + reserved_d;
-      free_any_q <= (busy_d != '1);
+      free_kept = 32'($countones(~busy_kept));
+      room_need = RoomMargin + 32'(reserved_d);
+      room_q <= take ? free_kept >= room_need + 1 : free_kept >= room_need;
+      free_any_q <= take ? busy_taken != '1 : busy_kept != '1;
       free_idx_q <= free_first_idx;
     end
   end
@@ -279,54 +292,68 @@ module aln_order_track
     end
   end
 
+  logic [Slots-1:0] no_write_d;
+
+  always_comb begin
+    no_write_d = no_write_q;
+    if (pick_i) begin
+      no_write_d[pick_slot] = 1'b0;
+    end
+    if (take) begin
+      no_write_d[free_idx_q] = take_dep_i.no_write;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       no_write_q <= '0;
     end else begin
-      if (pick_i) begin
-        no_write_q[pick_slot] <= 1'b0;
-      end
-      if (take) begin
-        no_write_q[free_idx_q] <= take_dep_i.no_write;
-      end
+      no_write_q <= no_write_d;
     end
   end
 
   // Write outcomes and the earlier writes each result waits for
+  logic [Slots-1:0][Slots-1:0] dep_d;
+
   assign answer_vec = rsp_take ? (Slots'(1) << rsp_slot) : '0;
+
+  always_comb begin
+    for (int k = 0; k < Slots; k++) begin
+      dep_d[k] = dep_q[k] & ~answer_vec;
+    end
+    if (take) begin
+      dep_d[free_idx_q] = take_dep_i.open & ~answer_vec;
+    end
+  end
+
+  // A slot waits while an earlier write of its set is out. The flag is kept in a register of its
+  // own, because the pick of a slot without a write reaches ready_handle_o behind it.
+  logic [Slots-1:0] waiting_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       answered_q <= '0;
       doomed_q   <= '0;
       dep_q      <= '0;
+      waiting_q  <= '0;
     end else begin
       for (int k = 0; k < Slots; k++) begin
         if (rsp_take && rsp_i.error && dep_q[k][rsp_slot]) begin
           doomed_q[k] <= 1'b1;
         end
-        dep_q[k] <= dep_q[k] & ~answer_vec;
+        waiting_q[k] <= dep_d[k] != '0;
       end
+      dep_q <= dep_d;
       answered_q <= answered_q | answer_vec;
       if (take) begin
-        logic [Slots-1:0] take_open;
-        take_open = take_dep_i.open & ~answer_vec;
         answered_q[free_idx_q] <= take_dep_i.no_write;
-        dep_q[free_idx_q] <= take_open;
         doomed_q[free_idx_q] <= take_dep_i.doomed
             || (rsp_take && rsp_i.error && take_dep_i.open[rsp_slot]);
       end
     end
   end
 
-  // A slot waits while an earlier write of its set is out. Synthesized alone at 575 MHz, the tracker
-  // meets the clock with 16 ps to spare with this OR taken straight from dep_q, and with 13 ps
-  // when it came from a register of its own, so no register is kept.
-  always_comb begin
-    for (int k = 0; k < Slots; k++) begin
-      waiting[k] = dep_q[k] != '0;
-    end
-  end
+  assign waiting = waiting_q;
 
   // Unanswered writes of a handle that a DESC_INVALIDATE or DESC_FLUSH waits for
   always_comb begin
@@ -390,18 +417,48 @@ module aln_order_track
   );
 
   assign req_track = req_i.write && req_i.tag[TrackTagBit];
-  assign req_valid_o = req_valid_i && !(req_track && order_empty);
-  assign req_ready_o = req_ready_i && !(req_track && order_empty);
-  assign req_take = req_valid_o && req_ready_i && req_track;
 
   always_comb begin
-    req_o = req_i;
+    req_tagged = req_i;
     if (req_track) begin
-      req_o.tag = '0;
-      req_o.tag[TrackTagBit] = 1'b1;
-      req_o.tag[TrackIdxWidth-1:0] = order_head;
+      req_tagged.tag = '0;
+      req_tagged.tag[TrackTagBit] = 1'b1;
+      req_tagged.tag[TrackIdxWidth-1:0] = order_head;
     end
   end
+
+  // Requests leave from a two-entry buffer, so the memory port sees flops and its grant reaches
+  // only the buffer. A tracked write takes its tag as it enters, and the buffer keeps the order.
+  localparam int unsigned ReqBufEntries = 2;
+
+  aln_mem_req_t [ReqBufEntries-1:0] req_buf_q;
+  logic [1:0] req_count_q;
+  logic req_push, req_pop;
+
+  assign req_ready_o = (req_count_q != 2'(ReqBufEntries)) && !(req_track && order_empty);
+  assign req_push = req_valid_i && req_ready_o;
+  assign req_pop = req_valid_o && req_ready_i;
+  assign req_take = req_push && req_track;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_count_q <= '0;
+    end else begin
+      req_count_q <= req_count_q + 2'(req_push) - 2'(req_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_pop) begin
+      req_buf_q[0] <= req_buf_q[1];
+    end
+    if (req_push) begin
+      req_buf_q[1'(req_count_q-2'(req_pop))] <= req_tagged;
+    end
+  end
+
+  assign req_valid_o = req_count_q != '0;
+  assign req_o = req_buf_q[0];
 
   // Responses: tracked ones end here, the rest pass to the queue manager
   assign rsp_track = rsp_i.write && rsp_i.tag[TrackTagBit];
@@ -413,7 +470,8 @@ module aln_order_track
 
   aln_fifo #(
       .Width(TrackIdxWidth),
-      .Depth(Slots)
+      .Depth(Slots),
+      .HeadFlop(1'b1)
   ) u_ready_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -430,10 +488,32 @@ module aln_order_track
   // of the response order. The choice does not wait for the head's own check, which keeps the
   // path from the ready FIFO to ready_handle_o short. A run of them can hold back the head only
   // until the decisions that make them wait for room.
+  //
+  // The lowest such slot is chosen from the next state and registered, so ready_handle_o sees
+  // no priority chain.
+  logic [Slots-1:0] bare_ready_d, bare_first_q;
+  logic bare_any_q;
+
+  always_comb begin
+    for (int k = 0; k < Slots; k++) begin
+      bare_ready_d[k] = no_write_d[k] && dep_d[k] == '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bare_any_q   <= 1'b0;
+      bare_first_q <= '0;
+    end else begin
+      bare_any_q   <= bare_ready_d != '0;
+      bare_first_q <= bare_ready_d & ~(bare_ready_d - Slots'(1));
+    end
+  end
+
   assign head_ready = !ready_empty && !waiting[ready_head];
   assign bare_ready = no_write_q & ~waiting;
-  assign bare_any   = bare_ready != '0;
-  assign bare_first = bare_ready & ~(bare_ready - Slots'(1));
+  assign bare_any   = bare_any_q;
+  assign bare_first = bare_first_q;
 
   aln_onehot_index #(
       .Width(Slots)
@@ -447,9 +527,22 @@ module aln_order_track
   assign pick_bare = bare_any;
   assign pick_slot = pick_bare ? bare_slot : ready_head;
 
-  assign ready_o = head_ready || bare_any;
-  assign ready_domain_o = domain_q[pick_slot];
-  assign ready_handle_o = handle_q[pick_slot];
+  assign ready_o   = head_ready || bare_any;
+
+  // The handle and domain go out through an AND-OR of the one-hot pick, which keeps the index
+  // encoder off the path to the outputs
+  logic [Slots-1:0] pick_vec;
+
+  assign pick_vec = bare_any ? bare_first : (Slots'(1) << ready_head);
+
+  always_comb begin
+    ready_domain_o = '0;
+    ready_handle_o = '0;
+    for (int k = 0; k < Slots; k++) begin
+      ready_domain_o |= pick_vec[k] ? domain_q[k] : '0;
+      ready_handle_o |= pick_vec[k] ? handle_q[k] : '0;
+    end
+  end
 
   // Result stage. An error clears the result words, as for every MEM_ERROR.
   logic out_error_q;
@@ -528,7 +621,21 @@ module aln_order_track
   `ALN_ASSERT(OrderNeverFull_A, take |-> !order_full)
   `ALN_ASSERT(ReadyNeverFull_A, rsp_take |-> !ready_full)
   `ALN_ASSERT(TrackedReqIsWrite_A, req_valid_i && req_i.tag[TrackTagBit] |-> req_i.write)
+  `ALN_ASSERT(ReqBufWithinEntries_A, req_count_q <= 2'(ReqBufEntries))
+  `ALN_ASSERT_STABLE(ReqStable_A, req_valid_o, req_ready_i, req_o)
   `ALN_ASSERT_KNOWN(ControlKnown_A, {req_valid_o, rsp_valid_o, ready_o, fault_valid_o, room_o})
+`ifndef SYNTHESIS
+  logic [Slots-1:0] waiting_check;
+
+  always_comb begin
+    for (int k = 0; k < Slots; k++) begin
+      waiting_check[k] = dep_q[k] != '0;
+    end
+  end
+
+  `ALN_ASSERT(WaitingMatchesDeps_A, waiting_q == waiting_check)
+  `ALN_ASSERT(BareFirstMatches_A, bare_first_q == (bare_ready & ~(bare_ready - Slots'(1))))
+`endif
   `ALN_COVER(TrackedWriteError_C, rsp_take && rsp_i.error)
   `ALN_COVER(TrackerFull_C, busy_q == '1)
   `ALN_COVER(ResultWaitsForEarlier_C, !ready_empty && waiting[ready_head])
@@ -539,5 +646,6 @@ module aln_order_track
   `ALN_COVER(BareAndHeadReady_C, head_ready && bare_any)
   `ALN_COVER(RoomHeldByReserve_C, !room_q && reserved_q != '0)
   `ALN_COVER(RequestWaitsForSlot_C, req_valid_i && req_track && order_empty)
+  `ALN_COVER(ReqBufFull_C, req_count_q == 2'(ReqBufEntries))
 
 endmodule
