@@ -4,8 +4,8 @@
 Usage: pnr/check_reports.py WORK_HOME UNIT BUILD
 
 Fails on negative setup or hold slack, a hold or setup violation, a router DRC violation, an
-unrouted net, a corner that was not timed, and on any report, section or value that is missing or
-cannot be read.
+unrouted net, a corner that was not timed in its own mode for setup and hold, and on any report,
+section, line or value that is missing or cannot be read.
 """
 import json
 import re
@@ -48,6 +48,35 @@ def line_value(text, pattern, path):
     return number(found[0], pattern)
 
 
+def corner_slacks(path):
+    """Worst slack by corner and check from the slack tables of pnr/corner_timing.tcl."""
+    if not path.is_file():
+        raise Miss(f"missing {path}")
+    slacks = {}
+    section = None
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words or set(line.strip()) == {"-"} or words == ["Group", "Slack"]:
+            continue
+        if len(words) == 3 and words[0] == "corner" and words[2] in ("setup", "hold"):
+            section = (words[1], words[2])
+            if section in slacks:
+                raise Miss(f"{path.name}: corner {words[1]} {words[2]} appears twice")
+            slacks[section] = []
+        elif len(words) == 2 and section is not None:
+            slacks[section].append(number(words[1], f"{path.name}: {line.strip()}"))
+        else:
+            raise Miss(f"{path.name}: cannot read '{line.strip()}'")
+    worst = {}
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            values = slacks.get((corner, kind))
+            if not values:
+                raise Miss(f"{path.name}: no {kind} slack of corner {corner}")
+            worst[(corner, kind)] = min(values)
+    return worst
+
+
 def check(work, unit, build):
     name = f"{unit}_{build}"
     logs = work / "logs" / "asap7" / name / "base"
@@ -75,6 +104,8 @@ def check(work, unit, build):
         if not re.search(rf"^Corner: {corner}$", text, re.MULTILINE):
             raise Miss(f"{finish.name}: corner {corner} was not timed")
 
+    corners = corner_slacks(reports / "6_corner_timing.rpt")
+
     drc = reports / "5_route_drc.rpt"
     if not drc.is_file():
         raise Miss(f"missing {drc}")
@@ -93,6 +124,9 @@ def check(work, unit, build):
         misses.append(f"setup slack {min(setup, worst_setup)}")
     if hold < 0:
         misses.append(f"hold slack {hold}")
+    for (corner, kind), slack in corners.items():
+        if slack < 0:
+            misses.append(f"{kind} slack {slack} at {corner}")
     if setup_count or hold_count or final["finish__timing__drv__setup_violation_count"] \
             or final["finish__timing__drv__hold_violation_count"]:
         misses.append(f"{setup_count:.0f} setup and {hold_count:.0f} hold violations")
@@ -104,7 +138,9 @@ def check(work, unit, build):
     if unrouted:
         misses.append(f"{unrouted:.0f} unrouted nets")
 
-    summary = (f"{name}: setup {setup:.1f} ps, hold {hold:.1f} ps (WC and BC), "
+    by_corner = ", ".join(f"{corner} setup {corners[(corner, 'setup')]:.1f} hold "
+                          f"{corners[(corner, 'hold')]:.1f}" for corner in CORNERS)
+    summary = (f"{name}: setup {setup:.1f} ps, hold {hold:.1f} ps ({by_corner}), "
                f"{route['detailedroute__route__drc_errors']:.0f} DRC, {unrouted:.0f} of "
                f"{nets:.0f} nets unrouted, {final['finish__design__instance__count']:.0f} "
                f"instances, {final['finish__design__instance__area']:.0f} um2")

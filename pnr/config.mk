@@ -27,9 +27,15 @@ build_define_tiny = -DALN_TINY
 export VERILOG_DEFINES = -DALN_ASAP7_MACROS $(build_define_$(PNR_BUILD))
 export SDC_FILE = $(repo)/pnr/aln_unit.sdc
 
-# Corners: synthesis and placement aim at the slow one, and both are timed for setup and hold
+# Corners: synthesis and placement aim at the slow one, and both are timed for setup and hold.
+# Each corner is timed in a mode of its own, so that the virtual clock of the port delays follows
+# that corner's clock tree. The first hook reads the libraries into a scene per mode before the
+# stock library step (the platform's own PLATFORM_TCL is sourced from it), and the second reads
+# the constraints into every mode after the stock load (the only hook after read_sdc).
 export CORNER = WC
 export CORNERS = WC BC
+override export PLATFORM_TCL = $(repo)/pnr/corner_modes.tcl
+export LAYER_PARASITICS_FILE = $(repo)/pnr/corner_sdc.tcl
 
 # RAM macros
 macros := fakeram7_64x256 fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeram7_256x32 \
@@ -93,5 +99,5 @@ ifneq ($(filter $(PNR_UNIT),$(hold_units)),)
   export POST_CTS_TCL = $(repo)/pnr/repair_hold.tcl
 endif
 
-# Count of unrouted nets for pnr/check_reports.py
-export POST_FINAL_REPORT_TCL = $(repo)/pnr/route_check.tcl
+# Count of unrouted nets and the slack of each corner for pnr/check_reports.py
+export POST_FINAL_REPORT_TCL = $(repo)/pnr/final_checks.tcl
