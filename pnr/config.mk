@@ -61,7 +61,13 @@ export GDS_ALLOW_EMPTY = fake.*
 # more pins than their cells would give room for get a lower utilization below, with a tenth to
 # spare.
 utilization_aln_notify = 20
-utilization_aln_desc_lookup = 15
+# The lookup has 19,061 pins. At 15% its die of 153 um had slots for 22,092, and the pin placer
+# filled every track of all four pin layers from 10 to 20 um beside the corners, where the router
+# ran one pin's wire across the next pin (tag_handle_i and bank_rdata_i on M7), so extraction kept
+# no parasitics. At 10% the die of 187 um has 26,976 slots and routed clean. Two tracks between
+# pins would keep the router off its neighbours for good, but they fit only at 4%, where the far
+# outputs missed setup by 64 ps more than at 10%.
+utilization_aln_desc_lookup = 10
 utilization_aln_desc_forward = 20
 utilization_aln_desc_ops = 7
 utilization_aln_core_fe_write = 15
@@ -79,14 +85,6 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 
 # Recovery and removal of the reset are timed from the clock tree on (see the SDC)
 export PRE_CTS_TCL = $(repo)/pnr/time_reset.tcl
-
-# Setup. The registers' error inputs are far inputs (405 ps inside the unit), and they reach the
-# overflow count through a bit count and an adder. Timing repair after the clock tree left that
-# path at +0.2 ps, and the routed wires took it to -7.5 ps, so repair aims 20 ps past zero here.
-setup_margin_aln_regs = 20
-ifneq ($(setup_margin_$(PNR_UNIT)),)
-  export SETUP_SLACK_MARGIN = $(setup_margin_$(PNR_UNIT))
-endif
 
 # Hold. The miss registers take their inputs almost straight into registers that sit about
 # 120 ps later in the tree than the earliest one, which the port delays follow. The memory port's
