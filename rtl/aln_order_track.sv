@@ -105,7 +105,6 @@ module aln_order_track
   logic room_q;
 
   logic take, rsp_track, rsp_take, req_track, req_take;
-  aln_mem_req_t req_tagged;
   slot_idx_t rsp_slot;
 
   // Slots in the order their writes will leave the queue manager
@@ -418,47 +417,18 @@ module aln_order_track
 
   assign req_track = req_i.write && req_i.tag[TrackTagBit];
 
+  assign req_valid_o = req_valid_i && !(req_track && order_empty);
+  assign req_ready_o = req_ready_i && !(req_track && order_empty);
+  assign req_take = req_valid_o && req_ready_i && req_track;
+
   always_comb begin
-    req_tagged = req_i;
+    req_o = req_i;
     if (req_track) begin
-      req_tagged.tag = '0;
-      req_tagged.tag[TrackTagBit] = 1'b1;
-      req_tagged.tag[TrackIdxWidth-1:0] = order_head;
+      req_o.tag = '0;
+      req_o.tag[TrackTagBit] = 1'b1;
+      req_o.tag[TrackIdxWidth-1:0] = order_head;
     end
   end
-
-  // Requests leave from a two-entry buffer, so the memory port sees flops and its grant reaches
-  // only the buffer. A tracked write takes its tag as it enters, and the buffer keeps the order.
-  localparam int unsigned ReqBufEntries = 2;
-
-  aln_mem_req_t [ReqBufEntries-1:0] req_buf_q;
-  logic [1:0] req_count_q;
-  logic req_push, req_pop;
-
-  assign req_ready_o = (req_count_q != 2'(ReqBufEntries)) && !(req_track && order_empty);
-  assign req_push = req_valid_i && req_ready_o;
-  assign req_pop = req_valid_o && req_ready_i;
-  assign req_take = req_push && req_track;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_count_q <= '0;
-    end else begin
-      req_count_q <= req_count_q + 2'(req_push) - 2'(req_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (req_pop) begin
-      req_buf_q[0] <= req_buf_q[1];
-    end
-    if (req_push) begin
-      req_buf_q[1'(req_count_q-2'(req_pop))] <= req_tagged;
-    end
-  end
-
-  assign req_valid_o = req_count_q != '0;
-  assign req_o = req_buf_q[0];
 
   // Responses: tracked ones end here, the rest pass to the queue manager
   assign rsp_track = rsp_i.write && rsp_i.tag[TrackTagBit];
@@ -621,8 +591,6 @@ module aln_order_track
   `ALN_ASSERT(OrderNeverFull_A, take |-> !order_full)
   `ALN_ASSERT(ReadyNeverFull_A, rsp_take |-> !ready_full)
   `ALN_ASSERT(TrackedReqIsWrite_A, req_valid_i && req_i.tag[TrackTagBit] |-> req_i.write)
-  `ALN_ASSERT(ReqBufWithinEntries_A, req_count_q <= 2'(ReqBufEntries))
-  `ALN_ASSERT_STABLE(ReqStable_A, req_valid_o, req_ready_i, req_o)
   `ALN_ASSERT_KNOWN(ControlKnown_A, {req_valid_o, rsp_valid_o, ready_o, fault_valid_o, room_o})
 `ifndef SYNTHESIS
   logic [Slots-1:0] waiting_check;
@@ -646,6 +614,5 @@ module aln_order_track
   `ALN_COVER(BareAndHeadReady_C, head_ready && bare_any)
   `ALN_COVER(RoomHeldByReserve_C, !room_q && reserved_q != '0)
   `ALN_COVER(RequestWaitsForSlot_C, req_valid_i && req_track && order_empty)
-  `ALN_COVER(ReqBufFull_C, req_count_q == 2'(ReqBufEntries))
 
 endmodule

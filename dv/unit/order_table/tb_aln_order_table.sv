@@ -258,14 +258,6 @@ module tb_aln_order_table;
 
   bit mixed;
   plain_req_t plain_req_q[$];
-
-  typedef struct {
-    bit           plain;
-    aln_mem_req_t req;
-    int           number;
-  } sent_req_t;
-
-  sent_req_t req_sent_q[$];
   int plain_count = 0;
   int plain_open = 0;
   int plain_lost = 0;
@@ -767,7 +759,6 @@ module tb_aln_order_table;
     end
     moves.delete();
     move_due.delete();
-    req_sent_q.delete();
     for (int k = 0; k < Domains; k++) begin
       live_per_domain[k] = 0;
     end
@@ -1249,43 +1240,21 @@ module tb_aln_order_table;
         end
       end
 
-      // Requests reach the memory side in the order the unit took them, at most two behind
-      if (mem_req_valid && mem_req_ready) begin
-        if (req_sent_q.size() == 0) begin
-          $error("request %p on the memory side that the unit never took", mem_req);
-          errors++;
-        end else begin
-          sent_req_t sent;
-          sent = req_sent_q.pop_front();
-          if (sent.plain) begin
-            if (mem_req !== sent.req) begin
-              $error("untracked request %p passed on as %p", sent.req, mem_req);
-              errors++;
-            end
-            memory_accept(sent.number, mem_req.tag, 1'b1, mem_req.write);
-          end else begin
-            if (!mem_req.write || !mem_req.tag[TrackTagBit]) begin
-              $error("tracked write passed on as %p", mem_req);
-              errors++;
-            end
-            memory_accept(sent.number, mem_req.tag, 1'b0, 1'b1);
-          end
-        end
-      end
       if (queue_req_valid && queue_req_ready) begin
-        sent_req_t sent;
         req_open = 1'b0;
-        sent.plain = req_plain;
-        sent.req = queue_req;
         if (req_plain) begin
-          sent.number = plain_req_q.pop_front().number;
+          if (!mem_req_valid || !mem_req_ready || mem_req !== queue_req) begin
+            $error("untracked request %p not passed on unchanged", queue_req);
+            errors++;
+          end
+          memory_accept(plain_req_q[0].number, mem_req.tag, 1'b1, mem_req.write);
+          void'(plain_req_q.pop_front());
         end else begin
-          sent.number = track_req_q.pop_front();
-        end
-        req_sent_q.push_back(sent);
-        if (req_sent_q.size() > 2) begin
-          $error("%0d requests taken and not yet passed on", req_sent_q.size());
-          errors++;
+          if (!mem_req_valid || !mem_req_ready || !mem_req.tag[TrackTagBit]) begin
+            $error("tracked write accepted but not passed on");
+            errors++;
+          end
+          memory_accept(track_req_q.pop_front(), mem_req.tag, 1'b0, 1'b1);
         end
       end
       if (result_valid && result_ready) begin
