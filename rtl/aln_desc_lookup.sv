@@ -111,6 +111,8 @@ module aln_desc_lookup
   logic exec_full;
   logic exec_empty;
   aln_exec_t exec_in;
+  logic exec_in_faulted;
+  aln_line_t exec_in_line;
   logic [1:0] exec_count;
   logic exec_count_unused;
 
@@ -245,7 +247,9 @@ module aln_desc_lookup
   assign s2_valid_o = s2_valid_q;
   assign s2_op_o = s2_op_q;
   assign s2_set_o = s2_set_q;
-  assign s2_fwd_o = s2_fwd;
+  // Forward locks the registered match, without the drop of an entry replaced as the match was
+  // made. That entry is pending in this cycle, which already keeps it from replacement.
+  assign s2_fwd_o = s2_fwd_q;
   assign s2_cached_o = s2_cached;
   assign s2_loc_o = s2_loc;
   assign s2_desc_ok_o = s2_desc_ok;
@@ -287,22 +291,34 @@ module aln_desc_lookup
   // ---------------------------------------------------------------------------------------------
   // Exec output buffer
 
+  // The line and the fault flag have selects of their own, so the bank read data and the fault
+  // flags reach only the buffer and not the entry and line flag that forward takes
   always_comb begin
     exec_in = '0;
     if (s3_valid_q) begin
       exec_in.op         = s3_op_q;
       exec_in.line_valid = 1'b1;
-      exec_in.faulted    = s3_faulted_q;
-      exec_in.line       = s3_have_q ? s3_line_q : bank_rdata_i[s3_way_q];
     end else if (replay_valid_i) begin
       exec_in.op         = replay_op_i;
       exec_in.line_valid = 1'b1;
-      exec_in.line       = replay_line_i;
     end else begin
       exec_in.op         = s2_op_q;
       exec_in.line_valid = s2_is_line;
-      exec_in.faulted    = s2_is_line && s2_faulted;
-      exec_in.line       = s2_is_line ? s2_line : '0;
+    end
+    exec_in.faulted = exec_in_faulted;
+    exec_in.line    = exec_in_line;
+  end
+
+  always_comb begin
+    if (s3_valid_q) begin
+      exec_in_faulted = s3_faulted_q;
+      exec_in_line    = s3_have_q ? s3_line_q : bank_rdata_i[s3_way_q];
+    end else if (replay_valid_i) begin
+      exec_in_faulted = 1'b0;
+      exec_in_line    = replay_line_i;
+    end else begin
+      exec_in_faulted = s2_is_line && s2_faulted;
+      exec_in_line    = s2_is_line ? s2_line : '0;
     end
   end
 
