@@ -30,7 +30,6 @@ module aln_desc_banks
     output logic snap_read_go_o,
 
     input  logic                  read_req_i,
-    input  logic                  read_room_i,
     input  logic [DcSetWidth-1:0] read_set_i,
     input  logic [  WayWidth-1:0] read_way_i,
     output logic                  read_ok_o,
@@ -66,10 +65,11 @@ module aln_desc_banks
 
   assign snap_bank = snap_read_go_o && !snap_loc_i.extra;
 
+  // The lookup may leave a granted read untaken when its stage 3 is full, and the read then
+  // changes nothing
   assign read_ok_o = read_req_i && !drain_way_i[read_way_i]
       && !(install_bank && install_loc_i.way == read_way_i)
-      && !(snap_bank && snap_loc_i.way == read_way_i)
-      && read_room_i;
+      && !(snap_bank && snap_loc_i.way == read_way_i);
 
   // Bank ports
   always_comb begin

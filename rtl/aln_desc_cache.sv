@@ -92,7 +92,7 @@ module aln_desc_cache
   loc_t s2_loc;
   logic s2_read_req;
   logic s2_read_ok;
-  logic s2_miss_ok;
+  logic miss_room;
   logic s2_desc_ok;
   logic s2_miss;
   logic write_credit;
@@ -100,7 +100,6 @@ module aln_desc_cache
   logic exec_line;
   aln_ot_idx_t exec_entry;
   aln_line_t [DcWays-1:0] bank_rdata;
-  logic read_room;
   logic [DcWays-1:0] drain_way;
   logic [DcWays-1:0][FwdIdxWidth-1:0] drain_idx;
   logic drain_extra;
@@ -154,7 +153,6 @@ module aln_desc_cache
   loc_t drop_loc;
   logic unresv_valid;
   loc_t unresv_loc;
-  logic snap_clear;
   logic ex_free;
 
   // ---------------------------------------------------------------------------------------------
@@ -188,11 +186,10 @@ module aln_desc_cache
       .s2_cached_o    (s2_cached),
       .s2_loc_o       (s2_loc),
       .s2_miss_o      (s2_miss),
-      .s2_miss_ok_i   (s2_miss_ok),
+      .miss_room_i    (miss_room),
       .desc_idle_i    (desc_state_q == DESC_IDLE),
       .s2_desc_ok_o   (s2_desc_ok),
       .read_req_o     (s2_read_req),
-      .read_room_o    (read_room),
       .read_ok_i      (s2_read_ok),
       .bank_rdata_i   (bank_rdata),
       .pin_valid_o    (pin_valid),
@@ -238,7 +235,6 @@ module aln_desc_cache
       .snap_loc_i       (snap_ctx_q.loc),
       .snap_read_go_o   (snap_read_go),
       .read_req_i       (s2_read_req),
-      .read_room_i      (read_room),
       .read_set_i       (s2_set_q),
       .read_way_i       (s2_loc.way),
       .read_ok_o        (s2_read_ok),
@@ -296,7 +292,7 @@ module aln_desc_cache
       .rst_ni           (rst_ni),
       .miss_valid_i     (s2_miss),
       .miss_op_i        (s2_op_q),
-      .miss_ok_o        (s2_miss_ok),
+      .miss_room_o      (miss_room),
       .victim_reserve_i (victim_reserve),
       .victim_wb_i      (victim_wb),
       .victim_hold_i    (victim_hold),
@@ -359,7 +355,7 @@ module aln_desc_cache
       .s1_valid_i(s1_valid_q),
       .s2_set_i(s2_set_q),
       .s2_valid_i(s2_valid_q),
-      .snap_clear_i(snap_clear),
+      .snap_clear_i(snap_read_go),
       .snap_loc_i(snap_ctx_q.loc),
       .unresv_loc_i(unresv_loc),
       .unresv_valid_i(unresv_valid),
@@ -488,7 +484,6 @@ module aln_desc_cache
       .job_take_o(job_take),
       .job_victim_o(job_victim),
       .snap_addr_o(snap_addr_q),
-      .snap_clear_o(snap_clear),
       .snap_ctx_o(snap_ctx_q),
       .snap_line_o(snap_line_q),
       .snap_state_o(snap_state_q),

@@ -39,11 +39,10 @@ module aln_desc_lookup
     output logic                           s2_cached_o,
     output loc_t                           s2_loc_o,
     output logic                           s2_miss_o,
-    input  logic                           s2_miss_ok_i,
+    input  logic                           miss_room_i,
     input  logic                           desc_idle_i,
     output logic                           s2_desc_ok_o,
     output logic                           read_req_o,
-    output logic                           read_room_o,
     input  logic                           read_ok_i,
     input  aln_line_t [        DcWays-1:0] bank_rdata_i,
 
@@ -104,7 +103,11 @@ module aln_desc_lookup
   logic s2_is_line;
   logic s2_push_req;
   logic s2_push_ok;
+  logic s2_read_go;
+  logic s2_miss;
+  logic s2_miss_ok;
   logic s2_desc_ok;
+  logic read_room;
   aln_line_t s2_line;
   logic replay_push;
   logic exec_push;
@@ -215,13 +218,18 @@ module aln_desc_lookup
                        && !s2_is_desc;
   assign s2_push_ok = s2_push_req && !s3_valid_q && !replay_valid_i && !exec_full
                       && (!s2_is_line || write_credit_i);
-  assign read_req_o = s2_valid_q && s2_is_line && s2_hit && !s2_fwd_hit && !s2_ex_hit_q;
+  // The bank read is asked for on every bank hit, a forward hit included, so that the request
+  // comes from flops alone. A granted read is taken only without a forward hit and with room in
+  // stage 3, and an untaken read has no effect.
+  assign read_req_o = s2_valid_q && s2_is_line && s2_hit && !s2_ex_hit_q;
+  assign s2_read_go = read_ok_i && read_room && !s2_fwd_hit;
   // A miss that finds every miss register busy moves to the miss queue instead of stalling
   // stage 2. Hits behind it must keep flowing, because their chains may be what pins the set
   // that a waiting miss needs.
-  assign s2_miss_o = s2_valid_q && s2_is_line && !s2_cached;
+  assign s2_miss = s2_valid_q && s2_is_line && !s2_cached;
+  assign s2_miss_ok = s2_miss && miss_room_i;
   assign s2_desc_ok = s2_valid_q && s2_is_desc && desc_idle_i;
-  assign s2_adv = s2_push_ok || read_ok_i || s2_miss_ok_i || s2_desc_ok;
+  assign s2_adv = s2_push_ok || s2_read_go || s2_miss_ok || s2_desc_ok;
 
   // Pin the line from its first dispatch
   assign pin_valid_o = s2_adv && s2_cached && (s2_is_line || s2_is_desc)
@@ -250,6 +258,7 @@ module aln_desc_lookup
   // Forward locks the registered match, without the drop of an entry replaced as the match was
   // made. That entry is pending in this cycle, which already keeps it from replacement.
   assign s2_fwd_o = s2_fwd_q;
+  assign s2_miss_o = s2_miss;
   assign s2_cached_o = s2_cached;
   assign s2_loc_o = s2_loc;
   assign s2_desc_ok_o = s2_desc_ok;
@@ -258,7 +267,7 @@ module aln_desc_lookup
   // Stage 3: bank read data
 
   assign s3_push = s3_valid_q && !exec_full && write_credit_i;
-  assign read_room_o = !s3_valid_q || s3_push;
+  assign read_room = !s3_valid_q || s3_push;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,7 +277,7 @@ module aln_desc_lookup
       s3_faulted_q <= 1'b0;
       s3_have_q    <= 1'b0;
     end else begin
-      if (read_ok_i) begin
+      if (s2_read_go) begin
         s3_valid_q   <= 1'b1;
         s3_op_q      <= s2_op_q;
         s3_way_q     <= s2_way;
@@ -355,11 +364,12 @@ module aln_desc_lookup
 
   `ALN_ASSERT_STABLE(ExecStable_A, exec_valid_o, exec_ready_i, exec_o)
   `ALN_ASSERT(OnePathToExec_A, $onehot0({s3_push, replay_push, s2_push_ok}))
-  `ALN_ASSERT(ReadNeedsRoom_A, read_ok_i |-> read_req_o)
+  `ALN_ASSERT(ReadNeedsRequest_A, read_ok_i |-> read_req_o)
   `ALN_ASSERT_KNOWN(DispReadyKnown_A, disp_ready_o)
   `ALN_ASSERT_KNOWN(ExecValidKnown_A, exec_valid_o)
 
   `ALN_COVER(ForwardHit_C, s2_push_ok && s2_is_line && s2_fwd_hit)
-  `ALN_COVER(BankHit_C, read_ok_i)
+  `ALN_COVER(BankHit_C, s2_read_go)
+  `ALN_COVER(ReadNotTaken_C, read_ok_i && !s2_read_go)
 
 endmodule

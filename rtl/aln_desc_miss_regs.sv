@@ -13,7 +13,7 @@ module aln_desc_miss_regs
 
     input  logic    miss_valid_i,
     input  aln_op_t miss_op_i,
-    output logic    miss_ok_o,
+    output logic    miss_room_o,
 
     input logic                    victim_reserve_i,
     input logic                    victim_wb_i,
@@ -116,7 +116,8 @@ miss_state_e [MissRegs-1:0] miss_state_q;
   assign miss_direct = miss_valid_i && free_any && queue_count == '0;
   assign queue_push  = miss_valid_i && !miss_direct && !queue_full;
   assign queue_pop   = !queue_empty && free_any;
-  assign miss_ok_o   = miss_direct || queue_push;
+  // The room leaves without the miss itself, and the lookup combines the two
+  assign miss_room_o = (free_any && queue_count == '0) || !queue_full;
 
   aln_fifo #(
       .Width($bits(aln_op_t)),

@@ -61,7 +61,6 @@ module aln_desc_ops
     output logic job_take_o,
     output logic job_victim_o,
     output aln_maddr_t snap_addr_o,
-    output logic snap_clear_o,
     output wb_ctx_t snap_ctx_o,
     output aln_line_t snap_line_o,
     output snap_state_e snap_state_o,
@@ -108,7 +107,6 @@ module aln_desc_ops
   logic job_take;
   logic job_victim;
   aln_maddr_t snap_addr_q;
-  logic snap_clear;
   wb_ctx_t snap_ctx_q;
   aln_line_t snap_line_q;
   snap_state_e snap_state_q;
@@ -160,7 +158,6 @@ module aln_desc_ops
   end
 
   assign sweep_take = job_take && !job_desc && job_sweep;
-  assign snap_clear = snap_read_go_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -394,7 +391,6 @@ module aln_desc_ops
   assign job_take_o = job_take;
   assign job_victim_o = job_victim;
   assign snap_addr_o = snap_addr_q;
-  assign snap_clear_o = snap_clear;
   assign snap_ctx_o = snap_ctx_q;
   assign snap_line_o = snap_line_q;
   assign snap_state_o = snap_state_q;
