@@ -109,7 +109,6 @@ module aln_desc_cache
   loc_t [DoneSources-1:0] write_loc;
   logic [ForwardEntries-1:0] fwd_new;
   logic [MissIdxWidth-1:0] victim_miss;
-  logic victim_wb;
   logic victim_wb_done;
   logic [DcSetWidth-1:0] victim_set;
   logic victim_reserve;
@@ -139,11 +138,8 @@ module aln_desc_cache
   logic [CtxWidth-1:0] wb_rsp_ctx_bits;
   wb_ctx_t wb_rsp_ctx;
   aln_maddr_t wb_rsp_addr;
-  logic job_desc;
-  logic job_sweep;
-  logic job_extra;
-  logic job_victim;
   logic job_take;
+  logic victim_room;
   loc_t job_loc;
   logic snap_pend;
   logic snap_read_go;
@@ -282,47 +278,47 @@ module aln_desc_cache
   // ---------------------------------------------------------------------------------------------
   // Miss registers
 
-  assign victim_wb = job_victim && job_take && !job_desc && !job_sweep && !job_extra;
   assign victim_wb_done = wb_rsp_valid && wb_rsp_ctx.kind == WB_VICTIM;
   assign unresv_valid = error_grant;
   assign unresv_loc = miss_loc_q[error_idx];
 
   aln_desc_miss_regs u_miss_regs (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .miss_valid_i     (s2_miss),
-      .miss_op_i        (s2_op_q),
-      .miss_room_o      (miss_room),
-      .victim_reserve_i (victim_reserve),
-      .victim_wb_i      (victim_wb),
-      .victim_hold_i    (victim_hold),
-      .victim_miss_i    (victim_miss),
-      .victim_extra_i   (victim_extra),
-      .victim_set_i     (victim_set),
-      .victim_way_i     (victim_way),
-      .victim_wb_done_i (victim_wb_done),
-      .victim_wb_miss_i (wb_rsp_ctx.miss),
-      .fill_req_valid_o (fill_req_valid),
-      .fill_req_idx_o   (fill_req_idx),
-      .fill_req_ready_i (fill_req_ready),
-      .fill_done_valid_i(fill_done_valid),
-      .fill_done_idx_i  (fill_done_idx),
-      .fill_done_error_i(fill_done_error),
-      .install_any_o    (install_any),
-      .install_idx_o    (install_idx),
-      .install_go_i     (install_go),
-      .replay_valid_o   (replay_valid),
-      .replay_idx_o     (replay_idx),
-      .replay_push_i    (replay_push),
-      .error_any_o      (error_any),
-      .error_idx_o      (error_idx),
-      .error_grant_i    (error_grant),
-      .miss_state_o     (miss_state_q),
-      .miss_op_o        (miss_op_q),
-      .miss_set_o       (miss_set_q),
-      .miss_loc_o       (miss_loc_q),
-      .hold_valid_o     (hold_valid_o),
-      .hold_set_o       (hold_set_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .miss_valid_i      (s2_miss),
+      .miss_op_i         (s2_op_q),
+      .miss_room_o       (miss_room),
+      .victim_reserve_i  (victim_reserve),
+      .victim_writeback_i(victim_writeback),
+      .victim_room_i     (victim_room),
+      .victim_hold_i     (victim_hold),
+      .victim_miss_i     (victim_miss),
+      .victim_extra_i    (victim_extra),
+      .victim_set_i      (victim_set),
+      .victim_way_i      (victim_way),
+      .victim_wb_done_i  (victim_wb_done),
+      .victim_wb_miss_i  (wb_rsp_ctx.miss),
+      .fill_req_valid_o  (fill_req_valid),
+      .fill_req_idx_o    (fill_req_idx),
+      .fill_req_ready_i  (fill_req_ready),
+      .fill_done_valid_i (fill_done_valid),
+      .fill_done_idx_i   (fill_done_idx),
+      .fill_done_error_i (fill_done_error),
+      .install_any_o     (install_any),
+      .install_idx_o     (install_idx),
+      .install_go_i      (install_go),
+      .replay_valid_o    (replay_valid),
+      .replay_idx_o      (replay_idx),
+      .replay_push_i     (replay_push),
+      .error_any_o       (error_any),
+      .error_idx_o       (error_idx),
+      .error_grant_i     (error_grant),
+      .miss_state_o      (miss_state_q),
+      .miss_op_o         (miss_op_q),
+      .miss_set_o        (miss_set_q),
+      .miss_loc_o        (miss_loc_q),
+      .hold_valid_o      (hold_valid_o),
+      .hold_set_o        (hold_set_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -346,6 +342,7 @@ module aln_desc_cache
       .install_loc_i(install_loc),
       .job_loc_i(job_loc),
       .job_take_i(job_take),
+      .victim_room_i(victim_room),
       .miss_op_i(miss_op_q),
       .miss_set_i(miss_set_q),
       .miss_state_i(miss_state_q),
@@ -478,11 +475,8 @@ module aln_desc_cache
       .err_valid_o(err_valid_o),
       .error_grant_o(error_grant),
       .job_loc_o(job_loc),
-      .job_desc_o(job_desc),
-      .job_extra_o(job_extra),
-      .job_sweep_o(job_sweep),
       .job_take_o(job_take),
-      .job_victim_o(job_victim),
+      .victim_room_o(victim_room),
       .snap_addr_o(snap_addr_q),
       .snap_ctx_o(snap_ctx_q),
       .snap_line_o(snap_line_q),

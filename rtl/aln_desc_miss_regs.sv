@@ -16,7 +16,8 @@ module aln_desc_miss_regs
     output logic    miss_room_o,
 
     input logic                    victim_reserve_i,
-    input logic                    victim_wb_i,
+    input logic                    victim_writeback_i,
+    input logic                    victim_room_i,
     input logic                    victim_hold_i,
     input logic [MissIdxWidth-1:0] victim_miss_i,
     input logic                    victim_extra_i,
@@ -163,7 +164,7 @@ miss_state_e [MissRegs-1:0] miss_state_q;
             way: victim_way_i
         };
         miss_hold_q[victim_miss_i] <= 1'b0;
-      end else if (victim_wb_i) begin
+      end else if (victim_writeback_i && victim_room_i) begin
         miss_state_q[victim_miss_i] <= MISS_WB_WAIT;
         miss_hold_q[victim_miss_i]  <= 1'b1;
       end else if (victim_hold_i) begin

@@ -55,11 +55,8 @@ module aln_desc_ops
     output logic err_valid_o,
     output logic error_grant_o,
     output loc_t job_loc_o,
-    output logic job_desc_o,
-    output logic job_extra_o,
-    output logic job_sweep_o,
     output logic job_take_o,
-    output logic job_victim_o,
+    output logic victim_room_o,
     output aln_maddr_t snap_addr_o,
     output wb_ctx_t snap_ctx_o,
     output aln_line_t snap_line_o,
@@ -101,11 +98,14 @@ module aln_desc_ops
   logic drop_valid;
   logic error_grant;
   wb_ctx_t job_ctx;
+  wb_ctx_t other_ctx;
   logic job_desc;
   logic job_extra;
   logic job_sweep;
+  logic job_other;
   logic job_take;
   logic job_victim;
+  logic victim_room;
   aln_maddr_t snap_addr_q;
   wb_ctx_t snap_ctx_q;
   aln_line_t snap_line_q;
@@ -130,19 +130,17 @@ module aln_desc_ops
   assign job_sweep = desc_state_q == DESC_SWEEP && sweep_line_dirty
                      && sweep_count_q < SweepCountWidth'(WbSlots);
   assign job_extra = ex_valid_i && !ex_pinned_i && ex_dirty_i && !ex_wb_i && !ex_faulted_i;
+  assign job_other = job_desc || job_sweep || job_extra;
   assign job_victim = victim_writeback_i;
-  assign job_take = snap_state_q == SNAP_IDLE && (job_desc || job_sweep || job_extra || job_victim);
+  assign job_take = snap_state_q == SNAP_IDLE && (job_other || job_victim);
+  assign victim_room = snap_state_q == SNAP_IDLE && !job_other;
 
   always_comb begin
-    job_ctx = '{
-        kind: WB_VICTIM,
-        miss: victim_miss_i,
-        loc: '{extra: 1'b0, set: victim_set_i, way: victim_way_i}
-    };
+    other_ctx = '{kind: WB_EXTRA, miss: '0, loc: '{extra: 1'b1, set: '0, way: '0}};
     if (job_desc) begin
-      job_ctx = '{kind: WB_DESC, miss: '0, loc: desc_loc_q};
+      other_ctx = '{kind: WB_DESC, miss: '0, loc: desc_loc_q};
     end else if (job_sweep) begin
-      job_ctx = '{
+      other_ctx = '{
           kind: WB_SWEEP,
           miss: '0,
           loc: '{
@@ -151,8 +149,17 @@ module aln_desc_ops
               way: sweep_at_end ? '0 : sweep_way
           }
       };
-    end else if (job_extra) begin
-      job_ctx = '{kind: WB_EXTRA, miss: '0, loc: '{extra: 1'b1, set: '0, way: '0}};
+    end
+  end
+
+  always_comb begin
+    job_ctx = other_ctx;
+    if (!job_other) begin
+      job_ctx = '{
+          kind: WB_VICTIM,
+          miss: victim_miss_i,
+          loc: '{extra: 1'b0, set: victim_set_i, way: victim_way_i}
+      };
     end
     job_handle = job_ctx.loc.extra ? ex_handle_i : tag_handle_i[job_ctx.loc.set][job_ctx.loc.way];
   end
@@ -384,12 +391,12 @@ module aln_desc_ops
   assign drop_loc_o = drop_loc;
   assign drop_valid_o = drop_valid;
   assign error_grant_o = error_grant;
-  assign job_loc_o = job_ctx.loc;
-  assign job_desc_o = job_desc;
-  assign job_extra_o = job_extra;
-  assign job_sweep_o = job_sweep;
-  assign job_take_o = job_take;
-  assign job_victim_o = job_victim;
+  // The victim writeback stays off these outputs. The tags and the miss registers take it
+  // from their own victim choice and victim_room_o, so no path runs from the victim choice
+  // through the ops.
+  assign job_loc_o = other_ctx.loc;
+  assign job_take_o = snap_state_q == SNAP_IDLE && job_other;
+  assign victim_room_o = victim_room;
   assign snap_addr_o = snap_addr_q;
   assign snap_ctx_o = snap_ctx_q;
   assign snap_line_o = snap_line_q;

@@ -25,6 +25,7 @@ module aln_desc_tags
     input loc_t install_loc_i,
     input loc_t job_loc_i,
     input logic job_take_i,
+    input logic victim_room_i,
     input aln_op_t [MissRegs-1:0] miss_op_i,
     input logic [MissRegs-1:0][DcSetWidth-1:0] miss_set_i,
     input miss_state_e [MissRegs-1:0] miss_state_i,
@@ -311,6 +312,8 @@ module aln_desc_tags
         end else begin
           tag_wb_q[job_loc_i.set][job_loc_i.way] <= 1'b1;
         end
+      end else if (victim_writeback && victim_room_i) begin
+        tag_wb_q[victim_set][victim_way] <= 1'b1;
       end
       if (snap_clear_i) begin
         if (snap_loc_i.extra) begin
