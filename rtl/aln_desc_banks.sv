@@ -49,27 +49,37 @@ module aln_desc_banks
   aln_line_t ex_line_q;
 
   // Bank choice of each request
-  assign install_go_o = install_any_i && (install_loc_i.extra || !drain_way_i[install_loc_i.way]);
+  assign install_go_o = install_go_of(
+      drain_way_i, install_any_i, install_loc_i.extra, install_loc_i.way
+  );
   assign install_bank = install_go_o && !install_loc_i.extra;
-
-  always_comb begin
-    logic pending;
-    pending = 1'b0;
-    for (int i = 0; i < ForwardEntries; i++) begin
-      pending |= fwd_valid_i[i] && fwd_pend_i[i] && fwd_loc_i[i] == snap_loc_i;
-    end
-    snap_read_go_o = snap_pend_i && !pending && (snap_loc_i.extra
-        || (!drain_way_i[snap_loc_i.way]
-            && !(install_bank && install_loc_i.way == snap_loc_i.way)));
-  end
-
+  assign snap_read_go_o = snap_go_of(
+      drain_way_i,
+      install_any_i,
+      install_loc_i.extra,
+      install_loc_i.way,
+      snap_pend_i,
+      snap_loc_i,
+      fwd_valid_i,
+      fwd_pend_i,
+      fwd_loc_i
+  );
   assign snap_bank = snap_read_go_o && !snap_loc_i.extra;
 
-  // The lookup may leave a granted read untaken when its stage 3 is full, and the read then
-  // changes nothing
-  assign read_ok_o = read_req_i && !drain_way_i[read_way_i]
-      && !(install_bank && install_loc_i.way == read_way_i)
-      && !(snap_bank && snap_loc_i.way == read_way_i);
+  // The lookup makes the same choice for its own advance, and it may leave a granted read
+  // untaken when its stage 3 is full. The read then changes nothing.
+  assign read_ok_o = read_req_i && read_free_of(
+      drain_way_i,
+      install_any_i,
+      install_loc_i.extra,
+      install_loc_i.way,
+      snap_pend_i,
+      snap_loc_i,
+      fwd_valid_i,
+      fwd_pend_i,
+      fwd_loc_i,
+      read_way_i
+  );
 
   // Bank ports
   always_comb begin

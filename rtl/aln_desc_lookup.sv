@@ -25,6 +25,8 @@ module aln_desc_lookup
     input aln_line_t                          ex_line_i,
 
     input logic      [ForwardEntries-1:0] fwd_valid_i,
+    input logic      [ForwardEntries-1:0] fwd_pend_i,
+    input loc_t      [ForwardEntries-1:0] fwd_loc_i,
     input tag_t      [ForwardEntries-1:0] fwd_handle_i,
     input logic      [ForwardEntries-1:0] fwd_new_i,
     input aln_line_t [ForwardEntries-1:0] fwd_line_i,
@@ -43,7 +45,10 @@ module aln_desc_lookup
     input  logic                           desc_idle_i,
     output logic                           s2_desc_ok_o,
     output logic                           read_req_o,
-    input  logic                           read_ok_i,
+    input  logic      [        DcWays-1:0] drain_way_i,
+    input  logic                           install_any_i,
+    input  logic                           snap_pend_i,
+    input  loc_t                           snap_loc_i,
     input  aln_line_t [        DcWays-1:0] bank_rdata_i,
 
     output logic pin_valid_o,
@@ -103,6 +108,7 @@ module aln_desc_lookup
   logic s2_is_line;
   logic s2_push_req;
   logic s2_push_ok;
+  logic s2_read_ok;
   logic s2_read_go;
   logic s2_miss;
   logic s2_miss_ok;
@@ -220,9 +226,22 @@ module aln_desc_lookup
                       && (!s2_is_line || write_credit_i);
   // The bank read is asked for on every bank hit, a forward hit included, so that the request
   // comes from flops alone. A granted read is taken only without a forward hit and with room in
-  // stage 3, and an untaken read has no effect.
+  // stage 3, and an untaken read has no effect. The grant is worked out here from the same
+  // requests that the banks see, rather than taken from the banks.
   assign read_req_o = s2_valid_q && s2_is_line && s2_hit && !s2_ex_hit_q;
-  assign s2_read_go = read_ok_i && read_room && !s2_fwd_hit;
+  assign s2_read_ok = read_req_o && read_free_of(
+      drain_way_i,
+      install_any_i,
+      install_loc_i.extra,
+      install_loc_i.way,
+      snap_pend_i,
+      snap_loc_i,
+      fwd_valid_i,
+      fwd_pend_i,
+      fwd_loc_i,
+      s2_way
+  );
+  assign s2_read_go = s2_read_ok && read_room && !s2_fwd_hit;
   // A miss that finds every miss register busy moves to the miss queue instead of stalling
   // stage 2. Hits behind it must keep flowing, because their chains may be what pins the set
   // that a waiting miss needs.
@@ -364,12 +383,11 @@ module aln_desc_lookup
 
   `ALN_ASSERT_STABLE(ExecStable_A, exec_valid_o, exec_ready_i, exec_o)
   `ALN_ASSERT(OnePathToExec_A, $onehot0({s3_push, replay_push, s2_push_ok}))
-  `ALN_ASSERT(ReadNeedsRequest_A, read_ok_i |-> read_req_o)
   `ALN_ASSERT_KNOWN(DispReadyKnown_A, disp_ready_o)
   `ALN_ASSERT_KNOWN(ExecValidKnown_A, exec_valid_o)
 
   `ALN_COVER(ForwardHit_C, s2_push_ok && s2_is_line && s2_fwd_hit)
   `ALN_COVER(BankHit_C, s2_read_go)
-  `ALN_COVER(ReadNotTaken_C, read_ok_i && !s2_read_go)
+  `ALN_COVER(ReadNotTaken_C, s2_read_ok && !s2_read_go)
 
 endmodule

@@ -72,6 +72,55 @@ package aln_desc_pkg;
     return tag_t'(handle >> LineOffsetWidth);
   endfunction
 
+  // Bank arbitration: drains first, then an install, then a snapshot read, then the dispatch
+  // read. The banks and the lookup both evaluate it, so the lookup's advance does not wait for
+  // a grant that leaves the banks.
+  function automatic logic install_go_of(logic [DcWays-1:0] drain_way, logic install_any,
+                                         logic install_extra, logic [WayWidth-1:0] install_way);
+    return install_any && (install_extra || !drain_way[install_way]);
+  endfunction
+
+  function automatic logic snap_go_of(
+      logic [DcWays-1:0] drain_way, logic install_any, logic install_extra,
+      logic [WayWidth-1:0] install_way, logic snap_pend, loc_t snap_loc,
+      logic [ForwardEntries-1:0] fwd_valid, logic [ForwardEntries-1:0] fwd_pend,
+      loc_t [ForwardEntries-1:0] fwd_loc);
+    logic pending;
+    logic install_bank;
+    pending = 1'b0;
+    for (int i = 0; i < ForwardEntries; i++) begin
+      pending |= fwd_valid[i] && fwd_pend[i] && fwd_loc[i] == snap_loc;
+    end
+    install_bank = install_go_of(drain_way, install_any, install_extra, install_way) &&
+        !install_extra;
+    return snap_pend && !pending && (snap_loc.extra
+        || (!drain_way[snap_loc.way] && !(install_bank && install_way == snap_loc.way)));
+  endfunction
+
+  function automatic logic read_free_of(
+      logic [DcWays-1:0] drain_way, logic install_any, logic install_extra,
+      logic [WayWidth-1:0] install_way, logic snap_pend, loc_t snap_loc,
+      logic [ForwardEntries-1:0] fwd_valid, logic [ForwardEntries-1:0] fwd_pend,
+      loc_t [ForwardEntries-1:0] fwd_loc, logic [WayWidth-1:0] way);
+    logic install_bank;
+    logic snap_bank;
+    install_bank = install_go_of(drain_way, install_any, install_extra, install_way) &&
+        !install_extra;
+    snap_bank = snap_go_of(
+        drain_way,
+        install_any,
+        install_extra,
+        install_way,
+        snap_pend,
+        snap_loc,
+        fwd_valid,
+        fwd_pend,
+        fwd_loc
+    ) && !snap_loc.extra;
+    return !drain_way[way] && !(install_bank && install_way == way)
+        && !(snap_bank && snap_loc.way == way);
+  endfunction
+
   function automatic logic is_desc_op(aln_opcode_e opcode);
     return opcode == OP_DESC_FLUSH || opcode == OP_DESC_INVALIDATE || opcode == OP_FLUSH_ALL;
   endfunction
