@@ -41,8 +41,9 @@ set near_ports {
     queue_done_i queue_done_valid_i tag_handle_i write_loc_o write_valid_o
   }
   aln_desc_lookup {
-    desc_idle_i disp_ready_o exec_entry_o exec_line_o exec_push_o fwd_new_i miss_room_i
-    pin_valid_o read_ok_i replay_op_i replay_push_o replay_valid_i s2_desc_ok_o victim_block_i
+    desc_idle_i disp_ready_o drain_way_i exec_entry_o exec_line_o exec_push_o fwd_loc_i
+    fwd_new_i fwd_pend_i fwd_valid_i install_any_i install_loc_i miss_room_i pin_valid_o
+    replay_op_i replay_push_o replay_valid_i s2_desc_ok_o snap_loc_i snap_pend_i victim_block_i
     write_credit_i
   }
   aln_desc_miss {
@@ -50,9 +51,8 @@ set near_ports {
   }
   aln_desc_ops {
     drop_valid_o error_any_i error_grant_o ex_dirty_i ex_faulted_i ex_pinned_i ex_valid_i
-    ex_wb_i job_extra_o job_loc_o job_sweep_o job_take_o job_victim_o tag_dirty_i tag_valid_i
-    tag_wb_i victim_miss_i victim_set_i victim_way_i victim_writeback_i wb_rsp_ctx_bits_i
-    wb_rsp_ctx_o wb_rsp_error_i wb_rsp_valid_i
+    ex_wb_i job_loc_o job_take_o tag_dirty_i tag_valid_i tag_wb_i victim_room_o
+    wb_rsp_ctx_bits_i wb_rsp_ctx_o wb_rsp_error_i wb_rsp_valid_i
   }
   aln_desc_tags {
     fwd_loc_i fwd_pend_i fwd_valid_i miss_set_i miss_state_i s1_set_i s1_valid_i s2_set_i
@@ -145,15 +145,16 @@ set far_ports {
   aln_desc_miss_regs {
     error_any_o error_grant_i fill_req_ready_i fill_req_valid_o install_any_o install_go_i
     miss_op_o miss_room_o miss_set_o miss_state_o replay_push_i replay_valid_o victim_extra_i
-    victim_hold_i victim_reserve_i victim_set_i victim_way_i
+    victim_hold_i victim_reserve_i victim_room_i victim_set_i victim_way_i victim_writeback_i
   }
   aln_desc_ops {
-    desc_state_o s2_desc_ok_i snap_ctx_o snap_read_go_i wb_req_ready_i wb_req_valid_o
+    desc_state_o s2_desc_ok_i snap_ctx_o snap_read_go_i victim_set_i victim_way_i
+    victim_writeback_i wb_req_ready_i wb_req_valid_o
   }
   aln_desc_tags {
     drop_valid_i ex_dirty_o ex_faulted_o ex_handle_o ex_pinned_o ex_valid_o ex_wb_o
     fault_valid_i install_go_i job_loc_i job_take_i pin_valid_i snap_clear_i tag_dirty_o
-    tag_handle_o tag_valid_o tag_wb_o victim_block_o victim_miss_o wb_rsp_loc_i write_loc_i
+    tag_handle_o tag_valid_o tag_wb_o victim_block_o victim_room_i wb_rsp_loc_i write_loc_i
     write_valid_i
   }
   aln_graph_copy {
@@ -212,10 +213,6 @@ set far_ports {
 # Links between two near ports, which do not compose
 #   aln_core_fe.cmd_o to aln_mesh_adapter.fe_cmd_i
 #   aln_core_fe.cmd_valid_o to aln_mesh_adapter.fe_cmd_valid_i
-#   aln_desc_banks.read_ok_o to aln_desc_lookup.read_ok_i
-#   aln_desc_tags.victim_set_o to aln_desc_ops.victim_set_i
-#   aln_desc_tags.victim_way_o to aln_desc_ops.victim_way_i
-#   aln_desc_tags.victim_writeback_o to aln_desc_ops.victim_writeback_i
 #   aln_graph_copy.eng_cmd_o to aln_core_fe.eng_cmd_i
 #   aln_graph_copy.grant_ready_o to aln_mesh_adapter.eng_grant_ready_i
 #   aln_mem_port.req_ready_o to aln_order_table.mem_req_ready_i
