@@ -224,11 +224,12 @@ module aln_desc_lookup
                        && !s2_is_desc;
   assign s2_push_ok = s2_push_req && !s3_valid_q && !replay_valid_i && !exec_full
                       && (!s2_is_line || write_credit_i);
-  // The bank read is asked for on every bank hit, a forward hit included, so that the request
-  // comes from flops alone. A granted read is taken only without a forward hit and with room in
-  // stage 3, and an untaken read has no effect. The grant is worked out here from the same
-  // requests that the banks see, rather than taken from the banks.
-  assign read_req_o = s2_valid_q && s2_is_line && s2_hit && !s2_ex_hit_q;
+  // The bank read is asked for by every line op outside the spare line, a miss or a forward hit
+  // included, so that the request leaves ahead of the tag compare. A granted read is taken only
+  // on a bank hit without a forward hit and with room in stage 3, and an untaken read has no
+  // effect. The grant is worked out here from the same requests that the banks see, rather
+  // than taken from the banks.
+  assign read_req_o = s2_valid_q && s2_is_line && !s2_ex_hit_q;
   assign s2_read_ok = read_req_o && read_free_of(
       drain_way_i,
       install_any_i,
@@ -241,7 +242,7 @@ module aln_desc_lookup
       fwd_loc_i,
       s2_way
   );
-  assign s2_read_go = s2_read_ok && read_room && !s2_fwd_hit;
+  assign s2_read_go = s2_read_ok && s2_hit && read_room && !s2_fwd_hit;
   // A miss that finds every miss register busy moves to the miss queue instead of stalling
   // stage 2. Hits behind it must keep flowing, because their chains may be what pins the set
   // that a waiting miss needs.
