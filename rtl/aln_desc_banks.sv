@@ -29,10 +29,9 @@ module aln_desc_banks
     input  loc_t snap_loc_i,
     output logic snap_read_go_o,
 
-    input  logic                  read_req_i,
-    input  logic [DcSetWidth-1:0] read_set_i,
-    input  logic [  WayWidth-1:0] read_way_i,
-    output logic                  read_ok_o,
+    input logic                  read_req_i,
+    input logic [DcSetWidth-1:0] read_set_i,
+    input logic [  WayWidth-1:0] read_way_i,
 
     output aln_line_t [DcWays-1:0] bank_rdata_o,
     output aln_line_t              ex_line_o
@@ -46,6 +45,7 @@ module aln_desc_banks
   aln_line_t [DcWays-1:0] bank_wdata;
   logic install_bank;
   logic snap_bank;
+  logic read_ok;
   aln_line_t ex_line_q;
 
   // Bank choice of each request
@@ -68,7 +68,7 @@ module aln_desc_banks
 
   // The lookup makes the same choice for its own advance, and it may leave a granted read
   // untaken when its stage 3 is full. The read then changes nothing.
-  assign read_ok_o = read_req_i && read_free_of(
+  assign read_ok = read_req_i && read_free_of(
       drain_way_i,
       install_any_i,
       install_loc_i.extra,
@@ -100,7 +100,7 @@ module aln_desc_banks
       end else if (snap_bank && snap_loc_i.way == WayWidth'(w)) begin
         bank_req[w]  = 1'b1;
         bank_addr[w] = snap_loc_i.set;
-      end else if (read_ok_o && read_way_i == WayWidth'(w)) begin
+      end else if (read_ok && read_way_i == WayWidth'(w)) begin
         bank_req[w]  = 1'b1;
         bank_addr[w] = read_set_i;
       end
@@ -132,6 +132,6 @@ module aln_desc_banks
 
   assign ex_line_o = ex_line_q;
 
-  `ALN_ASSERT(OneBankUse_A, !(read_ok_o && drain_way_i[read_way_i]))
+  `ALN_ASSERT(OneBankUse_A, !(read_ok && drain_way_i[read_way_i]))
 
 endmodule

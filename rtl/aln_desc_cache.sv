@@ -91,7 +91,6 @@ module aln_desc_cache
   logic s2_cached;
   loc_t s2_loc;
   logic s2_read_req;
-  logic s2_read_ok;
   logic miss_room;
   logic s2_desc_ok;
   logic s2_miss;
@@ -238,7 +237,6 @@ module aln_desc_cache
       .read_req_i       (s2_read_req),
       .read_set_i       (s2_set_q),
       .read_way_i       (s2_loc.way),
-      .read_ok_o        (s2_read_ok),
       .bank_rdata_o     (bank_rdata),
       .ex_line_o        (ex_line_q)
   );
@@ -503,8 +501,24 @@ module aln_desc_cache
 
 `ifndef SYNTHESIS
   // A forwarded line equals the bank contents for its location
+  logic s2_read_ok;
   logic check_valid_q;
   loc_t check_loc_q;
+
+  // Every dispatch read that the banks grant, taken or not
+  assign s2_read_ok = s2_read_req && read_free_of(
+      drain_way,
+      install_any,
+      install_loc.extra,
+      install_loc.way,
+      snap_pend,
+      snap_ctx_q.loc,
+      fwd_valid_q,
+      fwd_pend_q,
+      fwd_loc_q,
+      s2_loc.way
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_valid_q <= 1'b0;
