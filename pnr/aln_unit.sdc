@@ -34,7 +34,7 @@ set near_ports {
   }
   aln_desc_banks {
     drain_way_i fwd_loc_i fwd_pend_i fwd_valid_i install_any_i install_go_o install_loc_i
-    read_ok_o read_req_i read_way_i snap_loc_i snap_pend_i snap_read_go_o
+    snap_loc_i snap_pend_i snap_read_go_o
   }
   aln_desc_forward {
     atomic_done_i atomic_done_valid_i ent_loc_i ex_handle_i fault_valid_o fwd_handle_o
@@ -136,8 +136,7 @@ set far_ports {
     fwd_valid_o victim_extra_i victim_reserve_i victim_set_i victim_way_i write_credit_o
   }
   aln_desc_lookup {
-    ent_loc_o fwd_handle_i install_go_i read_req_o s1_set_o s1_valid_o s2_loc_o s2_set_o
-    s2_valid_o
+    ent_loc_o fwd_handle_i install_go_i s1_set_o s1_valid_o s2_set_o s2_valid_o
   }
   aln_desc_miss {
     mem_req_o mem_req_valid_o wb_rsp_ctx_o wb_rsp_error_o wb_rsp_valid_o
