@@ -84,7 +84,7 @@ module aln_desc_ops
   logic done_valid_q;
   aln_err_t err_q;
   logic err_valid_q;
-  tag_t job_handle;
+  tag_t snap_handle;
   logic sweep_at_end;
   logic [SweepCountWidth-1:0] sweep_count_q;
   logic [SweepWidth-1:0] sweep_idx_q;
@@ -161,8 +161,13 @@ module aln_desc_ops
           loc: '{extra: 1'b0, set: victim_set_i, way: victim_way_i}
       };
     end
-    job_handle = job_ctx.loc.extra ? ex_handle_i : tag_handle_i[job_ctx.loc.set][job_ctx.loc.way];
   end
+
+  // The address is taken from the registered location while the snapshot waits for its read,
+  // because the handle cannot change once the job has marked its line busy, and the memory side
+  // needs it two cycles later
+  assign snap_handle = snap_ctx_q.loc.extra ? ex_handle_i :
+      tag_handle_i[snap_ctx_q.loc.set][snap_ctx_q.loc.way];
 
   assign sweep_take = job_take && !job_desc && job_sweep;
 
@@ -177,10 +182,10 @@ module aln_desc_ops
           if (job_take) begin
             snap_state_q <= SNAP_READ;
             snap_ctx_q   <= job_ctx;
-            snap_addr_q  <= MemAddrWidth'({job_handle, {LineOffsetWidth{1'b0}}});
           end
         end
         SNAP_READ: begin
+          snap_addr_q <= MemAddrWidth'({snap_handle, {LineOffsetWidth{1'b0}}});
           if (snap_read_go_i) begin
             snap_state_q <= SNAP_CAPTURE;
           end
