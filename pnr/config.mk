@@ -27,9 +27,15 @@ build_define_tiny = -DALN_TINY
 export VERILOG_DEFINES = -DALN_ASAP7_MACROS $(build_define_$(PNR_BUILD))
 export SDC_FILE = $(repo)/pnr/aln_unit.sdc
 
-# Corners: synthesis and placement aim at the slow one, and both are timed for setup and hold
+# Corners: synthesis and placement aim at the slow one, and both are timed for setup and hold.
+# Each corner is timed in a mode of its own, so that the virtual clock of the port delays follows
+# that corner's clock tree. The first hook reads the libraries into a scene per mode before the
+# stock library step (the platform's own PLATFORM_TCL is sourced from it), and the second reads
+# the constraints into every mode after the stock load (the only hook after read_sdc).
 export CORNER = WC
 export CORNERS = WC BC
+override export PLATFORM_TCL = $(repo)/pnr/corner_modes.tcl
+export LAYER_PARASITICS_FILE = $(repo)/pnr/corner_sdc.tcl
 
 # RAM macros
 macros := fakeram7_64x256 fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeram7_256x32 \
@@ -55,7 +61,13 @@ export GDS_ALLOW_EMPTY = fake.*
 # more pins than their cells would give room for get a lower utilization below, with a tenth to
 # spare.
 utilization_aln_notify = 20
-utilization_aln_desc_lookup = 15
+# The lookup has 19,061 pins. At 15% its die of 153 um had slots for 22,092, and the pin placer
+# filled every track of all four pin layers from 10 to 20 um beside the corners, where the router
+# ran one pin's wire across the next pin (tag_handle_i and bank_rdata_i on M7), so extraction kept
+# no parasitics. At 10% the die of 187 um has 26,976 slots and routed clean. Two tracks between
+# pins would keep the router off its neighbours for good, but they fit only at 4%, where the far
+# outputs missed setup by 64 ps more than at 10%.
+utilization_aln_desc_lookup = 10
 utilization_aln_desc_forward = 20
 utilization_aln_desc_ops = 7
 utilization_aln_core_fe_write = 15
@@ -74,14 +86,6 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 # Recovery and removal of the reset are timed from the clock tree on (see the SDC)
 export PRE_CTS_TCL = $(repo)/pnr/time_reset.tcl
 
-# Setup. The registers' error inputs are far inputs (405 ps inside the unit), and they reach the
-# overflow count through a bit count and an adder. Timing repair after the clock tree left that
-# path at +0.2 ps, and the routed wires took it to -7.5 ps, so repair aims 20 ps past zero here.
-setup_margin_aln_regs = 20
-ifneq ($(setup_margin_$(PNR_UNIT)),)
-  export SETUP_SLACK_MARGIN = $(setup_margin_$(PNR_UNIT))
-endif
-
 # Hold. The miss registers take their inputs almost straight into registers that sit about
 # 120 ps later in the tree than the earliest one, which the port delays follow. The memory port's
 # tables and the core front end's write side drive most of their outputs straight from registers
@@ -93,5 +97,5 @@ ifneq ($(filter $(PNR_UNIT),$(hold_units)),)
   export POST_CTS_TCL = $(repo)/pnr/repair_hold.tcl
 endif
 
-# Count of unrouted nets for pnr/check_reports.py
-export POST_FINAL_REPORT_TCL = $(repo)/pnr/route_check.tcl
+# Count of unrouted nets and the slack of each corner for pnr/check_reports.py
+export POST_FINAL_REPORT_TCL = $(repo)/pnr/final_checks.tcl
