@@ -29,11 +29,9 @@ module aln_desc_banks
     input  loc_t snap_loc_i,
     output logic snap_read_go_o,
 
-    input  logic                  read_req_i,
-    input  logic                  read_room_i,
-    input  logic [DcSetWidth-1:0] read_set_i,
-    input  logic [  WayWidth-1:0] read_way_i,
-    output logic                  read_ok_o,
+    input logic                  read_req_i,
+    input logic [DcSetWidth-1:0] read_set_i,
+    input logic [  WayWidth-1:0] read_way_i,
 
     output aln_line_t [DcWays-1:0] bank_rdata_o,
     output aln_line_t              ex_line_o
@@ -47,29 +45,41 @@ module aln_desc_banks
   aln_line_t [DcWays-1:0] bank_wdata;
   logic install_bank;
   logic snap_bank;
+  logic read_ok;
   aln_line_t ex_line_q;
 
   // Bank choice of each request
-  assign install_go_o = install_any_i && (install_loc_i.extra || !drain_way_i[install_loc_i.way]);
+  assign install_go_o = install_go_of(
+      drain_way_i, install_any_i, install_loc_i.extra, install_loc_i.way
+  );
   assign install_bank = install_go_o && !install_loc_i.extra;
-
-  always_comb begin
-    logic pending;
-    pending = 1'b0;
-    for (int i = 0; i < ForwardEntries; i++) begin
-      pending |= fwd_valid_i[i] && fwd_pend_i[i] && fwd_loc_i[i] == snap_loc_i;
-    end
-    snap_read_go_o = snap_pend_i && !pending && (snap_loc_i.extra
-        || (!drain_way_i[snap_loc_i.way]
-            && !(install_bank && install_loc_i.way == snap_loc_i.way)));
-  end
-
+  assign snap_read_go_o = snap_go_of(
+      drain_way_i,
+      install_any_i,
+      install_loc_i.extra,
+      install_loc_i.way,
+      snap_pend_i,
+      snap_loc_i,
+      fwd_valid_i,
+      fwd_pend_i,
+      fwd_loc_i
+  );
   assign snap_bank = snap_read_go_o && !snap_loc_i.extra;
 
-  assign read_ok_o = read_req_i && !drain_way_i[read_way_i]
-      && !(install_bank && install_loc_i.way == read_way_i)
-      && !(snap_bank && snap_loc_i.way == read_way_i)
-      && read_room_i;
+  // The lookup makes the same choice for its own advance, and it may leave a granted read
+  // untaken when its stage 3 is full. The read then changes nothing.
+  assign read_ok = read_req_i && read_free_of(
+      drain_way_i,
+      install_any_i,
+      install_loc_i.extra,
+      install_loc_i.way,
+      snap_pend_i,
+      snap_loc_i,
+      fwd_valid_i,
+      fwd_pend_i,
+      fwd_loc_i,
+      read_way_i
+  );
 
   // Bank ports
   always_comb begin
@@ -90,7 +100,7 @@ module aln_desc_banks
       end else if (snap_bank && snap_loc_i.way == WayWidth'(w)) begin
         bank_req[w]  = 1'b1;
         bank_addr[w] = snap_loc_i.set;
-      end else if (read_ok_o && read_way_i == WayWidth'(w)) begin
+      end else if (read_ok && read_way_i == WayWidth'(w)) begin
         bank_req[w]  = 1'b1;
         bank_addr[w] = read_set_i;
       end
@@ -122,6 +132,6 @@ module aln_desc_banks
 
   assign ex_line_o = ex_line_q;
 
-  `ALN_ASSERT(OneBankUse_A, !(read_ok_o && drain_way_i[read_way_i]))
+  `ALN_ASSERT(OneBankUse_A, !(read_ok && drain_way_i[read_way_i]))
 
 endmodule

@@ -91,8 +91,7 @@ module aln_desc_cache
   logic s2_cached;
   loc_t s2_loc;
   logic s2_read_req;
-  logic s2_read_ok;
-  logic s2_miss_ok;
+  logic miss_room;
   logic s2_desc_ok;
   logic s2_miss;
   logic write_credit;
@@ -100,7 +99,6 @@ module aln_desc_cache
   logic exec_line;
   aln_ot_idx_t exec_entry;
   aln_line_t [DcWays-1:0] bank_rdata;
-  logic read_room;
   logic [DcWays-1:0] drain_way;
   logic [DcWays-1:0][FwdIdxWidth-1:0] drain_idx;
   logic drain_extra;
@@ -110,7 +108,6 @@ module aln_desc_cache
   loc_t [DoneSources-1:0] write_loc;
   logic [ForwardEntries-1:0] fwd_new;
   logic [MissIdxWidth-1:0] victim_miss;
-  logic victim_wb;
   logic victim_wb_done;
   logic [DcSetWidth-1:0] victim_set;
   logic victim_reserve;
@@ -140,11 +137,8 @@ module aln_desc_cache
   logic [CtxWidth-1:0] wb_rsp_ctx_bits;
   wb_ctx_t wb_rsp_ctx;
   aln_maddr_t wb_rsp_addr;
-  logic job_desc;
-  logic job_sweep;
-  logic job_extra;
-  logic job_victim;
   logic job_take;
+  logic victim_room;
   loc_t job_loc;
   logic snap_pend;
   logic snap_read_go;
@@ -154,7 +148,6 @@ module aln_desc_cache
   loc_t drop_loc;
   logic unresv_valid;
   loc_t unresv_loc;
-  logic snap_clear;
   logic ex_free;
 
   // ---------------------------------------------------------------------------------------------
@@ -175,6 +168,8 @@ module aln_desc_cache
       .ex_handle_i    (ex_handle_q),
       .ex_line_i      (ex_line_q),
       .fwd_valid_i    (fwd_valid_q),
+      .fwd_pend_i     (fwd_pend_q),
+      .fwd_loc_i      (fwd_loc_q),
       .fwd_handle_i   (fwd_handle_q),
       .fwd_new_i      (fwd_new),
       .fwd_line_i     (fwd_line_q),
@@ -188,12 +183,14 @@ module aln_desc_cache
       .s2_cached_o    (s2_cached),
       .s2_loc_o       (s2_loc),
       .s2_miss_o      (s2_miss),
-      .s2_miss_ok_i   (s2_miss_ok),
+      .miss_room_i    (miss_room),
       .desc_idle_i    (desc_state_q == DESC_IDLE),
       .s2_desc_ok_o   (s2_desc_ok),
       .read_req_o     (s2_read_req),
-      .read_room_o    (read_room),
-      .read_ok_i      (s2_read_ok),
+      .drain_way_i    (drain_way),
+      .install_any_i  (install_any),
+      .snap_pend_i    (snap_pend),
+      .snap_loc_i     (snap_ctx_q.loc),
       .bank_rdata_i   (bank_rdata),
       .pin_valid_o    (pin_valid),
       .pin_loc_o      (pin_loc),
@@ -238,10 +235,8 @@ module aln_desc_cache
       .snap_loc_i       (snap_ctx_q.loc),
       .snap_read_go_o   (snap_read_go),
       .read_req_i       (s2_read_req),
-      .read_room_i      (read_room),
       .read_set_i       (s2_set_q),
       .read_way_i       (s2_loc.way),
-      .read_ok_o        (s2_read_ok),
       .bank_rdata_o     (bank_rdata),
       .ex_line_o        (ex_line_q)
   );
@@ -286,47 +281,47 @@ module aln_desc_cache
   // ---------------------------------------------------------------------------------------------
   // Miss registers
 
-  assign victim_wb = job_victim && job_take && !job_desc && !job_sweep && !job_extra;
   assign victim_wb_done = wb_rsp_valid && wb_rsp_ctx.kind == WB_VICTIM;
   assign unresv_valid = error_grant;
   assign unresv_loc = miss_loc_q[error_idx];
 
   aln_desc_miss_regs u_miss_regs (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .miss_valid_i     (s2_miss),
-      .miss_op_i        (s2_op_q),
-      .miss_ok_o        (s2_miss_ok),
-      .victim_reserve_i (victim_reserve),
-      .victim_wb_i      (victim_wb),
-      .victim_hold_i    (victim_hold),
-      .victim_miss_i    (victim_miss),
-      .victim_extra_i   (victim_extra),
-      .victim_set_i     (victim_set),
-      .victim_way_i     (victim_way),
-      .victim_wb_done_i (victim_wb_done),
-      .victim_wb_miss_i (wb_rsp_ctx.miss),
-      .fill_req_valid_o (fill_req_valid),
-      .fill_req_idx_o   (fill_req_idx),
-      .fill_req_ready_i (fill_req_ready),
-      .fill_done_valid_i(fill_done_valid),
-      .fill_done_idx_i  (fill_done_idx),
-      .fill_done_error_i(fill_done_error),
-      .install_any_o    (install_any),
-      .install_idx_o    (install_idx),
-      .install_go_i     (install_go),
-      .replay_valid_o   (replay_valid),
-      .replay_idx_o     (replay_idx),
-      .replay_push_i    (replay_push),
-      .error_any_o      (error_any),
-      .error_idx_o      (error_idx),
-      .error_grant_i    (error_grant),
-      .miss_state_o     (miss_state_q),
-      .miss_op_o        (miss_op_q),
-      .miss_set_o       (miss_set_q),
-      .miss_loc_o       (miss_loc_q),
-      .hold_valid_o     (hold_valid_o),
-      .hold_set_o       (hold_set_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .miss_valid_i      (s2_miss),
+      .miss_op_i         (s2_op_q),
+      .miss_room_o       (miss_room),
+      .victim_reserve_i  (victim_reserve),
+      .victim_writeback_i(victim_writeback),
+      .victim_room_i     (victim_room),
+      .victim_hold_i     (victim_hold),
+      .victim_miss_i     (victim_miss),
+      .victim_extra_i    (victim_extra),
+      .victim_set_i      (victim_set),
+      .victim_way_i      (victim_way),
+      .victim_wb_done_i  (victim_wb_done),
+      .victim_wb_miss_i  (wb_rsp_ctx.miss),
+      .fill_req_valid_o  (fill_req_valid),
+      .fill_req_idx_o    (fill_req_idx),
+      .fill_req_ready_i  (fill_req_ready),
+      .fill_done_valid_i (fill_done_valid),
+      .fill_done_idx_i   (fill_done_idx),
+      .fill_done_error_i (fill_done_error),
+      .install_any_o     (install_any),
+      .install_idx_o     (install_idx),
+      .install_go_i      (install_go),
+      .replay_valid_o    (replay_valid),
+      .replay_idx_o      (replay_idx),
+      .replay_push_i     (replay_push),
+      .error_any_o       (error_any),
+      .error_idx_o       (error_idx),
+      .error_grant_i     (error_grant),
+      .miss_state_o      (miss_state_q),
+      .miss_op_o         (miss_op_q),
+      .miss_set_o        (miss_set_q),
+      .miss_loc_o        (miss_loc_q),
+      .hold_valid_o      (hold_valid_o),
+      .hold_set_o        (hold_set_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -350,6 +345,7 @@ module aln_desc_cache
       .install_loc_i(install_loc),
       .job_loc_i(job_loc),
       .job_take_i(job_take),
+      .victim_room_i(victim_room),
       .miss_op_i(miss_op_q),
       .miss_set_i(miss_set_q),
       .miss_state_i(miss_state_q),
@@ -359,7 +355,7 @@ module aln_desc_cache
       .s1_valid_i(s1_valid_q),
       .s2_set_i(s2_set_q),
       .s2_valid_i(s2_valid_q),
-      .snap_clear_i(snap_clear),
+      .snap_clear_i(snap_read_go),
       .snap_loc_i(snap_ctx_q.loc),
       .unresv_loc_i(unresv_loc),
       .unresv_valid_i(unresv_valid),
@@ -482,13 +478,9 @@ module aln_desc_cache
       .err_valid_o(err_valid_o),
       .error_grant_o(error_grant),
       .job_loc_o(job_loc),
-      .job_desc_o(job_desc),
-      .job_extra_o(job_extra),
-      .job_sweep_o(job_sweep),
       .job_take_o(job_take),
-      .job_victim_o(job_victim),
+      .victim_room_o(victim_room),
       .snap_addr_o(snap_addr_q),
-      .snap_clear_o(snap_clear),
       .snap_ctx_o(snap_ctx_q),
       .snap_line_o(snap_line_q),
       .snap_state_o(snap_state_q),
@@ -509,8 +501,24 @@ module aln_desc_cache
 
 `ifndef SYNTHESIS
   // A forwarded line equals the bank contents for its location
+  logic s2_read_ok;
   logic check_valid_q;
   loc_t check_loc_q;
+
+  // Every dispatch read that the banks grant, taken or not
+  assign s2_read_ok = s2_read_req && read_free_of(
+      drain_way,
+      install_any,
+      install_loc.extra,
+      install_loc.way,
+      snap_pend,
+      snap_ctx_q.loc,
+      fwd_valid_q,
+      fwd_pend_q,
+      fwd_loc_q,
+      s2_loc.way
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_valid_q <= 1'b0;

@@ -25,6 +25,8 @@ module aln_desc_lookup
     input aln_line_t                          ex_line_i,
 
     input logic      [ForwardEntries-1:0] fwd_valid_i,
+    input logic      [ForwardEntries-1:0] fwd_pend_i,
+    input loc_t      [ForwardEntries-1:0] fwd_loc_i,
     input tag_t      [ForwardEntries-1:0] fwd_handle_i,
     input logic      [ForwardEntries-1:0] fwd_new_i,
     input aln_line_t [ForwardEntries-1:0] fwd_line_i,
@@ -39,12 +41,14 @@ module aln_desc_lookup
     output logic                           s2_cached_o,
     output loc_t                           s2_loc_o,
     output logic                           s2_miss_o,
-    input  logic                           s2_miss_ok_i,
+    input  logic                           miss_room_i,
     input  logic                           desc_idle_i,
     output logic                           s2_desc_ok_o,
     output logic                           read_req_o,
-    output logic                           read_room_o,
-    input  logic                           read_ok_i,
+    input  logic      [        DcWays-1:0] drain_way_i,
+    input  logic                           install_any_i,
+    input  logic                           snap_pend_i,
+    input  loc_t                           snap_loc_i,
     input  aln_line_t [        DcWays-1:0] bank_rdata_i,
 
     output logic pin_valid_o,
@@ -104,13 +108,20 @@ module aln_desc_lookup
   logic s2_is_line;
   logic s2_push_req;
   logic s2_push_ok;
+  logic s2_read_ok;
+  logic s2_read_go;
+  logic s2_miss;
+  logic s2_miss_ok;
   logic s2_desc_ok;
+  logic read_room;
   aln_line_t s2_line;
   logic replay_push;
   logic exec_push;
   logic exec_full;
   logic exec_empty;
   aln_exec_t exec_in;
+  logic exec_in_faulted;
+  aln_line_t exec_in_line;
   logic [1:0] exec_count;
   logic exec_count_unused;
 
@@ -213,13 +224,32 @@ module aln_desc_lookup
                        && !s2_is_desc;
   assign s2_push_ok = s2_push_req && !s3_valid_q && !replay_valid_i && !exec_full
                       && (!s2_is_line || write_credit_i);
-  assign read_req_o = s2_valid_q && s2_is_line && s2_hit && !s2_fwd_hit && !s2_ex_hit_q;
+  // The bank read is asked for by every line op outside the spare line, a miss or a forward hit
+  // included, so that the request leaves ahead of the tag compare. A granted read is taken only
+  // on a bank hit without a forward hit and with room in stage 3, and an untaken read has no
+  // effect. The grant is worked out here from the same requests that the banks see, rather
+  // than taken from the banks.
+  assign read_req_o = s2_valid_q && s2_is_line && !s2_ex_hit_q;
+  assign s2_read_ok = read_req_o && read_free_of(
+      drain_way_i,
+      install_any_i,
+      install_loc_i.extra,
+      install_loc_i.way,
+      snap_pend_i,
+      snap_loc_i,
+      fwd_valid_i,
+      fwd_pend_i,
+      fwd_loc_i,
+      s2_way
+  );
+  assign s2_read_go = s2_read_ok && s2_hit && read_room && !s2_fwd_hit;
   // A miss that finds every miss register busy moves to the miss queue instead of stalling
   // stage 2. Hits behind it must keep flowing, because their chains may be what pins the set
   // that a waiting miss needs.
-  assign s2_miss_o = s2_valid_q && s2_is_line && !s2_cached;
+  assign s2_miss = s2_valid_q && s2_is_line && !s2_cached;
+  assign s2_miss_ok = s2_miss && miss_room_i;
   assign s2_desc_ok = s2_valid_q && s2_is_desc && desc_idle_i;
-  assign s2_adv = s2_push_ok || read_ok_i || s2_miss_ok_i || s2_desc_ok;
+  assign s2_adv = s2_push_ok || s2_read_go || s2_miss_ok || s2_desc_ok;
 
   // Pin the line from its first dispatch
   assign pin_valid_o = s2_adv && s2_cached && (s2_is_line || s2_is_desc)
@@ -245,7 +275,10 @@ module aln_desc_lookup
   assign s2_valid_o = s2_valid_q;
   assign s2_op_o = s2_op_q;
   assign s2_set_o = s2_set_q;
-  assign s2_fwd_o = s2_fwd;
+  // Forward locks the registered match, without the drop of an entry replaced as the match was
+  // made. That entry is pending in this cycle, which already keeps it from replacement.
+  assign s2_fwd_o = s2_fwd_q;
+  assign s2_miss_o = s2_miss;
   assign s2_cached_o = s2_cached;
   assign s2_loc_o = s2_loc;
   assign s2_desc_ok_o = s2_desc_ok;
@@ -254,7 +287,7 @@ module aln_desc_lookup
   // Stage 3: bank read data
 
   assign s3_push = s3_valid_q && !exec_full && write_credit_i;
-  assign read_room_o = !s3_valid_q || s3_push;
+  assign read_room = !s3_valid_q || s3_push;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,7 +297,7 @@ module aln_desc_lookup
       s3_faulted_q <= 1'b0;
       s3_have_q    <= 1'b0;
     end else begin
-      if (read_ok_i) begin
+      if (s2_read_go) begin
         s3_valid_q   <= 1'b1;
         s3_op_q      <= s2_op_q;
         s3_way_q     <= s2_way;
@@ -287,22 +320,34 @@ module aln_desc_lookup
   // ---------------------------------------------------------------------------------------------
   // Exec output buffer
 
+  // The line and the fault flag have selects of their own, so the bank read data and the fault
+  // flags reach only the buffer and not the entry and line flag that forward takes
   always_comb begin
     exec_in = '0;
     if (s3_valid_q) begin
       exec_in.op         = s3_op_q;
       exec_in.line_valid = 1'b1;
-      exec_in.faulted    = s3_faulted_q;
-      exec_in.line       = s3_have_q ? s3_line_q : bank_rdata_i[s3_way_q];
     end else if (replay_valid_i) begin
       exec_in.op         = replay_op_i;
       exec_in.line_valid = 1'b1;
-      exec_in.line       = replay_line_i;
     end else begin
       exec_in.op         = s2_op_q;
       exec_in.line_valid = s2_is_line;
-      exec_in.faulted    = s2_is_line && s2_faulted;
-      exec_in.line       = s2_is_line ? s2_line : '0;
+    end
+    exec_in.faulted = exec_in_faulted;
+    exec_in.line    = exec_in_line;
+  end
+
+  always_comb begin
+    if (s3_valid_q) begin
+      exec_in_faulted = s3_faulted_q;
+      exec_in_line    = s3_have_q ? s3_line_q : bank_rdata_i[s3_way_q];
+    end else if (replay_valid_i) begin
+      exec_in_faulted = 1'b0;
+      exec_in_line    = replay_line_i;
+    end else begin
+      exec_in_faulted = s2_is_line && s2_faulted;
+      exec_in_line    = s2_is_line ? s2_line : '0;
     end
   end
 
@@ -339,11 +384,11 @@ module aln_desc_lookup
 
   `ALN_ASSERT_STABLE(ExecStable_A, exec_valid_o, exec_ready_i, exec_o)
   `ALN_ASSERT(OnePathToExec_A, $onehot0({s3_push, replay_push, s2_push_ok}))
-  `ALN_ASSERT(ReadNeedsRoom_A, read_ok_i |-> read_req_o)
   `ALN_ASSERT_KNOWN(DispReadyKnown_A, disp_ready_o)
   `ALN_ASSERT_KNOWN(ExecValidKnown_A, exec_valid_o)
 
   `ALN_COVER(ForwardHit_C, s2_push_ok && s2_is_line && s2_fwd_hit)
-  `ALN_COVER(BankHit_C, read_ok_i)
+  `ALN_COVER(BankHit_C, s2_read_go)
+  `ALN_COVER(ReadNotTaken_C, s2_read_ok && !s2_read_go)
 
 endmodule
