@@ -123,11 +123,17 @@ module aln_mover_sink_write
   // they arrive, so the count can go below zero.
   assign claim = seg_push ? AvailWidth'(seg_in.beats) : '0;
 
+  // Both sums are formed ahead of the link's valid, which only selects one
+  logic signed [AvailWidth-1:0] avail_kept, avail_pushed;
+
+  assign avail_kept   = avail_q - claim;
+  assign avail_pushed = avail_q + AvailWidth'(1) - claim;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       avail_q <= '0;
     end else begin
-      avail_q <= avail_q + AvailWidth'(beat_push) - claim;
+      avail_q <= beat_push ? avail_pushed : avail_kept;
     end
   end
 

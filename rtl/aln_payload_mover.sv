@@ -280,9 +280,10 @@ module aln_payload_mover
   // Memory port: sink writes first, a waiting request keeps its turn
   logic sink_req_valid, sink_req_ready, stream_req_valid, stream_req_ready;
   aln_mem_req_t sink_req, stream_req;
-  logic sel_sink, hold_q, hold_sink_q;
+  logic sel_sink, hold_stream_q;
 
-  assign sel_sink = hold_q ? hold_sink_q : sink_req_valid;
+  // A held sink request stays valid, so only a held stream request needs a flop of its own
+  assign sel_sink = sink_req_valid && !hold_stream_q;
   assign mem_req_valid_o = sel_sink ? sink_req_valid : stream_req_valid;
   assign mem_req_o = sel_sink ? sink_req : stream_req;
   assign sink_req_ready = sel_sink && mem_req_ready_i;
@@ -290,11 +291,9 @@ module aln_payload_mover
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q      <= 1'b0;
-      hold_sink_q <= 1'b0;
+      hold_stream_q <= 1'b0;
     end else begin
-      hold_q      <= mem_req_valid_o && !mem_req_ready_i;
-      hold_sink_q <= sel_sink;
+      hold_stream_q <= mem_req_valid_o && !mem_req_ready_i && !sel_sink;
     end
   end
 
