@@ -668,7 +668,8 @@ module aln_mover_grant
 
   aln_fifo #(
       .Width($bits(aln_grant_t)),
-      .Depth(OutDepth)
+      .Depth(OutDepth),
+      .HeadFlop(1'b1)
   ) u_out (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
