@@ -25,12 +25,10 @@ set near_ports {
     dom_evt_o park_domain_i park_first_i
   }
   aln_core_fe {
-    cmd_o cmd_ready_i cmd_valid_o eng_cmd_i eng_cmd_ready_o eng_cmd_valid_i expect_ready_i
-    reg_req_wdata_o reg_rsp_valid_i
+    expect_ready_i reg_req_wdata_o reg_rsp_valid_i
   }
   aln_core_fe_write {
-    busy_set_o cancel_done_o expect_ready_i launch_deq_o launch_push_o reg_req_wdata_o
-    reg_rsp_valid_i s_axi_wdata_i s_axi_wready_o
+    expect_ready_i reg_req_wdata_o reg_rsp_valid_i s_axi_wdata_i s_axi_wready_o
   }
   aln_desc_banks {
     drain_way_i fwd_loc_i fwd_pend_i fwd_valid_i install_any_i install_go_o install_loc_i
@@ -63,8 +61,8 @@ set near_ports {
     cfg_i eng_cmd_o grant_i grant_ready_o tile_id_i
   }
   aln_mem_issue {
-    ar_count_i aw_count_i issue_awid_o issue_o order_push_o order_requester_o rd_id_ready_i
-    rd_id_spare_i slot_read_i worder_count_i wr_entry_ready_i wr_entry_spare_i wr_free_id_i
+    ar_count_i aw_count_i issue_o order_push_o order_requester_o rd_id_ready_i rd_id_spare_i
+    slot_read_i worder_count_i wr_entry_ready_i wr_entry_spare_i
   }
   aln_mem_port {
     req_i req_ready_o req_valid_i
@@ -79,9 +77,9 @@ set near_ports {
     adm_credit_i adm_credit_ready_o adm_result_i adm_result_ready_o adm_result_valid_i
     data_rx_beat_o data_rx_beat_ready_i data_rx_beat_valid_o data_rx_hdr_o data_rx_hdr_ready_i
     data_rx_hdr_valid_o data_rx_src_o data_tx_beat_i data_tx_beat_ready_o data_tx_beat_valid_i
-    data_tx_hdr_i data_tx_hdr_ready_o data_tx_hdr_valid_i eng_grant_ready_i err_ready_i
-    err_valid_o fe_cmd_i fe_cmd_ready_o fe_cmd_valid_i grant_rx_ready_i grant_tx_i
-    grant_tx_ready_o grant_tx_valid_i ot_result_i ot_result_ready_o ot_result_valid_i tile_id_i
+    data_tx_hdr_i data_tx_hdr_ready_o data_tx_hdr_valid_i err_ready_i err_valid_o fe_cmd_i
+    fe_cmd_ready_o fe_cmd_valid_i grant_tx_i grant_tx_ready_o grant_tx_valid_i ot_result_i
+    ot_result_ready_o ot_result_valid_i tile_id_i
   }
   aln_mover_sink_log {
     err_ready_i err_valid_o rsp_error_o rsp_valid_o rsp_xfer_o wr_rsp_i wr_rsp_valid_i
@@ -91,7 +89,7 @@ set near_ports {
     notice_valid_o recv_i tile_id_i xfer_base_o xfer_opcode_o xfer_src_o
   }
   aln_mover_sink_write {
-    alloc_o id_valid_i wr_req_ready_i
+    alloc_o id_valid_i
   }
   aln_notify {
     cfg_i cpl_i cpl_ready_o err_pending_i
@@ -115,7 +113,7 @@ set near_ports {
     graph_move_ready_o graph_move_valid_i queue_move_i queue_move_ready_o queue_move_valid_i
   }
   aln_queue_mgr {
-    exec_ready_o track_room_i watch_i
+    exec_ready_o track_room_i
   }
 }
 set far_ports {
@@ -126,6 +124,9 @@ set far_ports {
     mem_req_o mem_req_ready_i mem_req_valid_o
   }
   aln_core_fe {
+    cmd_o cmd_ready_i cmd_valid_o cpl_o cpl_ready_i eng_cmd_i
+  }
+  aln_core_fe_read {
     cpl_o cpl_ready_i
   }
   aln_desc_cache {
@@ -157,8 +158,7 @@ set far_ports {
     write_valid_i
   }
   aln_graph_copy {
-    eng_cmd_ready_i eng_cmd_valid_o mem_req_o mem_req_ready_i mem_req_valid_o move_o
-    move_ready_i move_valid_o
+    mem_req_o mem_req_ready_i mem_req_valid_o move_o move_ready_i move_valid_o
   }
   aln_mem_issue {
     grant_i slot_access_o slot_overlap_i slot_read_idx_o
@@ -167,11 +167,10 @@ set far_ports {
     rsp_o rsp_ready_i rsp_valid_o
   }
   aln_mem_tables {
-    issue_awid_i issue_i rd_id_ready_o rd_id_spare_o wr_entry_ready_o wr_entry_spare_o
-    wr_free_id_o
+    issue_i rd_id_ready_o rd_id_spare_o wr_entry_ready_o wr_entry_spare_o
   }
   aln_mesh_adapter {
-    eng_grant_o grant_rx_o grant_rx_valid_o
+    eng_grant_o eng_grant_ready_i grant_rx_o grant_rx_ready_i grant_rx_valid_o
   }
   aln_mover_sink_log {
     alloc_i drop_valid_i id_valid_o look_xfer_o xfer_base_i xfer_opcode_i xfer_src_i
@@ -202,27 +201,20 @@ set far_ports {
   }
   aln_queue_mgr {
     mem_req_o mem_req_ready_i mem_req_valid_o mem_rsp_i mem_rsp_ready_o mem_rsp_valid_i move_o
-    move_ready_i move_valid_o watch_handle_o
+    move_ready_i move_valid_o watch_handle_o watch_i
   }
   aln_regs {
     cfg_o dom_evt_i err_pending_o err_ready_o err_valid_i req_wdata_i rsp_valid_o
   }
 }
 
+
 # Links between two near ports, which do not compose
-#   aln_core_fe.cmd_o to aln_mesh_adapter.fe_cmd_i
-#   aln_core_fe.cmd_valid_o to aln_mesh_adapter.fe_cmd_valid_i
-#   aln_graph_copy.eng_cmd_o to aln_core_fe.eng_cmd_i
-#   aln_graph_copy.grant_ready_o to aln_mesh_adapter.eng_grant_ready_i
 #   aln_mem_port.req_ready_o to aln_order_table.mem_req_ready_i
 #   aln_mem_slots.read_o to aln_mem_issue.slot_read_i
-#   aln_mesh_adapter.fe_cmd_ready_o to aln_core_fe.cmd_ready_i
-#   aln_order_hold.graph_block_o to aln_order_sched.block_i
 #   aln_order_table.mem_req_o to aln_mem_port.req_i
 #   aln_order_table.mem_req_valid_o to aln_mem_port.req_valid_i
-#   aln_order_table.watch_o to aln_queue_mgr.watch_i
 #   aln_order_wait.park_commit_o to aln_order_result.hold_i
-#   aln_payload_mover.grant_rx_ready_o to aln_mesh_adapter.grant_rx_ready_i
 #   aln_rr_arb.grant_o to aln_onehot_index.onehot_i
 
 # One of the two tools returns the design's name, the other the design
