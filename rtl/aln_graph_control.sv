@@ -187,17 +187,10 @@ module aln_graph_control
 
   // Maintenance requests, one in flight
   logic maint_out_q;
-  logic [31:0] obj_lines_q;
+  logic [31:0] obj_lines;
 
-  // Registered every cycle, since the object's end is set in W_SIZE, two states before W_MAINT
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      obj_lines_q <= '0;
-    end else begin
-      obj_lines_q <= 32'(obj_end_q[MemAddrWidth-1:LineOffsetWidth])
+  assign obj_lines = 32'(obj_end_q[MemAddrWidth-1:LineOffsetWidth])
                      - 32'(obj_addr_q[MemAddrWidth-1:LineOffsetWidth]) + 32'd1;
-    end
-  end
 
   always_comb begin
     maint_valid_o = 1'b0;
@@ -410,7 +403,7 @@ module aln_graph_control
         bump_q <= bump_q + 32'(obj_size_q);
       end
       if (state_q == W_MAINT && maint_valid_o && maint_ready_i && maint_each_q) begin
-        lines_q <= lines_q + obj_lines_q;
+        lines_q <= lines_q + obj_lines;
       end
       if (body_last_i) begin
         index_q <= index_q + 1'b1;

@@ -148,7 +148,7 @@ module aln_graph_copy
   assign oversize = (walk_used > 32'(grant_q.total));
 
   assign head_op  = queue_q[read_idx_q];
-
+  assign windows  = cfg_i.window[DomIdxWidth'(op_q.cmd.domain)];
   logic launch, rewrite_start;
 
   assign launch = (state_q == C_IDLE) && (queue_count_q != '0) && !walk_busy;
@@ -156,22 +156,6 @@ module aln_graph_copy
                          && !oversize;
   assign walk_start = launch || rewrite_start;
   assign walk_rewrite = (state_q == C_WAIT_GRANT);
-
-  // The domain's windows are registered for the operation that runs next cycle, so the walk's
-  // checks start from flops. A register write to a window reaches the walk one cycle late.
-  aln_window_t [WindowsPerDomain-1:0] windows_q;
-  logic [DomIdxWidth-1:0] windows_domain;
-
-  assign windows_domain = DomIdxWidth'(launch ? head_op.cmd.domain : op_q.cmd.domain);
-  assign windows = windows_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      windows_q <= '0;
-    end else begin
-      windows_q <= cfg_i.window[windows_domain];
-    end
-  end
 
   aln_graph_walk u_walk (
       .clk_i(clk_i),

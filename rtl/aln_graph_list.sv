@@ -72,16 +72,16 @@ module aln_graph_list
     H_FULL  = 2'd2
   } half_state_e;
 
-  logic [31:0] tail_q, spill_q;
-  logic [RingIdxWidth:0] live_q;
+  logic [31:0] tail_q, spill_q, live;
   logic failed;
   logic mem_error_q, space_error_q;
 
+  assign live = tail_q - spill_q;
   assign failed = abort_i || mem_error_q || space_error_q;
   assign count_o = tail_q;
   assign mem_error_o = mem_error_q;
   assign space_error_o = space_error_q;
-  assign rec_ready_o = (live_q != (RingIdxWidth + 1)'(Ring)) && !failed;
+  assign rec_ready_o = (live != 32'(Ring)) && !failed;
 
   // Spill of the oldest burst
   spill_state_e spill_state_q;
@@ -91,18 +91,9 @@ module aln_graph_list
   logic [BurstBeats-1:0][DataBytes/8-1:0][63:0] spill_buf_q;
   logic [BeatIdxWidth-1:0] spill_beat_q;
   aln_maddr_t spill_addr_q;
-  logic can_spill_q, spill_take;
+  logic can_spill;
 
-  // Registered, so it lags spill_q by a cycle. spill_q moves only at a start, after which the ring
-  // is empty, and as a spill's request leaves, after which the ring is a burst short of full.
-  // Neither spill start nor the space check can act on the stale value.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      can_spill_q <= 1'b0;
-    end else begin
-      can_spill_q <= layout_i.spill_ok && (spill_q + 32'(Burst) <= layout_i.list_records);
-    end
-  end
+  assign can_spill = layout_i.spill_ok && (spill_q + 32'(Burst) <= layout_i.list_records);
 
   // Ring
   logic ring_re;
@@ -245,7 +236,6 @@ module aln_graph_list
 
   assign mem_req_valid_o = out_valid_q;
   assign mem_req_o = out_req_q;
-  assign spill_take = (spill_state_q == S_REQ) && out_valid_q && out_req_q.write && mem_req_ready_i;
   assign mem_wdata_valid_o = (spill_state_q == S_BEATS);
   assign mem_wdata_o = '{
           data: spill_buf_q[spill_beat_q],
@@ -258,7 +248,6 @@ module aln_graph_list
     if (!rst_ni) begin
       tail_q <= '0;
       spill_q <= '0;
-      live_q <= '0;
       spill_state_q <= S_IDLE;
       spill_count_q <= '0;
       spill_pending_q <= 1'b0;
@@ -270,14 +259,12 @@ module aln_graph_list
     end else if (start_i) begin
       tail_q <= '0;
       spill_q <= '0;
-      live_q <= '0;
       space_error_q <= 1'b0;
     end else begin
       if (append) begin
         tail_q <= tail_q + 32'd1;
       end
-      live_q <= live_q + (RingIdxWidth + 1)'(append) - (spill_take ? (RingIdxWidth + 1)'(Burst) : '0);
-      if (live_q == (RingIdxWidth + 1)'(Ring) && !can_spill_q && !failed) begin
+      if (live == 32'(Ring) && !can_spill && !failed) begin
         space_error_q <= 1'b1;
       end
 
@@ -289,7 +276,7 @@ module aln_graph_list
 
       unique case (spill_state_q)
         S_IDLE: begin
-          if (!rewrite_i && live_q >= (RingIdxWidth + 1)'(SpillAt) && can_spill_q && !failed) begin
+          if (!rewrite_i && live >= 32'(SpillAt) && can_spill && !failed) begin
             spill_state_q <= S_READ;
             spill_count_q <= '0;
             spill_addr_q  <= layout_i.list_base + aln_maddr_t'({spill_q, 3'b000});
@@ -305,7 +292,7 @@ module aln_graph_list
           if (abort_i && !out_valid_q) begin
             spill_state_q <= S_IDLE;
           end
-          if (spill_take) begin
+          if (out_valid_q && out_req_q.write && mem_req_ready_i) begin
             spill_q <= spill_q + 32'(Burst);
             spill_state_q <= S_BEATS;
             spill_beat_q <= '0;
@@ -380,8 +367,7 @@ module aln_graph_list
                   && (half_state_q[0] != H_FETCH) && (half_state_q[1] != H_FETCH);
 
   // Checks
-  `ALN_ASSERT(RingBound_A, live_q <= (RingIdxWidth + 1)'(Ring))
-  `ALN_ASSERT(LiveIsSpan_A, 32'(live_q) == tail_q - spill_q)
+  `ALN_ASSERT(RingBound_A, live <= 32'(Ring))
   `ALN_ASSERT(SpillBelowTail_A, spill_q <= tail_q)
   `ALN_ASSERT(NoRingClash_A, append && ring_re |-> ring_raddr != tail_q[RingIdxWidth-1:0])
   `ALN_ASSERT(RefillExpected_A, rsp_refill |-> half_state_q[rsp_half] == H_FETCH)

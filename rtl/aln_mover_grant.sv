@@ -249,22 +249,11 @@ module aln_mover_grant
       .index_o (load_domain)
   );
 
-  // Each domain's next entry is read beside the load pick, which then only selects it
-  aln_ot_idx_t [Domains-1:0] head_next, load_candidate;
-
   always_comb begin
-    load_entry = '0;
-    for (int d = 0; d < Domains; d++) begin
-      head_next[d] = next_q[head_q[d]];
-      load_candidate[d] = head_valid_q[d] ? head_next[d] : head_q[d];
-      if (load_grant[d]) begin
-        load_entry |= load_candidate[d];
-      end
-    end
+    // A second that is loaded while its head leaves becomes the head at once
+    load_head  = !head_valid_q[load_domain] || (pop && ((pick_grant & load_grant) != '0));
+    load_entry = head_valid_q[load_domain] ? next_q[head_q[load_domain]] : head_q[load_domain];
   end
-
-  // A second that is loaded while its head leaves becomes the head at once
-  assign load_head = !head_valid_q[load_domain] || (pop && ((pick_grant & load_grant) != '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -536,11 +525,13 @@ module aln_mover_grant
 
   // Each domain reads its successor beside the pick, so the pop needs only its grant bit
   logic [Domains-1:0] pop_domain, head_is_tail;
+  aln_ot_idx_t [Domains-1:0] head_next;
 
   always_comb begin
     for (int d = 0; d < Domains; d++) begin
       pop_domain[d]   = pick && pick_grant[d] && chunk_last[d];
       head_is_tail[d] = head_q[d] == tail_q[d];
+      head_next[d]    = next_q[head_q[d]];
     end
   end
 
@@ -668,8 +659,7 @@ module aln_mover_grant
 
   aln_fifo #(
       .Width($bits(aln_grant_t)),
-      .Depth(OutDepth),
-      .HeadFlop(1'b1)
+      .Depth(OutDepth)
   ) u_out (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

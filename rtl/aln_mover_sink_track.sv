@@ -304,20 +304,6 @@ module aln_mover_sink_track
   assign h1_count = h1_move && (in_range || range_fail);
   assign notice_take = h1_move && in_range && graph_packet && notice_shape && !h1_noticed_q;
 
-  // Pending write counts take the new packet's pieces first, so a write response only selects
-  // between two settled values
-  logic [  Recvs-1:0][SegCountWidth-1:0] recv_pend_next;
-  logic [Expects-1:0][SegCountWidth-1:0] exp_pend_next;
-
-  always_comb begin
-    for (int e = 0; e < Recvs; e++) begin
-      recv_pend_next[e] = recv_pend_q[e] + (recv_hit[e] ? h1_segs : '0);
-    end
-    for (int e = 0; e < Expects; e++) begin
-      exp_pend_next[e] = exp_pend_q[e] + (exp_hit[e] ? h1_segs : '0);
-    end
-  end
-
   always_comb begin
     for (int e = 0; e < Recvs; e++) begin
       recv_hit[e] = h1_count && !h1_deq_q && h1_index_q == index_t'(e);
@@ -359,7 +345,8 @@ module aln_mover_sink_track
       exp_slot_q    <= '0;
     end else begin
       for (int e = 0; e < Recvs; e++) begin
-        recv_pend_q[e] <= recv_rsp_hit[e] ? recv_pend_next[e] - 1'b1 : recv_pend_next[e];
+        recv_pend_q[e] <= recv_pend_q[e] + (recv_hit[e] ? h1_segs : '0)
+                          - SegCountWidth'(recv_rsp_hit[e]);
         // Dropped bytes count only as seen, never toward the receive
         if (recv_hit[e]) begin
           recv_seen_q[e] <= recv_seen_q[e] + XferLenWidth'(h1_hdr_q.bytes);
@@ -405,7 +392,8 @@ module aln_mover_sink_track
       end
 
       for (int e = 0; e < Expects; e++) begin
-        exp_pend_q[e] <= exp_rsp_hit[e] ? exp_pend_next[e] - 1'b1 : exp_pend_next[e];
+        exp_pend_q[e] <= exp_pend_q[e] + (exp_hit[e] ? h1_segs : '0)
+                         - SegCountWidth'(exp_rsp_hit[e]);
         if (exp_hit[e]) begin
           exp_count_q[e] <= sat_add(exp_count_q[e], h1_hdr_q.bytes);
           exp_total_set_q[e] <= 1'b1;

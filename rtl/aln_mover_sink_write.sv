@@ -91,10 +91,8 @@ module aln_mover_sink_write
 
   assign gen_drop = !gen_active_q && !decision_empty && !decision_head.accept;
   assign need = AvailWidth'(gen_beats_q);
-  logic wr_req_full, wr_req_empty;
-  aln_mem_req_t wr_req_in;
-
-  assign gen_req = gen_active_q && !seg_full && !wr_req_full && (avail_q >= need) && id_valid_i;
+  assign gen_req = gen_active_q && !seg_full && (!wr_req_valid_o || wr_req_ready_i)
+                   && (avail_q >= need) && id_valid_i;
   assign gen_pop = !decision_empty && !gen_active_q && !seg_full;
 
   // Pieces after the first start on a 256-byte boundary
@@ -123,30 +121,29 @@ module aln_mover_sink_write
   // they arrive, so the count can go below zero.
   assign claim = seg_push ? AvailWidth'(seg_in.beats) : '0;
 
-  // Both sums are formed ahead of the link's valid, which only selects one
-  logic signed [AvailWidth-1:0] avail_kept, avail_pushed;
-
-  assign avail_kept   = avail_q - claim;
-  assign avail_pushed = avail_q + AvailWidth'(1) - claim;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       avail_q <= '0;
     end else begin
-      avail_q <= beat_push ? avail_pushed : avail_kept;
+      avail_q <= avail_q + AvailWidth'(beat_push) - claim;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gen_active_q <= 1'b0;
-      gen_addr_q   <= '0;
-      gen_left_q   <= '0;
-      gen_bytes_q  <= '0;
-      gen_beats_q  <= '0;
-      gen_xfer_q   <= '0;
-      gen_offset_q <= '0;
+      gen_active_q   <= 1'b0;
+      gen_addr_q     <= '0;
+      gen_left_q     <= '0;
+      gen_bytes_q    <= '0;
+      gen_beats_q    <= '0;
+      gen_xfer_q     <= '0;
+      gen_offset_q   <= '0;
+      wr_req_valid_o <= 1'b0;
+      wr_req_o       <= '0;
     end else begin
+      if (wr_req_valid_o && wr_req_ready_i) begin
+        wr_req_valid_o <= 1'b0;
+      end
       if (gen_pop && decision_head.accept) begin
         gen_active_q <= 1'b1;
         gen_addr_q   <= decision_head.addr;
@@ -157,42 +154,21 @@ module aln_mover_sink_write
         gen_offset_q <= decision_head.offset;
       end
       if (gen_req) begin
-        gen_addr_q  <= gen_addr_q + MemAddrWidth'(gen_bytes_q);
-        gen_left_q  <= next_left;
-        gen_bytes_q <= next_bytes;
-        gen_beats_q <= next_beats;
+        wr_req_valid_o <= 1'b1;
+        wr_req_o.write <= 1'b1;
+        wr_req_o.addr  <= gen_addr_q;
+        wr_req_o.bytes <= MemLenWidth'(gen_bytes_q);
+        wr_req_o.tag   <= id_i;
+        gen_addr_q     <= gen_addr_q + MemAddrWidth'(gen_bytes_q);
+        gen_left_q     <= next_left;
+        gen_bytes_q    <= next_bytes;
+        gen_beats_q    <= next_beats;
         if (next_left == '0) begin
           gen_active_q <= 1'b0;
         end
       end
     end
   end
-
-  // Requests wait in a two-entry buffer, so the memory port's ready only pops it
-  assign wr_req_in = '{
-          write: 1'b1,
-          addr: gen_addr_q,
-          bytes: MemLenWidth'(gen_bytes_q),
-          tag: id_i
-      };
-
-  aln_fifo #(
-      .Width($bits(aln_mem_req_t)),
-      .Depth(2),
-      .HeadFlop(1'b1)
-  ) u_wr_req_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (gen_req),
-      .data_i (wr_req_in),
-      .full_o (wr_req_full),
-      .pop_i  (wr_req_valid_o && wr_req_ready_i),
-      .data_o (wr_req_o),
-      .empty_o(wr_req_empty),
-      .count_o()
-  );
-
-  assign wr_req_valid_o = !wr_req_empty;
 
   aln_fifo #(
       .Width($bits(seg_t)),

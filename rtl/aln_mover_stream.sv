@@ -107,10 +107,7 @@ module aln_mover_stream
     end
   end
 
-  logic rd_req_full, rd_req_empty;
-  aln_mem_req_t rd_req_in;
-
-  assign rd_load = (rd_want != '0) && !rd_req_full;
+  assign rd_load = (rd_want != '0) && (!rd_req_valid_o || rd_req_ready_i);
 
   aln_mover_pick #(
       .Width(Contexts)
@@ -132,31 +129,20 @@ module aln_mover_stream
       .index_o (rd_ctx)
   );
 
-  // Requests wait in a two-entry buffer, so the memory port's ready only pops it
-  always_comb begin
-    rd_req_in.write = 1'b0;
-    rd_req_in.addr  = rd_addr_q[rd_ctx];
-    rd_req_in.bytes = MemLenWidth'(rd_bytes[rd_ctx]);
-    rd_req_in.tag   = read_tag(rd_ctx, rd_idx_q[rd_ctx]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_req_valid_o <= 1'b0;
+      rd_req_o       <= '0;
+    end else if (!rd_req_valid_o || rd_req_ready_i) begin
+      rd_req_valid_o <= rd_load;
+      if (rd_load) begin
+        rd_req_o.write <= 1'b0;
+        rd_req_o.addr  <= rd_addr_q[rd_ctx];
+        rd_req_o.bytes <= MemLenWidth'(rd_bytes[rd_ctx]);
+        rd_req_o.tag   <= read_tag(rd_ctx, rd_idx_q[rd_ctx]);
+      end
+    end
   end
-
-  aln_fifo #(
-      .Width($bits(aln_mem_req_t)),
-      .Depth(2),
-      .HeadFlop(1'b1)
-  ) u_rd_req_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (rd_load),
-      .data_i (rd_req_in),
-      .full_o (rd_req_full),
-      .pop_i  (rd_req_valid_o && rd_req_ready_i),
-      .data_o (rd_req_o),
-      .empty_o(rd_req_empty),
-      .count_o()
-  );
-
-  assign rd_req_valid_o = !rd_req_empty;
 
   // Read data into the beat buffer
   ctx_idx_t rsp_ctx;
@@ -211,21 +197,16 @@ module aln_mover_stream
       .index_o (emit_ctx)
   );
 
-  // Done reporting through a two-entry buffer, so the done outputs come from flops. A context
-  // leaves CTX_DONE as its report enters the buffer, a cycle before the report is seen.
+  // Done reporting
   logic [Contexts-1:0] done_want;
   logic [Contexts-1:0] done_grant;
   ctx_idx_t done_ctx;
-  logic done_push, done_full, done_empty;
-  mv_done_t done_in;
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
       done_want[c] = (state_q[c] == CTX_DONE) && (job_q[c].origin != ORIGIN_GRANT);
     end
   end
-
-  assign done_push = (done_want != '0) && !done_full;
 
   aln_rr_arb #(
       .Width(Contexts)
@@ -234,7 +215,7 @@ module aln_mover_stream
       .rst_ni   (rst_ni),
       .req_i    (done_want),
       .grant_o  (done_grant),
-      .advance_i(done_push)
+      .advance_i(done_ready_i)
   );
 
   aln_onehot_index #(
@@ -246,30 +227,11 @@ module aln_mover_stream
       .index_o (done_ctx)
   );
 
-  assign done_in = '{
-          origin: job_q[done_ctx].origin,
-          entry: job_q[done_ctx].entry,
-          error: err_q[done_ctx],
-          bytes: job_q[done_ctx].bytes
-      };
-
-  aln_fifo #(
-      .Width($bits(mv_done_t)),
-      .Depth(2),
-      .HeadFlop(1'b1)
-  ) u_done_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (done_push),
-      .data_i (done_in),
-      .full_o (done_full),
-      .pop_i  (done_valid_o && done_ready_i),
-      .data_o (done_o),
-      .empty_o(done_empty),
-      .count_o()
-  );
-
-  assign done_valid_o = !done_empty;
+  assign done_valid_o  = (done_want != '0);
+  assign done_o.origin = job_q[done_ctx].origin;
+  assign done_o.entry  = job_q[done_ctx].entry;
+  assign done_o.error  = err_q[done_ctx];
+  assign done_o.bytes  = job_q[done_ctx].bytes;
 
   // Context updates
   ctx_state_e [Contexts-1:0] state_d;
@@ -301,7 +263,7 @@ module aln_mover_stream
           end
         end
         CTX_DONE: begin
-          if (job_q[c].origin == ORIGIN_GRANT || (done_push && done_grant[c])) begin
+          if (job_q[c].origin == ORIGIN_GRANT || (done_ready_i && done_grant[c])) begin
             state_d[c] = CTX_IDLE;
           end
         end
@@ -310,7 +272,7 @@ module aln_mover_stream
       // Written out so that the free context does not wait for the emitter's pick
       busy_d[c] = (state_q[c] == CTX_IDLE) ? (job_valid_i && job_ctx_i == ctx_idx_t'(c))
                 : !((state_q[c] == CTX_DONE)
-                    && (job_q[c].origin == ORIGIN_GRANT || (done_push && done_grant[c])));
+                    && (job_q[c].origin == ORIGIN_GRANT || (done_ready_i && done_grant[c])));
     end
   end
 
@@ -470,51 +432,20 @@ module aln_mover_stream
   logic out_full, out_empty;
   logic eng_issue;
 
-  // Packet geometry at pick. The lane arithmetic is done per context beside the emitter pick and
-  // selected by its one-hot grant, which keeps it off the path from the pick into the emitter.
-  lane_t [Contexts-1:0] ctx_shift, ctx_end_lane;
-  logic [Contexts-1:0] ctx_skip, ctx_empty;
-
-  always_comb begin
-    for (int c = 0; c < Contexts; c++) begin
-      lane_t src_lane, dst_lane;
-      src_lane = src_q[c][BeatOffsetWidth-1:0];
-      dst_lane = dst_q[c][BeatOffsetWidth-1:0];
-      ctx_shift[c] = src_lane - dst_lane;
-      ctx_skip[c] = (src_lane >= dst_lane);
-      ctx_end_lane[c] = dst_lane + lane_t'(pkt_bytes_q[c]) - 1'b1;
-      ctx_empty[c] = (pkt_bytes_q[c] == '0);
-    end
-  end
-
-  lane_t pick_src_lane, pick_dst_lane, pick_shift, pick_end_lane;
-  logic pick_skip, pick_empty;
+  // Packet geometry at pick
+  lane_t pick_src_lane, pick_dst_lane;
   logic [ChunkLenWidth-1:0] pick_bytes;
-  logic [PacketBeatWidth:0] pick_reads;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ChunkLenWidth:0] pick_end;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic pick_final;
   aln_data_hdr_t pick_hdr;
-
-  always_comb begin
-    pick_shift = '0;
-    pick_end_lane = '0;
-    pick_skip = 1'b0;
-    pick_empty = 1'b0;
-    pick_reads = '0;
-    for (int c = 0; c < Contexts; c++) begin
-      if (emit_grant[c]) begin
-        pick_shift |= ctx_shift[c];
-        pick_end_lane |= ctx_end_lane[c];
-        pick_skip |= ctx_skip[c];
-        pick_empty |= ctx_empty[c];
-        pick_reads |= reads_q[c];
-      end
-    end
-  end
 
   always_comb begin
     pick_src_lane = src_q[emit_ctx][BeatOffsetWidth-1:0];
     pick_dst_lane = dst_q[emit_ctx][BeatOffsetWidth-1:0];
     pick_bytes = pkt_bytes_q[emit_ctx];
+    pick_end = (ChunkLenWidth + 1)'(pick_dst_lane) + (ChunkLenWidth + 1)'(pick_bytes) - 1'b1;
     pick_final = (left_q[emit_ctx] == XferLenWidth'(pick_bytes));
     pick_hdr.kind = job_q[emit_ctx].kind;
     pick_hdr.xfer_id = job_q[emit_ctx].xfer_id;
@@ -532,8 +463,7 @@ module aln_mover_stream
 
   aln_fifo #(
       .Width($bits(aln_data_hdr_t)),
-      .Depth(2),
-      .HeadFlop(1'b1)
+      .Depth(2)
   ) u_hdr_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -602,16 +532,16 @@ module aln_mover_stream
       if (eng_last_read) begin
         eng_busy_q <= 1'b0;
       end
-      if (emit_pick && !pick_empty) begin
+      if (emit_pick && pick_bytes != '0) begin
         // A source offset at or past the destination offset needs one source beat ahead
         eng_busy_q <= 1'b1;
         eng_ctx_q <= emit_ctx;
         eng_read_q <= '0;
-        eng_skip_q <= pick_skip;
-        eng_reads_q <= pick_reads;
-        eng_shift_q <= pick_shift;
+        eng_skip_q <= (pick_src_lane >= pick_dst_lane);
+        eng_reads_q <= reads_q[emit_ctx];
+        eng_shift_q <= pick_src_lane - pick_dst_lane;
         eng_first_lane_q <= pick_dst_lane;
-        eng_last_lane_q <= pick_end_lane;
+        eng_last_lane_q <= pick_end[BeatOffsetWidth-1:0];
       end
     end
   end
@@ -667,8 +597,7 @@ module aln_mover_stream
 
   aln_fifo #(
       .Width($bits(aln_data_beat_t)),
-      .Depth(OutDepth),
-      .HeadFlop(1'b1)
+      .Depth(OutDepth)
   ) u_out_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -179,48 +179,24 @@ module aln_payload_mover
   logic [MoverIdxWidth-1:0] free_ctx;
   logic [MoverContexts-1:0] busy;
   aln_domain_t [MoverContexts-1:0] ctx_domain_q;
-  logic [Domains-1:0] below_share_q;
+  logic [Domains-1:0][CountWidth-1:0] domain_count_q;
   logic alloc_gap_q;
   logic [Sources-1:0] eligible, source_grant;
   logic alloc;
   mv_job_t alloc_job;
 
-  // The domain of a grant is looked up by its core. We compare every core's domain with the
-  // other sources ahead of the lookup, so a grant only passes a select on its way to the ready.
-  logic [LocalCores-1:0] core_differs_queue, core_differs_graph, core_below_share;
-  logic [$clog2(LocalCores)-1:0] grant_core;
-  logic grant_differs_queue, grant_differs_graph;
-  logic [Sources-1:0] below_share;
-
-  assign grant_core = grant_rx_i.dst.core[$clog2(LocalCores)-1:0];
-
   always_comb begin
-    for (int k = 0; k < LocalCores; k++) begin
-      core_differs_queue[k] = (cfg_i.core_domain[k] != job[SrcQueue].domain);
-      core_differs_graph[k] = (cfg_i.core_domain[k] != job[SrcGraph].domain);
-      core_below_share[k]   = below_share_q[DomIdxWidth'(cfg_i.core_domain[k])];
-    end
-  end
-
-  assign grant_differs_queue   = core_differs_queue[grant_core];
-  assign grant_differs_graph   = core_differs_graph[grant_core];
-  assign below_share[SrcGrant] = core_below_share[grant_core];
-  assign below_share[SrcQueue] = below_share_q[DomIdxWidth'(job[SrcQueue].domain)];
-  assign below_share[SrcGraph] = below_share_q[DomIdxWidth'(job[SrcGraph].domain)];
-
-  always_comb begin
-    logic [Sources-1:0] other_waiting;
-    logic queue_differs_graph;
-    queue_differs_graph = (job[SrcQueue].domain != job[SrcGraph].domain);
-    other_waiting[SrcGrant] = (job_valid[SrcQueue] && grant_differs_queue)
-                              || (job_valid[SrcGraph] && grant_differs_graph);
-    other_waiting[SrcQueue] = (job_valid[SrcGrant] && grant_differs_queue)
-                              || (job_valid[SrcGraph] && queue_differs_graph);
-    other_waiting[SrcGraph] = (job_valid[SrcGrant] && grant_differs_graph)
-                              || (job_valid[SrcQueue] && queue_differs_graph);
     for (int s = 0; s < Sources; s++) begin
-      eligible[s] = job_valid[s] && free_valid && !alloc_gap_q
-                    && (!other_waiting[s] || below_share[s]);
+      logic other_waiting;
+      logic below_share;
+      other_waiting = 1'b0;
+      for (int o = 0; o < Sources; o++) begin
+        if (o != s && job_valid[o] && job[o].domain != job[s].domain) begin
+          other_waiting = 1'b1;
+        end
+      end
+      below_share = domain_count_q[DomIdxWidth'(job[s].domain)] < CountWidth'(DomainShare);
+      eligible[s] = job_valid[s] && free_valid && !alloc_gap_q && (!other_waiting || below_share);
     end
   end
 
@@ -262,17 +238,16 @@ module aln_payload_mover
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctx_domain_q  <= '0;
-      below_share_q <= '1;
-      alloc_gap_q   <= 1'b0;
+      ctx_domain_q   <= '0;
+      domain_count_q <= '0;
+      alloc_gap_q    <= 1'b0;
     end else begin
       alloc_gap_q <= alloc;
       if (alloc) begin
         ctx_domain_q[free_ctx] <= alloc_job.domain;
       end
       for (int d = 0; d < Domains; d++) begin
-        below_share_q[d] <= CountWidth'($countones(busy & domain_ctx[d])) <
-            CountWidth'(DomainShare);
+        domain_count_q[d] <= CountWidth'($countones(busy & domain_ctx[d]));
       end
     end
   end
@@ -280,10 +255,9 @@ module aln_payload_mover
   // Memory port: sink writes first, a waiting request keeps its turn
   logic sink_req_valid, sink_req_ready, stream_req_valid, stream_req_ready;
   aln_mem_req_t sink_req, stream_req;
-  logic sel_sink, hold_stream_q;
+  logic sel_sink, hold_q, hold_sink_q;
 
-  // A held sink request stays valid, so only a held stream request needs a flop of its own
-  assign sel_sink = sink_req_valid && !hold_stream_q;
+  assign sel_sink = hold_q ? hold_sink_q : sink_req_valid;
   assign mem_req_valid_o = sel_sink ? sink_req_valid : stream_req_valid;
   assign mem_req_o = sel_sink ? sink_req : stream_req;
   assign sink_req_ready = sel_sink && mem_req_ready_i;
@@ -291,9 +265,11 @@ module aln_payload_mover
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_stream_q <= 1'b0;
+      hold_q      <= 1'b0;
+      hold_sink_q <= 1'b0;
     end else begin
-      hold_stream_q <= mem_req_valid_o && !mem_req_ready_i && !sel_sink;
+      hold_q      <= mem_req_valid_o && !mem_req_ready_i;
+      hold_sink_q <= sel_sink;
     end
   end
 
