@@ -89,7 +89,7 @@ set near_ports {
     notice_valid_o recv_i tile_id_i xfer_base_o xfer_opcode_o xfer_src_o
   }
   aln_mover_sink_write {
-    alloc_o id_valid_i
+    alloc_o id_valid_i wr_req_ready_i
   }
   aln_notify {
     cfg_i cpl_i cpl_ready_o err_pending_i
