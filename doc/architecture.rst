@@ -85,6 +85,10 @@ credits count the partner's free flit buffers per class. The request credits, on
 slot and home tile, live here too, so a core whose credit for a home is out never blocks another
 core. Results, grants and data for this tile are looped back without the link.
 
+Grants for the payload mover and the graph unit leave through a buffer of two entries each, with
+the head in flops. A buffer takes a grant whenever its own count shows room, so a consumer's ready
+reaches only registers, and a grant still leaves every cycle while its consumer is ready.
+
 The receive side takes a GRANT only for a slot that has a command out on the link. It keeps one
 bit per core slot, the engine slot included, which is set when the slot's CMD leaves on the link
 and cleared when its RESULT arrives. A GRANT whose bit is clear, usually one left over from before
@@ -129,6 +133,12 @@ async tags and a small launch FIFO. A held SYNC_STATUS read is parked in a per-c
 the read channel keeps serving other IDs. The front end also registers the expected arrival of a
 dequeue's payload with the payload mover and completes the dequeue only when both the RESULT and
 the last byte have arrived.
+
+The write side sends its slot updates (busy, dequeue launch, cancel done) to the read side from
+registers, so the read side's slot state follows every launch and cancel by one cycle, and a
+dequeue enters its launch FIFO one cycle after the payload mover takes its expectation. Engine
+commands from the graph unit wait in a two-entry buffer with the head in flops and reach the mesh
+adapter one cycle later.
 
 A dequeue can also fail after its home has pushed the bytes. Its second phase then completes
 BAD_DESC when the pool is full, or MEM_ERROR when the push failed, and result 1 gives the bytes

@@ -887,7 +887,7 @@ Cases for the mesh receive side
        back-to-back chunk grants, below the link's flit rate, and the mesh adapter tests passed
        with such a register.
      - medium
-     - The register is refilled in the same cycle. The bench sends bursts of six grants to the engine and to a core, looped back and over the link
+     - The engine's grant buffer holds two grants and takes the next one while the current one waits, so a burst is not slowed. The bench sends bursts of six grants to the engine and to a core, looped back and over the link
        into a full grant buffer, and requires each burst to leave in six consecutive cycles.
      - ``mesh_adapter``, ``mesh_adapter_small`` and the other mesh adapter tests
    * - B7

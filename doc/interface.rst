@@ -307,7 +307,10 @@ Code         Address in word 0
 ===========  ================================================================================
 
 The log keeps the 16 oldest records not yet cleared, and counts the ones it could not keep in the
-overflow count, which saturates at 2^32 - 1. The payload mover's records (data out of range, memory
+overflow count, which saturates at 2^32 - 1. A record that is lost reaches the overflow count two
+cycles after it was made, so a read of ERR_STATUS accepted in the cycle of the loss does not count it
+yet, and ERR_CLEAR discards the records lost up to and including the cycle in which it takes
+effect. The payload mover's records (data out of range, memory
 read and write errors of payload data) reach the log through a queue of four records. A record that
 finds this queue full is not kept and is counted in the overflow count, so memory responses and DATA
 packets never wait for the log. Every record is therefore either kept or counted, and the records
