@@ -109,7 +109,6 @@ module aln_queue_mgr
   logic                                           c_answered_here;
   logic                                           c_bare;
   logic                                           c_reserve;
-  logic                                           c_may_track;
   logic                                           rsp_track;
   aln_track_dep_t                                 rsp_dep;
   logic           [           OtEntries-1:0]      reserved_q;
@@ -373,7 +372,7 @@ module aln_queue_mgr
   // while the tracker has no room for a completion that must wait there
   assign c_core = b_q.a.op.cmd.src.core != CoreIdxWidth'(EngineSlot);
   assign c_fire = b_valid_q && !rsp_busy && !(c_issue && issue_full) && !(c_inject && inject_busy)
-      && (track_room_i || !c_may_track);
+      && (track_room_i || !(c_bare || c_reserve));
 
   // A list dequeue that keeps its token answers only from the response side
   assign c_action = c_done.complete || c_done.park || c_done.await_second || c_done.line_write
@@ -405,11 +404,6 @@ module aln_queue_mgr
   // a write. An access answered here reserves a slot for its completion, which takes it only when
   // writes of the set are still out by then.
   assign c_answered_here = (c_issue && !c_done.track) || c_inject;
-
-  // The room test leaves the watch out, so that a response answered in this cycle does not reach
-  // the stall. A completion or an access answered here waits for room even when no write of its
-  // handle is open, which costs cycles only while the tracker is nearly full.
-  assign c_may_track = c_core && ((c_done.complete && !c_done.track) || c_answered_here);
   assign c_bare = c_core && c_done.complete && !c_done.track
       && (snapshot.open != '0 || snapshot.doomed);
   assign c_reserve = c_core && c_answered_here && snapshot.open != '0;
