@@ -113,7 +113,7 @@ set near_ports {
     graph_move_ready_o graph_move_valid_i queue_move_i queue_move_ready_o queue_move_valid_i
   }
   aln_queue_mgr {
-    exec_ready_o track_room_i
+    exec_ready_o track_room_i watch_i
   }
 }
 set far_ports {
@@ -201,7 +201,7 @@ set far_ports {
   }
   aln_queue_mgr {
     mem_req_o mem_req_ready_i mem_req_valid_o mem_rsp_i mem_rsp_ready_o mem_rsp_valid_i move_o
-    move_ready_i move_valid_o watch_handle_o watch_i
+    move_ready_i move_valid_o watch_handle_o
   }
   aln_regs {
     cfg_o dom_evt_i err_pending_o err_ready_o err_valid_i req_wdata_i rsp_valid_o
@@ -214,6 +214,7 @@ set far_ports {
 #   aln_mem_slots.read_o to aln_mem_issue.slot_read_i
 #   aln_order_table.mem_req_o to aln_mem_port.req_i
 #   aln_order_table.mem_req_valid_o to aln_mem_port.req_valid_i
+#   aln_order_table.watch_o to aln_queue_mgr.watch_i
 #   aln_order_wait.park_commit_o to aln_order_result.hold_i
 #   aln_rr_arb.grant_o to aln_onehot_index.onehot_i
 
