@@ -19,49 +19,21 @@ Missed targets
      - Reason
    * - Clock, slow corner, Large (``make synth``)
      - 1,739 ps (575 MHz)
-     - missed by 406 ps in ``make synth`` on this tree (1,189,309 cells), by 1,509 ps on the merged
-       tree before it; missed by 250 ps in ``make area``, which keeps the unit borders, on this tree
-     - The previous round's RTL met the clock with 16 ps to spare. On this round's tree the flat
-       synthesis of ``make synth`` finds the clock out of reach (a miss over 15%) and then builds
-       every path for a longer period, so its path report does not name the path that is too long.
-       Five paths were shortened on this tree (``syn/README.rst``, Results): the tile number strap
-       is registered in the top, the write beat ready comes from a register, the launch FIFO heads
-       sit in flops, the ordering table's completion arbiter no longer waits for the pick, and the
-       wait engine takes the parking entry's fields at the match. Every top-level unit was
-       synthesized alone, on this tree or on the merged one. All meet the clock but the queue
-       manager (5 ps short, and 1,079 ps in a free-period run) and the notification unit (2 ps
-       short). With the borders kept, ``make area`` does not find the clock out of reach, and its
-       latest paths end in the queue manager's ring slot address (stage A to stage B, 250 ps), the
-       registers unit's window register (216 ps) and the wait engine's first-place test at the park
-       match (213 ps). A second round of changes shortened those three: the queue manager's stage A
-       registers both operands of the slot address, the registers unit reads its window through a
-       one-hot select taken with the request, and the wait engine registers its one-hot park pick.
-       Alone, the queue manager then met the clock by 26 ps (5 ps short before), but ``make synth``
-       missed by 640 ps and ``make area`` by 370 ps, so the flat build got no nearer and those three
-       changes were not taken into this tree. Which path puts the flat build out of reach is still
-       not known; a free-period run (``SYNTH_TRADEOFF``) on this tree, which reports the paths that
-       set the period, was not made. In the last ``make synth`` run on this tree the four latest
-       paths (the queue manager's ring slot address and response stage, the wait engine's list
-       count and the hold unit's probe handle) lie within 12 ps of each other, and
-       ``s_axi_wready_o`` misses its output budget by 21 ps.
-   * - Layout of every unit (``make pnr``)
-     - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC,
-       the routed netlist proved equal to its RTL
-     - 16 of the 25 layouts run under the port budgets of ``pnr/aln_unit.sdc`` pass
-     - The budgets now add up to 1.05 periods on every link between two units, and a port on a path
-       through its unit, or facing one, gets 0.30 or 0.75 of the period (``syn/README.rst``, Port
-       budgets). Under them the mesh adapter misses setup by 54.4 ps (``mover_grant_q`` to the far
-       output ``grant_rx_o``, through hold buffers), the atomic sequencer by 107.7 ps, admission at
-       the reduced size by 58.7 ps, the descriptor cache's banks by 60.5 ps and its forwarding unit
-       by 23.9 ps, the memory port's tables by 126.6 ps and the completion tracker by 111.8 ps. The
-       bulk sink's write part misses hold by 0.8 ps, and the descriptor lookup leaves two
-       ``tag_handle_i`` pins shorted, so it has no timing. Synthesized alone under the same
-       budgets, seven of the thirteen top-level units miss the clock, the ordering table by 780 ps.
-       Ten links between two top-level units join two ports that lie on paths through their units,
-       so those links get only 0.60 of the period between them and are timed only by the flat
-       synthesis, which was not run under the new budgets. Every port is timed against one latency
-       of the port clock for both corners, which costs a far port about 100 to 145 ps. The paths
-       were not shortened this round.
+     - missed by 657 ps in ``make synth`` on this tree under the port budgets (1,204,107 cells)
+     - The flat synthesis finds the clock out of reach (a miss over 15%) and then builds every path
+       for a longer period, so its path report does not name the path that is too long. Its latest
+       path is the queue manager's ring slot address (stage A to stage B), and the write beat
+       ready ``s_axi_wready_o`` misses its output budget by 491 ps. Synthesized alone under the
+       port budgets, seven of the thirteen top-level units meet the clock and six miss it: the core
+       front end (52 ps), the payload mover (119 ps), admission (169 ps), the graph copy (180 ps),
+       the queue manager (363 ps) and the ordering table (1,356 ps, a relaxed run)
+       (``syn/README.rst``, Units alone under the port budgets). Most of these misses lie on far
+       ports, where a unit has 405 ps between a register and its port. Two-entry output buffers in
+       the payload mover and the graph copy brought both units to the clock alone (by 2 and 4 ps),
+       but ``top_random_all_s2_small`` then found no decision on a payload ring within its search,
+       so they are not in the design. Registering admission's part sizes and weights would add a
+       cycle from a configuration write to its effect and was not made. ``make area`` was not run
+       on this tree.
    * - Payload rate, Large (``perf_payload``)
      - 85% of the flit link rate in every run
      - worst 83.3% (the simulator's seed 12); 85.8% to 91.4% with seeds 1 to 11
@@ -557,29 +529,31 @@ Weaknesses
   was missed. ``top_log_storm`` checks at least one record per
   failed ENQ, because the specification does not state how many records a failed payload packet
   makes.
-- ``make pnr`` lays out units one at a time (``syn/README.rst``). The mesh adapter fails layout on
-  this tree: its closest run (50% utilization) missed setup at WC by 5.4 ps at one endpoint, on the
-  path from the command inputs to their ready outputs (``fe_cmd_i`` to ``fe_cmd_ready_o``). Hold,
-  routing and DRC passed, and its routed netlist was proved equal to its RTL. It had passed on the
-  tree before the mesh receive began to pass a DATA packet's first beat with its header. The core
-  front end's read side failed with 331 router DRC violations along the pin edge of one
-  register-file macro of its result RAM until its macro halo went from 2 um to 6 um; it then
-  passed. Eleven other units passed their final runs. The notification unit meets hold by only
-  0.8 ps. The memory port's own module (arbitration, address and write FIFOs, response buffers)
-  was not laid out apart from its three parts, and the ordering table, queue manager, payload
-  mover and graph copy as wholes were not laid out.
-- Under the port budgets of ``pnr/aln_unit.sdc``, admission fails layout (``syn/README.rst``,
-  Units changed in this round). It misses setup at WC by 58.7 ps on ``credit_o`` and by 30.3 ps on
-  ``result_o``, far outputs that come from the read muxes of two flop FIFOs. A trial with
-  ``HeadFlop`` on both FIFOs met setup but missed hold at BC by 15.4 ps on ``result_valid_o``, so
-  that change alone does not close the unit. The registers pass by only 1.3 ps on the path from
-  ``err_valid_i`` to ``overflow_q``, and only with a setup margin of 20 ps for timing repair. The
-  core front end's read side routes clean only with its result RAM placed by hand
+- ``make pnr`` lays out every entry of ``PNR_UNITS`` and all 25 pass (``syn/README.rst``, Layout),
+  but the layouts do not cover the whole design. The ordering table, the queue manager, the
+  payload mover and the graph copy were not laid out as wholes, nor the memory port's own module
+  (arbitration, address and write FIFOs, response buffers) apart from its three parts, nor the glue
+  logic that joins the parts inside a unit. Of the further parts tried, the graph walk has 73,198
+  cells even at the reduced size, the payload mover's grant scheduler stops in synthesis for layout
+  on a constant table of 4,097 bits (the flow's limit is 4,096), and the payload mover's stream
+  routed with two input pins shorted. These were found with trial runs of the parts and are not in
+  ``PNR_UNITS``.
+- Four links join two ports that lie on paths through their units, so no pair of unit budgets
+  covers them, and only the flat synthesis times them: the ordering table's memory requests into
+  the memory port and the port's ready back, the ordering table's watch into the queue manager, the
+  memory port's slot read into its issue stage, and the wait engine's park commit into the
+  ordering table's result stage (``syn/README.rst``, Port budgets). A two-entry buffer on the
+  tracker's memory requests and a queue manager room test without the watch each cut one of the
+  first two, but the first made three random top-level tests fail and the second left mutant row
+  78 without a test that kills it, so neither is in the design.
+- The core front end's read side routes clean only with its result RAM placed by hand
   (``pnr/macros_aln_core_fe_read.tcl``), and those positions must be checked whenever its die
-  changes. The read side is in neither port list, although its ``busy_set_i``, ``launch_deq_i``
-  and ``cancel_done_i`` face near outputs of the write side. Timed again with those inputs as far
-  inputs, the routed read side misses setup at WC by 9.2 ps. Every port is timed against one latency of ``clk_io`` for both corners, which costs a
-  far port about 100 to 145 ps of its 405 ps.
+  changes. The descriptor lookup needs 10% utilization for room between its 19,061 pins, and
+  only one clean route at that setting has been seen.
+- The atomic sequencer takes a domain's windows when an operation enters its first decision stage,
+  one cycle earlier than before this tree, so a window rewritten while an atomic waits in that
+  stage is not seen by it. The specification does not say when a window write takes effect on
+  operations in flight. This was found by reasoning and has no test.
 - The mesh adapter's response buffer stores whole 257-bit flits, while a response at the Large size
   uses the low 185 bits, so one ``fakeregfile_64x64`` of each tile is written and never read.
   Synthesis for layout keeps it so that equivalence can pair every macro, and ``make synth`` drops
@@ -591,8 +565,9 @@ Weaknesses
 - The core front end's write side has 17,116 pins for 18,322 cells, so its layout needs a
   utilization of 15%, and its registers drive the staging outputs directly, which needs the second
   hold repair.
-- The miss registers of the descriptor cache need about 5,800 hold buffers for 7,000 cells in
-  layout, because the port delays follow the earliest register of the clock tree.
+- The miss registers of the descriptor cache get 971 hold buffers for 7,057 cells in layout,
+  because most of their inputs go almost straight into registers and the port delays follow the
+  soonest register of each corner's clock tree (``make pnr PNR_UNITS=aln_desc_miss_regs``).
 - A stray ENQ packet on an ordering table entry whose last receive was a graph receive is logged
   as coming from tile 0, core 0, where the specification (Error log) asks for the earlier ENQ's
   initiator. This was seen with a probe and has no test.
