@@ -123,7 +123,7 @@ random start state. The fair-sharing rows of `make test` run a reduced workload.
 | weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
 | aggressor against victim p99 | at most 1.2 times solo | at most 1.151 times (Large) and 1.042 times (Small) over the simulator's seeds 1 to 12 | `perf_isolation_aggressor`, `_small` |
 | payload rate | at least 85% of the link | missed in Large: worst 83.3% (seed 12), 85.8% to 91.4% with seeds 1 to 11; Small 88.5% or more over seeds 1 to 12 | `perf_payload`, `perf_payload_small` |
-| clock, slow corner, Large | 1,739 ps | missed by 406 ps (layout estimate, 1,189,309 cells) and by 250 ps with unit borders kept (`make area`), both on the previous round's last tree with the former port budgets; not run on this tree | `make synth` |
+| clock, slow corner, Large | 1,739 ps | missed by 657 ps (layout estimate of the flat synthesis under the port budgets, 1,204,107 cells); every unit laid out alone meets it (`make pnr`) | `make synth` |
 | line and branch coverage | 90% | 96.9% of lines, 98.0% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
 | cover points of the RTL | every one hit or listed with a reason | 155 of 160 hit, 5 listed with a reason | `make coverage` |
 
@@ -132,23 +132,21 @@ random start state. The fair-sharing rows of `make test` run a reduced workload.
 Every feature of the requirements has RTL in the top, and every test of `dv/tests.list` passes in
 `make test`. This tree is not release 1.0. The clock of the whole design is missed (`make synth`,
 above), the payload rate of the Large build is missed with some seeds, the 15-tile fair-sharing
-rows of the full workload were not measured, nine unit layouts fail under the port budgets, and CI
-took longer than 100 minutes on two cores when that was last measured (`doc/known_issues.rst`).
+rows of the full workload were not measured, four links between units are covered by no pair of
+unit budgets, and CI took longer than 100 minutes on two cores when that was last measured
+(`doc/known_issues.rst`).
 
 `make pnr` lays out the units one at a time from `pnr/config.mk` and `pnr/aln_unit.sdc` at 575 MHz
-with the WC and BC corners, each at the Large size when it fits under 40,000 cells, else at the
-Small or the reduced (`ALN_TINY`) size, else by its parts, and proves each routed netlist equal to
-its RTL. The checks are that every net is routed, the router reports no DRC violation, setup and
-hold slack are not negative at WC and BC, and the routed netlist is proved equal to its RTL. The
-port budgets of `pnr/aln_unit.sdc` add up to 1.05 periods on every link between two units, with a
-driving cell and a load on every port (`syn/README.rst`, Port budgets). Under them, 25 layouts
-were run on this round's trees and 16 pass. The mesh adapter (54.4 ps short of setup), the atomic
-sequencer (107.7 ps), admission at the reduced size (58.7 ps), the descriptor cache's banks
-(60.5 ps) and forwarding unit (23.9 ps), the memory port's tables (126.6 ps), the completion
-tracker (111.8 ps) and the bulk sink's write part (0.8 ps of hold) fail timing, and the descriptor
-lookup leaves two pins shorted. Every routed netlist was proved equal to its RTL. The ordering
-table, queue manager, payload mover and graph copy as wholes were not laid out. `make gate` passed
-on an earlier tree and was not run on this one.
+with the WC and BC corners, each timed in its own mode, each unit at the Large size when it fits
+under 40,000 cells, else at the Small or the reduced (`ALN_TINY`) size, else by its parts, and
+proves each routed netlist equal to its RTL. The checks are that every net is routed, the router
+reports no DRC violation, setup and hold slack are not negative at WC and BC, and the routed
+netlist is proved equal to its RTL. The port budgets of `pnr/aln_unit.sdc` add up to 1.05 periods
+on every link between two units, with a driving cell and a load on every port (`syn/README.rst`,
+Port budgets), but four links that join two paths through their units are timed only by the flat
+synthesis. All 25 layouts of `PNR_UNITS` pass on this tree (`syn/README.rst`, Layout). The
+ordering table, queue manager, payload mover and graph copy as wholes, and some of their parts,
+were not laid out. `make gate` passed on this tree (reset from unknown register values and `top_remote_sync` on the Small netlist).
 
 Known issues, missed targets and weaknesses are listed in `doc/known_issues.rst`. The tools and
 their versions are in `tools/README.rst`.
