@@ -72,17 +72,12 @@ Missed targets
 Failing tests
 -------------
 
-No test fails. ``mesh_adapter_cut_data_small``, listed here until now, failed in Verilator with
-"unexpected data beat" on side 1. The fault was in the bench, not in the adapter. After the cut,
-the receive side makes up the packet's missing beats with no byte enabled, at the sink's pace,
-while side 0 still offers the rest of the packet's beats, which its link side drops. The bench
-only expected a beat once side 0 had offered it, so a receiver that ran ahead found no beat to
-match. In a failing run the packet had 26 beats. Beat 0 passed with its data, beats 1 to 25
-passed with no strobe and the last flag on beat 25, and the empty packet with the error flag
-followed, as the specification asks (``doc/interface.rst``, Mesh link). The simulator with seed
-1, as ``make test`` runs it, did not hit the race. With seeds 1 to 40 (without the random start)
-the old bench failed in the same way in 12 runs on this tree and in 7 on the tree before the bulk
-receive change, so that change only moved the Verilator run onto it.
+``top_hot_memory_port_small`` fails in the coverage run (Verilator) and passes in ``make test``
+(the simulator). In round 0 the scoreboard finds no decision on the hot ring within its search of
+200,001 steps (90 commands on the ring, none of the orders it tried left the ring's slots unlike
+memory), so the run stops. Whether the search budget is too small for 90 commands on one handle or
+the engine made an order that no legal one explains was not found. The test is listed in
+``dv/known_issues.list``.
 
 The bench now counts beats made up ahead of the sender and strikes them off as side 0 offers
 them, and it fails if more are made up than the packet has. The same race failed

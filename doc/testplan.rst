@@ -874,9 +874,9 @@ Cover point                                      Test
 ``aln_admission_arb.TakesResumed``               ``admission``
 ``aln_atomic_seq.FailedNodeWrite_C``             ``atomic_seq_follow``
 ``aln_atomic_seq.PairedWrites_C``                ``atomic_seq``
-``aln_atomic_seq.u_issue_fifo.Full_C``           ``atomic_seq_mem_stall``
 ``aln_cache_maint.u_ack_fifo.Full_C``            ``top_l2_hold_small``
 ``aln_core_fe.RegBothSides_C``                   ``core_fe``
+``aln_core_fe.u_engine_fifo.Full_C``             ``core_fe``
 ``aln_core_fe.u_launch_fifo.Full_C``             ``core_fe``
 ``aln_core_fe_read.FailedDeqWaitsForBytes_C``    ``core_fe``
 ``aln_core_fe_read.HeldBurstFromBelow_C``        ``core_fe``
@@ -886,6 +886,7 @@ Cover point                                      Test
 ``aln_core_fe_read.u_cpl_fifo.Full_C``           ``core_fe``
 ``aln_desc_lookup.BankHit_C``                    ``desc_cache_hot``
 ``aln_desc_lookup.ForwardHit_C``                 ``desc_cache_hot``
+``aln_desc_lookup.ReadNotTaken_C``               ``desc_cache_hot``
 ``aln_desc_lookup.u_exec_buffer.Full_C``         ``desc_cache_hot``
 ``aln_desc_miss_regs.Hold_C``                    ``desc_cache_pinned``
 ``aln_desc_miss_regs.u_miss_queue.Full_C``       none, unreachable
@@ -929,6 +930,8 @@ Cover point                                      Test
 ``aln_mem_port.u_wout_fifo.Full_C``              ``mem_port``
 ``aln_mesh_adapter.LinkPartnerReset_C``          ``mesh_adapter_link_reset``
 ``aln_mesh_adapter.LoopAndLinkData_C``           ``mesh_adapter``
+``aln_mesh_adapter.u_eng_grant_buffer.Full_C``   ``mesh_adapter``
+``aln_mesh_adapter.u_mover_grant_buffer.Full_C`` ``mesh_adapter``
 ``aln_mesh_rx.CommandCutShort_C``                ``mesh_adapter``
 ``aln_mesh_rx.DataEndsEarly_C``                  ``mesh_adapter_cut_data``
 ``aln_mesh_rx.DataEndsLate_C``                   ``mesh_adapter_cut_data_late``
