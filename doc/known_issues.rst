@@ -79,34 +79,6 @@ memory), so the run stops. Whether the search budget is too small for 90 command
 the engine made an order that no legal one explains was not found. The test is listed in
 ``dv/known_issues.list``.
 
-The bench now counts beats made up ahead of the sender and strikes them off as side 0 offers
-them, and it fails if more are made up than the packet has. The same race failed
-``mesh_adapter_link_reset_small`` (seed 8) and ``mesh_adapter_link_reset_open_small`` (seed 7) on
-packets cut by the link reset, and is mended in the same way. A second bench fault showed with
-seed 17 of ``mesh_adapter_link_reset_stall_small``: an injected GRANT for an idle slot whose
-second flit was lost with the link was counted both as an injected bad packet and as a packet
-open at the reset, while the receiver rightly logs it once, as a cut packet. It is now counted as
-the cut packet only.
-
-Once the partner's link-up passed through the synchronizer, ``mesh_adapter_link_reset_stall``
-failed in Verilator with "side 0 never had both classes closed and a credit of each for the cut
-packet". This fault was in the bench too. Before it sends the cut packet, the bench holds side 1's
-log not ready and keeps one response credit of side 0 back, but the link model went on injecting
-bad packets from side 0 meanwhile. The first record filled side 1's output register, the next one
-waited and stopped side 1's response class, and the injections could spend the credit that was
-kept back. Side 0 then never got a response credit again. In the failing run 7 bad packets were
-injected during the wait, and side 1 had a record waiting in its response class while side 0 held
-no response credit. Seed 29 of ``mesh_adapter_link_reset_stall_small`` failed in the same way on
-the tree before the synchronizer, and the synchronizer only moved the Verilator run onto it. On
-this tree the old bench also failed in the simulator with seeds 3, 4 and 32 of the Small row. The
-bench now stops injecting before it holds the log, waits until every packet injected so far has
-been logged, and injects again once the log is released after the link reset.
-
-With the corrected bench all 16 mesh adapter tests pass in ``make test`` and in
-``make coverage TESTS=... COV_SET=unit``. The four cut-data tests passed with the simulator's seeds
-1 to 40, and ``mesh_adapter_cut_data``, ``mesh_adapter_cut_data_small`` and
-``mesh_adapter_cut_data_late_small`` passed in their Verilator models with seeds 1 to 25.
-
 Weaknesses
 ----------
 
