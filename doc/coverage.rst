@@ -209,29 +209,30 @@ Results
 -------
 
 The last run is the ``make coverage`` of the final ``.ci/run`` of this round, on eight cores, a clean
-clone and an empty HOME, which took 322 seconds. 329 tests passed and were merged, none failed and
-none timed out. A "line" is one of Verilator's statement blocks. The tree of that run differs from
-this one by documents only.
+clone and an empty HOME, which took 413 seconds. 333 tests passed and were merged, one listed
+failure (``top_hot_memory_port_small``, ``doc/known_issues.rst``) was not merged, and none timed
+out. A "line" is one of Verilator's statement blocks. The tree of that run differs from this one
+by documents only.
 
 ===============  =============  ========  ===============  ========
 Unit             Lines          %         Branches         %
 ===============  =============  ========  ===============  ========
 common           52/52          100.0     91/92            98.9
-mesh_adapter     77/82          93.9      223/230          97.0
-core_fe          108/109        99.1      143/150          95.3
+mesh_adapter     79/84          94.0      206/212          97.2
+core_fe          109/110        99.1      145/152          95.4
 admission        112/112        100.0     204/204          100.0
-order_table      174/181        96.1      254/256          99.2
-desc_cache       132/136        97.1      282/292          96.6
-atomic_seq       49/61          80.3      58/58            100.0
+order_table      186/193        96.4      270/272          99.3
+desc_cache       135/139        97.1      284/294          96.6
+atomic_seq       55/67          82.1      56/56            100.0
 queue_mgr        134/136        98.5      207/208          99.5
 payload_mover    166/169        98.2      307/310          99.0
 graph_copy       188/195        96.4      397/412          96.4
 cache_maint      15/16          93.8      23/24            95.8
-mem_port         66/66          100.0     94/94            100.0
+mem_port         66/66          100.0     96/96            100.0
 notify           42/42          100.0     87/88            98.9
 regs             73/74          98.6      71/74            95.9
 top              6/7            85.7      0/0              100.0
-Total            1394/1438      96.9      2441/2492        98.0
+Total            1418/1462      97.0      2444/2494        98.0
 ===============  =============  ========  ===============  ========
 
 Both totals reach 90%, and no point is excluded. The atomic sequencer is below 90% of lines on its
