@@ -1145,10 +1145,11 @@ A DATA head is followed by ``ceil((dst_addr mod W/8 + bytes) / (W/8))`` data fli
 sent, because the receiver derives them from ``dst_addr`` and ``bytes``. The last flit of every
 packet has ``last`` set, and bits above a body are zero.
 
-A DATA packet carries at most 512 bytes. A packet of 0 bytes has no data flits, and is only sent as
-the answer to the buffer grant of a graph transfer: either the length notice (``last`` and error
+A DATA packet carries at most 512 bytes. A packet of 0 bytes has no data flits. It is sent as the
+answer to the buffer grant of a graph transfer, either the length notice (``last`` and error
 clear, ``total`` the copy's length in bytes) or the last packet of a copy that failed (``last`` and
-error set, ``total`` 0). A packet of the bulk class is malformed when it is not DATA, when its route
+error set, ``total`` 0), and as the only packet of a DEQ of zero bytes, with ``last`` set,
+``total`` 0 and ``dst_addr`` the destination rounded down to a beat. A packet of the bulk class is malformed when it is not DATA, when its route
 header or ``dst_addr`` names another tile, or when its flit count does not fit its ``bytes`` and
 ``dst_addr``. A malformed packet is dropped whole and logged as a bad packet (code 4).
 
@@ -1205,7 +1206,9 @@ A class of the receiver whose bad packet record still waits for the error log st
 packet until the log has taken it, so bad packets of different classes that end in the same cycle
 are all logged. A flit of class 3, or one that arrives while every receive buffer of its class is
 full, is dropped at the link input and logged. A flit sent without a credit into a free buffer
-cannot be told from a legal one and is taken. While that record waits, further such flits are
+cannot be told from a legal one and is taken. A flit that arrives before the engine has seen the
+partner's link_up rise counts as one sent before the reset, so its buffer's credit is one of the 16
+returned at the rise. While that record waits, further such flits are
 dropped without a record.
 
 A CMD is sent only with the issuing core's end-to-end request credit for that home (one for every
