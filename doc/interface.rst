@@ -545,12 +545,19 @@ head. POOL_POP returns ``base[top - 1]`` and decrements top (EMPTY at 0). POOL_P
 queue's embedded pool. A buffer that a second phase returns to a pool that is already full is not
 written, and the command completes BAD_DESC.
 
-A DEQ that completes BAD_DESC in this way has already pushed its bytes. Its result 1 gives the
-bytes delivered, and the initiator completes it only after every one of them has been written at
-the destination with an OKAY response, as for OK. A DEQ that completes BAD_DESC for any other
-reason has pushed nothing, and its result 1 is 0. A DEQ whose push fails at the home completes
-MEM_ERROR with result 1 the bytes pushed, and the initiator completes it only after those bytes
-have arrived.
+A DEQ that completes BAD_DESC in this way has already pushed its bytes, and its result 1 gives the
+bytes delivered. A DEQ that completes BAD_DESC for any other reason has pushed nothing, and its
+result 1 is 0. A DEQ whose push fails at the home completes MEM_ERROR with result 1 the bytes
+pushed.
+
+Whether bytes follow a DEQ's RESULT is told by its ``pushed`` bit, never by the status or the
+result words. The home sets it on the RESULT of every DEQ whose first phase pushed the element,
+with its bytes or as the empty packet of a DEQ of zero bytes, whatever the status (a DEQ decided
+behind a failing write completes MEM_ERROR with zero result words and ``pushed`` set). The
+initiator completes a DEQ whose RESULT has ``pushed`` set only after the last packet of its push
+has arrived and every byte has been written at the destination with an OKAY response. A RESULT
+with ``pushed`` clear completes the DEQ at once, and ``pushed`` is clear on the RESULT of every
+other opcode.
 
 Every address that the engine takes from a descriptor, an operand or a node (ring base, pool base,
 buffers, list and stack nodes, graph objects) must lie on the home tile, otherwise the command
@@ -1126,7 +1133,7 @@ CMD      slot [3:0], src.core [7:4], src.tile [14:8], domain [18:15], wait_budge
          length [47:35], operand2 [111:48], operand1 [175:112], operand0 [239:176],
          handle [287:240], opcode [293:288]
 RESULT   result1 [63:0], result0 [127:64], status [131:128], opcode [137:132], slot [141:138],
-         dst.core [145:142], dst.tile [152:146]
+         dst.core [145:142], dst.tile [152:146], pushed [153]
 GRANT    xfer_id [8:0], last [9], total [28:10], bytes [38:29], dst_addr [86:39],
          src_addr [134:87], slot [138:135], dst.core [142:139], dst.tile [149:143]
 CREDIT   cores [8:0] (one bit per core slot), tile [15:9] (the home that returns them)
