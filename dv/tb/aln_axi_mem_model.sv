@@ -62,6 +62,8 @@ module aln_axi_mem_model
   bit read_active;
   burst_t read_burst;
   int read_beat;
+  burst_t answer_burst;
+  logic [1:0] answer_resp;
   longint unsigned now;
   bit reseeded;
 
@@ -74,6 +76,13 @@ module aln_axi_mem_model
     end
     if (g_mem_fixed_latency != 0) return longint'(g_mem_fixed_latency);
     return longint'($urandom_range(g_mem_max_latency, g_mem_min_latency));
+  endfunction
+
+  function automatic longint unsigned write_latency(aln_maddr_t addr);
+    if (g_write_line_latency.exists(line_of(gaddr(Tile, longint'(addr))))) begin
+      return longint'(g_write_line_latency[line_of(gaddr(Tile, longint'(addr)))]);
+    end
+    return latency();
   endfunction
 
   function automatic aln_gaddr_t beat_base(aln_maddr_t addr, int beat);
@@ -213,7 +222,7 @@ module aln_axi_mem_model
                              write_beat, burst.addr));
         end
         if (write_beat == burst.beats - 1) begin
-          burst.due = now + latency();
+          burst.due = now + write_latency(burst.addr);
           writes_done.push_back(burst);
           write_resp.push_back(write_error ? RESP_SLVERR : RESP_OKAY);
           void'(writes_open.pop_front());
@@ -225,7 +234,13 @@ module aln_axi_mem_model
       end
 
       // Write responses, any ID order
-      if (bvalid_o && bready_i) bvalid_o <= 1'b0;
+      if (bvalid_o && bready_i) begin
+        bvalid_o <= 1'b0;
+        if (g_log_write_answers) begin
+          g_write_answers.push_back('{gaddr(Tile, longint'(answer_burst.addr)), answer_burst.beats,
+                                      answer_resp, g_cycle});
+        end
+      end
       if ((!bvalid_o || bready_i) && !g_mem_hold[Tile] && !g_bresp_hold[Tile]
           && (g_bresp_percent >= 100 || $urandom_range(99) < g_bresp_percent)) begin
         index = pick(writes_done);
@@ -233,6 +248,8 @@ module aln_axi_mem_model
           bid_o <= ManIdWidth'(writes_done[index].id);
           bresp_o <= write_resp[index];
           bvalid_o <= 1'b1;
+          answer_burst = writes_done[index];
+          answer_resp = write_resp[index];
           writes_done.delete(index);
           write_resp.delete(index);
         end

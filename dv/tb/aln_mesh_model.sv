@@ -46,6 +46,8 @@ module aln_mesh_model
   bit discard[NumTiles][VcCount];
   bit tx_mid[NumTiles][VcCount];
   bit divert_mid[NumTiles];
+  int model_dst[NumTiles][VcCount];
+  bit rx_mid[NumTiles];
   longint unsigned now;
   bit reseeded;
 
@@ -72,7 +74,9 @@ module aln_mesh_model
       up_before[t] = '0;
       for (int v = 0; v < VcCount; v++) discard[t][v] = 1'b0;
       for (int v = 0; v < VcCount; v++) tx_mid[t][v] = 1'b0;
+      for (int v = 0; v < VcCount; v++) model_dst[t][v] = -1;
       divert_mid[t] = 1'b0;
+      rx_mid[t] = 1'b0;
     end
   endfunction
 
@@ -118,6 +122,7 @@ module aln_mesh_model
     end
     initial_given[t] = 1'b0;
     link_lost[t] = 1'b1;
+    rx_mid[t] = 1'b0;
     g_cmd_open[t] = 1'b0;
   endfunction
 
@@ -179,6 +184,7 @@ module aln_mesh_model
             if (v == int'(VC_BULK) && !tx_mid[t][v] && g_log_data_heads) begin
               g_data_heads.push_back(entry.flit);
               g_data_head_tile.push_back(t);
+              g_data_head_cycle.push_back(g_cycle);
             end
 
             // Chunk grants held back by a test; the sender gets its credits back
@@ -187,9 +193,15 @@ module aln_mesh_model
                   && int'(hdr.dst_tile) == g_grant_divert_tile
                   && tx_flit_i[t].data[32+29+:10] != '0;
             end
+            if (!tx_mid[t][v]) begin
+              model_dst[t][v] = g_model_tile[hdr.dst_tile] ? int'(hdr.dst_tile) : -1;
+            end
             tx_mid[t][v] = !tx_flit_i[t].last;
             if (v == int'(VC_REQ)) g_cmd_open[t] = !tx_flit_i[t].last;
-            if (v == int'(VC_RSP) && divert_mid[t]) begin
+            if (model_dst[t][v] >= 0) begin
+              g_model_flits[model_dst[t][v]].push_back(entry.flit);
+              owed[t][v]++;
+            end else if (v == int'(VC_RSP) && divert_mid[t]) begin
               g_grant_diverted.push_back(entry.flit);
               owed[t][v]++;
             end else begin
@@ -318,15 +330,26 @@ module aln_mesh_model
       for (int t = 0; t < NumTiles; t++) begin
         int ready_vcs[$];
         int v;
+        aln_flit_t flit;
         ready_vcs.delete();
         rx_valid_o[t] <= 1'b0;
         for (int c = 0; c < VcCount; c++) begin
-          if (out_q[t][c].size() > 0 && credits[t][c] > 0) ready_vcs.push_back(c);
+          if (out_q[t][c].size() > 0 && credits[t][c] > 0
+              && !(c == int'(VC_BULK) && g_bulk_hold[t])) ready_vcs.push_back(c);
         end
         if (ready_vcs.size() > 0 && !g_mesh_hold[t] && $urandom_range(99) < g_ready_percent + 10)
         begin
           v = ready_vcs[$urandom_range(ready_vcs.size() - 1)];
-          rx_flit_o[t] <= out_q[t][v].pop_front();
+          flit = out_q[t][v].pop_front();
+          if (v == int'(VC_BULK)) begin
+            if (!rx_mid[t] && g_log_data_heads) begin
+              g_bulk_delivered.push_back(flit);
+              g_bulk_delivered_tile.push_back(t);
+              g_bulk_delivered_cycle.push_back(g_cycle);
+            end
+            rx_mid[t] = !flit.last;
+          end
+          rx_flit_o[t] <= flit;
           rx_valid_o[t] <= 1'b1;
           credits[t][v]--;
           delivered[t][v]++;

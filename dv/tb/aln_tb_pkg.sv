@@ -74,6 +74,32 @@ package aln_tb_pkg;
   aln_flit_t g_data_heads[$];
   int g_data_head_tile[$];
   int g_bulk_routed[int];
+  // Cycle in which the mesh took each logged DATA head from its tile, and the heads of the DATA
+  // packets delivered to each tile with their cycle, while g_log_data_heads is set
+  longint unsigned g_data_head_cycle[$];
+  aln_flit_t g_bulk_delivered[$];
+  int g_bulk_delivered_tile[$];
+  longint unsigned g_bulk_delivered_cycle[$];
+  // Bulk flits toward a tile wait in the mesh while its bit is set
+  bit g_bulk_hold[128];
+
+  // Tiles that a test's model plays. Packets toward them are kept here whole, in the order they
+  // left their tiles, and the senders get their credits back.
+  bit g_model_tile[128];
+  aln_flit_t g_model_flits[int][$];
+
+  // Write responses that the memory models gave while g_log_write_answers is set
+  typedef struct {
+    aln_gaddr_t addr;
+    int beats;
+    logic [1:0] resp;
+    longint unsigned cycle;
+  } aln_write_answer_t;
+
+  bit g_log_write_answers = 1'b0;
+  aln_write_answer_t g_write_answers[$];
+  // Write response latency in cycles of chosen lines, keyed by global line address
+  int g_write_line_latency[aln_gaddr_t];
 
   function automatic aln_gaddr_t gaddr(int tile, longint unsigned offset);
     aln_gaddr_t addr;
