@@ -28,13 +28,20 @@ Mesh model                  Routes each packet by the destination tile in its he
                             ``last``, so its destination sees a malformed packet. A test can
                             hand it whole packets for a tile's receive link, have it move the
                             destination address of the next DATA heads sent by a tile, hold back
-                            the chunk grants toward a tile, and stop returning the link credits
-                            of chosen classes to a tile.
+                            the chunk grants toward a tile, hold the bulk flits toward a tile,
+                            and stop returning the link credits of chosen classes to a tile.
+                            Packets toward a tile that a model home plays are kept for the test
+                            and their credits returned.
+Model home                  A home tile beyond the array (tiles 2 and 3) played by the test on
+                            the mesh link. It takes each CMD, returns its request credit at once,
+                            and answers with RESULT and DATA packets built from the formats of
+                            ``doc/interface.rst`` (Mesh link) at times the test chooses.
 Memory model                AXI4 subordinate per tile over a shared backing store. Random latency
                             in a range the test sets (2 to 40 cycles unless changed) or a fixed
                             latency, responses out of order across IDs, SLVERR on
                             chosen lines. Write data may arrive before its address and is held
-                            until the address comes.
+                            until the address comes. Chosen lines can take a write latency of
+                            their own, and the write responses can be logged with their cycle.
 L2 model                    Acknowledges line commands in order after a random delay. It holds the
                             lines that the tests wrote as dirty core data and fails the run when the
                             engine reads such a line before it was written back.
@@ -566,6 +573,57 @@ top_log_overflow_race      Sixteen BAD_OP launches from both tiles fill tile 0's
                            hold either nothing or that record and count nothing lost, both must be
                            seen across the sweep, and a refill to 18 records must keep the first
                            16 since the clear and count 2 lost.
+top_deq_late_bytes         Tile 0 issues eight sync DEQs of 2,048 bytes on handles of model home 2.
+                           The home answers each with N bytes (N drawn from 1 to 1,024) in DATA
+                           packets of 1 to 512 bytes and a RESULT of MEM_ERROR with zero words and
+                           pushed set, sent 300 cycles before the first packet in even cases and
+                           right after the last in odd ones. The same core then issues a DEQ into
+                           the same buffer on model home 3, answered OK after 400 cycles with
+                           bytes of its own. The first DEQ must complete only with its N bytes at
+                           the destination, the second must leave its own bytes there, and no
+                           record may be logged.
+top_deq_pushed_clear       A model home answers a sync DEQ with BAD_DESC, zero words and pushed
+                           clear, and sends no data. The DEQ must complete within 2,000 cycles
+                           with its destination unwritten, and no record may be logged.
+top_deq_empty_packet       A model home answers a DEQ OK with result 1 = 0 and pushed set, once for
+                           an empty element and once for a command length of 0, and sends the
+                           empty DATA packet (last set, total 0, ``dst_addr`` rounded down to a
+                           beat) 300 cycles later. The DEQ must still be open when the packet is
+                           sent and complete OK after it, with nothing written and no record.
+top_deq_pool_full_zero     Tile 0 dequeues an empty element from a payload ring of tile 1 whose
+                           embedded pool is full, while the mesh holds every bulk flit toward
+                           tile 0 for 900 cycles. The DEQ must complete BAD_DESC with result 1 = 0
+                           only after its empty DATA packet has reached tile 0, and tile 0 may log
+                           nothing.
+top_deq_behind_fault       An ENQ_PTR of tile 1 writes a slot of a payload ring of tile 1, and
+                           memory answers that write with SLVERR after 400 cycles. A DEQ from tile
+                           0 of the ring's 200-byte element is decided while the write is out, and
+                           the mesh holds bulk flits toward tile 0 for 900 cycles. The DEQ must
+                           complete MEM_ERROR with zero words only after its 200 bytes are at the
+                           destination, and the ENQ_PTR MEM_ERROR. Tile 0 may log nothing and tile
+                           1 only the write error.
+top_cq_timeout_head        One core's queue has 16 entries, count 8 and timeout 400. The write of
+                           entry A of an async FETCH_ADD is answered at t, a second FETCH_ADD about
+                           100 cycles later writes entry B, and the core writes CQ_HEAD past A at
+                           t + 302. The level must rise 400 cycles after the write response of B,
+                           from 4 cycles before to 12 after, and never before the head write.
+top_cq_timeout_head_four   The same with four entries about 50 cycles apart and the head moved past
+                           two. The level must rise 400 cycles after the third entry was written.
+top_park_ring_fault        Two DEQ_PTRs of tile 0 with a budget of 0x1000 park 600 cycles apart on
+                           an empty pointer ring of tile 1 (4 slots, wait bound 4). 300 cycles
+                           later an ENQ_PTR of tile 1 without a budget writes a slot that memory
+                           answers with SLVERR, and a DESC_INVALIDATE of the ring follows its
+                           completion. The ENQ_PTR and the first waiter must complete MEM_ERROR
+                           with zero words, the invalidate MEM_ERROR and the second waiter
+                           CANCELLED. Tile 0 may log nothing and tile 1 only the write error.
+top_park_pool_fault        The same with two POOL_POPs parked on an empty standalone pool and a
+                           POOL_PUSH whose pool array write fails.
+top_park_embedded_fault    The same with two payload ENQs of 64 bytes parked on the empty embedded
+                           pool of a payload ring and a failing POOL_PUSH to that pool.
+top_park_two_wakes         Two DEQ_PTRs park on an empty ring as above, then one core of tile 1
+                           launches two async ENQ_PTRs back to back. All four must complete OK,
+                           the waiters with the two values in launch order, and no record may be
+                           logged.
 top_random_all_sN          Three tiles, seeds 1 to 6 of each build. Every core runs six rounds of six
                            random commands of every class, sync and async, on shared structures of
                            all homes. Ring slots, a pool array and payload buffers fail in every
@@ -1158,6 +1216,10 @@ The tests assume the following where the specification is silent, and change whe
   marks 0 (low) and 0xffff (high).
 * No latency is stated from an entry write to the level. The interrupt controller model allows 128
   cycles after the entry reaches memory. The timeout is checked exactly against CQ_TAIL instead.
+* The coalescing timeout of an entry is taken to run from the write response of the entry, so
+  after a head move the level is expected 400 cycles after the response of the oldest entry left.
+* A waiter that parked before a failing write of its handle and was not woken by it is expected to
+  complete CANCELLED at the DESC_INVALIDATE, because it was not decided after the write.
 * After a clear through CTRL, current keeps the entries held at that time and peak restarts from
   current.
 * The 48-bit counters wrap only after 2^42 cycles or more, and software cannot preload them, so no
