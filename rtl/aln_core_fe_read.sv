@@ -105,7 +105,7 @@ module aln_core_fe_read
   // Slot state
   fe_slot_vec_t busy_q, res_got_q, exp_wait_q, exp_err_q, cancel_q, handed_q;
   fe_slot_vec_t busy_clr, res_set, exp_done_set, complete;
-  logic result_local, result_wanted, result_pushed, expect_local, expect_wanted;
+  logic result_local, result_wanted, expect_local, expect_wanted;
   logic [FeCoreWidth-1:0] result_core, expect_core;
   logic stale_valid_q;
   aln_err_t stale_q;
@@ -175,11 +175,6 @@ module aln_core_fe_read
           result0: result_i.result0,
           result1: result_i.result1
       };
-
-  // A DEQ that failed after its push carries the bytes pushed in result 1, and those bytes are
-  // still on their way, so we keep waiting for them rather than cancel
-  assign result_pushed = result_i.status inside {ST_BAD_DESC, ST_MEM_ERROR}
-                         && result_i.result1 != '0;
 
   aln_ram_1r1w #(
       .Width($bits(slot_result_t)),
@@ -266,7 +261,7 @@ module aln_core_fe_read
           end
           if (res_set[c][s]) begin
             res_got_q[c][s] <= 1'b1;
-            if (exp_wait_q[c][s] && result_i.status != ST_OK && !result_pushed) begin
+            if (exp_wait_q[c][s] && !result_i.pushed) begin
               cancel_q[c][s] <= 1'b1;
             end
           end
@@ -633,7 +628,8 @@ module aln_core_fe_read
   `ALN_ASSERT(ExpectDoneExpected_A, (exp_done_set & ~exp_wait_q) == '0)
   `ALN_COVER(StaleResult_C, result_local && !result_wanted)
   `ALN_COVER(StaleExpectDone_C, expect_local && !expect_wanted)
-  `ALN_COVER(FailedDeqWaitsForBytes_C, (res_set & exp_wait_q) != '0 && result_pushed)
+  `ALN_COVER(FailedDeqWaitsForBytes_C,
+             (res_set & exp_wait_q) != '0 && result_i.pushed && result_i.status != ST_OK)
   `ALN_ASSERT(
       SyncFreedOnlyWhenComplete_A,
       rd_state_q == RdOut && s_axi_rready_i && rlast_q && rd_free_sync_q |-> complete[FeCoreWidth'(rd_req_q.addr[OffsetWidth+:PageWidth])][SyncSlot])

@@ -12,7 +12,7 @@
 //
 //   message  class  body                  flits (Large / Small)
 //   CMD      REQ    aln_cmd_t, 294 bits   2 / 3
-//   RESULT   RSP    aln_result_t, 153     1 / 2
+//   RESULT   RSP    aln_result_t, 154     1 / 2
 //   GRANT    RSP    aln_grant_t, 144      1 / 2
 //   CREDIT   RSP    aln_credit_t, 16      1 / 1
 //   DATA     BULK   aln_data_hdr_t, 91    1 + beats / 1 + beats
@@ -22,7 +22,7 @@
 //           length [47:35], operand2 [111:48], operand1 [175:112], operand0 [239:176],
 //           handle [287:240], opcode [293:288]
 //   RESULT  result1 [63:0], result0 [127:64], status [131:128], opcode [137:132], slot [141:138],
-//           dst.core [145:142], dst.tile [152:146]
+//           dst.core [145:142], dst.tile [152:146], pushed [153]
 //   GRANT   xfer_id [8:0], last [9], total [28:10], bytes [38:29], dst_addr [86:39],
 //           src_addr [134:87], slot [138:135], dst.core [142:139], dst.tile [149:143]
 //   CREDIT  cores [8:0] (one bit per core slot), tile [15:9] (the home returning them)

@@ -613,6 +613,10 @@ module aln_notify
     end
   end
 
+  // The pushed bit matters only to the front end
+  logic unused_pushed;
+  assign unused_pushed = cpl_i.pushed;
+
   `ALN_ASSERT(CplCore, cpl_valid_i |-> cpl_i.dst.core < CoreIdxWidth'(LocalCores))
   `ALN_ASSERT(CplSlot, cpl_valid_i |-> 32'(cpl_i.slot) < AsyncTags)
   `ALN_ASSERT(CplStoreRoom, cpl_valid_i && active_q |-> cpl_ready_o)

@@ -19,6 +19,7 @@ module aln_order_result
     input  logic            [   Entries-1:0][SlotWidth-1:0] slot_i,
     input  aln_opcode_e     [   Entries-1:0]                opcode_i,
     input  aln_status_e     [   Entries-1:0]                status_i,
+    input  logic            [   Entries-1:0]                pushed_i,
     input  aln_res_source_e [   Entries-1:0]                res_src_i,
     input  logic            [ResultRams-1:0]                done_write_i,
     input  aln_done_t       [ResultRams-1:0]                done_i,
@@ -211,6 +212,7 @@ module aln_order_result
         stage_result_q.slot   <= slot_i[complete_idx];
         stage_result_q.opcode <= opcode_i[complete_idx];
         stage_result_q.status <= status_i[complete_idx];
+        stage_result_q.pushed <= pushed_i[complete_idx];
         stage_source_q        <= res_src_i[complete_idx];
       end
     end

@@ -328,8 +328,18 @@ module aln_order_table
   assign track_take  = done_ok[1] && done[1].complete && done[1].track;
   assign track_entry = done[1].entry;
 
+  // DEQs in their second phase have pushed their element, whatever status they end with
+  vec_t pushed;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      pushed[i] = opcode_q[i] == OP_DEQ && phase_q[i] == PHASE_SECOND;
+    end
+  end
+
   always_comb begin
     track_result         = '0;
+    track_result.pushed  = pushed[track_entry];
     track_result.dst     = src_q[track_entry];
     track_result.slot    = slot_q[track_entry];
     track_result.opcode  = opcode_q[track_entry];
@@ -445,6 +455,7 @@ module aln_order_table
       .slot_i            (slot_q),
       .opcode_i          (opcode_q),
       .status_i          (status_q),
+      .pushed_i          (pushed),
       .res_src_i         (res_src_q),
       .done_write_i      (done_complete),
       .done_i            (done[ResultRams-1:0]),

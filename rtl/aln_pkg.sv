@@ -195,8 +195,10 @@ package aln_pkg;
     logic [SlotWidth-1:0]       slot;
   } aln_cmd_t;
 
-  // Completion of one command, carried by RESULT
+  // Completion of one command, carried by RESULT. pushed tells a DEQ's initiator that bytes
+  // follow, whatever the status.
   typedef struct packed {
+    logic                 pushed;
     aln_core_id_t         dst;
     logic [SlotWidth-1:0] slot;
     aln_opcode_e          opcode;

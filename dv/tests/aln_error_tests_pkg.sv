@@ -13,7 +13,7 @@ package aln_error_tests_pkg;
   // Message body widths and the address of a list descriptor's watermark fields
   localparam int unsigned CmdBodyBits = 294;
   localparam int unsigned GrantBodyBits = 150;
-  localparam int unsigned ResultBodyBits = 153;
+  localparam int unsigned ResultBodyBits = 154;
   localparam int unsigned CreditBodyBits = 16;
   // Erroneous commands of each core in the error burst
   localparam int unsigned BurstRounds = 6;

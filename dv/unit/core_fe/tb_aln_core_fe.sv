@@ -337,8 +337,10 @@ module tb_aln_core_fe;
   endtask
 
   task automatic send_result(int unsigned core, int unsigned slot, aln_opcode_e opcode,
-                             aln_status_e status, logic [63:0] r0, logic [63:0] r1);
+                             aln_status_e status, logic [63:0] r0, logic [63:0] r1,
+                             logic pushed = 1'b0);
     result_valid <= 1'b1;
+    result.pushed <= pushed;
     result.dst <= '{tile: tile_id, core: CoreIdxWidth'(core)};
     result.slot <= SlotWidth'(slot);
     result.opcode <= opcode;
@@ -540,7 +542,7 @@ module tb_aln_core_fe;
       fail("expectation not registered first");
     end
     axi_read_issue(8'h07, page_addr(0, PG_SYNC_STATUS), 1, 1'b0);
-    send_result(0, SyncSlot, OP_DEQ, ST_OK, 64'h1, 64'd64);
+    send_result(0, SyncSlot, OP_DEQ, ST_OK, 64'h1, 64'd64, 1'b1);
     repeat (20) @(posedge clk);
     if (rbeats[7].size() != 0) fail("DEQ completed before its data");
     send_expect_done(0, SyncSlot, 1'b0);
@@ -552,7 +554,7 @@ module tb_aln_core_fe;
     send_expect_done(0, 2, 1'b1);
     repeat (5) @(posedge clk);
     if (cpl_log.size() != 2) fail("DEQ completed before its result");
-    send_result(0, 2, OP_DEQ, ST_OK, 64'h1, 64'd64);
+    send_result(0, 2, OP_DEQ, ST_OK, 64'h1, 64'd64, 1'b1);
     while (cpl_log.size() < 3) @(posedge clk);
     if (cpl_log[2].status != ST_MEM_ERROR) fail("expect_done error not reported");
 
@@ -599,6 +601,7 @@ module tb_aln_core_fe;
       for (int t = 0; t < AsyncTags; t++) begin
         result_valid <= 1'b1;
         result <= '{
+            pushed: 1'b0,
             dst: '{tile: tile_id, core: CoreIdxWidth'(c)},
             slot: SlotWidth'(t),
             opcode: OP_FETCH_ADD,
@@ -821,6 +824,7 @@ module tb_aln_core_fe;
       for (int t = 0; t < AsyncTags; t++) begin
         result_valid <= 1'b1;
         result <= '{
+            pushed: 1'b0,
             dst: '{tile: tile_id, core: CoreIdxWidth'(7)},
             slot: SlotWidth'(t),
             opcode: OP_FETCH_ADD,
@@ -884,8 +888,8 @@ module tb_aln_core_fe;
       if (cmd_log[3].size() != cmds_before) fail("a write beside the launch word launched");
     end
 
-    // DEQ: a BAD_DESC or MEM_ERROR that names pushed bytes waits for them, one that names none
-    // cancels the expectation
+    // DEQ: a BAD_DESC or MEM_ERROR with pushed set waits for the bytes, a BAD_DESC with pushed
+    // clear cancels the expectation
     begin
       int unsigned first;
       int cancels;
@@ -901,7 +905,7 @@ module tb_aln_core_fe;
         foreach (expect_log[i]) cancels += expect_log[i].cancel;
         cpls = cpl_log.size();
         send_result(0, t, OP_DEQ, (t < 2) ? pushed_status[t] : ST_BAD_DESC, 64'h0,
-                    (t < 2) ? 64'd64 : 64'd0);
+                    (t < 2) ? 64'd64 : 64'd0, t < 2);
         repeat (20) @(posedge clk);
         foreach (expect_log[i]) cancels -= expect_log[i].cancel;
         if (t < 2) begin
@@ -919,6 +923,57 @@ module tb_aln_core_fe;
         end else if (cpl_log.size() != cpls + 1 || cancels != -1) begin
           fail("BAD_DESC with no bytes pushed did not cancel the expectation");
         end
+      end
+    end
+
+    // DEQ: MEM_ERROR with both result words 0 and pushed set waits for its bytes, whether they
+    // are written 300 cycles after the RESULT (sync) or just after it (async tag 3). With pushed
+    // clear it completes at once (async tag 5).
+    begin
+      int unsigned first;
+      int unsigned errors;
+      int unsigned slot;
+      int cancels;
+      stage(0, 48'h0001_0000_0100, 64'(WindowBase + 48'h800));
+      for (int t = 0; t < 3; t++) begin
+        slot = (t == 0) ? SyncSlot : 2 * t + 1;
+        first = cmd_log[0].size();
+        launch(0, OP_DEQ, t != 0, (t == 0) ? 0 : slot, 2048, resp);
+        if (resp != RESP_OKAY) fail("DEQ for the zero-word MEM_ERROR case refused");
+        wait_cmd(0, first + 1);
+        if (t == 0) axi_read_issue(8'h0d, page_addr(0, PG_SYNC_STATUS), 1, 1'b0);
+        cancels = 0;
+        foreach (expect_log[i]) cancels += expect_log[i].cancel;
+        cpls = cpl_log.size();
+        errors = err_log.size();
+        send_result(0, slot, OP_DEQ, ST_MEM_ERROR, 64'h0, 64'h0, t != 2);
+        repeat ((t == 0) ? 300 : 2) @(posedge clk);
+        if (t == 2) begin
+          repeat (20) @(posedge clk);
+          foreach (expect_log[i]) cancels -= expect_log[i].cancel;
+          if (cpl_log.size() != cpls + 1 || cpl_log[$].status != ST_MEM_ERROR
+              || cancels != -1) begin
+            fail("MEM_ERROR with pushed clear did not cancel the expectation and complete");
+          end
+        end else begin
+          foreach (expect_log[i]) cancels -= expect_log[i].cancel;
+          if (cancels != 0 || cpl_log.size() != cpls || (t == 0 && rbeats[13].size() != 0)) begin
+            fail($sformatf("MEM_ERROR with pushed set completed %0d cycles after its RESULT, %s",
+                           (t == 0) ? 300 : 2, "before its bytes"));
+          end
+          send_expect_done(0, slot, 1'b0);
+          if (t == 0) begin
+            axi_read_wait(8'h0d, 1);
+            check_status(13, 1'b1, OP_DEQ, ST_MEM_ERROR, "sync MEM_ERROR with pushed set");
+          end else begin
+            repeat (20) @(posedge clk);
+            if (cpl_log.size() != cpls + 1 || cpl_log[$].status != ST_MEM_ERROR
+                || cpl_log[$].result0 != 0 || cpl_log[$].result1 != 0) begin
+              fail("async MEM_ERROR with pushed set after its bytes");
+            end
+          end
+        end
+        if (err_log.size() != errors) fail("zero-word MEM_ERROR DEQ logged an error");
       end
     end
 

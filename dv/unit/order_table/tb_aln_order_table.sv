@@ -181,6 +181,7 @@ module tb_aln_order_table;
   aln_wait_e op_list[MaxOps];
   int op_inval_seen[MaxOps];
   aln_status_e exp_status[MaxOps];
+  bit op_pushed[MaxOps];
   logic [63:0] exp_result0[MaxOps];
   logic [63:0] exp_result1[MaxOps];
   aln_domain_t op_domain[MaxOps];
@@ -223,6 +224,7 @@ module tb_aln_order_table;
   int track_error_pct = 0;
   int tracked = 0;
   int track_errors = 0;
+  int deq_errors = 0;
   int vacates = 0;
   int tracked_frees[Domains];
   int responded[Domains];
@@ -369,7 +371,8 @@ module tb_aln_order_table;
       if (pick < 95) return OP_FETCH_ADD;
       return OP_DESC_INVALIDATE;
     end
-    if (pick < 30) return OP_ENQ;
+    if (pick < 20) return OP_ENQ;
+    if (pick < 30) return OP_DEQ;
     if (pick < 55) return OP_DEQ_PTR;
     if (pick < 75) return OP_ENQ_PTR;
     if (pick < 85) return OP_FETCH_ADD;
@@ -503,6 +506,7 @@ module tb_aln_order_table;
           $error("second phase of op %0d carries %0d bytes", id, op.xfer_bytes);
           errors++;
         end
+        op_pushed[id] = op_opcode[id] == OP_DEQ;
         seconds++;
       end
       default: begin
@@ -551,6 +555,12 @@ module tb_aln_order_table;
     next = job;
     if (job.phase == PHASE_SECOND) begin
       finish(d, id, ST_OK, 64'(id), 64'(h));
+      if (track && op_opcode[id] == OP_DEQ && track_room && $urandom_range(1) == 0) begin
+        d.track = 1'b1;
+        op_state[id] = OpTracked;
+        track_req_q.push_back(id);
+        tracked++;
+      end
       resource[h]++;
       d.wake[WAIT_DEQ] = 1'b1;
       holder[h] = -1;
@@ -626,13 +636,17 @@ module tb_aln_order_table;
         end
         holder[h] = -1;
       end
-      OP_ENQ: begin
-        d.release_token = 1'b1;
-        d.await_second = 1'b1;
-        op_state[id] = OpAwait;
-        awaiting[h].push_back(id);
-        moves.push_back(id);
-        move_due.push_back(later(2, 40));
+      OP_ENQ, OP_DEQ: begin
+        if (op_opcode[id] == OP_DEQ && $urandom_range(3) == 0) begin
+          finish(d, id, ST_EMPTY, '0, '0);
+        end else begin
+          d.release_token = 1'b1;
+          d.await_second = 1'b1;
+          op_state[id] = OpAwait;
+          awaiting[h].push_back(id);
+          moves.push_back(id);
+          move_due.push_back(later(2, 40));
+        end
         holder[h] = -1;
       end
       OP_DESC_INVALIDATE: begin
@@ -667,7 +681,7 @@ module tb_aln_order_table;
       $error("tracked op %0d completed before its write response", id);
       errors++;
     end
-    if (track && op_opcode[id] == OP_ENQ_PTR && response_order.size() != 0
+    if (track && op_opcode[id] inside {OP_ENQ_PTR, OP_DEQ} && response_order.size() != 0
         && response_order.find_first_index(x) with (x == id) .size() != 0) begin
       if (response_order[0] != id) begin
         $error("tracked op %0d completed ahead of op %0d, whose response came first", id,
@@ -713,6 +727,11 @@ module tb_aln_order_table;
       $error("op %0d result %p", id, r);
       errors++;
     end
+    if (r.pushed != op_pushed[id]) begin
+      $error("op %0d %s result with pushed %0b", id, r.opcode.name(), r.pushed);
+      errors++;
+    end
+    if (r.opcode == OP_DEQ && r.status == ST_MEM_ERROR) deq_errors++;
     if (op_budget[id] == 0 && r.status == ST_TIMEOUT) begin
       $error("op %0d with no budget timed out", id);
       errors++;
@@ -1339,8 +1358,8 @@ module tb_aln_order_table;
       $display("reserve: %0d ops, peak %0d parked, %0d refusals", reserve_script.size(),
                parked_peak, refusals);
     end else if (track) begin
-      $display("tracker: %0d tracked, %0d write errors, %0d vacated, %0d cycles full", tracked,
-               track_errors, vacates, track_full_cycles);
+      $display("tracker: %0d tracked, %0d write errors (%0d of DEQs), %0d vacated, %0d cycles full",
+               tracked, track_errors, deq_errors, vacates, track_full_cycles);
       if (mixed) begin
         // Every kind of untracked access must have passed while a tracked write was out
         for (int k = 0; k < PlainKinds; k++) begin
@@ -1373,6 +1392,10 @@ module tb_aln_order_table;
       if (tracked == 0 || vacates != tracked || fault_expect.size() != 0
           || (track_error_pct > 0 && track_errors == 0)) begin
         $error("tracker: %0d vacated, %0d faults missing", vacates, fault_expect.size());
+        errors++;
+      end
+      if (track_error_pct > 0 && deq_errors == 0) begin
+        $error("tracker: no DEQ second phase ended MEM_ERROR");
         errors++;
       end
     end
