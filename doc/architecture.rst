@@ -140,12 +140,16 @@ dequeue enters its launch FIFO one cycle after the payload mover takes its expec
 commands from the graph unit wait in a two-entry buffer with the head in flops and reach the mesh
 adapter one cycle later.
 
-A dequeue can also fail after its home has pushed the bytes. Its second phase then completes
-BAD_DESC when the pool is full, or MEM_ERROR when the push failed, and result 1 gives the bytes
-pushed. When that count is not zero we keep the expectation and complete on the last byte as
-usual. Any other failed RESULT cancels the expectation at once, because no byte will come. A
-dequeue that completes MEM_ERROR with zero result words after its push cannot be told apart, and
-is listed in the known issues (Weaknesses).
+A dequeue can also fail after its home has pushed the bytes, for example when its second phase
+finds the pool full or is decided behind a failing write of its handle. We therefore go by the
+RESULT's ``pushed`` bit and never by its status or result words. With ``pushed`` set we keep the
+expectation and complete on the last byte as usual, whatever the status. With ``pushed`` clear we
+cancel the expectation at once, because no byte will come.
+
+At the home the ordering table sets ``pushed`` for a DEQ whose entry was dispatched for its second
+phase, which happens only after the payload mover has finished its push. The entry's phase is
+kept until the result leaves, and the completion tracker carries the bit in the stored result, so
+a status that the tracker turns into MEM_ERROR with zero result words keeps it.
 
 The result RAM is not reset. A per-core flag, cleared by reset, records whether the sync slot has
 had a RESULT since, and SYNC_RESULT0 and SYNC_RESULT1 read zero until it has.

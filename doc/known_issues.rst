@@ -542,14 +542,6 @@ Weaknesses
   cover was not reached within 26 cycles and the grant gap's cover of a 4-grant wait was not
   reached by cycle 14, so those two files fail as they stand. The gap run with room as a free
   input fails by design, as the proof part above describes.
-- A DEQ whose second phase completes MEM_ERROR with zero result words after its bytes were pushed
-  (the handle was faulted in between, or the write that returns the buffer failed) cannot be told
-  from a DEQ that pushed nothing. The initiator cancels its expectation at the RESULT, and bytes
-  that arrive later are dropped and logged as data out of range (code 10). This was found by
-  reasoning and has no test.
-- A DEQ of 0 bytes whose second phase finds the pool full completes BAD_DESC with result 1 of 0,
-  so the initiator cancels its expectation. A packet of 0 bytes that the home sends for it after
-  the RESULT is dropped as a stray. This was found by reasoning and has no test.
 - The aggressor target is met over the simulator's seeds 1 to 12 (at most 1.151 in Large and
   1.042 in Small, ``perf_isolation_aggressor`` and its Small row). No other seeds were run, and
   the margin in Large is 4%.
