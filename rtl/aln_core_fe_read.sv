@@ -3,8 +3,9 @@
 // Every accepted read burst takes an entry of a small table and bursts are served one at a time,
 // in order per ID. A burst that reaches PG_SYNC_STATUS of a core whose sync command is in flight
 // stays in the table until the command completes, while bursts with other IDs go ahead. RESULTs
-// land in a per-slot result RAM, and a slot completes once its RESULT and, for a DEQ, its
-// expect_done are in. A RESULT or expect_done for a slot that is not waiting for it is left over
+// land in a per-slot result RAM, and a slot completes once its RESULT and, for a DEQ whose RESULT
+// has pushed set, its expect_done are in. A DEQ whose RESULT has pushed clear cancels its
+// expectation instead. A RESULT or expect_done for a slot that is not waiting for it is left over
 // from before a reset, so we drop it and report it for the error log.
 module aln_core_fe_read
   import aln_pkg::*;

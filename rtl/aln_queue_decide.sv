@@ -320,7 +320,7 @@ module aln_queue_decide
             end
           end else if (stage_i.a.top_full) begin
             // A pool that is full cannot take its buffer back, so the descriptor is inconsistent.
-            // The bytes are pushed by now, and result 1 tells the initiator to wait for them.
+            // The bytes are pushed by now, and result 1 gives their count.
             done_o.complete = 1'b1;
             done_o.status = ST_BAD_DESC;
             done_o.result1 = 64'(stage_i.a.op.xfer_bytes);
