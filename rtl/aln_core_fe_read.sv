@@ -3,8 +3,9 @@
 // Every accepted read burst takes an entry of a small table and bursts are served one at a time,
 // in order per ID. A burst that reaches PG_SYNC_STATUS of a core whose sync command is in flight
 // stays in the table until the command completes, while bursts with other IDs go ahead. RESULTs
-// land in a per-slot result RAM, and a slot completes once its RESULT and, for a DEQ, its
-// expect_done are in. A RESULT or expect_done for a slot that is not waiting for it is left over
+// land in a per-slot result RAM, and a slot completes once its RESULT and, for a DEQ whose RESULT
+// has pushed set, its expect_done are in. A DEQ whose RESULT has pushed clear cancels its
+// expectation instead. A RESULT or expect_done for a slot that is not waiting for it is left over
 // from before a reset, so we drop it and report it for the error log.
 module aln_core_fe_read
   import aln_pkg::*;
@@ -105,7 +106,7 @@ module aln_core_fe_read
   // Slot state
   fe_slot_vec_t busy_q, res_got_q, exp_wait_q, exp_err_q, cancel_q, handed_q;
   fe_slot_vec_t busy_clr, res_set, exp_done_set, complete;
-  logic result_local, result_wanted, result_pushed, expect_local, expect_wanted;
+  logic result_local, result_wanted, expect_local, expect_wanted;
   logic [FeCoreWidth-1:0] result_core, expect_core;
   logic stale_valid_q;
   aln_err_t stale_q;
@@ -175,11 +176,6 @@ module aln_core_fe_read
           result0: result_i.result0,
           result1: result_i.result1
       };
-
-  // A DEQ that failed after its push carries the bytes pushed in result 1, and those bytes are
-  // still on their way, so we keep waiting for them rather than cancel
-  assign result_pushed = result_i.status inside {ST_BAD_DESC, ST_MEM_ERROR}
-                         && result_i.result1 != '0;
 
   aln_ram_1r1w #(
       .Width($bits(slot_result_t)),
@@ -266,7 +262,7 @@ module aln_core_fe_read
           end
           if (res_set[c][s]) begin
             res_got_q[c][s] <= 1'b1;
-            if (exp_wait_q[c][s] && result_i.status != ST_OK && !result_pushed) begin
+            if (exp_wait_q[c][s] && !result_i.pushed) begin
               cancel_q[c][s] <= 1'b1;
             end
           end
@@ -633,7 +629,8 @@ module aln_core_fe_read
   `ALN_ASSERT(ExpectDoneExpected_A, (exp_done_set & ~exp_wait_q) == '0)
   `ALN_COVER(StaleResult_C, result_local && !result_wanted)
   `ALN_COVER(StaleExpectDone_C, expect_local && !expect_wanted)
-  `ALN_COVER(FailedDeqWaitsForBytes_C, (res_set & exp_wait_q) != '0 && result_pushed)
+  `ALN_COVER(FailedDeqWaitsForBytes_C,
+             (res_set & exp_wait_q) != '0 && result_i.pushed && result_i.status != ST_OK)
   `ALN_ASSERT(
       SyncFreedOnlyWhenComplete_A,
       rd_state_q == RdOut && s_axi_rready_i && rlast_q && rd_free_sync_q |-> complete[FeCoreWidth'(rd_req_q.addr[OffsetWidth+:PageWidth])][SyncSlot])
