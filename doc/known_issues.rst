@@ -79,23 +79,11 @@ memory), so the run stops. Whether the search budget is too small for 90 command
 the engine made an order that no legal one explains was not found. The test is listed in
 ``dv/known_issues.list``.
 
-Eight tests of the DEQ push, the coalescing timeout and parked waiters fail in both builds, because
-the engine does not yet follow the rules they check (``doc/interface.rst``, Queue and pool
-operations, Completion queue and Errors). They are listed in ``dv/known_issues.list`` with their
-Small rows, and ``make test`` was run on each in both builds.
+Five tests of the coalescing timeout and parked waiters fail in both builds, because the engine
+does not yet follow the rules they check (``doc/interface.rst``, Completion queue and Errors). They
+are listed in ``dv/known_issues.list`` with their Small rows, and ``make test`` was run on each in
+both builds.
 
-- ``top_deq_late_bytes``: the initiator completes a DEQ at its RESULT of MEM_ERROR with zero words,
-  although ``pushed`` is set and the bytes are still to come. A run stops at its first error, so
-  the test was also run to its end without that stop. In every case whose RESULT comes 300 cycles
-  before the first DATA packet, the DEQ was done 18 to 21 cycles after the RESULT with none
-  of its bytes at the destination, and each packet that came later was dropped and logged as data
-  out of range (code 10). In the cases whose RESULT follows the last packet, the RESULT overtakes
-  the packet's last flits. The Large build then still waited for the bytes, and the Small build
-  completed two of its four such DEQs with 706 of 786 and 798 of 827 bytes written.
-- ``top_deq_pool_full_zero``: the DEQ of an empty element whose pool is full completed BAD_DESC
-  with result 1 = 0 while its empty DATA packet was still held in the mesh.
-- ``top_deq_behind_fault``: the DEQ decided behind the failing slot write completed MEM_ERROR with
-  zero words while its 200 bytes were still held in the mesh, with none of them written.
 - ``top_cq_timeout_head`` and ``top_cq_timeout_head_four``: after CQ_HEAD moved past the oldest
   entries, the level rose 399 cycles after the head write instead of 400 cycles after the oldest
   entry left was written (147 and 119 cycles late in the Large build, 122 and 110 in the Small
@@ -110,9 +98,7 @@ Weaknesses
 
 - The model homes of ``top_deq_late_bytes``, ``top_deq_pushed_clear`` and ``top_deq_empty_packet``
   answer a DEQ with the packets that the test gives them and return request credits. They check
-  the CMD fields that they use and nothing else of a home's behaviour. In the Large build the half
-  of ``top_deq_late_bytes`` whose RESULT follows the last packet passes on this tree, so there only
-  the other half shows the fault.
+  the CMD fields that they use and nothing else of a home's behaviour.
 - ``top_random_all_s6_small`` failed in Verilator twice on this tree, both times on a fault of the
   scoreboard (``doc/testplan.rst``, Tests). In round 0 the search gave a 4-byte DEQ the other one of
   two elements that had passed through the same payload buffer, which the results allowed, and the
