@@ -906,6 +906,28 @@ core's queue never holds up another's.
 * A core whose queue is disabled has its waiting completions read out and dropped, one a cycle, with
   a log record and a tag release each. Given-up writes and these drops share one error port, with
   the given-up write first. Dropped events have a second port and a pulse for EVENT_DROPS.
+* The coalescing timeout ages the entry at CQ_HEAD. When a core's tail passes an entry, we write
+  a 17-bit cycle stamp for it into that core's stamp RAM, a ring of its newest 256 entries. Every
+  cycle the RAM is read at the head slot, and the head entry's age (the cycle count less its stamp)
+  is compared with the timeout. The timeout only matters while ``tail - head`` is below the count,
+  which is at most 255, so the head entry's stamp is still in the ring whenever it is needed. Each
+  core has its own RAM, because all eight tails and heads can move in the same cycle and a macro
+  takes one write and one read a cycle. A word holds the stamps of an even entry and the odd entry
+  after it, so the RAM is 128 words of 34 bits and fits one register-file macro. The even stamp
+  waits in a register until the odd entry passes, and a head entry whose odd neighbour has not
+  passed yet takes its stamp from that register.
+* A 17-bit age is exact up to 2^17 - 1 cycles. Each core also counts the entries its tail passed
+  since each of the last two epoch starts, one every 2^16 cycles. A head entry passed before the
+  previous epoch began has waited over 2^16 cycles, more than any timeout, and every other head
+  entry has waited less than 2^17 cycles, so its age is exact. For example, an entry passed at
+  cycle 10,000 that becomes the head at cycle 141,082 (two epochs later) reads an age of 10, but it
+  lies before the start of the previous epoch (cycle 65,536) and counts as timed out.
+* The stamp is read in one cycle and compared in the next, and the level follows a cycle later, so
+  a lone entry raises the level the timeout plus one cycle after CQ_TAIL passes it. With a timeout
+  of 1, any entry below the tail counts as timed out, because its stamp cannot be back in time. A
+  head move clears the level, and two cycles later the count and the new head entry's age decide
+  again. A move that leaves entries which already meet the count or the timeout therefore brings
+  the level back three cycles after the new head reaches the unit.
 
 The register block holds the configuration, the error log and the per-domain counters. Error
 reports from each unit wait in a holding register per source and enter the log one a cycle. The
@@ -952,6 +974,9 @@ Cache maintenance (``aln_cache_maint``)   2,998      456          0        408  
 Top level and reset synchronizer          67         9            0        8          0.0%
 Engine (``aln_nma``)                      1,251,733  227,415      214      250,536    100.0%
 ========================================  =========  ===========  =======  =========  =======
+
+The notification unit's row does not include its eight stamp RAMs. Laid out alone by ``make pnr``,
+the unit now has 19,413 cells, ten macros and an area of 6,508 um2.
 
 With its borders kept, the engine misses the clock by 250 ps in that run, and synthesis does not
 find it out of reach. Its latest paths end in the queue manager's ring slot address (stage A to

@@ -211,10 +211,10 @@ the descriptors it watches.
 
 The interrupt of core *c* is a level. It is high while the queue is not empty (``tail != head``) and
 either ``tail - head`` has reached the coalescing count or the oldest unacknowledged entry has
-waited the coalescing timeout in cycles. A count of 0 or 1 interrupts on every completion, and a
-timeout of 0 turns the timeout off. The level falls when the core moves CQ_HEAD so that the
-condition no longer holds. The error interrupt (below) is ORed into the levels of the cores selected
-in CTRL.
+waited the coalescing timeout in cycles. An entry's wait starts when CQ_TAIL passes it. A count of
+0 or 1 interrupts on every completion, and a timeout of 0 turns the timeout off. The level falls
+when the core moves CQ_HEAD so that the condition no longer holds. The error interrupt (below) is
+ORed into the levels of the cores selected in CTRL.
 
 Privileged page (page 8)
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -569,6 +569,7 @@ Weaknesses
   interface from tasks that are not inlined. The performance rows run in the simulator only.
 - A 16-tile performance run takes 5 to 6.5 GB. Two at once beside other jobs were stopped by the
   system for want of memory, so ``make test-full`` should run its 16-tile rows one at a time.
-- The completion queue's coalescing timer restarts whenever CQ_HEAD moves, where the
-  specification (Completion queue) times the oldest pending entry. This was found by reading the
-  RTL and was not traced further or tested.
+- In the last cycle of each 2^16-cycle epoch, the completion queue timeout's epoch test of the head
+  entry switches to the count of the epoch that is about to begin. This matters only to an entry
+  that passed within a cycle of an epoch start and becomes the head about 2^17 cycles later. The
+  switch was checked by reasoning only, and no test reaches that case.

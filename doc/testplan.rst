@@ -198,6 +198,11 @@ top_notify_coalesce        The eight cores of tile 0 at once with count 1, count
                            never drains its queue of 4: the other cores finish every command while
                            four of its completions wait in their tags, and a drain then delivers all
                            eight. The interrupt controller model checks every level throughout.
+top_notify_timeout_oldest  Core 2 of tile 0 with 16 entries, a count of 8 and a timeout of 400 gets
+                           two FETCH_ADD entries about 100 cycles apart. Once the second has
+                           passed, and before the first has waited 400 cycles, the head moves past
+                           the first alone. The level must rise 400 cycles after CQ_TAIL passed the
+                           second entry, bounded by the two CQ_TAIL reads around that move, plus 8.
 top_notify_watermarks      A standalone pool of 16 with marks 4 and 12 is popped from 8 to 1 and
                            pushed back to 8 twice, then pushed to 15 and popped to 8 twice. A ring of
                            16 with a queue mark of 8 is filled to 12 and drained to 2 twice from both
@@ -821,6 +826,7 @@ Each reset alone, first access      test                                       r
 Range line commands, rights         L2 model                                   range_maint
 Graph line commands, lines issued   L2 model                                   graph_maint
 Level by count, by timeout, falls   interrupt controller model                 notify_coalesce
+Timeout of the entry left at head   test                                       notify_timeout_oldest
 Completions wait for a full queue   test                                       notify_coalesce
 Watermark crossing, re-armed        test                                       notify_watermarks
 Watermark event dropped             test                                       notify_watermarks,
@@ -976,7 +982,10 @@ Cover point                                      Test
 ``aln_mover_stream.u_hdr_fifo.Full_C``           ``payload_mover_done_pairs``
 ``aln_mover_stream.u_out_fifo.Full_C``           ``payload_mover``
 ``aln_notify.CompletionDropped``                 ``notify``
+``aln_notify.HeadAgeOver16Bits``                 ``notify``
+``aln_notify.HeadBeforeLastEpoch``               ``notify``
 ``aln_notify.OtherCoreServed``                   ``notify``
+``aln_notify.TimedOutOnHeadMove``                ``notify``
 ``aln_notify.WatermarkDropped``                  ``notify``
 ``aln_notify.WriteGivenUp``                      ``notify``
 ``aln_notify.WriteRetried``                      ``notify``

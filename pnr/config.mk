@@ -52,6 +52,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # positions fit the die of about 88 um that 30% utilization gives this unit.
 halo_aln_core_fe_read = 10 10
 macro_placement_aln_core_fe_read = $(repo)/pnr/macros_aln_core_fe_read.tcl
+# The notification unit's ten macros are placed by hand as well. The macro placer set its stamp
+# RAMs side by side with pin edges about 3 um from the next macro, and the router left hundreds of
+# spacing faults there. Placed at the die edges, the pin edges that routed clean all lay on the M5
+# tracks (0.024 um plus a multiple of 0.048 um), and those off them kept hundreds of faults. The
+# positions fit the die of about 175 um that 20% utilization gives this unit.
+macro_placement_aln_notify = $(repo)/pnr/macros_aln_notify.tcl
 export MACRO_PLACEMENT_TCL = $(macro_placement_$(PNR_UNIT))
 export MACRO_PLACE_HALO = $(or $(halo_$(PNR_UNIT)),2 2)
 export GDS_ALLOW_EMPTY = fake.*

@@ -5,8 +5,8 @@
 // core that has something waiting and room in its queue, reserve its slot and write the 16-byte
 // entry, with up to eight writes in flight. A core's tail moves in slot order past entries whose
 // write came back or was given up, so one core's full, disabled or failing queue holds up only its
-// own entries. A core's interrupt rises on a count or a timeout and falls when the core moves its
-// head.
+// own entries. A core's interrupt rises on a count or when its head entry has waited the timeout
+// since CQ_TAIL passed it, and falls when the core moves its head.
 module aln_notify
   import aln_pkg::*;
 (
@@ -504,13 +504,21 @@ module aln_notify
   end
 
   // Tails move in slot order past entries written or given up
+  logic [LocalCores-1:0] tail_step;
+
+  always_comb begin
+    for (int unsigned c = 0; c < LocalCores; c++) begin
+      tail_step[c] = done_q[c][tail_q[c][SeqWidth-1:0]];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_q <= '0;
       done_q <= '0;
     end else begin
       for (int unsigned c = 0; c < LocalCores; c++) begin
-        if (done_q[c][tail_q[c][SeqWidth-1:0]]) begin
+        if (tail_step[c]) begin
           done_q[c][tail_q[c][SeqWidth-1:0]] <= 1'b0;
           tail_q[c] <= tail_q[c] + 1'b1;
         end
@@ -564,43 +572,152 @@ module aln_notify
   end
 
   // Interrupt coalescing
-  logic [LocalCores-1:0][31:0] head_q, pending_q;
-  logic [LocalCores-1:0][TimerWidth-1:0] timer_q;
-  logic [LocalCores-1:0] head_moved, head_moved_q, irq_q, empty;
+  //
+  // The timeout ages the head entry from a stamp taken as CQ_TAIL passed it, kept in a RAM of each
+  // core's newest 256 stamps. That is enough, because the timeout only matters while tail - head is
+  // below the count. Stamps have 17 bits and we count the entries passed since each of the last two
+  // epoch starts (every 2^16 cycles), so an entry passed before the previous epoch is known to be
+  // older than any timeout and every other age is exact. The RAM holds a pair of stamps a word, so
+  // that each core needs a single macro.
+  localparam int unsigned StampDepth = 256;
+  localparam int unsigned StampIdxWidth = $clog2(StampDepth);
+  localparam int unsigned StampWidth = TimerWidth + 1;
+  localparam int unsigned LagWidth = StampIdxWidth + 1;
+
+  typedef logic [StampWidth-1:0] stamp_t;
+  typedef logic [LagWidth-1:0] lag_t;
+
+  logic [LocalCores-1:0][31:0] head_q, pending_q, pending;
+  logic [LocalCores-1:0] head_moved, head_moved_q, irq_q, empty, in_ring;
+  logic [LocalCores-1:0] stamp_valid_q, head_old, head_old_q, age_high, timed, timed_q;
+  logic [LocalCores-1:0] pair_write, pair_read, pair_open, head_odd_q, from_even_q;
+  stamp_t now_q;
+  stamp_t [LocalCores-1:0] even_stamp_q, head_stamp, head_age;
+  logic [LocalCores-1:0][2*StampWidth-1:0] pair_stamps;
+  lag_t [LocalCores-1:0][1:0] epoch_lag_q;
+  logic epoch_end;
+
+  assign epoch_end = &now_q[TimerWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
 
   always_comb begin
     for (int unsigned c = 0; c < LocalCores; c++) begin
+      pending[c] = tail_q[c] - cq_head_i[c];
       head_moved[c] = (cq_head_i[c] != head_q[c]);
-      empty[c] = (tail_q[c] == cq_head_i[c]);
+      empty[c] = (pending[c] == '0);
+      in_ring[c] = !empty[c] && pending[c] < StampDepth;
+      pair_open[c] = pending[c] == 32'd1 && !cq_head_i[c][0];
+      pair_write[c] = tail_step[c] && tail_q[c][0];
+      pair_read[c] = !(pair_write[c]
+                       && cq_head_i[c][StampIdxWidth-1:1] == tail_q[c][StampIdxWidth-1:1]);
+      head_old[c] = pending[c] > 32'(epoch_end ? epoch_lag_q[c][0] : epoch_lag_q[c][1]);
+    end
+  end
+
+  // An even entry's stamp waits in a register until its odd neighbour passes and the pair is
+  // written. A head entry whose pair is still open is taken from that register, so the word being
+  // written is never needed and is not read.
+  for (genvar c = 0; c < LocalCores; c++) begin : gen_stamps
+    aln_ram_1r1w #(
+        .Width(2 * StampWidth),
+        .Depth(StampDepth / 2)
+    ) u_stamps (
+        .clk_i(clk_i),
+        .we_i(pair_write[c]),
+        .waddr_i(tail_q[c][StampIdxWidth-1:1]),
+        .wdata_i({now_q, even_stamp_q[c]}),
+        .re_i(pair_read[c]),
+        .raddr_i(cq_head_i[c][StampIdxWidth-1:1]),
+        .rdata_o(pair_stamps[c])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      even_stamp_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < LocalCores; c++) begin
+        if (tail_step[c] && !tail_q[c][0]) even_stamp_q[c] <= now_q;
+      end
+    end
+  end
+
+  // Entries passed since the last two epoch starts, saturating at the ring depth
+  function automatic lag_t lag_step(lag_t lag, logic step);
+    return (lag == LagWidth'(StampDepth)) ? lag : lag + LagWidth'(step);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_lag_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < LocalCores; c++) begin
+        if (epoch_end) begin
+          epoch_lag_q[c][0] <= '0;
+          epoch_lag_q[c][1] <= lag_step(epoch_lag_q[c][0], tail_step[c]);
+        end else begin
+          epoch_lag_q[c][0] <= lag_step(epoch_lag_q[c][0], tail_step[c]);
+          epoch_lag_q[c][1] <= lag_step(epoch_lag_q[c][1], tail_step[c]);
+        end
+      end
+    end
+  end
+
+  // The stamp read back and the epoch test belong to the head of the previous cycle. A timeout of
+  // 1 is met by any entry below the tail, before its stamp can be read back.
+  always_comb begin
+    for (int unsigned c = 0; c < LocalCores; c++) begin
+      if (from_even_q[c]) begin
+        head_stamp[c] = even_stamp_q[c];
+      end else if (head_odd_q[c]) begin
+        head_stamp[c] = pair_stamps[c][2*StampWidth-1:StampWidth];
+      end else begin
+        head_stamp[c] = pair_stamps[c][StampWidth-1:0];
+      end
+      head_age[c] = now_q - head_stamp[c];
+      age_high[c] = head_age[c][StampWidth-1];
+      timed[c] = (!empty[c] && cfg_i.cq[c].coal_timeout == 16'd1)
+                 || (stamp_valid_q[c]
+                     && (head_old_q[c] || head_age[c] >= StampWidth'(cfg_i.cq[c].coal_timeout)));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q       <= '0;
-      pending_q    <= '0;
-      timer_q      <= '0;
-      head_moved_q <= '0;
-      irq_q        <= '0;
+      head_q        <= '0;
+      pending_q     <= '0;
+      stamp_valid_q <= '0;
+      head_old_q    <= '0;
+      head_odd_q    <= '0;
+      from_even_q   <= '0;
+      timed_q       <= '0;
+      head_moved_q  <= '0;
+      irq_q         <= '0;
     end else begin
-      head_q       <= cq_head_i;
-      head_moved_q <= head_moved;
+      head_q        <= cq_head_i;
+      head_moved_q  <= head_moved;
+      pending_q     <= pending;
+      stamp_valid_q <= in_ring;
+      head_old_q    <= head_old;
+      from_even_q   <= pair_open;
+      timed_q       <= timed;
       for (int unsigned c = 0; c < LocalCores; c++) begin
-        pending_q[c] <= tail_q[c] - cq_head_i[c];
-        if (empty[c] || head_moved[c]) begin
-          timer_q[c] <= '0;
-        end else if (timer_q[c] != '1) begin
-          timer_q[c] <= timer_q[c] + 1'b1;
-        end
+        head_odd_q[c] <= cq_head_i[c][0];
 
-        // The count is one cycle old, so it is ignored right after a head move
+        // The count and the age lag the head, so they are ignored right after a head move
         if (empty[c] || head_moved[c]) begin
           irq_q[c] <= 1'b0;
         end else if (!head_moved_q[c]
                      && (cfg_i.cq[c].coal_count <= 8'd1
                          || pending_q[c] >= 32'(cfg_i.cq[c].coal_count)
-                         || (cfg_i.cq[c].coal_timeout != '0
-                             && timer_q[c] >= cfg_i.cq[c].coal_timeout))) begin
+                         || (cfg_i.cq[c].coal_timeout != '0 && timed_q[c]))) begin
           irq_q[c] <= 1'b1;
         end
       end
@@ -629,5 +746,8 @@ module aln_notify
   `ALN_COVER(WriteGivenUp, rsp_give_up)
   `ALN_COVER(CompletionDropped, b_valid_q && b_kind_q == KIND_DROP && !drop_blocked)
   `ALN_COVER(OtherCoreServed, a_fire && cpl_count_q != '0 && room_q != '1)
+  `ALN_COVER(HeadAgeOver16Bits, (stamp_valid_q & ~head_old_q & age_high) != '0)
+  `ALN_COVER(HeadBeforeLastEpoch, (stamp_valid_q & head_old_q) != '0)
+  `ALN_COVER(TimedOutOnHeadMove, (head_moved_q & timed_q) != '0)
 
 endmodule

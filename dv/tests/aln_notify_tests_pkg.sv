@@ -463,6 +463,63 @@ package aln_notify_tests_pkg;
     check_end("notify_coalesce");
   endtask
 
+  // The timeout times the oldest entry left after the head moves past an older one
+
+  task automatic test_timeout_oldest();
+    aln_gaddr_t counter;
+    aln_cmd_rec recs[$];
+    aln_cmd_rec rec;
+    aln_irq_model m;
+    longint unsigned earliest[2];
+    longint unsigned latest[2];
+    longint unsigned rose;
+    logic [63:0] tail_value;
+    counter = make_line(0);
+    take_over(0);
+    m = irq_models[0];
+    set_queue(0, 2, 4, 8, 400, DRAIN_HELD);
+
+    // Two entries about 100 cycles apart, each found by polling CQ_TAIL
+    for (int k = 0; k < 2; k++) begin
+      if (k == 1) cycles(100);
+      rec = cmd(0, 2, OP_FETCH_ADD, counter, 64'(10 + k));
+      recs.push_back(rec);
+      launch_async(rec);
+      tail_value  = 64'(k);
+      earliest[k] = g_cycle;
+      latest[k]   = g_cycle;
+      while (tail_value == 64'(k)) begin
+        earliest[k] = latest[k];
+        latest[k]   = g_cycle;
+        page_rd(0, 2, PG_CQ_TAIL, tail_value);
+      end
+      latest[k] = g_cycle;
+    end
+    $display("timeout_oldest: second entry passed %0d to %0d cycles after the first",
+             earliest[1] - latest[0], latest[1] - earliest[0]);
+
+    // The head moves past the first entry before its timeout
+    while (g_cycle < latest[0] + 308) cycles(1);
+    if (latest[1] > earliest[0] + 300) begin
+      tb_error("timeout_oldest: the second entry came too late for the head write");
+    end
+    if (drivers[0].vif.irq[2]) tb_error("timeout_oldest: level up before the first timeout");
+    take_entry(0, 2, m.entry(2, 0));
+    write_head(0, 2, 1);
+    while (!drivers[0].vif.irq[2] && g_cycle < latest[1] + 2000) cycles(1);
+    rose = g_cycle;
+    $display("timeout_oldest: level up %0d to %0d cycles after CQ_TAIL passed the second entry",
+             rose - latest[1], rose - earliest[1]);
+    if (rose < earliest[1] + 400 || rose > latest[1] + 400 + TimeoutSlack) begin
+      tb_error($sformatf("timeout_oldest: level up %0d to %0d cycles after the second entry",
+                         rose - latest[1], rose - earliest[1]));
+    end
+    drain_to(0, 2, 2);
+    wait_records_done(recs);
+    foreach (recs[i]) expect_status(recs[i], ST_OK, "timeout_oldest");
+    check_end("notify_timeout_oldest");
+  endtask
+
   // Completion write errors: once, then on every attempt
 
   task automatic test_cq_slverr();
@@ -1367,13 +1424,15 @@ package aln_notify_tests_pkg;
 
   class aln_notify_group extends aln_test_group;
     virtual function bit owns(string name);
-      return name inside {"notify_coalesce", "notify_cq_slverr", "notify_error_log",
-                          "notify_watermarks", "notify_counters", "error_table", "error_records"};
+      return name inside {"notify_coalesce", "notify_timeout_oldest", "notify_cq_slverr",
+                          "notify_error_log", "notify_watermarks", "notify_counters", "error_table",
+                          "error_records"};
     endfunction
 
     virtual task run_test(string name);
       case (name)
         "notify_coalesce": test_coalesce();
+        "notify_timeout_oldest": test_timeout_oldest();
         "notify_cq_slverr": test_cq_slverr();
         "notify_error_log": test_error_log();
         "notify_watermarks": test_watermarks();

@@ -2,7 +2,7 @@
 module tb_notify;
   import aln_pkg::*;
 
-  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned Watchdog = 1000000;
   localparam int unsigned WriteRetries = 3;
   localparam logic [6:0] Tile = 7'd3;
 
@@ -438,6 +438,50 @@ module tb_notify;
     end
   endtask
 
+  // Cycles counted at the rising edge, and the cycle each entry first showed below CQ_TAIL
+  longint tick;
+  longint passed_at[LocalCores][int];
+  int seen_tail[LocalCores];
+
+  always @(posedge clk) tick <= tick + 1;
+
+  always @(negedge clk) begin
+    for (int c = 0; c < LocalCores; c++) begin
+      if (!rst_n || cq_tail[c] < seen_tail[c]) begin
+        seen_tail[c] = 0;
+        passed_at[c].delete();
+      end
+      while (seen_tail[c] < cq_tail[c]) begin
+        passed_at[c][seen_tail[c]] = tick;
+        seen_tail[c]++;
+      end
+    end
+  end
+
+  task automatic wait_level(int c, bit value, int limit, output longint at);
+    longint start;
+    start = tick;
+    while (irq[c] !== value && tick - start < limit) @(negedge clk);
+    at = tick;
+    if (irq[c] !== value) begin
+      $error("core %0d interrupt not %0d within %0d cycles", c, value, limit);
+      errors++;
+    end
+  endtask
+
+  // The level rises the timeout plus one cycle after CQ_TAIL passed the head entry
+  task automatic expect_timeout_rise(int c, int index, string what);
+    longint rose, waited;
+    wait_level(c, 1'b1, int'(cfg.cq[c].coal_timeout) + 1000, rose);
+    waited = rose - passed_at[c][index];
+    $display("%s: level up %0d cycles after CQ_TAIL passed entry %0d", what, waited, index);
+    if (waited != longint'(cfg.cq[c].coal_timeout) + 1) begin
+      $error("core %0d %s: level up %0d cycles after its head entry, timeout %0d", c, what, waited,
+             cfg.cq[c].coal_timeout);
+      errors++;
+    end
+  endtask
+
   task automatic expect_records(int count, aln_err_code_e code, string what);
     int n;
     n = 0;
@@ -670,6 +714,184 @@ module tb_notify;
     consume_pct = 20;
   endtask
 
+  task automatic test_timeout_oldest();
+    int base;
+    $display("the timeout times the oldest entry after a head move");
+    consume_pct = 100;
+    configure(1, 4, 8, 400);
+    consume_en[1] = 1'b0;
+
+    // Two entries about 100 cycles apart, the head moved past the first before its timeout
+    base = cq_head[1];
+    send_q.push_back(1);
+    wait_tail(1, base + 1);
+    repeat (100) @(negedge clk);
+    send_q.push_back(1);
+    wait_tail(1, base + 2);
+    if (tick > passed_at[1][base] + 300) begin
+      $error("second entry passed %0d cycles after the first", tick - passed_at[1][base]);
+      errors++;
+    end
+    while (tick < passed_at[1][base] + 308) @(negedge clk);
+    expect_irq(1, 0, "two entries before the first one's timeout");
+    consume_one(1);
+    expect_timeout_rise(1, base + 1, "head moved past one entry");
+    consume_en[1] = 1'b1;
+    drain(2000);
+
+    // Six entries, the head moved past four at once
+    base = cq_head[1];
+    consume_en[1] = 1'b0;
+    for (int k = 0; k < 6; k++) begin
+      send_q.push_back(1);
+      wait_tail(1, base + k + 1);
+      repeat (30) @(negedge clk);
+    end
+    if (tick > passed_at[1][base] + 390) begin
+      $error("six entries took %0d cycles", tick - passed_at[1][base]);
+      errors++;
+    end
+    expect_irq(1, 0, "six entries under a count of eight");
+    repeat (4) consume_one(1);
+    expect_timeout_rise(1, base + 4, "head moved past four entries");
+    consume_en[1] = 1'b1;
+    drain(2000);
+
+    // The shortest timeouts on a lone entry
+    for (int timeout = 1; timeout <= 3; timeout++) begin
+      configure(1, 4, 8, timeout);
+      consume_en[1] = 1'b0;
+      base = cq_head[1];
+      send_q.push_back(1);
+      wait_tail(1, base + 1);
+      expect_timeout_rise(1, base, $sformatf("lone entry under a timeout of %0d", timeout));
+      consume_en[1] = 1'b1;
+      drain(2000);
+    end
+    consume_pct = 20;
+  endtask
+
+  task automatic test_timeout_stamp_ring();
+    int base, n;
+    $display("head moves across the wrap of the stamp ring and at its far end");
+    consume_pct = 100;
+    configure(1, 4, 8, 400);
+    consume_en[1] = 1'b1;
+
+    // Over 256 entries go through, leaving the tail three short of a multiple of 256
+    n = 256 + ((253 - cq_tail[1]) & 255);
+    for (int i = 0; i < n; i++) send_q.push_back(1);
+    drain(20000);
+    base = cq_head[1];
+    if ((base & 255) != 253) begin
+      $error("ring position %0d, expected 253", base & 255);
+      errors++;
+    end
+    consume_en[1] = 1'b0;
+    for (int k = 0; k < 6; k++) begin
+      send_q.push_back(1);
+      wait_tail(1, base + k + 1);
+      repeat (30) @(negedge clk);
+    end
+    expect_irq(1, 0, "six entries across the ring wrap");
+    repeat (4) consume_one(1);
+    expect_timeout_rise(1, base + 4, "head moved across the ring wrap");
+    consume_en[1] = 1'b1;
+    drain(2000);
+
+    // 254 entries under a count of 255, the head moved to the second and then the hundredth
+    configure(1, 8, 255, 3000);
+    consume_en[1] = 1'b0;
+    base = cq_head[1];
+    for (int i = 0; i < 254; i++) send_q.push_back(1);
+    for (int k = 1; k <= 254; k++) wait_tail(1, base + k);
+    if (cq_tail[1] != base + 254 || tick > passed_at[1][base] + 2900) begin
+      $error("254 entries: tail %0d after %0d cycles", cq_tail[1] - base,
+             tick - passed_at[1][base]);
+      errors++;
+    end
+    expect_irq(1, 0, "254 entries under a count of 255");
+    consume_one(1);
+    expect_timeout_rise(1, base + 1, "head at the far end of the ring");
+    repeat (99) consume_one(1);
+    repeat (2) @(negedge clk);
+    expect_irq(1, 0, "head moved to an entry that has not waited the timeout");
+    expect_timeout_rise(1, base + 100, "head in the middle of the ring");
+    consume_en[1] = 1'b1;
+    drain(2000);
+    consume_pct = 20;
+  endtask
+
+  // An entry that waits behind an older one for longer than a stamp can count
+  task automatic long_wait(int c, longint age);
+    int base;
+    longint moved, fell, rose;
+    configure(c, 4, 8, 40000);
+    consume_en[c] = 1'b0;
+    base = cq_head[c];
+    send_q.push_back(c);
+    wait_tail(c, base + 1);
+    repeat (50) @(negedge clk);
+    send_q.push_back(c);
+    wait_tail(c, base + 2);
+    expect_timeout_rise(c, base, "first of two entries");
+    while (tick < passed_at[c][base+1] + age) @(negedge clk);
+    expect_irq(c, 1, "first entry past its timeout");
+    consume_one(c);
+    moved = tick;
+    wait_level(c, 1'b0, 4, fell);
+    wait_level(c, 1'b1, 8, rose);
+    $display("core %0d: head moved to an entry %0d cycles old, level down %0d and up %0d later", c,
+             age, fell - moved, rose - moved);
+    if (fell - moved != 1 || rose - moved != 3) begin
+      $error("core %0d: level down %0d and up %0d cycles after the head move, not 1 and 3", c,
+             fell - moved, rose - moved);
+      errors++;
+    end
+    repeat (200) begin
+      @(negedge clk);
+      if (irq[c] !== 1'b1) begin
+        $error("core %0d level fell with a head entry older than 2^16 cycles", c);
+        errors++;
+        break;
+      end
+    end
+    consume_one(c);
+    repeat (3) @(negedge clk);
+    expect_irq(c, 0, "queue emptied");
+    consume_en[c] = 1'b1;
+  endtask
+
+  task automatic test_timeout_long();
+    $display("the longest timeout, and head entries that waited over 2^16 cycles");
+    fork
+      begin
+        int base;
+        configure(2, 2, 8, 65535);
+        consume_en[2] = 1'b0;
+        base = cq_head[2];
+        // The entry is the first to pass in its epoch of the unit's cycle count
+        while (u_dut.now_q[15:0] != '0) @(negedge clk);
+        send_q.push_back(2);
+        wait_tail(2, base + 1);
+        expect_timeout_rise(2, base, "lone entry under the longest timeout");
+        repeat (70000) begin
+          @(negedge clk);
+          if (irq[2] !== 1'b1) begin
+            $error("core 2 level fell while its lone entry waited");
+            errors++;
+            break;
+          end
+        end
+        consume_one(2);
+        consume_en[2] = 1'b1;
+      end
+      long_wait(3, 65536 + 10);
+      long_wait(4, 131072 + 10);
+    join
+    drain(2000);
+  endtask
+
   task automatic test_events_under_load();
     int sent, seen_prior, dropped_prior;
     $display("watermark events under load");
@@ -771,6 +993,9 @@ module tb_notify;
     test_disabled_queue();
     test_write_errors();
     test_coalescing();
+    test_timeout_oldest();
+    test_timeout_stamp_ring();
+    test_timeout_long();
     test_events_under_load();
     test_reset();
     $display("completions %0d, failed writes %0d, events %0d written and %0d dropped", sent_total,
