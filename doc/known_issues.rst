@@ -79,15 +79,10 @@ memory), so the run stops. Whether the search budget is too small for 90 command
 the engine made an order that no legal one explains was not found. The test is listed in
 ``dv/known_issues.list``.
 
-Five tests of the coalescing timeout and parked waiters fail in both builds, because the engine
-does not yet follow the rules they check (``doc/interface.rst``, Completion queue and Errors). They
-are listed in ``dv/known_issues.list`` with their Small rows, and ``make test`` was run on each in
-both builds.
+Three tests of parked waiters fail in both builds, because the engine does not yet follow the rule
+they check (``doc/interface.rst``, Errors). They are listed in ``dv/known_issues.list`` with their
+Small rows, and ``make test`` was run on each in both builds.
 
-- ``top_cq_timeout_head`` and ``top_cq_timeout_head_four``: after CQ_HEAD moved past the oldest
-  entries, the level rose 399 cycles after the head write instead of 400 cycles after the oldest
-  entry left was written (147 and 119 cycles late in the Large build, 122 and 110 in the Small
-  build), as if the timeout started again at the head write.
 - ``top_park_ring_fault``, ``top_park_pool_fault`` and ``top_park_embedded_fault``: the failing
   command, the waiter that it woke and the DESC_INVALIDATE complete MEM_ERROR as expected, but the
   second waiter, which parked before the failing write and stays parked until the invalidate,

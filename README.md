@@ -130,8 +130,7 @@ random start state. The fair-sharing rows of `make test` run a reduced workload.
 ## Status
 
 Every feature of the requirements has RTL in the top. Every test of `dv/tests.list` passes in
-`make test` except the ten rows of the coalescing timeout after a head move and waiters parked
-behind a failing write, which the engine does not yet follow and which are listed in
+`make test` except the six rows of waiters parked behind a failing write, which the engine does not yet follow and which are listed in
 `dv/known_issues.list` (`doc/known_issues.rst`, Failing tests). This tree is not release 1.0. The clock of the whole design is missed (`make synth`,
 above), the payload rate of the Large build is missed with some seeds, the 15-tile fair-sharing
 rows of the full workload were not measured, four links between units are covered by no pair of
