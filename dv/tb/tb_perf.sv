@@ -111,7 +111,21 @@ module tb_perf
         home_read_beat(int'(u_tiles.g_tile[HomeTile].rid), u_tiles.g_tile[HomeTile].rdata);
       end
       if (u_tiles.g_tile[HomeTile].awvalid && u_tiles.g_tile[HomeTile].awready) begin
-        home_write_request(int'(u_tiles.g_tile[HomeTile].awid), u_tiles.g_tile[HomeTile].awaddr);
+        home_write_request(int'(u_tiles.g_tile[HomeTile].awid), u_tiles.g_tile[HomeTile].awaddr,
+                           int'(u_tiles.g_tile[HomeTile].awlen) + 1);
+      end
+      if (u_tiles.g_tile[HomeTile].u_nma.u_queue_mgr.c_fire
+          && u_tiles.g_tile[HomeTile].u_nma.u_queue_mgr.c_issue
+          && u_tiles.g_tile[HomeTile].u_nma.u_queue_mgr.issue_in.write) begin
+        home_slot_decided(u_tiles.g_tile[HomeTile].u_nma.u_queue_mgr.issue_in.addr);
+      end
+      if (u_tiles.g_tile[HomeTile].u_nma.mem_req_valid[MEMREQ_QUEUE]
+          && u_tiles.g_tile[HomeTile].u_nma.mem_req[MEMREQ_QUEUE].write) begin
+        home_port_write(u_tiles.g_tile[HomeTile].u_nma.mem_req[MEMREQ_QUEUE].addr,
+                        u_tiles.g_tile[HomeTile].u_nma.mem_req_ready[MEMREQ_QUEUE]);
+      end
+      if (u_tiles.g_tile[HomeTile].u_nma.u_queue_mgr.mem_wdata_valid_o) begin
+        home_qm_owed(!u_tiles.g_tile[HomeTile].u_nma.u_queue_mgr.mem_wdata_ready_i);
       end
       if (u_tiles.g_tile[HomeTile].bvalid && u_tiles.g_tile[HomeTile].bready) begin
         home_write_done(int'(u_tiles.g_tile[HomeTile].bid));
@@ -166,6 +180,47 @@ module tb_perf
       if (u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.grant_valid_o
           && u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.grant_ready_i) begin
         inner_grant_out(int'(u_tiles.g_tile[HomeTile].u_nma.u_payload_mover.u_grant.grant_o.xfer_id));
+      end
+    end
+  end
+
+  // The initiators' side of the traced enqueues: GRANTs in, source reads and DATA heads out
+  for (genvar t = 0; t < NumTiles; t++) begin : g_initiator_monitor
+    if (t != HomeTile) begin : g_remote
+      bit tx_mid [VcCount];
+      bit rx_mid [VcCount];
+
+      always @(posedge clk) begin
+        aln_route_hdr_t route;
+        aln_data_hdr_t data;
+        if (tile_rst_n[HomeTile] && stage_traced.size() > 0) begin
+          if (rx_valid[t]) begin
+            if (!rx_mid[rx_flit[t].vc]) begin
+              route = aln_route_hdr_t'(rx_flit[t].data[RouteHdrWidth-1:0]);
+              if (route.msg == MSG_GRANT) begin
+                after_grant_in(t, aln_grant_t'(rx_flit[t].data[MsgBodyLsb+:$bits(aln_grant_t)]));
+              end
+            end
+            rx_mid[rx_flit[t].vc] = !rx_flit[t].last;
+          end
+          if (tx_valid[t]) begin
+            if (!tx_mid[tx_flit[t].vc]) begin
+              route = aln_route_hdr_t'(tx_flit[t].data[RouteHdrWidth-1:0]);
+              if (route.msg == MSG_DATA) begin
+                data = aln_data_hdr_t'(tx_flit[t].data[MsgBodyLsb+:$bits(aln_data_hdr_t)]);
+                after_data_out(data.dst_addr);
+              end
+            end
+            tx_mid[tx_flit[t].vc] = !tx_flit[t].last;
+          end
+          if (u_tiles.g_tile[t].arvalid && u_tiles.g_tile[t].arready) begin
+            after_read_request(t, int'(u_tiles.g_tile[t].arid), u_tiles.g_tile[t].araddr);
+          end
+          if (u_tiles.g_tile[t].rvalid && u_tiles.g_tile[t].rready
+              && u_tiles.g_tile[t].rlast) begin
+            after_read_last(t, int'(u_tiles.g_tile[t].rid));
+          end
+        end
       end
     end
   end

@@ -75,6 +75,13 @@ package aln_perf_pkg;
   localparam int unsigned AdmReasons = 7;
   localparam int unsigned InnerLines = InnerStages + AdmReasons;
 
+  // Marks after the first GRANT, at the initiator's port and memory and at the home: GRANT in at
+  // the initiator, source read issued, its last beat, DATA head out, first payload write issued at
+  // the home, second-phase dispatch, slot write decided by the queue manager, offered to the memory
+  // port, taken by it, issued and answered
+  localparam int unsigned AfterMarks = 11;
+  localparam int unsigned AfterLines = AfterMarks + 3;
+
   function automatic string inner_name(int stage);
     case (stage)
       0: return "admission";
@@ -99,6 +106,25 @@ package aln_perf_pkg;
     endcase
   endfunction
 
+  function automatic string after_name(int stage);
+    case (stage)
+      0: return "GRANT across the mesh";
+      1: return "GRANT to source read";
+      2: return "source read";
+      3: return "read data to DATA out";
+      4: return "DATA across the mesh";
+      5: return "DATA to payload write";
+      6: return "payload write";
+      7: return "response to dispatch";
+      8: return "dispatch to decision";
+      9: return "decision to request";
+      10: return "request to port";
+      11: return "port to slot write";
+      12: return "slot write";
+      default: return "slot response to RESULT";
+    endcase
+  endfunction
+
   class stage_rec;
     int key;
     aln_gaddr_t buffer;
@@ -115,7 +141,21 @@ package aln_perf_pkg;
     longint unsigned inner[InnerMarks];
     longint unsigned head_wait[HeadReasons];
     longint unsigned adm_wait[AdmReasons];
+    aln_gaddr_t src;
+    aln_gaddr_t handle;
+    int read_id;
+    int slot_id;
+    longint unsigned slot_cycle;
+    longint unsigned after[AfterMarks];
   endclass
+
+  typedef struct {
+    longint unsigned latency;
+    longint unsigned span[AfterLines];
+  } after_sample_t;
+
+  after_sample_t after_samples[$];
+  int after_missed[AfterMarks];
 
   typedef struct {
     longint unsigned latency;
@@ -137,6 +177,20 @@ package aln_perf_pkg;
     longint unsigned request;
     longint unsigned answer;
   } pool_read_t;
+
+  aln_gaddr_t slot_rings[$];
+  aln_maddr_t slot_low[$];
+  aln_maddr_t slot_high[$];
+  stage_rec slot_waiting[$];
+  stage_rec slot_issuing[$];
+
+  // The queue manager sends no memory request while the memory port has not yet taken the data of
+  // its last write, which waits there until the write issues
+  localparam longint unsigned HeldMin = 16;
+  longint unsigned qm_owed;
+  int qm_held_count;
+  longint unsigned qm_held_cycles;
+  longint unsigned qm_held_longest;
 
   bit stage_traced[int];
   stage_rec stage_open[$];
@@ -188,6 +242,7 @@ package aln_perf_pkg;
     if (rec == null || rec.granted) return;
     rec.granted = 1'b1;
     rec.buffer = grant.dst_addr;
+    rec.src = grant.src_addr;
     rec.at[4] = g_cycle;
     if (pool_seen.exists(grant.dst_addr)) begin
       rec.at[2] = pool_seen[grant.dst_addr].request;
@@ -217,6 +272,11 @@ package aln_perf_pkg;
     if (op.phase == PHASE_WAKE) begin
       rec.woken = 1'b1;
       rec.wake_at = g_cycle;
+    end
+    if (op.phase == PHASE_SECOND && rec.after[5] == 0) begin
+      rec.after[5] = g_cycle;
+      rec.handle = op.cmd.handle;
+      slot_waiting.push_back(rec);
     end
     if (op.phase != PHASE_FIRST || rec.dispatched) return;
     rec.dispatched = 1'b1;
@@ -326,8 +386,53 @@ package aln_perf_pkg;
     if (home_reads[id][0].beat == access.beats) void'(home_reads[id].pop_front());
   endfunction
 
-  function automatic void home_write_request(int id, aln_maddr_t addr);
-    home_writes[id].push_back('{addr: addr, beats: 0, beat: 0, cycle: g_cycle});
+  function automatic void home_write_request(int id, aln_maddr_t addr, int beats);
+    stage_rec rec;
+    home_writes[id].push_back('{addr: addr, beats: beats, beat: 0, cycle: g_cycle});
+    rec = buffer_of(gaddr(HomeTile, longint'(addr)));
+    if (rec != null && rec.after[4] == 0) rec.after[4] = g_cycle;
+    // The slots of a ring are written in the order of its second phases
+    foreach (slot_issuing[i]) begin
+      if (in_slots_of(slot_issuing[i].handle, addr)) begin
+        slot_issuing[i].after[9] = g_cycle;
+        slot_issuing[i].slot_id = id;
+        slot_issuing[i].slot_cycle = g_cycle;
+        slot_issuing.delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  function automatic bit in_slots_of(aln_gaddr_t handle, aln_maddr_t addr);
+    foreach (slot_rings[i]) begin
+      if (slot_rings[i] == handle && addr >= slot_low[i] && addr < slot_high[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The queue manager's writes as it decides them, as they are offered to the memory port and as
+  // it takes them
+  function automatic void home_slot_decided(aln_maddr_t addr);
+    foreach (slot_waiting[i]) begin
+      if (in_slots_of(slot_waiting[i].handle, addr) && slot_waiting[i].after[6] == 0) begin
+        slot_waiting[i].after[6] = g_cycle;
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void home_port_write(aln_maddr_t addr, bit taken);
+    foreach (slot_waiting[i]) begin
+      if (in_slots_of(slot_waiting[i].handle, addr)) begin
+        if (slot_waiting[i].after[7] == 0) slot_waiting[i].after[7] = g_cycle;
+        if (taken) begin
+          slot_waiting[i].after[8] = g_cycle;
+          slot_issuing.push_back(slot_waiting[i]);
+          slot_waiting.delete(i);
+        end
+        break;
+      end
+    end
   endfunction
 
   function automatic void home_write_done(int id);
@@ -337,11 +442,63 @@ package aln_perf_pkg;
     access = home_writes[id].pop_front();
     rec = buffer_of(gaddr(HomeTile, longint'(access.addr)));
     if (rec != null) rec.at[6] = g_cycle;
+    foreach (stage_open[i]) begin
+      if (stage_open[i].after[9] != 0 && stage_open[i].after[10] == 0
+          && stage_open[i].slot_id == id && stage_open[i].slot_cycle == access.cycle) begin
+        stage_open[i].after[10] = g_cycle;
+      end
+    end
+  endfunction
+
+  function automatic void home_qm_owed(bit owed);
+    if (owed) begin
+      qm_owed++;
+      return;
+    end
+    if (qm_owed >= HeldMin) begin
+      qm_held_count++;
+      qm_held_cycles += qm_owed;
+      if (qm_owed > qm_held_longest) qm_held_longest = qm_owed;
+    end
+    qm_owed = 0;
   endfunction
 
   function automatic void trace_pool(aln_gaddr_t base, int buffers);
     pool_low.push_back(aln_maddr_t'(base));
     pool_high.push_back(aln_maddr_t'(base) + aln_maddr_t'(8 * buffers));
+  endfunction
+
+  // The initiator's side of a traced enqueue: its GRANT, the stream's source read and its DATA
+  function automatic void after_grant_in(int tile, aln_grant_t grant);
+    stage_rec rec;
+    rec = open_of(producer_key(tile, int'(grant.dst.core)));
+    if (rec == null || !rec.granted || rec.after[0] != 0) return;
+    rec.after[0] = g_cycle;
+  endfunction
+
+  function automatic void after_read_request(int tile, int id, aln_maddr_t addr);
+    foreach (stage_open[i]) begin
+      if (stage_open[i].key / 16 == tile && stage_open[i].after[0] != 0
+          && stage_open[i].after[1] == 0 && aln_maddr_t'(stage_open[i].src) == addr) begin
+        stage_open[i].after[1] = g_cycle;
+        stage_open[i].read_id = id;
+      end
+    end
+  endfunction
+
+  function automatic void after_read_last(int tile, int id);
+    foreach (stage_open[i]) begin
+      if (stage_open[i].key / 16 == tile && stage_open[i].after[1] != 0
+          && stage_open[i].after[2] == 0 && stage_open[i].read_id == id) begin
+        stage_open[i].after[2] = g_cycle;
+      end
+    end
+  endfunction
+
+  function automatic void after_data_out(aln_gaddr_t dst_addr);
+    stage_rec rec;
+    rec = buffer_of(dst_addr);
+    if (rec != null && rec.after[3] == 0) rec.after[3] = g_cycle;
   endfunction
 
   function automatic void stage_clear();
@@ -353,6 +510,13 @@ package aln_perf_pkg;
     stage_missed = 0;
     inner_samples.delete();
     inner_woken = 0;
+    after_samples.delete();
+    qm_held_count = 0;
+    qm_held_cycles = 0;
+    qm_held_longest = 0;
+    slot_waiting.delete();
+    slot_issuing.delete();
+    foreach (after_missed[m]) after_missed[m] = 0;
   endfunction
 
   // A producer's completed ENQ against the oldest RESULT the home sent it; a stage boundary that
@@ -377,6 +541,25 @@ package aln_perf_pkg;
     end
     stage_count++;
     inner_finish(rec);
+    after_finish(rec);
+  endfunction
+
+  // From the first GRANT out to the RESULT out, split at the marks after the GRANT
+  function automatic void after_finish(stage_rec rec);
+    after_sample_t sample;
+    longint unsigned mark[AfterLines + 1];
+    mark[0] = rec.at[4];
+    for (int m = 0; m < 4; m++) mark[m+1] = rec.after[m];
+    mark[5] = rec.at[5];
+    mark[6] = rec.after[4];
+    mark[7] = rec.at[6];
+    for (int m = 5; m < AfterMarks; m++) mark[m+3] = rec.after[m];
+    mark[AfterLines] = rec.at[7];
+    foreach (rec.after[m]) if (rec.after[m] == 0) after_missed[m]++;
+    for (int m = 1; m <= AfterLines; m++) if (mark[m] < mark[m-1]) mark[m] = mark[m-1];
+    sample.latency = rec.at[Stages] - rec.at[0];
+    for (int s = 0; s < AfterLines; s++) sample.span[s] = mark[s+1] - mark[s];
+    after_samples.push_back(sample);
   endfunction
 
   // From the CMD at the home to the GRANT leaving it, split at the probes. A mark that was not
@@ -436,6 +619,50 @@ package aln_perf_pkg;
     end
     $display("%s:   %s %8.1f", label, padded("total"), real'(total) / real'(stage_count));
     inner_report(label);
+    after_report(label);
+  endfunction
+
+  // First GRANT out to RESULT out: mean, largest and the mean over the tail
+  function automatic void after_report(string label);
+    longint unsigned sum[AfterLines];
+    longint unsigned most[AfterLines];
+    longint unsigned tail_sum[AfterLines];
+    longint unsigned latency[$];
+    longint unsigned cut;
+    int tail;
+    if (after_samples.size() == 0) return;
+    foreach (after_samples[i]) latency.push_back(after_samples[i].latency);
+    latency.sort();
+    cut = latency[(latency.size() * 99 + 99) / 100 - 1];
+    foreach (sum[s]) begin
+      sum[s] = 0;
+      most[s] = 0;
+      tail_sum[s] = 0;
+    end
+    tail = 0;
+    foreach (after_samples[i]) begin
+      if (after_samples[i].latency >= cut) tail++;
+      foreach (sum[s]) begin
+        sum[s] += after_samples[i].span[s];
+        if (after_samples[i].span[s] > most[s]) most[s] = after_samples[i].span[s];
+        if (after_samples[i].latency >= cut) tail_sum[s] += after_samples[i].span[s];
+      end
+    end
+    $display("%s: first GRANT to RESULT out, mean, largest and mean of the %0d at p99 (%0d)", label,
+             tail, cut);
+    foreach (after_missed[m]) begin
+      if (after_missed[m] != 0) begin
+        $display("%s:   mark %0d not seen in %0d", label, m, after_missed[m]);
+      end
+    end
+    $display("%s:   queue manager requests held %0d times for %0d cycles or more, %0d in all",
+             label, qm_held_count, HeldMin, qm_held_cycles);
+    $display("%s:   longest hold %0d cycles", label, qm_held_longest);
+    foreach (sum[s]) begin
+      $display("%s:   %s %8.1f %6d %8.1f", label, padded(after_name(s)),
+               real'(sum[s]) / real'(after_samples.size()), most[s],
+               real'(tail_sum[s]) / real'(tail));
+    end
   endfunction
 
   // CMD at the home to GRANT out, inside the engine: mean, largest, and the mean over the tail
@@ -708,6 +935,9 @@ package aln_perf_pkg;
     desc.elem_bytes = LengthWidth'(elem_bytes);
     desc.slots_log2 = 5'(slots_log2);
     desc.ring_base = alloc(tile, 8 << slots_log2);
+    slot_rings.push_back(handle);
+    slot_low.push_back(aln_maddr_t'(desc.ring_base));
+    slot_high.push_back(aln_maddr_t'(desc.ring_base) + aln_maddr_t'(8 << slots_log2));
     desc.wait_bound = 8'd255;
     desc.pool_high = 16'hffff;
     desc.queue_high = 16'hffff;
