@@ -550,9 +550,22 @@ Weaknesses
 - A DEQ of 0 bytes whose second phase finds the pool full completes BAD_DESC with result 1 of 0,
   so the initiator cancels its expectation. A packet of 0 bytes that the home sends for it after
   the RESULT is dropped as a stray. This was found by reasoning and has no test.
-- The aggressor target is met over the simulator's seeds 1 to 12 (at most 1.151 in Large and
-  1.042 in Small, ``perf_isolation_aggressor`` and its Small row). No other seeds were run, and
-  the margin in Large is 4%.
+- The aggressor target is met over the simulator's seeds 1 to 30 (``perf_isolation_aggressor``
+  and its Small row, ``doc/targets.rst``, Isolation). Seeds 1 to 12 were run on an earlier tree, and
+  on this tree the worst is 1.124 in Large and 1.030 in Small, so the margin in Large is 6%. No
+  run of this workload misses the target, so no change of the design has been measured against a
+  miss.
+- The queue manager offers its next memory request only after the memory port has taken the data of
+  its last write, and the port takes that data only when the write issues. A write that waits at
+  the port, such as a pool push into a word whose pool read is still out, therefore holds every
+  later access of the queue manager for about a memory latency, for every handle and domain. Under
+  the aggressor of ``perf_isolation_aggressor`` these holds are most of the victims' added tail
+  (Large, seed 18: 128 holds of 16 cycles or more against 48 solo, and 67 of the tail's 69 added
+  cycles between the second-phase dispatch and the slot write's offer to the port). Letting the
+  port take the data of a queue manager write with its request, and issue it ahead of an older one
+  of the same requester that it does not overlap, would leave only overlapping accesses behind such
+  a write. It was not made. This was found with the probes of ``tb_perf`` and has no test of its
+  own.
 - ``top_table_parts`` allows a domain to stay above its part for up to 63 cycles after an entry
   frees while another domain is below its own. The specification gives no such time, so the test
   is looser than the rule by that much. The admission unit bench (``admission``) checks the rule

@@ -157,11 +157,18 @@ domain for each ring's consumers, in both runs, no victim enqueue parks and the 
 the engine.
 
 The aggressor figure depends on the random hop latencies, so
-``make test TESTS=perf_isolation_aggressor,perf_isolation_aggressor_small`` was also run with the
-simulator's seeds 1 to 12 (its seed option in ``SIM_CMD``, ``tools/tools.mk``) on this tree. The
-random start keeps its own seed, taken from the test's name. Every run passed. The worst ratio is
-1.151 in Large (seed 7) and 1.042 in Small (seed 8). The aggressor delivered 15.9 payload bytes
-per cycle into the home in every Large run and 7.8 to 7.9 in every Small run while the victims ran.
+``make test TESTS=perf_isolation_aggressor,perf_isolation_aggressor_small`` was also run with other
+seeds of the simulator (its seed option in ``SIM_CMD``, ``tools/tools.mk``). The random start keeps
+its own seed, taken from the test's name. Seeds 1 to 12 were run on an earlier tree, before a round
+of timing changes in most units, and were not run again. Seeds 13 to 30 were run on this tree.
+Every run passed. On this tree the worst ratio is 1.124 in Large (seed 29) and 1.030 in Small
+(seed 27), and over all the seeds it is 1.151 in Large (seed 7) and 1.042 in Small (seed 8).
+
+On this tree the aggressor delivered 15.9 to 16.0 payload bytes per cycle into the home in every
+Large run and 7.7 to 7.8 in every Small run while the victims ran. That is its share of the grant
+budget. While the victims' domain is active, each of the two domains may have half the budget out
+(2,560 bytes in Large, 1,280 in Small), and a chunk takes about 160 cycles from its GRANT to its
+arrival, so the aggressor fills about half of the home's link.
 
 ======  ===============================  ===============================
 Seed    ``perf_isolation_aggressor``     ``perf_isolation_aggressor_small``
@@ -179,12 +186,69 @@ Seed    ``perf_isolation_aggressor``     ``perf_isolation_aggressor_small``
 10      1.063 (620, 659)                 0.857 (921, 789)
 11      1.080 (626, 676)                 1.035 (799, 827)
 12      1.081 (619, 669)                 0.967 (868, 839)
+13      1.051 (643, 676)                 0.989 (827, 818)
+14      1.055 (651, 687)                 0.977 (852, 832)
+15      1.077 (637, 686)                 0.951 (836, 795)
+16      1.033 (644, 665)                 0.869 (914, 794)
+17      1.073 (628, 674)                 0.928 (865, 803)
+18      1.112 (618, 687)                 0.933 (857, 800)
+19      1.086 (650, 706)                 0.864 (929, 803)
+20      1.081 (633, 684)                 0.971 (822, 798)
+21      1.119 (605, 677)                 0.866 (911, 789)
+22      1.048 (649, 680)                 0.962 (807, 776)
+23      1.087 (629, 684)                 0.921 (848, 781)
+24      1.112 (633, 704)                 0.896 (878, 787)
+25      1.078 (626, 675)                 0.935 (834, 780)
+26      1.047 (640, 670)                 0.970 (823, 798)
+27      1.092 (628, 686)                 1.030 (848, 873)
+28      1.077 (619, 667)                 0.901 (876, 789)
+29      1.124 (621, 698)                 0.940 (868, 816)
+30      1.065 (648, 690)                 0.850 (911, 774)
 ======  ===============================  ===============================
 
-In the worst run (Large, seed 7) the victims' time to their first GRANT hardly moves under the
-aggressor (the mean of the stages up to the GRANT goes from 126.7 to 128.9 cycles). The extra
-latency comes after it: the data stage grows from 135 to 143 cycles on average (largest 146 to
-185) and the second phase from 129 to 144 (largest 201 to 332).
+The victims' tail grows where the queue manager's memory requests wait. The queue manager offers
+its next request only once the memory port has taken the data of its last write, and the port
+takes that data when the write issues. A pool push into a word that an earlier pool read still
+has out (a consumer's POOL_PUSH after an ENQ popped that word) is a write after a read of the same
+word, so it waits at the port until the read's data is back, some 100 cycles. Meanwhile no other
+request of the queue manager reaches the port, whatever its handle or domain. Its decisions stall
+soon after as well, which shows as the time from the dispatch to the decision (the probes do not
+tell whether the full issue queue or the completion tracker's room stops them). In a shorter run
+traced for this (``+per_core=30``), every write held for more than 40 cycles went into a pool
+word of one of the two rings, and the longest was held 189 cycles. The victims' own ring makes
+such holds in the solo run. The aggressor's ring, whose producers pop and whose consumers push the
+same few pool words, makes more of them in the loaded run, and a victim's pool read or slot write
+that comes behind one waits for it.
+
+In the run traced with every line (Large, seed 18, p99 618 cycles solo and 687 loaded) the queue
+manager's requests were held for 16 cycles or more 48 times solo (2,738 cycles in all) and 128
+times loaded (9,482 cycles). The tail of the loaded run (the five samples at or above the 99th
+percentile) gains its 69 cycles almost entirely in the second phase, between the dispatch and the
+slot write's offer to the port. The initiator, the mesh and the sink add little:
+
+==========================  ==================  ==================
+Line (mean of the tail)     Solo (p99 618)      Loaded (p99 687)
+==========================  ==================  ==================
+cache and queue manager     140.0               154.6
+GRANT across the mesh       7.2                 7.0
+source read                 104.0               107.2
+read data to DATA out       6.0                 15.6
+DATA across the mesh        10.6                15.2
+payload write               104.0               107.0
+response to dispatch        12.6                8.0
+dispatch to decision        5.0                 52.0
+decision to request         13.8                33.8
+slot write                  101.0               103.8
+==========================  ==================  ==================
+
+The worst run on this tree (Large, seed 29, p99 621 and 698) looks the same, with 41 holds (2,143
+cycles) solo and 142 (10,868 cycles) loaded, and the tail's time from the dispatch to the slot
+write's offer grows from 18.8 to 103.0 cycles. With seed 21 (p99 605 and 677) the first phase's
+pool read shares the wait: the tail's time in the
+descriptor cache and the queue manager before the GRANT grows from 140.0 to 176.8 cycles, and the
+second phase from the dispatch to the slot write's offer from 16.6 to 38.8. In Small the loaded
+p99 is at most 3% above the solo one on this tree, although the holds grow there too (seed 13: 30
+holds and 1,975 cycles solo, 118 and 6,077 loaded).
 
 Payload
 ~~~~~~~
@@ -330,6 +394,42 @@ wait budget and come back as soon as it ends, so their domain held up to 12 entr
 that domain back only while a victim waits for room at that moment, and they never take back an
 entry that is parked (Known issues). ``make test TESTS=perf_isolation_aggressor`` gives 1.03 times
 in Large (p99 660 cycles solo, 682 loaded).
+
+After the grant
+~~~~~~~~~~~~~~~
+
+``perf_isolation_aggressor`` and ``perf_payload`` also split each traced enqueue from its first
+GRANT leaving the home to its RESULT leaving the home, at the initiator's mesh port and memory and
+at the home's memory port. The lines suit the victims best, whose 128 bytes take one GRANT, one
+source read and one DATA packet. For a 2,048-byte enqueue the marks at the initiator are those of
+its first chunk. The second phase writes one ring slot. The testbench knows a slot write by the ring's slot range and gives the
+slot writes of a ring to its second phases in their order. The lines give the mean, the largest
+value and the mean of the tail, as inside the home.
+
+=========================  ===============================================================
+Line                       From and to
+=========================  ===============================================================
+GRANT across the mesh      The GRANT at the home's port to the initiator tile's port
+GRANT to source read       That GRANT to the stream's read request at the initiator's memory
+source read                The read request to its last beat
+read data to DATA out      The last beat to the DATA head leaving the initiator
+DATA across the mesh       The initiator's port to the home's port
+DATA to payload write      The DATA head at the home to the sink's write on the memory bus
+payload write              That write to the last write response of the buffer
+response to dispatch       The last write response to the second-phase dispatch
+dispatch to decision       The dispatch to the queue manager's decision that queues the
+                           slot write
+decision to request        The decision to the slot write offered at the memory port's input
+request to port            The offer to the port taking it
+port to slot write         The port taking it to the write on the memory bus
+slot write                 The write to its response
+slot response to RESULT    The response to the RESULT leaving the home
+=========================  ===============================================================
+
+The queue manager offers its next memory request only after the port has taken the data of its
+last write, and the port takes that data when the write issues. The run therefore also counts the
+holds of 16 cycles or more in which the queue manager's write data waited for the port, with their
+cycles in all and the longest one.
 
 Grant loop
 ~~~~~~~~~~

@@ -111,9 +111,9 @@ minutes on two cores, which it did not when that was last measured, on an earlie
 
 Targets are the requirements' figures. Each result names the test, run by `make test`, or the make
 target that measured it. The payload and aggressor figures come from runs of those tests with the
-simulator's seeds 1 to 12 (`doc/targets.rst`), the full fair-sharing workload from `make test-full`,
-and the other figures of `make test` from the final run of `.ci/run` of this round, each test from a
-random start state. The fair-sharing rows of `make test` run a reduced workload.
+simulator's seeds 1 to 12 and 1 to 30 (`doc/targets.rst`), the full fair-sharing workload from
+`make test-full`, and the other figures of `make test` from the final run of `.ci/run` of this
+round, each test from a random start state. The fair-sharing rows of `make test` run a reduced workload.
 
 | target | required | measured | by |
 |---|---|---|---|
@@ -121,7 +121,7 @@ random start state. The fair-sharing rows of `make test` run a reduced workload.
 | fair sharing, Large, 1, 4 and 15 producer tiles, 4, 128 and 2,048 bytes | Jain's index at least 0.99 | full workload: 0.9998 or more at 1 and 4 tiles, 15 tiles not measured; reduced workload (280, 72 and 19 ENQs a core at 1, 4 and 15 tiles): 0.9985 or more | `perf_fair_full_t1_*`, `perf_fair_full_t4_*` (`make test-full`); `perf_fair_t*` |
 | fair sharing, Small, 1, 4 and 15 producer tiles, 128 bytes | Jain's index at least 0.99 | full workload: 0.9977 (1 tile), 0.9999 (4 tiles), 15 tiles not measured; reduced workload: 0.9981, 0.9999 and 0.9990 | `perf_fair_full_t*_128_small` (`make test-full`); `perf_fair_t*_128_small` |
 | weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
-| aggressor against victim p99 | at most 1.2 times solo | at most 1.151 times (Large) and 1.042 times (Small) over the simulator's seeds 1 to 12 | `perf_isolation_aggressor`, `_small` |
+| aggressor against victim p99 | at most 1.2 times solo | at most 1.151 times (Large) and 1.042 times (Small) over the simulator's seeds 1 to 30, at most 1.124 and 1.030 with seeds 13 to 30 on this tree | `perf_isolation_aggressor`, `_small` |
 | payload rate | at least 85% of the link | missed in Large: worst 83.3% (seed 12), 85.8% to 91.4% with seeds 1 to 11; Small 88.5% or more over seeds 1 to 12 | `perf_payload`, `perf_payload_small` |
 | clock, slow corner, Large | 1,739 ps | missed by 657 ps (layout estimate of the flat synthesis under the port budgets, 1,204,107 cells); every unit laid out alone meets it (`make pnr`) | `make synth` |
 | line and branch coverage | 90% | 97.0% of lines, 98.0% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
