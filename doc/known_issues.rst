@@ -44,6 +44,17 @@ Missed targets
        (``doc/targets.rst``, Grant loop). The mend belongs in the memory port's issue stage, which
        must bound the wait of a queue manager write while the sink streams writes. It was not
        made. The Small build gives 88.5% or more with seeds 1 to 12.
+   * - Aggressor against victim p99 (``perf_isolation_aggressor`` and its Small row)
+     - at most 1.2 times the solo value in every run
+     - worst 1.306 (Large) and 1.232 (Small) in runs of the workload with other hop-latency draws;
+       at most 1.151 and 1.042 over the simulator's seeds 1 to 30
+     - In the runs that miss, the aggressor held the home at 23.7 payload bytes per cycle, and the
+       victims lost their time after the first GRANT. ``perf_isolation_aggressor`` holds the
+       aggressor to its half of the grant budget, about 16 bytes per cycle in Large, and none of its
+       seeds misses, so the miss could not be reproduced or traced here (``doc/targets.rst``,
+       Isolation). Its probes put the loaded tail in the queue manager's memory requests held
+       behind a write that waits at the memory port (Weaknesses). Letting the port take such a
+       write's data with its request would remove most of that hold. It was not made.
    * - Fair sharing at the full workload, 15 producer tiles (``make test-full``)
      - Jain's index at least 0.99 over every 1,000-grant window of 1,000 ENQs a core
      - not measured
@@ -554,9 +565,17 @@ Weaknesses
   cover was not reached within 26 cycles and the grant gap's cover of a 4-grant wait was not
   reached by cycle 14, so those two files fail as they stand. The gap run with room as a free
   input fails by design, as the proof part above describes.
-- The aggressor target is met over the simulator's seeds 1 to 12 (at most 1.151 in Large and
-  1.042 in Small, ``perf_isolation_aggressor`` and its Small row). No other seeds were run, and
-  the margin in Large is 4%.
+- The queue manager offers its next memory request only after the memory port has taken the data of
+  its last write, and the port takes that data only when the write issues. A write that waits at
+  the port, such as a pool push into a word whose pool read is still out, therefore holds every
+  later access of the queue manager for about a memory latency, for every handle and domain. Under
+  the aggressor of ``perf_isolation_aggressor`` these holds are most of the victims' added tail
+  (Large, seed 18: 128 holds of 16 cycles or more against 48 solo, and 67 of the tail's 69 added
+  cycles between the second-phase dispatch and the slot write's offer to the port). Letting the
+  port take the data of a queue manager write with its request, and issue it ahead of an older one
+  of the same requester that it does not overlap, would leave only overlapping accesses behind such
+  a write. It was not made. This was found with the probes of ``tb_perf`` and has no test of its
+  own.
 - ``top_table_parts`` allows a domain to stay above its part for up to 63 cycles after an entry
   frees while another domain is below its own. The specification gives no such time, so the test
   is looser than the rule by that much. The admission unit bench (``admission``) checks the rule
