@@ -110,8 +110,8 @@ minutes on two cores, which it did not when that was last measured, on an earlie
 ## Measured results
 
 Targets are the requirements' figures. Each result names the test, run by `make test`, or the make
-target that measured it. The payload and aggressor figures come from runs of those tests with the
-simulator's seeds 1 to 12 and 1 to 30 (`doc/targets.rst`), the full fair-sharing workload from
+target that measured it. The payload figures come from runs of those tests with the simulator's
+seeds 1 to 12 and the aggressor figures from seeds 1 to 30 (`doc/targets.rst`), the full fair-sharing workload from
 `make test-full`, and the other figures of `make test` from the final run of `.ci/run` of this
 round, each test from a random start state. The fair-sharing rows of `make test` run a reduced workload.
 
@@ -132,7 +132,7 @@ round, each test from a random start state. The fair-sharing rows of `make test`
 Every feature of the requirements has RTL in the top. Every test of `dv/tests.list` passes in
 `make test` except the six rows of waiters parked behind a failing write, which the engine does not yet follow and which are listed in
 `dv/known_issues.list` (`doc/known_issues.rst`, Failing tests). This tree is not release 1.0. The clock of the whole design is missed (`make synth`,
-above), the payload rate of the Large build is missed with some seeds, the 15-tile fair-sharing
+above), the payload rate of the Large build is missed with some seeds, the aggressor target is missed in runs with other hop-latency draws, the 15-tile fair-sharing
 rows of the full workload were not measured, four links between units are covered by no pair of
 unit budgets, and CI took longer than 100 minutes on two cores when that was last measured
 (`doc/known_issues.rst`).
