@@ -513,6 +513,20 @@ operations of the handle back while the access is out and the handle has waiters
 POOL_PUSH could take the room that the POOL_POP's response is about to offer the parked one. A
 handle without waiters is not held, so a hot queue keeps its rate.
 
+A woken operation passes the wake on to the next head of its list only when its own decision
+leaves that list's need met. The queue manager and the atomic sequencer know the structure after
+the decision, so they set the bit of the operation's own list in the done. A DEQ_PTR that takes
+one of two elements sets the DEQ bit, one that takes the last does not, and one that ends DENIED
+or MEM_ERROR without taking anything sets it as the need stands. These bits travel like the other
+wake bits, so for an access answered here they come with the response, and the table also holds
+new first phases back while the operation's own lists have waiters. Passing every wake on would
+not be harmless. Behind a failing structure write the retried waiter is decided after the write
+and must complete MEM_ERROR, although it parked before the write and nothing was there for it.
+The table still passes the wake on for a woken entry that another unit ends (a read error of its
+descriptor), since that entry has taken nothing. The wait engine hands on only a wake that
+reaches a head in the cycle the head times out or is refused its park, which would be dropped
+otherwise.
+
 The descriptor cache marks the fault three cycles after the failing response. An operation that
 read the line before that but is decided after the failed slot's result has left must still see
 the failure. A failed slot therefore lingers after its result. When the mark is made, the tracker

@@ -919,6 +919,17 @@ keeps its place by admission order in the list it then waits on. After every ope
 handle, the heads of the lists whose need is now met are retried, oldest first, before new
 operations. A DESC_INVALIDATE completes every waiter on the handle with CANCELLED.
 
+A head is retried only when the operation leaves its need met, and a retry counts as a decision
+under the rule of Errors. A woken operation that takes one element, buffer, slot or count and
+leaves more (a DEQ_PTR that takes one of two elements) retries the next head of its list. One that
+ends without taking anything (DENIED, or MEM_ERROR on a faulted handle) retries it when the need
+is still met. A waiter behind a head that times out is not retried, unless a wake reached the head
+as it left.
+For example, two DEQ_PTRs wait on an empty ring, and an ENQ_PTR whose slot write fails retries the
+first of them, which takes the element. The first completes MEM_ERROR. The second is not retried,
+because the ring is empty again, so it was decided before the failing write and a DESC_INVALIDATE
+completes it CANCELLED.
+
 The wait budget *B* is counted in ticks of a free-running 16-cycle time base, from the cycle in
 which the operation first parks, and a woken operation that parks again keeps that deadline. A
 waiter that is parked when its budget runs out leaves its list with TIMEOUT between 16B - 14 and

@@ -266,9 +266,19 @@ Weaknesses
   state, so a change to the scoreboard shifts the stimulus of later rounds. The atomic sequencer
   writes its line on a failed node write, but only after it has held the handle's token since the
   decision, so no later decision exists to undo. ``top_fault_atomic`` covers only the node write
-  of STACK_PUSH and atomics from one core. The ordering table's pass-on retries the next waiting
-  head of a list when a woken entry does not park, against the specification's rule that only
-  heads whose need is met are retried, which costs retries and latency only.
+  of STACK_PUSH and atomics from one core.
+- The handover of wakes to the next head of a list has gaps that no test reaches. When a head
+  times out in the cycle a wake reaches it and a refused park hands on a wake in the same cycle,
+  the wait engine keeps only the timeout's, so the other list's head waits for the next wake or
+  its budget. A woken operation that the descriptor cache ends with MEM_ERROR (a failed line
+  read) hands its wake on without a check of the need, which is met unless an older woken
+  operation of another list took the same resource meanwhile. The queue manager takes the needs
+  of a BAD_DESC from the line even when the line is no valid descriptor, where no waiter can
+  have parked. No test reaches the handover of a wake that arrives in the cycle a park is
+  refused.
+- While a queue manager read of a DEQ_PTR, DEQ, POOL_POP, ENQ or GRAPH_RECV is out, new first
+  phases of its handle also wait when the operation's own list has waiters, because the
+  operation may hand its wake on with the response. No performance test measures this.
 - The scoreboard's search requires MEM_ERROR of every operation decided behind a failing
   structure write, EMPTY and FULL included, in every test. It is still looser than the
   specification (Errors) in three ways: it takes the failing write into account for only 64

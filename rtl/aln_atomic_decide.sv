@@ -68,6 +68,7 @@ module aln_atomic_decide
     logic        carry;
     logic        equal;
     logic        first_zero;
+    logic        first_one;
     logic        second_zero;
     logic        at_bound;
     logic        node_ok;
@@ -180,6 +181,7 @@ module aln_atomic_decide
     {b_d.carry, b_d.sum_low[31:16]} = quarter_low[16] ? quarter_up_carry : quarter_up;
     b_d.equal = a_q.word == a_q.op.cmd.operand0;
     b_d.first_zero = first == '0;
+    b_d.first_one = first == 64'd1;
     b_d.second_zero = second == '0;
     b_d.at_bound = first == second;
     b_d.node_ok = node_valid(a_q.op.cmd.operand0, a_q.op.cmd.handle);
@@ -209,6 +211,7 @@ module aln_atomic_decide
     /* verilator lint_on UNUSEDSIGNAL */
     logic change;
     logic engine;
+    logic [4:0] sem_wake;
 
     cmd = b_q.a.op.cmd;
     engine = cmd.src.core == CoreIdxWidth'(EngineSlot);
@@ -217,6 +220,9 @@ module aln_atomic_decide
     second = line_word(b_q.a.line, 3'd1);
     line = b_q.a.line;
     change = 1'b0;
+
+    // A SEM_WAIT that takes no count leaves the next waiter's need as it found it
+    sem_wake = (b_q.a.op_class == AT_SEM_WAIT && !b_q.first_zero) ? 5'd1 << WAIT_SEM : '0;
 
     c_done = '0;
     c_done.entry = b_q.a.op.entry;
@@ -236,6 +242,7 @@ module aln_atomic_decide
     if (b_q.a.faulted) begin
       c_done.complete = 1'b1;
       c_done.status   = ST_MEM_ERROR;
+      c_done.wake     = sem_wake;
     end else if (b_q.a.op_class == AT_BAD) begin
       c_done.complete = 1'b1;
       c_done.status = ST_BAD_OP;
@@ -244,6 +251,7 @@ module aln_atomic_decide
     end else if (!b_q.a.line_valid) begin
       c_done.complete = 1'b1;
       c_done.status = ST_BAD_DESC;
+      c_done.wake = sem_wake;
       c_err_valid = 1'b1;
     end else begin
       unique case (b_q.a.op_class)
@@ -279,6 +287,7 @@ module aln_atomic_decide
             c_done.complete = 1'b1;
             c_done.status = ST_OK;
             c_done.result0 = sum;
+            c_done.wake = b_q.first_one ? '0 : 5'd1 << WAIT_SEM;
           end
         end
 

@@ -98,11 +98,16 @@ module aln_order_table
 
   typedef logic [Entries-1:0] vec_t;
 
+  function automatic logic [WaitLists-1:0] list_bit(aln_wait_e list);
+    return WaitLists'(1) << list;
+  endfunction
+
   function automatic logic [WaitLists-1:0] held_wake_of(aln_opcode_e opcode);
     unique case (opcode)
-      OP_DEQ, OP_DEQ_PTR:                 return WaitLists'(1) << WAIT_ENQ;
-      OP_ENQ, OP_POOL_POP, OP_GRAPH_RECV: return WaitLists'(1) << WAIT_POOL_PUSH;
-      default:                            return '0;
+      OP_DEQ, OP_DEQ_PTR: return list_bit(WAIT_ENQ) | list_bit(WAIT_DEQ);
+      OP_ENQ: return list_bit(WAIT_POOL_PUSH) | list_bit(WAIT_ENQ) | list_bit(WAIT_POOL_POP);
+      OP_POOL_POP, OP_GRAPH_RECV: return list_bit(WAIT_POOL_PUSH) | list_bit(WAIT_POOL_POP);
+      default: return '0;
     endcase
   endfunction
 
@@ -301,6 +306,9 @@ module aln_order_table
   endfunction
 
   // A done counts only in a state that can produce it. Others are dropped, and an assertion flags them.
+  // The atomic sequencer and the queue manager name in their wakes the lists whose need is met
+  // after a woken operation. A woken operation that another source ends has taken nothing, so it
+  // hands its wake on to the next head of its list.
   logic [DoneSources-1:0] done_ok, done_wake_recheck;
   logic [ResultRams-1:0] done_complete;
 
@@ -309,7 +317,7 @@ module aln_order_table
       ent_state_e st;
       st = state_q[done[s].entry];
       done_ok[s] = done_valid[s] && (st == EntExec || st == EntFlight || st == EntAwait);
-      done_wake_recheck[s] = done_ok[s] && (st == EntExec) && !done[s].park
+      done_wake_recheck[s] = done_ok[s] && (s >= 2) && (st == EntExec) && !done[s].park
                              && (phase_q[done[s].entry] == PHASE_WAKE);
     end
   end

@@ -112,10 +112,12 @@ module aln_order_wait
   end
 
   // Wake requests
-  logic recheck_q;
-  vec_t recheck_row_q;
+  logic recheck_q, hand_on;
+  vec_t recheck_row_q, lost_q;
   aln_wait_e recheck_list_q;
   vec_t wake_set;
+
+  assign hand_on = recheck_q || (lost_q != '0);
 
   always_comb begin
     wake_set = '0;
@@ -132,7 +134,7 @@ module aln_order_wait
       end
     end
     for (int i = 0; i < Entries; i++) begin
-      if (recheck_q && recheck_row_q[i] && head[i] && list_i[i] == recheck_list_q) begin
+      if (hand_on && recheck_row_q[i] && head[i] && list_i[i] == recheck_list_q) begin
         wake_set[i] = 1'b1;
       end
     end
@@ -184,11 +186,17 @@ module aln_order_wait
   assign engine_status_o = engine_cancel ? ST_CANCELLED : ST_TIMEOUT;
   assign wake_flag_o = wake_q;
 
-  logic timeout_recheck, refuse_recheck;
+  // A head that times out, or an entry refused its park, would drop a wake that reaches it in its
+  // last cycle, so the wake goes on to the next head. The wakes of that cycle are kept in lost_q
+  // and tested a cycle later, to keep the done inputs off the path into the row and list
+  // registers. An earlier wake makes a timed-out head leave as woken instead.
+  logic timeout_leave, refuse_leave;
+  vec_t leave_sel;
 
-  assign timeout_recheck = engine_valid_o && !engine_wake_o && !engine_cancel
-                           && ((engine_sel & head) != '0);
-  assign refuse_recheck = park_commit_o && !park_accept_o && wake_q[park_idx_q];
+  assign timeout_leave = engine_valid_o && !engine_wake_o && !engine_cancel
+                         && ((engine_sel & head) != '0);
+  assign refuse_leave = park_commit_o && !park_accept_o;
+  assign leave_sel = timeout_leave ? engine_sel : vec_t'(1) << park_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,6 +204,7 @@ module aln_order_wait
       cancel_q       <= '0;
       timeout_q      <= '0;
       recheck_q      <= 1'b0;
+      lost_q         <= '0;
       recheck_row_q  <= '0;
       recheck_list_q <= WAIT_ENQ;
     end else begin
@@ -215,13 +224,14 @@ module aln_order_wait
         timeout_q[engine_idx_o] <= 1'b0;
       end
 
-      // A timed-out head, or a woken one whose park is refused, hands its turn to the next one
-      if (timeout_recheck) begin
-        recheck_q      <= 1'b1;
+      // Wakes handed on to the next head of the list
+      lost_q <= (timeout_leave || refuse_leave) ? (leave_sel & wake_set) : '0;
+      if (timeout_leave) begin
+        recheck_q      <= 1'b0;
         recheck_row_q  <= same_i[engine_idx_o];
         recheck_list_q <= list_i[engine_idx_o];
       end else begin
-        recheck_q      <= refuse_recheck;
+        recheck_q      <= refuse_leave && wake_q[park_idx_q];
         recheck_row_q  <= same_i[park_idx_q];
         recheck_list_q <= list_i[park_idx_q];
       end

@@ -35,6 +35,12 @@ module aln_queue_decide
     aln_cmd_t cmd;
     /* verilator lint_on UNUSEDSIGNAL */
     logic full;
+    logic [4:0] own_lists;
+    logic [4:0] need_met;
+    logic room_after;
+    logic element_after;
+    logic buffer_after;
+    logic space_after;
     logic ring_ok;
     logic pool_ok;
     logic operand_ok;
@@ -64,6 +70,29 @@ module aln_queue_decide
     pool = pool_view(stage_i.a.line);
     cmd = stage_i.a.op.cmd;
     full = stage_i.used >= stage_i.a.capacity;
+
+    // Lists the operation can wait on, and their needs as found and after it takes one. A woken
+    // operation hands its wake to the next head of its list only while that need is still met.
+    unique case (stage_i.a.op_class)
+      QM_ENQ:             own_lists = wake_bit(WAIT_ENQ) | wake_bit(WAIT_POOL_POP);
+      QM_DEQ, QM_DEQ_PTR: own_lists = wake_bit(WAIT_DEQ);
+      QM_ENQ_PTR:         own_lists = wake_bit(WAIT_ENQ);
+      QM_POOL_POP:        own_lists = wake_bit(WAIT_POOL_POP);
+      QM_POOL_PUSH:       own_lists = wake_bit(WAIT_POOL_PUSH);
+      default:            own_lists = '0;
+    endcase
+    if (stage_i.a.second) begin
+      own_lists = '0;
+    end
+    need_met = '0;
+    need_met[WAIT_ENQ] = !full;
+    need_met[WAIT_DEQ] = !stage_i.occupancy_zero;
+    need_met[WAIT_POOL_POP] = !stage_i.a.top_zero;
+    need_met[WAIT_POOL_PUSH] = !stage_i.a.top_full;
+    room_after = stage_i.used + 33'd1 < stage_i.a.capacity;
+    element_after = stage_i.a.occupancy != 32'd1;
+    buffer_after = stage_i.a.top_down != '0;
+    space_after = stage_i.a.top_up < pool.capacity;
 
     // Window hits of the arrays and the operand buffer
     ring_ok = |stage_i.ring_hits;
@@ -138,10 +167,12 @@ module aln_queue_decide
     end
 
     // Result 1 carries the wait bound for a park and must not leak into a MEM_ERROR
+    // An operation that ends here has taken nothing, so the needs stay as they were
     if (stage_i.a.faulted) begin
       done_o.complete = 1'b1;
       done_o.status   = ST_MEM_ERROR;
       done_o.result1  = '0;
+      done_o.wake     = own_lists & need_met;
     end else if (stage_i.a.op_class == QM_BAD) begin
       done_o.complete = 1'b1;
       done_o.status = ST_BAD_OP;
@@ -152,10 +183,12 @@ module aln_queue_decide
       done_o.complete = 1'b1;
       done_o.status = ST_BAD_DESC;
       done_o.result1 = '0;
+      done_o.wake = own_lists & need_met;
       err_valid_o = 1'b1;
     end else if (!allowed) begin
       done_o.complete = 1'b1;
       done_o.status = ST_DENIED;
+      done_o.wake = own_lists & need_met;
       err_valid_o = 1'b1;
       err_o.code = ERR_DENIED;
     end else if (list_op) begin
@@ -171,7 +204,7 @@ module aln_queue_decide
             count_new = stage_i.a.count_up;
             list_tail_new = element;
             queue_move = LEVEL_UP;
-            done_o.wake = wake_bit(WAIT_DEQ);
+            done_o.wake = wake_bit(WAIT_DEQ) | (room_after ? own_lists : '0);
             if (stage_i.a.op_class == QM_ENQ) begin
               pending_new = stage_i.a.pending_down;
               ctx_o.addr  = element;
@@ -240,18 +273,19 @@ module aln_queue_decide
               done_o.park = 1'b1;
               done_o.wait_list = WAIT_ENQ;
               done_o.status = ST_FULL;
-              done_o.wake = stage_i.a.top_zero ? '0 : wake_bit(WAIT_POOL_POP);
+              done_o.wake = own_lists & need_met;
             end else if (stage_i.a.top_zero) begin
               done_o.park = 1'b1;
               done_o.wait_list = WAIT_POOL_POP;
               done_o.status = ST_EMPTY;
-              done_o.wake = wake_bit(WAIT_ENQ);
+              done_o.wake = own_lists & need_met;
             end else begin
               change = 1'b1;
               top_new = stage_i.a.top_down;
               pending_new = stage_i.a.pending_up;
               pool_move = LEVEL_DOWN;
-              done_o.wake = wake_bit(WAIT_POOL_PUSH);
+              done_o.wake = wake_bit(WAIT_POOL_PUSH) | (room_after ? wake_bit(WAIT_ENQ) : '0) |
+                  (buffer_after ? wake_bit(WAIT_POOL_POP) : '0);
               // A valid pool top cache saves the read of the buffer
               if (cache_valid) begin
                 inject_o = 1'b1;
@@ -311,7 +345,7 @@ module aln_queue_decide
               change = 1'b1;
               head_new = stage_i.a.head_next;
               queue_move = LEVEL_DOWN;
-              done_o.wake = wake_bit(WAIT_ENQ);
+              done_o.wake = wake_bit(WAIT_ENQ) | (element_after ? own_lists : '0);
               issue_o = 1'b1;
               addr_o = stage_i.slot_addr;
               ctx_o.kind = CTX_DEQ_SLOT;
@@ -350,7 +384,7 @@ module aln_queue_decide
             change = 1'b1;
             tail_new = stage_i.a.tail_next;
             queue_move = LEVEL_UP;
-            done_o.wake = wake_bit(WAIT_DEQ);
+            done_o.wake = wake_bit(WAIT_DEQ) | (room_after ? own_lists : '0);
             issue_o = 1'b1;
             write_o = 1'b1;
             addr_o = stage_i.slot_addr;
@@ -368,7 +402,7 @@ module aln_queue_decide
             change = 1'b1;
             head_new = stage_i.a.head_next;
             queue_move = LEVEL_DOWN;
-            done_o.wake = wake_bit(WAIT_ENQ);
+            done_o.wake = wake_bit(WAIT_ENQ) | (element_after ? own_lists : '0);
             issue_o = 1'b1;
             addr_o = stage_i.slot_addr;
             ctx_o.kind = CTX_READ_RESULT;
@@ -384,7 +418,7 @@ module aln_queue_decide
             change = 1'b1;
             top_new = stage_i.a.top_down;
             pool_move = LEVEL_DOWN;
-            done_o.wake = wake_bit(WAIT_POOL_PUSH);
+            done_o.wake = wake_bit(WAIT_POOL_PUSH) | (buffer_after ? own_lists : '0);
             issue_o = 1'b1;
             addr_o = stage_i.pool_addr;
             ctx_o.kind = CTX_READ_RESULT;
@@ -401,7 +435,7 @@ module aln_queue_decide
             change = 1'b1;
             top_new = stage_i.a.top_up;
             pool_move = LEVEL_UP;
-            done_o.wake = wake_bit(WAIT_POOL_POP);
+            done_o.wake = wake_bit(WAIT_POOL_POP) | (space_after ? own_lists : '0);
             issue_o = 1'b1;
             write_o = 1'b1;
             addr_o = stage_i.pool_addr;

@@ -361,7 +361,8 @@ module aln_queue_rsp
             done_o.line_write = 1'b1;
             done_o.release_token = 1'b1;
             done_o.line = aln_line_t'(s_list_line);
-            done_o.wake = wake_bit(WAIT_ENQ);
+            // The list kept an element, so the next waiting dequeue may take it
+            done_o.wake = wake_bit(WAIT_ENQ) | wake_bit(WAIT_DEQ);
             if (s_list_take) begin
               done_o.await_second = 1'b1;
             end else begin
