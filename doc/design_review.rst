@@ -134,8 +134,8 @@ Cases of the second review
        have published the buffer's element, and when it timed out nothing rechecked the list.
      - high
      - A payload enqueue with ring room but no buffer waits on the buffer list, not the slot list,
-       and a timeout of a list head retries the next head.
-     - ``top_wait_buffer``, ``queue_mgr_wake``, ``order_table`` (timeout recheck)
+       and a list head that times out as a wake reaches it hands the wake to the next head.
+     - ``top_wait_buffer``, ``queue_mgr_wake``, ``order_wait_w7`` (timeout handover)
    * - S2
      - Pointers read from memory were not checked against the domain's windows, so a crafted
        object, ring base or pool base reached another domain's memory.

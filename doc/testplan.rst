@@ -264,6 +264,21 @@ top_fault_refused_wait     An ENQ_PTR whose slot write fails at 400-cycle memory
                            one. The first parks and runs out of its budget while the write is out,
                            the second is refused a place. Both, and a DEQ_PTR decided afterwards on
                            the faulted line, must complete MEM_ERROR with zero result words.
+top_fault_waiter_ring      Two DEQ_PTRs of one core with a long wait budget park 600 cycles apart on
+                           an empty pointer ring of four slots with a wait bound of 2, at 400-cycle
+                           memory. 300 cycles later an ENQ_PTR without a budget from another core
+                           has its slot write fail, and a DESC_INVALIDATE follows its completion. The
+                           ENQ_PTR, the first waiter (woken by it) and the invalidate must complete
+                           MEM_ERROR. The second waiter must still wait after the failing write and
+                           complete CANCELLED, because the first one took the only element.
+top_fault_waiter_pool      As ``top_fault_waiter_ring``, with two POOL_POPs on an empty pool of four
+                           buffers and a POOL_PUSH whose array write fails.
+top_fault_waiter_embedded  As ``top_fault_waiter_ring``, with two payload ENQs of tile 0 on a payload
+                           ring whose pool two earlier ENQs emptied, and a POOL_PUSH to that pool
+                           whose array write fails.
+top_wait_two_producers     Two DEQ_PTRs wait on an empty pointer ring, and two ENQ_PTRs from two cores
+                           are launched together, at 0-cycle and at 400-cycle memory. Both waiters
+                           must complete OK with different elements.
 top_fault_refused_causes   An ENQ_PTR whose slot write fails, then a DEQ_PTR on an empty ring (behind
                            the DEQ_PTR that takes the failed slot) or an ENQ_PTR on a full ring that
                            would park, from another source. The park is refused by the home's limit

@@ -2454,11 +2454,153 @@ package aln_review_tests_pkg;
     check_end("hold_holes");
   endtask
 
+  // Two waiters of one list and a producer whose structure write fails
+
+  typedef enum int {SECOND_RING, SECOND_POOL, SECOND_EMBEDDED} second_waiter_e;
+
+  // The producer readies one element, which the first waiter takes, so the second one must not be
+  // retried behind the failing write. It stays parked and the invalidate cancels it.
+  task automatic second_waiter_case(second_waiter_e kind);
+    aln_gaddr_t handle;
+    aln_gaddr_t fail_line;
+    aln_cmd_rec first;
+    aln_cmd_rec second;
+    aln_cmd_rec put;
+    aln_cmd_rec drop;
+    aln_cmd_rec enq;
+    aln_gaddr_t source[2];
+    string name;
+
+    memory_latency(0);
+    case (kind)
+      SECOND_RING: begin
+        name = "fault_waiter pointer ring";
+        handle = make_ring(1, 2, 1'b0, 8, 0, 2);
+        fail_line = line_of(slot_of(handle, 0));
+      end
+      SECOND_POOL: begin
+        name = "fault_waiter pool";
+        handle = make_pool(1, 4, 0, 64, 2);
+        fail_line = line_of(pool_array(handle));
+      end
+      default: begin
+        name = "fault_waiter embedded pool";
+        handle = make_ring(1, 2, 1'b1, PayloadBytes, 2, 2);
+        for (int i = 0; i < 2; i++) begin
+          source[0] = alloc(0, PayloadBytes + 64) + 5;
+          poke_random(source[0], PayloadBytes);
+          enq = cmd(0, 1, OP_ENQ, handle, 64'(source[0]), '0, '0, PayloadBytes);
+          run_sync(enq);
+          expect_status(enq, ST_OK, {name, " enqueue that empties the pool"});
+        end
+        fail_line = line_of(pool_array(handle));
+      end
+    endcase
+
+    // Both waiters of one core, 600 cycles apart
+    memory_latency(400);
+    for (int i = 0; i < 2; i++) begin
+      aln_cmd_rec waiter;
+      case (kind)
+        SECOND_RING: waiter = cmd(1, 1, OP_DEQ_PTR, handle, '0, '0, '0, 0, LongBudget);
+        SECOND_POOL: waiter = cmd(1, 1, OP_POOL_POP, handle, '0, '0, '0, 0, LongBudget);
+        default: begin
+          source[i] = alloc(0, PayloadBytes + 64) + 3;
+          poke_random(source[i], PayloadBytes);
+          waiter = cmd(0, 2, OP_ENQ, handle, 64'(source[i]), '0, '0, PayloadBytes, LongBudget);
+        end
+      endcase
+      launch_async(waiter);
+      if (i == 0) begin
+        first = waiter;
+        cycles(600);
+      end else begin
+        second = waiter;
+        cycles(300);
+      end
+    end
+    expect_waiting(first, {name, " first waiter"});
+    expect_waiting(second, {name, " second waiter"});
+
+    g_write_err[fail_line] = 1'b1;
+    case (kind)
+      SECOND_RING: put = cmd(1, 0, OP_ENQ_PTR, handle, 64'h5501);
+      default: put = cmd(1, 0, OP_POOL_PUSH, handle, 64'(alloc(1, PayloadBytes)));
+    endcase
+    launch_async(put);
+    wait_until_done(put);
+    g_write_err.delete();
+    expect_doomed(put, {name, " failing write"});
+    cycles(100);
+    expect_waiting(second, {name, " second waiter after the failing write"});
+
+    drop = cmd(1, 3, OP_DESC_INVALIDATE, handle);
+    run_sync(drop);
+    wait_until_done(first);
+    wait_until_done(second);
+    expect_doomed(first, {name, " first waiter, woken behind the failing write"});
+    expect_status(drop, ST_MEM_ERROR, {name, " invalidate of the faulted handle"});
+    if (!second.done) tb_error({name, ": second waiter never completed"});
+    expect_status(second, ST_CANCELLED, {name, " second waiter, parked before the failing write"});
+    memory_latency(0);
+  endtask
+
+  task automatic test_fault_waiter(second_waiter_e kind);
+    board.write_fault_strict = 1'b1;
+    second_waiter_case(kind);
+    void'(board.check_all("fault_waiter"));
+    board.records.delete();
+  endtask
+
+  // Two producers back to back on an empty ring with two waiters, so each waiter takes one element,
+  // at 0-cycle and at 400-cycle memory
+  task automatic test_wait_two_producers();
+    aln_gaddr_t ring;
+    aln_cmd_rec waiter[2];
+    aln_cmd_rec put[2];
+    string name;
+    foreach (put[round]) begin
+      name = $sformatf("wait_two_producers at %0d-cycle memory", 400 * round);
+      memory_latency(0);
+      ring = make_ring(1, 2, 1'b0, 8, 0, 2);
+      memory_latency(400 * round);
+      foreach (waiter[i]) begin
+        waiter[i] = cmd(1, 1, OP_DEQ_PTR, ring, '0, '0, '0, 0, LongBudget);
+        launch_async(waiter[i]);
+        cycles(200);
+      end
+      foreach (waiter[i]) expect_waiting(waiter[i], {name, " waiter"});
+      put[0] = cmd(1, 0, OP_ENQ_PTR, ring, 64'h5601);
+      put[1] = cmd(1, 2, OP_ENQ_PTR, ring, 64'h5602);
+      fork
+        launch_async(put[0]);
+        launch_async(put[1]);
+      join
+      wait_all_done();
+      foreach (put[i]) expect_status(put[i], ST_OK, {name, " producer"});
+      foreach (waiter[i]) begin
+        if (!waiter[i].done) begin
+          tb_error($sformatf("%s: waiter %0d never completed", name, i));
+          continue;
+        end
+        expect_status(waiter[i], ST_OK, {name, " waiter"});
+      end
+      if (waiter[0].done && waiter[1].done && waiter[0].result0 == waiter[1].result0) begin
+        tb_error($sformatf("%s: both waiters took %h", name, waiter[0].result0));
+      end
+    end
+    memory_latency(0);
+    void'(board.check_all("wait_two_producers"));
+    board.records.delete();
+  endtask
+
   // Registration with the dispatch of the top-level tests
 
   class aln_review_group extends aln_test_group;
     virtual function bit owns(string name);
       return name inside {"fault_late_decision", "fault_no_access", "fault_refused_wait",
+                          "fault_waiter_ring", "fault_waiter_pool",
+                          "fault_waiter_embedded", "wait_two_producers",
                           "fault_refused_causes", "fault_payload_park", "fault_tracker_full",
                           "fault_records", "fault_atomic_line", "graph_leftover_grant",
                           "graph_chunk_slverr",
@@ -2472,6 +2614,10 @@ package aln_review_tests_pkg;
         "fault_late_decision": test_fault_late_decision();
         "fault_no_access": test_fault_no_access();
         "fault_refused_wait": test_fault_refused_wait();
+        "fault_waiter_ring": test_fault_waiter(SECOND_RING);
+        "fault_waiter_pool": test_fault_waiter(SECOND_POOL);
+        "fault_waiter_embedded": test_fault_waiter(SECOND_EMBEDDED);
+        "wait_two_producers": test_wait_two_producers();
         "fault_refused_causes": test_fault_refused_causes();
         "fault_payload_park": test_fault_payload_park();
         "fault_tracker_full": test_fault_tracker_full();

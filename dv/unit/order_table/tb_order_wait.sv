@@ -1,4 +1,4 @@
-// Directed cases of the waiting places on the wait engine alone, chosen by +CASE=w1 to w5
+// Directed cases of the wait engine alone, chosen by +CASE=w1 to w7
 module tb_order_wait;
   import aln_pkg::*;
 
@@ -46,6 +46,7 @@ module tb_order_wait;
   aln_ot_idx_t engine_idx;
   aln_status_e engine_status;
   logic [Entries-1:0] wake_flag;
+  logic [WaitBudgetWidth-1:0] budget;
 
   aln_order_wait #(
       .Entries(Entries),
@@ -63,7 +64,7 @@ module tb_order_wait;
       .park_req_i     (park_req),
       .woken_i        (woken),
       .alloc_i        (alloc),
-      .alloc_budget_i (WaitBudgetWidth'(16'hffff)),
+      .alloc_budget_i (budget),
       .list_i         (list),
       .bound_i        (bound),
       .done_valid_i   (done_valid),
@@ -98,15 +99,14 @@ module tb_order_wait;
     end
   end
 
-  assign done_valid = '0;
   assign recheck = '0;
-  assign done = '0;
 
   // Outcomes of the park decisions and of the engine, applied at the clock edge
   int errors = 0;
   int cycle = 0;
   bit decided[Entries];
   bit accepted[Entries];
+  bit left_woken[Entries];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -118,6 +118,7 @@ module tb_order_wait;
       end
       if (engine_valid) begin
         state[engine_idx] <= EntFree;
+        left_woken[engine_idx] <= engine_wake;
       end
     end
   end
@@ -335,6 +336,71 @@ module tb_order_wait;
     expect_wait("W6 A still held by its quota", 100, 1, 1'b0, entry);
   endtask
 
+  // W7: a head that times out hands on only a wake that reaches it as it leaves. A first head
+  // with a short budget times out with no wake, and the waiter behind it stays parked. A second
+  // one times out in the cycle a producer's wake reaches it, and the waiter behind it is woken.
+  task automatic wait_gone(string what, int entry, int limit);
+    for (int k = 0; k < limit && state[entry] != EntFree; k++) @(negedge clk);
+    if (state[entry] != EntFree) begin
+      $error("W7: %s still waits after %0d cycles", what, limit);
+      errors++;
+    end
+  endtask
+
+  task automatic case_w7();
+    int first, second, third, fourth, producer;
+    bit ok;
+    quota  = '0;
+    budget = WaitBudgetWidth'(2);
+    first_wait(0, 0, ok, first);
+    budget = '1;
+    first_wait(1, 0, ok, second);
+    wait_gone("the short head", first, 200);
+    if (left_woken[first]) begin
+      $error("W7: the short head left woken, expected a timeout");
+      errors++;
+    end
+    repeat (60) @(negedge clk);
+    if (state[second] != EntParked) begin
+      $error("W7: the waiter behind a head that timed out without a wake was %s",
+             left_woken[second] ? "woken" : "removed");
+      errors++;
+    end
+    leave(second);
+
+    // The producer is a running entry of the handle
+    producer = free_entry();
+    @(negedge clk);
+    alloc[producer] = 1'b1;
+    state[producer] = EntRun;
+    age[producer]   = next_age++;
+    @(negedge clk);
+    alloc  = '0;
+    budget = WaitBudgetWidth'(2);
+    first_wait(2, 0, ok, third);
+    budget = '1;
+    first_wait(3, 0, ok, fourth);
+    for (int k = 0; k < 200 && !(engine_valid && engine_idx == aln_ot_idx_t'(third)); k++) begin
+      @(negedge clk);
+    end
+    if (!engine_valid || engine_idx != aln_ot_idx_t'(third) || engine_wake) begin
+      $error("W7: the second short head did not time out");
+      errors++;
+    end
+    done_valid[1] = 1'b1;
+    done[1].entry = aln_ot_idx_t'(producer);
+    done[1].wake  = 5'd1 << WAIT_DEQ;
+    @(negedge clk);
+    done_valid = '0;
+    done = '0;
+    wait_gone("the waiter behind a head that timed out as a wake reached it", fourth, 20);
+    if (!left_woken[fourth]) begin
+      $error("W7: the waiter behind the second short head left without the wake");
+      errors++;
+    end
+    state[producer] = EntFree;
+  endtask
+
   initial begin
     string name;
     for (int i = 0; i < Entries; i++) begin
@@ -346,6 +412,9 @@ module tb_order_wait;
     alloc = '0;
     cancel = '0;
     quota = '0;
+    budget = '1;
+    done_valid = '0;
+    done = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     if (!$value$plusargs("CASE=%s", name)) name = "w1";
@@ -356,6 +425,7 @@ module tb_order_wait;
       "w4": case_w4();
       "w5": case_w5();
       "w6": case_w6();
+      "w7": case_w7();
       default: $fatal(1, "unknown case %s", name);
     endcase
     repeat (10) @(negedge clk);
