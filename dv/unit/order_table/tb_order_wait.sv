@@ -338,7 +338,8 @@ module tb_order_wait;
 
   // W7: a head that times out hands on only a wake that reaches it as it leaves. A first head
   // with a short budget times out with no wake, and the waiter behind it stays parked. A second
-  // one times out in the cycle a producer's wake reaches it, and the waiter behind it is woken.
+  // one times out in the cycle a producer's wake reaches it, and the waiter behind it is woken. A
+  // third leaves woken while a second wake reaches it, which stays with it.
   task automatic wait_gone(string what, int entry, int limit);
     for (int k = 0; k < limit && state[entry] != EntFree; k++) @(negedge clk);
     if (state[entry] != EntFree) begin
@@ -398,6 +399,33 @@ module tb_order_wait;
       $error("W7: the waiter behind the second short head left without the wake");
       errors++;
     end
+
+    // A second wake that reaches a head as it leaves woken stays with it
+    budget = '1;
+    first_wait(4, 0, ok, first);
+    first_wait(5, 0, ok, second);
+    done_valid[1] = 1'b1;
+    done[1].entry = aln_ot_idx_t'(producer);
+    done[1].wake = 5'd1 << WAIT_DEQ;
+    @(negedge clk);
+    done_valid = '0;
+    for (int k = 0; k < 20 && !(engine_valid && engine_idx == aln_ot_idx_t'(first)); k++) begin
+      @(negedge clk);
+    end
+    done_valid[1] = 1'b1;
+    @(negedge clk);
+    done_valid = '0;
+    done = '0;
+    repeat (40) @(negedge clk);
+    if (state[first] != EntFree || !left_woken[first]) begin
+      $error("W7: the head with a wake did not leave woken");
+      errors++;
+    end
+    if (state[second] != EntParked) begin
+      $error("W7: a second wake on a head that left woken went on to the waiter behind it");
+      errors++;
+    end
+    leave(second);
     state[producer] = EntFree;
   endtask
 
