@@ -79,6 +79,15 @@ memory), so the run stops. Whether the search budget is too small for 90 command
 the engine made an order that no legal one explains was not found. The test is listed in
 ``dv/known_issues.list``.
 
+``top_random_all_s5_small`` fails in ``make test``. In round 5 the scoreboard finds no decision on
+the payload ring 0x0000100007c0 of tile 0 (28 commands, among them three ENQs waiting on its empty
+pool, and none of the orders it tried left the ring's slots unlike memory), within 200,001 steps
+and also within 714,286 steps of a run with ``+search_budget=3000000``. Whether the engine made an
+order that no legal one explains or the search misses one was not found. A trace of the ring's
+dispatches, dones and wait engine events in that round, from the first ENQ's park to the last
+publish, was read by hand, and no decision in it goes against the specification (Waiting,
+Errors). The test is listed in ``dv/known_issues.list``.
+
 Weaknesses
 ----------
 
