@@ -79,15 +79,6 @@ memory), so the run stops. Whether the search budget is too small for 90 command
 the engine made an order that no legal one explains was not found. The test is listed in
 ``dv/known_issues.list``.
 
-``top_random_all_s5_small`` fails in ``make test``. In round 5 the scoreboard finds no decision on
-the payload ring 0x0000100007c0 of tile 0 (28 commands, among them three ENQs waiting on its empty
-pool, and none of the orders it tried left the ring's slots unlike memory), within 200,001 steps
-and also within 714,286 steps of a run with ``+search_budget=3000000``. Whether the engine made an
-order that no legal one explains or the search misses one was not found. A trace of the ring's
-dispatches, dones and wait engine events in that round, from the first ENQ's park to the last
-publish, was read by hand, and no decision in it goes against the specification (Waiting,
-Errors). The test is listed in ``dv/known_issues.list``.
-
 Weaknesses
 ----------
 
@@ -301,6 +292,11 @@ Weaknesses
   ``top_fault_atomic`` checks the rule for atomics by hand. A DEQ that fails on its
   destination leaves the command's whole length unchecked there, because its results do not name
   the element it took.
+- The search of a payload ring on which many ENQs wait for buffers can still come near its budget
+  of 200,000 moves. The traffic of ``top_random_all_s5_small`` under which the search gave up
+  before it compared an OK ENQ's or DEQ's buffer at the first phase was run again in a copy of the
+  testbench that searches each handle both ways. With the compare, tile 0's payload ring of round 5
+  (28 commands) took 119,207 moves, and a ring of round 1 took 2,772 moves instead of 186,066.
 - In a burst of payload errors the log keeps at most the bulk sink's queue of four records and
   the one in its holding register, and counts the rest in the overflow count, because the sink
   passes on at most one record every two cycles and never holds a response for the log.

@@ -86,8 +86,9 @@ Test                       Stimulus and check
 =========================  ==============================================================================
 top_mesh_model             Mesh model alone with three endpoints: every flit arrives in order per source
                            and class, credits never overrun.
-top_ref_model              Scoreboard alone on hand-made histories: legal orders are accepted, a
-                           program-order violation and a duplicated dequeue are refused.
+top_ref_model              Scoreboard alone on hand-made histories: legal orders are accepted
+                           (two payload DEQs among them), a program-order violation, a duplicated
+                           dequeue and a DEQ whose length belongs to another element are refused.
 top_remote_sync            Sync ENQ and DEQ with payload between two tiles at 4, 128, 2,048 and 4,096
                            bytes, unaligned source and destination, then twelve in flight at once.
 top_remote_async           The same with async launches completed through the completion queue.
@@ -620,6 +621,17 @@ example, in ``top_random_all_s6_small`` in Verilator a parked 4-byte DEQ and a l
 that failed on its destination both took buffer 0x2010004080 of tile 2's payload ring, one with a
 100-byte element and the other with a 64-byte one. Before this check the search gave the 4-byte DEQ
 the later element and the memory compare of round 0 failed.
+
+An ENQ or DEQ that completes OK names in result 0 the buffer that its first phase took, and a DEQ
+names in result 1 the bytes it delivered. The search compares them as soon as it takes the first
+phase or the retry of a waiter, and drops an order that gave the operation another buffer or
+element there, instead of after every move up to its second phase. The orders it accepts stay the
+same. For example, in round 5 of ``top_random_all_s5_small`` 28 commands met on tile 0's payload
+ring, three ENQs waited on its empty pool and two payload ENQs completed MEM_ERROR and returned
+their buffers. The engine's order was legal, and the search accepted it when it was given move by
+move, but without the early compare the search gave up after 200,001 moves. With it, ``make test
+TESTS=top_random_all_s5_small`` passes, with at most 399 moves on one handle. Its later rounds see
+other traffic than before, because the search draws from the test's random state.
 
 Operations decided behind a failing access before the handle showed as faulted keep their own
 changes, and results do not always tell which operations those were. When a ring becomes faulted

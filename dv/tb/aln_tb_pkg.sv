@@ -1932,6 +1932,15 @@ package aln_tb_pkg;
       end
     endfunction
 
+    // An ENQ or DEQ that completed OK names the buffer its first phase took, and a DEQ also the
+    // bytes it delivered, which the second phase only repeats. A first phase that took another
+    // buffer or element is dropped there, instead of after every move up to its second phase.
+    function bit second_results_fit(aln_cmd_rec rec);
+      if (rec.status != ST_OK || !(rec.opcode inside {OP_ENQ, OP_DEQ})) return 1'b1;
+      return results_match(rec, ST_OK, 64'(rec.model_buffer),
+                           rec.opcode == OP_DEQ ? 64'(rec.model_bytes) : 64'h0, 1'b1);
+    endfunction
+
     function bit all_resolved(aln_search_frame frame);
       foreach (frame.resolved[i]) if (!frame.resolved[i]) return 1'b0;
       return 1'b1;
@@ -2052,6 +2061,10 @@ package aln_tb_pkg;
             model.undo_to(mark);
             return null;
           end
+          if (outcome == OUT_SECOND && !second_results_fit(rec)) begin
+            model.undo_to(mark);
+            return null;
+          end
           if (outcome == OUT_PARK) begin
             next.parked.push_back(index);
           end else if (outcome == OUT_SECOND) begin
@@ -2103,7 +2116,8 @@ package aln_tb_pkg;
         end
         MV_WAKE: begin
           outcome = model.first_phase(rec, 1'b0, 1'b1, status, result0, result1, check_results);
-          if (status inside {ST_EMPTY, ST_FULL}) begin
+          if (status inside {ST_EMPTY, ST_FULL}
+              || (outcome == OUT_SECOND && !second_results_fit(rec))) begin
             model.undo_to(mark);
             return null;
           end

@@ -29,7 +29,8 @@ module tb_ref_model
   endfunction
 
   function automatic aln_gaddr_t make_ring(aln_gaddr_t handle, aln_gaddr_t base, int slots_log2,
-                                           bit payload, aln_gaddr_t pool, int buffers);
+                                           bit payload, aln_gaddr_t pool, int buffers,
+                                           int spare = 0);
     aln_ring_desc_t desc;
     desc = '0;
     desc.kind = DESC_RING;
@@ -37,7 +38,7 @@ module tb_ref_model
     desc.slots_log2 = 5'(slots_log2);
     desc.ring_base = base;
     desc.pool_base = pool;
-    desc.pool_capacity = 32'(buffers);
+    desc.pool_capacity = 32'(buffers + spare);
     desc.pool_top = 32'(buffers);
     for (int w = 0; w < WordsPerLine; w++) begin
       model.preload64(handle + aln_gaddr_t'(8 * w), aln_line_t'(desc) >> (64 * w));
@@ -65,6 +66,8 @@ module tb_ref_model
   initial begin
     aln_gaddr_t counter;
     aln_gaddr_t ring;
+    aln_gaddr_t payload;
+    aln_cmd_rec rec;
     model = new();
     board = new(model);
     model.add_window(0, '0, 48'hffff_ffff_ffff, aln_rights_t'(7'h7f));
@@ -96,6 +99,22 @@ module tb_ref_model
     void'(make(3, OP_DEQ_PTR, ring, '0, 420, 430, ST_OK, 64'hcc));
     void'(make(3, OP_DEQ_PTR, ring, '0, 440, 450, ST_OK, 64'hcc));
     expect_result("ring duplicate", 1'b0);
+
+    // Payload ring: two DEQs launched together take the elements in either order
+    payload = make_ring(48'h4000, 48'h5000, 2, 1'b1, 48'h6000, 0, 4);
+    void'(make(1, OP_ENQ_PTR, payload, (64'd16 << SlotLengthLsb) | 64'ha000, 500, 510, ST_OK, '0));
+    void'(make(1, OP_ENQ_PTR, payload, (64'd32 << SlotLengthLsb) | 64'hb000, 520, 530, ST_OK, '0));
+    rec = make(2, OP_DEQ, payload, 64'hc000, 540, 600, ST_OK, 64'hb000, 64'd32);
+    rec.length = 64;
+    rec = make(3, OP_DEQ, payload, 64'hd000, 541, 590, ST_OK, 64'ha000, 64'd16);
+    rec.length = 64;
+    expect_result("payload dequeues in either order", 1'b1);
+
+    // A DEQ that names the buffer of an element with another length
+    void'(make(1, OP_ENQ_PTR, payload, (64'd16 << SlotLengthLsb) | 64'he000, 700, 710, ST_OK, '0));
+    rec = make(2, OP_DEQ, payload, 64'hc000, 720, 760, ST_OK, 64'he000, 64'd32);
+    rec.length = 64;
+    expect_result("payload dequeue length", 1'b0);
 
     if (g_errors == 0) $display("TEST PASSED");
     $finish;

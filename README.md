@@ -129,9 +129,8 @@ random start state. The fair-sharing rows of `make test` run a reduced workload.
 
 ## Status
 
-Every feature of the requirements has RTL in the top, and every test of `dv/tests.list` but
-`top_random_all_s5_small` passes in `make test`. In that test the scoreboard finds no order that
-explains one ring of its last round (`doc/known_issues.rst`). This tree is not release 1.0. The clock of the whole design is missed (`make synth`,
+Every feature of the requirements has RTL in the top, and every test of `dv/tests.list` passes in
+`make test`. This tree is not release 1.0. The clock of the whole design is missed (`make synth`,
 above), the payload rate of the Large build is missed with some seeds, the 15-tile fair-sharing
 rows of the full workload were not measured, four links between units are covered by no pair of
 unit budgets, and CI took longer than 100 minutes on two cores when that was last measured
