@@ -293,10 +293,13 @@ Weaknesses
   destination leaves the command's whole length unchecked there, because its results do not name
   the element it took.
 - The search of a payload ring on which many ENQs wait for buffers can still come near its budget
-  of 200,000 moves. The traffic of ``top_random_all_s5_small`` under which the search gave up
-  before it compared an OK ENQ's or DEQ's buffer at the first phase was run again in a copy of the
-  testbench that searches each handle both ways. With the compare, tile 0's payload ring of round 5
-  (28 commands) took 119,207 moves, and a ring of round 1 took 2,772 moves instead of 186,066.
+  of 200,000 moves. ``make test TESTS=top_random_all_s6_small`` takes 109,402 moves on tile 0's
+  payload ring in round 1 (27 commands). Before the search stopped parking EMPTY and FULL
+  commands, the test failed there, and with ``+search_budget=3000000`` the handles of round 1
+  took 239,170 moves together. The traffic of ``top_random_all_s5_small`` under which the search
+  gave up was run again in a copy of the testbench that searches each handle both ways. With the
+  early compare of an OK ENQ's or DEQ's buffer alone, tile 0's payload ring of round 5 (28
+  commands) took 119,207 moves, and a ring of round 1 took 2,772 moves instead of 186,066.
 - In a burst of payload errors the log keeps at most the bulk sink's queue of four records and
   the one in its holding register, and counts the rest in the overflow count, because the sink
   passes on at most one record every two cycles and never holds a response for the log.

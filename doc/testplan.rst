@@ -625,13 +625,19 @@ the later element and the memory compare of round 0 failed.
 An ENQ or DEQ that completes OK names in result 0 the buffer that its first phase took, and a DEQ
 names in result 1 the bytes it delivered. The search compares them as soon as it takes the first
 phase or the retry of a waiter, and drops an order that gave the operation another buffer or
-element there, instead of after every move up to its second phase. The orders it accepts stay the
-same. For example, in round 5 of ``top_random_all_s5_small`` 28 commands met on tile 0's payload
-ring, three ENQs waited on its empty pool and two payload ENQs completed MEM_ERROR and returned
-their buffers. The engine's order was legal, and the search accepted it when it was given move by
-move, but without the early compare the search gave up after 200,001 moves. With it, ``make test
-TESTS=top_random_all_s5_small`` passes, with at most 399 moves on one handle. Its later rounds see
-other traffic than before, because the search draws from the test's random state.
+element there, instead of after every move up to its second phase. A command that completed EMPTY
+or FULL is never parked by the search, because a waiter leaves its list only woken, timed out or
+cancelled. The parked commands count as a set in the hash of states that led nowhere. None of
+these changes the orders that the search accepts.
+
+For example, in round 5 of ``top_random_all_s5_small`` 28 commands met on tile 0's payload ring,
+three ENQs waited on its empty pool and two payload ENQs completed MEM_ERROR and returned their
+buffers. The engine's order was legal, and the search accepted it when it was given move by move,
+but without these changes it gave up after 200,001 moves. With them, ``make test
+TESTS=top_random_all_s5_small`` passes with at most 399 moves on one handle, and ``make test
+TESTS=top_random_all_s6_small`` takes 109,402 moves for the 27 commands on tile 0's payload ring in
+round 1. Later rounds see other traffic after such a change, because the search draws from the
+test's random state.
 
 Operations decided behind a failing access before the handle showed as faulted keep their own
 changes, and results do not always tell which operations those were. When a ring becomes faulted

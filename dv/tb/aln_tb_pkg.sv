@@ -1772,6 +1772,7 @@ package aln_tb_pkg;
       logic [31:0] capacity;
       logic [63:0] bits;
       bit ok;
+      int waiting[$];
       hash = 64'hcbf2_9ce4_8422_2325;
       line = model.rd_line(handle);
       for (int w = 0; w < WordsPerLine; w++) hash = mix(hash, line[64*w+:64]);
@@ -1801,7 +1802,10 @@ package aln_tb_pkg;
         end
       end
       hash = mix(hash, 64'h7);
-      foreach (frame.parked[i]) hash = mix(hash, 64'(frame.parked[i]));
+      // Waiters as a set, since the order of their retries is searched anyway
+      waiting = frame.parked;
+      waiting.sort();
+      foreach (waiting[i]) hash = mix(hash, 64'(waiting[i]));
       hash = mix(hash, 64'hb);
 
       // Memory behind the line. Where destinations are checked, the first payload word of each
@@ -2007,7 +2011,8 @@ package aln_tb_pkg;
           args.push_back(index);
           keys.push_back(cmds[index].launch_time);
         end
-        if (cmds[index].wait_budget != 0) begin
+        // A waiter leaves only woken, timed out or cancelled, never EMPTY or FULL
+        if (cmds[index].wait_budget != 0 && !(cmds[index].status inside {ST_EMPTY, ST_FULL})) begin
           kinds.push_back(MV_FIRST_PARK);
           args.push_back(index);
           keys.push_back(cmds[index].launch_time);
