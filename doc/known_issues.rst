@@ -300,6 +300,10 @@ Weaknesses
   gave up was run again in a copy of the testbench that searches each handle both ways. With the
   early compare of an OK ENQ's or DEQ's buffer alone, tile 0's payload ring of round 5 (28
   commands) took 119,207 moves, and a ring of round 1 took 2,772 moves instead of 186,066.
+- The scoreboard's search may wake any parked command at any point of an order. It therefore does
+  not check that the heads of the wait lists are retried oldest first, or only while their need is
+  met (``doc/interface.rst``, Waiting). In the random tests a retry out of that order passes as
+  long as the results and memory allow it.
 - In a burst of payload errors the log keeps at most the bulk sink's queue of four records and
   the one in its holding register, and counts the rest in the overflow count, because the sink
   passes on at most one record every two cycles and never holds a response for the log.
