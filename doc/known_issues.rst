@@ -289,9 +289,19 @@ Weaknesses
   state, so a change to the scoreboard shifts the stimulus of later rounds. The atomic sequencer
   writes its line on a failed node write, but only after it has held the handle's token since the
   decision, so no later decision exists to undo. ``top_fault_atomic`` covers only the node write
-  of STACK_PUSH and atomics from one core. The ordering table's pass-on retries the next waiting
-  head of a list when a woken entry does not park, against the specification's rule that only
-  heads whose need is met are retried, which costs retries and latency only.
+  of STACK_PUSH and atomics from one core.
+- The handover of wakes to the next head of a list has gaps that no test reaches. When a head
+  times out in the cycle a wake reaches it and a refused park hands on a wake in the same cycle,
+  the wait engine keeps only the timeout's, so the other list's head waits for the next wake or
+  its budget. A woken operation that the descriptor cache ends with MEM_ERROR (a failed line
+  read) hands its wake on without a check of the need, which is met unless an older woken
+  operation of another list took the same resource meanwhile. The queue manager takes the needs
+  of a BAD_DESC from the line even when the line is no valid descriptor, where no waiter can
+  have parked. No test reaches the handover of a wake that arrives in the cycle a park is
+  refused.
+- While a queue manager read of a DEQ_PTR, DEQ, POOL_POP, ENQ or GRAPH_RECV is out, new first
+  phases of its handle also wait when the operation's own list has waiters, because the
+  operation may hand its wake on with the response. No performance test measures this.
 - The scoreboard's search requires MEM_ERROR of every operation decided behind a failing
   structure write, EMPTY and FULL included, in every test. It is still looser than the
   specification (Errors) in three ways: it takes the failing write into account for only 64
@@ -305,6 +315,18 @@ Weaknesses
   ``top_fault_atomic`` checks the rule for atomics by hand. A DEQ that fails on its
   destination leaves the command's whole length unchecked there, because its results do not name
   the element it took.
+- The search of a payload ring on which many ENQs wait for buffers can still come near its budget
+  of 200,000 moves. ``make test TESTS=top_random_all_s6_small`` takes 109,402 moves on tile 0's
+  payload ring in round 1 (27 commands). Before the search stopped parking EMPTY and FULL
+  commands, the test failed there, and with ``+search_budget=3000000`` the handles of round 1
+  took 239,170 moves together. The traffic of ``top_random_all_s5_small`` under which the search
+  gave up was run again in a copy of the testbench that searches each handle both ways. With the
+  early compare of an OK ENQ's or DEQ's buffer alone, tile 0's payload ring of round 5 (28
+  commands) took 119,207 moves, and a ring of round 1 took 2,772 moves instead of 186,066.
+- The scoreboard's search may wake any parked command at any point of an order. It therefore does
+  not check that the heads of the wait lists are retried oldest first, or only while their need is
+  met (``doc/interface.rst``, Waiting). In the random tests a retry out of that order passes as
+  long as the results and memory allow it.
 - In a burst of payload errors the log keeps at most the bulk sink's queue of four records and
   the one in its holding register, and counts the rest in the overflow count, because the sink
   passes on at most one record every two cycles and never holds a response for the log.

@@ -93,8 +93,9 @@ Test                       Stimulus and check
 =========================  ==============================================================================
 top_mesh_model             Mesh model alone with three endpoints: every flit arrives in order per source
                            and class, credits never overrun.
-top_ref_model              Scoreboard alone on hand-made histories: legal orders are accepted, a
-                           program-order violation and a duplicated dequeue are refused.
+top_ref_model              Scoreboard alone on hand-made histories: legal orders are accepted
+                           (two payload DEQs among them), a program-order violation, a duplicated
+                           dequeue and a DEQ whose length belongs to another element are refused.
 top_remote_sync            Sync ENQ and DEQ with payload between two tiles at 4, 128, 2,048 and 4,096
                            bytes, unaligned source and destination, then twelve in flight at once.
 top_remote_async           The same with async launches completed through the completion queue.
@@ -276,6 +277,21 @@ top_fault_refused_wait     An ENQ_PTR whose slot write fails at 400-cycle memory
                            one. The first parks and runs out of its budget while the write is out,
                            the second is refused a place. Both, and a DEQ_PTR decided afterwards on
                            the faulted line, must complete MEM_ERROR with zero result words.
+top_fault_waiter_ring      Two DEQ_PTRs of one core with a long wait budget park 600 cycles apart on
+                           an empty pointer ring of four slots with a wait bound of 2, at 400-cycle
+                           memory. 300 cycles later an ENQ_PTR without a budget from another core
+                           has its slot write fail, and a DESC_INVALIDATE follows its completion. The
+                           ENQ_PTR, the first waiter (woken by it) and the invalidate must complete
+                           MEM_ERROR. The second waiter must still wait after the failing write and
+                           complete CANCELLED, because the first one took the only element.
+top_fault_waiter_pool      As ``top_fault_waiter_ring``, with two POOL_POPs on an empty pool of four
+                           buffers and a POOL_PUSH whose array write fails.
+top_fault_waiter_embedded  As ``top_fault_waiter_ring``, with two payload ENQs of tile 0 on a payload
+                           ring whose pool two earlier ENQs emptied, and a POOL_PUSH to that pool
+                           whose array write fails.
+top_wait_two_producers     Two DEQ_PTRs wait on an empty pointer ring, and two ENQ_PTRs from two cores
+                           are launched together, at 0-cycle and at 400-cycle memory. Both waiters
+                           must complete OK with different elements.
 top_fault_refused_causes   An ENQ_PTR whose slot write fails, then a DEQ_PTR on an empty ring (behind
                            the DEQ_PTR that takes the failed slot) or an ENQ_PTR on a full ring that
                            would park, from another source. The park is refused by the home's limit
@@ -668,6 +684,23 @@ example, in ``top_random_all_s6_small`` in Verilator a parked 4-byte DEQ and a l
 that failed on its destination both took buffer 0x2010004080 of tile 2's payload ring, one with a
 100-byte element and the other with a 64-byte one. Before this check the search gave the 4-byte DEQ
 the later element and the memory compare of round 0 failed.
+
+An ENQ or DEQ that completes OK names in result 0 the buffer that its first phase took, and a DEQ
+names in result 1 the bytes it delivered. The search compares them as soon as it takes the first
+phase or the retry of a waiter, and drops an order that gave the operation another buffer or
+element there, instead of after every move up to its second phase. A command that completed EMPTY
+or FULL is never parked by the search, because a waiter leaves its list only woken, timed out or
+cancelled. The parked commands count as a set in the hash of states that led nowhere. None of
+these changes the orders that the search accepts.
+
+For example, in round 5 of ``top_random_all_s5_small`` 28 commands met on tile 0's payload ring,
+three ENQs waited on its empty pool and two payload ENQs completed MEM_ERROR and returned their
+buffers. The engine's order was legal, and the search accepted it when it was given move by move,
+but without these changes it gave up after 200,001 moves. With them, ``make test
+TESTS=top_random_all_s5_small`` passes with at most 399 moves on one handle, and ``make test
+TESTS=top_random_all_s6_small`` takes 109,402 moves for the 27 commands on tile 0's payload ring in
+round 1. Later rounds see other traffic after such a change, because the search draws from the
+test's random state.
 
 Operations decided behind a failing access before the handle showed as faulted keep their own
 changes, and results do not always tell which operations those were. When a ring becomes faulted

@@ -1798,6 +1798,7 @@ package aln_tb_pkg;
       logic [31:0] capacity;
       logic [63:0] bits;
       bit ok;
+      int waiting[$];
       hash = 64'hcbf2_9ce4_8422_2325;
       line = model.rd_line(handle);
       for (int w = 0; w < WordsPerLine; w++) hash = mix(hash, line[64*w+:64]);
@@ -1827,7 +1828,10 @@ package aln_tb_pkg;
         end
       end
       hash = mix(hash, 64'h7);
-      foreach (frame.parked[i]) hash = mix(hash, 64'(frame.parked[i]));
+      // Waiters as a set, since the order of their retries is searched anyway
+      waiting = frame.parked;
+      waiting.sort();
+      foreach (waiting[i]) hash = mix(hash, 64'(waiting[i]));
       hash = mix(hash, 64'hb);
 
       // Memory behind the line. Where destinations are checked, the first payload word of each
@@ -1958,6 +1962,15 @@ package aln_tb_pkg;
       end
     endfunction
 
+    // An ENQ or DEQ that completed OK names the buffer its first phase took, and a DEQ also the
+    // bytes it delivered, which the second phase only repeats. A first phase that took another
+    // buffer or element is dropped there, instead of after every move up to its second phase.
+    function bit second_results_fit(aln_cmd_rec rec);
+      if (rec.status != ST_OK || !(rec.opcode inside {OP_ENQ, OP_DEQ})) return 1'b1;
+      return results_match(rec, ST_OK, 64'(rec.model_buffer),
+                           rec.opcode == OP_DEQ ? 64'(rec.model_bytes) : 64'h0, 1'b1);
+    endfunction
+
     function bit all_resolved(aln_search_frame frame);
       foreach (frame.resolved[i]) if (!frame.resolved[i]) return 1'b0;
       return 1'b1;
@@ -2024,7 +2037,8 @@ package aln_tb_pkg;
           args.push_back(index);
           keys.push_back(cmds[index].launch_time);
         end
-        if (cmds[index].wait_budget != 0) begin
+        // A waiter leaves only woken, timed out or cancelled, never EMPTY or FULL
+        if (cmds[index].wait_budget != 0 && !(cmds[index].status inside {ST_EMPTY, ST_FULL})) begin
           kinds.push_back(MV_FIRST_PARK);
           args.push_back(index);
           keys.push_back(cmds[index].launch_time);
@@ -2075,6 +2089,10 @@ package aln_tb_pkg;
           outcome = model.first_phase(rec, kind == MV_FIRST_PARK, 1'b0, status, result0, result1,
                                       check_results);
           if (kind == MV_FIRST_PARK && outcome != OUT_PARK) begin
+            model.undo_to(mark);
+            return null;
+          end
+          if (outcome == OUT_SECOND && !second_results_fit(rec)) begin
             model.undo_to(mark);
             return null;
           end
@@ -2129,7 +2147,8 @@ package aln_tb_pkg;
         end
         MV_WAKE: begin
           outcome = model.first_phase(rec, 1'b0, 1'b1, status, result0, result1, check_results);
-          if (status inside {ST_EMPTY, ST_FULL}) begin
+          if (status inside {ST_EMPTY, ST_FULL}
+              || (outcome == OUT_SECOND && !second_results_fit(rec))) begin
             model.undo_to(mark);
             return null;
           end
