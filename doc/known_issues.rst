@@ -90,15 +90,6 @@ memory), so the run stops. Whether the search budget is too small for 90 command
 the engine made an order that no legal one explains was not found. The test is listed in
 ``dv/known_issues.list``.
 
-Three tests of parked waiters fail in both builds, because the engine does not yet follow the rule
-they check (``doc/interface.rst``, Errors). They are listed in ``dv/known_issues.list`` with their
-Small rows, and ``make test`` was run on each in both builds.
-
-- ``top_park_ring_fault``, ``top_park_pool_fault`` and ``top_park_embedded_fault``: the failing
-  command, the waiter that it woke and the DESC_INVALIDATE complete MEM_ERROR as expected, but the
-  second waiter, which parked before the failing write and stays parked until the invalidate,
-  completes MEM_ERROR there instead of CANCELLED.
-
 Weaknesses
 ----------
 

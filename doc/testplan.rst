@@ -1258,10 +1258,6 @@ The tests assume the following where the specification is silent, and change whe
   marks 0 (low) and 0xffff (high).
 * No latency is stated from an entry write to the level. The interrupt controller model allows 128
   cycles after the entry reaches memory. The timeout is checked exactly against CQ_TAIL instead.
-* The coalescing timeout of an entry is taken to run from the write response of the entry, so
-  after a head move the level is expected 400 cycles after the response of the oldest entry left.
-* A waiter that parked before a failing write of its handle and was not woken by it is expected to
-  complete CANCELLED at the DESC_INVALIDATE, because it was not decided after the write.
 * After a clear through CTRL, current keeps the entries held at that time and peak restarts from
   current.
 * The 48-bit counters wrap only after 2^42 cycles or more, and software cannot preload them, so no

@@ -129,9 +129,8 @@ round, each test from a random start state. The fair-sharing rows of `make test`
 
 ## Status
 
-Every feature of the requirements has RTL in the top. Every test of `dv/tests.list` passes in
-`make test` except the six rows of waiters parked behind a failing write, which the engine does not yet follow and which are listed in
-`dv/known_issues.list` (`doc/known_issues.rst`, Failing tests). This tree is not release 1.0. The clock of the whole design is missed (`make synth`,
+Every feature of the requirements has RTL in the top, and every test of `dv/tests.list` passes in
+`make test`. This tree is not release 1.0. The clock of the whole design is missed (`make synth`,
 above), the payload rate of the Large build is missed with some seeds, the aggressor target is missed in runs with other hop-latency draws, the 15-tile fair-sharing
 rows of the full workload were not measured, four links between units are covered by no pair of
 unit budgets, and CI took longer than 100 minutes on two cores when that was last measured
