@@ -522,8 +522,12 @@ leaves that list's need met. The queue manager and the atomic sequencer know the
 the decision, so they set the bit of the operation's own list in the done. A DEQ_PTR that takes
 one of two elements sets the DEQ bit, one that takes the last does not, and one that ends DENIED
 or MEM_ERROR without taking anything sets it as the need stands. These bits travel like the other
-wake bits, so for an access answered here they come with the response, and the table also holds
-new first phases back while the operation's own lists have waiters. Passing every wake on would
+wake bits, so for an access answered here they come with the response. The table holds new first
+phases back only for the lists above (the slot list behind a DEQ or DEQ_PTR, the buffer list behind
+an ENQ's pop, a POOL_POP or a GRAPH_RECV), not for the operation's own list. Holding them for the own
+list as well stalled the queue manager for up to about 1,900 cycles under the aggressor of
+``perf_isolation_aggressor``, whose consumers keep dequeues parked on their ring, so a new first
+phase can go ahead of a waiter that such a response retries. Passing every wake on would
 not be harmless. Behind a failing structure write the retried waiter is decided after the write
 and must complete MEM_ERROR, although it parked before the write and nothing was there for it.
 The table still passes the wake on for a woken entry that another unit ends (a read error of its

@@ -583,6 +583,12 @@ Weaknesses
   with the entries passed since an epoch start, to the head-entry flags. The unit alone meets the
   clock under the port budgets and in layout (``syn/README.rst``). Registering CQ_HEAD in the
   notification unit would cut the path at the cost of a cycle after a head move. It was not made.
+- A woken operation whose memory access is answered after its decision hands its wake to the next
+  head of its own list with the response, and the ordering table does not hold new first phases of
+  the handle back for that list meanwhile. A new operation can therefore be decided ahead of the
+  waiter that the response retries, against the rule of Waiting that retries come before new
+  operations. Holding them back made ``perf_isolation_aggressor`` miss by 3.64 times (the queue
+  manager's requests held for up to 1,869 cycles), so it is not in the design. This has no test.
 - The queue manager offers its next memory request only after the memory port has taken the data of
   its last write, and the port takes that data only when the write issues. A write that waits at
   the port, such as a pool push into a word whose pool read is still out, therefore holds every

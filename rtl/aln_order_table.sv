@@ -104,9 +104,8 @@ module aln_order_table
 
   function automatic logic [WaitLists-1:0] held_wake_of(aln_opcode_e opcode);
     unique case (opcode)
-      OP_DEQ, OP_DEQ_PTR: return list_bit(WAIT_ENQ) | list_bit(WAIT_DEQ);
-      OP_ENQ: return list_bit(WAIT_POOL_PUSH) | list_bit(WAIT_ENQ) | list_bit(WAIT_POOL_POP);
-      OP_POOL_POP, OP_GRAPH_RECV: return list_bit(WAIT_POOL_PUSH) | list_bit(WAIT_POOL_POP);
+      OP_DEQ, OP_DEQ_PTR: return list_bit(WAIT_ENQ);
+      OP_ENQ, OP_POOL_POP, OP_GRAPH_RECV: return list_bit(WAIT_POOL_PUSH);
       default: return '0;
     endcase
   endfunction
