@@ -530,6 +530,7 @@ module tb_graph_copy;
       end else if (result_timer == 0) begin
         eng_result_valid <= 1'b1;
         eng_result <= '{
+            pushed: 1'b0,
             dst: '{tile: Tile, core: 4'(EngineSlot)},
             slot: recv_cmd.slot,
             opcode: OP_GRAPH_RECV,

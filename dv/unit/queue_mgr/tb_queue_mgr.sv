@@ -1365,12 +1365,8 @@ module tb_queue_mgr;
       end
       return;
     end
+    // The queue manager names the lists whose need is still met, and the table retries no other
     apply_wakes(h);
-    // As in the table, a woken entry that does not park again passes the wake to its list's head
-    if (was_holder && entries[e].phase == PHASE_WAKE && !done.wake[entries[e].parked_list]
-        && wait_lists[h][entries[e].parked_list].size() > 0) begin
-      wake_queue[h].push_back(wait_lists[h][entries[e].parked_list].pop_front());
-    end
     if (done.await_second) begin
       entries[e].await_seen = 1'b1;
       if (!entries[e].expect_move && !poisoned[h]) begin
