@@ -209,7 +209,7 @@ Results
 -------
 
 The last run is the ``make coverage`` of the final ``.ci/run`` of this round, on eight cores, a clean
-clone and an empty HOME, which took 413 seconds. 333 tests passed and were merged, one listed
+clone and an empty HOME, which took 656 seconds. 351 tests passed and were merged, one listed
 failure (``top_hot_memory_port_small``, ``doc/known_issues.rst``) was not merged, and none timed
 out. A "line" is one of Verilator's statement blocks. The tree of that run differs from this one
 by documents only.
@@ -221,25 +221,25 @@ common           52/52          100.0     91/92            98.9
 mesh_adapter     79/84          94.0      206/212          97.2
 core_fe          109/110        99.1      145/152          95.4
 admission        112/112        100.0     204/204          100.0
-order_table      186/193        96.4      270/272          99.3
+order_table      189/196        96.4      273/276          98.9
 desc_cache       135/139        97.1      284/294          96.6
-atomic_seq       55/67          82.1      56/56            100.0
-queue_mgr        134/136        98.5      207/208          99.5
+atomic_seq       55/67          82.1      60/60            100.0
+queue_mgr        140/142        98.6      205/208          98.6
 payload_mover    166/169        98.2      307/310          99.0
 graph_copy       188/195        96.4      397/412          96.4
 cache_maint      15/16          93.8      23/24            95.8
 mem_port         66/66          100.0     96/96            100.0
-notify           42/42          100.0     87/88            98.9
+notify           54/54          100.0     98/98            100.0
 regs             73/74          98.6      71/74            95.9
 top              6/7            85.7      0/0              100.0
-Total            1418/1462      97.0      2444/2494        98.0
+Total            1439/1483      97.0      2460/2512        97.9
 ===============  =============  ========  ===============  ========
 
 Both totals reach 90%, and no point is excluded. The atomic sequencer is below 90% of lines on its
 own, as it was in the previous round's run with every top-level test of both builds. Its missed
 lines are listed in ``build/coverage/missed.txt`` and were not traced on this tree.
 
-The RTL has 160 cover points, counted once by their place. In that run 155 of them were hit and the 5
+The RTL has 166 cover points, counted once by their place. In that run 161 of them were hit and the 5
 others are listed above with their reasons, so the run's cover point gate passed. The tests added for the
 cover points (``order_track_fill``, ``atomic_seq_mem_stall``, ``graph_copy_drop_at_finish``,
 ``mem_port_write_order_fill``, ``payload_mover_share_held``, ``mover_grant_graph_late_notice``,

@@ -101,9 +101,10 @@ make lint elab test coverage formal mutants
 
 The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
-The final `.ci/run` of this round, on eight cores with a clean clone of `9a7019f` and an empty HOME,
-took 2,573 s: `make test` 1,708 s (476 tests passed), `make coverage` 413 s, `make formal` 292 s,
-`make mutants` 78 s (113 killed, none survived) and `make lint` 79 s. CI must finish within 100
+The final `.ci/run` of this round, on eight cores with a clean clone of `fd657f3` and an empty HOME,
+took 4,391 s: `make test` 3,169 s (510 tests passed, with other jobs on the machine during its
+first quarter hour), `make coverage` 656 s, `make formal` 363 s, `make mutants` 122 s (122
+killed, none survived) and `make lint` 78 s. CI must finish within 100
 minutes on two cores, which it did not when that was last measured, on an earlier round's tree
 (`doc/known_issues.rst`), and it was not measured on this tree.
 
@@ -124,8 +125,8 @@ round, each test from a random start state. The fair-sharing rows of `make test`
 | aggressor against victim p99 | at most 1.2 times solo | missed: worst 1.306 times (Large) and 1.232 times (Small) in runs of the workload with other hop-latency draws and 23.7 aggressor bytes per cycle; at most 1.151 and 1.042 over the simulator's seeds 1 to 30, 1.124 and 1.030 with seeds 13 to 30 on this tree (`doc/targets.rst`) | `perf_isolation_aggressor`, `_small` |
 | payload rate | at least 85% of the link | missed in Large: worst 83.3% (seed 12), 85.8% to 91.4% with seeds 1 to 11; Small 88.5% or more over seeds 1 to 12 | `perf_payload`, `perf_payload_small` |
 | clock, slow corner, Large | 1,739 ps | missed by 657 ps (layout estimate of the flat synthesis under the port budgets, 1,204,107 cells); every unit laid out alone meets it (`make pnr`) | `make synth` |
-| line and branch coverage | 90% | 97.0% of lines, 98.0% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
-| cover points of the RTL | every one hit or listed with a reason | 158 of 163 hit, 5 listed with a reason | `make coverage` |
+| line and branch coverage | 90% | 97.0% of lines, 97.9% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
+| cover points of the RTL | every one hit or listed with a reason | 161 of 166 hit, 5 listed with a reason | `make coverage` |
 
 ## Status
 
