@@ -589,6 +589,15 @@ Weaknesses
   waiter that the response retries, against the rule of Waiting that retries come before new
   operations. Holding them back made ``perf_isolation_aggressor`` miss by 3.64 times (the queue
   manager's requests held for up to 1,869 cycles), so it is not in the design. This has no test.
+- The queue manager's unit bench releases a handle's token at an early release even while the
+  handle has waiters, which the ordering table does not do. When its stand-in still passed every
+  woken entry's wake on, it dispatched woken DEQs during a list read, and the unit's list line came
+  out inconsistent in ``queue_mgr_refill`` under Verilator (head equal to tail with a count of 2).
+  The table cannot dispatch that sequence, because it keeps the token while the handle has
+  waiters. This was found by reasoning and has no test of the unit with that sequence.
+- The ordering table still passes a woken entry's wake on when the graph copy, the cache
+  maintenance unit or the descriptor cache ends it. Whether the graph copy can end a woken entry
+  that took a buffer was not traced.
 - The queue manager offers its next memory request only after the memory port has taken the data of
   its last write, and the port takes that data only when the write issues. A write that waits at
   the port, such as a pool push into a word whose pool read is still out, therefore holds every
