@@ -98,15 +98,11 @@ module aln_order_table
 
   typedef logic [Entries-1:0] vec_t;
 
-  function automatic logic [WaitLists-1:0] list_bit(aln_wait_e list);
-    return WaitLists'(1) << list;
-  endfunction
-
   function automatic logic [WaitLists-1:0] held_wake_of(aln_opcode_e opcode);
     unique case (opcode)
-      OP_DEQ, OP_DEQ_PTR: return list_bit(WAIT_ENQ);
-      OP_ENQ, OP_POOL_POP, OP_GRAPH_RECV: return list_bit(WAIT_POOL_PUSH);
-      default: return '0;
+      OP_DEQ, OP_DEQ_PTR:                 return WaitLists'(1) << WAIT_ENQ;
+      OP_ENQ, OP_POOL_POP, OP_GRAPH_RECV: return WaitLists'(1) << WAIT_POOL_PUSH;
+      default:                            return '0;
     endcase
   endfunction
 
