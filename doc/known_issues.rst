@@ -290,9 +290,6 @@ Weaknesses
   of a BAD_DESC from the line even when the line is no valid descriptor, where no waiter can
   have parked. No test reaches the handover of a wake that arrives in the cycle a park is
   refused.
-- While a queue manager read of a DEQ_PTR, DEQ, POOL_POP, ENQ or GRAPH_RECV is out, new first
-  phases of its handle also wait when the operation's own list has waiters, because the
-  operation may hand its wake on with the response. No performance test measures this.
 - The scoreboard's search requires MEM_ERROR of every operation decided behind a failing
   structure write, EMPTY and FULL included, in every test. It is still looser than the
   specification (Errors) in three ways: it takes the failing write into account for only 64
