@@ -238,7 +238,12 @@ Every operation in flight holds an entry. A same-handle relation recorded at all
 order give the per-handle chains. Only the head of a chain (the token holder) is dispatched, and
 distinct handles dispatch one per cycle. Second phases of payload operations take the token in
 arrival order ahead of waiting first phases. Parked operations leave their chain and wait in
-per-handle lists kept by the resource they need. The wait engine decides one park request at a time
+per-handle lists kept by the resource they need. Woken operations take the token oldest first, and
+a woken operation also waits while an older one of its handle has a wake on the way from the wait
+engine. A done that wakes a handle's list also keeps that handle's woken operations out of the next
+cycle's pick, whose eligibility was computed before the wake reached the list. Otherwise a younger
+waiter released earlier could run between a second phase and the older head that the second phase
+woke, and take the slot and buffer that were meant for it. The wait engine decides one park request at a time
 and keeps a count of parked entries per domain, so it can refuse a park that would use the last
 quota entry of the domain. Without that rule a domain could park its whole quota on an empty ring,
 and its own producer would then wait at admission until a waiter timed out. The per-domain counts

@@ -22,6 +22,7 @@ module aln_order_sched
     input  logic        [Entries-1:0]                   second_i,
     input  logic        [Entries-1:0]                   woken_i,
     input  logic        [Entries-1:0]                   wake_pending_i,
+    input  logic        [Entries-1:0]                   wake_arrive_i,
     input  logic        [Entries-1:0]                   waiting_i,
     input  logic        [Entries-1:0]                   release_i,
     input  logic        [Entries-1:0]                   strict_i,
@@ -91,7 +92,9 @@ module aln_order_sched
       token_busy      = (same_i[i] & exec_i & ~(quiet ? release_i : '0)) != '0;
       sec_ready       = (same_i[i] & sec_ok) != '0;
       older_chain     = (same_i[i] & older_col_i[i] & chain_i) != '0;
-      older_woken     = (same_i[i] & older_col_i[i] & woken_i) != '0;
+      // An older waiter whose wake is still on its way to the table goes first as well, since the
+      // operation that woke it may have made ready what a younger woken entry would take
+      older_woken     = (same_i[i] & older_col_i[i] & (woken_i | wake_pending_i)) != '0;
       any_woken       = (same_i[i] & (woken_i | wake_pending_i)) != '0;
       strict          = strict_i[i];
       elig_d[i]       = 1'b0;
@@ -135,12 +138,14 @@ module aln_order_sched
   logic [$clog2(DispDepth+1)-1:0] disp_count;
 
   // Only entries that kept their state since ready_q was computed. The previous pick's handle is
-  // masked because its token shows in ready_q one cycle late.
+  // masked because its token shows in ready_q one cycle late. A woken entry also skips the cycle
+  // after a done with wakes on its handle, because ready_q was computed before the wake reached
+  // its list and the head it woke may be older.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       unique case (ready_phase_q[i])
         PHASE_SECOND: pick_candidates[i] = ready_q[i] && second_i[i];
-        PHASE_WAKE:   pick_candidates[i] = ready_q[i] && woken_i[i];
+        PHASE_WAKE:   pick_candidates[i] = ready_q[i] && woken_i[i] && !wake_arrive_i[i];
         default:      pick_candidates[i] = ready_q[i] && chain_i[i] && !block_i[i];
       endcase
     end

@@ -235,6 +235,7 @@ module aln_order_table
   // Lists that a queue manager access out after an early release may wake with its response,
   // decoded at allocation to keep the opcode out of the eligibility path
   logic [Entries-1:0][WaitLists-1:0] flight_wake;
+  vec_t wake_arrive_q;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
@@ -257,6 +258,7 @@ module aln_order_table
       .second_i      (is_second),
       .woken_i       (is_woken),
       .wake_pending_i((is_parked | is_park_req) & wake_flag),
+      .wake_arrive_i (wake_arrive_q),
       .waiting_i     (is_parked | is_park_req | is_woken),
       .release_i     (token_release),
       .strict_i      (strict),
@@ -314,6 +316,26 @@ module aln_order_table
       done_ok[s] = done_valid[s] && (st == EntExec || st == EntFlight || st == EntAwait);
       done_wake_recheck[s] = done_ok[s] && (s >= 2) && (st == EntExec) && !done[s].park
                              && (phase_q[done[s].entry] == PHASE_WAKE);
+    end
+  end
+
+  // Handles that a done wakes in this cycle, registered for the scheduler's pick
+  vec_t wake_arrive_d;
+
+  always_comb begin
+    wake_arrive_d = '0;
+    for (int s = 0; s < DoneSources; s++) begin
+      if (done_ok[s] && (done[s].wake != '0 || done_wake_recheck[s])) begin
+        wake_arrive_d = wake_arrive_d | same_q[done[s].entry];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_arrive_q <= '0;
+    end else begin
+      wake_arrive_q <= wake_arrive_d;
     end
   end
 
