@@ -645,6 +645,17 @@ top_park_two_wakes         Two DEQ_PTRs park on an empty ring as above, then one
                            launches two async ENQ_PTRs back to back. All four must complete OK,
                            the waiters with the two values in launch order, and no record may be
                            logged.
+top_retry_order_second     Two payload ENQs of 16 bytes with a budget of 0x2000, A and then B from
+                           another core 300 cycles later, park on a payload list of tile 1 of
+                           capacity 1 that holds one node and whose embedded pool of two is empty
+                           (wait bound 4). A DEQ of 64 bytes follows 300 cycles after B, and a
+                           DESC_INVALIDATE 600 cycles after the DEQ. The DEQ must complete OK with
+                           the node and result 1 = 0, A must complete OK with the node as its
+                           buffer, and B must still wait at the invalidate and complete CANCELLED.
+                           Each case starts on a new list, at a fixed memory latency of 8, 16, 24,
+                           36 or 52 cycles, with the three commands from tile 1 and then from tile 0.
+top_retry_order_ring       The same on a payload ring of one slot that holds a 64-byte element, with
+                           DEQs of 64, 4 and 0 bytes at each latency and initiator.
 top_random_all_sN          Three tiles, seeds 1 to 6 of each build. Every core runs six rounds of six
                            random commands of every class, sync and async, on shared structures of
                            all homes. Ring slots, a pool array and payload buffers fail in every
