@@ -90,19 +90,6 @@ memory), so the run stops. Whether the search budget is too small for 90 command
 the engine made an order that no legal one explains was not found. The test is listed in
 ``dv/known_issues.list``.
 
-``top_retry_order_second`` and ``top_retry_order_ring`` fail in both builds, and their four rows
-are listed in ``dv/known_issues.list``. Each parks two payload ENQs, A and then B, on a full queue
-whose embedded pool is empty, and then issues a DEQ and a DESC_INVALIDATE (``doc/testplan.rst``,
-Tests). The DEQ frees the slot in its first phase and returns the buffer or node to the pool in its
-second, so A, the older waiter, must be retried no later than B once both are there
-(``doc/interface.rst``, Waiting). A must then complete OK with that buffer and B CANCELLED. In
-``make test`` the list case gives the opposite outcome at every memory latency from 8 to 52 cycles,
-with local and with remote initiators. B completes OK with the node 173 to 462 cycles after the
-DEQ's launch, A stays parked until the invalidate completes it CANCELLED, and the DEQ completes OK
-with the node and result 1 = 0. The ring case fails in the same way with a DEQ of 0 bytes at
-every latency and initiator, and passes with DEQs of 4 and 64 bytes, whose second phase comes only
-after their bytes have been pushed.
-
 Weaknesses
 ----------
 
@@ -327,9 +314,9 @@ Weaknesses
 - The scoreboard's search may wake any parked command at any point of an order. It therefore does
   not check that the heads of the wait lists are retried oldest first, or only while their need is
   met (``doc/interface.rst``, Waiting). In the random tests a retry out of that order passes as
-  long as the results and memory allow it. The search and the memory compare of
-  ``top_retry_order_second`` and ``top_retry_order_ring`` accept the out-of-order outcome of
-  Failing tests, and only the tests' own checks of A's and B's statuses and A's buffer find it.
+  long as the results and memory allow it. The directed tests ``top_retry_order_second`` and
+  ``top_retry_order_ring`` check the order of two waiters around a DEQ's second phase by their own
+  compare of the statuses and the buffer, which the search would not do.
 - In a burst of payload errors the log keeps at most the bulk sink's queue of four records and
   the one in its holding register, and counts the rest in the overflow count, because the sink
   passes on at most one record every two cycles and never holds a response for the log.
