@@ -968,176 +968,176 @@ it in Verilator. A FIFO's full point is named by the module that places the FIFO
 Points marked unreachable are hit by no test, and Code coverage, Cover points that no test reaches,
 gives the reason for each. ``make coverage`` fails when this table and the RTL disagree.
 
-===============================================  ===================================
-Cover point                                      Test
-===============================================  ===================================
-``aln_admission.DenyWhileGranting``              ``admission``
-``aln_admission.u_alloc_fifo.Full_C``            ``admission``
-``aln_admission.u_credit_fifo.Full_C``           ``admission``
-``aln_admission.u_result_fifo.Full_C``           ``admission``
-``aln_admission_arb.BackToBack``                 ``admission``
-``aln_admission_arb.PartHeld_C``                 ``admission``
-``aln_admission_arb.TakeCapHeld_C``              ``admission``
-``aln_admission_arb.TakeHeld``                   ``admission``
-``aln_admission_arb.TakesResumed``               ``admission``
-``aln_atomic_seq.FailedNodeWrite_C``             ``atomic_seq_follow``
-``aln_atomic_seq.PairedWrites_C``                ``atomic_seq``
-``aln_cache_maint.u_ack_fifo.Full_C``            ``top_l2_hold_small``
-``aln_core_fe.RegBothSides_C``                   ``core_fe``
-``aln_core_fe.u_engine_fifo.Full_C``             ``core_fe``
-``aln_core_fe.u_launch_fifo.Full_C``             ``core_fe``
-``aln_core_fe_read.FailedDeqWaitsForBytes_C``    ``core_fe``
-``aln_core_fe_read.HeldBurstFromBelow_C``        ``core_fe``
-``aln_core_fe_read.HeldReadWithOthers_C``        ``core_fe``
-``aln_core_fe_read.StaleExpectDone_C``           ``core_fe``
-``aln_core_fe_read.StaleResult_C``               ``core_fe``
-``aln_core_fe_read.u_cpl_fifo.Full_C``           ``core_fe``
-``aln_desc_lookup.BankHit_C``                    ``desc_cache_hot``
-``aln_desc_lookup.ForwardHit_C``                 ``desc_cache_hot``
-``aln_desc_lookup.ReadNotTaken_C``               ``desc_cache_hot``
-``aln_desc_lookup.u_exec_buffer.Full_C``         ``desc_cache_hot``
-``aln_desc_miss_regs.Hold_C``                    ``desc_cache_pinned``
-``aln_desc_miss_regs.u_miss_queue.Full_C``       none, unreachable
-``aln_desc_tags.SpareLine_C``                    ``desc_cache_spare``
-``aln_graph_control.ListWait_C``                 ``graph_copy``
-``aln_graph_copy.Aborted_C``                     ``graph_copy``
-``aln_graph_copy.ChunksWait_C``                  ``graph_copy_list``
-``aln_graph_copy.DropWaitsForFinish_C``          ``graph_copy_drop_at_finish``
-``aln_graph_copy.LeftoverBufferGrantDropped_C``  ``graph_copy_leftover``
-``aln_graph_copy.LeftoverChunkDropped_C``        ``graph_copy_leftover``
-``aln_graph_copy.QueueFull_C``                   ``graph_copy``
-``aln_graph_copy.u_chunks.Full_C``               ``graph_copy_list``
-``aln_graph_hash.Collision_C``                   ``graph_copy_hash``
-``aln_graph_hash.KeyHeld_C``                     ``graph_visit_fv``
-``aln_graph_hash.SlotHeld_C``                    none, unreachable
-``aln_graph_hash.Wrap_C``                        ``graph_copy_hash``
-``aln_graph_hash.u_requests.Full_C``             none, unreachable
-``aln_graph_head.Ahead_C``                       ``graph_copy``
-``aln_graph_list.RefillRead_C``                  ``graph_copy_list``
-``aln_graph_list.Spill_C``                       ``graph_copy_list``
-``aln_graph_pack.WriteBurst_C``                  ``graph_copy``
-``aln_graph_pack.u_out_beats.Full_C``            none, unreachable
-``aln_graph_pack.u_out_reqs.Full_C``             none, unreachable
-``aln_graph_type.EntryMiss_C``                   ``graph_copy``
-``aln_graph_visit.RobFull_C``                    ``graph_visit_fv``
-``aln_graph_visit.SameSetHeld_C``                ``graph_copy``
-``aln_graph_visit.SetFull_C``                    ``graph_visit_fv``
-``aln_graph_walk.PointerDense_C``                ``graph_copy_hash``
-``aln_mem_issue.ChainedWrite_C``                 ``mem_port``
-``aln_mem_issue.FiveReadsWaiting_C``             ``mem_port``
-``aln_mem_issue.ReadPassesWaitingWrite_C``       ``mem_port``
-``aln_mem_issue.ReadWaitsForWrite_C``            ``mem_port``
-``aln_mem_issue.SixSlotsWaiting_C``              ``mem_port``
-``aln_mem_issue.WaitsForOlderSlot_C``            ``mem_port``
-``aln_mem_issue.WriteFollowsIssuingWrite_C``     ``mem_port``
-``aln_mem_port.u_ar_fifo.Full_C``                ``mem_port``
-``aln_mem_port.u_aw_fifo.Full_C``                ``mem_port``
-``aln_mem_port.u_bbuf.Full_C``                   ``mem_port``
-``aln_mem_port.u_rbuf.Full_C``                   ``mem_port``
-``aln_mem_port.u_worder_fifo.Full_C``            ``mem_port_write_order_fill``
-``aln_mem_port.u_wout_fifo.Full_C``              ``mem_port``
-``aln_mesh_adapter.LinkPartnerReset_C``          ``mesh_adapter_link_reset``
-``aln_mesh_adapter.LoopAndLinkData_C``           ``mesh_adapter``
-``aln_mesh_adapter.u_eng_grant_buffer.Full_C``   ``mesh_adapter``
-``aln_mesh_adapter.u_mover_grant_buffer.Full_C`` ``mesh_adapter``
-``aln_mesh_rx.CommandCutShort_C``                ``mesh_adapter``
-``aln_mesh_rx.DataEndsEarly_C``                  ``mesh_adapter_cut_data``
-``aln_mesh_rx.DataEndsLate_C``                   ``mesh_adapter_cut_data_late``
-``aln_mesh_rx.DataPadded_C``                     ``mesh_adapter_cut_data``
-``aln_mesh_rx.GrantBufferFull_C``                ``top_grant_pile_small``
-``aln_mesh_rx.GrantToIdleSlot_C``                ``mesh_adapter``
-``aln_mesh_rx.PacketCut_C``                      ``mesh_adapter_link_reset``
-``aln_mesh_rx.u_buffer.Full_C``                  ``mesh_adapter_link_reset``
-``aln_mesh_rx.u_grant_buffer.Full_C``            ``top_grant_pile_small``
-``aln_mesh_rx_log.BadPacket_C``                  ``mesh_adapter``
-``aln_mesh_rx_log.RecordWaitsForLog_C``          ``mesh_adapter``
-``aln_mesh_rx_log.RecordsSameCycle_C``           ``mesh_adapter_link_reset``
-``aln_mesh_rx_log.u_dup_records.Full_C``         ``mesh_adapter_reset``
-``aln_mesh_tx.AllClassesBusy_C``                 ``mesh_adapter``
-``aln_mesh_tx.CmdCut_C``                         ``mesh_adapter_link_reset_small``
-``aln_mesh_tx.DataCut_C``                        ``mesh_adapter_link_reset``
-``aln_mesh_tx.DuplicateCredit_C``                ``mesh_adapter``
-``aln_mover_grant.BackToBack_C``                 ``payload_mover``
-``aln_mover_grant.FitPastWaiting_C``             ``payload_mover``
-``aln_mover_grant.Refill_C``                     ``payload_mover``
-``aln_mover_grant.RelistHoldsRecv_C``            ``mover_grant_graph``
-``aln_mover_grant.StrayNotice_C``                ``mover_grant_graph_late_notice``
-``aln_mover_grant.u_out.Full_C``                 ``mover_grant_graph``
-``aln_mover_share.ManyActive_C``                 ``mover_grant_shares``
-``aln_mover_sink_log.LogWaits_C``                ``mover_sink_port_d3``
-``aln_mover_sink_log.QueueFull_C``               ``mover_sink_port_d3``
-``aln_mover_sink_log.RecordLost_C``              ``mover_sink_port_d3``
-``aln_mover_sink_log.ThreeRecords_C``            ``mover_sink_records_small``
-``aln_mover_sink_log.TwoRecords_C``              ``mover_sink_records``
-``aln_mover_sink_track.EmptyGraphError_C``       ``payload_mover``
-``aln_mover_sink_track.GraphStray_C``            ``payload_mover_graph_stray_last``
-``aln_mover_sink_track.RangeDropLive_C``         ``payload_mover``
-``aln_mover_sink_track.RangeDrop_C``             ``payload_mover``
-``aln_mover_sink_track.StrayEnd_C``              ``mover_sink_records``
-``aln_mover_sink_track.StrayFromOtherTile_C``    ``mover_sink_records``
-``aln_mover_sink_track.StrayTotal_C``            ``payload_mover``
-``aln_mover_sink_write.u_beat_fifo.Full_C``      ``mover_sink_port_d1``
-``aln_mover_sink_write.u_decision_fifo.Full_C``  ``mover_sink_port_d1``
-``aln_mover_sink_write.u_seg_fifo.Full_C``       ``payload_mover``
-``aln_mover_stream.EmptyPacket_C``               ``payload_mover``
-``aln_mover_stream.Realign_C``                   ``payload_mover``
-``aln_mover_stream.u_hdr_fifo.Full_C``           ``payload_mover_done_pairs``
-``aln_mover_stream.u_out_fifo.Full_C``           ``payload_mover``
-``aln_notify.CompletionDropped``                 ``notify``
-``aln_notify.HeadAgeOver16Bits``                 ``notify``
-``aln_notify.HeadBeforeLastEpoch``               ``notify``
-``aln_notify.OtherCoreServed``                   ``notify``
-``aln_notify.TimedOutOnHeadMove``                ``notify``
-``aln_notify.WatermarkDropped``                  ``notify``
-``aln_notify.WriteGivenUp``                      ``notify``
-``aln_notify.WriteRetried``                      ``notify``
-``aln_order_events.ParkAgain_C``                 ``order_table``
-``aln_order_result.BothWant_C``                  ``order_table_track``
-``aln_order_result.u_result_fifo.Full_C``        ``order_table``
-``aln_order_sched.StandbyFire_C``                ``order_table``
-``aln_order_sched.u_disp_fifo.Full_C``           ``order_table``
-``aln_order_sched.u_standby_fifo.Full_C``        ``order_table``
-``aln_order_table.RefusedDoomed_C``              ``top_fault_no_access_small``
-``aln_order_table.RefusedHeld_C``                ``top_random_small``
-``aln_order_table.SecondPhase_C``                ``order_table``
-``aln_order_table.WakePhase_C``                  ``order_table``
-``aln_order_track.BareAndHeadReady_C``           ``queue_mgr``
-``aln_order_track.BareWaits_C``                  ``queue_mgr``
-``aln_order_track.DoomedResult_C``               ``order_track``
-``aln_order_track.LingerDropped_C``              ``order_track_slow``
-``aln_order_track.LingerForHolder_C``            ``order_track``
-``aln_order_track.RequestWaitsForSlot_C``        ``queue_mgr``
-``aln_order_track.ResultWaitsForEarlier_C``      ``queue_mgr``
-``aln_order_track.RoomHeldByReserve_C``          ``order_track``
-``aln_order_track.TrackedWriteError_C``          ``order_track``
-``aln_order_track.TrackerFull_C``                ``order_track``
-``aln_order_track.u_order_fifo.Full_C``          ``order_track_fill``
-``aln_order_track.u_ready_fifo.Full_C``          ``order_track_fill``
-``aln_order_wait.ParkRefusedFull_C``             ``order_wait_w1``
-``aln_order_wait.ParkRefusedQuota_C``            ``order_wait_w2``
-``aln_order_wait.ReserveBlock_C``                ``order_wait_w1``
-``aln_order_wait.ReserveExpired_C``              ``order_wait_w3``
-``aln_order_wait.ReserveFirstBehind_C``          ``order_wait_w6``
-``aln_order_wait.ReserveQuotaHeld_C``            ``order_wait_w1``
-``aln_order_wait.ReserveTaken_C``                ``order_wait_w1``
-``aln_payload_mover.DomainShareHeld_C``          ``payload_mover_share_held``
-``aln_payload_mover.GraphNotice_C``              ``payload_mover``
-``aln_queue_mgr.BareCompletion_C``               ``queue_mgr``
-``aln_queue_mgr.DoomedResponseQuiet_C``          ``queue_mgr_mem_error``
-``aln_queue_mgr.DoomedResponse_C``               ``queue_mgr_mem_error``
-``aln_queue_mgr.ResponseTracked_C``              ``queue_mgr``
-``aln_queue_mgr.StallCover_C``                   ``queue_mgr``
-``aln_queue_mgr.WaitForRoom_C``                  ``queue_mgr_room``
-``aln_queue_mgr.WakeHeld_C``                     ``queue_mgr``
-``aln_queue_mgr.WatermarkCover_C``               ``queue_mgr``
-``aln_queue_mgr.WriteKeepsToken_C``              ``queue_mgr``
-``aln_queue_mgr.u_issue_fifo.Full_C``            ``queue_mgr``
-``aln_queue_mgr_watch.DoomedEntry_C``            ``queue_mgr_list_link_error_small``
-``aln_queue_mgr_watch.RecordWithOpenWrite_C``    ``queue_mgr``
-``aln_queue_rsp.MaintMoveWaits_C``               ``queue_mgr``
-``aln_regs.ErrorsSameCycle``                     ``regs``
-``aln_regs.LogFull``                             ``regs``
-===============================================  ===================================
+================================================  ===================================
+Cover point                                       Test
+================================================  ===================================
+``aln_admission.DenyWhileGranting``               ``admission``
+``aln_admission.u_alloc_fifo.Full_C``             ``admission``
+``aln_admission.u_credit_fifo.Full_C``            ``admission``
+``aln_admission.u_result_fifo.Full_C``            ``admission``
+``aln_admission_arb.BackToBack``                  ``admission``
+``aln_admission_arb.PartHeld_C``                  ``admission``
+``aln_admission_arb.TakeCapHeld_C``               ``admission``
+``aln_admission_arb.TakeHeld``                    ``admission``
+``aln_admission_arb.TakesResumed``                ``admission``
+``aln_atomic_seq.FailedNodeWrite_C``              ``atomic_seq_follow``
+``aln_atomic_seq.PairedWrites_C``                 ``atomic_seq``
+``aln_cache_maint.u_ack_fifo.Full_C``             ``top_l2_hold_small``
+``aln_core_fe.RegBothSides_C``                    ``core_fe``
+``aln_core_fe.u_engine_fifo.Full_C``              ``core_fe``
+``aln_core_fe.u_launch_fifo.Full_C``              ``core_fe``
+``aln_core_fe_read.FailedDeqWaitsForBytes_C``     ``core_fe``
+``aln_core_fe_read.HeldBurstFromBelow_C``         ``core_fe``
+``aln_core_fe_read.HeldReadWithOthers_C``         ``core_fe``
+``aln_core_fe_read.StaleExpectDone_C``            ``core_fe``
+``aln_core_fe_read.StaleResult_C``                ``core_fe``
+``aln_core_fe_read.u_cpl_fifo.Full_C``            ``core_fe``
+``aln_desc_lookup.BankHit_C``                     ``desc_cache_hot``
+``aln_desc_lookup.ForwardHit_C``                  ``desc_cache_hot``
+``aln_desc_lookup.ReadNotTaken_C``                ``desc_cache_hot``
+``aln_desc_lookup.u_exec_buffer.Full_C``          ``desc_cache_hot``
+``aln_desc_miss_regs.Hold_C``                     ``desc_cache_pinned``
+``aln_desc_miss_regs.u_miss_queue.Full_C``        none, unreachable
+``aln_desc_tags.SpareLine_C``                     ``desc_cache_spare``
+``aln_graph_control.ListWait_C``                  ``graph_copy``
+``aln_graph_copy.Aborted_C``                      ``graph_copy``
+``aln_graph_copy.ChunksWait_C``                   ``graph_copy_list``
+``aln_graph_copy.DropWaitsForFinish_C``           ``graph_copy_drop_at_finish``
+``aln_graph_copy.LeftoverBufferGrantDropped_C``   ``graph_copy_leftover``
+``aln_graph_copy.LeftoverChunkDropped_C``         ``graph_copy_leftover``
+``aln_graph_copy.QueueFull_C``                    ``graph_copy``
+``aln_graph_copy.u_chunks.Full_C``                ``graph_copy_list``
+``aln_graph_hash.Collision_C``                    ``graph_copy_hash``
+``aln_graph_hash.KeyHeld_C``                      ``graph_visit_fv``
+``aln_graph_hash.SlotHeld_C``                     none, unreachable
+``aln_graph_hash.Wrap_C``                         ``graph_copy_hash``
+``aln_graph_hash.u_requests.Full_C``              none, unreachable
+``aln_graph_head.Ahead_C``                        ``graph_copy``
+``aln_graph_list.RefillRead_C``                   ``graph_copy_list``
+``aln_graph_list.Spill_C``                        ``graph_copy_list``
+``aln_graph_pack.WriteBurst_C``                   ``graph_copy``
+``aln_graph_pack.u_out_beats.Full_C``             none, unreachable
+``aln_graph_pack.u_out_reqs.Full_C``              none, unreachable
+``aln_graph_type.EntryMiss_C``                    ``graph_copy``
+``aln_graph_visit.RobFull_C``                     ``graph_visit_fv``
+``aln_graph_visit.SameSetHeld_C``                 ``graph_copy``
+``aln_graph_visit.SetFull_C``                     ``graph_visit_fv``
+``aln_graph_walk.PointerDense_C``                 ``graph_copy_hash``
+``aln_mem_issue.ChainedWrite_C``                  ``mem_port``
+``aln_mem_issue.FiveReadsWaiting_C``              ``mem_port``
+``aln_mem_issue.ReadPassesWaitingWrite_C``        ``mem_port``
+``aln_mem_issue.ReadWaitsForWrite_C``             ``mem_port``
+``aln_mem_issue.SixSlotsWaiting_C``               ``mem_port``
+``aln_mem_issue.WaitsForOlderSlot_C``             ``mem_port``
+``aln_mem_issue.WriteFollowsIssuingWrite_C``      ``mem_port``
+``aln_mem_port.u_ar_fifo.Full_C``                 ``mem_port``
+``aln_mem_port.u_aw_fifo.Full_C``                 ``mem_port``
+``aln_mem_port.u_bbuf.Full_C``                    ``mem_port``
+``aln_mem_port.u_rbuf.Full_C``                    ``mem_port``
+``aln_mem_port.u_worder_fifo.Full_C``             ``mem_port_write_order_fill``
+``aln_mem_port.u_wout_fifo.Full_C``               ``mem_port``
+``aln_mesh_adapter.LinkPartnerReset_C``           ``mesh_adapter_link_reset``
+``aln_mesh_adapter.LoopAndLinkData_C``            ``mesh_adapter``
+``aln_mesh_adapter.u_eng_grant_buffer.Full_C``    ``mesh_adapter``
+``aln_mesh_adapter.u_mover_grant_buffer.Full_C``  ``mesh_adapter``
+``aln_mesh_rx.CommandCutShort_C``                 ``mesh_adapter``
+``aln_mesh_rx.DataEndsEarly_C``                   ``mesh_adapter_cut_data``
+``aln_mesh_rx.DataEndsLate_C``                    ``mesh_adapter_cut_data_late``
+``aln_mesh_rx.DataPadded_C``                      ``mesh_adapter_cut_data``
+``aln_mesh_rx.GrantBufferFull_C``                 ``top_grant_pile_small``
+``aln_mesh_rx.GrantToIdleSlot_C``                 ``mesh_adapter``
+``aln_mesh_rx.PacketCut_C``                       ``mesh_adapter_link_reset``
+``aln_mesh_rx.u_buffer.Full_C``                   ``mesh_adapter_link_reset``
+``aln_mesh_rx.u_grant_buffer.Full_C``             ``top_grant_pile_small``
+``aln_mesh_rx_log.BadPacket_C``                   ``mesh_adapter``
+``aln_mesh_rx_log.RecordWaitsForLog_C``           ``mesh_adapter``
+``aln_mesh_rx_log.RecordsSameCycle_C``            ``mesh_adapter_link_reset``
+``aln_mesh_rx_log.u_dup_records.Full_C``          ``mesh_adapter_reset``
+``aln_mesh_tx.AllClassesBusy_C``                  ``mesh_adapter``
+``aln_mesh_tx.CmdCut_C``                          ``mesh_adapter_link_reset_small``
+``aln_mesh_tx.DataCut_C``                         ``mesh_adapter_link_reset``
+``aln_mesh_tx.DuplicateCredit_C``                 ``mesh_adapter``
+``aln_mover_grant.BackToBack_C``                  ``payload_mover``
+``aln_mover_grant.FitPastWaiting_C``              ``payload_mover``
+``aln_mover_grant.Refill_C``                      ``payload_mover``
+``aln_mover_grant.RelistHoldsRecv_C``             ``mover_grant_graph``
+``aln_mover_grant.StrayNotice_C``                 ``mover_grant_graph_late_notice``
+``aln_mover_grant.u_out.Full_C``                  ``mover_grant_graph``
+``aln_mover_share.ManyActive_C``                  ``mover_grant_shares``
+``aln_mover_sink_log.LogWaits_C``                 ``mover_sink_port_d3``
+``aln_mover_sink_log.QueueFull_C``                ``mover_sink_port_d3``
+``aln_mover_sink_log.RecordLost_C``               ``mover_sink_port_d3``
+``aln_mover_sink_log.ThreeRecords_C``             ``mover_sink_records_small``
+``aln_mover_sink_log.TwoRecords_C``               ``mover_sink_records``
+``aln_mover_sink_track.EmptyGraphError_C``        ``payload_mover``
+``aln_mover_sink_track.GraphStray_C``             ``payload_mover_graph_stray_last``
+``aln_mover_sink_track.RangeDropLive_C``          ``payload_mover``
+``aln_mover_sink_track.RangeDrop_C``              ``payload_mover``
+``aln_mover_sink_track.StrayEnd_C``               ``mover_sink_records``
+``aln_mover_sink_track.StrayFromOtherTile_C``     ``mover_sink_records``
+``aln_mover_sink_track.StrayTotal_C``             ``payload_mover``
+``aln_mover_sink_write.u_beat_fifo.Full_C``       ``mover_sink_port_d1``
+``aln_mover_sink_write.u_decision_fifo.Full_C``   ``mover_sink_port_d1``
+``aln_mover_sink_write.u_seg_fifo.Full_C``        ``payload_mover``
+``aln_mover_stream.EmptyPacket_C``                ``payload_mover``
+``aln_mover_stream.Realign_C``                    ``payload_mover``
+``aln_mover_stream.u_hdr_fifo.Full_C``            ``payload_mover_done_pairs``
+``aln_mover_stream.u_out_fifo.Full_C``            ``payload_mover``
+``aln_notify.CompletionDropped``                  ``notify``
+``aln_notify.HeadAgeOver16Bits``                  ``notify``
+``aln_notify.HeadBeforeLastEpoch``                ``notify``
+``aln_notify.OtherCoreServed``                    ``notify``
+``aln_notify.TimedOutOnHeadMove``                 ``notify``
+``aln_notify.WatermarkDropped``                   ``notify``
+``aln_notify.WriteGivenUp``                       ``notify``
+``aln_notify.WriteRetried``                       ``notify``
+``aln_order_events.ParkAgain_C``                  ``order_table``
+``aln_order_result.BothWant_C``                   ``order_table_track``
+``aln_order_result.u_result_fifo.Full_C``         ``order_table``
+``aln_order_sched.StandbyFire_C``                 ``order_table``
+``aln_order_sched.u_disp_fifo.Full_C``            ``order_table``
+``aln_order_sched.u_standby_fifo.Full_C``         ``order_table``
+``aln_order_table.RefusedDoomed_C``               ``top_fault_no_access_small``
+``aln_order_table.RefusedHeld_C``                 ``top_random_small``
+``aln_order_table.SecondPhase_C``                 ``order_table``
+``aln_order_table.WakePhase_C``                   ``order_table``
+``aln_order_track.BareAndHeadReady_C``            ``queue_mgr``
+``aln_order_track.BareWaits_C``                   ``queue_mgr``
+``aln_order_track.DoomedResult_C``                ``order_track``
+``aln_order_track.LingerDropped_C``               ``order_track_slow``
+``aln_order_track.LingerForHolder_C``             ``order_track``
+``aln_order_track.RequestWaitsForSlot_C``         ``queue_mgr``
+``aln_order_track.ResultWaitsForEarlier_C``       ``queue_mgr``
+``aln_order_track.RoomHeldByReserve_C``           ``order_track``
+``aln_order_track.TrackedWriteError_C``           ``order_track``
+``aln_order_track.TrackerFull_C``                 ``order_track``
+``aln_order_track.u_order_fifo.Full_C``           ``order_track_fill``
+``aln_order_track.u_ready_fifo.Full_C``           ``order_track_fill``
+``aln_order_wait.ParkRefusedFull_C``              ``order_wait_w1``
+``aln_order_wait.ParkRefusedQuota_C``             ``order_wait_w2``
+``aln_order_wait.ReserveBlock_C``                 ``order_wait_w1``
+``aln_order_wait.ReserveExpired_C``               ``order_wait_w3``
+``aln_order_wait.ReserveFirstBehind_C``           ``order_wait_w6``
+``aln_order_wait.ReserveQuotaHeld_C``             ``order_wait_w1``
+``aln_order_wait.ReserveTaken_C``                 ``order_wait_w1``
+``aln_payload_mover.DomainShareHeld_C``           ``payload_mover_share_held``
+``aln_payload_mover.GraphNotice_C``               ``payload_mover``
+``aln_queue_mgr.BareCompletion_C``                ``queue_mgr``
+``aln_queue_mgr.DoomedResponseQuiet_C``           ``queue_mgr_mem_error``
+``aln_queue_mgr.DoomedResponse_C``                ``queue_mgr_mem_error``
+``aln_queue_mgr.ResponseTracked_C``               ``queue_mgr``
+``aln_queue_mgr.StallCover_C``                    ``queue_mgr``
+``aln_queue_mgr.WaitForRoom_C``                   ``queue_mgr_room``
+``aln_queue_mgr.WakeHeld_C``                      ``queue_mgr``
+``aln_queue_mgr.WatermarkCover_C``                ``queue_mgr``
+``aln_queue_mgr.WriteKeepsToken_C``               ``queue_mgr``
+``aln_queue_mgr.u_issue_fifo.Full_C``             ``queue_mgr``
+``aln_queue_mgr_watch.DoomedEntry_C``             ``queue_mgr_list_link_error_small``
+``aln_queue_mgr_watch.RecordWithOpenWrite_C``     ``queue_mgr``
+``aln_queue_rsp.MaintMoveWaits_C``                ``queue_mgr``
+``aln_regs.ErrorsSameCycle``                      ``regs``
+``aln_regs.LogFull``                              ``regs``
+================================================  ===================================
 
 Formal proofs
 -------------
