@@ -91,13 +91,29 @@ module aln_axi_mem_model
     return gaddr(Tile, longint'(aligned) + longint'(beat) * DataBytes);
   endfunction
 
-  // Index of the oldest due burst of an ID that has no older burst waiting, chosen at random
-  function automatic int pick(ref burst_t queue[$]);
+  function automatic bit held(burst_t burst, bit write);
+    aln_gaddr_t first;
+    aln_gaddr_t last;
+    first = beat_base(burst.addr, 0) >> 3;
+    last = (beat_base(burst.addr, burst.beats) >> 3) - 1;
+    if (write) begin
+      foreach (g_bresp_hold_word[word]) if (word >= first && word <= last) return 1'b1;
+    end else begin
+      foreach (g_rdata_hold_word[word]) if (word >= first && word <= last) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Index of the oldest due burst of an ID that has no older burst waiting, chosen at random.
+  // A held burst still blocks the younger bursts of its ID.
+  function automatic int pick(ref burst_t queue[$], input bit write);
     int candidates[$];
     bit older[int];
     if (queue.size() == 0) return -1;
     foreach (queue[i]) begin
-      if (!older.exists(queue[i].id) && queue[i].due <= now) candidates.push_back(i);
+      if (!older.exists(queue[i].id) && queue[i].due <= now && !held(queue[i], write)) begin
+        candidates.push_back(i);
+      end
       older[queue[i].id] = 1'b1;
     end
     if (candidates.size() == 0) return -1;
@@ -173,6 +189,8 @@ module aln_axi_mem_model
         burst.due = now + latency(araddr_i, 1'b1);
         reads.push_back(burst);
         reads_seen++;
+        if (g_log_port) g_ar_log.push_back('{Tile, gaddr(Tile, longint'(araddr_i)), burst.beats,
+                                             burst.id, g_cycle});
       end
       if (awvalid_i && awready_o) begin
         if (awburst_i != 2'b01 || awsize_i != 3'($clog2(DataBytes))) begin
@@ -191,6 +209,8 @@ module aln_axi_mem_model
         burst.due = 0;
         writes_open.push_back(burst);
         writes_seen++;
+        if (g_log_port) g_aw_log.push_back('{Tile, gaddr(Tile, longint'(awaddr_i)), burst.beats,
+                                             burst.id, g_cycle});
       end
 
       // Write data may lead its address, so beats wait here until their burst is known
@@ -243,7 +263,7 @@ module aln_axi_mem_model
       end
       if ((!bvalid_o || bready_i) && !g_mem_hold[Tile] && !g_bresp_hold[Tile]
           && (g_bresp_percent >= 100 || $urandom_range(99) < g_bresp_percent)) begin
-        index = pick(writes_done);
+        index = pick(writes_done, 1'b1);
         if (index >= 0) begin
           bid_o <= ManIdWidth'(writes_done[index].id);
           bresp_o <= write_resp[index];
@@ -260,6 +280,8 @@ module aln_axi_mem_model
         if (read_beat == read_burst.beats - 1) begin
           read_active = 1'b0;
           rvalid_o <= 1'b0;
+          if (g_log_port) g_r_log.push_back('{Tile, gaddr(Tile, longint'(read_burst.addr)),
+                                              read_burst.beats, read_burst.id, g_cycle});
         end else begin
           read_beat++;
           read_beat_data(read_burst, read_beat, data, resp);
@@ -269,7 +291,7 @@ module aln_axi_mem_model
         end
       end
       if (!read_active && !g_mem_hold[Tile] && $urandom_range(99) < g_ready_percent) begin
-        index = pick(reads);
+        index = pick(reads, 1'b0);
         if (index >= 0) begin
           read_burst = reads[index];
           reads.delete(index);

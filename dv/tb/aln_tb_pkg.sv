@@ -101,6 +101,25 @@ package aln_tb_pkg;
   // Write response latency in cycles of chosen lines, keyed by global line address
   int g_write_line_latency[aln_gaddr_t];
 
+  // Address handshakes that the memory models took, and last read beats that the engines took,
+  // while g_log_port is set
+  typedef struct {
+    int tile;
+    aln_gaddr_t addr;
+    int beats;
+    int id;
+    longint unsigned cycle;
+  } aln_port_event_t;
+
+  bit g_log_port = 1'b0;
+  aln_port_event_t g_ar_log[$];
+  aln_port_event_t g_aw_log[$];
+  aln_port_event_t g_r_log[$];
+  // A burst that covers one of these 8-byte words (global address >> 3) gets no write response,
+  // or no read data, until the test deletes the word
+  bit g_bresp_hold_word[aln_gaddr_t];
+  bit g_rdata_hold_word[aln_gaddr_t];
+
   function automatic aln_gaddr_t gaddr(int tile, longint unsigned offset);
     aln_gaddr_t addr;
     addr = '0;
