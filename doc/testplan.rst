@@ -42,6 +42,9 @@ Memory model                AXI4 subordinate per tile over a shared backing stor
                             chosen lines. Write data may arrive before its address and is held
                             until the address comes. Chosen lines can take a write latency of
                             their own, and the write responses can be logged with their cycle.
+                            A test can hold the write response or the read data of any burst that
+                            covers chosen 8-byte words, and log the AR and AW handshakes and the
+                            last read beats with their cycle.
 L2 model                    Acknowledges line commands in order after a random delay. It holds the
                             lines that the tests wrote as dirty core data and fails the run when the
                             engine reads such a line before it was written back.
@@ -383,6 +386,19 @@ top_quota_tracked          Domain 1 has quota 4 and three DEQ_PTRs waiting on on
 top_read_places            Three DEQ_PTRs read slots whose ENQ_PTR writes are still out at 100-cycle
                            memory. A fourth DEQ_PTR of a slot written long before, and the slot writes
                            of a hot ring, must not wait a memory latency behind them.
+top_port_hazard_release    Three cores of tile 0 keep async 2,048-byte ENQs with a wait budget going
+                           onto a payload ring of tile 1 (4,096 slots, 64 pooled buffers), and six
+                           cores of tile 1 take the elements with DEQ_PTR and POOL_PUSH. Memory
+                           answers the payload writes after 300 to 900 cycles, so every write entry
+                           of the home stays busy. In each of 40 trials tile 1 launches an async
+                           ENQ_PTR and an async DEQ_PTR on a 16-slot pointer ring, and memory holds
+                           the response of the slot write for 400 cycles. The slot read must not
+                           issue before that response and must issue within 64 cycles after it.
+                           Then payload writes are answered after 100 cycles, three cores of tile 0
+                           add remote DEQs, and 20 trials hold the read of a POOL_POP on a fresh
+                           pool while a POOL_PUSH writes the same word, with the same bounds for
+                           the write. Every command must complete OK with the expected values, and
+                           no record may be logged.
 top_sink_offset            2,048-byte ENQs from tile 0 into buffers that start 64 bytes into a
                            256-byte block, so that each 512-byte packet is written in three pieces, at
                            400-cycle memory. The sink's writes keep the home's write limit full, and

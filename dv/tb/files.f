@@ -14,6 +14,7 @@ dv/tests/aln_closure_queue_tests_pkg.sv
 dv/tests/aln_closure_core_tests_pkg.sv
 dv/tests/aln_retime_tests_pkg.sv
 dv/tests/aln_completion_tests_pkg.sv
+dv/tests/aln_port_tests_pkg.sv
 dv/tb/aln_axi_mem_model.sv
 dv/tb/aln_l2_model.sv
 dv/tb/aln_mesh_model.sv
