@@ -588,13 +588,14 @@ module aln_notify
   typedef logic [LagWidth-1:0] lag_t;
 
   logic [LocalCores-1:0][31:0] head_q, pending_q, pending;
-  logic [LocalCores-1:0] head_moved, head_moved_q, irq_q, empty, in_ring;
-  logic [LocalCores-1:0] stamp_valid_q, head_old, head_old_q, age_high, timed, timed_q;
+  logic [LocalCores-1:0] head_moved, head_moved_q, irq_q, empty;
+  logic [LocalCores-1:0] stamp_valid, head_old, age_high, timed, timed_q;
   logic [LocalCores-1:0] pair_write, pair_read, pair_open, head_odd_q, from_even_q;
   stamp_t now_q;
   stamp_t [LocalCores-1:0] even_stamp_q, head_stamp, head_age;
   logic [LocalCores-1:0][2*StampWidth-1:0] pair_stamps;
   lag_t [LocalCores-1:0][1:0] epoch_lag_q;
+  lag_t [LocalCores-1:0] head_lag_q;
   logic epoch_end;
 
   assign epoch_end = &now_q[TimerWidth-1:0];
@@ -607,17 +608,26 @@ module aln_notify
     end
   end
 
+  // CQ_HEAD comes straight from a register of the registers unit. Behind it we allow equality
+  // tests and the subtract into pending_q, but no compare of the difference, which waits for the
+  // next cycle. An even head one below the tail has the tail's upper 31 bits.
   always_comb begin
     for (int unsigned c = 0; c < LocalCores; c++) begin
       pending[c] = tail_q[c] - cq_head_i[c];
       head_moved[c] = (cq_head_i[c] != head_q[c]);
-      empty[c] = (pending[c] == '0);
-      in_ring[c] = !empty[c] && pending[c] < StampDepth;
-      pair_open[c] = pending[c] == 32'd1 && !cq_head_i[c][0];
+      empty[c] = (cq_head_i[c] == tail_q[c]);
+      pair_open[c] = cq_head_i[c][31:1] == tail_q[c][31:1] && tail_q[c][0] && !cq_head_i[c][0];
       pair_write[c] = tail_step[c] && tail_q[c][0];
       pair_read[c] = !(pair_write[c]
                        && cq_head_i[c][StampIdxWidth-1:1] == tail_q[c][StampIdxWidth-1:1]);
-      head_old[c] = pending[c] > 32'(epoch_end ? epoch_lag_q[c][0] : epoch_lag_q[c][1]);
+    end
+  end
+
+  // Head flags of the previous cycle
+  always_comb begin
+    for (int unsigned c = 0; c < LocalCores; c++) begin
+      stamp_valid[c] = pending_q[c] != '0 && pending_q[c] < StampDepth;
+      head_old[c] = pending_q[c] > 32'(head_lag_q[c]);
     end
   end
 
@@ -670,6 +680,16 @@ module aln_notify
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_lag_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < LocalCores; c++) begin
+        head_lag_q[c] <= epoch_end ? epoch_lag_q[c][0] : epoch_lag_q[c][1];
+      end
+    end
+  end
+
   // The stamp read back and the epoch test belong to the head of the previous cycle. A timeout of
   // 1 is met by any entry below the tail, before its stamp can be read back.
   always_comb begin
@@ -684,30 +704,26 @@ module aln_notify
       head_age[c] = now_q - head_stamp[c];
       age_high[c] = head_age[c][StampWidth-1];
       timed[c] = (!empty[c] && cfg_i.cq[c].coal_timeout == 16'd1)
-                 || (stamp_valid_q[c]
-                     && (head_old_q[c] || head_age[c] >= StampWidth'(cfg_i.cq[c].coal_timeout)));
+                 || (stamp_valid[c]
+                     && (head_old[c] || head_age[c] >= StampWidth'(cfg_i.cq[c].coal_timeout)));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q        <= '0;
-      pending_q     <= '0;
-      stamp_valid_q <= '0;
-      head_old_q    <= '0;
-      head_odd_q    <= '0;
-      from_even_q   <= '0;
-      timed_q       <= '0;
-      head_moved_q  <= '0;
-      irq_q         <= '0;
+      head_q       <= '0;
+      pending_q    <= '0;
+      head_odd_q   <= '0;
+      from_even_q  <= '0;
+      timed_q      <= '0;
+      head_moved_q <= '0;
+      irq_q        <= '0;
     end else begin
-      head_q        <= cq_head_i;
-      head_moved_q  <= head_moved;
-      pending_q     <= pending;
-      stamp_valid_q <= in_ring;
-      head_old_q    <= head_old;
-      from_even_q   <= pair_open;
-      timed_q       <= timed;
+      head_q       <= cq_head_i;
+      head_moved_q <= head_moved;
+      pending_q    <= pending;
+      from_even_q  <= pair_open;
+      timed_q      <= timed;
       for (int unsigned c = 0; c < LocalCores; c++) begin
         head_odd_q[c] <= cq_head_i[c][0];
 
@@ -750,8 +766,8 @@ module aln_notify
   `ALN_COVER(WriteGivenUp, rsp_give_up)
   `ALN_COVER(CompletionDropped, b_valid_q && b_kind_q == KIND_DROP && !drop_blocked)
   `ALN_COVER(OtherCoreServed, a_fire && cpl_count_q != '0 && room_q != '1)
-  `ALN_COVER(HeadAgeOver16Bits, (stamp_valid_q & ~head_old_q & age_high) != '0)
-  `ALN_COVER(HeadBeforeLastEpoch, (stamp_valid_q & head_old_q) != '0)
+  `ALN_COVER(HeadAgeOver16Bits, (stamp_valid & ~head_old & age_high) != '0)
+  `ALN_COVER(HeadBeforeLastEpoch, (stamp_valid & head_old) != '0)
   `ALN_COVER(TimedOutOnHeadMove, (head_moved_q & timed_q) != '0)
 
 endmodule
