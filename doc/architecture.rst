@@ -944,6 +944,13 @@ core's queue never holds up another's.
   entry has waited less than 2^17 cycles, so its age is exact. For example, an entry passed at
   cycle 10,000 that becomes the head at cycle 141,082 (two epochs later) reads an age of 10, but it
   lies before the start of the previous epoch (cycle 65,536) and counts as timed out.
+* CQ_HEAD comes straight from a register of the registers unit, so in the cycle in which it
+  arrives we use it only for equality tests, the stamp RAM address and the subtract from the tail.
+  The difference is registered, and whether the head lies in the ring and whether it was passed
+  before the previous epoch began are decided from that register in the next cycle, beside the
+  stamp read back. The epoch count for that test is registered in the same cycle as the
+  difference. An even head whose pair is still open has the tail's upper 31 bits and an odd tail,
+  so that case is found by equality in the first cycle, in time to pick the stamp register.
 * The stamp is read in one cycle and compared in the next, and the level follows a cycle later, so
   a lone entry raises the level the timeout plus one cycle after CQ_TAIL passes it. With a timeout
   of 1, any entry below the tail counts as timed out, because its stamp cannot be back in time. A

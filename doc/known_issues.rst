@@ -578,11 +578,6 @@ Weaknesses
   cover was not reached within 26 cycles and the grant gap's cover of a 4-grant wait was not
   reached by cycle 14, so those two files fail as they stand. The gap run with room as a free
   input fails by design, as the proof part above describes.
-- ``make gate`` synthesizes the Small netlist with a clock miss of 236 ps by the estimate, on paths
-  from CQ_HEAD in the registers through the notification unit's ``tail - head`` and its compare
-  with the entries passed since an epoch start, to the head-entry flags. The unit alone meets the
-  clock under the port budgets and in layout (``syn/README.rst``). Registering CQ_HEAD in the
-  notification unit would cut the path at the cost of a cycle after a head move. It was not made.
 - A woken operation whose memory access is answered after its decision hands its wake to the next
   head of its own list with the response, and the ordering table does not hold new first phases of
   the handle back for that list meanwhile. A new operation can therefore be decided ahead of the
