@@ -522,6 +522,11 @@ Weaknesses
   The tracker's linger count has since been replaced by the token holder at the fault mark.
   The draw script can pick lines of the proof-only lemma blocks in the RTL; such a row is run
   against its proof.
+- The equivalence run of a mutant (``tools/mutant_equiv.sh``) does not hold for the notification
+  unit in the Small build with its RAMs kept as macros. Run with row 0, it finds a difference at
+  ``mem_req_o[17]`` between the unit and itself and names a register of the write table, which has
+  no reset, as the suspect (``tools/logs/mutant_equiv_notify_self.txt``). A survivor in the unit
+  therefore cannot be proved equivalent that way.
 - The top-level tests of the review rows reach some cases only as near as the ports allow.
   ``top_fault_late_decision`` (row O6) decides an ENQ's publish more than 64 cycles after a
   failing pool write, but cannot make an operation read its line before the fault is marked and
