@@ -547,6 +547,16 @@ Weaknesses
   The tracker's linger count has since been replaced by the token holder at the fault mark.
   The draw script can pick lines of the proof-only lemma blocks in the RTL; such a row is run
   against its proof.
+- The notification unit's layout (``make pnr PNR_UNITS=aln_notify``) does not close on this tree.
+  The router leaves 212 violations on M4 at the pin edges of the hand-placed stamp RAMs and
+  completion store (``pnr/macros_aln_notify.tcl``), so no corner is timed, although the die is the
+  same 174.8 um for which those positions were chosen. The routed netlist is still proved equal to
+  the RTL. New macro positions or settings for the unit were not tried.
+- The equivalence run of a mutant (``tools/mutant_equiv.sh``) does not hold for the notification
+  unit in the Small build with its RAMs kept as macros. Run with row 0, it finds a difference at
+  ``mem_req_o[17]`` between the unit and itself and names a register of the write table, which has
+  no reset, as the suspect (``tools/logs/mutant_equiv_notify_self.txt``). A survivor in the unit
+  therefore cannot be proved equivalent that way.
 - The top-level tests of the review rows reach some cases only as near as the ports allow.
   ``top_fault_late_decision`` (row O6) decides an ENQ's publish more than 64 cycles after a
   failing pool write, but cannot make an operation read its line before the fault is marked and
@@ -603,11 +613,6 @@ Weaknesses
   cover was not reached within 26 cycles and the grant gap's cover of a 4-grant wait was not
   reached by cycle 14, so those two files fail as they stand. The gap run with room as a free
   input fails by design, as the proof part above describes.
-- ``make gate`` synthesizes the Small netlist with a clock miss of 236 ps by the estimate, on paths
-  from CQ_HEAD in the registers through the notification unit's ``tail - head`` and its compare
-  with the entries passed since an epoch start, to the head-entry flags. The unit alone meets the
-  clock under the port budgets and in layout (``syn/README.rst``). Registering CQ_HEAD in the
-  notification unit would cut the path at the cost of a cycle after a head move. It was not made.
 - A woken operation whose memory access is answered after its decision hands its wake to the next
   head of its own list with the response, and the ordering table does not hold new first phases of
   the handle back for that list meanwhile. A new operation can therefore be decided ahead of the
