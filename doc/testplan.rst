@@ -786,6 +786,14 @@ mem_port_read_hol           Three, then four reads wait for writes. The requeste
 mem_port_shares             At equal shares a waiting access sees at most one burst of every other
                             requester, and with shares 1 to 6 each requester's share of bursts is
                             within 5% of its weight.
+mem_port_stale_hazard       Requester 3 keeps every write entry busy with writes that memory holds
+                            for 300 to 600 cycles, and requesters 0, 4 and 5 send fast reads, all at
+                            equal shares. In each of 100 trials a read of requester 2 waits for a
+                            write of requester 1 to the same word, which memory answers after 100
+                            cycles, so that the write's entry is free for one of the held writes.
+                            The read must reach AR at most 15 cycles after the write response (10
+                            cycles plus one burst of every other requester). The same follows for
+                            a write waiting for a read while requester 3 keeps every read ID busy.
 mem_port_order              Four phases of 4,000 cycles in which every requester reads and writes 1 to
                             16 bytes within the same 40 bytes, so nearly every access overlaps an
                             older one. Requester 0 mostly reads, so its reads wait in its first slot

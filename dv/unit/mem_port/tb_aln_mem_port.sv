@@ -162,7 +162,22 @@ module tb_aln_mem_port;
   event_t b_log[$];
   event_t rlast_log[$];
 
-  function automatic longint unsigned pick_due();
+  // Address ranges with a latency of their own, ahead of lat_min and lat_max
+  typedef struct {
+    longint unsigned base;
+    longint unsigned limit;
+    int unsigned min;
+    int unsigned max;
+  } region_t;
+
+  region_t regions[$];
+
+  function automatic longint unsigned pick_due(longint unsigned addr);
+    foreach (regions[i]) begin
+      if (addr >= regions[i].base && addr < regions[i].limit) begin
+        return cycle + regions[i].min + ($urandom % (regions[i].max - regions[i].min + 1));
+      end
+    end
     return cycle + lat_min + ($urandom % (lat_max - lat_min + 1));
   endfunction
 
@@ -208,7 +223,7 @@ module tb_aln_mem_port;
             fail($sformatf("WLAST mismatch"));
           end
         end
-        w.due = pick_due();
+        w.due = pick_due(w.addr);
         w_pending.push_back(w);
       end
       if (arvalid && arready) begin
@@ -217,7 +232,7 @@ module tb_aln_mem_port;
         r.addr = araddr;
         r.beats = arlen + 1;
         r.sent = 0;
-        r.due = pick_due() + read_extra;
+        r.due = pick_due(r.addr) + read_extra;
         r.performed = 1'b0;
         r.error = poisoned(araddr, (arlen + 1) * DataBytes);
         foreach (r_pending[i]) begin
@@ -344,6 +359,21 @@ module tb_aln_mem_port;
   int unsigned rsp_ready_pct = 85;
   bit first_after_reset = 1'b0;
 
+  // Background flows: a requester may keep sending 8-byte accesses of one kind to new lines of
+  // its own region, with more of them open than the usual limit
+  typedef enum int {
+    FlowIdle,
+    FlowReads,
+    FlowWrites
+  } flow_t;
+
+  localparam longint unsigned FlowBase = 64'h100000;
+  localparam longint unsigned FlowSpan = 64'h100000;
+
+  flow_t flow[Requesters];
+  int unsigned flow_count[Requesters];
+  int unsigned open_max[Requesters];
+
   function automatic int unsigned beat_count(longint unsigned addr, int unsigned bytes);
     return ((addr % DataBytes) + bytes + DataBytes - 1) / DataBytes;
   endfunction
@@ -373,6 +403,15 @@ module tb_aln_mem_port;
     s.write = ($urandom % 100) < ((r == 0) ? 25 : 60);
     s.addr  = 64'h60000 + ($urandom % 40);
     s.bytes = 1 + ($urandom % 16);
+    return s;
+  endfunction
+
+  function automatic script_t flow_request(int r);
+    script_t s;
+    s.write = (flow[r] == FlowWrites);
+    s.addr  = FlowBase + FlowSpan * r + 64 * (flow_count[r] % 1024);
+    s.bytes = 8;
+    flow_count[r]++;
     return s;
   endfunction
 
@@ -414,7 +453,7 @@ module tb_aln_mem_port;
           e.seen  = 0;
           e.error = poisoned(e.addr, e.bytes);
           if (pending[r].exists(int'(req[r].tag))) begin
-            fail($sformatf("tag reuse in testbench"));
+            fail($sformatf("requester %0d: tag %0d reused in testbench", r, req[r].tag));
           end
           if (e.write) begin
             automatic int unsigned lane0 = e.addr % DataBytes;
@@ -448,13 +487,15 @@ module tb_aln_mem_port;
 
         // Next request
         if (!req_valid[r] || req_ready[r]) begin
-          if (pending[r].size() < MaxOutstanding) begin
+          if (pending[r].size() < open_max[r]) begin
             if (script[r].size() != 0) begin
               load_request(r, script[r].pop_front());
             end else if (random_on && ($urandom % 100) < 30) begin
               load_request(r, random_request());
             end else if (order_on && ($urandom % 100) < 50) begin
               load_request(r, order_request(r));
+            end else if (flow[r] != FlowIdle) begin
+              load_request(r, flow_request(r));
             end
           end
         end
@@ -1023,11 +1064,137 @@ module tb_aln_mem_port;
     end
   endtask
 
+  // Latest event of a word at or after a cycle
+  function automatic bit find_access(ref event_t log[$], input longint unsigned after,
+                                     input longint unsigned addr, output event_t found);
+    for (int i = log.size() - 1; i >= 0 && log[i].t >= after; i--) begin
+      if (log[i].addr == addr) begin
+        found = log[i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // An access that waits for an overlapping one must issue soon after that access is answered,
+  // also when its write entry or read ID has meanwhile gone to an unrelated access that memory
+  // holds for hundreds of cycles. Requester 3 keeps every write entry (or every read ID) busy with
+  // such accesses, and requesters 0, 4 and 5 keep the pick busy with fast accesses of the other
+  // kind. In each trial requester 1 writes (or reads) a new word, memory answers it after 100
+  // cycles, and requester 2 reads (or writes) the same word once the first access is out.
+  int unsigned stale_late = 0;
+
+  task automatic run_stale_hazard(bit write_waits);
+    localparam int unsigned Trials = 100;
+    localparam int unsigned Stream = 3;
+    localparam longint unsigned HotBase = 64'h900000;
+    // The port's own stages from a response to the address channel, then one burst of every
+    // other requester
+    localparam int unsigned Few = 10;
+    localparam int unsigned Limit = Few + Requesters - 1;
+    localparam int unsigned GiveUp = 4000;
+    string kind;
+    int unsigned late = 0;
+    longint unsigned worst = 0;
+
+    kind = write_waits ? "write after read" : "read after write";
+    lat_min = 1;
+    lat_max = 4;
+    ready_pct = 100;
+    rsp_ready_pct = 100;
+    regions.delete();
+    regions.push_back('{FlowBase + FlowSpan * Stream, FlowBase + FlowSpan * (Stream + 1), 300, 600});
+    regions.push_back('{HotBase, HotBase + 2 * 64 * Trials, 100, 100});
+    for (int r = 0; r < Requesters; r++) begin
+      cfg.mem_share[r] = WeightWidth'(1);
+    end
+    // Requester 3 keeps one read more open than there are read IDs, and the others four accesses.
+    // The pick takes a requester's lowest ready read slot, so a read with two ready reads below it
+    // can be passed for good, and its tag would come round again.
+    flow[Stream] = write_waits ? FlowReads : FlowWrites;
+    open_max[Stream] = write_waits ? ReadIds + 1 : WriteMax + 8;
+    foreach (flow[r]) begin
+      if (r == 0 || r == 4 || r == 5) begin
+        flow[r] = write_waits ? FlowWrites : FlowReads;
+        open_max[r] = 4;
+      end
+    end
+    repeat (1000) @(posedge clk);
+
+    for (int trial = 0; trial < Trials; trial++) begin
+      automatic longint unsigned hot = HotBase + 64 * (write_waits ? Trials + trial : trial);
+      automatic longint unsigned start = cycle;
+      automatic event_t first, done, waiter;
+      automatic bit first_seen = 1'b0;
+      automatic bit done_seen = 1'b0;
+      automatic bit waiter_seen = 1'b0;
+
+      // The first access, then the one that overlaps it
+      script[1].push_back('{write_waits ? 1'b0 : 1'b1, hot, 8});
+      while (!first_seen && cycle < start + GiveUp) begin
+        @(posedge clk);
+        first_seen = write_waits ? find_access(ar_log, start, hot, first)
+                                 : find_access(aw_log, start, hot, first);
+      end
+      if (!first_seen) begin
+        fail($sformatf("%s trial %0d: the first access did not issue", kind, trial));
+        break;
+      end
+      script[2].push_back('{write_waits ? 1'b1 : 1'b0, hot, 8});
+      while (!waiter_seen && cycle < first.t + GiveUp) begin
+        @(posedge clk);
+        waiter_seen = write_waits ? find_access(aw_log, first.t, hot, waiter)
+                                  : find_access(ar_log, first.t, hot, waiter);
+      end
+      if (!waiter_seen) begin
+        fail($sformatf("%s trial %0d: the waiting access did not issue", kind, trial));
+        break;
+      end
+
+      // When the first access was answered: its last read beat, or the first response on its AWID
+      if (write_waits) begin
+        done_seen = find_access(rlast_log, first.t, hot, done);
+      end else begin
+        foreach (b_log[i]) begin
+          if (!done_seen && b_log[i].t >= first.t && b_log[i].id == first.id) begin
+            done = b_log[i];
+            done_seen = 1'b1;
+          end
+        end
+      end
+      if (!done_seen || done.t >= waiter.t) begin
+        fail($sformatf("%s trial %0d: issued at %0d before the access it overlaps was answered",
+                       kind, trial, waiter.t));
+        break;
+      end
+      if (waiter.t - done.t > worst) begin
+        worst = waiter.t - done.t;
+      end
+      if (waiter.t - done.t > Limit) begin
+        late++;
+        $display("%s trial %0d: issued %0d cycles after the answer at %0d", kind, trial,
+                 waiter.t - done.t, done.t);
+      end
+    end
+
+    foreach (flow[r]) begin
+      flow[r] = FlowIdle;
+    end
+    wait_idle();
+    check_memory();
+    $display("stale hazard, %s: %0d trials, worst %0d cycles after the answer, %0d over %0d",
+             kind, Trials, worst, late, Limit);
+    stale_late += late;
+  endtask
+
   initial begin
     cfg = '0;
     for (int r = 0; r < Requesters; r++) begin
       cfg.mem_share[r] = WeightWidth'(r % 3);
       next_tag[r] = 0;
+      flow[r] = FlowIdle;
+      flow_count[r] = 0;
+      open_max[r] = MaxOutstanding;
       done_count[r] = 0;
       issued_count[r] = 0;
     end
@@ -1058,6 +1225,15 @@ module tb_aln_mem_port;
     end
     if ($test$plusargs("order")) begin
       run_order();
+      if (fails == 0) $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("stale_hazard")) begin
+      run_stale_hazard(1'b0);
+      run_stale_hazard(1'b1);
+      if (stale_late != 0) begin
+        fail($sformatf("%0d waiting accesses issued late", stale_late));
+      end
       if (fails == 0) $display("TEST PASSED");
       $finish;
     end
