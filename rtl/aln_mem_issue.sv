@@ -156,27 +156,29 @@ module aln_mem_issue
                    && (32'(aw_count_i) + 32'(iss_write) < AddrDepth)
                    && (32'(worder_count_i) < WriteMax);
 
+  // Recorded hazards whose access is still outstanding
+  logic [Slots-1:0][ ReadIds-1:0] slot_rd_live;
+  logic [Slots-1:0][WriteMax-1:0] slot_wr_live;
+
   always_comb begin
     for (int k = 0; k < Slots; k++) begin
       logic [ManIdWidth-1:0] id_or, id_and;
-      logic [ ReadIds-1:0] live_rd;
-      logic [WriteMax-1:0] live_wr;
-      live_rd = slot_rd_hit_q[k] & rd_busy_i;
-      live_wr = slot_wr_hit_q[k] & wr_busy_i;
-      id_or   = '0;
-      id_and  = '1;
+      slot_rd_live[k] = slot_rd_hit_q[k] & rd_busy_i;
+      slot_wr_live[k] = slot_wr_hit_q[k] & wr_busy_i;
+      id_or = '0;
+      id_and = '1;
       for (int w = 0; w < WriteMax; w++) begin
-        if (live_wr[w]) begin
+        if (slot_wr_live[k][w]) begin
           id_or  = id_or | wr_id_i[w];
           id_and = id_and & wr_id_i[w];
         end
       end
-      slot_chain_d[k] = (live_wr != '0);
+      slot_chain_d[k] = (slot_wr_live[k] != '0);
       slot_chain_id_d[k] = id_or;
       if (slot_is_write(k)) begin
-        slot_clear_d[k] = (live_rd == '0) && ((live_wr == '0) || (id_or == id_and));
+        slot_clear_d[k] = (slot_rd_live[k] == '0) && ((slot_wr_live[k] == '0) || (id_or == id_and));
       end else begin
-        slot_clear_d[k] = (live_wr == '0);
+        slot_clear_d[k] = (slot_wr_live[k] == '0);
       end
     end
   end
@@ -425,6 +427,12 @@ module aln_mem_issue
 
   // Slot update. The issuing access becomes a hazard of every slot that overlaps it and waited for
   // it, and releases the later writes of its requester.
+  //
+  // A hazard bit is dropped in the first cycle its entry or ID shows free. Otherwise it would stand
+  // for whatever unrelated access takes that entry next. The bit set for the access issuing now
+  // survives, because its entry shows busy from the next cycle on. The tables hand out only entries
+  // that show free in the cycle they are taken (TakesFreeId_A, TakesFreeEntry_A), so no bit can
+  // skip that cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q  <= '0;
@@ -435,7 +443,9 @@ module aln_mem_issue
     end else begin
       slot_valid_q <= slot_valid_d;
       for (int k = 0; k < Slots; k++) begin
-        slot_after_q[k] <= slot_after_q[k] & ~pick_grant_q;
+        slot_after_q[k]  <= slot_after_q[k] & ~pick_grant_q;
+        slot_rd_hit_q[k] <= slot_rd_live[k];
+        slot_wr_hit_q[k] <= slot_wr_live[k];
         if (slot_fresh_d[k]) begin
           if (pick_write_q) begin
             slot_wr_hit_q[k][wr_free_entry_i] <= 1'b1;
@@ -491,6 +501,8 @@ module aln_mem_issue
       WriteNeverAfterRead_A,
       iss_write |-> (slot_rd_hit_q[fire_idx] & rd_busy_i & rd_busy_prev_q[0] & rd_busy_prev_q[1]) == '0)
 `endif
+  `ALN_ASSERT(TakesFreeId_A, iss_read |-> !rd_busy_i[rd_free_id_i])
+  `ALN_ASSERT(TakesFreeEntry_A, iss_write |-> !wr_busy_i[wr_free_entry_i])
   `ALN_ASSERT(FireAfterOlder_A,
               fire |-> slot_after_q[fire_idx] == '0 && slot_order_q[fire_idx] == '0)
   `ALN_ASSERT(FireFromSlot_A, fire |-> slot_valid_q[fire_idx] && sel.write == pick_write_q)
