@@ -900,7 +900,9 @@ the cycle its address issues. This matters to the bulk sink, which requests a pi
 once all its beats are buffered and frees them only as the port takes the data. With the data
 starting a cycle later, its beat queue backed up into the link and ``perf_payload`` fell from 0.89
 to 0.82 of the link rate. An access that overlaps an access issuing in the same cycle is evaluated
-again in the next cycle, which costs it one cycle. The tables of outstanding accesses
+again in the next cycle, which costs it one cycle. A slot records the accesses it waits for as
+bits by ARID and write entry, and a bit is dropped as soon as its ARID or entry is free, so an
+access does not wait for an unrelated one that takes the same ARID or entry later. The tables of outstanding accesses
 (``aln_mem_tables``) keep the reads by ARID and the writes in one list per AWID.
 
 Notification and registers

@@ -34,16 +34,6 @@ Missed targets
        so they are not in the design. Registering admission's part sizes and weights would add a
        cycle from a configuration write to its effect and was not made. ``make area`` was not run
        on this tree.
-   * - Payload rate, Large (``perf_payload``)
-     - 85% of the flit link rate in every run
-     - worst 83.3% (the simulator's seed 12); 85.8% to 91.4% with seeds 1 to 11
-     - In the slow runs the home's memory port holds the queue manager's write of the pool line
-       behind the payload sink's writes for up to about 660 cycles, and the queue manager's next
-       read of that line waits for the write. Until then the ordering table dispatches nothing for
-       the ring and the grant scheduler has no receive listed, so the link idles
-       (``doc/targets.rst``, Grant loop). The mend belongs in the memory port's issue stage, which
-       must bound the wait of a queue manager write while the sink streams writes. It was not
-       made. The Small build gives 88.5% or more with seeds 1 to 12.
    * - Aggressor against victim p99 (``perf_isolation_aggressor`` and its Small row)
      - at most 1.2 times the solo value in every run
      - worst 1.306 (Large) and 1.232 (Small) in runs of the workload with other hop-latency draws;
@@ -367,6 +357,13 @@ Weaknesses
   no top-level test does.
 - A memory port requester with eight reads waiting for overlapping writes holds up its later
   accesses, and one with five to seven has fewer than four slots left for independent reads.
+- The memory port's issue stage picks a requester's lowest ready read slot, so a read can be
+  passed by later reads of its own requester for as long as two or more of them are ready below
+  it. In a trial form of ``mem_port_stale_hazard_small``, in which a requester kept 16 fast reads
+  open while every read ID was in use, one read was still in its slot, ready, some 800 cycles
+  after it was taken, while about 180 later reads of its requester issued. The specification
+  bounds only the wait behind other requesters, and no test checks this case.
+  ``mem_port_stale_hazard`` keeps its requesters' open reads low enough to avoid it.
 - ``mover_sink_port_d3`` has no stream reads of the mover, so it shows the stop of the write
   response channel that the previous RTL had, but not that of the read channel.
 - With two event places per core, bursts of watermark crossings drop events. Every drop is logged

@@ -268,26 +268,27 @@ last of them and by the flit width, and the target is at least 0.85. Note that t
 and the commands share the same link, so with 512-byte chunks the ceiling is about 0.91 in Large.
 
 ``make test TESTS=perf_payload,perf_payload_small`` was run with the simulator's seeds 1 to 12 in
-the same way. Small passes in every run, between 0.885 and 0.887, and its scheduler always had a
-receive listed. Large misses the target with seed 12 (0.833) and is below 0.87 with seeds 8 to 10. The Large runs that fall
-short are the ones in which the grant scheduler had no receive listed for a part of the measured
-cycles and the home's link idled for about as long (Grant loop, below).
+the same way. Large passes in every run, between 0.912 and 0.914, with a receive always listed and
+the home's link idle in at most 0.4% of the measured cycles. Small passes in every run, between
+0.885 and 0.887, and its scheduler always had a receive listed. The Small figures were measured
+before the memory port's issue stage dropped the hazard bits of freed entries, and were not
+measured again.
 
 ======  ==============  ========================  ================  ==================
 Seed    Large figure    Large, no receive listed  Large, link idle  Small figure
 ======  ==============  ========================  ================  ==================
-1       0.892           0.034                     0.025             0.886
-2       0.913           0                         0.003             0.886
-3       0.914           0                         0.002             0.887
-4       0.913           0                         0.003             0.886
-5       0.886           0.042                     0.031             0.886
-6       0.907           0.013                     0.009             0.885
-7       0.906           0.016                     0.010             0.886
-8       0.869           0.064                     0.051             0.885
-9       0.868           0.086                     0.051             0.887
-10      0.858           0.095                     0.063             0.886
-11      0.911           0.007                     0.005             0.887
-12      0.833 (miss)    0.129                     0.090             0.887
+1       0.914           0                         0.001             0.886
+2       0.912           0                         0.004             0.886
+3       0.913           0                         0.002             0.887
+4       0.913           0                         0.002             0.886
+5       0.914           0                         0.002             0.886
+6       0.913           0                         0.002             0.885
+7       0.914           0                         0.002             0.886
+8       0.913           0                         0.002             0.885
+9       0.913           0                         0.002             0.887
+10      0.913           0                         0.003             0.886
+11      0.913           0                         0.002             0.887
+12      0.914           0                         0.002             0.887
 ======  ==============  ========================  ================  ==================
 
 Stage breakdown
@@ -502,33 +503,7 @@ in the DATA line instead of the home's buffer.
 
 The loop is still longer than the budget covers, so the scheduler waits for the share in about
 nine cycles of ten, and the source's read of 100 cycles is most of the loop. The ceiling of about
-0.91 leaves the target some 6% of room, and what separates the seeds is the time in which the
-scheduler has no receive listed.
-
-We traced seed 12 with extra probes on the ordering table's dispatch and on the requests that the
-queue manager and the descriptor cache make at the home's memory port. The probes shift the random
-timing, so the traced runs gave 0.849 to 0.912, but each had idle spells of up to 390 cycles, and
-the long ones looked the same. A home consumer's POOL_PUSH is dispatched, and then the ordering
-table dispatches nothing at all for 300 to 750 cycles. No ENQ reads a pool word, no second phase
-completes, so no receive reaches the grant scheduler, and the consumers find the ring empty. In
-one spell the queue manager's 8-byte write into the pool line (through the descriptor cache) was
-taken by the memory port at cycle 13,623 and was not seen on the memory bus until cycle 14,285,
-while the payload sink's writes of the enqueued buffers kept issuing (116 of them in between)
-under equal memory shares.
-The write issued 4 cycles after the sink's last write of that stretch. Within a few cycles the
-ordering table then dispatched the waiting second and first phases one after another, and the
-scheduler granted a group of receives in consecutive cycles, which is the stall that the ports
-show as a GRANT long after a pool word was read.
-
-In a later traced run the issue stage showed how the write is held. The queue manager's read of
-the pool line waited in its slot for more than 200 cycles for an older write of the same line to
-complete, while 20 or more of the sink's writes were outstanding, and its next write of the line
-waited in turn behind that read. Why the older 8-byte write stays outstanding so long (the order
-in which write data follows the issued writes, or the order of the write responses) was not traced.
-
-The grant scheduler takes every receive in the cycle it arrives, so the lost cycles are not in the
-payload mover. They are in the home's memory port (``rtl/aln_mem_port.sv`` and
-``rtl/aln_mem_issue.sv``), where a write of the queue manager to the pool line, and every access to
-that line after it, waits behind the payload sink's stream of writes for hundreds of cycles under
-equal memory shares. The mend belongs there: a write of the queue manager must complete within a
-bounded time while the sink writes, so that the ring's queue state is never held behind payload.
+0.91 leaves the target some 6% of room. The queue manager's accesses to a pool line wait at the
+home's memory port only for the accesses that overlap them, so the sink's stream of writes does
+not hold the ring's queue state, and with seeds 1 to 12 the scheduler had a receive listed in
+every measured cycle.

@@ -123,7 +123,7 @@ round, each test from a random start state. The fair-sharing rows of `make test`
 | fair sharing, Small, 1, 4 and 15 producer tiles, 128 bytes | Jain's index at least 0.99 | full workload: 0.9977 (1 tile), 0.9999 (4 tiles), 15 tiles not measured; reduced workload: 0.9981, 0.9999 and 0.9990 | `perf_fair_full_t*_128_small` (`make test-full`); `perf_fair_t*_128_small` |
 | weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
 | aggressor against victim p99 | at most 1.2 times solo | missed: worst 1.306 times (Large) and 1.232 times (Small) in runs of the workload with other hop-latency draws and 23.7 aggressor bytes per cycle; at most 1.151 and 1.042 over the simulator's seeds 1 to 30, 1.124 and 1.030 with seeds 13 to 30 on this tree (`doc/targets.rst`) | `perf_isolation_aggressor`, `_small` |
-| payload rate | at least 85% of the link | missed in Large: worst 83.3% (seed 12), 85.8% to 91.4% with seeds 1 to 11; Small 88.5% or more over seeds 1 to 12 | `perf_payload`, `perf_payload_small` |
+| payload rate | at least 85% of the link | 91.2% or more in Large and 88.5% or more in Small over seeds 1 to 12 | `perf_payload`, `perf_payload_small` |
 | clock, slow corner, Large | 1,739 ps | missed by 657 ps (layout estimate of the flat synthesis under the port budgets, 1,204,107 cells); every unit laid out alone meets it (`make pnr`) | `make synth` |
 | line and branch coverage | 90% | 97.0% of lines, 97.9% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
 | cover points of the RTL | every one hit or listed with a reason | 161 of 166 hit, 5 listed with a reason | `make coverage` |
@@ -132,7 +132,7 @@ round, each test from a random start state. The fair-sharing rows of `make test`
 
 Every feature of the requirements has RTL in the top, and every test of `dv/tests.list` passes in
 `make test`. This tree is not release 1.0. The clock of the whole design is missed (`make synth`,
-above), the payload rate of the Large build is missed with some seeds, the aggressor target is missed in runs with other hop-latency draws, the 15-tile fair-sharing
+above), the aggressor target is missed in runs with other hop-latency draws, the 15-tile fair-sharing
 rows of the full workload were not measured, four links between units are covered by no pair of
 unit budgets, and CI took longer than 100 minutes on two cores when that was last measured
 (`doc/known_issues.rst`).
