@@ -80,15 +80,6 @@ memory), so the run stops. Whether the search budget is too small for 90 command
 the engine made an order that no legal one explains was not found. The test is listed in
 ``dv/known_issues.list``.
 
-``top_port_hazard_release`` fails in the simulator (``make test``). In trial 23 of 40 the DEQ_PTR's
-slot read is issued 641 cycles after memory answered the ENQ_PTR's slot write, the only write that
-it overlaps. A payload write to 0x001010023440 (6 beats), which overlaps nothing of the slot, was
-issued 3 cycles after that answer, and the slot read followed 5 cycles after memory answered this
-payload write. The specification (``doc/interface.rst``, Memory port) lets a read wait only for
-writes that overlap it, so the read should issue within a few cycles and one burst of every other
-requester. The other 39 trials took 5 or 6 cycles, and the 20 pool write trials of the same run
-took 5 to 8 cycles. The test is listed in ``dv/known_issues.list``.
-
 Weaknesses
 ----------
 
@@ -165,23 +156,16 @@ Weaknesses
   of ``tb_top`` up to its first test step took 10 to 20 processor seconds, so a top-level test pays
   for its compile only a small part of its time, and the long tests are bound by the run
   (Missed targets, CI time on two cores).
-- ``top_port_hazard_release`` reaches the slow release of a hazard wait in one trial of its run, and
-  its Small row passes on this tree (40 slot reads after 5 or 6 cycles). Runs by hand with other
-  settings of the same test gave no further late trial in about 690 trials of both builds: the
-  DEQ_PTR launched 0 to 30 cycles after the ENQ_PTR or after the slot write was on AW, payload
-  writes answered after 100, 300, 600 or 300 to 900 cycles or every access after 400 cycles, up to
-  eight producing cores, grant budgets of 2,560 to 65,535 bytes, all write responses held back for
-  the last 40 cycles of each hold, and the trial cores in a domain of their own. Every other trial
-  took 5 to 10 cycles. The late trial depends on when another payload write issues after the slot
-  write's answer, so a change elsewhere in the design can move the run past it. In Small, every
-  first DEQ_PTR of a trial completed EMPTY instead of waiting (the reason was not traced) and
-  was sent again after the slot write was on AW. The mirrored case (a write that
-  waits for an overlapping read whose ID is then taken by another read) is reached at the top with a
-  POOL_POP and a POOL_PUSH of one pool word. Its 20 trials took 5 to 8 cycles in both builds, and
-  the number of read IDs that the remote DEQs kept in use was not measured. With the payload writes
-  still answered after 300 to 900 cycles, the pool write waited up to 161 cycles in Small, each time
-  issuing 4 cycles after some write answer, which is a wait for a free write entry, so those trials
-  run with the usual latency.
+- ``top_port_hazard_release`` reaches a slot read whose overlapping write's table entry has been
+  taken again by an unrelated write in few of its trials, because that depends on when the next
+  payload write issues. Runs by hand with other launch times, memory latencies, producer counts
+  and grant budgets gave about 690 trials of both builds without such a case. The unit test
+  ``mem_port_stale_hazard`` makes the case in every trial. In the Small build every first
+  DEQ_PTR of a trial completes EMPTY instead of waiting (the reason was not traced), and the test
+  sends it again once the slot write is on AW. The mirrored case, a POOL_PUSH that waits for the
+  POOL_POP read of its pool word, runs with memory answering after 100 cycles, since with slower
+  payload writes the pool write waits for a free write entry. How many read IDs the remote DEQs
+  keep in use was not measured.
 - ``make test`` sizes its memory once, from what is free when it starts. On a machine shared with
   other jobs it can then run too much at once, and a run that the system stops for lack of memory
   fails (``perf_fair_t15_128``, exit 137). ``perf_fair_t15_2048`` was seen at 9.1 GB, so the
