@@ -50,6 +50,7 @@ module aln_mesh_model
   bit rx_mid[NumTiles];
   longint unsigned now;
   bit reseeded;
+  int hop_state;
 
   // Counters for rate measurements
   longint unsigned delivered[NumTiles][VcCount];
@@ -78,6 +79,13 @@ module aln_mesh_model
       divert_mid[t] = 1'b0;
       rx_mid[t] = 1'b0;
     end
+  endfunction
+
+  // With +hop_seed the hop latencies come from a stream of their own, which the simulator's seed
+  // and the other draws of the testbenches do not move
+  function automatic int hop_latency();
+    if (g_hop_seed == 0) return int'($urandom_range(g_hop_max, 1));
+    return $dist_uniform(hop_state, 1, g_hop_max);
   endfunction
 
   // Zero flits of one class, the last one marked
@@ -141,6 +149,7 @@ module aln_mesh_model
         process::self().srandom(g_seed * 31 + 1000);
         reseeded = 1'b1;
       end
+      if (now == 0) hop_state = g_hop_seed;
       now = now + 1;
       for (int t = 0; t < NumTiles; t++) begin
         entry_t entry;
@@ -271,7 +280,7 @@ module aln_mesh_model
             // different sources travel in parallel and only their flits are serialized
             if (!head_timed[t][v]) begin
               head_timed[t][v] = 1'b1;
-              packet_due[t][v] = entry.time_in + longint'($urandom_range(g_hop_max, 1));
+              packet_due[t][v] = entry.time_in + longint'(hop_latency());
             end
             if (now < packet_due[t][v]) continue;
 

@@ -22,6 +22,8 @@ package aln_tb_pkg;
   int g_line_latency[aln_gaddr_t];
   int g_ready_percent = 80;
   int g_hop_max = 12;
+  // Seed of the mesh's own stream of hop latencies from +hop_seed, 0 draws them with the rest
+  int g_hop_seed = 0;
   // Percent of cycles in which the mesh returns a waiting credit and the memory offers a write
   // response, and the most idle cycles a core waits before it raises a valid
   int g_credit_percent = 100;

@@ -337,6 +337,9 @@ module tb_perf
     g_num_tiles = NumTiles;
     g_verbose = $test$plusargs("verbose");
     if (!$value$plusargs("TEST=%s", name)) name = "hot_queue";
+    if ($value$plusargs("hop_seed=%d", g_hop_seed)) begin
+      $display("hop latencies from seed %0d", g_hop_seed);
+    end
     @(posedge clk);
     run_perf(name);
     cycles(100);
