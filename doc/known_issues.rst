@@ -609,17 +609,19 @@ Weaknesses
 - The ordering table still passes a woken entry's wake on when the graph copy, the cache
   maintenance unit or the descriptor cache ends it. Whether the graph copy can end a woken entry
   that took a buffer was not traced.
-- The queue manager offers its next memory request only after the memory port has taken the data of
-  its last write, and the port takes that data only when the write issues. A write that waits at
-  the port, such as a pool push into a word whose pool read is still out, therefore holds every
-  later access of the queue manager for about a memory latency, for every handle and domain. Under
-  the aggressor of ``perf_isolation_aggressor`` these holds are most of the victims' added tail
-  (Large, seed 18: 128 holds of 16 cycles or more against 48 solo, and 67 of the tail's 69 added
-  cycles between the second-phase dispatch and the slot write's offer to the port). Letting the
-  port take the data of a queue manager write with its request, and issue it ahead of an older one
-  of the same requester that it does not overlap, would leave only overlapping accesses behind such
-  a write. It was not made. This was found with the probes of ``tb_perf`` and has no test of its
-  own.
+- The memory port issues the writes of one requester in their order, so a queue manager write
+  that overlaps nothing still waits behind an older write of the queue manager that waits for an
+  overlapping read (a pool push into a word whose pool read is still out). Under the aggressor of
+  ``perf_isolation_aggressor`` this wait is most of what the victims' tail still gains. In Large
+  hop draw 2 the tail's time from the slot write's request to its issue grows from 19.4 cycles
+  solo to 81.0 loaded, while the earlier stages keep their solo times. Letting the port issue a
+  queue manager write ahead of an older one that it does not overlap would remove it. It was not
+  made. This was found with the probes of ``tb_perf`` and has no test of its own.
+- The queue manager's write data buffer holds up to four beats, but the memory model of its unit
+  bench takes one write at a time, so the buffer never holds more than one beat there. Only the
+  top-level tests fill it further, and no cover point records a full buffer. The ``tb_perf`` probe
+  that counts the queue manager's held requests now counts how long a write's beat waits in that
+  buffer, which its label does not say.
 - ``top_table_parts`` allows a domain to stay above its part for up to 63 cycles after an entry
   frees while another domain is below its own. The specification gives no such time, so the test
   is looser than the rule by that much. The admission unit bench (``admission``) checks the rule
