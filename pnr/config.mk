@@ -56,7 +56,9 @@ macro_placement_aln_core_fe_read = $(repo)/pnr/macros_aln_core_fe_read.tcl
 # RAMs side by side with pin edges about 3 um from the next macro, and the router left hundreds of
 # spacing faults there. Placed at the die edges, the pin edges that routed clean all lay on the M5
 # tracks (0.024 um plus a multiple of 0.048 um), and those off them kept hundreds of faults. The
-# positions fit the die of about 175 um that 20% utilization gives this unit.
+# positions fit the die of about 175 um that 20% utilization gives this unit. The same file keeps
+# M5 off the inner side of every pin column. Without it the router entered some pins from inside
+# the macro edge and left about 200 faults against the macros' supply stripes.
 macro_placement_aln_notify = $(repo)/pnr/macros_aln_notify.tcl
 export MACRO_PLACEMENT_TCL = $(macro_placement_$(PNR_UNIT))
 export MACRO_PLACE_HALO = $(or $(halo_$(PNR_UNIT)),2 2)

@@ -16,3 +16,34 @@ place_macro -macro_name [format $store 0] -location {2.2 6.21} -orientation MY
 place_macro -macro_name [format $store 1] -location {2.2 38.07} -orientation MY
 place_macro -macro_name [format $stamps 6] -location {2.2 70.2} -orientation MY
 place_macro -macro_name [format $stamps 7] -location {2.2 108.0} -orientation MY
+
+# M5 kept off the inner side of each pin column. The router dropped vias onto pins from the M5
+# track just inside the macro edge, and their M4 patches ran into the ends of the macro's supply
+# stripes, which stop 0.024 um from the pins. The blockage reaches from the pins to the macro's M4
+# obstruction (0.1 um in), so every pin is entered from the track outside the edge.
+set block [ord::get_db_block]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set m5 [[ord::get_db_tech] findLayer M5]
+set pin_depth [expr {round(0.024 * $dbu)}]
+set strip_depth [expr {round(0.1 * $dbu)}]
+
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  set box [$inst getBBox]
+  switch [$inst getOrient] {
+    R0 {
+      set x1 [expr {[$box xMin] + $pin_depth}]
+      set x2 [expr {[$box xMin] + $strip_depth}]
+    }
+    MY {
+      set x1 [expr {[$box xMax] - $strip_depth}]
+      set x2 [expr {[$box xMax] - $pin_depth}]
+    }
+    default {
+      error "[$inst getName]: pin edge unknown for orientation [$inst getOrient]"
+    }
+  }
+  odb::dbObstruction_create $block $m5 $x1 [$box yMin] $x2 [$box yMax]
+}
