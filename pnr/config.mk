@@ -97,9 +97,11 @@ export PRE_CTS_TCL = $(repo)/pnr/time_reset.tcl
 # Hold. The miss registers take their inputs almost straight into registers that sit about
 # 120 ps later in the tree than the earliest one, which the port delays follow. The memory port's
 # tables and the core front end's write side drive most of their outputs straight from registers
-# that see the clock before the latest one (by up to 90 ps in the tables). All three get a margin
-# and a second hold repair after the clock tree with a higher buffer limit.
-hold_units = aln_desc_miss_regs aln_mem_tables aln_core_fe_write
+# that see the clock before the latest one (by up to 90 ps in the tables). The notification unit
+# takes the completion queue heads (cq_head_i) straight into registers about 70 ps later in the
+# tree than the earliest one, and missed hold at WC by 1.2 ps without the margin. All four get a
+# margin and a second hold repair after the clock tree with a higher buffer limit.
+hold_units = aln_desc_miss_regs aln_mem_tables aln_core_fe_write aln_notify
 ifneq ($(filter $(PNR_UNIT),$(hold_units)),)
   export HOLD_SLACK_MARGIN = 8
   export POST_CTS_TCL = $(repo)/pnr/repair_hold.tcl
