@@ -1012,7 +1012,7 @@ Engine (``aln_nma``)                      1,251,733  227,415      214      250,5
 ========================================  =========  ===========  =======  =========  =======
 
 The notification unit's row does not include its eight stamp RAMs. Laid out alone by ``make pnr``,
-the unit now has 19,413 cells, ten macros and an area of 6,508 um2.
+the unit has 19,220 cells, ten macros and an area of 6,502 um2.
 
 With its borders kept, the engine misses the clock by 250 ps in that run, and synthesis does not
 find it out of reach. Its latest paths end in the queue manager's ring slot address (stage A to

@@ -544,11 +544,6 @@ Weaknesses
   The tracker's linger count has since been replaced by the token holder at the fault mark.
   The draw script can pick lines of the proof-only lemma blocks in the RTL; such a row is run
   against its proof.
-- The notification unit's layout (``make pnr PNR_UNITS=aln_notify``) does not close on this tree.
-  The router leaves 212 violations on M4 at the pin edges of the hand-placed stamp RAMs and
-  completion store (``pnr/macros_aln_notify.tcl``), so no corner is timed, although the die is the
-  same 174.8 um for which those positions were chosen. The routed netlist is still proved equal to
-  the RTL. New macro positions or settings for the unit were not tried.
 - The equivalence run of a mutant (``tools/mutant_equiv.sh``) does not hold for the notification
   unit in the Small build with its RAMs kept as macros. Run with row 0, it finds a difference at
   ``mem_req_o[17]`` between the unit and itself and names a register of the write table, which has

@@ -145,7 +145,7 @@ reports no DRC violation, setup and hold slack are not negative at WC and BC, an
 netlist is proved equal to its RTL. The port budgets of `pnr/aln_unit.sdc` add up to 1.05 periods
 on every link between two units, with a driving cell and a load on every port (`syn/README.rst`,
 Port budgets), but four links that join two paths through their units are timed only by the flat
-synthesis. 24 of the 25 layouts of `PNR_UNITS` pass on this tree. The notification unit's router ends with 212 violations at the pin edges of its hand-placed macros (`syn/README.rst`, Layout, and `doc/known_issues.rst`). The
+synthesis. All 25 layouts of `PNR_UNITS` pass on this tree (`syn/README.rst`, Layout). The
 ordering table, queue manager, payload mover and graph copy as wholes, and some of their parts,
 were not laid out. `make gate` passed on this tree (reset from unknown register values and `top_remote_sync` on the Small netlist).
 
