@@ -56,7 +56,9 @@ macro_placement_aln_core_fe_read = $(repo)/pnr/macros_aln_core_fe_read.tcl
 # RAMs side by side with pin edges about 3 um from the next macro, and the router left hundreds of
 # spacing faults there. Placed at the die edges, the pin edges that routed clean all lay on the M5
 # tracks (0.024 um plus a multiple of 0.048 um), and those off them kept hundreds of faults. The
-# positions fit the die of about 175 um that 20% utilization gives this unit.
+# positions fit the die of about 175 um that 20% utilization gives this unit. The same file keeps
+# M5 off the inner side of every pin column. Without it the router entered some pins from inside
+# the macro edge and left about 200 faults against the macros' supply stripes.
 macro_placement_aln_notify = $(repo)/pnr/macros_aln_notify.tcl
 export MACRO_PLACEMENT_TCL = $(macro_placement_$(PNR_UNIT))
 export MACRO_PLACE_HALO = $(or $(halo_$(PNR_UNIT)),2 2)
@@ -95,9 +97,11 @@ export PRE_CTS_TCL = $(repo)/pnr/time_reset.tcl
 # Hold. The miss registers take their inputs almost straight into registers that sit about
 # 120 ps later in the tree than the earliest one, which the port delays follow. The memory port's
 # tables and the core front end's write side drive most of their outputs straight from registers
-# that see the clock before the latest one (by up to 90 ps in the tables). All three get a margin
-# and a second hold repair after the clock tree with a higher buffer limit.
-hold_units = aln_desc_miss_regs aln_mem_tables aln_core_fe_write
+# that see the clock before the latest one (by up to 90 ps in the tables). The notification unit
+# takes the completion queue heads (cq_head_i) straight into registers about 70 ps later in the
+# tree than the earliest one, and missed hold at WC by 1.2 ps without the margin. All four get a
+# margin and a second hold repair after the clock tree with a higher buffer limit.
+hold_units = aln_desc_miss_regs aln_mem_tables aln_core_fe_write aln_notify
 ifneq ($(filter $(PNR_UNIT),$(hold_units)),)
   export HOLD_SLACK_MARGIN = 8
   export POST_CTS_TCL = $(repo)/pnr/repair_hold.tcl
