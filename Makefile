@@ -16,7 +16,7 @@ help:
 	@echo "make lint      Verilator and slang on each build, Verible format check of rtl/, registers behind mesh_link_up_i (yosys)"
 	@echo "make elab      synthesis lint of each build: latches, loops, undriven and multiply driven nets"
 	@echo "make test      every test of dv/tests.list in the simulator from a random start (TESTS=a,b for some, BUILD=small to override, SIM_START= for none)"
-	@echo "make test-full the fair-sharing rows of dv/tests_full.list at 1,000 ENQs a core, hours each (outside CI, TESTS=a,b)"
+	@echo "make test-full the rows of dv/tests_full.list: fair sharing at 1,000 ENQs a core and the aggressor workload over 40 hop-latency draws (outside CI, TESTS=a,b)"
 	@echo "make coverage  line and branch coverage of rtl/ in Verilator from the unit tests and the Small top-level tests but the long ones (COV_SET=unit or all, TESTS=a,b)"
 	@echo "make formal    every formal/*/*.sby proof"
 	@echo "make model     every model/*.m through rumur, five minutes each (outside CI, MODEL_THREADS=n)"

@@ -89,7 +89,7 @@ make lint elab test coverage formal mutants
 | `make lint` | Verilator and slang on both builds, the Verible format check, and a yosys check on both builds that no register but the first flop of its synchronizer takes `mesh_link_up_i` |
 | `make elab` | synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test in `dv/tests.list` in the simulator, each from a random start state of the design under test |
-| `make test-full` | the fair-sharing rows of `dv/tests_full.list` at the full workload of 1,000 ENQs a core, hours a row (outside CI) |
+| `make test-full` | the rows of `dv/tests_full.list`: fair sharing at the full workload of 1,000 ENQs a core, hours a row, and the aggressor workload with 40 draws of the hop latencies per build (outside CI) |
 | `make coverage` | line and branch coverage of `rtl/` in Verilator from the unit tests of both builds and the two-tile top-level tests of the Small build but the long ones, 90% of each required, and every cover point of the RTL hit or listed with a reason (`doc/coverage.rst`) |
 | `make formal` | the SymbiYosys proofs in `formal/` |
 | `make mutants` | the mutation table `dv/mutants.tsv` |
@@ -124,7 +124,7 @@ round, each test from a random start state. The fair-sharing rows of `make test`
 | weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
 | aggressor against victim p99 | at most 1.2 times solo | missed: worst 1.306 times (Large) and 1.232 times (Small) in runs of the workload with other hop-latency draws and 23.7 aggressor bytes per cycle; at most 1.151 and 1.042 over the simulator's seeds 1 to 30, 1.124 and 1.030 with seeds 13 to 30 on this tree (`doc/targets.rst`) | `perf_isolation_aggressor`, `_small` |
 | payload rate | at least 85% of the link | 91.2% or more in Large and 88.5% or more in Small over seeds 1 to 12 | `perf_payload`, `perf_payload_small` |
-| clock, slow corner, Large | 1,739 ps | missed by 657 ps (layout estimate of the flat synthesis under the port budgets, 1,204,107 cells); every unit laid out alone meets it (`make pnr`) | `make synth` |
+| clock, slow corner, Large | 1,739 ps | missed by 295 ps (layout estimate of the flat synthesis under the port budgets, 1,216,211 cells); every unit laid out alone meets it (`make pnr`) | `make synth` |
 | line and branch coverage | 90% | 97.0% of lines, 97.9% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
 | cover points of the RTL | every one hit or listed with a reason | 161 of 166 hit, 5 listed with a reason | `make coverage` |
 
