@@ -57,6 +57,8 @@ module aln_queue_mgr
 
   `include "aln_assert.svh"
 
+  localparam int unsigned SlotSplit = MemAddrWidth / 2;
+
   // Stage registers carry whole records and synthesis trims the fields a stage does not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic a_valid_q, b_valid_q;
@@ -290,6 +292,10 @@ module aln_queue_mgr
     aln_maddr_t pool_step;
     logic [16:0] queue_high_next;
     logic [32:0] ring_sum;
+    aln_maddr_t slot_offset;
+    logic [SlotSplit-1:0] slot_low;
+    logic [MemAddrWidth-SlotSplit-1:0] slot_high, slot_high_carry;
+    logic slot_carry;
     aln_window_t [WindowsPerDomain-1:0] windows;
     aln_rights_t needed;
 
@@ -299,6 +305,7 @@ module aln_queue_mgr
     list = aln_list_desc_t'(a_q.line);
     pool = pool_view(a_q.line);
     queue_high_next = {1'b0, ring.queue_high} + 17'd1;
+    slot_offset = MemAddrWidth'({a_q.ring_index, 3'b000});
 
     // Counts and pointers
     a = a_q;
@@ -331,8 +338,15 @@ module aln_queue_mgr
     ring_sum = {1'b0, ring.tail} + {1'b0, ring.pending} - {1'b0, ring.head};
     b_d.used = a_q.list_desc ? {1'b0, list.count} + {1'b0, ring.pending}
              : {ring_sum[32] ^ (ring.tail < ring.head), ring_sum[31:0]};
+    // The slot address is summed in two halves, the upper one both ways, so the carry of the
+    // lower half only selects. A plain sum of this width missed the clock in the Small netlist.
+    {slot_carry, slot_low} = {1'b0, ring.ring_base[SlotSplit-1:0]}
+        + {1'b0, slot_offset[SlotSplit-1:0]};
+    slot_high = ring.ring_base[MemAddrWidth-1:SlotSplit] + slot_offset[MemAddrWidth-1:SlotSplit];
+    slot_high_carry = ring.ring_base[MemAddrWidth-1:SlotSplit]
+        + slot_offset[MemAddrWidth-1:SlotSplit] + (MemAddrWidth - SlotSplit)'(1);
     b_d.slot_addr = a_q.list_desc ? a_q.link_addr :
-        ring.ring_base[MemAddrWidth-1:0] + MemAddrWidth'({a_q.ring_index, 3'b000});
+        {slot_carry ? slot_high_carry : slot_high, slot_low};
     // The slot below the top is base + 8 * top - 8, one three-input sum rather than a decrement
     // followed by a sum. An empty pool gives the address of slot 2^32 - 1, as the decrement would.
     b_d.pool_addr = pool.base[MemAddrWidth-1:0] + {1'b0, pool.top, 3'b000} + pool_step;
