@@ -99,7 +99,7 @@ module aln_core_fe_write
   logic [GlobalAddrWidth-1:0] launch_end_q;
   aln_window_t [WindowsPerDomain-1:0] launch_windows_q;
   logic launch_busy_q, launch_rights_ok_q, launch_needs_check_q, launch_needs_write_q;
-  logic launch_no_queue_q;
+  logic launch_no_queue_q, launch_rights_ok, decide_ready_q;
 
   fe_slot_vec_t busy_set, launch_deq, cancel_done;
   fe_slot_vec_t busy_set_q, launch_deq_q, cancel_done_q;
@@ -151,7 +151,7 @@ module aln_core_fe_write
     end else if (wr_state_q == WrReg) begin
       s_axi_wready_o = wr_reg_sent_q && reg_rsp_valid_i;
     end else if (wr_state_q == WrDecide) begin
-      s_axi_wready_o = err_launch || !launch_needs_write_q;
+      s_axi_wready_o = decide_ready_q;
     end else if (wr_state_q == WrExpect) begin
       s_axi_wready_o = expect_launch && expect_ready_i;
     end
@@ -193,6 +193,7 @@ module aln_core_fe_write
       wr_resp_q      <= RESP_OKAY;
       wr_reg_sent_q  <= 1'b0;
       beat_ready_q   <= 1'b0;
+      decide_ready_q <= 1'b0;
       bvalid_q       <= 1'b0;
       bid_q          <= '0;
       bresp_q        <= RESP_OKAY;
@@ -268,7 +269,12 @@ module aln_core_fe_write
           end
         end
         WrLaunch: wr_state_q <= WrRights;
-        WrRights: wr_state_q <= WrDecide;
+        // The decision's beat ready is formed a cycle early, for the short budget of the port
+        WrRights: begin
+          wr_state_q <= WrDecide;
+          decide_ready_q <= launch_busy_q || launch_no_queue_q
+              || (launch_needs_check_q && !launch_rights_ok) || !launch_needs_write_q;
+        end
         WrDecide: begin
           if (err_launch) begin
             wr_resp_q <= fe_worse(wr_resp_q, RESP_SLVERR);
@@ -326,14 +332,18 @@ module aln_core_fe_write
       launch_needs_write_q <= launch_cmd_q.opcode == OP_DEQ;
     end
     if (wr_state_q == WrRights) begin
-      launch_rights_ok_q <= 1'b0;
-      for (int w = 0; w < WindowsPerDomain; w++) begin
-        if (launch_windows_q[w].base <= launch_cmd_q.operand0[GlobalAddrWidth-1:0]
-            && launch_end_q <= launch_windows_q[w].limit
-            && (launch_cmd_q.opcode == OP_DEQ ? launch_windows_q[w].rights.write
-                                              : launch_windows_q[w].rights.read)) begin
-          launch_rights_ok_q <= 1'b1;
-        end
+      launch_rights_ok_q <= launch_rights_ok;
+    end
+  end
+
+  always_comb begin
+    launch_rights_ok = 1'b0;
+    for (int w = 0; w < WindowsPerDomain; w++) begin
+      if (launch_windows_q[w].base <= launch_cmd_q.operand0[GlobalAddrWidth-1:0]
+          && launch_end_q <= launch_windows_q[w].limit
+          && (launch_cmd_q.opcode == OP_DEQ ? launch_windows_q[w].rights.write
+                                            : launch_windows_q[w].rights.read)) begin
+        launch_rights_ok = 1'b1;
       end
     end
   end
@@ -465,6 +475,8 @@ module aln_core_fe_write
   assign unused_inputs = ^{launch_word, wr_req_q.len, cfg_i};
 
   // Assertions
+  `ALN_ASSERT(DecideReadyMatches_A,
+              wr_state_q == WrDecide |-> decide_ready_q == (err_launch || !launch_needs_write_q))
   `ALN_ASSERT(LaunchOnlyIdleSlot_A, ((busy_set | busy_set_q) & busy_i) == '0)
   `ALN_ASSERT(OneWriteSlotSet_A, $onehot0(busy_set))
   `ALN_ASSERT(CancelOnlyMarked_A, ((cancel_done | cancel_done_q) & ~cancel_i) == '0)
