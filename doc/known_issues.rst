@@ -19,11 +19,11 @@ Missed targets
      - Reason
    * - Clock, slow corner, Large (``make synth``)
      - 1,739 ps (575 MHz)
-     - missed by 295 ps in ``make synth`` on this tree under the port budgets (1,216,211 cells)
+     - missed by 482 ps in ``make synth`` on this tree under the port budgets (1,214,937 cells)
      - The flat synthesis finds the clock out of reach (a miss over 15%) and then builds every path
        for a longer period, so its path report does not name the path that is too long. Its latest
-       path is the queue manager's ring slot address (stage A to stage B), and the write beat
-       ready ``s_axi_wready_o`` misses its output budget by 281 ps. Synthesized alone under the
+       paths are the payload sink tracker's index difference and the queue manager's stage A to
+       stage B, and the write beat ready ``s_axi_wready_o`` misses its output budget by 416 ps. Synthesized alone under the
        port budgets, seven of the thirteen top-level units meet the clock and six miss it: the core
        front end (52 ps), the payload mover (119 ps), admission (169 ps), the graph copy (180 ps),
        the queue manager (363 ps) and the ordering table (1,356 ps, a relaxed run)
