@@ -48,6 +48,7 @@ module tb_order_sched;
       .second_i      (zero),
       .woken_i       (woken),
       .wake_pending_i(zero),
+      .wake_arrive_i (zero),
       .waiting_i     (waiting),
       .release_i     (zero),
       .strict_i      (zero),
