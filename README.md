@@ -147,7 +147,7 @@ on every link between two units, with a driving cell and a load on every port (`
 Port budgets), but four links that join two paths through their units are timed only by the flat
 synthesis. All 25 layouts of `PNR_UNITS` pass on this tree (`syn/README.rst`, Layout). The
 ordering table, queue manager, payload mover and graph copy as wholes, and some of their parts,
-were not laid out. `make gate` passed on this tree (reset from unknown register values and `top_remote_sync` on the Small netlist).
+were not laid out. `make gate` passed on this tree (reset from unknown register values and `top_remote_sync` on the Small netlist, whose synthesis meets the clock by 5 ps by its estimate).
 
 Known issues, missed targets and weaknesses are listed in `doc/known_issues.rst`. The tools and
 their versions are in `tools/README.rst`.
