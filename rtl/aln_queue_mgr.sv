@@ -124,10 +124,7 @@ module aln_queue_mgr
   qm_issue_t                                      issue_in;
   qm_issue_t                                      issue_head;
   logic                                           issue_pop;
-  logic                                           wdata_full;
-  logic                                           wdata_empty;
-  qm_wdata_t                                      wdata_in;
-  qm_wdata_t                                      wdata_head;
+  logic                                           wdata_owed_q;
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [$clog2(IssueDepth+1)-1:0]      issue_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -528,43 +525,32 @@ module aln_queue_mgr
       .count_o(issue_count)
   );
 
-  // A write hands its data beat to a buffer of its own as the port takes the request, so the
-  // requests behind it do not wait while the write waits at the port for an older access. The port
-  // takes the beats of one requester in the order of its writes.
-  assign mem_req_valid_o = !issue_empty && !(issue_head.write && wdata_full);
+  // A write's data beat follows its request before the next request goes out
+  assign mem_req_valid_o = !issue_empty && !wdata_owed_q;
   assign mem_req_o = issue_empty ? '0 : '{
           write: issue_head.write,
           addr: issue_head.addr,
           bytes: MemLenWidth'(8),
           tag: issue_head.tag
       };
-  assign issue_pop = mem_req_valid_o && mem_req_ready_i;
-  assign wdata_in = '{data: issue_head.data, lane: issue_head.addr[LaneLsb+:LaneWidth]};
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  aln_fifo #(
-      .Width($bits(qm_wdata_t)),
-      .Depth(WdataDepth),
-      .HeadFlop(1'b1)
-  ) u_wdata_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (issue_pop && issue_head.write),
-      .data_i (wdata_in),
-      .full_o (wdata_full),
-      .pop_i  (mem_wdata_valid_o && mem_wdata_ready_i),
-      .data_o (wdata_head),
-      .empty_o(wdata_empty),
-      .count_o()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign mem_wdata_valid_o = !wdata_empty;
+  assign mem_wdata_valid_o = wdata_owed_q;
   assign mem_wdata_o = '{
-          data: {(DataWidth / 64) {wdata_head.data}},
-          strb: DataBytes'(8'hff) << {wdata_head.lane, 3'b000},
+          data: {(DataWidth / 64) {issue_head.data}},
+          strb: DataBytes'(8'hff) << {issue_head.addr[LaneLsb+:LaneWidth], 3'b000},
           last: 1'b1
       };
+  assign issue_pop = (mem_req_valid_o && mem_req_ready_i && !issue_head.write)
+      || (mem_wdata_valid_o && mem_wdata_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdata_owed_q <= 1'b0;
+    end else if (mem_req_valid_o && mem_req_ready_i && issue_head.write) begin
+      wdata_owed_q <= 1'b1;
+    end else if (mem_wdata_valid_o && mem_wdata_ready_i) begin
+      wdata_owed_q <= 1'b0;
+    end
+  end
 
   // Responses, moves and invalidates
   aln_queue_rsp u_rsp (

@@ -68,14 +68,6 @@ package aln_queue_pkg;
     logic [63:0]            data;
   } qm_issue_t;
 
-  // Write data waiting for the memory port, one beat per write taken
-  localparam int unsigned WdataDepth = 4;
-
-  typedef struct packed {
-    logic [63:0]          data;
-    logic [LaneWidth-1:0] lane;
-  } qm_wdata_t;
-
   // Pool fields of either descriptor kind
   typedef struct packed {
     aln_gaddr_t              base;
