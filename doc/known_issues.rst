@@ -19,11 +19,10 @@ Missed targets
      - Reason
    * - Clock, slow corner, Large (``make synth``)
      - 1,739 ps (575 MHz)
-     - missed by 482 ps in ``make synth`` on this tree under the port budgets (1,214,937 cells)
-     - The flat synthesis finds the clock out of reach (a miss over 15%) and then builds every path
-       for a longer period, so its path report does not name the path that is too long. Its latest
-       paths are the payload sink tracker's index difference and the queue manager's stage A to
-       stage B, and the write beat ready ``s_axi_wready_o`` misses its output budget by 416 ps. Synthesized alone under the
+     - missed by 123 ps in ``make synth`` on this tree under the port budgets (1,215,646 cells)
+     - The latest paths of the flat synthesis are the payload stream's receive record into its
+       header FIFO, the reset synchronizer to ``s_axi_awready_o``, admission's arbiter and the graph
+       copy's range check, all within 7 ps of the worst (``syn/README.rst``, Results). Synthesized alone under the
        port budgets, seven of the thirteen top-level units meet the clock and six miss it: the core
        front end (52 ps), the payload mover (119 ps), admission (169 ps), the graph copy (180 ps),
        the queue manager (363 ps) and the ordering table (1,356 ps, a relaxed run)
@@ -36,15 +35,16 @@ Missed targets
        on this tree.
    * - Aggressor against victim p99 (``perf_isolation_aggressor`` and its Small row)
      - at most 1.2 times the solo value in every run
-     - worst 1.306 (Large) and 1.232 (Small) in runs of the workload with other hop-latency draws;
-       at most 1.151 and 1.042 over the simulator's seeds 1 to 30
-     - In the runs that miss, the aggressor held the home at 23.7 payload bytes per cycle, and the
-       victims lost their time after the first GRANT. ``perf_isolation_aggressor`` holds the
-       aggressor to its half of the grant budget, about 16 bytes per cycle in Large, and none of its
-       seeds misses, so the miss could not be reproduced or traced here (``doc/targets.rst``,
-       Isolation). Its probes put the loaded tail in the queue manager's memory requests held
-       behind a write that waits at the memory port (Weaknesses). Letting the port take such a
-       write's data with its request would remove most of that hold. It was not made.
+     - up to 1.283 (Large) and 1.260 (Small) in runs of the workload with hop latencies drawn in
+       another way, with the memory port's busy mask; at most 1.156 in Large over draws 1 to 9 of ``perf_isolation_aggressor_hNN``
+       (``make test-full``) on the tree before the scheduler's wait for older wakes; those rows
+       were not run on this tree
+     - In the runs that miss, the aggressor held the home at 23.7 payload bytes per cycle, where
+       the rows of ``make test`` and ``make test-full`` hold it at its share of the grant budget,
+       about 16 bytes per cycle in Large. Those runs are not reproduced here, so the miss could not
+       be traced. The probes of ``tb_perf`` put the loaded tail of the worst measured draw in the
+       queue manager's memory requests held behind a write that waits at the memory port
+       (Weaknesses, ``doc/targets.rst``, Isolation).
    * - Fair sharing at the full workload, 15 producer tiles (``make test-full``)
      - Jain's index at least 0.99 over every 1,000-grant window of 1,000 ENQs a core
      - not measured
@@ -83,6 +83,12 @@ the engine made an order that no legal one explains was not found. The test is l
 Weaknesses
 ----------
 
+- The Small netlist of ``make gate`` meets the clock by 2 ps by the synthesis estimate, where the
+  tree before the completion queue's stamps met it by 13 ps. Its latest path runs from the core
+  front end's read entries to ``s_axi_arready_o``, and no path from CQ_HEAD is among the latest
+  (``syn/README.rst``, Gate level). Runs of the same netlist on trees of this round that differ in
+  other units met by 4 and 5 ps and missed by 90 ps, so the margin moves by tens of picoseconds
+  with changes elsewhere.
 - The model homes of ``top_deq_late_bytes``, ``top_deq_pushed_clear`` and ``top_deq_empty_packet``
   answer a DEQ with the packets that the test gives them and return request credits. They check
   the CMD fields that they use and nothing else of a home's behaviour.
@@ -604,19 +610,22 @@ Weaknesses
 - The ordering table still passes a woken entry's wake on when the graph copy, the cache
   maintenance unit or the descriptor cache ends it. Whether the graph copy can end a woken entry
   that took a buffer was not traced.
-- The memory port issues the writes of one requester in their order, so a queue manager write
-  that overlaps nothing still waits behind an older write of the queue manager that waits for an
-  overlapping read (a pool push into a word whose pool read is still out). Under the aggressor of
-  ``perf_isolation_aggressor`` this wait is most of what the victims' tail still gains. In Large
-  hop draw 2 the tail's time from the slot write's request to its issue grows from 19.4 cycles
-  solo to 81.0 loaded, while the earlier stages keep their solo times. Letting the port issue a
-  queue manager write ahead of an older one that it does not overlap would remove it. It was not
-  made. This was found with the probes of ``tb_perf`` and has no test of its own.
-- The queue manager's write data buffer holds up to four beats, but the memory model of its unit
-  bench takes one write at a time, so the buffer never holds more than one beat there. Only the
-  top-level tests fill it further, and no cover point records a full buffer. The ``tb_perf`` probe
-  that counts the queue manager's held requests now counts how long a write's beat waits in that
-  buffer, which its label does not say.
+- The queue manager offers its next memory request only after the memory port has taken the data of
+  its last write, and the port takes that data only when the write issues. A write that waits at
+  the port, such as a pool push into a word whose pool read is still out, therefore holds every
+  later access of the queue manager for about a memory latency, for every handle and domain. Under
+  the aggressor of ``perf_isolation_aggressor`` these holds are most of the victims' added tail
+  (Large, seed 18 on an earlier tree: 128 holds of 16 cycles or more against 48 solo, and 67 of the tail's 69 added
+  cycles between the second-phase dispatch and the slot write's offer to the port). Letting the
+  port take the data of a queue manager write with its request, and issue it ahead of an older one
+  of the same requester that it does not overlap, would leave only overlapping accesses behind such
+  a write. It was not made. This was found with the probes of ``tb_perf`` and has no test of its
+  own.
+- A four-beat buffer that took the data of a queue manager write as the port took its request
+  removed most of that hold in runs of the aggressor workload, but with it ``queue_mgr_refill``
+  failed under Verilator (the list line of one handle came out with another head link than the
+  model's), and whether the buffer or the unit bench's memory model was at fault was not found.
+  It is therefore not in the design.
 - ``top_table_parts`` allows a domain to stay above its part for up to 63 cycles after an entry
   frees while another domain is below its own. The specification gives no such time, so the test
   is looser than the rule by that much. The admission unit bench (``admission``) checks the rule

@@ -156,106 +156,49 @@ consumers shared one domain's admission turns and not how the engine isolates th
 domain for each ring's consumers, in both runs, no victim enqueue parks and the figure measures
 the engine.
 
-The aggressor figure depends on the random hop latencies, so
-``make test TESTS=perf_isolation_aggressor,perf_isolation_aggressor_small`` was also run with other
-seeds of the simulator (its seed option in ``SIM_CMD``, ``tools/tools.mk``). The random start keeps
-its own seed, taken from the test's name. Seeds 1 to 12 were run on an earlier tree, before a round
-of timing changes in most units, and were not run again. Seeds 13 to 30 were run on this tree.
-Every run passed. On this tree the worst ratio is 1.124 in Large (seed 29) and 1.030 in Small
-(seed 27), and over all the seeds it is 1.151 in Large (seed 7) and 1.042 in Small (seed 8).
+The aggressor figure depends on the random hop latencies. With ``+hop_seed=N`` the mesh model
+draws them from a stream of their own, so a draw does not move with the simulator's seed or with
+the other random draws of the testbench. ``dv/tests_full.list`` runs the workload with draws 1 to
+40 in each build (``perf_isolation_aggressor_h01`` to ``_h40`` and the same rows for Small, run by
+``make test-full``). With the memory port's busy mask, on the
+tree before the scheduler's wait for older wakes, draws 1 to 9 gave 1.027 to 1.156 in Large (worst
+draw 2, p99 622 cycles solo and 719 loaded). Before that mask, draws 1 to 6 gave 1.032 to 1.121 in
+Large and draws 1 to 3 gave 0.865 to 0.887 in Small. In every one of these runs the aggressor
+delivered 15.9 to 16.0 payload bytes per cycle into the home in Large and 7.8 in Small. The rows
+were not run on this tree, whose only figure is that of ``make test`` (Measured results in the
+README).
 
-The target is nevertheless missed. Runs of the same workload with other draws of the hop
-latencies, in which the aggressor held the home at 23.7 payload bytes per cycle, gave ratios of 1.100
-to 1.306 in Large (over 1.2 in 7 runs, worst 607 cycles solo and 793 loaded) and 1.095 to 1.232 in
-Small (over 1.2 in 5 of 12, worst 617 and 760). In those runs the victims' time from the CMD to the
-first GRANT moved only from about 95 to 115 cycles, and the rest of the rise came after it.
-``perf_isolation_aggressor`` does not reproduce that rate, so none of its seeds shows the miss.
-
-On this tree the aggressor delivered 15.9 to 16.0 payload bytes per cycle into the home in every
-Large run and 7.7 to 7.8 in every Small run while the victims ran. That is its share of the grant
-budget. While the victims' domain is active, each of the two domains may have half the budget out
-(2,560 bytes in Large, 1,280 in Small), and a chunk takes about 160 cycles from its GRANT to its
-arrival, so the aggressor fills about half of the home's link.
-
-======  ===============================  ===============================
-Seed    ``perf_isolation_aggressor``     ``perf_isolation_aggressor_small``
-        ratio (p99 solo, loaded)         ratio (p99 solo, loaded)
-======  ===============================  ===============================
-1       1.075 (642, 690)                 0.952 (868, 826)
-2       1.062 (632, 671)                 0.890 (931, 829)
-3       1.115 (609, 679)                 0.870 (878, 764)
-4       1.058 (638, 675)                 0.982 (810, 795)
-5       1.079 (642, 693)                 0.976 (859, 838)
-6       1.128 (608, 686)                 0.965 (828, 799)
-7       1.151 (624, 718)                 0.941 (835, 786)
-8       1.015 (662, 672)                 1.042 (792, 825)
-9       1.036 (647, 670)                 0.883 (890, 786)
-10      1.063 (620, 659)                 0.857 (921, 789)
-11      1.080 (626, 676)                 1.035 (799, 827)
-12      1.081 (619, 669)                 0.967 (868, 839)
-13      1.051 (643, 676)                 0.989 (827, 818)
-14      1.055 (651, 687)                 0.977 (852, 832)
-15      1.077 (637, 686)                 0.951 (836, 795)
-16      1.033 (644, 665)                 0.869 (914, 794)
-17      1.073 (628, 674)                 0.928 (865, 803)
-18      1.112 (618, 687)                 0.933 (857, 800)
-19      1.086 (650, 706)                 0.864 (929, 803)
-20      1.081 (633, 684)                 0.971 (822, 798)
-21      1.119 (605, 677)                 0.866 (911, 789)
-22      1.048 (649, 680)                 0.962 (807, 776)
-23      1.087 (629, 684)                 0.921 (848, 781)
-24      1.112 (633, 704)                 0.896 (878, 787)
-25      1.078 (626, 675)                 0.935 (834, 780)
-26      1.047 (640, 670)                 0.970 (823, 798)
-27      1.092 (628, 686)                 1.030 (848, 873)
-28      1.077 (619, 667)                 0.901 (876, 789)
-29      1.124 (621, 698)                 0.940 (868, 816)
-30      1.065 (648, 690)                 0.850 (911, 774)
-======  ===============================  ===============================
+The target is still listed as missed. Runs of the same workload in which the hop latencies were
+drawn in another way held the home at 23.7 payload bytes per cycle, where every row above holds
+it at its share of the grant budget, about 16 bytes per cycle in Large and 7.8 in Small. With the
+memory port's busy mask those runs gave up to 1.283 times in Large and 1.260 in Small. They are
+not reproduced by the rows above, so where they lose their time was not traced.
 
 The victims' tail grows where the queue manager's memory requests wait. The queue manager offers
 its next request only once the memory port has taken the data of its last write, and the port
 takes that data when the write issues. A pool push into a word that an earlier pool read still
 has out (a consumer's POOL_PUSH after an ENQ popped that word) is a write after a read of the same
 word, so it waits at the port until the read's data is back, some 100 cycles. Meanwhile no other
-request of the queue manager reaches the port, whatever its handle or domain. Its decisions stall
-soon after as well, which shows as the time from the dispatch to the decision (the probes do not
-tell whether the full issue queue or the completion tracker's room stops them). In a shorter run
-traced for this (``+per_core=30``), every write held for more than 40 cycles went into a pool
-word of one of the two rings, and the longest was held 189 cycles. The victims' own ring makes
-such holds in the solo run. The aggressor's ring, whose producers pop and whose consumers push the
-same few pool words, makes more of them in the loaded run, and a victim's pool read or slot write
-that comes behind one waits for it.
+request of the queue manager reaches the port, whatever its handle or domain. The victims' own
+ring makes such holds in the solo run, and the aggressor's ring, whose producers pop and whose
+consumers push the same few pool words, makes more of them in the loaded run. The probes of
+``tb_perf`` show it in the worst draw measured with the port's busy mask (Large, draw 2, p99 622
+cycles solo and 719 loaded, on the tree before the scheduler's wait for older wakes). Its tail
+(the five samples at or above the 99th percentile) gains its time in the queue manager:
 
-In the run traced with every line (Large, seed 18, p99 618 cycles solo and 687 loaded) the queue
-manager's requests were held for 16 cycles or more 48 times solo (2,738 cycles in all) and 128
-times loaded (9,482 cycles). The tail of the loaded run (the five samples at or above the 99th
-percentile) gains its 69 cycles almost entirely in the second phase, between the dispatch and the
-slot write's offer to the port. The initiator, the mesh and the sink add little:
+=========================================  ==================  ==================
+Line (mean of the tail)                    Solo                Loaded
+=========================================  ==================  ==================
+cache and queue manager, first phase       150.4               212.8
+ordering table                             79.8                25.2
+dispatch to decision                       5.0                 24.7
+decision to request                        2.0                 26.8
+port to slot write                         4.0                 4.0
+DATA across the mesh                       5.6                 13.7
+=========================================  ==================  ==================
 
-==========================  ==================  ==================
-Line (mean of the tail)     Solo (p99 618)      Loaded (p99 687)
-==========================  ==================  ==================
-cache and queue manager     140.0               154.6
-GRANT across the mesh       7.2                 7.0
-source read                 104.0               107.2
-read data to DATA out       6.0                 15.6
-DATA across the mesh        10.6                15.2
-payload write               104.0               107.0
-response to dispatch        12.6                8.0
-dispatch to decision        5.0                 52.0
-decision to request         13.8                33.8
-slot write                  101.0               103.8
-==========================  ==================  ==================
-
-The worst run on this tree (Large, seed 29, p99 621 and 698) looks the same, with 41 holds (2,143
-cycles) solo and 142 (10,868 cycles) loaded, and the tail's time from the dispatch to the slot
-write's offer grows from 18.8 to 103.0 cycles. With seed 21 (p99 605 and 677) the first phase's
-pool read shares the wait: the tail's time in the
-descriptor cache and the queue manager before the GRANT grows from 140.0 to 176.8 cycles, and the
-second phase from the dispatch to the slot write's offer from 16.6 to 38.8. In Small the loaded
-p99 is at most 3% above the solo one on this tree, although the holds grow there too (seed 13: 30
-holds and 1,975 cycles solo, 118 and 6,077 loaded).
+The queue manager's requests were held 124 times for 9,623 cycles in all in that loaded run,
+against 42 times for 2,121 cycles solo.
 
 Payload
 ~~~~~~~

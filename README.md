@@ -124,7 +124,7 @@ round, each test from a random start state. The fair-sharing rows of `make test`
 | weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
 | aggressor against victim p99 | at most 1.2 times solo | missed: worst 1.306 times (Large) and 1.232 times (Small) in runs of the workload with other hop-latency draws and 23.7 aggressor bytes per cycle; at most 1.151 and 1.042 over the simulator's seeds 1 to 30, 1.124 and 1.030 with seeds 13 to 30 on this tree (`doc/targets.rst`) | `perf_isolation_aggressor`, `_small` |
 | payload rate | at least 85% of the link | 91.2% or more in Large and 88.5% or more in Small over seeds 1 to 12 | `perf_payload`, `perf_payload_small` |
-| clock, slow corner, Large | 1,739 ps | missed by 482 ps (layout estimate of the flat synthesis under the port budgets, 1,214,937 cells); every unit laid out alone meets it (`make pnr`) | `make synth` |
+| clock, slow corner, Large | 1,739 ps | missed by 123 ps (layout estimate of the flat synthesis under the port budgets, 1,215,646 cells); every unit laid out alone meets it (`make pnr`) | `make synth` |
 | line and branch coverage | 90% | 97.0% of lines, 97.9% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
 | cover points of the RTL | every one hit or listed with a reason | 161 of 166 hit, 5 listed with a reason | `make coverage` |
 
@@ -147,7 +147,7 @@ on every link between two units, with a driving cell and a load on every port (`
 Port budgets), but four links that join two paths through their units are timed only by the flat
 synthesis. All 25 layouts of `PNR_UNITS` pass on this tree (`syn/README.rst`, Layout). The
 ordering table, queue manager, payload mover and graph copy as wholes, and some of their parts,
-were not laid out. `make gate` passed on this tree (reset from unknown register values and `top_remote_sync` on the Small netlist, whose synthesis meets the clock by 5 ps by its estimate).
+were not laid out. `make gate` passed on this tree (reset from unknown register values and `top_remote_sync` on the Small netlist, whose synthesis meets the clock by 2 ps by its estimate).
 
 Known issues, missed targets and weaknesses are listed in `doc/known_issues.rst`. The tools and
 their versions are in `tools/README.rst`.
