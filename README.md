@@ -112,9 +112,11 @@ minutes on two cores, which it did not when that was last measured, on an earlie
 
 Targets are the requirements' figures. Each result names the test, run by `make test`, or the make
 target that measured it. The payload figures come from runs of those tests with the simulator's
-seeds 1 to 12 and the aggressor figures from seeds 1 to 30 (`doc/targets.rst`), the full fair-sharing workload from
-`make test-full`, and the other figures of `make test` from the final run of `.ci/run` of this
-round, each test from a random start state. The fair-sharing rows of `make test` run a reduced workload.
+seeds 1 to 12 on earlier trees of this round and from `make test` on this tree, the aggressor
+figures from `make test` on this tree and from hop-latency draws on an earlier tree
+(`doc/targets.rst`), the full fair-sharing workload from `make test-full`, and the other figures of
+`make test` from the final run of `.ci/run` of this round, each test from a random start state.
+The fair-sharing rows of `make test` run a reduced workload.
 
 | target | required | measured | by |
 |---|---|---|---|
@@ -122,8 +124,8 @@ round, each test from a random start state. The fair-sharing rows of `make test`
 | fair sharing, Large, 1, 4 and 15 producer tiles, 4, 128 and 2,048 bytes | Jain's index at least 0.99 | full workload: 0.9998 or more at 1 and 4 tiles, 15 tiles not measured; reduced workload (280, 72 and 19 ENQs a core at 1, 4 and 15 tiles): 0.9985 or more | `perf_fair_full_t1_*`, `perf_fair_full_t4_*` (`make test-full`); `perf_fair_t*` |
 | fair sharing, Small, 1, 4 and 15 producer tiles, 128 bytes | Jain's index at least 0.99 | full workload: 0.9977 (1 tile), 0.9999 (4 tiles), 15 tiles not measured; reduced workload: 0.9981, 0.9999 and 0.9990 | `perf_fair_full_t*_128_small` (`make test-full`); `perf_fair_t*_128_small` |
 | weighted shares 1:2:4:8 | within 5% | within 1.0% (Large), 0.5% (Small) | `perf_isolation_weights`, `_small` |
-| aggressor against victim p99 | at most 1.2 times solo | missed: worst 1.306 times (Large) and 1.232 times (Small) in runs of the workload with other hop-latency draws and 23.7 aggressor bytes per cycle; at most 1.151 and 1.042 over the simulator's seeds 1 to 30, 1.124 and 1.030 with seeds 13 to 30 on this tree (`doc/targets.rst`) | `perf_isolation_aggressor`, `_small` |
-| payload rate | at least 85% of the link | 91.2% or more in Large and 88.5% or more in Small over seeds 1 to 12 | `perf_payload`, `perf_payload_small` |
+| aggressor against victim p99 | at most 1.2 times solo | missed: up to 1.283 times (Large) and 1.260 times (Small) in runs of the workload with hop latencies drawn in another way and 23.7 aggressor bytes per cycle; 1.094 (Large) and 0.984 (Small) in `make test` on this tree; at most 1.156 in Large over hop draws 1 to 9 on the tree before the scheduler's wait for older wakes (`doc/targets.rst`) | `perf_isolation_aggressor`, `_small`; `perf_isolation_aggressor_h*` (`make test-full`) |
+| payload rate | at least 85% of the link | 91.3% (Large) and 88.6% (Small) in `make test` on this tree; 91.2% or more in Large over seeds 1 to 12 with the memory port's busy mask, and 88.5% or more in Small over seeds 1 to 12 before it | `perf_payload`, `perf_payload_small` |
 | clock, slow corner, Large | 1,739 ps | missed by 123 ps (layout estimate of the flat synthesis under the port budgets, 1,215,646 cells); every unit laid out alone meets it (`make pnr`) | `make synth` |
 | line and branch coverage | 90% | 97.0% of lines, 97.9% of branches (unit tests of both builds and top-level tests of the Small build, `doc/coverage.rst`) | `make coverage` |
 | cover points of the RTL | every one hit or listed with a reason | 161 of 166 hit, 5 listed with a reason | `make coverage` |
