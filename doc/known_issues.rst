@@ -80,6 +80,14 @@ memory), so the run stops. Whether the search budget is too small for 90 command
 the engine made an order that no legal one explains was not found. The test is listed in
 ``dv/known_issues.list``.
 
+``top_port_hazard_release_small`` fails in the coverage run (Verilator) and passes in ``make test``
+(the simulator). In that run one of its 20 mirrored trials, a POOL_PUSH that waits for the POOL_POP
+read of the same pool word, issued its write 277 cycles after memory answered that read, where the
+test allows 64. The other 19 trials took 5 to 7 cycles, and all 40 slot-read trials took 5 to 8.
+Whether the write waited for a free write entry behind the payload stream, which the specification
+does not bound, or for a stale hazard was not traced. The test is listed in
+``dv/known_issues.list``.
+
 Weaknesses
 ----------
 
