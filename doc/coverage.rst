@@ -209,19 +209,20 @@ Results
 -------
 
 The last run is the ``make coverage`` of the final ``.ci/run`` of this round, on eight cores, a clean
-clone and an empty HOME, which took 656 seconds. 351 tests passed and were merged, one listed
-failure (``top_hot_memory_port_small``, ``doc/known_issues.rst``) was not merged, and none timed
-out. A "line" is one of Verilator's statement blocks. The tree of that run differs from this one
-by documents only.
+clone and an empty HOME, which took 858 seconds. 355 tests passed and were merged. One listed
+failure (``top_hot_memory_port_small``) and one failure that was listed after the run
+(``top_port_hazard_release_small``, both in ``doc/known_issues.rst``) were not merged, and none
+timed out. A "line" is one of Verilator's statement blocks. The tree of that run differs from this
+one by documents and the known-issues list only.
 
 ===============  =============  ========  ===============  ========
 Unit             Lines          %         Branches         %
 ===============  =============  ========  ===============  ========
 common           52/52          100.0     91/92            98.9
 mesh_adapter     79/84          94.0      206/212          97.2
-core_fe          109/110        99.1      145/152          95.4
+core_fe          110/111        99.1      145/152          95.4
 admission        112/112        100.0     204/204          100.0
-order_table      189/196        96.4      273/276          98.9
+order_table      191/198        96.5      277/280          98.9
 desc_cache       135/139        97.1      284/294          96.6
 atomic_seq       55/67          82.1      60/60            100.0
 queue_mgr        140/142        98.6      205/208          98.6
@@ -229,10 +230,10 @@ payload_mover    166/169        98.2      307/310          99.0
 graph_copy       188/195        96.4      397/412          96.4
 cache_maint      15/16          93.8      23/24            95.8
 mem_port         66/66          100.0     96/96            100.0
-notify           54/54          100.0     98/98            100.0
+notify           58/58          100.0     102/102          100.0
 regs             73/74          98.6      71/74            95.9
 top              6/7            85.7      0/0              100.0
-Total            1439/1483      97.0      2460/2512        97.9
+Total            1446/1490      97.0      2468/2520        97.9
 ===============  =============  ========  ===============  ========
 
 Both totals reach 90%, and no point is excluded. The atomic sequencer is below 90% of lines on its
