@@ -101,10 +101,11 @@ make lint elab test coverage formal mutants
 
 The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
-The final `.ci/run` of this round, on eight cores with a clean clone of `fd657f3` and an empty HOME,
-took 4,391 s: `make test` 3,169 s (510 tests passed, with other jobs on the machine during its
-first quarter hour), `make coverage` 656 s, `make formal` 363 s, `make mutants` 122 s (122
-killed, none survived) and `make lint` 78 s. CI must finish within 100
+The final `.ci/run` of this round, on eight cores with a clean clone of `2942045` and an empty HOME,
+took 5,953 s: `make test` 4,328 s (518 tests passed), `make coverage` 858 s, `make formal` 496 s,
+`make mutants` 143 s (122 killed, none survived), `make lint` 124 s and `make elab` 4 s. Its
+coverage step failed on `top_port_hazard_release_small`, which was then listed in
+`dv/known_issues.list`, and `.ci/run` was not run again with that list. CI must finish within 100
 minutes on two cores, which it did not when that was last measured, on an earlier round's tree
 (`doc/known_issues.rst`), and it was not measured on this tree.
 
